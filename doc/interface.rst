@@ -1,0 +1,571 @@
+Iwate-SW interface specification
+================================
+
+Iwate-SW is a 32-port lossless cut-through fabric switch. Each port has a
+1,024-bit beat interface to its PCS for each direction and a link-up input.
+Packets are forwarded from unicast forwarding tables that can return up to four
+options per destination, buffered at the input, and sent on eight data virtual
+lanes (VLs) and one management lane. You manage the switch through a 32-bit
+APB3 port. Everything runs on one clock, ``i_clk``, at 450 MHz. The PCS
+interfaces and APB are synchronous to it.
+
+This document says what you see at the ports and registers. The internal
+organization is in the architecture notes of the repository (``doc/architecture.rst``).
+
+Build options
+-------------
+
+The top module ``iw_switch`` has three parameters.
+
+=============== ======= ===========================================================
+Parameter       Default Meaning
+=============== ======= ===========================================================
+``NUM_PORTS``   32      Number of external ports, 2 to 32.
+``ADAPTIVE_EN`` 1       0 removes adaptive routing. Every packet then uses its own
+                        table entry only and is deterministic.
+``RETRY_EN``    1       0 removes link-level retry. LSNs are sent as zero, no ACK or
+                        NAK is sent or acted on, and a packet with a CRC error is
+                        dropped and counted.
+=============== ======= ===========================================================
+
+The shipped builds are the default build and the base build with
+``ADAPTIVE_EN = 0`` and ``RETRY_EN = 0``.
+
+Ports
+-----
+
+Per-port signals are packed arrays indexed by port number, for example
+``i_rx_data[p]`` is the 1,024-bit data of port ``p``.
+
+=================== ====== ================ ==========================================
+Port                Dir    Width            Description
+=================== ====== ================ ==========================================
+``i_clk``           in     1                Core clock, 450 MHz.
+``i_rst_n``         in     1                Synchronous active-low reset of the
+                                            whole block.
+``i_rx_valid``      in     P                A beat is present.
+``i_rx_start``      in     P                First beat of a packet.
+``i_rx_end``        in     P                Last beat of a packet.
+``i_rx_bytes``      in     P x 8            Valid bytes in the beat, from byte 0.
+``i_rx_data``       in     P x 1024         Beat data. Byte k is ``data[8k+7:8k]``.
+``i_link_up``       in     P                The PCS has a link.
+``o_tx_valid``      out    P                A beat is offered.
+``o_tx_start``      out    P                First beat of a packet.
+``o_tx_end``        out    P                Last beat of a packet.
+``o_tx_bytes``      out    P x 8            Valid bytes in the beat, from byte 0.
+``o_tx_data``       out    P x 1024         Beat data.
+``i_tx_ready``      in     P                The PCS takes the offered beat.
+``i_psel``          in     1                APB select.
+``i_penable``       in     1                APB enable.
+``i_pwrite``        in     1                APB write.
+``i_paddr``         in     20               APB byte address. Bits 1:0 are ignored.
+``i_pwdata``        in     32               APB write data.
+``o_prdata``        out    32               APB read data.
+``o_pready``        out    1                APB ready.
+``o_pslverr``       out    1                APB error.
+``o_irq``           out    1                Level interrupt.
+=================== ====== ================ ==========================================
+
+Receive beat interface
+~~~~~~~~~~~~~~~~~~~~~~
+
+A beat is taken in every cycle in which ``i_rx_valid`` is high. The receive
+side has no back-pressure. A packet starts on a beat with ``i_rx_start`` and
+ends on a beat with ``i_rx_end``. Both are high on a single-beat packet. Idle
+cycles (``i_rx_valid`` low) may occur inside a packet and between packets.
+``i_rx_bytes`` must be 128 on every beat but the last, and 4 to 128 in steps of
+4 on the last. Any other pattern is a framing error (see `Receive errors`_).
+``i_rx_start``, ``i_rx_end``, ``i_rx_bytes`` and ``i_rx_data`` are ignored
+while ``i_rx_valid`` is low.
+
+Transmit beat interface
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A beat is transferred in a cycle in which ``o_tx_valid`` and ``i_tx_ready``
+are both high. While ``o_tx_valid`` is high and ``i_tx_ready`` is low, every
+``o_tx_*`` output holds its value. The switch may leave idle cycles inside a
+packet. ``o_tx_bytes`` follows the same rule as ``i_rx_bytes``.
+
+Link up
+~~~~~~~
+
+``i_link_up`` low means the PCS has no link. While it is low, the port's
+transmit side offers nothing and its receive side ignores ``i_rx_valid``.
+A packet in progress when it falls is truncated (see `Failover`_). When it
+rises, the port runs the link init handshake before it carries data.
+
+APB
+~~~
+
+The APB port follows the AMBA APB3 protocol. Every access takes at least two
+cycles. Registers answer with ``o_pready`` high in the access phase, except
+that forwarding-table accesses can hold ``o_pready`` low (see
+`Forwarding-table access`_). An access to an unmapped address, a write to a
+read-only register or a read of a write-only register completes with
+``o_pslverr`` high and has no effect. Read data of an unmapped address is 0.
+
+Wire format
+-----------
+
+Packets
+~~~~~~~
+
+A packet is 64 to 4,160 bytes long, a multiple of 4, and occupies 1 to 33
+beats. It starts on a beat boundary. Every packet begins with an 8-byte local
+header in bytes 0 to 7 and ends with a 4-byte CRC. The header is read as a
+64-bit value ``H`` from bytes 0 to 7, least significant byte first, so
+``H = data[63:0]`` of the first beat.
+
+========== ======= ===================================================================
+Field      Bits    Meaning
+========== ======= ===================================================================
+KIND       0       0 data packet, 1 link control beat.
+VL         4:1     Virtual lane: 0 to 7 data, 15 management. Others are invalid.
+SL         8:5     Service level.
+LEN        19:9    Packet length in 4-byte words, header and CRC included (16 to
+                   1,040).
+LSN        31:20   Link sequence number, modulo 4,096. Zero without retry.
+DLID       47:32   Destination local identifier.
+SLID       63:48   Source local identifier.
+========== ======= ===================================================================
+
+The CRC is CRC-32 with the IEEE 802.3 polynomial as zlib computes it
+(reflected, initial value and final XOR all ones) over every byte of the packet
+before the CRC. It is stored in the last 4 bytes, least significant byte
+first. The CRC is recomputed on every hop because VL and LSN are rewritten.
+A stomped CRC is the correct CRC XOR ``0xFFFFFFFF``. A packet with a stomped
+CRC is known bad and is never delivered as good.
+
+A packet of L bytes costs ``ceil(L / 64)`` credits (blocks of 64 bytes), so
+1 to 65. Both ends charge credit from LEN, not from the bytes that arrive.
+
+Management packets travel on VL 15, are at most 256 bytes (LEN up to 64), are
+not flow controlled and are always routed deterministically.
+
+Link control beats
+~~~~~~~~~~~~~~~~~~
+
+A link control beat is one 64-byte packet with KIND = 1. Its header has VL 0,
+SL 0, LEN 16, LSN 0, DLID 0 and SLID 0. Its body is a 244-bit value ``C`` at
+bits 307:64 of the beat (``C = data[307:64]``). Every other bit before the CRC
+is zero. The CRC is in bytes 60 to 63. Control beats are not sequenced, not
+replayed and not charged against credit. A control beat with a bad CRC is
+ignored and counted.
+
+============== ========= ============================================================
+Field          Bits of C Meaning
+============== ========= ============================================================
+INIT           0         The sender is in link init.
+INIT_ACK       1         The sender is active and has received the partner's init.
+ACK_VLD        2         ACK_LSN is valid.
+NAK_VLD        3         NAK_LSN is valid.
+LIMIT_VLD      4         LIMIT is valid.
+RESYNC_VLD     5         SENT and RESYNC_TAG are valid.
+(reserved)     7:6       Zero.
+EPOCH          15:8      Link epoch (see `Link init handshake`_).
+ACK_LSN        27:16     The receiver's next expected LSN: every data packet before it
+                         was accepted.
+NAK_LSN        39:28     The receiver's next expected LSN, asking for replay from it.
+RESYNC_TAG     51:40     The LSN the sender will give its next new data packet.
+LIMIT[v]       63+12v:   Absolute credit limit of data VL v (v = 0 to 7), 12 bits,
+               52+12v    modulo 4,096.
+SENT[v]        159+12v:  Blocks sent on data VL v, 12 bits, modulo 4,096.
+               148+12v
+============== ========= ============================================================
+
+Flow control
+------------
+
+Each data VL is flow controlled with absolute credit limits in 64-byte
+blocks. The receiver advertises LIMIT[v] = blocks received on VL v plus the
+credit it has promised on VL v and not yet seen used. The sender keeps, per
+VL, the last limit received and the blocks it has charged, and sends a packet
+only if the packet's credits fit within limit minus charged, all modulo 4,096.
+A credit is always backed by a whole 128-byte buffer cell, so a sender that
+uses all of its credit never causes a drop. The management lane has no credit
+and is dropped when its receive region is full.
+
+The switch counts blocks received on a VL from LEN: without retry on every
+data packet that passes the header checks, with retry on every packet accepted
+in sequence with a good CRC.
+
+Control beats are sent between packets: at least every ``CTL_INTERVAL``
+cycles, as soon as an advertised limit has moved by more than
+``CTL_THRESHOLD`` blocks since the last control beat, and, with retry, at once
+for a NAK. Every control beat of an active port carries LIMIT and RESYNC.
+
+Resynchronization corrects blocks that were charged by the sender and never
+counted by the receiver, for example for a packet whose header was corrupted.
+SENT[v] is the number of blocks of data packets sent on VL v before the control
+beat, first transmissions only. Without retry, a receiver sets its blocks
+received on VL v to SENT[v] on every control beat with RESYNC_VLD. With retry,
+it does so only when its next expected LSN equals RESYNC_TAG and no packet is
+waiting for its verdict.
+
+Link init handshake
+-------------------
+
+Every port runs a link init handshake, with and without retry. A port is in
+one of three states, which the ``LINK_STATE`` register shows.
+
+====== ==================================================================================
+State  Behaviour
+====== ==================================================================================
+DOWN   ``i_link_up`` is low, or the port is in reset. Nothing is sent.
+INIT   The port has flushed its replay buffer (the flushed packets are counted as
+       DISC_FLUSH), restarted its LSNs at zero, zeroed its credit and its blocks
+       received, and sends control beats with INIT and LIMIT set at least every
+       ``CTL_INTERVAL`` cycles. It sends no data. Data packets it receives are
+       dropped and counted as DISC_BAD_HDR.
+ACTIVE The port sends data within its credit and control beats with INIT_ACK set.
+====== ==================================================================================
+
+A port enters INIT when ``i_link_up`` rises, when its own reset ends, and when
+it receives, while ACTIVE, a control beat with INIT set from a partner that it
+believed active (it had received a beat with INIT_ACK since it became active).
+It becomes ACTIVE when it receives a control beat with INIT or INIT_ACK set and
+LIMIT valid, and takes its first credit limits from that beat. A reset of one
+end alone therefore restarts both ends exactly once. The complete transition
+rules, as model-checked, are in `Link-level retry`_.
+
+Link-level retry
+----------------
+
+With ``RETRY_EN = 1``, every data packet gets the next LSN modulo 4,096 and a
+copy is kept in a 64 KB replay buffer of 512 beats until it is acknowledged.
+Fewer than 512 packets are ever outstanding. The receiver accepts a data packet
+only if its LSN is the expected one and every earlier packet was good. After a
+bad packet it sends one NAK at once and repeats it, rate-limited, while
+out-of-sequence packets keep arriving. A packet that follows a bad one before
+the bad one's verdict is known is not accepted. A stomped packet is accepted
+in sequence and forwarded as bad, and a stomped CRC takes priority over length,
+runt and framing errors, so a truncated stomped packet does not block the link.
+The sender replays go-back-N from the oldest unacknowledged packet after the
+current packet ends, on a NAK or when no ACK has made progress for
+``REPLAY_TIMEOUT`` cycles with packets outstanding. A NAK also acknowledges
+every packet before its LSN.
+
+Retry is specified here but is not yet built. See the known issues in the
+README.
+
+Forwarding
+----------
+
+The forwarding table has 16,384 entries for LIDs 0 to 16,383. Each entry holds
+a valid bit and an output port, 0 to ``NUM_PORTS - 1``, or ``NUM_PORTS`` for the
+local management port. A data packet whose DLID is 16,384 or above is
+discarded as having no route.
+
+Adaptivity
+~~~~~~~~~~
+
+The global setting A (``CFG.ADAPTIVE``, 0, 1 or 2) divides the LID space into
+aligned blocks of 2^A identifiers. A DLID whose low A bits are zero is routed
+deterministically on its own entry. Any other DLID is routed adaptively over
+all 2^A entries of its block, which are its candidates. Management packets
+always use their own entry. With ``ADAPTIVE_EN = 0``, A is taken as 0
+whatever the register holds. The destination block of a packet is its DLID with
+the low A bits cleared.
+
+Candidate removal
+~~~~~~~~~~~~~~~~~
+
+At lookup, a candidate is removed when its entry is invalid or has an
+uncorrectable ECC error, its output port has ``i_link_up`` low or is held in
+per-port reset, or its mapped VL is not enabled on that output. If no candidate
+is left, the packet is discarded with the reason of the first candidate in
+table order (DISC_INVALID or DISC_DOWN). A data packet whose candidate is the
+local port is discarded as DISC_LOCAL_DATA. A packet keeps the candidates read
+at its lookup. A table block rewritten later does not change packets already
+looked up.
+
+VL mapping
+~~~~~~~~~~
+
+A data packet leaves on the VL given by its output port's SL-to-VL table
+(``SL2VL``) for its SL. Each candidate is mapped with its own output's table.
+A mapped VL of 8 to 15, or a VL whose bit is clear in the output's
+``VL_ENABLE``, removes the candidate. Management packets stay on VL 15.
+
+Selection
+~~~~~~~~~
+
+An adaptive packet leaves on one of its candidates. The switch chooses among
+the candidates whose output is up, is not replaying, and has enough credit on
+the candidate's mapped VL for the whole packet, and prefers the one with the
+most credit. Ties go to a rotating pointer. Which candidate is taken is
+otherwise free.
+
+Local management port
+~~~~~~~~~~~~~~~~~~~~~
+
+Management packets whose entry names port ``NUM_PORTS`` are delivered to the
+management receive queue, which holds eight packets. A packet that finds the
+queue full is dropped and counted as DISC_LOCAL_FULL at its input port.
+
+Order
+-----
+
+A deterministic packet never passes an older packet from the same input port,
+VL and destination block, of either class. Deterministic packets of one flow
+(source, destination and SL) therefore leave in order. Adaptive packets may
+pass and be passed by any other packet. Packets from different inputs, or on
+different VLs of one input, have no order between them.
+
+Output arbitration
+------------------
+
+Each output chooses among the packets granted to it by VL. The management lane
+goes first. Then the high-priority table and the low-priority table are served
+in the usual weighted round-robin scheme. Each table has 16 entries of (VL,
+weight), with the weight in 64-byte units. An entry of weight 0 is skipped.
+After the high-priority table has sent ``HIGH_LIMIT`` times 4 KB while
+low-priority packets wait, one low-priority packet is sent. A ``HIGH_LIMIT``
+of 255 means no limit. Over any period in which every VL in the tables has
+packets waiting, the bytes each VL receives follow the table weights within one
+packet per table pass.
+
+Discards and counters
+---------------------
+
+Every packet the switch takes in is either sent once on an output, delivered
+once to the management receive queue, or discarded and counted once. A packet
+forwarded with a stomped CRC is also counted, as a receive error at its input.
+Each port counts discards by reason in ``DISC_COUNT[reason]``.
+
+====== ================== ==================================================================
+Reason Name               Event
+====== ================== ==================================================================
+1      DISC_BAD_PKT       The packet's tail verdict was bad (CRC, length, runt, giant,
+                          framing or truncation) and it had not been committed to an output.
+                          A packet committed before its verdict is forwarded with a stomped
+                          CRC instead.
+2      DISC_BAD_HDR       KIND, VL or LEN invalid, a management packet over 256 bytes, or
+                          a data packet received while the link is not ACTIVE.
+3      DISC_SEQ           With retry, a data packet out of sequence or after a bad one.
+4      DISC_NO_ROUTE      DLID of 16,384 or above.
+5      DISC_INVALID       The entry is invalid or uncorrectable.
+6      DISC_DOWN          Every candidate was removed for a down port, a port in reset or a
+                          disabled VL.
+7      DISC_LOCAL_DATA    A data packet routed to the local port.
+8      DISC_NO_CREDIT     A packet arrived without credit or found no free cell.
+9      DISC_MGMT_FULL     The management region of the input buffer was full.
+10     DISC_HOQ           The packet was head of its lane for longer than ``HOQ_LIMIT``.
+11     DISC_LIFETIME      The packet was in the switch for longer than ``LIFETIME``.
+12     DISC_STRANDED      Every candidate of the packet is in the drain state.
+13     DISC_FLUSH         A packet flushed at an output: aborted in flight by a link drop,
+                          flushed from the replay buffer at link init, or committed to a
+                          downed output and not started (counted at its input).
+14     DISC_RESET         A queued packet discarded by a reset of its input port.
+15     DISC_LOCAL_FULL    The management receive queue was full.
+====== ================== ==================================================================
+
+Receive errors
+~~~~~~~~~~~~~~
+
+====================== ===========================================================
+Error                  Action
+====================== ===========================================================
+CRC error              Without retry, drop and count. With retry, NAK and drop.
+                       If the packet had been committed, it is forwarded with a
+                       stomped CRC instead.
+Stomped CRC received   Count as STOMP_RCVD and treat as a bad packet. With retry
+                       it is accepted in sequence.
+Length error           LEN does not match the bytes received. As a CRC error.
+Runt, giant            Fewer than 64 or more than 4,160 bytes. As a CRC error.
+Framing error          A start inside a packet, a beat outside a packet, or a
+                       byte count that breaks the rule above. As a CRC error.
+                       A beat outside a packet is ignored.
+Bad KIND, VL or LEN    Drop and count DISC_BAD_HDR.
+Control beat bad CRC   Ignore and count as CTL_BAD.
+====================== ===========================================================
+
+The switch never writes more beats of a packet into its buffer than LEN
+allows. Beats beyond that are dropped and the packet is bad.
+
+ECC
+~~~
+
+Forwarding-table entries, input-buffer cells, next pointers, descriptors and
+replay-buffer beats carry SECDED check bits. A single-bit error is corrected,
+counted and logged. A double-bit error in a table entry removes that candidate.
+A double-bit error in buffer or replay data stomps the packet. A double-bit
+error in a next pointer, free list or descriptor is fatal for the port: it
+stops receiving, sets its bit in ``FATAL``, raises an interrupt, and you must
+reset the port with ``PORT_RESET``.
+
+Failover and lifetime
+---------------------
+
+When ``i_link_up`` of a port falls, the switch stops allocating packets to it
+within 4 cycles. Its transmit side aborts the packet in flight, ending it with
+a stomped CRC if the PCS still takes beats, and counts it as DISC_FLUSH.
+Packets committed to it and not started are discarded and counted as
+DISC_FLUSH at their inputs. Adaptive packets keep their other candidates.
+
+The time base counts ticks of ``TIME_PRESCALE + 1`` cycles. A port whose link
+has been down for ``HOQ_LIMIT`` ticks enters the drain state. Every packet
+queued for a drained port alone is discarded and counted as DISC_STRANDED
+within ``HOQ_LIMIT`` ticks plus 64 cycles of the link going down, however many
+are queued. New arrivals for it are discarded at lookup as DISC_DOWN. A packet
+that has been head of its lane for ``HOQ_LIMIT`` ticks is discarded as
+DISC_HOQ, and one that has been in the switch for ``LIFETIME`` ticks and is not
+yet committed as DISC_LIFETIME. A limit of 0 disables it. When the link comes
+up, the drain state ends and the link init handshake runs.
+
+Reset and initialization
+------------------------
+
+``i_rst_n`` low for at least one cycle resets all control state. After it
+rises, the forwarding tables are swept to invalid (4,096 cycles) and the
+buffer free lists are built (at most 512 cycles). ``STATUS.INIT_DONE`` rises
+when both are finished. Until then every port treats its link as down and an
+access to ``FT_DATA`` holds ``o_pready`` low. Every other register answers in
+the first cycle after reset. Register contents return to their reset values.
+
+A bit of ``PORT_RESET`` holds that port's receive link, lookup, buffer, ordering
+window and transmit link in reset. Its queued packets are discarded and counted
+as DISC_RESET, and a packet it is sending through the crossbar ends with a
+stomped CRC. Packets it had committed to other outputs and not started are
+cancelled and their credit is returned. Packets from other inputs to the port
+are handled as for a link down. Its configuration registers and counters are
+not reset. While the bit is set, the port accepts nothing from its PCS and
+sends nothing. When the bit is cleared, the free lists are rebuilt and the port
+runs the link init handshake with its partner.
+
+Concurrent requests
+-------------------
+
+=============================================== ====================================================
+Requests that meet                              Outcome
+=============================================== ====================================================
+A table write and a lookup of the same entry     The lookup sees the whole entry, old or new. A
+                                                 packet whose first beat arrives 8 or more cycles
+                                                 after the write's access phase sees the new entry.
+A table block rewritten while its packets wait   The packets keep the candidates read at lookup.
+Two inputs for one output                        One is granted. The order between them is free.
+Two VLs of one input for one output              One is granted, in VL arbitration order.
+A counter read while it counts                   The value includes every event counted before the
+                                                 access phase. An event in the same cycle may or may
+                                                 not be included.
+A reset during a transfer                        A packet in progress at the input is dropped. A
+                                                 packet in progress at an output ends with a stomped
+                                                 CRC.
+An access in the first cycle after reset         Completes normally with reset values.
+``PORT_RESET`` set while the port sends          As a reset during a transfer.
+``MTX_CTRL.GO`` written while busy               Ignored, ``o_pslverr`` high.
+``MRX_POP`` while the queue is empty             No effect.
+A packet for the full management queue           Dropped and counted as DISC_LOCAL_FULL.
+=============================================== ====================================================
+
+Registers
+---------
+
+Addresses are byte addresses. Every register is 32 bits. Reserved bits read
+as 0 and ignore writes. Global registers start at 0x00000. The registers of
+port ``p`` start at ``0x10000 + 0x800 * p``. The C header ``sw/iw_regs.h``
+defines every address and field.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+======= ================= ===== ============ =======================================================
+Offset  Name              Type  Reset        Fields
+======= ================= ===== ============ =======================================================
+0x000   ID                RO    0x49575357   Block identifier.
+0x004   BUILD             RO    build        [7:0] NUM_PORTS, [8] ADAPTIVE_EN, [9] RETRY_EN.
+0x008   STATUS            RO    0            [0] INIT_DONE.
+0x010   CFG               RW    0            [1:0] ADAPTIVE (A; 3 is taken as 2).
+0x014   TIME_PRESCALE     RW    0            [15:0] cycles per time-base tick, minus 1.
+0x018   HOQ_LIMIT         RW    0            [19:0] ticks; 0 disables.
+0x01C   LIFETIME          RW    0            [19:0] ticks; 0 disables.
+0x020   CTL_INTERVAL      RW    256          [15:0] cycles between control beats (16 or more).
+0x024   CTL_THRESHOLD     RW    8            [11:0] blocks.
+0x028   REPLAY_TIMEOUT    RW    4096         [15:0] cycles.
+0x030   IRQ_STATUS        W1C   0            Interrupt causes, see below.
+0x034   IRQ_ENABLE        RW    0            Same bits. ``o_irq`` = OR of status AND enable.
+0x040   PORT_RESET        RW    0            Bit p holds port p in reset.
+0x044   LINK_STATE_LO     RO    0            2 bits per port for ports 0 to 15 (0 DOWN, 1 INIT,
+                                             2 ACTIVE).
+0x048   LINK_STATE_HI     RO    0            Ports 16 to 31.
+0x04C   DRAIN             RO    0            Bit p: port p is in the drain state.
+0x050   FATAL             RO    0            Bit p: port p stopped on a fatal ECC error.
+0x100   FT_INDEX          RW    0            [13:0] entry index, [21:16] copy to read (port).
+0x104   FT_DATA           RW    0            Write: entry ``{[31] VALID, [5:0] PORT}`` to
+                                             FT_INDEX in every copy. Read: the entry at FT_INDEX
+                                             of the selected copy, with [8] CORRECTED and
+                                             [9] UNCORRECTABLE.
+0x200   ECC_LOG           RW    0            First ECC error: [31] VALID (write 1 to clear),
+                                             [30] DOUBLE, [18:16] SOURCE (0 table, 1 buffer,
+                                             2 replay, 3 pointer or descriptor), [5:0] PORT.
+0x210   CRC_LOG           RW    0            First receive CRC error: [31] VALID (write 1 to
+                                             clear), [5:0] PORT.
+0x300   MRX_STATUS        RO    0            [3:0] packets queued, [24:16] length in bytes of
+                                             the head packet, [15:10] its input port.
+0x304   MRX_POP           WO    n/a          Writing any value removes the head packet.
+0x308   MTX_CTRL          RW    0            [5:0] PORT, [24:16] LENGTH in bytes (64 to 256),
+                                             [31] GO (reads 1 while the packet waits).
+0x400   MRX_DATA[64]      RO    0            Head packet bytes 4w to 4w+3 at offset 0x400+4w,
+                                             least significant byte first.
+0x500   MTX_DATA[64]      RW    0            Transmit packet bytes, same layout.
+======= ================= ===== ============ =======================================================
+
+Interrupt causes (``IRQ_STATUS`` and ``IRQ_ENABLE``): [0] ECC single-bit error,
+[1] ECC double-bit error, [2] fatal port error, [3] receive CRC error, [4] a
+link went down, [5] management receive queue not empty, [6] management transmit
+done, [7] any discard.
+
+Per-port registers
+~~~~~~~~~~~~~~~~~~
+
+====== ================== ===== =========== =======================================================
+Offset Name               Type  Reset       Fields
+====== ================== ===== =========== =======================================================
+0x000  SL2VL_LO           RW    0x76543210  VL of SL s in bits [4s+3:4s], s = 0 to 7.
+0x004  SL2VL_HI           RW    0x76543210  SL 8 to 15, same layout.
+0x008  VL_ENABLE          RW    0xFF        [7:0] data VLs enabled on this output.
+0x00C  HIGH_LIMIT         RW    0           [7:0] high-priority limit in 4 KB units; 255 no
+                                            limit.
+0x040  ARB_HIGH[16]       RW    0           Entry e at 0x040+4e: [3:0] VL, [15:8] WEIGHT.
+0x080  ARB_LOW[16]        RW    see text    Entry e at 0x080+4e, same layout.
+0x0C0  RESERVED[8]        RW    80          Cells reserved for data VL v at 0x0C0+4v, [9:0].
+0x0E0  SHARED_MAX[8]      RW    128         Most shared cells VL v may hold, [9:0].
+0x100  MGMT_CELLS         RW    16          [9:0] cells of the management region.
+0x180  DISC_COUNT[16]     RO    0           Discards of reason r at 0x180+4r, 32 bits,
+                                            wrapping.
+0x1C0  ERR_COUNT[9]       RO    0           At 0x1C0+4i: CRC, LEN, RUNT, GIANT, FRAMING,
+                                            STOMP_RCVD, CTL_BAD, ECC_SINGLE, ECC_DOUBLE.
+0x200  RX_PKTS[9]         RO    0           Packets accepted on lane l (0 to 7 data, 8
+                                            management) at 0x200+4l.
+0x240  TX_PKTS[9]         RO    0           Packets sent on lane l at 0x240+4l.
+0x280  CREDIT[8]          RO    0           Credit available on data VL v of this output at
+                                            0x280+4v, [11:0].
+====== ================== ===== =========== =======================================================
+
+``ARB_LOW`` entries 0 to 7 reset to VL e with weight 4, so all eight data VLs
+share an output equally after reset. Other entries reset to weight 0.
+
+The buffer configuration (``RESERVED``, ``SHARED_MAX`` and ``MGMT_CELLS``) takes
+effect at the next reset of the port or of the block. The sum of ``RESERVED``
+and ``MGMT_CELLS`` must not exceed 1,024 cells. Cells not reserved form the
+shared pool. A VL needs at least 65 reserved cells to pass a 4,160-byte
+packet.
+
+Forwarding-table access
+~~~~~~~~~~~~~~~~~~~~~~~
+
+To write an entry, write ``FT_INDEX`` and then ``FT_DATA``. The entry is written
+atomically into every port's copy in the same cycle. To read, write
+``FT_INDEX`` with the index and the copy, then read ``FT_DATA``. The read holds
+``o_pready`` low until the selected copy has a cycle without a lookup, and while
+the tables initialize.
+
+Management queues
+~~~~~~~~~~~~~~~~~
+
+To send a management packet, write its bytes (header included, CRC bytes
+ignored) to ``MTX_DATA``, then write ``MTX_CTRL`` with the port, the length and
+GO set. The switch sends it on VL 15 of that port between data packets when
+the link is ACTIVE, computes its CRC, and clears GO when it has been sent. To
+receive, poll ``MRX_STATUS`` or enable interrupt cause 5, read ``MRX_DATA``
+and write ``MRX_POP``.
