@@ -1,0 +1,108 @@
+# Iwate-SW build and test
+
+include tools/tools.mk
+
+# Design builds
+TOP := iw_switch
+BUILDS := default base
+FILES_default := rtl/iw_switch.f
+FILES_base := rtl/iw_switch_base.f
+PARAMS_default :=
+PARAMS_base := ADAPTIVE_EN=0 RETRY_EN=0
+LINT_WAIVERS := rtl/lint.vlt
+
+# Tests
+UNIT_DIR := dv/unit
+UNITS := $(patsubst $(UNIT_DIR)/%/files.f,%,$(wildcard $(UNIT_DIR)/*/files.f))
+-include dv/tb/tests.mk
+TOP_TB_FILES ?= dv/tb/files.f
+KNOWN_FAILING := dv/tests/known_failing.txt
+SEED ?= 1
+JOBS ?= $(shell nproc)
+TEST_DIR := build/test
+SIM_DIR := build/sim/$(SIM)
+TIMEOUT ?= 600
+
+# A top-level test runs once per build, named <test>.<build>
+UNIT_RESULTS := $(UNITS:%=$(TEST_DIR)/%.result)
+TOP_RESULTS := $(foreach b,$(BUILDS),$(TOP_TESTS:%=$(TEST_DIR)/%.$(b).result))
+TEST_NAMES := $(patsubst $(TEST_DIR)/%.result,%,$(UNIT_RESULTS) $(TOP_RESULTS))
+test_of = $(basename $1)
+build_of = $(patsubst .%,%,$(suffix $1))
+
+# Open simulator
+# Random start values stand in for the reset-free state of silicon.
+ifeq ($(SIM),verilator)
+SIM_BUILD = verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+	-LDFLAGS -lz -Mdir $1 --top-module $2 $(addprefix -f ,$3) $(addprefix -G,$4)
+SIM_RUN = $1/V$2 +verilator+rand+reset+2 +verilator+seed+$(SEED) $5
+endif
+ifndef SIM_RUN
+$(error SIM=$(SIM) names no simulator known to this Makefile or tools/tools.mk)
+endif
+
+RUN_TEST = scripts/run_test $(TEST_DIR) $(TIMEOUT)
+SUMMARY = scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING)
+
+.PHONY: all lint test elab model check-tools clean FORCE
+.SECONDEXPANSION:
+
+all: lint test elab
+
+# Lint each build
+lint: $(BUILDS:%=lint-%)
+
+lint-%:
+	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $(TOP) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
+	slang -Werror --top $(TOP) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
+
+# Check each build with the synthesis lint
+elab: $(BUILDS:%=elab-%)
+
+elab-%:
+	$(call ELAB_CMD,$(TOP),$(FILES_$*),$(PARAMS_$*))
+
+# Run every test, then the summary
+test:
+	@rm -f $(TEST_DIR)/*.result $(TEST_DIR)/totals.txt
+	@$(if $(wildcard dv/tb/tests.mk),,echo "dv/tb/tests.mk not found")
+	@echo "running $(words $(UNIT_RESULTS)) unit and $(words $(TOP_RESULTS)) top-level tests, $(JOBS) jobs, SIM=$(SIM)"
+	@$(if $(TEST_NAMES),$(MAKE) --no-print-directory -j$(JOBS) $(UNIT_RESULTS) $(TOP_RESULTS),true)
+	@$(SUMMARY) $(TEST_NAMES)
+
+unit-%:
+	@rm -f $(TEST_DIR)/$*.result
+	@$(MAKE) --no-print-directory $(TEST_DIR)/$*.result
+	@$(SUMMARY) $*
+
+# Compile each testbench once
+# The outcome goes to build.status, so a failed build fails only its own tests.
+$(SIM_DIR)/unit-%/build.status: FORCE
+	@mkdir -p $(@D)
+	@echo "building tb_$*"
+	@$(call SIM_BUILD,$(@D),tb_$*,$(UNIT_DIR)/$*/files.f) > $(@D)/build.log 2>&1; echo $$? > $@
+
+$(SIM_DIR)/switch-%/build.status: FORCE
+	@mkdir -p $(@D)
+	@echo "building tb_switch ($* build)"
+	@$(call SIM_BUILD,$(@D),tb_switch,$(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*)) > $(@D)/build.log 2>&1; echo $$? > $@
+
+# Run one test
+$(UNIT_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/unit-%/build.status
+	@$(RUN_TEST) $* $* $(<D) $(call SIM_RUN,$(<D),tb_$*,$(UNIT_DIR)/$*/files.f,,+seed=$(SEED))
+
+$(TOP_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/switch-$$(call build_of,$$*)/build.status
+	@$(RUN_TEST) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_switch,$(FILES_$(call build_of,$*)) $(TOP_TB_FILES),$(PARAMS_$(call build_of,$*)),+test=$(call test_of,$*) +seed=$(SEED))
+
+model:
+	bash model/run.sh
+
+check-tools:
+	@for tool in verilator slang $(TEAM_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done; echo "tools found: verilator slang $(TEAM_TOOLS)"
+
+clean:
+	rm -rf build/test build/sim
+
+FORCE:
