@@ -1,0 +1,29 @@
+# Team tool commands
+
+# Tool commands
+POPPY := poppy
+GATESYN := gatesyn
+
+# Tools that the CI targets call
+TEAM_TOOLS := $(POPPY) $(GATESYN)
+
+# Default simulator
+SIM ?= poppy
+
+# Zlib for the DPI-C helpers
+# Poppy loads shared libraries by path only, so the path is asked of the compiler.
+ZLIB_SO := $(abspath $(shell $(CC) -print-file-name=libz.so))
+
+# Simulator commands
+# Both take: work folder, top, file lists, parameters (NAME=VALUE), and SIM_RUN plusargs.
+# The build step only parses and elaborates, so a compile error is reported once per testbench.
+ifeq ($(SIM),poppy)
+SIM_BUILD = $(POPPY) sim --lint-only --top $2 $(addprefix -f ,$3) $(addprefix -G,$4)
+SIM_RUN = $(POPPY) sim --top $2 $(addprefix -f ,$3) $(addprefix -G,$4) -sv_lib $(ZLIB_SO) $5
+endif
+
+# Synthesis lint with the chip rules
+# Without --no-latches the chip rules only warn of a latch. Name a clock-gate
+# wrapper in ELAB_BLACKBOX, because --no-latches refuses clock gates too.
+ELAB_BLACKBOX :=
+ELAB_CMD = $(GATESYN) lint --top $1 --rules chip --no-latches $(addprefix --blackbox ,$(ELAB_BLACKBOX)) $(addprefix -G,$3) -f $2
