@@ -1,0 +1,7 @@
+rtl/iw_pkg.sv
+rtl/iw_secded_enc.sv
+rtl/iw_secded_dec.sv
+rtl/iw_ram_1r1w.sv
+rtl/iw_fwd_table.sv
+rtl/iw_lookup.sv
+dv/unit/lookup/tb_lookup.sv

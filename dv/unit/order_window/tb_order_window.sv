@@ -1,0 +1,993 @@
+// Ordering window testbench
+module tb_order_window;
+  import iw_pkg::*;
+
+  parameter int NUM_PORTS = 8;
+  parameter bit ADAPTIVE_EN = 1;
+  parameter int CYCLES = 60_000;
+
+  localparam int CLOCK_HALF = 5;
+  localparam longint WATCHDOG_CYCLES = 200_000;
+  localparam int IDS = 2 ** CELL_W;
+  localparam int MAX_LIVE_IDS = IDS - 64;
+  localparam int HIST = 16;
+  localparam int EXPRESS_HOLD = 2;
+  localparam int DOOM_BOUND = NUM_LANES * SLOTS + ROUND_LAT + 4;
+  localparam longint NEVER = -1000;
+  localparam int TIME_START = 2 ** TIME_W - 3000;
+
+  // Packet states
+  localparam int ST_FREE = 0;
+  localparam int ST_QUEUED = 1;
+  localparam int ST_WINDOW = 2;
+  localparam int ST_COMMITTED = 3;
+  localparam int ST_DISCARDED = 4;
+  localparam int ST_RESET = 5;
+
+  // Clock and reset
+  logic clk;
+  logic rst_n;
+  logic port_rst;
+  longint cycle;
+  int unsigned seed;
+  int unsigned errors;
+  int exp_lat;
+
+  // Window ports
+  cfg_t cfg;
+  logic [TIME_W-1:0] time_now;
+  logic [NUM_LANES-1:0] q_valid;
+  desc_t [NUM_LANES-1:0] q_desc;
+  logic q_pop;
+  logic [LANE_W-1:0] q_pop_lane;
+  req_t [NUM_LANES-1:0] req;
+  req_t exp_req;
+  logic [LANE_W-1:0] exp_lane;
+  logic [NUM_LANES-1:0][SLOTS-1:0][GEN_W-1:0] slot_gen;
+  logic [NUM_LANES-1:0][SLOTS-1:0] slot_live;
+  commit_t commit;
+  logic [NUM_PORTS:0] out_avail;
+  logic [NUM_PORTS-1:0] drain;
+  logic free_valid;
+  logic [CELL_W-1:0] free_head;
+  logic [NUM_DISC-1:0] disc_evt;
+
+  iw_order_window #(
+      .PORT       (5),
+      .NUM_PORTS  (NUM_PORTS),
+      .ADAPTIVE_EN(ADAPTIVE_EN)
+  ) u_window (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_port_rst  (port_rst),
+      .i_cfg       (cfg),
+      .i_time      (time_now),
+      .i_q_valid   (q_valid),
+      .i_q_desc    (q_desc),
+      .o_q_pop     (q_pop),
+      .o_q_pop_lane(q_pop_lane),
+      .o_req       (req),
+      .o_exp       (exp_req),
+      .o_exp_lane  (exp_lane),
+      .o_slot_gen  (slot_gen),
+      .o_slot_live (slot_live),
+      .i_commit    (commit),
+      .i_out_avail (out_avail),
+      .i_drain     (drain),
+      .o_free_valid(free_valid),
+      .o_free_head (free_head),
+      .o_disc_evt  (disc_evt)
+  );
+
+  // One packet of the reference model, named by its head cell
+  typedef struct {
+    int state;
+    desc_t desc;
+    int lane;
+    int slot;
+    logic [GEN_W-1:0] gen;
+    longint last_round;
+    longint last_express;
+    longint head_from;
+    logic [TIME_W-1:0] head_stamp;
+    longint doom_since;
+    longint commit_cycle;
+  } pkt_t;
+
+  pkt_t pk[IDS];
+  int live_ids;
+
+  // Lane queues of the buffer model, and the window in arrival order
+  int queue[NUM_LANES][$];
+  int win[NUM_LANES][$];
+  int slot_pkt[NUM_LANES][SLOTS];
+  logic [GEN_W-1:0] slot_gen_seen[NUM_LANES][SLOTS];
+  int pending_fill[NUM_LANES];
+  int pop_wait[NUM_LANES];
+
+  // Input history by cycle
+  logic [TIME_W-1:0] time_hist[HIST];
+  logic [NUM_PORTS-1:0] drain_hist[HIST];
+  logic [NUM_PORTS:0] avail_hist[HIST];
+  logic [TIME_W-1:0] hoq_hist[HIST];
+  logic [TIME_W-1:0] life_hist[HIST];
+
+  // Allocator model
+  req_t req_hist[HIST][NUM_LANES];
+  req_t exp_prev;
+  logic [LANE_W-1:0] exp_lane_prev;
+  bit last_commit_valid;
+  int last_commit_lane;
+  int last_commit_port;
+  int expect_pick[NUM_LANES];
+  bit expect_valid;
+
+  // Traffic settings of the current phase
+  int gen_pct;
+  int adaptive_pct;
+  int bad_pct;
+  int old_pct;
+  int commit_pct;
+  int express_pct;
+  int blocks;
+  int pool[$];
+  int prescale;
+  int tick_count;
+  bit flushing;
+
+  // Statistics
+  longint n_gen;
+  longint n_pop;
+  longint n_commit;
+  longint n_express;
+  longint n_stale;
+  longint n_req;
+  longint n_exp_req;
+  longint n_disc[NUM_DISC];
+  longint n_reset_drop;
+  longint n_blocked;
+  longint n_chain;
+  bit last_commit_express;
+  longint n_adaptive_commit;
+
+  // Report a mismatch
+  task automatic fail(input string what);
+    errors++;
+    $error("tb_order_window cycle %0d: %s", cycle, what);
+    if (errors > 20) begin
+      $fatal(1, "tb_order_window: too many errors");
+    end
+  endtask
+
+  function automatic int hidx(input longint c);
+    return int'((c + HIST * 1000) % HIST);
+  endfunction
+
+  // Age of a stamp in ticks, modulo the time base
+  function automatic logic [TIME_W-1:0] age(input logic [TIME_W-1:0] now,
+                                            input logic [TIME_W-1:0] stamp);
+    return now - stamp;
+  endfunction
+
+  // Discard reason held by the window in cycle c (flags from the inputs of c - 1)
+  function automatic disc_e reason_at(input int id, input longint c);
+    int h;
+    bit stranded;
+    h = hidx(c - 1);
+    if (pk[id].desc.bad) begin
+      return DISC_BAD_PKT;
+    end
+    stranded = 1;
+    for (int k = 0; k < NUM_CAND; k++) begin
+      if (pk[id].desc.cand[k].valid &&
+          !(int'(pk[id].desc.cand[k].port) < NUM_PORTS &&
+            drain_hist[h][pk[id].desc.cand[k].port])) begin
+        stranded = 0;
+      end
+    end
+    if (stranded) begin
+      return DISC_STRANDED;
+    end
+    if (life_hist[h] != 0 && age(time_hist[h], pk[id].desc.arrival) >= life_hist[h]) begin
+      return DISC_LIFETIME;
+    end
+    if (hoq_hist[h] != 0 && pk[id].head_from != NEVER && pk[id].head_from <= c - 1 && age(
+            time_hist[h], pk[id].head_stamp
+        ) >= hoq_hist[h]) begin
+      return DISC_HOQ;
+    end
+    return DISC_NONE;
+  endfunction
+
+  // Offered and not yet back from its round or express hold at decision cycle c
+  function automatic bit in_flight(input int id, input longint c);
+    return (c - pk[id].last_round <= ROUND_LAT) || (c - pk[id].last_express <= EXPRESS_HOLD);
+  endfunction
+
+  // Check the order rule for a packet against the older packets of its lane
+  function automatic bit blocked_by_older(input int id, input longint c);
+    int l;
+    l = pk[id].lane;
+    if (pk[id].desc.adaptive) begin
+      return 0;
+    end
+    for (int i = 0; i < win[l].size(); i++) begin
+      int o;
+      o = win[l][i];
+      if (o == id) begin
+        return 0;
+      end
+      if ((pk[o].state == ST_WINDOW || (pk[o].state == ST_COMMITTED &&
+                                        pk[o].commit_cycle == c)) &&
+          pk[o].desc.block == pk[id].desc.block) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit has_avail(input int id, input logic [NUM_PORTS:0] avail);
+    for (int k = 0; k < NUM_CAND; k++) begin
+      if (pk[id].desc.cand[k].valid && int'(pk[id].desc.cand[k].port) <= NUM_PORTS &&
+          avail[pk[id].desc.cand[k].port]) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Compare the fields a request carries with the packet
+  task automatic check_req_fields(input string what, input req_t r, input int id);
+    if (r.slot != SLOT_W'(pk[id].slot) || r.gen != pk[id].gen) begin
+      fail($sformatf(
+           "%s: slot %0d gen %0d, packet %0d holds slot %0d gen %0d",
+           what,
+           r.slot,
+           r.gen,
+           id,
+           pk[id].slot,
+           pk[id].gen
+           ));
+    end
+    if (r.head != CELL_W'(id) || r.beats != pk[id].desc.beats ||
+        r.credits != pk[id].desc.credits || r.adaptive != pk[id].desc.adaptive) begin
+      fail($sformatf("%s: fields of packet %0d differ", what, id));
+    end
+  endtask
+
+  // Make a random descriptor for a lane
+  function automatic desc_t new_desc(input int lane, input int id);
+    desc_t d;
+    int n;
+    d = '0;
+    d.lane = LANE_W'(lane);
+    d.head = CELL_W'(id);
+    d.beats = BEATS_W'($urandom_range(33, 1));
+    d.credits = PKT_CREDITS_W'($urandom_range(65, 1));
+    d.block = LID_W'($urandom_range(blocks - 1) * 4);
+    d.bad = ($urandom_range(99) < bad_pct);
+    d.arrival = time_now - TIME_W'(($urandom_range(99) < old_pct) ? $urandom_range(400) : 0);
+    d.adaptive = ADAPTIVE_EN && lane != MGMT_LANE && ($urandom_range(99) < adaptive_pct);
+    n = d.adaptive ? (($urandom_range(1) == 0) ? 2 : 4) : 1;
+    for (int k = 0; k < n; k++) begin
+      d.cand[k].valid = (k == 0) || ($urandom_range(99) < 80);
+      if (lane == MGMT_LANE) begin
+        d.cand[k].port = ($urandom_range(2) == 0) ? PORT_W'(NUM_PORTS) :
+            PORT_W'(pool[$urandom_range(pool.size()-1)]);
+        d.cand[k].vl = MGMT_VL;
+      end else begin
+        d.cand[k].port = PORT_W'(pool[$urandom_range(pool.size()-1)]);
+        d.cand[k].vl   = VL_W'($urandom_range(7));
+      end
+    end
+    // Some adaptive packets lose their first candidate at lookup
+    if (d.adaptive && $urandom_range(9) == 0) begin
+      d.cand[0].valid = 1'b0;
+      d.cand[1].valid = 1'b1;
+    end
+    return d;
+  endfunction
+
+  // Find a free head cell for a new packet
+  function automatic int new_id();
+    int id;
+    for (int t = 0; t < 64; t++) begin
+      id = $urandom_range(IDS - 1);
+      if (pk[id].state == ST_FREE) begin
+        return id;
+      end
+    end
+    for (int i = 0; i < IDS; i++) begin
+      if (pk[i].state == ST_FREE) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Drop every packet of the port on a port reset
+  task automatic drop_all();
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int i = 0; i < queue[l].size(); i++) begin
+        pk[queue[l][i]].state = ST_FREE;
+        live_ids--;
+        n_reset_drop++;
+      end
+      for (int i = 0; i < win[l].size(); i++) begin
+        if (pk[win[l][i]].state == ST_WINDOW) begin
+          pk[win[l][i]].state = ST_FREE;
+          live_ids--;
+          n_reset_drop++;
+        end
+      end
+      if (pending_fill[l] >= 0) begin
+        pk[pending_fill[l]].state = ST_FREE;
+        live_ids--;
+        n_reset_drop++;
+      end
+      queue[l].delete();
+      win[l].delete();
+      pending_fill[l] = -1;
+      pop_wait[l] = 0;
+      for (int s = 0; s < SLOTS; s++) begin
+        slot_pkt[l][s] = -1;
+        slot_gen_seen[l][s] = '0;
+      end
+    end
+    for (int h = 0; h < HIST; h++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        req_hist[h][l] = '0;
+      end
+    end
+    exp_prev = '0;
+    last_commit_valid = 0;
+    expect_valid = 0;
+  endtask
+
+  // Start a new traffic phase
+  task automatic new_phase(input int phase);
+    int n_pool;
+    gen_pct = $urandom_range(12, 1);
+    adaptive_pct = $urandom_range(100);
+    bad_pct = $urandom_range(3);
+    old_pct = $urandom_range(5);
+    commit_pct = $urandom_range(100, 10);
+    express_pct = $urandom_range(100, 30);
+    blocks = $urandom_range(8, 1);
+    prescale = $urandom_range(3);
+    cfg.hoq_limit = ($urandom_range(99) < 30) ? '0 : TIME_W'($urandom_range(500, 5));
+    cfg.lifetime = ($urandom_range(99) < 30) ? '0 : TIME_W'($urandom_range(3000, 100));
+    pool.delete();
+    n_pool = $urandom_range(NUM_PORTS, 1);
+    for (int i = 0; i < n_pool; i++) begin
+      pool.push_back($urandom_range(NUM_PORTS - 1));
+    end
+    // Vary availability and drain, sometimes draining every output of the pool together
+    for (int p = 0; p <= NUM_PORTS; p++) begin
+      out_avail[p] = ($urandom_range(99) < 75);
+    end
+    drain = '0;
+    if (phase % 3 == 2) begin
+      foreach (pool[i]) begin
+        drain[pool[i]] = 1'b1;
+      end
+    end else if ($urandom_range(1) == 0) begin
+      drain[$urandom_range(NUM_PORTS-1)] = 1'b1;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (drain[p]) begin
+        out_avail[p] = 1'b0;
+      end
+    end
+    out_avail[NUM_PORTS] = 1'b1;
+    $display(
+        "tb_order_window: phase %0d at cycle %0d: load %0d%%, adaptive %0d%%, %0d blocks, %0d outputs, drain %b, hoq %0d, lifetime %0d",
+        phase, cycle, gen_pct, adaptive_pct, blocks, pool.size(), drain, cfg.hoq_limit,
+        cfg.lifetime);
+  endtask
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #CLOCK_HALF clk = ~clk;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "tb_order_window: watchdog at cycle %0d", cycle);
+    end
+  end
+
+  // One cycle of the testbench, at the falling edge
+  task automatic step(input bit reset_now);
+    int h;
+    int committed_id;
+    bit did_commit;
+
+    h = hidx(cycle);
+    committed_id = -1;
+    port_rst = reset_now;
+    #1;
+
+    // Outputs must be quiet during a port reset
+    if (reset_now) begin
+      if (q_pop || free_valid || disc_evt != '0 || slot_live != '0 || exp_req.valid) begin
+        fail("window active during a port reset");
+      end
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (req[l].valid) begin
+          fail("request during a port reset");
+        end
+      end
+    end
+
+    // Take the discard decided in the previous cycle
+    if (!reset_now && free_valid) begin
+      int id;
+      disc_e want;
+      id = int'(free_head);
+      if (pk[id].state != ST_WINDOW) begin
+        fail($sformatf("free of packet %0d in state %0d", id, pk[id].state));
+      end else begin
+        want = reason_at(id, cycle - 1);
+        if (disc_evt != (NUM_DISC'(1) << want) || want == DISC_NONE) begin
+          fail($sformatf(
+               "packet %0d discarded with events %b, expected reason %0d", id, disc_evt, want));
+        end
+        if (in_flight(id, cycle - 1)) begin
+          fail($sformatf("packet %0d discarded while in flight", id));
+        end
+        n_disc[want]++;
+        pk[id].state = ST_DISCARDED;
+        slot_pkt[pk[id].lane][pk[id].slot] = -1;
+        for (int i = 0; i < win[pk[id].lane].size(); i++) begin
+          if (win[pk[id].lane][i] == id) begin
+            win[pk[id].lane].delete(i);
+            break;
+          end
+        end
+        pk[id].state = ST_FREE;
+        live_ids--;
+      end
+    end else if (!reset_now && disc_evt != '0) begin
+      fail("discard event without a free");
+    end
+
+    // Learn the slot of each packet popped in the previous cycle
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (pending_fill[l] >= 0 && !reset_now) begin
+        int id;
+        int found;
+        id = pending_fill[l];
+        found = -1;
+        for (int s = 0; s < SLOTS; s++) begin
+          if (slot_live[l][s] && slot_pkt[l][s] < 0) begin
+            if (found >= 0) begin
+              fail($sformatf("lane %0d: two slots filled at once", l));
+            end
+            found = s;
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf("lane %0d: popped packet %0d found no slot", l, id));
+        end else begin
+          if (slot_gen[l][found] == slot_gen_seen[l][found]) begin
+            fail($sformatf(
+                 "lane %0d slot %0d: generation %0d did not change at refill",
+                 l,
+                 found,
+                 slot_gen[l][found]
+                 ));
+          end
+          slot_gen_seen[l][found] = slot_gen[l][found];
+          slot_pkt[l][found] = id;
+          pk[id].slot = found;
+          pk[id].gen = slot_gen[l][found];
+          pk[id].state = ST_WINDOW;
+          win[l].push_back(id);
+        end
+        pending_fill[l] = -1;
+      end
+    end
+
+    // Note the cycle each packet becomes head of its lane
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (win[l].size() > 0 && pk[win[l][0]].head_from == NEVER) begin
+        pk[win[l][0]].head_from  = cycle;
+        pk[win[l][0]].head_stamp = time_hist[hidx(cycle-1)];
+      end
+    end
+
+    // Compare slot state with the model
+    if (!reset_now) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          if (slot_live[l][s] != (slot_pkt[l][s] >= 0)) begin
+            fail($sformatf(
+                 "lane %0d slot %0d: live %0d, model %0d", l, s, slot_live[l][s], slot_pkt[l][s]));
+          end else if (slot_live[l][s] && slot_gen[l][s] != pk[slot_pkt[l][s]].gen) begin
+            fail($sformatf("lane %0d slot %0d: generation changed while live", l, s));
+          end
+        end
+      end
+    end
+
+    // Check each request against the pick of the previous cycle
+    for (int l = 0; l < NUM_LANES && !reset_now; l++) begin
+      if (expect_valid && expect_pick[l] >= 0) begin
+        int id;
+        id = expect_pick[l];
+        if (!req[l].valid) begin
+          fail($sformatf("lane %0d: no request, expected packet %0d", l, id));
+        end else begin
+          check_req_fields($sformatf("lane %0d request", l), req[l], id);
+          for (int k = 0; k < NUM_CAND; k++) begin
+            bit want;
+            want = pk[id].desc.cand[k].valid && avail_hist[hidx(cycle-1)][pk[id].desc.cand[k].port];
+            if (req[l].cand[k].valid != want || (want &&
+                (req[l].cand[k].port != pk[id].desc.cand[k].port ||
+                 req[l].cand[k].vl != pk[id].desc.cand[k].vl))) begin
+              fail($sformatf("lane %0d request: candidate %0d wrong", l, k));
+            end
+          end
+          if (cycle - pk[id].last_round <= ROUND_LAT) begin
+            fail($sformatf("lane %0d: packet %0d offered again inside its round", l, id));
+          end
+          pk[id].last_round = cycle;
+          n_req++;
+        end
+      end else if (req[l].valid) begin
+        int id;
+        id = slot_pkt[l][req[l].slot];
+        fail($sformatf(
+             "lane %0d: request for slot %0d (packet %0d), none expected", l, req[l].slot, id));
+      end
+    end
+
+    // Check the express request after the commit of the previous cycle
+    if (!reset_now) begin
+      int want_id;
+      int want_k;
+      want_id = -1;
+      want_k  = -1;
+      if (last_commit_valid && win[last_commit_lane].size() > 0) begin
+        int id;
+        id = win[last_commit_lane][0];
+        if (reason_at(id, cycle) == DISC_NONE) begin
+          for (int k = NUM_CAND - 1; k >= 0; k--) begin
+            if (pk[id].desc.cand[k].valid && int'(pk[id].desc.cand[k].port) == last_commit_port)
+            begin
+              want_k = k;
+            end
+          end
+          if (want_k >= 0) begin
+            want_id = id;
+          end
+        end
+      end
+      if (want_id >= 0) begin
+        if (!exp_req.valid || int'(exp_lane) != last_commit_lane) begin
+          fail($sformatf("no express request for packet %0d of lane %0d", want_id, last_commit_lane
+               ));
+        end else begin
+          check_req_fields("express", exp_req, want_id);
+          for (int k = 0; k < NUM_CAND; k++) begin
+            if (exp_req.cand[k].valid != (k == want_k)) begin
+              fail($sformatf("express candidate %0d wrong", k));
+            end
+          end
+          if (exp_req.cand[want_k].port != pk[want_id].desc.cand[want_k].port ||
+              exp_req.cand[want_k].vl != pk[want_id].desc.cand[want_k].vl) begin
+            fail("express candidate fields wrong");
+          end
+          if (!pk[want_id].desc.adaptive && blocked_by_older(want_id, cycle)) begin
+            fail("express request breaks the order rule");
+          end
+          pk[want_id].last_express = cycle;
+          n_exp_req++;
+        end
+      end else if (exp_req.valid) begin
+        fail($sformatf(
+             "express request for lane %0d slot %0d, none expected", exp_lane, exp_req.slot));
+      end
+    end
+
+    // Check that every doomed packet leaves in time
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int i = 0; i < win[l].size(); i++) begin
+        int id;
+        id = win[l][i];
+        if (reason_at(id, cycle) != DISC_NONE) begin
+          if (pk[id].doom_since == NEVER) begin
+            pk[id].doom_since = cycle;
+          end else if (cycle - pk[id].doom_since > DOOM_BOUND) begin
+            fail($sformatf(
+                 "packet %0d waits %0d cycles with discard reason %0d",
+                 id,
+                 cycle - pk[id].doom_since,
+                 reason_at(
+                     id, cycle
+                 )
+                 ));
+            pk[id].doom_since = cycle;
+          end
+        end else begin
+          pk[id].doom_since = NEVER;
+        end
+      end
+    end
+
+    // Drive the inputs of this cycle: time, drain, availability
+    if (!reset_now && !flushing && $urandom_range(999) < 5) begin
+      out_avail[$urandom_range(NUM_PORTS-1)] = ($urandom_range(99) < 70);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (drain[p]) begin
+          out_avail[p] = 1'b0;
+        end
+      end
+    end
+    tick_count++;
+    if (tick_count > prescale) begin
+      tick_count = 0;
+      time_now   = time_now + TIME_W'(1);
+    end
+    time_hist[h] = time_now;
+    drain_hist[h] = drain;
+    avail_hist[h] = out_avail;
+    hoq_hist[h] = cfg.hoq_limit;
+    life_hist[h] = cfg.lifetime;
+
+    // Commit a round match, else the express request
+    commit = '0;
+    did_commit = 0;
+    if (!reset_now && $urandom_range(99) < commit_pct) begin
+      int   lanes[$];
+      int   l;
+      req_t r;
+      for (int i = 0; i < NUM_LANES; i++) begin
+        if (req_hist[hidx(cycle-ROUND_LAT)][i].valid) begin
+          lanes.push_back(i);
+        end
+      end
+      if (lanes.size() > 0) begin
+        int choices[$];
+        l = lanes[$urandom_range(lanes.size()-1)];
+        r = req_hist[hidx(cycle-ROUND_LAT)][l];
+        if (!slot_live[l][r.slot] || slot_gen[l][r.slot] != r.gen) begin
+          n_stale++;
+        end else begin
+          for (int k = 0; k < NUM_CAND; k++) begin
+            if (r.cand[k].valid) begin
+              choices.push_back(k);
+            end
+          end
+          commit.valid = 1'b1;
+          commit.lane = LANE_W'(l);
+          commit.slot = r.slot;
+          commit.cand = CAND_W'(choices[$urandom_range(choices.size()-1)]);
+          commit.express = 1'b0;
+          did_commit = 1;
+        end
+      end
+    end
+    if (!reset_now && !did_commit) begin
+      req_t r;
+      int   l;
+      r = (exp_lat == 0) ? exp_req : exp_prev;
+      l = (exp_lat == 0) ? int'(exp_lane) : int'(exp_lane_prev);
+      if (r.valid && $urandom_range(99) < express_pct) begin
+        if (!slot_live[l][r.slot] || slot_gen[l][r.slot] != r.gen) begin
+          n_stale++;
+        end else begin
+          commit.valid = 1'b1;
+          commit.lane = LANE_W'(l);
+          commit.slot = r.slot;
+          commit.express = 1'b1;
+          for (int k = 0; k < NUM_CAND; k++) begin
+            if (r.cand[k].valid) begin
+              commit.cand = CAND_W'(k);
+            end
+          end
+          did_commit = 1;
+          n_express++;
+          n_chain += last_commit_valid && last_commit_express;
+        end
+      end
+    end
+    exp_prev = exp_req;
+    exp_lane_prev = exp_lane;
+
+    // Apply the commit to the model and check the order rule
+    last_commit_valid = 0;
+    if (did_commit) begin
+      int l;
+      int id;
+      l  = int'(commit.lane);
+      id = slot_pkt[l][commit.slot];
+      if (id < 0 || pk[id].state != ST_WINDOW) begin
+        fail($sformatf("commit of lane %0d slot %0d with no packet", l, commit.slot));
+      end else begin
+        for (int i = 0; i < win[l].size(); i++) begin
+          int o;
+          o = win[l][i];
+          if (o == id) begin
+            break;
+          end
+          if (!pk[id].desc.adaptive && pk[o].desc.block == pk[id].desc.block) begin
+            fail($sformatf("deterministic packet %0d committed past older packet %0d", id, o));
+          end
+          n_blocked += pk[id].desc.adaptive && pk[o].desc.block == pk[id].desc.block;
+        end
+        pk[id].state = ST_COMMITTED;
+        pk[id].commit_cycle = cycle;
+        slot_pkt[l][commit.slot] = -1;
+        committed_id = id;
+        n_commit++;
+        n_adaptive_commit += pk[id].desc.adaptive;
+        last_commit_valid = 1;
+        last_commit_express = commit.express;
+        last_commit_lane = l;
+        last_commit_port = int'(pk[id].desc.cand[commit.cand].port);
+      end
+    end
+
+    // Generate new packets and present the lane queues
+    if (!reset_now && !flushing) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if ($urandom_range(99) < gen_pct && live_ids < MAX_LIVE_IDS) begin
+          int id;
+          id = new_id();
+          pk[id] = '{
+              state: ST_QUEUED,
+              desc: new_desc(l, id),
+              lane: l,
+              slot: -1,
+              gen: '0,
+              last_round: NEVER,
+              last_express: NEVER,
+              head_from: NEVER,
+              head_stamp: '0,
+              doom_since: NEVER,
+              commit_cycle: NEVER
+          };
+          queue[l].push_back(id);
+          live_ids++;
+          n_gen++;
+        end
+      end
+    end
+    for (int l = 0; l < NUM_LANES; l++) begin
+      q_valid[l] = !reset_now && queue[l].size() > 0;
+      q_desc[l]  = q_valid[l] ? pk[queue[l][0]].desc : '0;
+    end
+
+    // Record requests for the rounds
+    for (int l = 0; l < NUM_LANES; l++) begin
+      req_hist[h][l] = reset_now ? '0 : req[l];
+    end
+
+    // Let the pop settle, then take it
+    #1;
+    if (!reset_now) begin
+      int room[NUM_LANES];
+      for (int l = 0; l < NUM_LANES; l++) begin
+        room[l] = SLOTS - win[l].size();
+        for (int i = 0; i < win[l].size(); i++) begin
+          if (pk[win[l][i]].state != ST_WINDOW && pk[win[l][i]].commit_cycle != cycle) begin
+            room[l]++;
+          end
+        end
+      end
+      if (q_pop) begin
+        int l;
+        l = int'(q_pop_lane);
+        if (l >= NUM_LANES || queue[l].size() == 0) begin
+          fail($sformatf("pop of empty lane %0d", l));
+        end else if (room[l] <= 0) begin
+          fail($sformatf("pop for lane %0d with no free slot", l));
+        end else begin
+          pending_fill[l] = queue[l].pop_front();
+          n_pop++;
+        end
+      end
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (queue[l].size() > 0 && room[l] > 0) begin
+          if (q_pop && int'(q_pop_lane) == l) begin
+            pop_wait[l] = 0;
+          end else begin
+            pop_wait[l]++;
+            if (!q_pop) begin
+              fail($sformatf("lane %0d waits with room and nothing is popped", l));
+            end
+            if (pop_wait[l] > NUM_LANES) begin
+              fail($sformatf("lane %0d passed over %0d times", l, pop_wait[l]));
+            end
+          end
+        end else begin
+          pop_wait[l] = 0;
+        end
+      end
+    end else if (q_pop) begin
+      fail("pop during a port reset");
+    end
+
+    // Work out the request the window must present next cycle
+    expect_valid = !reset_now;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      expect_pick[l] = -1;
+      for (int i = 0; i < win[l].size(); i++) begin
+        int id;
+        id = win[l][i];
+        if (pk[id].state == ST_WINDOW && expect_pick[l] < 0 && !blocked_by_older(
+                id, cycle
+            ) && reason_at(
+                id, cycle
+            ) == DISC_NONE && !in_flight(
+                id, cycle
+            ) && has_avail(
+                id, out_avail
+            )) begin
+          expect_pick[l] = id;
+        end
+      end
+    end
+
+    // Retire the committed packet from the model
+    if (committed_id >= 0) begin
+      int l;
+      l = pk[committed_id].lane;
+      for (int i = 0; i < win[l].size(); i++) begin
+        if (win[l][i] == committed_id) begin
+          win[l].delete(i);
+          break;
+        end
+      end
+      pk[committed_id].state = ST_FREE;
+      live_ids--;
+    end
+
+    // Drop everything on a port reset
+    if (reset_now) begin
+      drop_all();
+    end
+  endtask
+
+  // Run the phases, the resets and the final flush
+  initial begin
+    int phase;
+    bit reset_now;
+    longint reset_at[$];
+    longint flush_start;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("exp_lat=%d", exp_lat)) begin
+      exp_lat = 0;
+    end
+    void'($urandom(seed));
+    $display("tb_order_window: seed %0d, %0d ports, adaptive %0d, express commit after %0d", seed,
+             NUM_PORTS, ADAPTIVE_EN, exp_lat);
+
+    cycle = 0;
+    errors = 0;
+    live_ids = 0;
+    rst_n = 1'b0;
+    port_rst = 1'b0;
+    cfg = '0;
+    time_now = TIME_W'(TIME_START);
+    q_valid = '0;
+    q_desc = '0;
+    commit = '0;
+    out_avail = '1;
+    drain = '0;
+    flushing = 0;
+    tick_count = 0;
+    for (int i = 0; i < IDS; i++) begin
+      pk[i].state = ST_FREE;
+    end
+    for (int h = 0; h < HIST; h++) begin
+      time_hist[h]  = time_now;
+      drain_hist[h] = '0;
+      avail_hist[h] = '1;
+      hoq_hist[h]   = '0;
+      life_hist[h]  = '0;
+    end
+    drop_all();
+    new_phase(0);
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_gen[l][s] != '0 || slot_live[l][s]) begin
+          fail("window not empty after reset");
+        end
+      end
+    end
+
+    // Port resets at fixed points in the run
+    reset_at = '{CYCLES / 5, CYCLES / 2, (4 * CYCLES) / 5};
+
+    phase = 0;
+    for (int c = 0; c < CYCLES; c++) begin
+      if (c % 1500 == 1499) begin
+        phase++;
+        new_phase(phase);
+      end
+      reset_now = 0;
+      foreach (reset_at[i]) begin
+        if (c >= reset_at[i] && c < reset_at[i] + 3 + i * 3) begin
+          reset_now = 1;
+        end
+      end
+      if (c % 5000 == 0) begin
+        $display(
+            "tb_order_window: cycle %0d, %0d packets, %0d commits (%0d express), %0d discards, %0d stale",
+            c, n_gen, n_commit, n_express,
+            n_disc[DISC_BAD_PKT] + n_disc[DISC_HOQ] + n_disc[DISC_LIFETIME] + n_disc[DISC_STRANDED],
+            n_stale);
+      end
+      // Check the generations right after each port reset
+      if (!reset_now && port_rst) begin
+        port_rst = 1'b0;
+        #1;
+        for (int l = 0; l < NUM_LANES; l++) begin
+          for (int s = 0; s < SLOTS; s++) begin
+            if (slot_gen[l][s] != '0) begin
+              fail("generation not restarted by the port reset");
+            end
+          end
+        end
+      end
+      step(reset_now);
+      @(negedge clk);
+      cycle++;
+    end
+
+    // Flush: everything available, commit every match
+    flushing = 1;
+    commit_pct = 100;
+    express_pct = 100;
+    drain = '0;
+    out_avail = '1;
+    cfg.hoq_limit = '0;
+    flush_start = cycle;
+    while (live_ids > 0) begin
+      step(0);
+      @(negedge clk);
+      cycle++;
+      if (cycle - flush_start > 20000) begin
+        fail($sformatf("%0d packets left after the flush", live_ids));
+        break;
+      end
+    end
+
+    $display(
+        "tb_order_window: %0d packets, %0d popped, %0d commits, %0d express (%0d after an express)",
+        n_gen, n_pop, n_commit, n_express, n_chain);
+    $display("tb_order_window: %0d requests, %0d express requests, %0d stale matches dropped",
+             n_req, n_exp_req, n_stale);
+    $display(
+        "tb_order_window: discards bad %0d, hoq %0d, lifetime %0d, stranded %0d, reset drops %0d",
+        n_disc[DISC_BAD_PKT], n_disc[DISC_HOQ], n_disc[DISC_LIFETIME], n_disc[DISC_STRANDED],
+        n_reset_drop);
+    $display("tb_order_window: %0d adaptive commits, %0d adaptive passes of an older same block",
+             n_adaptive_commit, n_blocked);
+
+    // Require that every path was taken
+    if (n_commit == 0 || n_express == 0 || n_chain == 0 || n_stale == 0 ||
+        n_disc[DISC_BAD_PKT] == 0 || n_disc[DISC_HOQ] == 0 || n_disc[DISC_LIFETIME] == 0 ||
+        n_disc[DISC_STRANDED] == 0 || n_reset_drop == 0 ||
+        (ADAPTIVE_EN && (n_adaptive_commit == 0 || n_blocked == 0))) begin
+      fail("a path was never taken");
+    end
+    if (errors != 0) begin
+      $fatal(1, "tb_order_window: %0d errors", errors);
+    end
+    $display("TEST order_window PASSED");
+    $finish;
+  end
+
+endmodule

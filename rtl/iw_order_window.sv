@@ -1,0 +1,301 @@
+// Ordering window
+module iw_order_window
+  import iw_pkg::*;
+#(
+    parameter int PORT = 0,
+    parameter int NUM_PORTS = 32,
+    parameter bit ADAPTIVE_EN = 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_port_rst,
+
+    // Configuration and time base
+    input cfg_t              i_cfg,
+    input logic [TIME_W-1:0] i_time,
+
+    // Lane queues of the input buffer
+    input  logic  [NUM_LANES-1:0] i_q_valid,
+    input  desc_t [NUM_LANES-1:0] i_q_desc,
+    output logic                  o_q_pop,
+    output logic  [   LANE_W-1:0] o_q_pop_lane,
+
+    // Allocator requests and slot state
+    output req_t [NUM_LANES-1:0]                       o_req,
+    output req_t                                       o_exp,
+    output logic [   LANE_W-1:0]                       o_exp_lane,
+    output logic [NUM_LANES-1:0][SLOTS-1:0][GEN_W-1:0] o_slot_gen,
+    output logic [NUM_LANES-1:0][SLOTS-1:0]            o_slot_live,
+
+    // Allocator commits and output state
+    input commit_t               i_commit,
+    input logic    [NUM_PORTS:0] i_out_avail,
+
+    // Drain state from the error monitor
+    input logic [NUM_PORTS-1:0] i_drain,
+
+    // Discards
+    output logic                o_free_valid,
+    output logic [  CELL_W-1:0] o_free_head,
+    output logic [NUM_DISC-1:0] o_disc_evt
+);
+
+  localparam int ALL_SLOTS = NUM_LANES * SLOTS;
+  localparam int LANE_IDX_W = $clog2(NUM_LANES);
+  localparam int ALL_IDX_W = $clog2(ALL_SLOTS);
+
+  if (NUM_PORTS < 2 || NUM_PORTS > MAX_PORTS) begin : g_ports_check
+    $error(
+        "port %0d: iw_order_window needs NUM_PORTS of 2 to %0d, not %0d", PORT, MAX_PORTS, NUM_PORTS
+    );
+  end
+
+  if (SLOTS != 2 ** SLOT_W) begin : g_slots_check
+    $error("port %0d: iw_order_window needs SLOTS to fill SLOT_W", PORT);
+  end
+
+  logic                                              rst_n;
+
+  // Refill
+  logic  [    NUM_LANES-1:0]                         has_free;
+  logic  [    NUM_LANES-1:0]                         fill_req;
+  logic  [    NUM_LANES-1:0]                         fill_grant;
+  logic  [   LANE_IDX_W-1:0]                         fill_idx;
+  logic                                              fill_any;
+
+  // Commit and express
+  logic                                              commit_ok;
+  logic  [    NUM_LANES-1:0][PORT_W-1:0]             commit_port;
+  logic  [       PORT_W-1:0]                         lane_port;
+  logic                                              exp_pend_r;
+  logic  [       LANE_W-1:0]                         exp_lane_r;
+  logic  [       PORT_W-1:0]                         exp_port_r;
+  req_t  [    NUM_LANES-1:0]                         lane_exp;
+  req_t  [    NUM_LANES-1:0]                         lane_req;
+  logic  [    NUM_LANES-1:0][ SLOTS-1:0]             lane_live;
+  req_t                                              exp_req;
+
+  // Discard
+  logic  [    NUM_LANES-1:0][ SLOTS-1:0]             disc_req;
+  disc_e [    NUM_LANES-1:0][ SLOTS-1:0]             disc_reason;
+  logic  [    NUM_LANES-1:0][ SLOTS-1:0][CELL_W-1:0] slot_head;
+  logic  [    ALL_SLOTS-1:0]                         disc_flat;
+  logic  [    ALL_SLOTS-1:0]                         disc_grant;
+  logic  [    ALL_IDX_W-1:0]                         disc_idx;
+  logic                                              disc_any;
+  logic  [   LANE_IDX_W-1:0]                         disc_lane;
+  logic  [       SLOT_W-1:0]                         disc_slot;
+  logic  [       CELL_W-1:0]                         disc_head;
+  logic  [$bits(disc_e)-1:0]                         disc_why;
+  logic                                              free_valid_r;
+  logic  [       CELL_W-1:0]                         free_head_r;
+  logic  [     NUM_DISC-1:0]                         disc_evt_r;
+
+  logic                                              unused_bits;
+
+  // Treat a per-port reset as a reset of the whole window
+  assign rst_n = i_rst_n && !i_port_rst;
+
+  // Mark the settings and grant vectors left unread
+  assign unused_bits = ^{i_cfg, i_commit.express, fill_grant};
+
+  // Refill one slot a cycle, rotating over lanes with room and a packet
+  assign fill_req    = has_free & i_q_valid;
+
+  iw_rr_arb #(
+      .N(NUM_LANES)
+  ) u_fill_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (rst_n),
+      .i_req      (fill_req),
+      .i_update   (1'b1),
+      .o_grant    (fill_grant),
+      .o_grant_idx(fill_idx)
+  );
+
+  assign fill_any     = (fill_req != '0) && !i_port_rst;
+  assign o_q_pop      = fill_any;
+  assign o_q_pop_lane = LANE_W'(fill_idx);
+
+  // Accept commits only for lanes that exist
+  assign commit_ok    = i_commit.valid && !i_port_rst && (i_commit.lane < LANE_W'(NUM_LANES));
+
+  // Lanes
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    iw_order_lane #(
+        .PORT       (PORT),
+        .LANE       (l),
+        .NUM_PORTS  (NUM_PORTS),
+        .ADAPTIVE_EN(ADAPTIVE_EN)
+    ) u_lane (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_port_rst   (i_port_rst),
+        .i_hoq_limit  (i_cfg.hoq_limit),
+        .i_lifetime   (i_cfg.lifetime),
+        .i_time       (i_time),
+        .i_drain      (i_drain),
+        .i_out_avail  (i_out_avail),
+        .o_has_free   (has_free[l]),
+        .i_fill       (fill_any && (fill_idx == LANE_IDX_W'(l))),
+        .i_fill_desc  (i_q_desc[l]),
+        .i_commit     (commit_ok && (i_commit.lane == LANE_W'(l))),
+        .i_commit_slot(i_commit.slot),
+        .i_commit_cand(i_commit.cand),
+        .o_commit_port(commit_port[l]),
+        .i_exp_valid  (exp_pend_r && (exp_lane_r == LANE_W'(l))),
+        .i_exp_port   (exp_port_r),
+        .o_exp        (lane_exp[l]),
+        .o_req        (lane_req[l]),
+        .o_slot_gen   (o_slot_gen[l]),
+        .o_slot_live  (lane_live[l]),
+        .o_disc_req   (disc_req[l]),
+        .o_disc_reason(disc_reason[l]),
+        .o_slot_head  (slot_head[l]),
+        .i_disc       (disc_any && (disc_lane == LANE_IDX_W'(l))),
+        .i_disc_slot  (disc_slot)
+    );
+  end
+
+  // Take the output of the committed candidate
+  always_comb begin
+    lane_port = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (i_commit.lane == LANE_W'(l)) begin
+        lane_port = lane_port | commit_port[l];
+      end
+    end
+  end
+
+  // Remember the lane and output of each commit for the next cycle
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      exp_pend_r <= 1'b0;
+      exp_lane_r <= '0;
+      exp_port_r <= '0;
+    end else begin
+      exp_pend_r <= commit_ok;
+      if (commit_ok) begin
+        exp_lane_r <= i_commit.lane;
+        exp_port_r <= lane_port;
+      end
+    end
+  end
+
+  // Forward the express request of the remembered lane
+  always_comb begin
+    exp_req = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (exp_pend_r && (exp_lane_r == LANE_W'(l))) begin
+        exp_req = lane_exp[l];
+      end
+    end
+  end
+
+  // Offer nothing in the first cycle of a port reset
+  always_comb begin
+    o_req = lane_req;
+    o_exp = exp_req;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      o_req[l].valid = lane_req[l].valid && !i_port_rst;
+    end
+    o_exp.valid = exp_req.valid && !i_port_rst;
+    o_slot_live = i_port_rst ? '0 : lane_live;
+  end
+
+  assign o_exp_lane = exp_lane_r;
+
+  // Discard one slot a cycle, rotating over every slot with a reason
+  assign disc_flat  = disc_req;
+
+  iw_rr_arb #(
+      .N(ALL_SLOTS)
+  ) u_disc_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (rst_n),
+      .i_req      (disc_flat),
+      .i_update   (1'b1),
+      .o_grant    (disc_grant),
+      .o_grant_idx(disc_idx)
+  );
+
+  assign disc_any  = (disc_flat != '0) && !i_port_rst;
+  assign disc_lane = LANE_IDX_W'(disc_idx >> SLOT_W);
+  assign disc_slot = disc_idx[SLOT_W-1:0];
+
+  // Select the cell and reason of the granted slot
+  always_comb begin
+    disc_head = '0;
+    disc_why  = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (disc_grant[l*SLOTS+s]) begin
+          disc_head = disc_head | slot_head[l][s];
+          disc_why  = disc_why | disc_reason[l][s];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      free_valid_r <= 1'b0;
+      free_head_r  <= '0;
+      disc_evt_r   <= '0;
+    end else begin
+      free_valid_r <= disc_any;
+      disc_evt_r   <= '0;
+      if (disc_any) begin
+        free_head_r <= disc_head;
+        disc_evt_r[disc_why] <= 1'b1;
+      end
+    end
+  end
+
+  assign o_free_valid = free_valid_r && !i_port_rst;
+  assign o_free_head  = free_head_r;
+  assign o_disc_evt   = i_port_rst ? '0 : disc_evt_r;
+
+  // Assertions
+  a_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      o_q_pop |-> (o_q_pop_lane < LANE_W'(NUM_LANES)) && i_q_valid[o_q_pop_lane])
+  else $error("port %0d: pop of an empty lane queue", PORT);
+
+  a_pop_room :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      o_q_pop |-> has_free[o_q_pop_lane[LANE_IDX_W-1:0]])
+  else $error("port %0d: pop for a lane without a free slot", PORT);
+
+  a_pop_not_idle :
+  assert property (@(posedge i_clk) disable iff (!rst_n) (fill_req != '0) |-> o_q_pop)
+  else $error("port %0d: lane waiting with room and no pop", PORT);
+
+  a_commit_lane :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      i_commit.valid |-> i_commit.lane < LANE_W'(NUM_LANES))
+  else $error("port %0d: commit for lane %0d", PORT, i_commit.lane);
+
+  a_commit_live :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      commit_ok |-> lane_live[i_commit.lane[LANE_IDX_W-1:0]][i_commit.slot])
+  else $error("port %0d: commit of a slot that is not live", PORT);
+
+  a_express_lane :
+  assert property (@(posedge i_clk) disable iff (!rst_n) exp_req.valid |-> exp_pend_r)
+  else $error("port %0d: express request without a commit in the cycle before", PORT);
+
+  a_free_event :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      o_free_valid == (o_disc_evt != '0) && $onehot0(
+      o_disc_evt
+  ))
+  else $error("port %0d: free without exactly one discard reason", PORT);
+
+  a_window_reasons :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      (o_disc_evt & ~(NUM_DISC'(1) << DISC_BAD_PKT | NUM_DISC'(1) << DISC_HOQ |
+                      NUM_DISC'(1) << DISC_LIFETIME | NUM_DISC'(1) << DISC_STRANDED)) == '0)
+  else $error("port %0d: window raised a reason it does not own", PORT);
+
+endmodule
