@@ -1,0 +1,5 @@
+rtl/iw_pkg.sv
+rtl/iw_crc32.sv
+rtl/iw_rx_link.sv
+dv/unit/rx_link/tb_rx_link.sv
+dv/c/iw_dpi.c

@@ -1,0 +1,8 @@
+rtl/iw_pkg.sv
+rtl/iw_crc32.sv
+rtl/iw_fifo.sv
+rtl/iw_tx_credit.sv
+rtl/iw_tx_ctl.sv
+rtl/iw_tx_link.sv
+dv/unit/tx_link/tb_tx_link.sv
+dv/c/iw_dpi.c

@@ -1,0 +1,1037 @@
+// Transmit link layer testbench
+module tb_tx_link;
+  import iw_pkg::*;
+
+  import "DPI-C" function int unsigned iw_dpi_crc32(
+    input int unsigned crc,
+    input bit [1023:0] data,
+    input int unsigned nbytes
+  );
+
+  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int PARTNER_CAP = 80;
+  localparam int FWD_DELAY = 10;
+  localparam int CTL_SLACK = 56;
+  localparam int INIT_WAIT = 64 + 40;
+
+  // Packet expected at the PCS
+  typedef struct {
+    bit [1023:0] data[$];
+    int          bytes[$];
+    int          vl;
+    int          len;
+    bit          stomp;
+    bit          mgmt;
+    bit          risky;
+    int          gen;
+  } pkt_t;
+
+  // Staging beat
+  typedef struct {
+    bit [1023:0] data;
+    beat_sb_t    sb;
+  } st_beat_t;
+
+  // Control beat in flight from the partner
+  typedef struct {
+    int   due;
+    ctl_t body;
+  } chan_t;
+
+  // Packet in flight to the partner
+  typedef struct {
+    int   due;
+    bit   ctl;
+    ctl_t body;
+    int   vl;
+    int   len;
+  } fwd_t;
+
+  logic i_clk = 1'b0;
+  logic i_rst_n = 1'b0;
+  logic i_port_rst = 1'b0;
+  logic i_link_up = 1'b0;
+  cfg_t i_cfg;
+  logic i_st_valid = 1'b0;
+  logic [BEAT_W-1:0] i_st_data = '0;
+  beat_sb_t i_st_sb = '0;
+  logic o_st_pop;
+  logic o_tx_valid;
+  logic o_tx_start;
+  logic o_tx_end;
+  logic [BYTES_W-1:0] o_tx_bytes;
+  logic [BEAT_W-1:0] o_tx_data;
+  logic i_tx_ready = 1'b0;
+  logic i_ctl_valid = 1'b0;
+  ctl_t i_ctl = '0;
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] i_limit = '0;
+  charge_t i_charge = '0;
+  charge_t i_refund = '0;
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] o_credit;
+  logic [REPLAY_W:0] o_replay_room;
+  logic o_ready;
+  link_state_e o_link_state;
+  logic o_link_restart;
+  logic i_mtx_valid = 1'b0;
+  logic [1:0][BEAT_W-1:0] i_mtx_data = '0;
+  logic [8:0] i_mtx_bytes = 9'd64;
+  logic o_mtx_done;
+  logic [NUM_DISC-1:0] o_disc_evt;
+  ecc_evt_t o_ecc;
+  logic o_tx_pkt;
+  logic [LANE_W-1:0] o_tx_pkt_lane;
+
+  iw_tx_link #(
+      .PORT    (5),
+      .RETRY_EN(1'b0)
+  ) dut (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_port_rst    (i_port_rst),
+      .i_link_up     (i_link_up),
+      .i_cfg         (i_cfg),
+      .i_st_valid    (i_st_valid),
+      .i_st_data     (i_st_data),
+      .i_st_sb       (i_st_sb),
+      .o_st_pop      (o_st_pop),
+      .o_tx_valid    (o_tx_valid),
+      .o_tx_start    (o_tx_start),
+      .o_tx_end      (o_tx_end),
+      .o_tx_bytes    (o_tx_bytes),
+      .o_tx_data     (o_tx_data),
+      .i_tx_ready    (i_tx_ready),
+      .i_ctl_valid   (i_ctl_valid),
+      .i_ctl         (i_ctl),
+      .i_ack_lsn     ('0),
+      .i_nak_req     (1'b0),
+      .i_nak_lsn     ('0),
+      .i_limit       (i_limit),
+      .i_charge      (i_charge),
+      .i_refund      (i_refund),
+      .o_credit      (o_credit),
+      .o_replay_room (o_replay_room),
+      .o_ready       (o_ready),
+      .o_link_state  (o_link_state),
+      .o_link_restart(o_link_restart),
+      .i_mtx_valid   (i_mtx_valid),
+      .i_mtx_data    (i_mtx_data),
+      .i_mtx_bytes   (i_mtx_bytes),
+      .o_mtx_done    (o_mtx_done),
+      .o_disc_evt    (o_disc_evt),
+      .o_ecc         (o_ecc),
+      .o_tx_pkt      (o_tx_pkt),
+      .o_tx_pkt_lane (o_tx_pkt_lane)
+  );
+
+  always #5 i_clk = !i_clk;
+
+  int cycle = 0;
+  int errors = 0;
+
+  // Test knobs, changed by phase
+  int ready_pct = 70;
+  int gap_pct = 15;
+  int load_pct = 60;
+  int mgmt_pct = 1;
+  bit traffic_on = 1'b0;
+  bit check_gap_min = 1'b0;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+  endfunction
+
+  function automatic int blocks_of(int len);
+    return (len * 4 + 63) / 64;
+  endfunction
+
+  function automatic int lane_of(int vl);
+    return (vl == 15) ? MGMT_LANE : vl;
+  endfunction
+
+  function automatic bit [1023:0] random_beat();
+    bit [1023:0] d;
+    for (int w = 0; w < 32; w++) d[w*32+:32] = $urandom();
+    return d;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Reference handshake, used for the model partner and for the expected
+  // state of the DUT: DOWN, INIT, CONFIRM (shown as INIT) and ACTIVE
+  typedef enum {
+    HS_DOWN,
+    HS_INIT,
+    HS_CONFIRM,
+    HS_ACTIVE
+  } hs_e;
+
+  typedef struct {hs_e state;} hs_t;
+
+  function automatic link_state_e shown(hs_e h);
+    case (h)
+      HS_DOWN:   return LINK_DOWN;
+      HS_ACTIVE: return LINK_ACTIVE;
+      default:   return LINK_INIT;
+    endcase
+  endfunction
+
+  // Apply one received control beat; returns 1 when its limits are taken
+  function automatic bit hs_receive(ref hs_t h, input ctl_t c, output bit restart,
+                                    output bit active_fields);
+    bit take = 1'b0;
+    restart = 1'b0;
+    active_fields = 1'b0;
+    case (h.state)
+      HS_INIT: begin
+        if (c.flags.init) begin
+          take = 1'b1;
+          h.state = c.flags.init_ack ? HS_ACTIVE : HS_CONFIRM;
+        end
+      end
+      HS_CONFIRM: begin
+        take = 1'b1;
+        if (!c.flags.init) begin
+          h.state = HS_ACTIVE;
+          active_fields = 1'b1;
+        end else if (c.flags.init_ack) begin
+          h.state = HS_ACTIVE;
+        end
+      end
+      HS_ACTIVE: begin
+        take = 1'b1;
+        if (c.flags.init && !c.flags.init_ack) begin
+          h.state = HS_CONFIRM;
+          restart = 1'b1;
+        end else if (!c.flags.init) begin
+          active_fields = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+    return take && c.flags.limit_vld;
+  endfunction
+
+  int    trace_from = -1;
+
+  // Model partner at the far end of the link
+  hs_t   partner;
+  int    partner_blocks        [NUM_DATA_VLS];
+  int    partner_used          [NUM_DATA_VLS];
+  int    partner_down = 0;
+  int    partner_next_ctl = 0;
+  chan_t chan                  [           $];
+  fwd_t  fwd_chan              [           $];
+  int    chan_delay = 8;
+  int    partner_restarts = 0;
+  int    dut_restarts_seen = 0;
+
+  function automatic void partner_reset();
+    partner.state = HS_INIT;
+    foreach (partner_blocks[v]) partner_blocks[v] = 0;
+    partner_next_ctl = cycle;
+  endfunction
+
+  function automatic ctl_t partner_ctl();
+    ctl_t c = '0;
+    c.flags.init = partner.state != HS_ACTIVE;
+    c.flags.init_ack = partner.state != HS_INIT;
+    c.flags.limit_vld = 1'b1;
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      c.limit[v] = CREDIT_W'(partner_blocks[v] + PARTNER_CAP - partner_used[v]);
+    end
+    // Fields the receiver must ignore without retry
+    c.ack_lsn = LSN_W'($urandom());
+    c.nak_lsn = LSN_W'($urandom());
+    c.epoch   = 8'($urandom());
+    return c;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Expected DUT state, limits and charges
+  hs_t                                       dut_m;
+  bit                                        dut_wait_init;
+  bit                                        lim_seen_m;
+  int                                        lim_m                [NUM_DATA_VLS];
+  int                                        chg_m                [NUM_DATA_VLS];
+  logic     [NUM_DATA_VLS-1:0][CREDIT_W-1:0] pred_credit = '0;
+  hs_e                                       pred_state = HS_DOWN;
+  bit                                        restart_due = 1'b0;
+  int                                        down_since = 0;
+
+  // ---------------------------------------------------------------------
+  // Staging, expectations and counts
+  st_beat_t                                  stq                  [           $];
+  pkt_t                                      exp_data             [           $];
+  pkt_t                                      exp_mgmt             [           $];
+  pkt_t                                      pending_mgmt;
+  int                                        drop_gen = 0;
+  int                                        pkts_in = 0;
+  int                                        pkts_ok = 0;
+  int                                        pkts_skipped = 0;
+  int                                        flush_seen = 0;
+  int                                        ctl_seen = 0;
+  int                                        mgmt_done = 0;
+  bit                                        mtx_taken = 1'b0;
+  int                                        tx_pkt_lane_cnt      [   NUM_LANES];
+  int                                        rx_pkt_lane_cnt      [   NUM_LANES];
+  int                                        charge_idx = 0;
+  int                                        refunds = 0;
+
+  // Packets committed and not yet started
+  typedef struct {
+    int vl;
+    int len;
+  } commit_t_tb;
+  commit_t_tb commit_q            [$];
+  int         ready_low_for = 0;
+  int         commits_flushed = 0;
+
+  // Build a staging packet, sometimes cut short or stomped
+  function automatic void make_packet(int vl, int len);
+    pkt_t p;
+    int n, cut, last_bytes;
+    bit [63:0] h;
+    n = (len * 4 + 127) / 128;
+    p.vl = vl;
+    p.len = len;
+    p.mgmt = 1'b0;
+    p.stomp = ($urandom_range(0, 9) == 0);
+    cut = n;
+    last_bytes = len * 4 - 128 * (n - 1);
+    if ($urandom_range(0, 19) == 0) begin
+      cut = $urandom_range(1, n);
+      last_bytes = ($urandom_range(0, 2) == 0) ? 0 : 4 * $urandom_range(1, 32);
+      p.stomp = 1'b1;
+    end
+    for (int i = 0; i < cut; i++) begin
+      st_beat_t b;
+      b.data = random_beat();
+      if (i == 0) begin
+        h = b.data[63:0];
+        h[0] = 1'b0;
+        h[19:9] = 11'(len);
+        b.data[63:0] = h;
+      end
+      b.sb = '0;
+      b.sb.start = (i == 0);
+      b.sb.last = (i == cut - 1);
+      b.sb.bytes = BYTES_W'((i == cut - 1) ? last_bytes : 128);
+      b.sb.vl = VL_W'(vl);
+      b.sb.stomp = b.sb.last && p.stomp;
+      b.sb.src = PORT_W'($urandom_range(0, 31));
+      stq.push_back(b);
+      p.data.push_back(b.data);
+      if (i < cut - 1) begin
+        p.bytes.push_back(128);
+      end else if (cut == 1) begin
+        p.bytes.push_back((last_bytes < 12) ? 12 : last_bytes);
+      end else begin
+        p.bytes.push_back((last_bytes < 4) ? 4 : last_bytes);
+      end
+    end
+    p.risky = 1'b0;
+    p.gen   = drop_gen;
+    exp_data.push_back(p);
+    pkts_in++;
+  endfunction
+
+  function automatic int random_len();
+    case ($urandom_range(
+        0, 3
+    ))
+      0: return 16;
+      1: return $urandom_range(16, 64);
+      2: return $urandom_range(16, 300);
+      default: return $urandom_range(16, 1040);
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Allocator, staging and management drivers, at the falling edge
+  always @(negedge i_clk) begin
+    i_charge = '0;
+    i_refund = '0;
+    if (i_rst_n) begin
+      // Commit a packet when credit covers it, as the allocator does
+      if (traffic_on && o_ready && ($urandom_range(0, 99) < load_pct) && commit_q.size() < 8) begin
+        automatic int vl = $urandom_range(0, 7);
+        automatic int len = random_len();
+        if (int'(o_credit[vl]) >= blocks_of(len)) begin
+          i_charge.valid = 1'b1;
+          i_charge.vl = VL_W'(vl);
+          i_charge.credits = PKT_CREDITS_W'(blocks_of(len));
+          i_charge.beats = BEATS_W'((len * 4 + 127) / 128);
+          commit_q.push_back('{vl, len});
+        end
+      end else if (commit_q.size() > 0 && o_ready && $urandom_range(0, 49) == 0) begin
+        // Cancel a commit, as an input reset does
+        automatic commit_t_tb r = commit_q.pop_back();
+        i_refund.valid = 1'b1;
+        i_refund.vl = VL_W'(r.vl);
+        i_refund.credits = PKT_CREDITS_W'(blocks_of(r.len));
+        refunds++;
+      end
+
+      // Flush commits that have not started once the output leaves ACTIVE
+      ready_low_for = o_ready ? 0 : ready_low_for + 1;
+      if (ready_low_for >= 2 && commit_q.size() > 0) begin
+        commits_flushed += commit_q.size();
+        commit_q.delete();
+      end
+
+      // Start the oldest commit when staging has room
+      if (commit_q.size() > 0 && stq.size() < 8) begin
+        automatic commit_t_tb c = commit_q.pop_front();
+        make_packet(c.vl, c.len);
+      end
+
+      // Offer the staging head, with gaps
+      if (stq.size() > 0 && $urandom_range(0, 99) >= gap_pct) begin
+        i_st_valid = 1'b1;
+        i_st_data  = stq[0].data;
+        i_st_sb    = stq[0].sb;
+      end else begin
+        i_st_valid = 1'b0;
+        i_st_sb    = '0;
+      end
+
+      // Management transmit requests
+      if (mtx_taken) begin
+        i_mtx_valid = 1'b0;
+        mtx_taken   = 1'b0;
+      end
+      if (!i_mtx_valid && traffic_on && $urandom_range(0, 999) < mgmt_pct * 10) begin
+        automatic int bytes = 4 * $urandom_range(16, 64);
+        automatic pkt_t p;
+        automatic bit [63:0] h;
+        i_mtx_data[0] = random_beat();
+        i_mtx_data[1] = random_beat();
+        h = i_mtx_data[0][63:0];
+        h[19:9] = 11'(bytes / 4);
+        i_mtx_data[0][63:0] = h;
+        i_mtx_bytes = 9'(bytes);
+        i_mtx_valid = 1'b1;
+        p.vl = 15;
+        p.len = bytes / 4;
+        p.mgmt = 1'b1;
+        p.stomp = 1'b0;
+        p.risky = 1'b0;
+        p.data.push_back(i_mtx_data[0]);
+        p.bytes.push_back(bytes > 128 ? 128 : bytes);
+        if (bytes > 128) begin
+          p.data.push_back(i_mtx_data[1]);
+          p.bytes.push_back(bytes - 128);
+        end
+        pending_mgmt = p;
+      end
+
+      i_tx_ready = ($urandom_range(0, 99) < ready_pct);
+    end
+  end
+
+  // Deliver the partner's control beats
+  always @(negedge i_clk) begin
+    i_ctl_valid = 1'b0;
+    if (chan.size() > 0 && chan[0].due <= cycle) begin
+      automatic chan_t c = chan.pop_front();
+      i_ctl_valid = 1'b1;
+      i_ctl = c.body;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // PCS monitor, partner and checks, at the rising edge
+  bit   [          1023:0]               pcs_beats           [           $];
+  int                                    pcs_bytes           [           $];
+  bit                                    pcs_open = 1'b0;
+  int                                    sent_pcs            [NUM_DATA_VLS];
+  int                                    ready_since_ctl = 0;
+  int                                    last_ctl_cycle = 0;
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit_hist          [           $];
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] last_ctl_limit = '0;
+  int                                    moved_for = 0;
+
+  function automatic bit [31:0] word_at(bit [1023:0] d, int byte_pos);
+    bit [31:0] w;
+    for (int k = 0; k < 4; k++) w[8*k+:8] = d[8*(byte_pos+k)+:8];
+    return w;
+  endfunction
+
+  function automatic bit [31:0] crc_of(bit [1023:0] beats[$], int bytes[$]);
+    int unsigned crc = 0;
+    int n = beats.size();
+    for (int i = 0; i < n; i++) begin
+      crc = iw_dpi_crc32(crc, beats[i], (i == n - 1) ? bytes[i] - 4 : 128);
+    end
+    return crc;
+  endfunction
+
+  // Compare a received data or management packet with its expectation
+  function automatic bit pkt_matches(pkt_t e, bit [1023:0] beats[$], int bytes[$]);
+    int n = beats.size();
+    bit [63:0] h, eh;
+    if (n != e.data.size()) return 1'b0;
+    for (int i = 0; i < n; i++) begin
+      bit [1023:0] got = beats[i];
+      bit [1023:0] want = e.data[i];
+      if (bytes[i] != e.bytes[i]) return 1'b0;
+      if (i == 0) begin
+        h  = got[63:0];
+        eh = want[63:0];
+        // VL rewritten from the sideband, LSN zero
+        if (h[4:1] != 4'(e.vl) || h[31:20] != 12'd0 || h[0] != 1'b0) return 1'b0;
+        got[63:0]  = '0;
+        want[63:0] = '0;
+        if ({h[63:32], h[19:5]} != {eh[63:32], eh[19:5]}) return 1'b0;
+      end
+      // Bytes after the last valid byte and the CRC word are not compared
+      for (int b = 0; b < 128; b++) begin
+        if (b < bytes[i] - ((i == n - 1) ? 4 : 0)) begin
+          if (got[8*b+:8] != want[8*b+:8]) return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void check_ctl_beat(bit [1023:0] d, int bytes);
+    ctl_t c = ctl_t'(d[307:64]);
+    bit [1023:0] one[$];
+    int nb[$];
+    bit lim_ok = 1'b0;
+    one.push_back(d);
+    nb.push_back(bytes);
+    ctl_seen++;
+    if (bytes != 64) fail($sformatf("control beat of %0d bytes", bytes));
+    if (d[63:0] != 64'h0000_0000_0000_2001) fail($sformatf("control header %h", d[63:0]));
+    if (d[479:308] != '0) fail("control beat padding not zero");
+    if (word_at(d, 60) != crc_of(one, nb)) fail("control beat CRC wrong");
+    if (!c.flags.init && !c.flags.init_ack) fail("control beat with neither INIT nor INIT_ACK");
+    if (!c.flags.limit_vld) fail("control beat without LIMIT");
+    if (c.flags.resync_vld != (c.flags.init_ack && !c.flags.init))
+      fail("RESYNC must be sent exactly when ACTIVE");
+    if (c.flags.ack_vld || c.flags.nak_vld || c.flags.rsvd != 0)
+      fail("ACK, NAK or reserved flag without retry");
+    if (c.resync_tag != 0 || c.ack_lsn != 0 || c.nak_lsn != 0)
+      fail("sequence fields not zero without retry");
+    foreach (limit_hist[i]) if (limit_hist[i] == c.limit) lim_ok = 1'b1;
+    if (!lim_ok) fail("control beat LIMIT is not a recent advertised limit");
+    last_ctl_limit = c.limit;
+    if (c.flags.init) begin
+      foreach (sent_pcs[v]) sent_pcs[v] = 0;
+    end else begin
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        if (c.sent[v] != CREDIT_W'(sent_pcs[v])) begin
+          fail($sformatf("SENT[%0d] %0d, expected %0d", v, c.sent[v], sent_pcs[v] % 4096));
+        end
+      end
+    end
+    if (check_gap_min && last_ctl_cycle != 0 && !c.flags.init
+        && cycle - last_ctl_cycle < int'(i_cfg.ctl_interval) - 8) begin
+      fail(
+          $sformatf(
+          "control beats %0d cycles apart, interval %0d", cycle - last_ctl_cycle, i_cfg.ctl_interval
+          ));
+    end
+    last_ctl_cycle  = cycle;
+    ready_since_ctl = 0;
+    fwd_chan.push_back('{cycle + FWD_DELAY, 1'b1, c, 0, 0});
+  endfunction
+
+  // The partner takes a beat after the wire delay
+  function automatic void partner_take(fwd_t f);
+    bit restart;
+    if (partner_down != 0 || !i_link_up) return;
+    if (f.ctl) begin
+      bit active_fields;
+      void'(hs_receive(partner, f.body, restart, active_fields));
+      if (restart) begin
+        partner_restarts++;
+        foreach (partner_blocks[v]) partner_blocks[v] = 0;
+      end
+      if (active_fields && f.body.flags.resync_vld) begin
+        if (trace_from >= 0 && cycle >= trace_from - 2000)
+          $display("[%0d] partner resync vl2 %0d -> %0d", cycle, partner_blocks[2], f.body.sent[2]);
+        foreach (partner_blocks[v]) partner_blocks[v] = int'(f.body.sent[v]);
+      end
+    end else if (partner.state == HS_ACTIVE) begin
+      if (trace_from >= 0 && cycle >= trace_from - 2000 && f.vl == 2)
+        $display("[%0d] partner gets vl2 %0d blocks", cycle, blocks_of(f.len));
+      partner_blocks[f.vl] += blocks_of(f.len);
+      partner_used[f.vl] += blocks_of(f.len);
+      if (partner_used[f.vl] > PARTNER_CAP) begin
+        fail($sformatf(
+             "partner buffer overflow on VL %0d: %0d of %0d blocks",
+             f.vl,
+             partner_used[f.vl],
+             PARTNER_CAP
+             ));
+      end
+    end
+  endfunction
+
+  function automatic void receive_packet();
+    bit [63:0] h = pcs_beats[0][63:0];
+    int n = pcs_beats.size();
+    bit [31:0] crc, got;
+    if (h[0]) begin
+      if (n != 1) fail("control beat longer than one beat");
+      check_ctl_beat(pcs_beats[0], pcs_bytes[0]);
+      return;
+    end
+    crc = crc_of(pcs_beats, pcs_bytes);
+    got = word_at(pcs_beats[n-1], pcs_bytes[n-1] - 4);
+    if (h[4:1] == 4'd15) begin
+      if (exp_mgmt.size() == 0) begin
+        fail("unexpected management packet");
+        return;
+      end
+      while (exp_mgmt.size() > 0 && !pkt_matches(
+          exp_mgmt[0], pcs_beats, pcs_bytes
+      )) begin
+        if (!exp_mgmt[0].risky && exp_mgmt[0].gen == drop_gen) begin
+          fail($sformatf(
+               "management packet differs from the one written: %0d beats %0d bytes hdr %h, expected %0d beats %0d bytes hdr %h",
+               n,
+               pcs_bytes[n-1],
+               h,
+               exp_mgmt[0].data.size(),
+               exp_mgmt[0].bytes[exp_mgmt[0].bytes.size()-1],
+               exp_mgmt[0].data[0][63:0]
+               ));
+        end
+        void'(exp_mgmt.pop_front());
+        pkts_skipped++;
+      end
+      if (exp_mgmt.size() == 0) return;
+      void'(exp_mgmt.pop_front());
+      if (got != crc) fail("management packet CRC wrong");
+      rx_pkt_lane_cnt[MGMT_LANE]++;
+      return;
+    end
+
+    // Data packet: skip only packets that a drop or a non-ACTIVE start explains
+    while (exp_data.size() > 0 && !pkt_matches(
+        exp_data[0], pcs_beats, pcs_bytes
+    )) begin
+      if (!exp_data[0].risky && exp_data[0].gen == drop_gen) begin
+        fail($sformatf(
+             "data packet differs from staging: got %0d beats VL %0d LEN %0d, expected %0d beats VL %0d LEN %0d",
+             n,
+             h[4:1],
+             h[19:9],
+             exp_data[0].data.size(),
+             exp_data[0].vl,
+             exp_data[0].len
+             ));
+        return;
+      end
+      void'(exp_data.pop_front());
+      pkts_skipped++;
+    end
+    if (exp_data.size() == 0) begin
+      fail("data packet with no expectation");
+      return;
+    end
+    begin
+      pkt_t e = exp_data.pop_front();
+      if (got != (e.stomp ? crc ^ CRC_STOMP : crc)) begin
+        fail($sformatf("data CRC %h, expected %h (stomp %0b)", got, crc, e.stomp));
+      end
+      if (e.gen != drop_gen) fail("packet from before a link drop sent after it");
+      pkts_ok++;
+      rx_pkt_lane_cnt[e.vl]++;
+      sent_pcs[e.vl] += blocks_of(e.len);
+      fwd_chan.push_back('{cycle + FWD_DELAY, 1'b0, '0, e.vl, e.len});
+    end
+  endfunction
+
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+
+    if (i_rst_n) begin
+      // PCS beats
+      if (o_tx_valid && !i_link_up) fail("beat offered with the link down");
+      if (o_tx_valid && i_tx_ready) begin
+        if (o_tx_start) begin
+          if (pcs_open) fail("start beat inside a packet at the PCS");
+          pcs_beats.delete();
+          pcs_bytes.delete();
+          pcs_open = 1'b1;
+        end else if (!pcs_open) begin
+          fail("beat outside a packet at the PCS");
+        end
+        if (!o_tx_end && o_tx_bytes != 128) fail("inner beat not full");
+        if (o_tx_bytes < 4 || o_tx_bytes > 128 || o_tx_bytes % 4 != 0)
+          fail($sformatf("beat of %0d bytes", o_tx_bytes));
+        pcs_beats.push_back(o_tx_data);
+        pcs_bytes.push_back(int'(o_tx_bytes));
+        if (o_tx_end && pcs_open) begin
+          pcs_open = 1'b0;
+          receive_packet();
+        end
+      end
+      if (!i_link_up || i_port_rst) pcs_open = 1'b0;
+
+      // Staging pops
+      if (o_st_pop) begin
+        if (!i_st_valid || stq.size() == 0) begin
+          fail("staging popped while empty");
+        end else begin
+          automatic st_beat_t b = stq.pop_front();
+          if (b.sb.start) begin
+            // Find the packet in the expectation queue and mark its risk
+            foreach (exp_data[i]) begin
+              if (exp_data[i].data[0] == b.data) begin
+                exp_data[i].risky = (o_link_state != LINK_ACTIVE) || !i_link_up || i_port_rst;
+                exp_data[i].gen   = drop_gen;
+              end
+            end
+          end
+        end
+      end
+
+      // Management handshake
+      if (o_mtx_done) begin
+        if (!i_mtx_valid) fail("o_mtx_done without a request");
+        pending_mgmt.gen   = drop_gen;
+        pending_mgmt.risky = (o_link_state != LINK_ACTIVE) || !i_link_up || i_port_rst;
+        exp_mgmt.push_back(pending_mgmt);
+        mgmt_done++;
+        mtx_taken = 1'b1;
+      end
+
+      // Events
+      if (o_disc_evt[DISC_FLUSH]) flush_seen++;
+      if ((o_disc_evt & ~(NUM_DISC'(1) << DISC_FLUSH)) != '0)
+        fail("discard reason other than DISC_FLUSH");
+      if (o_tx_pkt) tx_pkt_lane_cnt[o_tx_pkt_lane]++;
+      if (o_ecc != '0) fail("ECC event without a replay buffer");
+      if (o_replay_room != (REPLAY_W + 1)'(REPLAY_BEATS))
+        fail("replay room not full without retry");
+      if (o_ready != (o_link_state == LINK_ACTIVE)) fail("o_ready differs from ACTIVE");
+
+      // Control beat interval, counted in cycles the PCS takes beats
+      if (i_link_up && !i_port_rst && o_link_state != LINK_DOWN && i_tx_ready) begin
+        ready_since_ctl++;
+      end else if (o_link_state == LINK_DOWN) begin
+        ready_since_ctl = 0;
+      end
+      if (ready_since_ctl > int'(i_cfg.ctl_interval) + CTL_SLACK) begin
+        fail($sformatf("no control beat for %0d ready cycles", ready_since_ctl));
+        ready_since_ctl = 0;
+      end
+
+      // A limit moved past the threshold must be sent soon
+      begin
+        automatic bit moved = 1'b0;
+        for (int v = 0; v < NUM_DATA_VLS; v++) begin
+          if (CREDIT_W'(i_limit[v] - last_ctl_limit[v]) > i_cfg.ctl_threshold) moved = 1'b1;
+        end
+        if (moved && i_link_up && o_link_state != LINK_DOWN && i_tx_ready) moved_for++;
+        if (!moved || o_link_state == LINK_DOWN) moved_for = 0;
+        if (moved_for > CTL_SLACK) begin
+          fail($sformatf(
+               "limit moved past the threshold and no control beat for %0d cycles", moved_for));
+          moved_for = 0;
+        end
+      end
+    end
+  end
+
+  // Expected DUT state and credit
+  always @(posedge i_clk) begin
+    if (trace_from >= 0 && cycle >= trace_from && cycle < trace_from + 80) begin
+      $display(
+          "[%0d] up %0b st %s rs %0b ctl %0b i%0b a%0b lim0 %0d | pred %0d got %0d | m %s wait %0b seen %0b chg0 %0d",
+          cycle, i_link_up, o_link_state.name(), o_link_restart, i_ctl_valid, i_ctl.flags.init,
+          i_ctl.flags.init_ack, i_ctl.limit[0], pred_credit[0], o_credit[0], dut_m.state.name(),
+          dut_wait_init, lim_seen_m, chg_m[0]);
+      $display(
+          "      vl2: used %0d blocks %0d credit %0d lim %0d chg %0d ctl %0b lim2 %0d init %0b ack %0b pstate %s",
+          partner_used[2], partner_blocks[2], o_credit[2], lim_m[2], chg_m[2], i_ctl_valid,
+          i_ctl.limit[2], i_ctl.flags.init, i_ctl.flags.init_ack, partner.state.name());
+    end
+    if (i_rst_n) begin
+      bit restart, take;
+      hs_e cur;
+      if (o_link_state != shown(pred_state) && !dut_wait_init) begin
+        fail($sformatf("link state %s, expected %s", o_link_state.name(), pred_state.name()));
+      end
+      if (o_credit != pred_credit) begin
+        for (int v = 0; v < NUM_DATA_VLS; v++) begin
+          if (o_credit[v] != pred_credit[v]) begin
+            fail($sformatf("o_credit[%0d] %0d, expected %0d", v, o_credit[v], pred_credit[v]));
+          end
+        end
+      end
+
+      // DOWN to INIT once the link is up; the DUT first drains its beats
+      if (dut_m.state == HS_DOWN && i_link_up && !i_port_rst) begin
+        dut_wait_init = 1'b1;
+        if (o_link_state == LINK_INIT) begin
+          if (!o_link_restart) fail("INIT without a restart pulse");
+          dut_m.state   = HS_INIT;
+          dut_wait_init = 1'b0;
+          dut_restarts_seen++;
+          restart_due = 1'b1;
+          lim_seen_m  = 1'b0;
+          foreach (lim_m[v]) lim_m[v] = 0;
+          foreach (chg_m[v]) chg_m[v] = 0;
+        end else if (cycle - down_since > INIT_WAIT + 40) begin
+          fail("DUT did not enter INIT after the link came up");
+          down_since = cycle;
+        end
+      end
+      if (o_link_restart != restart_due)
+        fail($sformatf("restart pulse %0b, expected %0b", o_link_restart, restart_due));
+      restart_due = 1'b0;
+      if (o_link_restart && o_link_state != LINK_INIT) fail("restart pulse outside INIT");
+
+      // This cycle's control beat, charge and refund, in the state of this cycle
+      cur = dut_m.state;
+      restart = 1'b0;
+      if (cur == HS_ACTIVE && i_charge.valid && i_charge.vl < 8)
+        chg_m[int'(i_charge.vl)] += int'(i_charge.credits);
+      if (cur == HS_ACTIVE && i_refund.valid && i_refund.vl < 8)
+        chg_m[int'(i_refund.vl)] -= int'(i_refund.credits);
+      if (i_link_up && !i_port_rst && i_ctl_valid && cur != HS_DOWN) begin
+        bit active_fields;
+        take = hs_receive(dut_m, i_ctl, restart, active_fields);
+        if (restart) begin
+          // The restart zeroes the counters and keeps the beat's limits
+          dut_restarts_seen++;
+          restart_due = 1'b1;
+          foreach (chg_m[v]) chg_m[v] = 0;
+        end
+        if (take) begin
+          lim_seen_m = 1'b1;
+          foreach (lim_m[v]) lim_m[v] = int'(i_ctl.limit[v]);
+        end
+      end
+      if (i_port_rst) lim_seen_m = 1'b0;
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        pred_credit[v] = (lim_seen_m && cur == HS_ACTIVE && !i_port_rst) ? CREDIT_W'(lim_m[v] - chg_m[v]) : '0;
+      end
+
+      // The link falling or a port reset takes the next state DOWN
+      if (!i_link_up || i_port_rst) begin
+        dut_m.state = HS_DOWN;
+        dut_wait_init = 1'b0;
+        restart_due = 1'b0;
+        down_since = cycle;
+      end
+      pred_state = dut_m.state;
+    end
+  end
+
+  // Partner: drains its buffer and sends control beats through a lossy channel
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      begin
+        automatic int v = $urandom_range(0, 7);
+        if (partner_used[v] > 0 && $urandom_range(0, 1) == 0) partner_used[v]--;
+      end
+      while (fwd_chan.size() > 0 && fwd_chan[0].due <= cycle) partner_take(fwd_chan.pop_front());
+      if (partner_down > 0) begin
+        partner_down--;
+        if (partner_down == 0) partner_reset();
+      end else if (i_link_up && cycle >= partner_next_ctl) begin
+        automatic ctl_t c = partner_ctl();
+        if ($urandom_range(0, 19) != 0)
+          chan.push_back('{cycle + chan_delay + $urandom_range(0, 3), c});
+        partner_next_ctl = cycle + $urandom_range(20, 90);
+      end
+      // Keep the channel in order
+      for (int i = 1; i < chan.size(); i++) begin
+        if (chan[i].due < chan[i-1].due) chan[i].due = chan[i-1].due;
+      end
+    end
+  end
+
+  // Record recent advertised limits
+  task automatic set_limit(logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] l);
+    i_limit = l;
+    limit_hist.push_back(l);
+    if (limit_hist.size() > 4) void'(limit_hist.pop_front());
+  endtask
+
+  task automatic bump_limits(int steps);
+    logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] l;
+    repeat (steps) begin
+      repeat ($urandom_range(100, 600)) @(negedge i_clk);
+      l = i_limit;
+      l[$urandom_range(0, 7)] += CREDIT_W'($urandom_range(1, 20));
+      set_limit(l);
+    end
+  endtask
+
+  // Link drop, partner reset and port reset
+  task automatic link_drop(int cycles);
+    @(negedge i_clk);
+    i_link_up = 1'b0;
+    drop_gen++;
+    chan.delete();
+    fwd_chan.delete();
+    repeat (cycles) @(negedge i_clk);
+    partner_reset();
+    i_link_up = 1'b1;
+  endtask
+
+  task automatic partner_port_reset(int cycles);
+    @(negedge i_clk);
+    partner.state = HS_DOWN;
+    partner_down  = cycles;
+    foreach (partner_used[v]) partner_used[v] = 0;
+    chan.delete();
+  endtask
+
+  task automatic dut_port_reset(int cycles);
+    @(negedge i_clk);
+    i_port_rst = 1'b1;
+    drop_gen++;
+    repeat (cycles) @(negedge i_clk);
+    i_port_rst = 1'b0;
+  endtask
+
+  task automatic wait_active(int limit);
+    int waited = 0;
+    while (o_link_state != LINK_ACTIVE && waited < limit) begin
+      @(negedge i_clk);
+      waited++;
+    end
+    if (o_link_state != LINK_ACTIVE) fail("link did not become ACTIVE");
+  endtask
+
+  task automatic drain();
+    traffic_on = 1'b0;
+    repeat (3000) begin
+      @(negedge i_clk);
+      if (stq.size() == 0 && !i_mtx_valid) break;
+    end
+    repeat (200) @(negedge i_clk);
+  endtask
+
+  initial begin
+    automatic int seed = 1;
+    automatic int sum_tx = 0;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("trace=%d", trace_from));
+    void'($urandom(seed));
+    $display("tb_tx_link: seed %0d", seed);
+
+    i_cfg = '0;
+    i_cfg.ctl_interval = 16'd200;
+    i_cfg.ctl_threshold = CREDIT_W'(8);
+    partner.state = HS_DOWN;
+    dut_m.state = HS_DOWN;
+    foreach (partner_used[v]) partner_used[v] = 0;
+    foreach (partner_blocks[v]) partner_blocks[v] = 0;
+    foreach (sent_pcs[v]) sent_pcs[v] = 0;
+    foreach (tx_pkt_lane_cnt[l]) tx_pkt_lane_cnt[l] = 0;
+    foreach (rx_pkt_lane_cnt[l]) rx_pkt_lane_cnt[l] = 0;
+    set_limit('0);
+
+    repeat (4) @(negedge i_clk);
+    i_rst_n = 1'b1;
+    repeat (3) @(negedge i_clk);
+
+    // Link up and handshake
+    partner_reset();
+    i_link_up = 1'b1;
+    wait_active(2000);
+    $display("[%0d] link ACTIVE after init handshake", cycle);
+
+    // Traffic with back-pressure, staging gaps and limit changes
+    traffic_on = 1'b1;
+    bump_limits(20);
+    $display("[%0d] traffic: %0d packets in, %0d delivered, %0d control beats", cycle, pkts_in,
+             pkts_ok, ctl_seen);
+
+    // Link drops in mid-traffic
+    for (int i = 0; i < 6; i++) begin
+      repeat ($urandom_range(50, 800)) @(negedge i_clk);
+      link_drop($urandom_range(1, 30));
+      wait_active(3000);
+      $display("[%0d] link drop %0d recovered: %0d delivered, %0d flushed", cycle, i + 1, pkts_ok,
+               flush_seen);
+    end
+
+    // Partner resets alone: the DUT must restart exactly once each
+    for (int i = 0; i < 4; i++) begin
+      automatic int restarts_before = dut_restarts_seen;
+      repeat ($urandom_range(200, 900)) @(negedge i_clk);
+      partner_port_reset($urandom_range(5, 40));
+      repeat (600) @(negedge i_clk);
+      wait_active(3000);
+      repeat (300) @(negedge i_clk);
+      if (dut_restarts_seen - restarts_before != 1) begin
+        fail($sformatf("partner reset caused %0d DUT restarts", dut_restarts_seen - restarts_before
+             ));
+      end
+      $display("[%0d] partner reset %0d: DUT restarted %0d time(s)", cycle, i + 1,
+               dut_restarts_seen - restarts_before);
+    end
+
+    // Port resets of the DUT in mid-traffic
+    for (int i = 0; i < 3; i++) begin
+      repeat ($urandom_range(100, 700)) @(negedge i_clk);
+      dut_port_reset($urandom_range(1, 20));
+      wait_active(3000);
+      $display("[%0d] port reset %0d recovered", cycle, i + 1);
+    end
+
+    // Threshold beats: long interval, limits moving
+    i_cfg.ctl_interval = 16'd3000;
+    repeat (30) begin
+      logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] l;
+      repeat ($urandom_range(50, 300)) @(negedge i_clk);
+      l = i_limit;
+      l[$urandom_range(0, 7)] += CREDIT_W'($urandom_range(1, 30));
+      set_limit(l);
+    end
+    $display("[%0d] threshold phase: %0d control beats", cycle, ctl_seen);
+
+    // Interval exactness without back-pressure and with still limits
+    drain();
+    i_cfg.ctl_interval = 16'd150;
+    ready_since_ctl = 0;
+    ready_pct = 100;
+    repeat (400) @(negedge i_clk);
+    check_gap_min = 1'b1;
+    traffic_on = 1'b1;
+    repeat (3000) @(negedge i_clk);
+    check_gap_min = 1'b0;
+    ready_pct = 70;
+
+    // Drain and account for every packet
+    drain();
+    pkts_skipped += exp_data.size() + exp_mgmt.size();
+    foreach (exp_data[i])
+    if (!exp_data[i].risky && exp_data[i].gen == drop_gen) fail("packet never sent");
+    foreach (tx_pkt_lane_cnt[l]) sum_tx += tx_pkt_lane_cnt[l];
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (tx_pkt_lane_cnt[l] != rx_pkt_lane_cnt[l]) begin
+        fail($sformatf(
+             "o_tx_pkt lane %0d counted %0d, PCS saw %0d", l, tx_pkt_lane_cnt[l], rx_pkt_lane_cnt[l]
+             ));
+      end
+    end
+    if (flush_seen != pkts_skipped) begin
+      fail($sformatf("DISC_FLUSH counted %0d, packets not delivered %0d", flush_seen, pkts_skipped
+           ));
+    end
+    $display(
+        "%0d cycles: %0d data packets in, %0d delivered, %0d management, %0d flushed, %0d refunds, %0d commits flushed by the allocator, %0d control beats, %0d DUT restarts, %0d partner restarts",
+        cycle, pkts_in, pkts_ok, mgmt_done, flush_seen, refunds, commits_flushed, ctl_seen,
+        dut_restarts_seen, partner_restarts);
+    if (errors == 0) begin
+      $display("TEST tx_link PASSED");
+    end else begin
+      $display("TEST tx_link FAILED with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

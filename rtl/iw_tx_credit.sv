@@ -1,0 +1,125 @@
+// Transmit credit counters
+module iw_tx_credit
+  import iw_pkg::*;
+#(
+    parameter int PORT = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+    input logic i_restart,
+    input logic i_active,
+
+    // Limits taken from the partner's control beats
+    input logic                                  i_limit_valid,
+    input logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] i_limit,
+
+    // Allocator charges and refunds
+    input charge_t i_charge,
+    input charge_t i_refund,
+
+    // Data packets started on the link
+    input logic                     i_sent_valid,
+    input logic [         VL_W-1:0] i_sent_vl,
+    input logic [PKT_CREDITS_W-1:0] i_sent_credits,
+
+    output logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] o_credit,
+    output logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] o_sent
+);
+
+  localparam int VL_IDX_W = $clog2(NUM_DATA_VLS);
+
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit_r;
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] charged_r;
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] charged_nxt;
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] sent_r;
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] credit_r;
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit_nxt;
+  logic                                  seen_r;
+  logic                                  seen_nxt;
+
+  // Take new limits
+  // A restart zeroes the counters, but a limit that arrives with it is kept.
+  assign seen_nxt  = i_limit_valid || (seen_r && !i_restart);
+  assign limit_nxt = i_limit_valid ? i_limit : (i_restart ? '0 : limit_r);
+
+  // Charge at commit, return on refund
+  // Charges and refunds outside ACTIVE, and in the cycle of a restart, belong
+  // to commits that the allocator flushes when the port leaves ACTIVE.
+  always_comb begin
+    charged_nxt = charged_r;
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      if (i_active && i_charge.valid && (i_charge.vl == VL_W'(v))) begin
+        charged_nxt[v] = charged_nxt[v] + CREDIT_W'(i_charge.credits);
+      end
+      if (i_active && i_refund.valid && (i_refund.vl == VL_W'(v))) begin
+        charged_nxt[v] = charged_nxt[v] - CREDIT_W'(i_refund.credits);
+      end
+    end
+    if (i_restart) begin
+      charged_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      seen_r    <= 1'b0;
+      limit_r   <= '0;
+      charged_r <= '0;
+      credit_r  <= '0;
+    end else begin
+      seen_r    <= seen_nxt;
+      limit_r   <= limit_nxt;
+      charged_r <= charged_nxt;
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        credit_r[v] <= (seen_nxt && i_active) ? limit_nxt[v] - charged_nxt[v] : '0;
+      end
+    end
+  end
+
+  assign o_credit = credit_r;
+
+  // Count blocks sent for resynchronization
+  logic [VL_IDX_W-1:0] sent_idx;
+
+  assign sent_idx = i_sent_vl[VL_IDX_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || i_restart) begin
+      sent_r <= '0;
+    end else if (i_sent_valid && (i_sent_vl < VL_W'(NUM_DATA_VLS))) begin
+      sent_r[sent_idx] <= sent_r[sent_idx] + CREDIT_W'(i_sent_credits);
+    end
+  end
+
+  assign o_sent = sent_r;
+
+  // Replay beats are charged with retry only
+  logic unused_beats;
+  assign unused_beats = ^{i_charge.beats, i_refund.beats};
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic                check_on;
+  logic [VL_IDX_W-1:0] charge_idx;
+  logic                charge_data;
+
+  assign check_on    = i_rst_n && !i_clear;
+  assign charge_idx  = i_charge.vl[VL_IDX_W-1:0];
+  assign charge_data = i_active && i_charge.valid && (i_charge.vl < VL_W'(NUM_DATA_VLS));
+
+  a_charge_within_credit :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    charge_data |-> CREDIT_W'(i_charge.credits) <= credit_r[charge_idx])
+  else $error("port %0d: charge beyond credit on VL %0d", PORT, i_charge.vl);
+
+  // Credit never goes below zero, which modulo 4,096 shows as a wrap
+  for (genvar v = 0; v < NUM_DATA_VLS; v++) begin : g_credit_checks
+    a_credit_not_negative :
+    assert property (@(posedge i_clk) disable iff (!check_on)
+      credit_r[v] < CREDIT_W'(1 << (CREDIT_W - 1)))
+    else $error("port %0d: credit of VL %0d wrapped below zero (%0d)", PORT, v, credit_r[v]);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,219 @@
+// Link init handshake and control beat scheduling
+module iw_tx_ctl
+  import iw_pkg::*;
+#(
+    parameter int PORT = 0,
+    parameter int QUIET_CYCLES = 64
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+    input logic i_link_ok,
+    input logic i_drained,
+    input cfg_t i_cfg,
+
+    // Control beats received with a good CRC
+    input logic i_ctl_valid,
+    input ctl_t i_ctl,
+
+    // Values advertised in our control beats
+    input logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] i_limit,
+    input logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] i_sent,
+
+    // Link state
+    output link_state_e o_state,
+    output logic        o_restart,
+    output logic        o_restart_now,
+
+    // Partner limits to the credit counters
+    output logic                                  o_limit_valid,
+    output logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] o_limit,
+
+    // Control beat request, taken by the sender between packets
+    output logic o_ctl_req,
+    input  logic i_ctl_issue,
+    output ctl_t o_ctl_body
+);
+
+  // Handshake states; CONFIRM shows as INIT outside this module
+  typedef enum logic [1:0] {
+    HS_DOWN    = 2'd0,
+    HS_INIT    = 2'd1,
+    HS_CONFIRM = 2'd2,
+    HS_ACTIVE  = 2'd3
+  } hs_state_e;
+
+  hs_state_e state_r;
+  hs_state_e state_nxt;
+  logic      restart_r;
+  logic      restart_nxt;
+  logic      take_limit;
+  logic      ctl_init;
+  logic      ctl_ack;
+
+  // Quiet time in DOWN with the link up
+  // It covers a round trip, so beats sent before the restart by either end
+  // have arrived before INIT starts.
+  localparam int QUIET_W = $clog2(QUIET_CYCLES + 1);
+
+  logic [QUIET_W-1:0] quiet_r;
+  logic               quiet_done;
+
+  assign quiet_done = quiet_r == QUIET_W'(QUIET_CYCLES);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || !i_link_ok || (state_r != HS_DOWN)) begin
+      quiet_r <= '0;
+    end else if (!quiet_done) begin
+      quiet_r <= quiet_r + QUIET_W'(1);
+    end
+  end
+
+  assign ctl_init = i_ctl_valid && i_ctl.flags.init;
+  assign ctl_ack  = i_ctl_valid && i_ctl.flags.init_ack;
+
+  // Move through the handshake
+  // INIT waits for the partner's INIT, so a beat the partner sent while
+  // active before its own restart cannot end it. A partner INIT without
+  // INIT_ACK in ACTIVE means the partner restarted, and so does this port.
+  always_comb begin
+    state_nxt   = state_r;
+    restart_nxt = 1'b0;
+    take_limit  = 1'b0;
+    if (!i_link_ok) begin
+      state_nxt = HS_DOWN;
+    end else begin
+      case (state_r)
+        HS_DOWN: begin
+          if (i_drained && quiet_done) begin
+            state_nxt   = HS_INIT;
+            restart_nxt = 1'b1;
+          end
+        end
+        HS_INIT: begin
+          if (ctl_init) begin
+            state_nxt  = ctl_ack ? HS_ACTIVE : HS_CONFIRM;
+            take_limit = 1'b1;
+          end
+        end
+        HS_CONFIRM: begin
+          if (i_ctl_valid) begin
+            take_limit = 1'b1;
+            if (ctl_ack || !ctl_init) begin
+              state_nxt = HS_ACTIVE;
+            end
+          end
+        end
+        default: begin
+          take_limit = i_ctl_valid;
+          if (ctl_init && !ctl_ack) begin
+            state_nxt   = HS_CONFIRM;
+            restart_nxt = 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      state_r   <= HS_DOWN;
+      restart_r <= 1'b0;
+    end else begin
+      state_r   <= state_nxt;
+      restart_r <= restart_nxt;
+    end
+  end
+
+  always_comb begin
+    case (state_r)
+      HS_DOWN:   o_state = LINK_DOWN;
+      HS_ACTIVE: o_state = LINK_ACTIVE;
+      default:   o_state = LINK_INIT;
+    endcase
+  end
+
+  assign o_restart     = restart_r;
+  assign o_restart_now = restart_nxt;
+  assign o_limit_valid = take_limit && i_ctl.flags.limit_vld;
+  assign o_limit       = i_ctl.limit;
+
+  // Request control beats: on a state change, at the interval, on a limit move
+  localparam int TIMER_W = 16;
+
+  logic [     TIMER_W-1:0]               timer_r;
+  logic                                  init_req_r;
+  logic                                  moved_r;
+  logic                                  issued_r;
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] adv_r;
+  logic [NUM_DATA_VLS-1:0]               moved;
+
+  always_comb begin
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      moved[v] = (i_limit[v] - adv_r[v]) > i_cfg.ctl_threshold;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || (state_r == HS_DOWN)) begin
+      timer_r    <= '0;
+      init_req_r <= 1'b0;
+      moved_r    <= 1'b0;
+      issued_r   <= 1'b0;
+      adv_r      <= '0;
+    end else begin
+      issued_r <= i_ctl_issue;
+      moved_r  <= |moved;
+      if (i_ctl_issue) begin
+        timer_r <= '0;
+        adv_r   <= i_limit;
+      end else if (timer_r != '1) begin
+        timer_r <= timer_r + TIMER_W'(1);
+      end
+      if (state_r != state_nxt) begin
+        init_req_r <= 1'b1;
+      end else if (i_ctl_issue) begin
+        init_req_r <= 1'b0;
+      end
+    end
+  end
+
+  // The move flag lags its compare by a cycle, so it is ignored just after an issue.
+  assign o_ctl_req = (state_r != HS_DOWN) && (init_req_r || (timer_r >= i_cfg.ctl_interval)
+      || (moved_r && !issued_r));
+
+  // Build the control beat body
+  always_comb begin
+    o_ctl_body                  = '0;
+    o_ctl_body.flags.init       = state_r != HS_ACTIVE;
+    o_ctl_body.flags.init_ack   = state_r != HS_INIT;
+    o_ctl_body.flags.limit_vld  = 1'b1;
+    o_ctl_body.flags.resync_vld = state_r == HS_ACTIVE;
+    o_ctl_body.limit            = i_limit;
+    o_ctl_body.sent             = i_sent;
+  end
+
+  // Fields used with retry only
+  logic unused_fields;
+  assign unused_fields = ^{i_cfg, i_ctl};
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic check_on;
+  assign check_on = i_rst_n && !i_clear;
+
+  a_issue_requested :
+  assert property (@(posedge i_clk) disable iff (!check_on) i_ctl_issue |-> o_ctl_req)
+  else $error("port %0d: control beat issued without a request", PORT);
+
+  a_restart_leaves_active :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    o_restart |-> (state_r == HS_INIT) || (state_r == HS_CONFIRM))
+  else $error("port %0d: restart pulse outside INIT and CONFIRM", PORT);
+
+  a_down_without_link :
+  assert property (@(posedge i_clk) disable iff (!check_on) !i_link_ok |=> o_state == LINK_DOWN)
+  else $error("port %0d: link state not DOWN after the link fell", PORT);
+`endif
+
+endmodule

@@ -1,0 +1,575 @@
+// Transmit link layer
+module iw_tx_link
+  import iw_pkg::*;
+#(
+    parameter int PORT = 0,
+    parameter bit RETRY_EN = 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_port_rst,
+    input logic i_link_up,
+    input cfg_t i_cfg,
+
+    // Staging FIFO head
+    input  logic                  i_st_valid,
+    input  logic     [BEAT_W-1:0] i_st_data,
+    input  beat_sb_t              i_st_sb,
+    output logic                  o_st_pop,
+
+    // PCS transmit
+    output logic               o_tx_valid,
+    output logic               o_tx_start,
+    output logic               o_tx_end,
+    output logic [BYTES_W-1:0] o_tx_bytes,
+    output logic [ BEAT_W-1:0] o_tx_data,
+    input  logic               i_tx_ready,
+
+    // From the receive link
+    input logic             i_ctl_valid,
+    input ctl_t             i_ctl,
+    input logic [LSN_W-1:0] i_ack_lsn,
+    input logic             i_nak_req,
+    input logic [LSN_W-1:0] i_nak_lsn,
+
+    // Limits to advertise, from the input buffer
+    input logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] i_limit,
+
+    // Allocator
+    input  charge_t                                  i_charge,
+    input  charge_t                                  i_refund,
+    output logic    [NUM_DATA_VLS-1:0][CREDIT_W-1:0] o_credit,
+    output logic    [      REPLAY_W:0]               o_replay_room,
+    output logic                                     o_ready,
+
+    // Link state
+    output link_state_e o_link_state,
+    output logic        o_link_restart,
+
+    // Management transmit
+    input  logic                   i_mtx_valid,
+    input  logic [1:0][BEAT_W-1:0] i_mtx_data,
+    input  logic [8:0]             i_mtx_bytes,
+    output logic                   o_mtx_done,
+
+    // Events
+    output logic     [NUM_DISC-1:0] o_disc_evt,
+    output ecc_evt_t                o_ecc,
+    output logic                    o_tx_pkt,
+    output logic     [  LANE_W-1:0] o_tx_pkt_lane
+);
+
+  // Beats between the sender and the PCS register
+  localparam int DEPTH = CRC_LAT + 3;
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+  localparam int WORD_BYTES = 4;
+  localparam int WORD_BITS = 8 * WORD_BYTES;
+  localparam int BEAT_WORDS = BEAT_BYTES / WORD_BYTES;
+  localparam int WORD_LSB = $clog2(WORD_BYTES);
+  localparam int CTL_W = $bits(ctl_t);
+  localparam int FLUSH_W = 4;
+  localparam logic [BYTES_W-1:0] FULL_BEAT = BYTES_W'(BEAT_BYTES);
+  localparam logic [BYTES_W-1:0] CRC_BYTES = BYTES_W'(CRC_W / 8);
+  localparam logic [BYTES_W-1:0] HDR_CRC_BYTES = BYTES_W'(HDR_W / 8) + CRC_BYTES;
+  localparam logic [BYTES_W-1:0] CTL_BEAT_BYTES = BYTES_W'(CTL_BYTES);
+  localparam logic [LEN_W-1:0] CTL_LEN = LEN_W'(CTL_BYTES / WORD_BYTES);
+
+  // Beat in flight to the PCS
+  typedef struct packed {
+    logic               start;
+    logic               last;
+    logic [BYTES_W-1:0] bytes;
+    logic               stomp;
+    logic               packet;
+    logic [LANE_W-1:0]  lane;
+    logic [BEAT_W-1:0]  data;
+  } beat_t;
+
+  logic        link_ok;
+  link_state_e state;
+  logic        restart;
+  logic        restart_now;
+  logic        active;
+  logic        down;
+
+  assign link_ok = i_link_up && !i_port_rst;
+  assign active  = state == LINK_ACTIVE;
+  assign down    = state == LINK_DOWN;
+
+  // Sender position
+  // A data packet is live when it started while ACTIVE, and is dropped when
+  // it started in any other state or the link fell under it.
+  logic s_data_r;
+  logic s_drop_r;
+  logic s_mgmt_r;
+  logic room;
+  logic boundary;
+
+  logic p_valid_r;
+  logic [COUNT_W-1:0] fifo_count;
+
+  assign room     = (COUNT_W'(p_valid_r) + fifo_count) < COUNT_W'(DEPTH);
+  assign boundary = !s_data_r && !s_drop_r && !s_mgmt_r;
+
+  // Choose the source between packets: control beat, management, data
+  logic            ctl_req;
+  logic            ctl_issue;
+  ctl_t            ctl_body;
+  logic            mgmt_issue;
+  logic            mgmt_two;
+  logic            mgmt_second;
+  logic            data_issue;
+  logic            data_drop;
+  logic            data_abort;
+  logic            st_take;
+  logic [VL_W-1:0] st_vl;
+  hdr_t            st_hdr;
+
+  assign mgmt_two = i_mtx_bytes > 9'(BEAT_BYTES);
+  assign st_vl    = i_st_sb.vl;
+  assign st_hdr   = hdr_t'(i_st_data[HDR_W-1:0]);
+
+  always_comb begin
+    ctl_issue   = 1'b0;
+    mgmt_issue  = 1'b0;
+    mgmt_second = 1'b0;
+    data_issue  = 1'b0;
+    data_drop   = 1'b0;
+    data_abort  = 1'b0;
+    if (s_mgmt_r) begin
+      mgmt_second = room;
+    end else if (s_data_r) begin
+      if (down) begin
+        data_abort = room;
+      end else begin
+        data_issue = i_st_valid && room;
+      end
+    end else if (s_drop_r) begin
+      data_drop = i_st_valid;
+    end else if (ctl_req && !down) begin
+      ctl_issue = room;
+    end else if (i_mtx_valid && active) begin
+      mgmt_issue = room;
+    end else if (i_st_valid) begin
+      if (!i_st_sb.start) begin
+        data_drop = 1'b1;
+      end else if (active) begin
+        data_issue = room;
+      end else begin
+        data_drop = 1'b1;
+      end
+    end
+  end
+
+  assign st_take  = data_issue || data_drop;
+  assign o_st_pop = st_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s_data_r <= 1'b0;
+      s_drop_r <= 1'b0;
+      s_mgmt_r <= 1'b0;
+    end else begin
+      if (data_abort) begin
+        s_data_r <= 1'b0;
+        s_drop_r <= 1'b1;
+      end else if (st_take) begin
+        s_data_r <= data_issue && !i_st_sb.last;
+        s_drop_r <= data_drop && !i_st_sb.last;
+      end
+      if (mgmt_issue) begin
+        s_mgmt_r <= mgmt_two;
+      end else if (mgmt_second) begin
+        s_mgmt_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_mtx_done = (mgmt_issue && !mgmt_two) || mgmt_second;
+
+  // Rewrite and build the beat
+  beat_t s_beat;
+  hdr_t s_hdr;
+  hdr_t ctl_hdr;
+  logic [BYTES_W-1:0] s_crc_bytes;
+
+  always_comb begin
+    ctl_hdr      = '0;
+    ctl_hdr.kind = KIND_CTL;
+    ctl_hdr.len  = CTL_LEN;
+  end
+
+  always_comb begin
+    s_beat = '0;
+    if (ctl_issue) begin
+      s_beat.start                   = 1'b1;
+      s_beat.last                    = 1'b1;
+      s_beat.bytes                   = CTL_BEAT_BYTES;
+      s_beat.data[HDR_W-1:0]         = ctl_hdr;
+      s_beat.data[CTL_OFFSET+:CTL_W] = ctl_body;
+    end else if (data_abort) begin
+      // Close a packet cut by the link falling, so the CRC and the flush count
+      // see its end; the PCS register drops it
+      s_beat.last   = 1'b1;
+      s_beat.bytes  = CRC_BYTES;
+      s_beat.stomp  = 1'b1;
+      s_beat.packet = 1'b1;
+    end else if (mgmt_issue || mgmt_second) begin
+      s_beat.start  = mgmt_issue;
+      s_beat.last   = mgmt_second || !mgmt_two;
+      s_beat.packet = 1'b1;
+      s_beat.lane   = LANE_W'(MGMT_LANE);
+      s_beat.data   = i_mtx_data[mgmt_second];
+      if (mgmt_second) begin
+        s_beat.bytes = BYTES_W'(i_mtx_bytes - 9'(BEAT_BYTES));
+      end else begin
+        s_beat.bytes = mgmt_two ? FULL_BEAT : BYTES_W'(i_mtx_bytes);
+      end
+    end else begin
+      s_beat.start  = i_st_sb.start;
+      s_beat.last   = i_st_sb.last;
+      s_beat.bytes  = i_st_sb.bytes;
+      s_beat.stomp  = i_st_sb.stomp;
+      s_beat.packet = 1'b1;
+      s_beat.lane   = vl_lane(st_vl);
+      s_beat.data   = i_st_data;
+    end
+
+    // Rewrite VL and LSN of a first beat; LSN is zero without retry
+    s_hdr = hdr_t'(s_beat.data[HDR_W-1:0]);
+    if (mgmt_issue) begin
+      s_hdr.kind = KIND_DATA;
+      s_hdr.vl   = MGMT_VL;
+      s_hdr.lsn  = '0;
+    end else if (!ctl_issue && !mgmt_second && !data_abort && s_beat.start) begin
+      s_hdr.vl  = st_vl;
+      s_hdr.lsn = '0;
+    end
+    s_beat.data[HDR_W-1:0] = s_hdr;
+
+    // Widen a cut-short last beat so it can hold the CRC
+    // A single beat keeps its header in front of the CRC, so the receiver
+    // still reads the packet's VL and LEN.
+    if (s_beat.last && s_beat.start && (s_beat.bytes < HDR_CRC_BYTES)) begin
+      s_beat.bytes = HDR_CRC_BYTES;
+    end else if (s_beat.last && (s_beat.bytes < CRC_BYTES)) begin
+      s_beat.bytes = CRC_BYTES;
+    end
+    s_crc_bytes = s_beat.last ? s_beat.bytes - CRC_BYTES : FULL_BEAT;
+  end
+
+  // Pipeline register, feeding the CRC and the beat FIFO
+  logic                issue;
+  beat_t               p_beat_r;
+  logic  [BYTES_W-1:0] p_crc_bytes_r;
+
+  assign issue = ctl_issue || mgmt_issue || mgmt_second || data_issue || data_abort;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p_valid_r <= 1'b0;
+    end else begin
+      p_valid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      p_beat_r      <= s_beat;
+      p_crc_bytes_r <= s_crc_bytes;
+    end
+  end
+
+  // CRC over the outgoing bytes
+  logic             crc_valid;
+  logic [CRC_W-1:0] crc_value;
+
+  iw_crc32 u_crc (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(p_valid_r),
+      .i_start(p_beat_r.start),
+      .i_end  (p_beat_r.last),
+      .i_bytes(p_crc_bytes_r),
+      .i_data (p_beat_r.data),
+      .o_valid(crc_valid),
+      .o_crc  (crc_value)
+  );
+
+  // Beats wait here, and a last beat waits for its CRC
+  beat_t head;
+  logic  fifo_empty;
+  logic  fifo_full;
+  logic  head_ok;
+  logic  out_load;
+
+  iw_fifo #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(beat_t))
+  ) u_beats (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (p_valid_r),
+      .i_wdata(p_beat_r),
+      .i_pop  (out_load),
+      .o_rdata(head),
+      .o_empty(fifo_empty),
+      .o_full (fifo_full),
+      .o_count(fifo_count)
+  );
+
+  logic               crc_q_empty;
+  logic               crc_q_full;
+  logic [COUNT_W-1:0] crc_q_count;
+  logic [  CRC_W-1:0] crc_q_head;
+  logic               crc_avail;
+  logic               crc_use;
+  logic [  CRC_W-1:0] crc_word;
+
+  // A CRC that arrives as its beat leaves bypasses the queue
+  assign crc_avail = !crc_q_empty || crc_valid;
+  assign crc_word  = crc_q_empty ? crc_value : crc_q_head;
+  assign crc_use   = out_load && head.last;
+
+  iw_fifo #(
+      .DEPTH(DEPTH),
+      .WIDTH(CRC_W)
+  ) u_crcs (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (crc_valid && !(crc_use && crc_q_empty)),
+      .i_wdata(crc_value),
+      .i_pop  (crc_use && !crc_q_empty),
+      .o_rdata(crc_q_head),
+      .o_empty(crc_q_empty),
+      .o_full (crc_q_full),
+      .o_count(crc_q_count)
+  );
+
+  // Place the CRC, stomped if the packet is bad
+  beat_t out_nxt;
+
+  always_comb begin
+    out_nxt = head;
+    if (head.last) begin
+      for (int w = 0; w < BEAT_WORDS; w++) begin
+        if (head.bytes[BYTES_W-1:WORD_LSB] == (BYTES_W - WORD_LSB)'(w + 1)) begin
+          out_nxt.data[w*WORD_BITS+:WORD_BITS] = crc_word ^ (head.stomp ? CRC_STOMP : '0);
+        end
+      end
+    end
+  end
+
+  // PCS output register
+  // While DOWN every beat is dropped here without waiting for the PCS.
+  logic  out_valid_r;
+  beat_t out_r;
+  logic  out_take;
+  logic  out_sent;
+
+  assign head_ok  = !fifo_empty && (!head.last || crc_avail);
+  assign out_sent = o_tx_valid && i_tx_ready;
+  assign out_take = out_valid_r && (out_sent || down);
+  assign out_load = head_ok && (!out_valid_r || out_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (out_load) begin
+      out_valid_r <= 1'b1;
+    end else if (out_take) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_load) begin
+      out_r <= out_nxt;
+    end
+  end
+
+  assign o_tx_valid = out_valid_r && link_ok && !down;
+  assign o_tx_start = out_r.start;
+  assign o_tx_end   = out_r.last;
+  assign o_tx_bytes = out_r.bytes;
+  assign o_tx_data  = out_r.data;
+
+  // Count packets sent per lane
+  logic              tx_pkt_r;
+  logic [LANE_W-1:0] tx_pkt_lane_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_pkt_r <= 1'b0;
+    end else begin
+      tx_pkt_r <= out_sent && out_r.last && out_r.packet;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_sent && out_r.last) begin
+      tx_pkt_lane_r <= out_r.lane;
+    end
+  end
+
+  assign o_tx_pkt      = tx_pkt_r;
+  assign o_tx_pkt_lane = tx_pkt_lane_r;
+
+  // Count flushed packets, one pulse each
+  // A packet dropped at the sender and one whose last beat is dropped at the
+  // PCS register can fall in the same cycle, so the pulses queue in a count.
+  logic               flush_sender;
+  logic               flush_output;
+  logic [FLUSH_W-1:0] flush_r;
+  logic [FLUSH_W-1:0] flush_sum;
+  logic               flush_evt_r;
+
+  assign flush_sender = data_drop && boundary && i_st_sb.start;
+  assign flush_output = out_take && down && out_r.last && out_r.packet;
+  assign flush_sum    = flush_r + FLUSH_W'(flush_sender) + FLUSH_W'(flush_output);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r     <= '0;
+      flush_evt_r <= 1'b0;
+    end else begin
+      flush_evt_r <= flush_sum != '0;
+      flush_r     <= (flush_sum != '0) ? flush_sum - FLUSH_W'(1) : '0;
+    end
+  end
+
+  always_comb begin
+    o_disc_evt             = '0;
+    o_disc_evt[DISC_FLUSH] = flush_evt_r;
+  end
+
+  // Handshake and control beats
+  logic                                  drained;
+  logic                                  limit_valid;
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit;
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] sent;
+
+  assign drained = !p_valid_r && fifo_empty && !out_valid_r && boundary;
+
+  iw_tx_ctl #(
+      .PORT(PORT)
+  ) u_ctl (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (i_port_rst),
+      .i_link_ok    (link_ok),
+      .i_drained    (drained),
+      .i_cfg        (i_cfg),
+      .i_ctl_valid  (i_ctl_valid),
+      .i_ctl        (i_ctl),
+      .i_limit      (i_limit),
+      .i_sent       (sent),
+      .o_state      (state),
+      .o_restart    (restart),
+      .o_restart_now(restart_now),
+      .o_limit_valid(limit_valid),
+      .o_limit      (limit),
+      .o_ctl_req    (ctl_req),
+      .i_ctl_issue  (ctl_issue),
+      .o_ctl_body   (ctl_body)
+  );
+
+  // Credit counters
+  iw_tx_credit #(
+      .PORT(PORT)
+  ) u_credit (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (i_port_rst),
+      .i_restart     (restart_now),
+      .i_active      (active),
+      .i_limit_valid (limit_valid),
+      .i_limit       (limit),
+      .i_charge      (i_charge),
+      .i_refund      (i_refund),
+      .i_sent_valid  (data_issue && i_st_sb.start),
+      .i_sent_vl     (st_vl),
+      .i_sent_credits(len_credits(st_hdr.len)),
+      .o_credit      (o_credit),
+      .o_sent        (sent)
+  );
+
+  assign o_link_state   = state;
+  assign o_link_restart = restart;
+  assign o_ready        = active;
+
+  // Without retry the replay buffer never limits the allocator
+  assign o_replay_room  = (REPLAY_W + 1)'(REPLAY_BEATS);
+  assign o_ecc          = '0;
+
+  // Sequence inputs, used with retry only
+  logic unused_inputs;
+  assign unused_inputs = ^{i_ack_lsn, i_nak_req, i_nak_lsn, RETRY_EN, i_st_sb.src, st_hdr,
+                           out_r.stomp, fifo_full, crc_q_full, crc_q_count};
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic check_on;
+  assign check_on = i_rst_n;
+
+  a_pcs_hold :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    o_tx_valid && !i_tx_ready && link_ok |=> o_tx_valid && $stable(
+      {o_tx_start, o_tx_end, o_tx_bytes, o_tx_data}
+  ) || !link_ok)
+  else $error("port %0d: PCS beat changed while not ready", PORT);
+
+  a_beat_room :
+  assert property (@(posedge i_clk) disable iff (!check_on) p_valid_r |-> !fifo_full || out_load)
+  else $error("port %0d: beat FIFO overflow", PORT);
+
+  a_crc_room :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    crc_valid && !(crc_use && crc_q_empty) |-> !crc_q_full || crc_use)
+  else $error("port %0d: CRC queue overflow", PORT);
+
+  a_inner_full :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    i_st_valid && !i_st_sb.last |-> i_st_sb.bytes == FULL_BEAT)
+  else $error("port %0d: staging beat before the last is not full", PORT);
+
+  a_bytes_words :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    i_st_valid |-> i_st_sb.bytes[WORD_LSB-1:0] == '0 && i_st_sb.bytes <= FULL_BEAT)
+  else $error("port %0d: staging byte count %0d", PORT, i_st_sb.bytes);
+
+  a_start_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    i_st_valid && boundary |-> i_st_sb.start)
+  else $error("port %0d: staging beat outside a packet", PORT);
+
+  a_mgmt_length :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    i_mtx_valid |-> i_mtx_bytes >= 9'(MIN_PKT_BYTES) && i_mtx_bytes <= 9'(MGMT_MAX_BYTES))
+  else $error("port %0d: management packet of %0d bytes", PORT, i_mtx_bytes);
+
+  a_no_data_unless_active :
+  assert property (@(posedge i_clk) disable iff (!check_on) data_issue && i_st_sb.start |-> active)
+  else $error("port %0d: data packet started outside ACTIVE", PORT);
+
+  a_flush_count_room :
+  assert property (@(posedge i_clk) disable iff (!check_on) flush_sum != '1)
+  else $error("port %0d: flush event count saturated", PORT);
+
+  // One end beat for every start beat on the PCS
+  logic pcs_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !link_ok) begin
+      pcs_open_r <= 1'b0;
+    end else if (out_sent) begin
+      pcs_open_r <= !o_tx_end;
+    end
+  end
+
+  a_pcs_framing :
+  assert property (@(posedge i_clk) disable iff (!check_on) out_sent |-> o_tx_start == !pcs_open_r)
+  else $error("port %0d: PCS start beat inside a packet or beat outside one", PORT);
+`endif
+
+endmodule
