@@ -205,28 +205,53 @@ waiting for its verdict.
 Link init handshake
 -------------------
 
-Every port runs a link init handshake, with and without retry. A port is in
-one of three states, which the ``LINK_STATE`` register shows.
+Every port runs a link init handshake, with and without retry, so that a reset
+of either end restarts both ends exactly once. A port is in one of four states.
+``LINK_STATE`` shows CONFIRM as INIT.
 
-====== ==================================================================================
-State  Behaviour
-====== ==================================================================================
-DOWN   ``i_link_up`` is low, or the port is in reset. Nothing is sent.
-INIT   The port has flushed its replay buffer (the flushed packets are counted as
-       DISC_FLUSH), restarted its LSNs at zero, zeroed its credit and its blocks
-       received, and sends control beats with INIT and LIMIT set at least every
-       ``CTL_INTERVAL`` cycles. It sends no data. Data packets it receives are
-       dropped and counted as DISC_BAD_HDR.
-ACTIVE The port sends data within its credit and control beats with INIT_ACK set.
-====== ==================================================================================
+======= ======================== ======================================================
+State   Control beats sent       Behaviour
+======= ======================== ======================================================
+DOWN    none                     ``i_link_up`` is low, the port is in reset, or the
+                                 quiet time has not passed. Nothing is sent and
+                                 received beats are ignored.
+INIT    INIT = 1, INIT_ACK = 0   The port has flushed its replay buffer (counted as
+                                 DISC_FLUSH), restarted its LSNs at zero, zeroed its
+                                 credit and blocks received. It sends no data.
+CONFIRM INIT = 1, INIT_ACK = 1   The port has received the partner's init. It sends
+                                 no data.
+ACTIVE  INIT = 0, INIT_ACK = 1   The port sends data within its credit.
+======= ======================== ======================================================
 
-A port enters INIT when ``i_link_up`` rises, when its own reset ends, and when
-it receives, while ACTIVE, a control beat with INIT set from a partner that it
-believed active (it had received a beat with INIT_ACK since it became active).
-It becomes ACTIVE when it receives a control beat with INIT or INIT_ACK set and
-LIMIT valid, and takes its first credit limits from that beat. A reset of one
-end alone therefore restarts both ends exactly once. The complete transition
-rules, as model-checked, are in `Link-level retry`_.
+Every control beat carries LIMIT with LIMIT_VLD set. Only beats of an ACTIVE
+port carry RESYNC, ACK and NAK. Data packets received in any state but ACTIVE
+are dropped and counted as DISC_BAD_HDR.
+
+A port leaves DOWN for INIT after a quiet time of 64 cycles with ``i_link_up``
+high and nothing left in its transmit pipeline, so that beats of the previous
+session have drained from the link. It enters DOWN when ``i_link_up`` falls,
+when the port or the block is reset, and when ``PORT_RESET`` is set. A control
+beat with a good CRC moves the port as follows.
+
+======== ================= ==========================================================
+State    Beat received     Action
+======== ================= ==========================================================
+DOWN     any               Ignored.
+INIT     INIT_ACK only     Ignored (a beat of the partner's previous session).
+INIT     INIT              Take LIMIT. Go to CONFIRM.
+INIT     INIT and INIT_ACK Take LIMIT. Go to ACTIVE.
+CONFIRM  INIT_ACK only     Go to ACTIVE and apply the beat as an ACTIVE port does.
+CONFIRM  INIT              Take LIMIT, stay (a copy of the partner's init).
+CONFIRM  INIT and INIT_ACK Take LIMIT. Go to ACTIVE.
+ACTIVE   INIT_ACK only     Apply LIMIT, RESYNC, ACK and NAK.
+ACTIVE   INIT and INIT_ACK Take LIMIT, stay (a late copy of the partner's confirm).
+ACTIVE   INIT              The partner has restarted. Restart as on entry to INIT,
+                           take LIMIT and go to CONFIRM.
+======== ================= ==========================================================
+
+A beat with neither INIT nor INIT_ACK is never sent. The protocol was model
+checked with both ends reset at any point, over channels that lose beats (see
+``doc/link_model.rst``).
 
 Link-level retry
 ----------------
@@ -398,8 +423,9 @@ Failover and lifetime
 ---------------------
 
 When ``i_link_up`` of a port falls, the switch stops allocating packets to it
-within 4 cycles. Its transmit side aborts the packet in flight, ending it with
-a stomped CRC if the PCS still takes beats, and counts it as DISC_FLUSH.
+within 4 cycles. Its transmit side offers nothing while the link is down. It
+drops the packet in flight and counts it as DISC_FLUSH, so the partner sees
+a packet cut short, which it treats as a framing error.
 Packets committed to it and not started are discarded and counted as
 DISC_FLUSH at their inputs. Adaptive packets keep their other candidates.
 
