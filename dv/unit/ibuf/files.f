@@ -1,0 +1,15 @@
+rtl/iw_pkg.sv
+rtl/iw_secded_enc.sv
+rtl/iw_secded_dec.sv
+rtl/iw_ram_1rw.sv
+rtl/iw_ram_1r1w.sv
+rtl/iw_fifo.sv
+rtl/iw_rr_arb.sv
+rtl/iw_ibuf_free.sv
+rtl/iw_ibuf_credit.sv
+rtl/iw_ibuf_laneq.sv
+rtl/iw_ibuf_cmdq.sv
+rtl/iw_ibuf_walk.sv
+rtl/iw_ibuf_rd.sv
+rtl/iw_ibuf.sv
+dv/unit/ibuf/tb_ibuf.sv

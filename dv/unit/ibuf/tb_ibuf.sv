@@ -1,0 +1,1254 @@
+// Input buffer unit testbench
+module tb_ibuf;
+  import iw_pkg::*;
+
+  localparam int NUM_PORTS = 8;
+  localparam int PORT = 3;
+  localparam int CLOCK_HALF = 5;
+  localparam longint WATCHDOG_CYCLES = 600_000;
+
+  // Link round trip of an advertised limit, and the receive link's count delay
+  localparam int LINK_DELAY = 24;
+  localparam int BLOCKS_LAG = CRC_LAT + 1;
+  localparam int HISTORY = 64;
+
+  // Cells of the management region released this long after the last event,
+  // because the buffer returns cells in the background
+  localparam int MGMT_RELEASE = 2000;
+  localparam int WINDOW_SLOTS = 4;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  logic                                        clk;
+  logic                                        rst_n;
+  logic                                        port_rst;
+  port_cfg_t                                   port_cfg;
+  logic      [       TIME_W-1:0]               time_now;
+  logic                                        wr_valid;
+  logic                                        wr_start;
+  logic                                        wr_last;
+  logic      [      BYTES_W-1:0]               wr_bytes;
+  logic      [       BEAT_W-1:0]               wr_data;
+  logic      [       LANE_W-1:0]               wr_lane;
+  logic      [PKT_CREDITS_W-1:0]               wr_credits;
+  logic                                        vrd_valid;
+  verdict_e                                    vrd;
+  logic      [ NUM_DATA_VLS-1:0][CREDIT_W-1:0] blocks;
+  logic                                        lkp_valid;
+  lkp_t                                        lkp;
+  logic      [ NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit;
+  logic      [    NUM_LANES-1:0]               q_valid;
+  desc_t     [    NUM_LANES-1:0]               q_desc;
+  logic                                        q_pop;
+  logic      [       LANE_W-1:0]               q_pop_lane;
+  logic                                        free_valid;
+  logic      [       CELL_W-1:0]               free_head;
+  logic                                        drop_valid;
+  logic      [       CELL_W-1:0]               drop_head;
+  start_t                                      start;
+  logic                                        xb_valid;
+  logic      [       BEAT_W-1:0]               xb_data;
+  beat_sb_t                                    xb_sb;
+  logic      [       PORT_W-1:0]               xb_dest;
+  logic      [      NUM_PORTS:0]               xb_ready;
+  logic                                        rd_done;
+  logic                                        busy;
+  logic      [     NUM_DISC-1:0]               disc_evt;
+  ecc_evt_t                                    ecc;
+  logic                                        init_done;
+
+  iw_ibuf #(
+      .PORT     (PORT),
+      .NUM_PORTS(NUM_PORTS)
+  ) u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_port_rst   (port_rst),
+      .i_port_cfg   (port_cfg),
+      .i_time       (time_now),
+      .i_wr_valid   (wr_valid),
+      .i_wr_start   (wr_start),
+      .i_wr_last    (wr_last),
+      .i_wr_bytes   (wr_bytes),
+      .i_wr_data    (wr_data),
+      .i_wr_lane    (wr_lane),
+      .i_wr_credits (wr_credits),
+      .i_vrd_valid  (vrd_valid),
+      .i_vrd        (vrd),
+      .i_blocks_rcvd(blocks),
+      .i_lkp_valid  (lkp_valid),
+      .i_lkp        (lkp),
+      .o_limit      (limit),
+      .o_q_valid    (q_valid),
+      .o_q_desc     (q_desc),
+      .i_q_pop      (q_pop),
+      .i_q_pop_lane (q_pop_lane),
+      .i_free_valid (free_valid),
+      .i_free_head  (free_head),
+      .i_drop_valid (drop_valid),
+      .i_drop_head  (drop_head),
+      .i_start      (start),
+      .o_xb_valid   (xb_valid),
+      .o_xb_data    (xb_data),
+      .o_xb_sb      (xb_sb),
+      .o_xb_dest    (xb_dest),
+      .i_xb_ready   (xb_ready),
+      .o_rd_done    (rd_done),
+      .o_busy       (busy),
+      .o_disc_evt   (disc_evt),
+      .o_ecc        (ecc),
+      .o_init_done  (init_done)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Packets
+  class Packet;
+    int       id;
+    int       lane;
+    int       words;
+    int       credits;
+    int       beats;
+    int       written;
+    int       last_bytes;
+    verdict_e verdict;
+    lkp_t     result;
+    int       arrival;
+    longint   vrd_cycle;
+    bit       vrd_seen;
+    bit       stored;
+    disc_e    drop_reason;
+    int       ecc_kind;
+    int       ecc_word;
+  endclass
+
+  Packet pkts[int];
+  int next_id;
+
+  // Beat data from a hash of the packet and beat number
+  function automatic logic [31:0] mix(input logic [31:0] a, input logic [31:0] b);
+    logic [31:0] x;
+    x = (a * 32'h9E37_79B1) ^ (b * 32'h85EB_CA77) ^ 32'h1234_5678;
+    x = x ^ (x >> 15);
+    x = x * 32'h2C1B_3C6D;
+    x = x ^ (x >> 12);
+    x = x * 32'h297A_2D39;
+    x = x ^ (x >> 15);
+    return x;
+  endfunction
+
+  function automatic logic [BEAT_W-1:0] beat_data(input int id, input int k);
+    logic [BEAT_W-1:0] d;
+    for (int w = 0; w < BEAT_W / 32; w++) begin
+      d[32*w+:32] = mix(32'(id * 64 + k), 32'(w));
+    end
+    return d;
+  endfunction
+
+  function automatic int beat_bytes(input Packet p, input int k);
+    return (k == p.written - 1) ? p.last_bytes : 128;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Test controls
+  longint                                cyc;
+  int                                    errors;
+  bit                                    send_en;
+  int                                    lane_mask;
+  int                                    size_mode;
+  int                                    p_idle;
+  int                                    p_gap;
+  int                                    p_bad;
+  int                                    p_trunc;
+  int                                    p_disc;
+  int                                    p_mgmt;
+  bit                                    pop_en;
+  int                                    pop_mask;
+  int                                    hold_lane;
+  int                                    p_pop;
+  int                                    p_free;
+  int                                    p_drop;
+  int                                    p_start;
+  int                                    p_ready;
+  bit                                    start_en;
+  bit                                    ignore_credit;
+  bit                                    port_rst_req;
+  int                                    win_delay;
+  Packet                                 force_q        [$];
+
+  // Configuration
+  logic   [NUM_DATA_VLS-1:0][CELL_W-1:0] cfg_reserved;
+  logic   [NUM_DATA_VLS-1:0][CELL_W-1:0] cfg_shared_max;
+  int                                    cfg_mgmt;
+
+  function automatic int pool_size();
+    int s;
+    s = NUM_CELLS - cfg_mgmt;
+    for (int v = 0; v < NUM_DATA_VLS; v++) s -= cfg_reserved[v];
+    return (s < 0) ? 0 : s;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard state
+  typedef struct {
+    longint due;
+    int     id;
+  } event_t;
+
+  event_t                                  lkp_q             [           $];
+  event_t                                  vrd_q             [           $];
+  event_t                                  blk_q             [           $];
+  int                                      exp_q             [   NUM_LANES] [$];
+  int                                      live              [int];
+  int                                      head_id           [int];
+  int                                      win_ids           [           $];
+  longint                                  win_due           [           $];
+  bit                                      win_free          [           $];
+  int                                      alloc_ids         [           $];
+  int                                      disc_count        [    NUM_DISC];
+  int                                      exp_disc          [    NUM_DISC];
+  int                                      ecc_single_count;
+  int                                      ecc_double_count;
+  int                                      fatal_count;
+  int                                      exp_ecc_single;
+  int                                      exp_ecc_double;
+  int                                      mgmt_used;
+  longint                                  mgmt_release_at   [           $];
+  int                                      mgmt_release_cells[           $];
+  int                                      packets_sent;
+  int                                      packets_read;
+  int                                      packets_freed;
+  int                                      packets_dropped;
+  int                                      latency_min;
+  int                                      latency_max;
+  int                                      read_waits;
+  bit                                      squeeze;
+  int                                      squeeze_left;
+  int                                      squeeze_bank;
+
+  // Sender
+  Packet                                   cur;
+  int                                      cur_k;
+  bit                                      sending;
+  logic   [    CREDIT_W-1:0]               charged           [NUM_DATA_VLS];
+  logic   [NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit_hist        [     HISTORY];
+  logic   [NUM_DATA_VLS-1:0][CREDIT_W-1:0] blocks_prev;
+  logic   [NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit_prev;
+  longint                                  link_cycles;
+
+  // Reader
+  Packet                                   rd_pkt;
+  int                                      rd_k;
+  bit                                      rd_active;
+  int                                      rd_dest;
+  int                                      rd_vl;
+  longint                                  rd_start_cycle;
+  bit                                      expect_close;
+
+  // Sender's view of a VL's credit
+  function automatic int credit_seen(input int v);
+    logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] seen;
+    logic [CREDIT_W-1:0] avail;
+    if (link_cycles < LINK_DELAY) return 0;
+    seen  = limit_hist[(cyc-LINK_DELAY)%HISTORY];
+    avail = seen[v] - charged[v];
+    return (avail >= CREDIT_W'(2048)) ? 0 : int'(avail);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Make a packet
+  function automatic Packet make_packet(input int lane, input int words);
+    Packet p;
+    int    r;
+    p = new();
+    p.id = next_id++;
+    p.lane = lane;
+    p.words = words;
+    p.credits = (words + 15) / 16;
+    p.beats = (words + 31) / 32;
+    p.written = p.beats;
+    p.last_bytes = words * 4 - 128 * (p.beats - 1);
+    p.verdict = VRD_GOOD;
+    r = $urandom_range(99);
+    if (r < p_bad) begin
+      p.verdict = ($urandom_range(1) == 0) ? VRD_BAD : VRD_STOMP;
+    end
+    if ((p.beats > 1) && ($urandom_range(99) < p_trunc)) begin
+      p.written = $urandom_range(p.beats - 1, 1);
+      p.last_bytes = 4 * $urandom_range(32, 0);
+      p.verdict = VRD_BAD;
+    end
+    p.result = '0;
+    for (int c = 0; c < NUM_CAND; c++) begin
+      p.result.cand[c].valid = 1'($urandom_range(1));
+      p.result.cand[c].port = PORT_W'($urandom_range(NUM_PORTS));
+      p.result.cand[c].vl = VL_W'($urandom_range(7));
+    end
+    p.result.adaptive = 1'($urandom_range(1));
+    p.result.block = LID_W'($urandom);
+    p.result.disc = DISC_NONE;
+    if ($urandom_range(99) < p_disc) begin
+      case ($urandom_range(
+          3
+      ))
+        0: p.result.disc = DISC_NO_ROUTE;
+        1: p.result.disc = DISC_INVALID;
+        2: p.result.disc = DISC_DOWN;
+        default: p.result.disc = DISC_LOCAL_DATA;
+      endcase
+    end
+    p.stored = 1'b1;
+    p.drop_reason = DISC_NONE;
+    p.ecc_kind = 0;
+    p.ecc_word = 0;
+    return p;
+  endfunction
+
+  function automatic int random_words(input bit mgmt);
+    if (mgmt) return $urandom_range(64, 16);
+    case (size_mode)
+      1: return $urandom_range(32, 16);
+      2: return ($urandom_range(3) == 0) ? $urandom_range(1040, 16) : $urandom_range(96, 16);
+      default: return $urandom_range(1040, 16);
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Drive inputs in the middle of each cycle
+  task automatic drive_idle();
+    wr_valid   = 1'b0;
+    wr_start   = 1'b0;
+    wr_last    = 1'b0;
+    vrd_valid  = 1'b0;
+    lkp_valid  = 1'b0;
+    q_pop      = 1'b0;
+    free_valid = 1'b0;
+    drop_valid = 1'b0;
+    start      = '0;
+  endtask
+
+  // Pick the next packet: a forced one, or a random one that fits the credit seen
+  task automatic pick_packet(output Packet p);
+    p = null;
+    if (force_q.size() != 0) begin
+      if ((force_q[0].lane == MGMT_LANE) || ignore_credit || (credit_seen(
+              force_q[0].lane
+          ) >= force_q[0].credits)) begin
+        p = force_q.pop_front();
+      end
+      return;
+    end
+    if (!send_en || ($urandom_range(99) < p_gap)) return;
+    for (int tries = 0; tries < 4; tries++) begin
+      int lane;
+      int words;
+      lane = $urandom_range(NUM_LANES - 1);
+      if (!lane_mask[lane]) continue;
+      if ((lane == MGMT_LANE) && ($urandom_range(99) >= p_mgmt)) continue;
+      words = random_words(lane == MGMT_LANE);
+      if (lane == MGMT_LANE) begin
+        if (mgmt_used + (words + 31) / 32 > cfg_mgmt) continue;
+      end else if (credit_seen(lane) < (words + 15) / 16) begin
+        continue;
+      end
+      p = make_packet(lane, words);
+      return;
+    end
+  endtask
+
+  task automatic drive_sender();
+    if (!sending) begin
+      Packet p;
+      pick_packet(p);
+      if (p == null) return;
+      cur = p;
+      cur_k = 0;
+      sending = 1'b1;
+      pkts[p.id] = p;
+      packets_sent++;
+    end else if ($urandom_range(99) < p_idle) begin
+      return;
+    end
+
+    // Drive one beat
+    wr_valid   = 1'b1;
+    wr_start   = cur_k == 0;
+    wr_last    = cur_k == cur.written - 1;
+    wr_bytes   = BYTES_W'(beat_bytes(cur, cur_k));
+    wr_data    = beat_data(cur.id, cur_k);
+    wr_lane    = LANE_W'(cur.lane);
+    wr_credits = PKT_CREDITS_W'(cur.credits);
+    if (cur_k == 0) begin
+      event_t e;
+      cur.arrival = int'(time_now);
+      e.id = cur.id;
+      e.due = cyc + LKP_LAT;
+      lkp_q.push_back(e);
+
+      // Predict the admission
+      if (!init_done) begin
+        cur.stored = 1'b0;
+        cur.drop_reason = DISC_RESET;
+      end else if (cur.lane == MGMT_LANE) begin
+        if (mgmt_used + cur.beats > cfg_mgmt) begin
+          cur.stored = 1'b0;
+          cur.drop_reason = DISC_MGMT_FULL;
+        end else begin
+          mgmt_used += cur.beats;
+        end
+      end else begin
+        int seen_now;
+        seen_now = int'(CREDIT_W'(limit[cur.lane] - blocks[cur.lane]));
+        if ((seen_now >= 2048) || (seen_now < cur.credits)) begin
+          cur.stored = 1'b0;
+          cur.drop_reason = DISC_NO_CREDIT;
+        end
+      end
+      if (cur.stored) live[cur.id] = 1;
+
+      // Count blocks as the receive link does
+      if (cur.lane != MGMT_LANE) begin
+        charged[cur.lane] += CREDIT_W'(cur.credits);
+        e.due = cyc + BLOCKS_LAG;
+        blk_q.push_back(e);
+      end
+    end
+    if (cur_k == cur.written - 1) begin
+      event_t e;
+      e.id  = cur.id;
+      e.due = cyc + VRD_LAT;
+      vrd_q.push_back(e);
+      sending = 1'b0;
+    end
+    cur_k++;
+  endtask
+
+  // Release management cells some time after their packet left
+  task automatic mgmt_release(input Packet p);
+    if ((p.lane == MGMT_LANE) && p.stored) begin
+      mgmt_release_at.push_back(cyc + MGMT_RELEASE);
+      mgmt_release_cells.push_back(p.beats);
+    end
+  endtask
+
+  task automatic drive_link_events();
+    // Lookup results
+    if ((lkp_q.size() != 0) && (lkp_q[0].due == cyc)) begin
+      Packet  p;
+      event_t e;
+      e = lkp_q.pop_front();
+      p = pkts[e.id];
+      lkp_valid = 1'b1;
+      lkp = p.result;
+      if (p.stored) begin
+        if (p.result.disc == DISC_NONE) begin
+          exp_q[p.lane].push_back(p.id);
+        end else begin
+          live.delete(p.id);
+          mgmt_release(p);
+        end
+      end else if (p.result.disc == DISC_NONE) begin
+        exp_disc[p.drop_reason]++;
+      end
+    end
+
+    // Verdicts
+    if ((vrd_q.size() != 0) && (vrd_q[0].due == cyc)) begin
+      Packet  p;
+      event_t e;
+      e = vrd_q.pop_front();
+      p = pkts[e.id];
+      vrd_valid = 1'b1;
+      vrd = p.verdict;
+      p.vrd_cycle = cyc;
+      p.vrd_seen = 1'b1;
+    end
+
+    // Blocks received
+    while ((blk_q.size() != 0) && (blk_q[0].due == cyc)) begin
+      Packet  p;
+      event_t e;
+      e = blk_q.pop_front();
+      p = pkts[e.id];
+      blocks[p.lane] = blocks[p.lane] + CREDIT_W'(p.credits);
+    end
+
+    // Management region
+    while ((mgmt_release_at.size() != 0) && (mgmt_release_at[0] <= cyc)) begin
+      void'(mgmt_release_at.pop_front());
+      mgmt_used -= mgmt_release_cells.pop_front();
+    end
+  endtask
+
+  // Window: pop a lane head, then free or commit it after a while
+  function automatic int window_count(input int lane);
+    int n;
+    n = 0;
+    foreach (win_ids[i]) if (pkts[win_ids[i]].lane == lane) n++;
+    return n;
+  endfunction
+
+  task automatic drive_window();
+    int lanes [$];
+    bit freed;
+    if (pop_en && ($urandom_range(99) < p_pop)) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (q_valid[l] && pop_mask[l] && !((l == hold_lane) && (window_count(
+                l
+            ) >= WINDOW_SLOTS))) begin
+          lanes.push_back(l);
+        end
+      end
+      if (lanes.size() != 0) begin
+        q_pop = 1'b1;
+        q_pop_lane = LANE_W'(lanes[$urandom_range(lanes.size()-1)]);
+      end
+    end
+
+    // Retire window entries that are due, one free a cycle
+    freed = 1'b0;
+    for (int i = 0; i < win_ids.size(); i++) begin
+      Packet p;
+      p = pkts[win_ids[i]];
+      if ((win_due[i] > cyc) || (p.lane == hold_lane)) continue;
+      if (win_free[i]) begin
+        if (freed) continue;
+        freed = 1'b1;
+        free_valid = 1'b1;
+        free_head = CELL_W'(head_of(p.id));
+        head_id.delete(head_of(p.id));
+        live.delete(p.id);
+        packets_freed++;
+        mgmt_release(p);
+      end else begin
+        alloc_ids.push_back(p.id);
+      end
+      win_ids.delete(i);
+      win_due.delete(i);
+      win_free.delete(i);
+      i--;
+    end
+  endtask
+
+  function automatic int head_of(input int id);
+    foreach (head_id[h]) if (head_id[h] == id) return h;
+    return -1;
+  endfunction
+
+  // Allocator: start one packet at a time, drop some committed packets
+  bit alloc_busy;
+
+  task automatic drive_alloc();
+    if ((alloc_ids.size() != 0) && ($urandom_range(999) < p_drop)) begin
+      int    i;
+      Packet p;
+      i = $urandom_range(alloc_ids.size() - 1);
+      p = pkts[alloc_ids[i]];
+      alloc_ids.delete(i);
+      drop_valid = 1'b1;
+      drop_head  = CELL_W'(head_of(p.id));
+      head_id.delete(head_of(p.id));
+      live.delete(p.id);
+      packets_dropped++;
+      mgmt_release(p);
+    end
+    if (start_en && !alloc_busy && (alloc_ids.size() != 0) && ($urandom_range(99) < p_start)) begin
+      int    i;
+      Packet p;
+      i = $urandom_range(alloc_ids.size() - 1);
+      p = pkts[alloc_ids[i]];
+      alloc_ids.delete(i);
+      start.valid    = 1'b1;
+      start.head     = CELL_W'(head_of(p.id));
+      start.beats    = BEATS_W'(p.beats);
+      start.port     = PORT_W'($urandom_range(NUM_PORTS));
+      start.vl       = VL_W'($urandom_range(NUM_DATA_VLS - 1));
+      alloc_busy     = 1'b1;
+      rd_pkt         = p;
+      rd_k           = 0;
+      rd_active      = 1'b1;
+      rd_dest        = int'(start.port);
+      rd_vl          = int'(start.vl);
+      rd_start_cycle = cyc;
+      live.delete(p.id);
+      head_id.delete(head_of(p.id));
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      drive_idle();
+      time_now = TIME_W'(cyc);
+      for (int c = 0; c <= NUM_PORTS; c++) begin
+        xb_ready[c] = $urandom_range(99) < p_ready;
+      end
+      if (port_rst_req && !port_rst) enter_port_reset();
+      if (!port_rst_req && port_rst) leave_port_reset();
+      port_rst = port_rst_req;
+      if (!port_rst) begin
+        drive_sender();
+        drive_link_events();
+        drive_window();
+        drive_alloc();
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Check outputs at each clock edge
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      $error("cycle %0d: %s", cyc, what);
+    end
+  endtask
+
+  task automatic take_pop();
+    int    lane;
+    int    id;
+    Packet p;
+    desc_t d;
+    bit    exp_bad;
+    lane = int'(q_pop_lane);
+    d = q_desc[lane];
+    if (exp_q[lane].size() == 0) begin
+      check(0, $sformatf(
+            "lane %0d popped a descriptor the model does not hold: head %0d, %0d credits, arrival %0d",
+            lane,
+            d.head,
+            d.credits,
+            d.arrival
+            ));
+      return;
+    end
+    id = exp_q[lane].pop_front();
+    p = pkts[id];
+    exp_bad = (p.verdict != VRD_GOOD) && p.vrd_seen && (p.vrd_cycle < cyc);
+    check(d.lane == LANE_W'(lane), $sformatf("packet %0d: lane %0d", id, d.lane));
+    check(d.beats == BEATS_W'(p.beats), $sformatf(
+          "packet %0d: beats %0d, expected %0d", id, d.beats, p.beats));
+    check(d.credits == PKT_CREDITS_W'(p.credits), $sformatf(
+          "packet %0d: credits %0d, expected %0d", id, d.credits, p.credits));
+    check(d.arrival == TIME_W'(p.arrival), $sformatf(
+          "packet %0d: arrival %0d, expected %0d", id, d.arrival, p.arrival));
+    check(
+        (d.cand == p.result.cand) && (d.adaptive == p.result.adaptive) && (d.block == p.result.block),
+        $sformatf("packet %0d: lookup fields differ", id));
+    check(d.bad == exp_bad, $sformatf(
+          "packet %0d: bad %0b, expected %0b (verdict cycle %0d, pop %0d)",
+          id,
+          d.bad,
+          exp_bad,
+          p.vrd_cycle,
+          cyc
+          ));
+    check(!head_id.exists(int'(d.head)), $sformatf(
+          "packet %0d: head %0d already names packet %0d",
+          id,
+          d.head,
+          head_id.exists(
+              int'(d.head)
+          ) ? head_id[int'(d.head)] : -1
+          ));
+    head_id[int'(d.head)] = id;
+
+    // Known-bad packets are discarded by the window
+    win_ids.push_back(id);
+    win_due.push_back(cyc + $urandom_range(win_delay, 1));
+    win_free.push_back(d.bad || ($urandom_range(99) < p_free));
+  endtask
+
+  task automatic take_beat();
+    Packet p;
+    bit    exp_last;
+    bit    exp_stomp;
+    logic [BEAT_W-1:0] exp_data;
+    logic [BEAT_W-1:0] mask;
+    if (expect_close) begin
+      check(
+          !xb_sb.start && xb_sb.last && xb_sb.stomp && (xb_sb.bytes == 8'd4) && (int'(xb_dest) == rd_dest)
+            && (int'(xb_sb.vl) == rd_vl) && (xb_sb.src == PORT_W'(PORT)) && rd_done,
+          "closing beat after a port reset is not a short stomped last beat");
+      expect_close = 1'b0;
+      rd_active = 1'b0;
+      alloc_busy = 1'b0;
+      return;
+    end
+    if (!rd_active) begin
+      check(0, "beat with no packet started");
+      return;
+    end
+    p = rd_pkt;
+    check(xb_ready[xb_dest], "beat issued to a column without room");
+    exp_last = rd_k == p.written - 1;
+    exp_stomp = exp_last && ((p.verdict != VRD_GOOD) || (p.ecc_kind == 2));
+    exp_data = beat_data(p.id, rd_k);
+    mask = '1;
+    if ((p.ecc_kind == 2) && (rd_k == 0)) mask[p.ecc_word*64+:64] = '0;
+    check(int'(xb_dest) == rd_dest, $sformatf(
+          "packet %0d: dest %0d, expected %0d", p.id, xb_dest, rd_dest));
+    check(xb_sb.src == PORT_W'(PORT), $sformatf("packet %0d: src %0d", p.id, xb_sb.src));
+    check(int'(xb_sb.vl) == rd_vl, $sformatf(
+          "packet %0d: vl %0d, expected %0d", p.id, xb_sb.vl, rd_vl));
+    check(xb_sb.start == (rd_k == 0), $sformatf(
+          "packet %0d beat %0d: start %0b", p.id, rd_k, xb_sb.start));
+    check(xb_sb.last == exp_last, $sformatf(
+          "packet %0d beat %0d of %0d: last %0b", p.id, rd_k, p.written, xb_sb.last));
+    check(
+        int'(xb_sb.bytes) == beat_bytes(p, rd_k), $sformatf(
+        "packet %0d beat %0d: %0d bytes, expected %0d", p.id, rd_k, xb_sb.bytes, beat_bytes(p, rd_k)
+        ));
+    check(((xb_data ^ exp_data) & mask) == '0, $sformatf(
+          "packet %0d beat %0d: data differs", p.id, rd_k));
+    check(xb_sb.stomp == exp_stomp, $sformatf(
+          "packet %0d beat %0d: stomp %0b, expected %0b (verdict %s)",
+          p.id,
+          rd_k,
+          xb_sb.stomp,
+          exp_stomp,
+          p.verdict.name()
+          ));
+    check(rd_done == exp_last, $sformatf("packet %0d beat %0d: done %0b", p.id, rd_k, rd_done));
+    if (rd_k == 0) begin
+      int lat;
+      lat = int'(cyc - rd_start_cycle);
+      if (p_ready == 100) begin
+        if (lat < latency_min) latency_min = lat;
+        if (lat > latency_max) latency_max = lat;
+      end
+    end
+    rd_k++;
+    if (exp_last) begin
+      rd_active  = 1'b0;
+      alloc_busy = 1'b0;
+      packets_read++;
+      mgmt_release(p);
+    end
+  endtask
+
+  task automatic check_credit();
+    int total;
+    if (!init_done || port_rst) return;
+    total = 0;
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      logic [CREDIT_W-1:0] outstanding;
+      logic [CREDIT_W-1:0] step;
+      outstanding = limit[v] - blocks_prev[v];
+      step = limit[v] - limit_prev[v];
+      check(step < CREDIT_W'(2048), $sformatf(
+            "VL %0d: limit moved back from %0d to %0d", v, limit_prev[v], limit[v]));
+      check(int'(outstanding) <= int'(cfg_reserved[v]) + int'(cfg_shared_max[v]), $sformatf(
+            "VL %0d: %0d credits promised, past reserved plus shared maximum", v, outstanding));
+      total += int'(outstanding);
+    end
+    check(total <= NUM_CELLS - cfg_mgmt, $sformatf(
+          "%0d credits promised, more than the buffer holds", total));
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (q_pop) take_pop();
+      if (xb_valid) begin
+        take_beat();
+      end else begin
+        if (rd_done && port_rst && rd_active && (rd_k == 0)) begin
+          rd_active  = 1'b0;
+          alloc_busy = 1'b0;
+        end else begin
+          check(!rd_done, "done without a last beat");
+        end
+      end
+      check(!(free_valid && drop_valid && (free_head == drop_head)), "free and drop of one head");
+      for (int r = 0; r < NUM_DISC; r++) begin
+        if (disc_evt[r]) disc_count[r]++;
+      end
+      if (ecc.buf_single) ecc_single_count++;
+      if (ecc.buf_double) ecc_double_count++;
+      if (ecc.fatal) fatal_count++;
+      check_credit();
+      if (u_dut.rd_req && !u_dut.rd_go) read_waits++;
+      limit_hist[cyc%HISTORY] = limit;
+      limit_prev = limit;
+      blocks_prev = blocks;
+      if (init_done) link_cycles++;
+    end
+    cyc++;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  function automatic int outstanding_work();
+    int n;
+    n = int'(sending) + lkp_q.size() + vrd_q.size() + blk_q.size() + win_ids.size() + alloc_ids.size()
+        + int'(rd_active) + force_q.size();
+    for (int l = 0; l < NUM_LANES; l++) n += exp_q[l].size();
+    return n;
+  endfunction
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic set_traffic(input int lanes, input int size, input int idle, input int gap,
+                             input int bad, input int trunc, input int disc, input int mgmt);
+    lane_mask = lanes;
+    size_mode = size;
+    p_idle = idle;
+    p_gap = gap;
+    p_bad = bad;
+    p_trunc = trunc;
+    p_disc = disc;
+    p_mgmt = mgmt;
+  endtask
+
+  task automatic set_consumer(input int pop, input int free, input int drop, input int start_p,
+                              input int ready);
+    pop_en = 1'b1;
+    pop_mask = '1;
+    hold_lane = -1;
+    start_en = 1'b1;
+    p_pop = pop;
+    p_free = free;
+    p_drop = drop;
+    p_start = start_p;
+    p_ready = ready;
+  endtask
+
+  // Stop sending, let every packet leave, then check that every cell came back
+  task automatic drain(input string name);
+    longint limit_cycle;
+    send_en = 1'b0;
+    pop_en = 1'b1;
+    pop_mask = '1;
+    hold_lane = -1;
+    start_en = 1'b1;
+    if (p_ready < 50) p_ready = 50;
+    if (p_pop < 50) p_pop = 50;
+    if (p_start < 50) p_start = 50;
+    limit_cycle = cyc + 100_000;
+    while ((outstanding_work() != 0) && (cyc < limit_cycle)) @(posedge clk);
+    check(outstanding_work() == 0, $sformatf(
+          "%s: %0d packets or events still pending", name, outstanding_work()));
+    wait_cycles(MGMT_RELEASE + 50);
+    check_leak(name);
+    check_counts(name);
+  endtask
+
+  task automatic check_leak(input string name);
+    int free_cells;
+    int promised;
+    int shared_sum;
+    int expect_promised;
+    free_cells = int'(u_dut.u_free.count_r[0]) + int'(u_dut.u_free.count_r[1]);
+    check(free_cells == NUM_CELLS, $sformatf("%s: %0d cells free after draining", name, free_cells
+          ));
+    promised   = 0;
+    shared_sum = 0;
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      promised += int'(CREDIT_W'(limit[v] - blocks[v]));
+      shared_sum += cfg_shared_max[v];
+    end
+    expect_promised = (shared_sum < pool_size()) ? shared_sum : pool_size();
+    for (int v = 0; v < NUM_DATA_VLS; v++) expect_promised += cfg_reserved[v];
+    check(promised == expect_promised, $sformatf(
+          "%s: %0d credits promised when empty, expected %0d", name, promised, expect_promised));
+    $display("tb_ibuf: %s drained at cycle %0d: %0d cells free, %0d credits promised", name, cyc,
+             free_cells, promised);
+  endtask
+
+  task automatic check_counts(input string name);
+    for (int r = 0; r < NUM_DISC; r++) begin
+      check(disc_count[r] == exp_disc[r], $sformatf(
+            "%s: %0d discards of reason %0d, expected %0d", name, disc_count[r], r, exp_disc[r]));
+    end
+    check(ecc_single_count == exp_ecc_single, $sformatf(
+          "%s: %0d single-bit events, expected %0d", name, ecc_single_count, exp_ecc_single));
+    check(ecc_double_count == exp_ecc_double, $sformatf(
+          "%s: %0d double-bit events, expected %0d", name, ecc_double_count, exp_ecc_double));
+    check(fatal_count == 0, $sformatf("%s: %0d fatal events", name, fatal_count));
+    $display("tb_ibuf: %s: %0d sent, %0d read, %0d freed, %0d dropped by the allocator, errors %0d",
+             name, packets_sent, packets_read, packets_freed, packets_dropped, errors);
+  endtask
+
+  // Run for a number of cycles with progress lines
+  task automatic run(input string name, input int cycles);
+    longint stop;
+    stop = cyc + cycles;
+    while (cyc < stop) begin
+      wait_cycles(1000);
+      if ((cyc % 5000) < 1000) begin
+        $display("tb_ibuf: %s cycle %0d: %0d sent, %0d read, %0d freed, errors %0d", name, cyc,
+                 packets_sent, packets_read, packets_freed, errors);
+      end
+    end
+  endtask
+
+  // Port reset: the receive link, lookup and window reset with the buffer
+
+  task automatic enter_port_reset();
+    int held;
+    held = live.size();
+    exp_disc[DISC_RESET] += held;
+    expect_close = rd_active && (rd_k != 0);
+    $display(
+        "tb_ibuf: port reset at cycle %0d with %0d packets held, read in progress %0b, beats out %0d",
+        cyc, held, rd_active, rd_k);
+    sending = 1'b0;
+    lkp_q.delete();
+    vrd_q.delete();
+    blk_q.delete();
+    for (int l = 0; l < NUM_LANES; l++) exp_q[l].delete();
+    win_ids.delete();
+    win_due.delete();
+    win_free.delete();
+    alloc_ids.delete();
+    live.delete();
+    head_id.delete();
+    force_q.delete();
+    mgmt_used = 0;
+    mgmt_release_at.delete();
+    mgmt_release_cells.delete();
+  endtask
+
+  task automatic leave_port_reset();
+    check(!expect_close && !rd_active, "read in progress not closed during the port reset");
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      blocks[v]  = '0;
+      charged[v] = '0;
+    end
+    link_cycles = 0;
+  endtask
+
+  // Change the buffer configuration through an idle port reset
+  task automatic reconfigure(input int reserved[NUM_DATA_VLS], input int shared_max[NUM_DATA_VLS],
+                             input int mgmt);
+    port_rst_req = 1'b1;
+    wait_cycles(10);
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      cfg_reserved[v]   = CELL_W'(reserved[v]);
+      cfg_shared_max[v] = CELL_W'(shared_max[v]);
+    end
+    cfg_mgmt = mgmt;
+    port_cfg.reserved = cfg_reserved;
+    port_cfg.shared_max = cfg_shared_max;
+    port_cfg.mgmt_cells = CELL_W'(cfg_mgmt);
+    port_rst_req = 1'b0;
+    wait_cycles(2);
+    while (!init_done) @(posedge clk);
+    wait_cycles(LINK_DELAY + 10);
+    $display("tb_ibuf: reconfigured at cycle %0d: reserved %p, shared maximum %p, management %0d",
+             cyc, reserved, shared_max, mgmt);
+  endtask
+
+  // Flip bits of a stored cell
+  task automatic flip_cell(input int cell_id, input int bit_a, input int bit_b);
+    if (cell_id >= NUM_CELLS / 2) begin
+      u_dut.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_a] = !u_dut.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_a];
+      if (bit_b >= 0)
+        u_dut.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_b] = !u_dut.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_b];
+    end else begin
+      u_dut.g_bank[0].u_ram.mem_r[cell_id][bit_a] = !u_dut.g_bank[0].u_ram.mem_r[cell_id][bit_a];
+      if (bit_b >= 0)
+        u_dut.g_bank[0].u_ram.mem_r[cell_id][bit_b] = !u_dut.g_bank[0].u_ram.mem_r[cell_id][bit_b];
+    end
+  endtask
+
+  // Send a packet of known size and keep it in the window until released
+  task automatic send_held(input int lane, input int words, input int kind, output Packet p);
+    longint limit_cycle;
+    p = make_packet(lane, words);
+    p.verdict = VRD_GOOD;
+    p.written = p.beats;
+    p.last_bytes = words * 4 - 128 * (p.beats - 1);
+    p.result.disc = DISC_NONE;
+    p.ecc_kind = kind;
+    p.ecc_word = 3;
+    hold_lane = lane;
+    force_q.push_back(p);
+    limit_cycle = cyc + 5000;
+    while (head_of(
+        p.id
+    ) < 0) begin
+      @(posedge clk);
+      if (cyc > limit_cycle) begin
+        check(0, $sformatf("packet %0d never reached the window", p.id));
+        return;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  initial begin
+    int seed;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("tb_ibuf: seed %0d", seed);
+
+    clk = 1'b0;
+    rst_n = 1'b0;
+    port_rst = 1'b0;
+    cyc = 0;
+    errors = 0;
+    next_id = 1;
+    latency_min = 1_000_000;
+    latency_max = 0;
+    read_waits = 0;
+    win_delay = 12;
+    squeeze = 1'b0;
+    squeeze_left = 0;
+    drive_idle();
+    blocks = '0;
+    time_now = '0;
+    xb_ready = '0;
+    q_pop_lane = '0;
+    free_head = '0;
+    drop_head = '0;
+    vrd = VRD_GOOD;
+    lkp = '0;
+    wr_bytes = '0;
+    wr_data = '0;
+    wr_lane = '0;
+    wr_credits = '0;
+    send_en = 1'b0;
+    ignore_credit = 1'b0;
+    port_rst_req = 1'b0;
+    set_traffic('1, 0, 10, 10, 10, 5, 10, 5);
+    set_consumer(80, 10, 20, 80, 80);
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      charged[v] = '0;
+      cfg_reserved[v] = CELL_W'(80);
+      cfg_shared_max[v] = CELL_W'(128);
+    end
+    cfg_mgmt = 16;
+    port_cfg = '0;
+    port_cfg.reserved = cfg_reserved;
+    port_cfg.shared_max = cfg_shared_max;
+    port_cfg.mgmt_cells = CELL_W'(cfg_mgmt);
+    for (int i = 0; i < HISTORY; i++) limit_hist[i] = '0;
+    link_cycles = 0;
+
+    // Global reset
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    while (!init_done) @(posedge clk);
+    $display("tb_ibuf: buffer ready %0d cycles after reset", cyc - 5);
+    wait_cycles(LINK_DELAY + 10);
+
+    // Random traffic of every size on every lane
+    send_en = 1'b1;
+    set_traffic(9'h1FF, 0, 15, 20, 10, 5, 10, 10);
+    set_consumer(70, 10, 20, 70, 70);
+    run("random", 30_000);
+    drain("random");
+
+    // Single-beat packets at full rate with no back-pressure
+    send_en = 1'b1;
+    set_traffic(9'h0FF, 1, 0, 0, 5, 0, 5, 0);
+    set_consumer(100, 5, 0, 100, 100);
+    run("short", 10_000);
+    drain("short");
+    $display("tb_ibuf: start to first beat %0d to %0d cycles with every column ready", latency_min,
+             latency_max);
+
+    // Mixed sizes with heavy back-pressure, frees and drops at once
+    send_en = 1'b1;
+    set_traffic(9'h1FF, 2, 30, 10, 20, 10, 25, 20);
+    set_consumer(60, 30, 150, 50, 30);
+    run("pressure", 20_000);
+    drain("pressure");
+
+    // Reads that catch up with a slow writer and wait at the tail for the verdict
+    send_en   = 1'b1;
+    win_delay = 1;
+    set_traffic(9'h0FF, 0, 60, 0, 50, 10, 0, 0);
+    set_consumer(100, 0, 0, 100, 100);
+    run("cut-through", 15_000);
+    drain("cut-through");
+    win_delay = 12;
+
+    // Packets discarded while they still arrive, back to back
+    send_en   = 1'b1;
+    set_traffic(9'h1FF, 2, 0, 0, 20, 10, 50, 5);
+    set_consumer(100, 60, 100, 100, 100);
+    run("discard", 15_000);
+    drain("discard");
+
+    // Management region full: nothing leaves, so the region fills exactly
+    begin
+      pop_en = 1'b0;
+      set_traffic(9'h1FF, 0, 0, 0, 0, 0, 0, 0);
+      for (int i = 0; i < 10; i++) begin
+        Packet p;
+        p = make_packet(MGMT_LANE, 64);
+        p.verdict = VRD_GOOD;
+        p.result.disc = DISC_NONE;
+        force_q.push_back(p);
+      end
+      while (force_q.size() != 0) @(posedge clk);
+      wait_cycles(50);
+      drain("management full");
+      check(exp_disc[DISC_MGMT_FULL] == 2, $sformatf(
+            "management full: %0d drops expected by the model, not 2", exp_disc[DISC_MGMT_FULL]));
+    end
+
+    // Check bits: a corrected beat, a corrected link and an uncorrectable beat
+    begin
+      Packet p;
+      set_traffic(9'h1FF, 0, 0, 0, 0, 0, 0, 0);
+      set_consumer(100, 0, 0, 100, 100);
+      send_held(2, 96, 1, p);
+      flip_cell(head_of(p.id), 5, -1);
+      exp_ecc_single++;
+      hold_lane = -1;
+      wait_cycles(200);
+      send_held(2, 96, 0, p);
+      u_dut.u_walk.u_link_ram.mem_r[head_of(p.id)][7] =
+          !u_dut.u_walk.u_link_ram.mem_r[head_of(p.id)][7];
+      exp_ecc_single++;
+      hold_lane = -1;
+      wait_cycles(200);
+      send_held(2, 96, 2, p);
+      flip_cell(head_of(p.id), 3 * 72 + 10, 3 * 72 + 20);
+      exp_ecc_double++;
+      hold_lane = -1;
+      wait_cycles(200);
+      drain("check bits");
+    end
+
+    // Port reset in the middle of traffic, with a new configuration
+    send_en = 1'b1;
+    set_traffic(9'h1FF, 0, 10, 10, 10, 5, 10, 10);
+    set_consumer(70, 10, 20, 70, 70);
+    run("before reset", 5_000);
+    while (!(rd_active && (rd_k != 0) && (rd_k < rd_pkt.written - 1))) @(posedge clk);
+    port_rst_req = 1'b1;
+    wait_cycles(20);
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      cfg_reserved[v]   = CELL_W'(32);
+      cfg_shared_max[v] = CELL_W'(512);
+    end
+    port_cfg.reserved   = cfg_reserved;
+    port_cfg.shared_max = cfg_shared_max;
+    begin
+      // A packet in the first cycle out of reset is dropped and counted
+      Packet p;
+      p = make_packet(MGMT_LANE, 16);
+      p.result.disc = DISC_NONE;
+      force_q.push_back(p);
+    end
+    port_rst_req = 1'b0;
+    wait_cycles(2);
+    while (!init_done) @(posedge clk);
+    $display("tb_ibuf: buffer ready again at cycle %0d", cyc);
+    wait_cycles(LINK_DELAY + 10);
+    begin
+      // A packet as soon as there is credit after the reset
+      Packet p;
+      send_en = 1'b0;
+      p = make_packet(0, 64);
+      force_q.push_back(p);
+      wait_cycles(100);
+    end
+    drain("after reset");
+
+    // A packet beyond the credit of a VL that holds only its reserved cells
+    begin
+      Packet p;
+      p = make_packet(7, 1040);
+      p.verdict = VRD_GOOD;
+      p.result.disc = DISC_NONE;
+      ignore_credit = 1'b1;
+      force_q.push_back(p);
+      while (force_q.size() != 0) @(posedge clk);
+      ignore_credit = 1'b0;
+      wait_cycles(50);
+      drain("no credit");
+      check(exp_disc[DISC_NO_CREDIT] == 1, "no credit: the model expected no drop");
+    end
+
+    // One VL held without downstream credit while another drains at full rate
+    send_en = 1'b1;
+    set_traffic(9'h003, 0, 0, 0, 0, 0, 0, 0);
+    set_consumer(100, 0, 0, 100, 100);
+    pop_mask  = 9'h003;
+    hold_lane = 1;
+    run("held VL", 20_000);
+    check(exp_disc[DISC_NO_CREDIT] == 1, "held VL: a packet with credit was dropped");
+    drain("held VL");
+
+    // Every VL bursts to its full credit at once
+    send_en = 1'b0;
+    pop_en  = 1'b0;
+    wait_cycles(LINK_DELAY + 50);
+    set_traffic(9'h0FF, 0, 0, 0, 0, 0, 0, 0);
+    send_en = 1'b1;
+    begin
+      int quiet;
+      quiet = 0;
+      while (quiet < 200) begin
+        @(posedge clk);
+        quiet = sending ? 0 : quiet + 1;
+      end
+    end
+    send_en = 1'b0;
+    $display("tb_ibuf: burst filled %0d cells",
+             NUM_CELLS - int'(u_dut.u_free.count_r[0]) - int'(u_dut.u_free.count_r[1]));
+    drain("burst");
+
+    // One VL holds most of the buffer while another streams. The steering keeps
+    // the banks even under this traffic, so a bank is shown empty for a few
+    // cycles at a time to make the write take the read's bank.
+    begin
+      int reserved[NUM_DATA_VLS];
+      int shared_max[NUM_DATA_VLS];
+      int waits_before;
+      reserved   = '{96, 880, 0, 0, 0, 0, 0, 0};
+      shared_max = '{32, 0, 0, 0, 0, 0, 0, 0};
+      reconfigure(reserved, shared_max, 16);
+      waits_before = read_waits;
+      send_en = 1'b1;
+      set_traffic(9'h003, 2, 0, 0, 20, 10, 30, 0);
+      set_consumer(100, 30, 0, 100, 100);
+      pop_mask  = 9'h003;
+      hold_lane = 1;
+      squeeze   = 1'b1;
+      run("bank full", 20_000);
+      squeeze = 1'b0;
+      check(read_waits > waits_before, "bank full: no read ever waited for a write to its bank");
+      $display("tb_ibuf: bank full: %0d reads waited for the write", read_waits - waits_before);
+      drain("bank full");
+    end
+
+    check_counts("end");
+    if (errors == 0) begin
+      $display("TEST ibuf PASSED");
+    end else begin
+      $display("tb_ibuf: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  // Show one bank without a free cell for a few cycles
+  always @(negedge clk) begin
+    if (squeeze_left != 0) begin
+      squeeze_left--;
+      if (squeeze_left == 0) release u_dut.cand_valid;
+    end else if (squeeze && ($urandom_range(99) < 3)) begin
+      squeeze_bank = $urandom_range(1);
+      squeeze_left = $urandom_range(6, 1);
+      if (squeeze_bank == 0) force u_dut.cand_valid = u_dut.u_free.cand_valid_r & 2'b10;
+      else force u_dut.cand_valid = u_dut.u_free.cand_valid_r & 2'b01;
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cyc > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cyc);
+  end
+
+  initial begin
+    forever #CLOCK_HALF clk = !clk;
+  end
+
+endmodule

@@ -1,0 +1,344 @@
+// Input buffer credit
+module iw_ibuf_credit
+  import iw_pkg::*;
+#(
+    parameter  int NUM_FREES  = 4,
+    parameter  int BLOCKS_LAG = CRC_LAT + 1,
+    localparam int COUNT_W    = CELL_W + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Buffer configuration, steady outside reset
+    input logic [NUM_DATA_VLS-1:0][CELL_W-1:0] i_reserved,
+    input logic [NUM_DATA_VLS-1:0][CELL_W-1:0] i_shared_max,
+    input logic [      CELL_W-1:0]             i_mgmt_cells,
+    input logic                                i_grant_en,
+
+    // Packet admission: credits used on the start beat and cells set aside
+    input logic                     i_adm_valid,
+    input logic                     i_adm_store,
+    input logic [       LANE_W-1:0] i_adm_lane,
+    input logic [PKT_CREDITS_W-1:0] i_adm_credits,
+    input logic [      BEATS_W-1:0] i_adm_cells,
+
+    // Cells set aside for a packet and never written
+    input logic               i_ret_valid,
+    input logic [ LANE_W-1:0] i_ret_lane,
+    input logic [BEATS_W-1:0] i_ret_cells,
+
+    // Cells returned
+    input logic [NUM_FREES-1:0]             i_free,
+    input logic [NUM_FREES-1:0][LANE_W-1:0] i_free_lane,
+
+    // Credit limits
+    input  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] i_blocks_rcvd,
+    output logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] o_limit,
+
+    // State for admission and checks
+    output logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] o_promised,
+    output logic [     COUNT_W-1:0]              o_mgmt_held
+);
+
+  localparam int USE_W = COUNT_W + 1;
+  localparam int SUM_W = COUNT_W + 4;
+  localparam int PHASE_W = 2;
+  localparam int VL_IDX_W = $clog2(NUM_DATA_VLS);
+  localparam int DELAY = BLOCKS_LAG - 1;
+
+  typedef enum logic [PHASE_W-1:0] {
+    PHASE_SAMPLE = 2'd0,
+    PHASE_SPLIT  = 2'd1,
+    PHASE_SUM    = 2'd2,
+    PHASE_GRANT  = 2'd3
+  } phase_e;
+
+  typedef struct packed {
+    logic                     valid;
+    logic [VL_IDX_W-1:0]      vl;
+    logic [PKT_CREDITS_W-1:0] credits;
+  } use_t;
+
+  // Check the lag
+  if (BLOCKS_LAG < 2) begin : g_lag_check
+    $error("iw_ibuf_credit needs BLOCKS_LAG of 2 or more, not %0d", BLOCKS_LAG);
+  end
+
+  // Per-lane state: cells held by packets, credit promised and not used
+  logic [   NUM_LANES-1:0][ COUNT_W-1:0] held_r;
+  logic [   NUM_LANES-1:0][ COUNT_W-1:0] held_nxt;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] promised_r;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] promised_nxt;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] limit_part_r;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] limit_part_nxt;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] grant;
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit_r;
+
+  // Credit used by the admitted or dropped packet
+  // A dropped packet still counts in blocks received, so it uses what credit there is.
+  logic [    VL_IDX_W-1:0]               adm_vl;
+  logic                                  adm_data;
+  logic [     COUNT_W-1:0]               adm_use;
+  use_t                                  use_now;
+  use_t [       DELAY-1:0]               use_r;
+
+  assign adm_vl   = i_adm_lane[VL_IDX_W-1:0];
+  assign adm_data = i_adm_valid && (i_adm_lane < LANE_W'(NUM_DATA_VLS));
+
+  always_comb begin
+    adm_use = COUNT_W'(i_adm_credits);
+    if (!i_adm_store && (promised_r[adm_vl] < adm_use)) begin
+      adm_use = promised_r[adm_vl];
+    end
+    use_now.valid   = adm_data;
+    use_now.vl      = adm_vl;
+    use_now.credits = PKT_CREDITS_W'(adm_use);
+  end
+
+  // Delay the use to meet the blocks received
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      use_r <= '0;
+    end else begin
+      use_r[0] <= use_now;
+      for (int s = 1; s < DELAY; s++) begin
+        use_r[s] <= use_r[s-1];
+      end
+    end
+  end
+
+  // Return cells to the counts one cycle late
+  // The free cell search sees a returned cell one cycle after its return, so the
+  // counts wait as long and never promise a cell that cannot yet be allocated.
+  logic [NUM_FREES-1:0]             free_r;
+  logic [NUM_FREES-1:0][LANE_W-1:0] free_lane_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_r <= '0;
+    end else begin
+      free_r <= i_free;
+    end
+    free_lane_r <= i_free_lane;
+  end
+
+  // Update held cells and promised credit
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      logic [COUNT_W-1:0] returned;
+      returned = '0;
+      for (int f = 0; f < NUM_FREES; f++) begin
+        returned = returned + COUNT_W'(free_r[f] && (free_lane_r[f] == LANE_W'(l)));
+      end
+      if (i_ret_valid && (i_ret_lane == LANE_W'(l))) begin
+        returned = returned + COUNT_W'(i_ret_cells);
+      end
+      held_nxt[l] = held_r[l] - returned;
+      if (i_adm_valid && i_adm_store && (i_adm_lane == LANE_W'(l))) begin
+        held_nxt[l] = held_nxt[l] + COUNT_W'(i_adm_cells);
+      end
+    end
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      promised_nxt[v]   = promised_r[v] + grant[v];
+      limit_part_nxt[v] = limit_part_r[v] + grant[v];
+      if (use_now.valid && (use_now.vl == VL_IDX_W'(v))) begin
+        promised_nxt[v] = promised_nxt[v] - COUNT_W'(use_now.credits);
+      end
+      if (use_r[DELAY-1].valid && (use_r[DELAY-1].vl == VL_IDX_W'(v))) begin
+        limit_part_nxt[v] = limit_part_nxt[v] - COUNT_W'(use_r[DELAY-1].credits);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r       <= '0;
+      promised_r   <= '0;
+      limit_part_r <= '0;
+    end else begin
+      held_r       <= held_nxt;
+      promised_r   <= promised_nxt;
+      limit_part_r <= limit_part_nxt;
+    end
+  end
+
+  // Size the shared pool in two steps
+  logic [SUM_W-1:0] reserved_lo_r;
+  logic [SUM_W-1:0] reserved_hi_r;
+  logic [SUM_W-1:0] reserved_all;
+  logic [USE_W-1:0] pool_size_r;
+
+  always_comb begin
+    reserved_all = reserved_lo_r + reserved_hi_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    reserved_lo_r <= SUM_W'(i_mgmt_cells) + SUM_W'(i_reserved[0]) + SUM_W'(i_reserved[1])
+        + SUM_W'(i_reserved[2]) + SUM_W'(i_reserved[3]);
+    reserved_hi_r <= SUM_W'(i_reserved[4]) + SUM_W'(i_reserved[5]) + SUM_W'(i_reserved[6])
+        + SUM_W'(i_reserved[7]);
+    pool_size_r <= (reserved_all < SUM_W'(NUM_CELLS)) ? USE_W'(SUM_W'(NUM_CELLS) - reserved_all)
+        : '0;
+  end
+
+  // Grant pipeline
+  // Grants are made in one phase of four from a sample taken in the first phase.
+  // Between sample and grant the use of every VL can only fall, so a grant never
+  // promises a cell twice.
+  phase_e                                 phase_r;
+  logic   [NUM_DATA_VLS-1:0][  USE_W-1:0] use_sample_r;
+  logic   [NUM_DATA_VLS-1:0][COUNT_W-1:0] room_reserved_r;
+  logic   [NUM_DATA_VLS-1:0][  USE_W-1:0] shared_used_r;
+  logic   [NUM_DATA_VLS-1:0][COUNT_W-1:0] room_shared_r;
+  logic   [       SUM_W-1:0]              pool_used_r;
+  logic   [       SUM_W-1:0]              pool_used_nxt;
+  logic   [       USE_W-1:0]              pool_free;
+  logic   [NUM_DATA_VLS-1:0]              shared_req;
+  logic   [NUM_DATA_VLS-1:0]              shared_pick;
+  logic   [    VL_IDX_W-1:0]              shared_idx;
+  logic   [     COUNT_W-1:0]              shared_grant;
+  logic                                   granting;
+
+  always_comb begin
+    pool_used_nxt = '0;
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      pool_used_nxt = pool_used_nxt + SUM_W'(shared_used_r[v]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= PHASE_SAMPLE;
+    end else begin
+      phase_r <= phase_e'(phase_r + PHASE_W'(1));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      if (phase_r == PHASE_SAMPLE) begin
+        use_sample_r[v] <= USE_W'(held_r[v]) + USE_W'(promised_r[v]);
+      end
+      if (phase_r == PHASE_SPLIT) begin
+        room_reserved_r[v] <= (use_sample_r[v] < USE_W'(i_reserved[v]))
+            ? COUNT_W'(USE_W'(i_reserved[v]) - use_sample_r[v]) : '0;
+        shared_used_r[v] <= (use_sample_r[v] > USE_W'(i_reserved[v]))
+            ? use_sample_r[v] - USE_W'(i_reserved[v]) : '0;
+      end
+      if (phase_r == PHASE_SUM) begin
+        room_shared_r[v] <= ((room_reserved_r[v] == '0)
+                             && (USE_W'(i_shared_max[v]) > shared_used_r[v]))
+            ? COUNT_W'(USE_W'(i_shared_max[v]) - shared_used_r[v]) : '0;
+      end
+    end
+    if (phase_r == PHASE_SUM) begin
+      pool_used_r <= pool_used_nxt;
+    end
+  end
+
+  // Grant reserved room to every VL and shared room to one VL in turn
+  assign granting = (phase_r == PHASE_GRANT) && i_grant_en;
+  assign pool_free = (SUM_W'(pool_size_r) > pool_used_r) ? USE_W'(SUM_W'(pool_size_r) - pool_used_r)
+      : '0;
+
+  always_comb begin
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      shared_req[v] = granting && (room_shared_r[v] != '0) && (pool_free != '0);
+    end
+  end
+
+  iw_rr_arb #(
+      .N(NUM_DATA_VLS)
+  ) u_shared_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (shared_req),
+      .i_update   (granting),
+      .o_grant    (shared_pick),
+      .o_grant_idx(shared_idx)
+  );
+
+  always_comb begin
+    shared_grant = room_shared_r[shared_idx];
+    if (USE_W'(shared_grant) > pool_free) begin
+      shared_grant = COUNT_W'(pool_free);
+    end
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      grant[v] = '0;
+      if (granting) begin
+        grant[v] = room_reserved_r[v];
+        if (shared_pick[v]) begin
+          grant[v] = grant[v] + shared_grant;
+        end
+      end
+    end
+  end
+
+  // Advertise blocks received plus credit promised and not seen used
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      limit_r <= '0;
+    end else begin
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        limit_r[v] <= i_blocks_rcvd[v] + CREDIT_W'(limit_part_r[v]);
+      end
+    end
+  end
+
+  assign o_limit     = limit_r;
+  assign o_promised  = promised_r;
+  assign o_mgmt_held = held_r[MGMT_LANE];
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] blocks_past_r;
+  logic                                  past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      past_valid_r <= 1'b0;
+    end else begin
+      past_valid_r <= 1'b1;
+    end
+    blocks_past_r <= i_blocks_rcvd;
+  end
+
+  for (genvar v = 0; v < NUM_DATA_VLS; v++) begin : g_vl_checks
+    a_use_within_promise :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      use_now.valid && (use_now.vl == VL_IDX_W'(v)) |-> COUNT_W'(use_now.credits) <= promised_r[v])
+    else $error("VL %0d: credit used beyond the promise", v);
+
+    a_within_vl_maximum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      USE_W'(held_r[v]) + USE_W'(promised_r[v])
+      <= USE_W'(i_reserved[v]) + USE_W'(i_shared_max[v]))
+    else
+      $error(
+          "VL %0d: %0d cells held and %0d promised, past reserved plus shared maximum",
+          v,
+          held_r[v],
+          promised_r[v]
+      );
+
+    a_limit_forward :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      past_valid_r && ((i_blocks_rcvd[v] - blocks_past_r[v]) < CREDIT_W'(NUM_CELLS))
+      |=> ((limit_r[v] - $past(
+        limit_r[v]
+    )) < CREDIT_W'(2 * NUM_CELLS)))
+    else $error("VL %0d: limit moved back from %0d to %0d", v, $past(limit_r[v]), limit_r[v]);
+  end
+
+  a_pool_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    phase_r == PHASE_GRANT |-> SUM_W'(pool_used_r) <= SUM_W'(pool_size_r)
+                              || !i_grant_en || (shared_pick == '0))
+  else $error("shared pool overdrawn");
+
+  a_held_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r[MGMT_LANE] <= COUNT_W'(NUM_CELLS))
+  else $error("management cells held %0d", held_r[MGMT_LANE]);
+`endif
+
+endmodule

@@ -1,0 +1,382 @@
+// Input buffer lane queues
+module iw_ibuf_laneq
+  import iw_pkg::*;
+#(
+    parameter int FRONT_DEPTH = 3
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Descriptor of a packet to queue, in arrival order
+    input logic  i_push,
+    input desc_t i_push_desc,
+
+    // Verdict known bad this cycle, and every verdict known bad before
+    input logic                 i_vrd_bad,
+    input logic [   CELL_W-1:0] i_vrd_head,
+    input logic [NUM_CELLS-1:0] i_bad,
+
+    // Lane queue heads to the window
+    output logic  [NUM_LANES-1:0] o_q_valid,
+    output desc_t [NUM_LANES-1:0] o_q_desc,
+    input  logic                  i_q_pop,
+    input  logic  [   LANE_W-1:0] i_q_pop_lane,
+
+    // Check bit events
+    output logic o_ecc_single,
+    output logic o_ecc_double
+);
+
+  localparam int COUNT_W = CELL_W + 1;
+  localparam int FRONT_W = $clog2(FRONT_DEPTH + 1);
+  localparam int LANE_IDX_W = $clog2(NUM_LANES);
+
+  // Descriptor fields kept in RAM; the lane is the list and the head the address
+  typedef struct packed {
+    cand_t [NUM_CAND-1:0]     cand;
+    logic                     adaptive;
+    logic [LID_W-1:0]         block;
+    logic [BEATS_W-1:0]       beats;
+    logic [PKT_CREDITS_W-1:0] credits;
+    logic [TIME_W-1:0]        arrival;
+  } stored_t;
+
+  localparam int STORED_W = $bits(stored_t);
+  localparam int STORED_CODE_W = STORED_W + secded_par_w(STORED_W);
+  localparam int LINK_CODE_W = CELL_W + secded_par_w(CELL_W);
+
+  // Lists in RAM
+  logic    [             NUM_LANES-1:0][    COUNT_W-1:0] count_r;
+  logic    [             NUM_LANES-1:0][    COUNT_W-1:0] count_nxt;
+  logic    [             NUM_LANES-1:0][     CELL_W-1:0] first_r;
+  logic    [             NUM_LANES-1:0][     CELL_W-1:0] first_nxt;
+  logic    [             NUM_LANES-1:0][     CELL_W-1:0] first_now;
+  logic    [             NUM_LANES-1:0][     CELL_W-1:0] last_r;
+  logic    [             NUM_LANES-1:0][     CELL_W-1:0] last_nxt;
+
+  // Front FIFOs in flops
+  desc_t   [             NUM_LANES-1:0][FRONT_DEPTH-1:0] front_r;
+  desc_t   [             NUM_LANES-1:0][FRONT_DEPTH-1:0] front_nxt;
+  logic    [             NUM_LANES-1:0][    FRONT_W-1:0] front_count_r;
+  logic    [             NUM_LANES-1:0][    FRONT_W-1:0] front_count_nxt;
+
+  // Refill in flight, landing in the next cycle
+  logic                                                  fill_valid_r;
+  logic    [            LANE_IDX_W-1:0]                  fill_lane_r;
+  logic    [                CELL_W-1:0]                  fill_head_r;
+  logic                                                  fill_more_r;
+
+  // RAM ports
+  logic                                                  desc_wr_en;
+  logic    [         STORED_CODE_W-1:0]                  desc_wr_code;
+  logic    [         STORED_CODE_W-1:0]                  desc_rd_code;
+  logic                                                  link_wr_en;
+  logic    [                CELL_W-1:0]                  link_wr_addr;
+  logic    [           LINK_CODE_W-1:0]                  link_wr_code;
+  logic    [           LINK_CODE_W-1:0]                  link_rd_code;
+  logic                                                  rd_en;
+  logic    [                CELL_W-1:0]                  rd_addr;
+
+  // Decode the refill
+  stored_t                                               fill_stored;
+  logic                                                  fill_single;
+  logic                                                  fill_double;
+  logic    [                CELL_W-1:0]                  fill_next;
+  logic                                                  next_single;
+  logic                                                  next_double;
+  desc_t                                                 fill_desc;
+  logic    [              STORED_W-1:0]                  fill_stored_bits;
+  logic    [STORED_CODE_W-STORED_W-1:0]                  fill_syndrome;
+  logic    [    LINK_CODE_W-CELL_W-1:0]                  next_syndrome;
+  logic                                                  unused_syndromes;
+
+  // Syndromes are not logged here
+  assign unused_syndromes = ^{fill_syndrome, next_syndrome};
+
+  iw_secded_dec #(
+      .DATA_W(STORED_W)
+  ) u_desc_dec (
+      .i_code    (desc_rd_code),
+      .o_data    (fill_stored_bits),
+      .o_single  (fill_single),
+      .o_double  (fill_double),
+      .o_syndrome(fill_syndrome)
+  );
+
+  iw_secded_dec #(
+      .DATA_W(CELL_W)
+  ) u_link_dec (
+      .i_code    (link_rd_code),
+      .o_data    (fill_next),
+      .o_single  (next_single),
+      .o_double  (next_double),
+      .o_syndrome(next_syndrome)
+  );
+
+  assign fill_stored = stored_t'(fill_stored_bits);
+
+  always_comb begin
+    fill_desc          = '0;
+    fill_desc.cand     = fill_stored.cand;
+    fill_desc.adaptive = fill_stored.adaptive;
+    fill_desc.block    = fill_stored.block;
+    fill_desc.lane     = LANE_W'(fill_lane_r);
+    fill_desc.head     = fill_head_r;
+    fill_desc.beats    = fill_stored.beats;
+    fill_desc.credits  = fill_stored.credits;
+    fill_desc.arrival  = fill_stored.arrival;
+    fill_desc.bad      = i_bad[fill_head_r] || (i_vrd_bad && (i_vrd_head == fill_head_r));
+  end
+
+  assign o_ecc_single = fill_valid_r && (fill_single || (fill_more_r && next_single));
+  assign o_ecc_double = fill_valid_r && (fill_double || (fill_more_r && next_double));
+
+  // Take the first packet of each list, or the one the refill has just named
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      first_now[l] = first_r[l];
+      if (fill_valid_r && fill_more_r && (fill_lane_r == LANE_IDX_W'(l))) begin
+        first_now[l] = fill_next;
+      end
+    end
+  end
+
+  // Pick a lane to refill
+  logic [ NUM_LANES-1:0] fill_req;
+  logic [ NUM_LANES-1:0] fill_grant;
+  logic [LANE_IDX_W-1:0] fill_idx;
+  logic                  fill;
+
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      logic [FRONT_W:0] taken;
+      taken = (FRONT_W + 1)'(front_count_r[l])
+          + (FRONT_W + 1)'(fill_valid_r && (fill_lane_r == LANE_IDX_W'(l)));
+      fill_req[l] = (count_r[l] != '0) && (taken < (FRONT_W + 1)'(FRONT_DEPTH));
+    end
+  end
+
+  iw_rr_arb #(
+      .N(NUM_LANES)
+  ) u_fill_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (fill_req),
+      .i_update   (1'b1),
+      .o_grant    (fill_grant),
+      .o_grant_idx(fill_idx)
+  );
+
+  assign fill    = fill_grant != '0;
+  assign rd_en   = fill;
+  assign rd_addr = first_now[fill_idx];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_valid_r <= 1'b0;
+    end else begin
+      fill_valid_r <= fill;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fill) begin
+      fill_lane_r <= fill_idx;
+      fill_head_r <= rd_addr;
+      fill_more_r <= count_r[fill_idx] > COUNT_W'(1);
+    end
+  end
+
+  // Queue a pushed packet: straight into its front FIFO while the RAM list is empty
+  logic    [LANE_IDX_W-1:0] push_lane;
+  logic                     push_pop;
+  logic                     push_front;
+  logic                     push_list;
+  logic                     push_list_empty;
+  stored_t                  push_stored;
+
+  assign push_lane = i_push_desc.lane[LANE_IDX_W-1:0];
+  assign push_pop = i_q_pop && (i_q_pop_lane == i_push_desc.lane);
+  assign push_front = i_push && (count_r[push_lane] == '0)
+      && !(fill_valid_r && (fill_lane_r == push_lane))
+      && ((front_count_r[push_lane] - FRONT_W'(push_pop)) < FRONT_W'(FRONT_DEPTH));
+  assign push_list = i_push && !push_front;
+  assign push_list_empty = (count_r[push_lane] - COUNT_W'(fill && (fill_idx == push_lane))) == '0;
+
+  always_comb begin
+    push_stored.cand     = i_push_desc.cand;
+    push_stored.adaptive = i_push_desc.adaptive;
+    push_stored.block    = i_push_desc.block;
+    push_stored.beats    = i_push_desc.beats;
+    push_stored.credits  = i_push_desc.credits;
+    push_stored.arrival  = i_push_desc.arrival;
+  end
+
+  iw_secded_enc #(
+      .DATA_W(STORED_W)
+  ) u_desc_enc (
+      .i_data(push_stored),
+      .o_code(desc_wr_code)
+  );
+
+  iw_secded_enc #(
+      .DATA_W(CELL_W)
+  ) u_link_enc (
+      .i_data(i_push_desc.head),
+      .o_code(link_wr_code)
+  );
+
+  assign desc_wr_en   = push_list;
+  assign link_wr_en   = push_list && !push_list_empty;
+  assign link_wr_addr = last_r[push_lane];
+
+  // Update the lists
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      count_nxt[l] = count_r[l];
+      first_nxt[l] = first_now[l];
+      last_nxt[l]  = last_r[l];
+      if (fill && (fill_idx == LANE_IDX_W'(l))) begin
+        count_nxt[l] = count_nxt[l] - COUNT_W'(1);
+      end
+      if (push_list && (push_lane == LANE_IDX_W'(l))) begin
+        count_nxt[l] = count_nxt[l] + COUNT_W'(1);
+        last_nxt[l]  = i_push_desc.head;
+        if (push_list_empty) begin
+          first_nxt[l] = i_push_desc.head;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else begin
+      count_r <= count_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    first_r <= first_nxt;
+    last_r  <= last_nxt;
+  end
+
+  // Update the front FIFOs: mark bad, pop, then write the refill or the pushed packet
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      desc_t [FRONT_DEPTH-1:0] marked;
+      logic                    pop;
+      logic  [    FRONT_W-1:0] fill_at;
+      for (int e = 0; e < FRONT_DEPTH; e++) begin
+        marked[e] = front_r[l][e];
+        if (i_vrd_bad && (front_r[l][e].head == i_vrd_head)) begin
+          marked[e].bad = 1'b1;
+        end
+      end
+      pop = i_q_pop && (i_q_pop_lane == LANE_W'(l));
+      front_nxt[l] = marked;
+      if (pop) begin
+        for (int e = 0; e < FRONT_DEPTH - 1; e++) begin
+          front_nxt[l][e] = marked[e+1];
+        end
+      end
+      fill_at = front_count_r[l] - FRONT_W'(pop);
+      front_count_nxt[l] = fill_at;
+      if (fill_valid_r && (fill_lane_r == LANE_IDX_W'(l))) begin
+        front_nxt[l][fill_at] = fill_desc;
+        front_count_nxt[l] = fill_at + FRONT_W'(1);
+      end else if (push_front && (push_lane == LANE_IDX_W'(l))) begin
+        front_nxt[l][fill_at] = i_push_desc;
+        front_count_nxt[l] = fill_at + FRONT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      front_count_r <= '0;
+    end else begin
+      front_count_r <= front_count_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    front_r <= front_nxt;
+  end
+
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      o_q_valid[l] = front_count_r[l] != '0;
+      o_q_desc[l]  = '0;
+      if (o_q_valid[l]) begin
+        o_q_desc[l]      = front_r[l][0];
+        o_q_desc[l].lane = LANE_W'(l);
+      end
+    end
+  end
+
+  // Descriptor and list RAMs, indexed by head cell
+  iw_ram_1r1w #(
+      .DEPTH(NUM_CELLS),
+      .WIDTH(STORED_CODE_W)
+  ) u_desc_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (desc_wr_en),
+      .i_wr_addr(i_push_desc.head),
+      .i_wr_data(desc_wr_code),
+      .i_rd_en  (rd_en),
+      .i_rd_addr(rd_addr),
+      .o_rd_data(desc_rd_code)
+  );
+
+  iw_ram_1r1w #(
+      .DEPTH(NUM_CELLS),
+      .WIDTH(LINK_CODE_W)
+  ) u_list_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (link_wr_en),
+      .i_wr_addr(link_wr_addr),
+      .i_wr_data(link_wr_code),
+      .i_rd_en  (rd_en),
+      .i_rd_addr(rd_addr),
+      .o_rd_data(link_rd_code)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_q_pop |-> (i_q_pop_lane < LANE_W'(NUM_LANES)) && o_q_valid[i_q_pop_lane[LANE_IDX_W-1:0]])
+  else $error("pop of lane %0d with no descriptor", i_q_pop_lane);
+
+  a_push_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_push |-> i_push_desc.lane < LANE_W'(NUM_LANES))
+  else $error("push to lane %0d", i_push_desc.lane);
+
+  a_pop_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_q_pop, i_push}))
+  else $error("pop or push unknown");
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane_checks
+    if (FRONT_DEPTH < 2 ** FRONT_W - 1) begin : g_front_range
+      a_front_room :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        front_count_r[l] <= FRONT_W'(FRONT_DEPTH))
+      else $error("lane %0d: front FIFO holds %0d", l, front_count_r[l]);
+    end
+
+    a_list_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r[l] <= COUNT_W'(NUM_CELLS))
+    else $error("lane %0d: list holds %0d", l, count_r[l]);
+  end
+
+  a_fill_lands_in_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_valid_r |-> (front_count_r[fill_lane_r] - FRONT_W'(i_q_pop && (i_q_pop_lane
+                      == LANE_W'(fill_lane_r)))) < FRONT_W'(FRONT_DEPTH))
+  else $error("refill of lane %0d lands in a full front FIFO", fill_lane_r);
+`endif
+
+endmodule
