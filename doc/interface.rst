@@ -10,7 +10,7 @@ APB3 port. Everything runs on one clock, ``i_clk``, at 450 MHz. The PCS
 interfaces and APB are synchronous to it.
 
 This document says what you see at the ports and registers. The internal
-organization is in the architecture notes of the repository (``doc/architecture.rst``).
+organization is described in the Iwate-SW architecture document.
 
 Build options
 -------------
@@ -155,14 +155,14 @@ ignored and counted.
 ============== ========= ============================================================
 Field          Bits of C Meaning
 ============== ========= ============================================================
-INIT           0         The sender is in link init.
-INIT_ACK       1         The sender is active and has received the partner's init.
+INIT           0         The sender is in INIT or CONFIRM.
+INIT_ACK       1         The sender has received the partner's INIT (CONFIRM or ACTIVE).
 ACK_VLD        2         ACK_LSN is valid.
 NAK_VLD        3         NAK_LSN is valid.
 LIMIT_VLD      4         LIMIT is valid.
 RESYNC_VLD     5         SENT and RESYNC_TAG are valid.
 (reserved)     7:6       Zero.
-EPOCH          15:8      Link epoch (see `Link init handshake`_).
+EPOCH          15:8      Zero, ignored on receipt.
 ACK_LSN        27:16     The receiver's next expected LSN: every data packet before it
                          was accepted.
 NAK_LSN        39:28     The receiver's next expected LSN, asking for replay from it.
@@ -199,79 +199,260 @@ counted by the receiver, for example for a packet whose header was corrupted.
 SENT[v] is the number of blocks of data packets sent on VL v before the control
 beat, first transmissions only. Without retry, a receiver sets its blocks
 received on VL v to SENT[v] on every control beat with RESYNC_VLD. With retry,
-it does so only when its next expected LSN equals RESYNC_TAG and no packet is
-waiting for its verdict.
+it does so only when its committed expected LSN equals RESYNC_TAG (see
+`Link-level retry`_).
 
 Link init handshake
 -------------------
 
-Every port runs a link init handshake, with and without retry, so that a reset
-of either end restarts both ends exactly once. A port is in one of four states.
-``LINK_STATE`` shows CONFIRM as INIT.
+Every port runs a link init handshake, with and without retry. A reset of one
+end restarts both ends exactly once: the reset end through its own DOWN state,
+and its partner on the first INIT beat without INIT_ACK that it receives while
+ACTIVE. The rules below were checked by the link protocol models (see Link
+protocol models) with either end reset at any point, over channels that keep
+beats in order but lose or corrupt any of them. The models let control beats
+go at any time, so they hold for any control-beat interval and NAK rate limit,
+but they do not check those timings.
 
-======= ======================== ======================================================
+A port is in one of four states. ``LINK_STATE`` shows CONFIRM as INIT.
+
+======= ======================== =====================================================
 State   Control beats sent       Behaviour
-======= ======================== ======================================================
-DOWN    none                     ``i_link_up`` is low, the port is in reset, or the
-                                 quiet time has not passed. Nothing is sent and
-                                 received beats are ignored.
-INIT    INIT = 1, INIT_ACK = 0   The port has flushed its replay buffer (counted as
-                                 DISC_FLUSH), restarted its LSNs at zero, zeroed its
-                                 credit and blocks received. It sends no data.
-CONFIRM INIT = 1, INIT_ACK = 1   The port has received the partner's init. It sends
-                                 no data.
+======= ======================== =====================================================
+DOWN    none                     ``i_link_up`` is low, the port or the block is in
+                                 reset, ``PORT_RESET`` is set, or the quiet time has
+                                 not passed. Nothing is sent and every received beat
+                                 is ignored.
+INIT    INIT = 1, INIT_ACK = 0   The port restarted and has not yet received the
+                                 partner's INIT. It sends no data.
+CONFIRM INIT = 1, INIT_ACK = 1   The port has received the partner's INIT and waits
+                                 for the partner to confirm its own. It sends no data.
 ACTIVE  INIT = 0, INIT_ACK = 1   The port sends data within its credit.
-======= ======================== ======================================================
+======= ======================== =====================================================
 
-Every control beat carries LIMIT with LIMIT_VLD set. Only beats of an ACTIVE
-port carry RESYNC, ACK and NAK. Data packets received in any state but ACTIVE
-are dropped and counted as DISC_BAD_HDR.
+A port restarts when it enters INIT, from DOWN or from ACTIVE. It then flushes
+its replay buffer (counted as DISC_FLUSH), sets its next LSN and its committed
+and speculative expected LSNs to zero, zeroes its credit, its blocks received
+and its SENT counts, and leaves the NAK state. The input buffer keeps its
+packets on a restart from ACTIVE, and they drain as usual. A reset discards
+them (DISC_RESET).
 
-A port leaves DOWN for INIT after a quiet time of 64 cycles with ``i_link_up``
-high and nothing left in its transmit pipeline, so that beats of the previous
-session have drained from the link. It enters DOWN when ``i_link_up`` falls,
-when the port or the block is reset, and when ``PORT_RESET`` is set. A control
-beat with a good CRC moves the port as follows.
+A port leaves DOWN for INIT once ``i_link_up`` has been high, and the reset
+released, for the quiet time. The quiet time must be at least the round trip
+of the link: the time from this port's transmit pipeline to the partner's
+receive logic, plus the partner's time to answer with a control beat, plus
+that beat's time back to this port's receive logic. Every beat sent before the
+reset, and every beat that the partner sent before it took those, has then
+arrived or been lost. The quiet time is therefore a per-link value that
+software must be able to raise for long links.
+
+Control beats are sent in INIT and CONFIRM at least every ``CTL_INTERVAL``
+cycles, and in ACTIVE as described under Flow control. A port that enters
+ACTIVE sends a control beat before its first data packet. An ACTIVE port that
+receives INIT with INIT_ACK sends a control beat at the next packet boundary,
+so that a partner in CONFIRM becomes ACTIVE without waiting for the interval.
+
+A control beat with a good CRC moves the port as follows. The beat takes effect
+at its own tail verdict, in order with the data packets before it.
 
 ======== ================= ==========================================================
 State    Beat received     Action
 ======== ================= ==========================================================
 DOWN     any               Ignored.
-INIT     INIT_ACK only     Ignored (a beat of the partner's previous session).
+INIT     INIT_ACK only     Ignored. It is a beat of the partner's previous session.
 INIT     INIT              Take LIMIT. Go to CONFIRM.
 INIT     INIT and INIT_ACK Take LIMIT. Go to ACTIVE.
-CONFIRM  INIT_ACK only     Go to ACTIVE and apply the beat as an ACTIVE port does.
-CONFIRM  INIT              Take LIMIT, stay (a copy of the partner's init).
+CONFIRM  INIT_ACK only     Go to ACTIVE, then apply the beat as an ACTIVE port does.
+CONFIRM  INIT              Take LIMIT and stay. It is a copy of the partner's INIT.
 CONFIRM  INIT and INIT_ACK Take LIMIT. Go to ACTIVE.
-ACTIVE   INIT_ACK only     Apply LIMIT, RESYNC, ACK and NAK.
-ACTIVE   INIT and INIT_ACK Take LIMIT, stay (a late copy of the partner's confirm).
-ACTIVE   INIT              The partner has restarted. Restart as on entry to INIT,
-                           take LIMIT and go to CONFIRM.
+ACTIVE   INIT_ACK only     Apply LIMIT, and with retry ACK, NAK and RESYNC.
+ACTIVE   INIT and INIT_ACK Take LIMIT and stay. It is a late copy of the partner's
+                           CONFIRM.
+ACTIVE   INIT              The partner has restarted. Restart, take LIMIT and go to
+                           CONFIRM.
+any      neither           Ignored and counted as CTL_BAD. A correct partner never
+                           sends it.
 ======== ================= ==========================================================
 
-A beat with neither INIT nor INIT_ACK is never sent. The protocol was model
-checked with both ends reset at any point, over channels that lose beats (see
-``doc/link_model.rst``).
+Data packets received in any state but ACTIVE are dropped and counted as
+DISC_BAD_HDR. This drops every packet of the partner's previous session,
+because the partner sends its new INIT beats before its new data on the same
+in-order link.
+
+The handshake needs no epoch. A port sends INIT without INIT_ACK only before
+it has received the partner's INIT, and the link keeps beats in order, so
+after a port has received INIT_ACK from a partner, a later INIT without
+INIT_ACK always comes from a new restart. The quiet time removes the beats of
+the session before a reset. A counter of finite width could not replace the
+quiet time, because a reset port forgets its own counter. EPOCH is sent as
+zero and ignored.
 
 Link-level retry
 ----------------
 
-With ``RETRY_EN = 1``, every data packet gets the next LSN modulo 4,096 and a
-copy is kept in a 64 KB replay buffer of 512 beats until it is acknowledged.
-Fewer than 512 packets are ever outstanding. The receiver accepts a data packet
-only if its LSN is the expected one and every earlier packet was good. After a
-bad packet it sends one NAK at once and repeats it, rate-limited, while
-out-of-sequence packets keep arriving. A packet that follows a bad one before
-the bad one's verdict is known is not accepted. A stomped packet is accepted
-in sequence and forwarded as bad, and a stomped CRC takes priority over length,
-runt and framing errors, so a truncated stomped packet does not block the link.
-The sender replays go-back-N from the oldest unacknowledged packet after the
-current packet ends, on a NAK or when no ACK has made progress for
-``REPLAY_TIMEOUT`` cycles with packets outstanding. A NAK also acknowledges
-every packet before its LSN.
+With ``RETRY_EN = 1``, every data packet gets an LSN modulo 4,096 and a copy of
+it is kept in a 64 KB replay buffer of 512 beats until it is acknowledged.
+Fewer than 512 packets are ever outstanding, less than half the LSN space.
+Retry is specified here but is not built yet (see the known issues in the
+README), so both builds behave today as ``RETRY_EN = 0``.
 
-Retry is specified here but is not yet built. See the known issues in the
-README.
+Sender
+~~~~~~
+
+#. Replay room is charged when a packet is committed, with the packet's
+   beats, and when a management packet is queued. A commit is made only if
+   its beats fit in the room free at the start of its cycle. Beats returned
+   by an ACK in a cycle can be charged from the next cycle.
+#. A data packet gets the next LSN at its first transmission, when its first
+   beat is written into the replay buffer. A replayed packet keeps its LSN.
+#. A beat with ACK_VLD acknowledges every outstanding packet before ACK_LSN.
+   The distance from the oldest outstanding LSN to ACK_LSN, modulo 4,096, must
+   not exceed the number of outstanding packets. The ACK releases that many
+   packets and returns their beats to the replay room. A beat with NAK_VLD
+   does the same with NAK_LSN and then requests a replay. An ACK_LSN or
+   NAK_LSN outside the window is ignored and counted as CTL_BAD. A correct
+   partner never sends one.
+#. A replay is also requested when no ACK has released a packet for
+   ``REPLAY_TIMEOUT`` cycles while packets are outstanding.
+#. A requested replay starts at the next packet boundary, never inside a
+   packet. It sends every outstanding packet from the oldest one, in order,
+   and then continues with new packets. A request during a replay restarts it
+   at the next packet boundary. A control beat may be sent between any two
+   packets, also between replayed ones.
+#. The credit of a VL is its last LIMIT minus the blocks charged since the
+   port restarted, modulo 4,096. A packet is committed only with credit for
+   all its blocks. LIMIT is taken from every control beat that the handshake
+   table accepts.
+#. SENT[v] counts the blocks of first transmissions on VL v since the port
+   restarted, up to the control beat. RESYNC_TAG is the LSN that the next new
+   data packet will get.
+
+Receiver
+~~~~~~~~
+
+The receiver keeps a committed expected LSN E (every packet before it was
+accepted) and a speculative expected LSN S, which assumes that every packet
+still waiting for its verdict is good.
+
+#. At a data packet's first beat, the packet is in sequence if its LSN equals
+   S, and S then advances by one. Otherwise it is out of sequence.
+#. The tail verdict is known ``VRD_LAT`` cycles after the last beat, in the
+   order of arrival. A stomped CRC takes priority over length, runt, giant and
+   framing errors, so a stomped packet is never bad, even when truncated.
+#. At its verdict, an in-sequence packet that is good or stomped is accepted.
+   E advances by one and blocks received by the packet's blocks. A stomped
+   packet is forwarded as bad or dropped as described under Receive errors.
+#. At its verdict, a bad packet, in sequence or not, is dropped. Every data
+   packet whose first beat arrived before or in that cycle and whose verdict
+   is still pending becomes out of sequence. S is set to E. A NAK is sent at
+   once and the receiver enters the NAK state.
+#. At its verdict, a good or stomped packet that is out of sequence is dropped
+   and counted as DISC_SEQ. It is ahead if its LSN minus E, modulo 4,096, is 1
+   to 2,047, and behind otherwise. An ahead packet starts the NAK state with a
+   NAK if the receiver is not in it, and otherwise repeats the NAK, at most
+   once every ``CTL_INTERVAL`` cycles. A behind packet is a duplicate of an
+   accepted one and causes no NAK.
+#. The receiver leaves the NAK state when it accepts a packet.
+#. Every control beat of an ACTIVE port has ACK_VLD set, with ACK_LSN equal to
+   E at the start of the cycle in which the beat is assembled. A NAK is the
+   same beat with NAK_VLD set and NAK_LSN equal to ACK_LSN.
+#. At the verdict of a control beat with RESYNC_VLD, blocks received on VL v
+   is set to SENT[v] if E equals RESYNC_TAG. No other condition applies.
+   Packets still waiting for their verdict arrived after the control beat,
+   so they carry RESYNC_TAG or later and are not in SENT. A control beat with
+   a bad CRC is ignored and does not change the sequence of data packets.
+
+Without retry, LSN is sent as zero, ACK_VLD and NAK_VLD are zero, every data
+packet that passes the header checks is counted, and RESYNC applies on every
+control beat with RESYNC_VLD that an ACTIVE port takes.
+
+Control beat fields
+~~~~~~~~~~~~~~~~~~~
+
+============== ===================================================================
+Field          Meaning
+============== ===================================================================
+INIT           The sender is in INIT or CONFIRM and sends no data.
+INIT_ACK       The sender has received an INIT beat from this partner since it
+               last restarted, so it is in CONFIRM or ACTIVE.
+ACK_VLD        Set on every beat of an ACTIVE port with retry. ACK_LSN is valid.
+NAK_VLD        A NAK. NAK_LSN is valid. Only set together with ACK_VLD.
+LIMIT_VLD      Set on every beat in INIT, CONFIRM and ACTIVE.
+RESYNC_VLD     Set on every beat of an ACTIVE port. SENT and RESYNC_TAG are valid.
+EPOCH          Zero. Ignored on receipt.
+ACK_LSN        The receiver's committed expected LSN. Every data packet before it
+               was accepted.
+NAK_LSN        Equal to ACK_LSN. The sender replays go-back-N from this LSN.
+RESYNC_TAG     The LSN that the sender will give its next new data packet.
+LIMIT[v]       Blocks received on VL v since the receiver restarted, plus the
+               credit it has promised on VL v and not yet seen used, modulo 4,096.
+               In INIT and CONFIRM, blocks received is zero.
+SENT[v]        Blocks of first transmissions on VL v since the sender restarted,
+               up to this beat, modulo 4,096.
+============== ===================================================================
+
+Notes for verification
+~~~~~~~~~~~~~~~~~~~~~~
+
+DISC_FLUSH counts every packet flushed from the replay buffer at a restart.
+Some of them may have been accepted by the partner, when the packet or its
+ACK was in flight at the restart, so DISC_FLUSH is an upper bound on the
+packets lost at a restart. No packet is lost without being counted there.
+
+Directed tests for the retry logic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each test runs two ports back to back through link channels that can delay,
+drop and corrupt single beats. Each test checks that the packets accepted at
+the receiving port are, per sender session, in order without gaps or
+duplicates, that every packet not delivered was counted, that no packet finds
+its input without credit, and that both ports end ACTIVE.
+
+=========================== ================================================================
+Test                        Stimulus and expected result
+=========================== ================================================================
+``init_ignores_active``     Reset one port right after it sends its first data packet while
+                            the partner keeps sending ACTIVE beats. The reset port must stay
+                            in INIT until it takes the partner's INIT, and the partner must
+                            restart exactly once.
+``init_lost``               Drop every INIT beat of one port during link init. The other
+                            port must stay in CONFIRM, sending INIT with INIT_ACK, until the
+                            first port is ACTIVE, and both must become ACTIVE.
+``init_copy``               Deliver several INIT beats with INIT_ACK after a port went
+                            ACTIVE. It must not restart.
+``quiet_time``              Reset one port while both are in CONFIRM, with a data packet and
+                            a control beat in flight, on a link whose round trip equals the
+                            quiet time. No ACK may fall outside a window, and each port
+                            restarts once.
+``flush_in_flight``         Reset the sending port with packets in flight. Every packet is
+                            either accepted once or counted as DISC_FLUSH, and possibly
+                            both.
+``stomp_truncated``         Send a packet cut short with a stomped CRC. It must be accepted
+                            in sequence as bad, and later packets must flow.
+``resync_behind_drop``      Drop a data packet that the receiver, still in CONFIRM, does
+                            not accept, and deliver the RESYNC beat behind it. Blocks
+                            received must not change, and credit must never exceed the free
+                            cells.
+``bad_then_good``           Corrupt the last beat of a 2-beat packet and follow it back to
+                            back with a 1-beat packet. The second packet must be dropped as
+                            DISC_SEQ and accepted after the replay.
+``bad_verdict_same_cycle``  Time the next packet's first beat to arrive in the cycle of a
+                            bad verdict. That packet must be dropped and replayed.
+``ack_before_verdict``      Force a control beat while a packet waits for its verdict, then
+                            corrupt that packet. ACK_LSN must not cover it.
+``resync_after_bad``        Send a RESYNC beat right behind a corrupted packet so that its
+                            verdict meets the replay's first beat. Blocks received must not
+                            change.
+``replay_mid_packet``       Deliver a NAK, and separately let the replay timeout expire,
+                            while a 2-beat packet is on the wire. The replay must start
+                            after its last beat.
+``room_at_commit``          Commit two 2-beat packets in consecutive cycles with 3 beats of
+                            room free. The second commit must wait for an ACK, and the
+                            replay buffer must never overflow.
+``nak_lost_wrap``           Let the window span LSN 4,095 and LSN 0, corrupt LSN 4,095 and
+                            drop its NAK. The replay timeout must recover, and every packet
+                            must be accepted once and in order.
+=========================== ================================================================
 
 Forwarding
 ----------
@@ -508,6 +689,7 @@ Offset  Name              Type  Reset        Fields
 0x020   CTL_INTERVAL      RW    256          [15:0] cycles between control beats (16 or more).
 0x024   CTL_THRESHOLD     RW    8            [11:0] blocks.
 0x028   REPLAY_TIMEOUT    RW    4096         [15:0] cycles.
+0x02C   LINK_QUIET        RW    64           [15:0] quiet time in cycles before INIT.
 0x030   IRQ_STATUS        W1C   0            Interrupt causes, see below.
 0x034   IRQ_ENABLE        RW    0            Same bits. ``o_irq`` = OR of status AND enable.
 0x040   PORT_RESET        RW    0            Bit p holds port p in reset.

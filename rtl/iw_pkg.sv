@@ -35,7 +35,6 @@ package iw_pkg;
   // Credit in 64-byte blocks
   localparam int CREDIT_W = 12;
   localparam int PKT_CREDITS_W = 7;
-  localparam int BLOCK_BYTES = 64;
 
   // Input buffer
   localparam int NUM_CELLS = 1024;
@@ -211,11 +210,11 @@ package iw_pkg;
 
   // Start of a committed packet at its input
   typedef struct packed {
-    logic              valid;
-    logic [CELL_W-1:0] head;
+    logic               valid;
+    logic [CELL_W-1:0]  head;
     logic [BEATS_W-1:0] beats;
-    logic [PORT_W-1:0] port;
-    logic [VL_W-1:0]   vl;
+    logic [PORT_W-1:0]  port;
+    logic [VL_W-1:0]    vl;
   } start_t;
 
   // Charge or refund of credit and replay room at one output
@@ -273,18 +272,19 @@ package iw_pkg;
     logic [15:0]         ctl_interval;
     logic [CREDIT_W-1:0] ctl_threshold;
     logic [15:0]         replay_timeout;
+    logic [15:0]         link_quiet;
   } cfg_t;
 
   // Per-port configuration
   typedef struct packed {
-    logic [15:0][VL_W-1:0]                 sl2vl;
-    logic [NUM_DATA_VLS-1:0]               vl_enable;
-    arb_entry_t [15:0]                     arb_high;
-    arb_entry_t [15:0]                     arb_low;
-    logic [7:0]                            high_limit;
-    logic [NUM_DATA_VLS-1:0][CELL_W-1:0]   reserved;
-    logic [NUM_DATA_VLS-1:0][CELL_W-1:0]   shared_max;
-    logic [CELL_W-1:0]                     mgmt_cells;
+    logic [15:0][VL_W-1:0]               sl2vl;
+    logic [NUM_DATA_VLS-1:0]             vl_enable;
+    arb_entry_t [15:0]                   arb_high;
+    arb_entry_t [15:0]                   arb_low;
+    logic [7:0]                          high_limit;
+    logic [NUM_DATA_VLS-1:0][CELL_W-1:0] reserved;
+    logic [NUM_DATA_VLS-1:0][CELL_W-1:0] shared_max;
+    logic [CELL_W-1:0]                   mgmt_cells;
   } port_cfg_t;
 
   // Blocks of 64 bytes in a packet of LEN words

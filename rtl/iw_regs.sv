@@ -125,6 +125,7 @@ module iw_regs
   logic        [           15:0]       ctl_interval_r;
   logic        [   CREDIT_W-1:0]       ctl_threshold_r;
   logic        [           15:0]       replay_timeout_r;
+  logic        [           15:0]       link_quiet_r;
   logic        [  NUM_PORTS-1:0]       port_reset_r;
   logic        [FWD_INDEX_W-1:0]       ft_index_r;
   logic        [     PORT_W-1:0]       ft_copy_r;
@@ -200,8 +201,8 @@ module iw_regs
     return (w == word_of(OFFSET_CFG)) || (w == word_of(OFFSET_TIME_PRESCALE)) ||
         (w == word_of(OFFSET_HOQ_LIMIT)) || (w == word_of(OFFSET_LIFETIME)) ||
         (w == word_of(OFFSET_CTL_INTERVAL)) || (w == word_of(OFFSET_CTL_THRESHOLD)) ||
-        (w == word_of(OFFSET_REPLAY_TIMEOUT)) || (w == word_of(OFFSET_PORT_RESET)) ||
-        (w == word_of(OFFSET_FT_INDEX));
+        (w == word_of(OFFSET_REPLAY_TIMEOUT)) || (w == word_of(OFFSET_LINK_QUIET)) ||
+        (w == word_of(OFFSET_PORT_RESET)) || (w == word_of(OFFSET_FT_INDEX));
   endfunction
 
   // Per-port configuration
@@ -366,6 +367,7 @@ module iw_regs
       ctl_interval_r   <= 16'(CTL_INTERVAL_RESET);
       ctl_threshold_r  <= CREDIT_W'(CTL_THRESHOLD_RESET);
       replay_timeout_r <= 16'(REPLAY_TIMEOUT_RESET);
+      link_quiet_r     <= 16'(LINK_QUIET_RESET);
       port_reset_r     <= '0;
       ft_index_r       <= '0;
       ft_copy_r        <= '0;
@@ -378,6 +380,7 @@ module iw_regs
         word_of(OFFSET_CTL_INTERVAL):   ctl_interval_r <= wdata_r[15:0];
         word_of(OFFSET_CTL_THRESHOLD):  ctl_threshold_r <= wdata_r[CREDIT_W-1:0];
         word_of(OFFSET_REPLAY_TIMEOUT): replay_timeout_r <= wdata_r[15:0];
+        word_of(OFFSET_LINK_QUIET):     link_quiet_r <= wdata_r[15:0];
         word_of(OFFSET_PORT_RESET):     port_reset_r <= wdata_r[NUM_PORTS-1:0];
         default:                        ;
       endcase
@@ -402,6 +405,7 @@ module iw_regs
         16'(CTL_INTERVAL_MIN) : ctl_interval_r;
     o_cfg.ctl_threshold = ctl_threshold_r;
     o_cfg.replay_timeout = replay_timeout_r;
+    o_cfg.link_quiet = link_quiet_r;
   end
 
   assign o_port_rst = port_reset_r;
@@ -576,6 +580,7 @@ module iw_regs
         word_of(OFFSET_CTL_INTERVAL): global_rdata_nxt = {16'b0, ctl_interval_r};
         word_of(OFFSET_CTL_THRESHOLD): global_rdata_nxt = 32'(ctl_threshold_r);
         word_of(OFFSET_REPLAY_TIMEOUT): global_rdata_nxt = {16'b0, replay_timeout_r};
+        word_of(OFFSET_LINK_QUIET): global_rdata_nxt = {16'b0, link_quiet_r};
         word_of(OFFSET_PORT_RESET): global_rdata_nxt = 32'(port_reset_r);
         word_of(OFFSET_LINK_STATE_LO): global_rdata_nxt = link_lo;
         word_of(OFFSET_LINK_STATE_HI): global_rdata_nxt = link_hi;

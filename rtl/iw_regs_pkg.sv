@@ -19,6 +19,7 @@ package iw_regs_pkg;
   localparam logic [OFFSET_W-1:0] OFFSET_CTL_INTERVAL = 11'h020;
   localparam logic [OFFSET_W-1:0] OFFSET_CTL_THRESHOLD = 11'h024;
   localparam logic [OFFSET_W-1:0] OFFSET_REPLAY_TIMEOUT = 11'h028;
+  localparam logic [OFFSET_W-1:0] OFFSET_LINK_QUIET = 11'h02C;
   localparam logic [OFFSET_W-1:0] OFFSET_IRQ_STATUS = 11'h030;
   localparam logic [OFFSET_W-1:0] OFFSET_IRQ_ENABLE = 11'h034;
   localparam logic [OFFSET_W-1:0] OFFSET_PORT_RESET = 11'h040;
@@ -115,6 +116,7 @@ package iw_regs_pkg;
   localparam int CTL_INTERVAL_MIN = 16;
   localparam int CTL_THRESHOLD_RESET = 8;
   localparam int REPLAY_TIMEOUT_RESET = 4096;
+  localparam int LINK_QUIET_RESET = 64;
 
   // Word index of a byte offset
   function automatic logic [WORD_W-1:0] word_of(input logic [OFFSET_W-1:0] offset);

@@ -2,8 +2,7 @@
 module iw_tx_ctl
   import iw_pkg::*;
 #(
-    parameter int PORT = 0,
-    parameter int QUIET_CYCLES = 64
+    parameter int PORT = 0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -43,29 +42,27 @@ module iw_tx_ctl
     HS_ACTIVE  = 2'd3
   } hs_state_e;
 
-  hs_state_e state_r;
-  hs_state_e state_nxt;
-  logic      restart_r;
-  logic      restart_nxt;
-  logic      take_limit;
-  logic      ctl_init;
-  logic      ctl_ack;
+  hs_state_e        state_r;
+  hs_state_e        state_nxt;
+  logic             restart_r;
+  logic             restart_nxt;
+  logic             take_limit;
+  logic             ctl_init;
+  logic             ctl_ack;
 
   // Quiet time in DOWN with the link up
   // It covers a round trip, so beats sent before the restart by either end
   // have arrived before INIT starts.
-  localparam int QUIET_W = $clog2(QUIET_CYCLES + 1);
+  logic      [15:0] quiet_r;
+  logic             quiet_done;
 
-  logic [QUIET_W-1:0] quiet_r;
-  logic               quiet_done;
-
-  assign quiet_done = quiet_r == QUIET_W'(QUIET_CYCLES);
+  assign quiet_done = quiet_r >= i_cfg.link_quiet;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || !i_link_ok || (state_r != HS_DOWN)) begin
       quiet_r <= '0;
     end else if (!quiet_done) begin
-      quiet_r <= quiet_r + QUIET_W'(1);
+      quiet_r <= quiet_r + 16'd1;
     end
   end
 

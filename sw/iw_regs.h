@@ -15,6 +15,7 @@
 #define IW_CTL_INTERVAL       0x00020u
 #define IW_CTL_THRESHOLD      0x00024u
 #define IW_REPLAY_TIMEOUT     0x00028u
+#define IW_LINK_QUIET         0x0002Cu
 #define IW_IRQ_STATUS         0x00030u
 #define IW_IRQ_ENABLE         0x00034u
 #define IW_PORT_RESET         0x00040u

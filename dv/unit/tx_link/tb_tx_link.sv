@@ -924,6 +924,7 @@ module tb_tx_link;
     i_cfg = '0;
     i_cfg.ctl_interval = 16'd200;
     i_cfg.ctl_threshold = CREDIT_W'(8);
+    i_cfg.link_quiet = 16'd64;
     partner.state = HS_DOWN;
     dut_m.state = HS_DOWN;
     foreach (partner_used[v]) partner_used[v] = 0;
