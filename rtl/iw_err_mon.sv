@@ -16,6 +16,8 @@ module iw_err_mon
     // Events
     input logic     [NUM_PORTS-1:0][NUM_DISC-1:0] i_disc_evt,
     input logic     [NUM_PORTS-1:0]               i_alloc_flush,
+    input logic     [NUM_PORTS-1:0]               i_strand_valid,
+    input logic     [NUM_PORTS-1:0][    CELL_W:0] i_strand_count,
     input logic                                   i_mrx_drop,
     input logic     [   PORT_W-1:0]               i_mrx_drop_port,
     input rx_err_t  [NUM_PORTS-1:0]               i_rx_err,
@@ -73,6 +75,8 @@ module iw_err_mon
   logic     [      NUM_PORTS-1:0]                   port_rst_r;
   logic     [      NUM_PORTS-1:0][    NUM_DISC-1:0] disc_r;
   logic     [      NUM_PORTS-1:0]                   flush_r;
+  logic     [      NUM_PORTS-1:0]                   strand_valid_r;
+  logic     [      NUM_PORTS-1:0][        CELL_W:0] strand_count_r;
   logic                                             mrx_drop_r;
   logic     [         PORT_W-1:0]                   mrx_drop_port_r;
   rx_err_t  [      NUM_PORTS-1:0]                   rx_err_r;
@@ -134,7 +138,7 @@ module iw_err_mon
 
   // Only the time base and drain settings are used here
   assign unused_inputs = ^{i_cfg.adaptive_bits, i_cfg.lifetime, i_cfg.ctl_interval,
-      i_cfg.ctl_threshold, i_cfg.replay_timeout, i_reg_addr[1:0]};
+      i_cfg.ctl_threshold, i_cfg.replay_timeout, i_cfg.link_quiet, i_reg_addr[1:0]};
 
   // Register the events
   always_ff @(posedge i_clk) begin
@@ -143,6 +147,8 @@ module iw_err_mon
       port_rst_r      <= '0;
       disc_r          <= '0;
       flush_r         <= '0;
+      strand_valid_r  <= '0;
+      strand_count_r  <= '0;
       mrx_drop_r      <= 1'b0;
       mrx_drop_port_r <= '0;
       rx_err_r        <= '0;
@@ -154,6 +160,8 @@ module iw_err_mon
       port_rst_r      <= i_port_rst;
       disc_r          <= i_disc_evt;
       flush_r         <= i_alloc_flush;
+      strand_valid_r  <= i_strand_valid;
+      strand_count_r  <= i_strand_count;
       mrx_drop_r      <= i_mrx_drop;
       mrx_drop_port_r <= i_mrx_drop_port;
       rx_err_r        <= i_rx_err;
@@ -236,16 +244,18 @@ module iw_err_mon
     assign local_full[p] = mrx_drop_r && (mrx_drop_port_r == PORT_W'(p));
 
     iw_err_mon_port u_port (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_disc      (disc_r[p]),
-        .i_flush     (flush_r[p]),
-        .i_local_full(local_full[p]),
-        .i_rx_err    (rx_err_r[p]),
-        .i_ecc       (ecc_r[p]),
-        .i_rd_en     (dec_valid_r && !dec_write_r && rd_counter_r && dec_port_r[p]),
-        .i_index     (dec_index_r),
-        .o_rdata     (port_rdata[p])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_disc        (disc_r[p]),
+        .i_flush       (flush_r[p]),
+        .i_strand_valid(strand_valid_r[p]),
+        .i_strand_count(strand_count_r[p]),
+        .i_local_full  (local_full[p]),
+        .i_rx_err      (rx_err_r[p]),
+        .i_ecc         (ecc_r[p]),
+        .i_rd_en       (dec_valid_r && !dec_write_r && rd_counter_r && dec_port_r[p]),
+        .i_index       (dec_index_r),
+        .o_rdata       (port_rdata[p])
     );
   end
 
@@ -259,7 +269,7 @@ module iw_err_mon
           | ecc_r[p].replay_double | ecc_r[p].fatal;
       irq_set[IRQ_FATAL] |= ecc_r[p].fatal;
       irq_set[IRQ_CRC] |= rx_err_r[p].crc_err;
-      irq_set[IRQ_DISCARD] |= (|disc_r[p][NUM_DISC-1:1]) | flush_r[p];
+      irq_set[IRQ_DISCARD] |= (|disc_r[p][NUM_DISC-1:1]) | flush_r[p] | strand_valid_r[p];
     end
     irq_set[IRQ_LINK_DOWN] = |(up_r & down);
     irq_set[IRQ_MRX]       = mrx_nonempty_r;

@@ -9,6 +9,8 @@ module iw_err_mon_port
     // Registered events of this port
     input logic     [NUM_DISC-1:0] i_disc,
     input logic                    i_flush,
+    input logic                    i_strand_valid,
+    input logic     [    CELL_W:0] i_strand_count,
     input logic                    i_local_full,
     input rx_err_t                 i_rx_err,
     input ecc_evt_t                i_ecc,
@@ -48,6 +50,7 @@ module iw_err_mon_port
         + INC_W'(i_ecc.replay_double) + INC_W'(i_ecc.fatal);
   end
 
+  // Add stranded packets counted in one step by the input buffer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
@@ -56,6 +59,10 @@ module iw_err_mon_port
         if (inc[c] != '0) begin
           count_r[c] <= count_r[c] + COUNTER_W'(inc[c]);
         end
+      end
+      if (i_strand_valid) begin
+        count_r[DISC_STRANDED] <= count_r[DISC_STRANDED] + COUNTER_W'(inc[DISC_STRANDED])
+            + COUNTER_W'(i_strand_count);
       end
     end
   end
@@ -86,6 +93,7 @@ module iw_err_mon_port
       logic [COUNTER_W-1:0] expected;
       (1'b1,
       expected = count_r[c] + COUNTER_W'(inc[c])
+          + ((c == int'(DISC_STRANDED) && i_strand_valid) ? COUNTER_W'(i_strand_count) : '0)
       ) |=> count_r[c] == expected;
     endproperty
 

@@ -12,6 +12,9 @@ module iw_ibuf
     input port_cfg_t              i_port_cfg,
     input logic      [TIME_W-1:0] i_time,
 
+    // Drain state of each output
+    input logic [NUM_PORTS-1:0] i_drain,
+
     // Receive link writes
     input logic                     i_wr_valid,
     input logic                     i_wr_start,
@@ -57,6 +60,8 @@ module iw_ibuf
 
     // Status and events
     output logic                    o_rd_done,
+    output logic                    o_strand_valid,
+    output logic     [    CELL_W:0] o_strand_count,
     output logic                    o_busy,
     output logic     [NUM_DISC-1:0] o_disc_evt,
     output ecc_evt_t                o_ecc,
@@ -75,6 +80,10 @@ module iw_ibuf
   localparam int INIT_CYCLES = 4;
   localparam int INIT_W = $clog2(INIT_CYCLES + 1);
   localparam int PENDING_W = COUNT_W + 1;
+  localparam int START_DEPTH = 2;
+  localparam int SHARED_GROUPS = 8;
+  localparam int NUM_GROUPS = NUM_PORTS + SHARED_GROUPS;
+  localparam int TAG_W = $clog2(NUM_GROUPS) + 2;
 
   // Start beat, waiting for the lookup result
   typedef struct packed {
@@ -481,22 +490,64 @@ module iw_ibuf
     push_desc.bad = bad_r[arrival_out.head] || (vrd_bad && (tail_out.head == arrival_out.head));
   end
 
+  // Group packets by their candidate outputs, to retire them when all drain
+  logic                  q_pop;
+  logic [     TAG_W-1:0] push_tag;
+  logic [     TAG_W-1:0] pop_tag;
+  logic [NUM_GROUPS-1:0] epoch;
+  logic                  dead_valid;
+  logic [    CELL_W-1:0] dead_head;
+  logic [     TAG_W-1:0] dead_tag;
+  logic                  dead_take;
+  logic                  retire_valid;
+  logic [   COUNT_W-1:0] retire_count;
+
+  assign q_pop = i_q_pop && run_rst_n;
+
+  iw_ibuf_strand #(
+      .NUM_PORTS    (NUM_PORTS),
+      .SHARED_GROUPS(SHARED_GROUPS)
+  ) u_strand (
+      .i_clk         (i_clk),
+      .i_rst_n       (run_rst_n),
+      .i_push        (lkp_queue),
+      .i_push_cand   (i_lkp.cand),
+      .o_push_tag    (push_tag),
+      .i_pop         (q_pop),
+      .i_pop_tag     (pop_tag),
+      .i_dead        (dead_take),
+      .i_dead_tag    (dead_tag),
+      .o_epoch       (epoch),
+      .i_drain       (i_drain),
+      .o_retire_valid(retire_valid),
+      .o_retire_count(retire_count)
+  );
+
   // Lane queues
   logic q_ecc_single;
   logic q_ecc_double;
 
-  iw_ibuf_laneq u_laneq (
+  iw_ibuf_laneq #(
+      .NUM_GROUPS(NUM_GROUPS)
+  ) u_laneq (
       .i_clk       (i_clk),
       .i_rst_n     (run_rst_n),
       .i_push      (lkp_queue),
       .i_push_desc (push_desc),
+      .i_push_tag  (push_tag),
+      .i_epoch     (epoch),
       .i_vrd_bad   (vrd_bad),
       .i_vrd_head  (tail_out.head),
       .i_bad       (bad_r),
       .o_q_valid   (o_q_valid),
       .o_q_desc    (o_q_desc),
-      .i_q_pop     (i_q_pop && run_rst_n),
+      .i_q_pop     (q_pop),
       .i_q_pop_lane(i_q_pop_lane),
+      .o_pop_tag   (pop_tag),
+      .o_dead_valid(dead_valid),
+      .o_dead_head (dead_head),
+      .o_dead_tag  (dead_tag),
+      .i_dead_take (dead_take),
       .o_ecc_single(q_ecc_single),
       .o_ecc_double(q_ecc_double)
   );
@@ -550,6 +601,18 @@ module iw_ibuf
       cmd_head[1] = drop_head;
       drop_take   = drop_valid;
     end
+
+    // Retired heads take a command slot left over
+    dead_take = 1'b0;
+    if (!cmd_push[0]) begin
+      cmd_push[0] = dead_valid;
+      cmd_head[0] = dead_head;
+      dead_take   = dead_valid;
+    end else if (!cmd_push[1]) begin
+      cmd_push[1] = dead_valid;
+      cmd_head[1] = dead_head;
+      dead_take   = dead_valid;
+    end
   end
 
   logic              cmd_valid;
@@ -593,6 +656,39 @@ module iw_ibuf
     start.valid = i_start.valid && run_rst_n && init_done_r;
   end
 
+  // Hold started packets until the walker is free, in start order
+  // A start goes straight to an idle walker, so the queue adds no cycle.
+  start_t walk_start;
+  start_t start_head;
+  logic start_held;
+  logic start_empty;
+  logic start_full;
+  logic start_take;
+  logic [$clog2(START_DEPTH+1)-1:0] start_count;
+
+  assign start_take = !start_empty && walk_idle;
+  assign start_held = start.valid && !(start_empty && walk_idle);
+
+  always_comb begin
+    walk_start       = start_empty ? start : start_head;
+    walk_start.valid = (start.valid || !start_empty) && walk_idle;
+  end
+
+  iw_fifo #(
+      .DEPTH(START_DEPTH),
+      .WIDTH($bits(start_t))
+  ) u_starts (
+      .i_clk  (i_clk),
+      .i_rst_n(run_rst_n),
+      .i_push (start_held),
+      .i_wdata(start),
+      .i_pop  (start_take),
+      .o_rdata(start_head),
+      .o_empty(start_empty),
+      .o_full (start_full),
+      .o_count(start_count)
+  );
+
   iw_ibuf_walk u_walk (
       .i_clk       (i_clk),
       .i_rst_n     (run_rst_n),
@@ -605,7 +701,7 @@ module iw_ibuf
       .i_open_valid(open_valid),
       .i_open_head (wr_head_r),
       .i_open_count(wr_count_r),
-      .i_start     (start),
+      .i_start     (walk_start),
       .o_idle      (walk_idle),
       .o_item_valid(item_valid),
       .o_item_cell (item_cell),
@@ -697,7 +793,7 @@ module iw_ibuf
 
   always_comb begin
     live_nxt = live_r + COUNT_W'(accept) - COUNT_W'(lkp_discard) - COUNT_W'(window_free)
-        - COUNT_W'(drop_in) - COUNT_W'(start.valid);
+        - COUNT_W'(drop_in) - COUNT_W'(start.valid) - (retire_valid ? retire_count : '0);
   end
 
   always_ff @(posedge i_clk) begin
@@ -743,15 +839,33 @@ module iw_ibuf
     end
   end
 
-  assign o_disc_evt  = disc_r;
-  assign o_ecc       = ecc_r;
-  assign o_init_done = init_done_r;
+  // Report a retired group with its count
+  // The report survives a port reset that starts in the next cycle, because the
+  // packets it counts no longer count as held.
+  logic            strand_valid_r;
+  logic [CELL_W:0] strand_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      strand_valid_r <= 1'b0;
+      strand_count_r <= '0;
+    end else begin
+      strand_valid_r <= retire_valid && run_rst_n;
+      strand_count_r <= retire_valid ? retire_count : '0;
+    end
+  end
+
+  assign o_strand_valid = strand_valid_r;
+  assign o_strand_count = strand_count_r;
+  assign o_disc_evt     = disc_r;
+  assign o_ecc          = ecc_r;
+  assign o_init_done    = init_done_r;
 
   // Port configuration fields that other units use
   logic unused_inputs;
   assign unused_inputs = ^{i_port_cfg.sl2vl, i_port_cfg.vl_enable, i_port_cfg.arb_high,
                            i_port_cfg.arb_low, i_port_cfg.high_limit, i_lkp.corrected,
-                           i_start.beats, drop_count, drop_full, freer_idle, walk_idle,
+                           drop_count, start_count, drop_full, freer_idle, walk_idle,
                            i_lkp_valid, i_vrd_valid};
 
   // Assertions
@@ -842,6 +956,9 @@ module iw_ibuf
       if (window_free) begin
         live_head_r[i_free_head] <= 1'b0;
       end
+      if (dead_take) begin
+        live_head_r[dead_head] <= 1'b0;
+      end
       if (drop_in) begin
         live_head_r[i_drop_head] <= 1'b0;
       end
@@ -863,13 +980,40 @@ module iw_ibuf
   assert property (@(posedge i_clk) disable iff (clear) start.valid |-> live_head_r[start.head])
   else $error("port %0d: start of head %0d, which holds no packet", PORT, start.head);
 
+  a_start_room :
+  assert property (@(posedge i_clk) disable iff (clear) start_held |-> !start_full)
+  else $error("port %0d: more starts waiting than the walker queue holds", PORT);
+
   a_drop_skid_room :
   assert property (@(posedge i_clk) disable iff (clear) drop_in |-> !drop_full || drop_take)
   else $error("port %0d: allocator drops overflow the skid", PORT);
 
+  // Retired packets hold their heads until freed but no longer count as held
+  logic [COUNT_W-1:0] retired_r;
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      retired_r <= '0;
+    end else begin
+      retired_r <= retired_r + (retire_valid ? retire_count : '0) - COUNT_W'(dead_take);
+    end
+  end
+
   a_live_count :
-  assert property (@(posedge i_clk) disable iff (clear) live_r == COUNT_W'($countones(live_head_r)))
-  else $error("port %0d: live count %0d does not match the held heads", PORT, live_r);
+  assert property (@(posedge i_clk) disable iff (clear) live_r + retired_r == COUNT_W'($countones(
+      live_head_r
+  )))
+  else
+    $error(
+        "port %0d: live count %0d and %0d retired do not match the held heads",
+        PORT,
+        live_r,
+        retired_r
+    );
+
+  a_dead_live :
+  assert property (@(posedge i_clk) disable iff (clear) dead_take |-> live_head_r[dead_head])
+  else $error("port %0d: retired head %0d holds no packet", PORT, dead_head);
 `endif
 
 endmodule

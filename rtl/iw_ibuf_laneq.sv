@@ -2,14 +2,21 @@
 module iw_ibuf_laneq
   import iw_pkg::*;
 #(
-    parameter int FRONT_DEPTH = 3
+    parameter  int FRONT_DEPTH = 3,
+    parameter  int NUM_GROUPS  = 40,
+    localparam int GROUP_W     = $clog2(NUM_GROUPS),
+    localparam int TAG_W       = GROUP_W + 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Descriptor of a packet to queue, in arrival order
-    input logic  i_push,
-    input desc_t i_push_desc,
+    input logic              i_push,
+    input desc_t             i_push_desc,
+    input logic  [TAG_W-1:0] i_push_tag,
+
+    // Group epochs: a head whose tag names an older epoch is retired
+    input logic [NUM_GROUPS-1:0] i_epoch,
 
     // Verdict known bad this cycle, and every verdict known bad before
     input logic                 i_vrd_bad,
@@ -21,6 +28,13 @@ module iw_ibuf_laneq
     output desc_t [NUM_LANES-1:0] o_q_desc,
     input  logic                  i_q_pop,
     input  logic  [   LANE_W-1:0] i_q_pop_lane,
+    output logic  [    TAG_W-1:0] o_pop_tag,
+
+    // Retired heads, removed here and never shown to the window
+    output logic              o_dead_valid,
+    output logic [CELL_W-1:0] o_dead_head,
+    output logic [ TAG_W-1:0] o_dead_tag,
+    input  logic              i_dead_take,
 
     // Check bit events
     output logic o_ecc_single,
@@ -31,6 +45,12 @@ module iw_ibuf_laneq
   localparam int FRONT_W = $clog2(FRONT_DEPTH + 1);
   localparam int LANE_IDX_W = $clog2(NUM_LANES);
 
+  typedef struct packed {
+    logic               valid;
+    logic               epoch;
+    logic [GROUP_W-1:0] group;
+  } tag_t;
+
   // Descriptor fields kept in RAM; the lane is the list and the head the address
   typedef struct packed {
     cand_t [NUM_CAND-1:0]     cand;
@@ -39,6 +59,7 @@ module iw_ibuf_laneq
     logic [BEATS_W-1:0]       beats;
     logic [PKT_CREDITS_W-1:0] credits;
     logic [TIME_W-1:0]        arrival;
+    tag_t                     tag;
   } stored_t;
 
   localparam int STORED_W = $bits(stored_t);
@@ -57,6 +78,8 @@ module iw_ibuf_laneq
   // Front FIFOs in flops
   desc_t   [             NUM_LANES-1:0][FRONT_DEPTH-1:0] front_r;
   desc_t   [             NUM_LANES-1:0][FRONT_DEPTH-1:0] front_nxt;
+  tag_t    [             NUM_LANES-1:0][FRONT_DEPTH-1:0] front_tag_r;
+  tag_t    [             NUM_LANES-1:0][FRONT_DEPTH-1:0] front_tag_nxt;
   logic    [             NUM_LANES-1:0][    FRONT_W-1:0] front_count_r;
   logic    [             NUM_LANES-1:0][    FRONT_W-1:0] front_count_nxt;
 
@@ -187,6 +210,51 @@ module iw_ibuf_laneq
     end
   end
 
+  // Find retired heads and remove one a cycle
+  logic [ NUM_LANES-1:0] head_dead;
+  logic [ NUM_LANES-1:0] lane_pop;
+  logic [LANE_IDX_W-1:0] dead_idx;
+  logic                  dead_pop;
+  logic [2**GROUP_W-1:0] epoch_all;
+
+  assign epoch_all = (2 ** GROUP_W)'(i_epoch);
+
+  always_comb begin
+    dead_idx = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      tag_t head_tag;
+      head_tag = front_tag_r[l][0];
+      head_dead[l] = (front_count_r[l] != '0) && head_tag.valid
+          && (head_tag.epoch != epoch_all[head_tag.group]);
+    end
+    for (int l = NUM_LANES - 1; l >= 0; l--) begin
+      if (head_dead[l]) begin
+        dead_idx = LANE_IDX_W'(l);
+      end
+    end
+  end
+
+  always_comb begin
+    dead_pop = (head_dead != '0) && i_dead_take;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lane_pop[l] = (i_q_pop && (i_q_pop_lane == LANE_W'(l)))
+          || (dead_pop && (dead_idx == LANE_IDX_W'(l)));
+    end
+  end
+
+  assign o_dead_valid = head_dead != '0;
+  assign o_dead_head  = front_r[dead_idx][0].head;
+  assign o_dead_tag   = front_tag_r[dead_idx][0];
+
+  always_comb begin
+    o_pop_tag = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (i_q_pop_lane == LANE_W'(l)) begin
+        o_pop_tag = front_tag_r[l][0];
+      end
+    end
+  end
+
   // Queue a pushed packet: straight into its front FIFO while the RAM list is empty
   logic    [LANE_IDX_W-1:0] push_lane;
   logic                     push_pop;
@@ -196,7 +264,7 @@ module iw_ibuf_laneq
   stored_t                  push_stored;
 
   assign push_lane = i_push_desc.lane[LANE_IDX_W-1:0];
-  assign push_pop = i_q_pop && (i_q_pop_lane == i_push_desc.lane);
+  assign push_pop = lane_pop[push_lane];
   assign push_front = i_push && (count_r[push_lane] == '0)
       && !(fill_valid_r && (fill_lane_r == push_lane))
       && ((front_count_r[push_lane] - FRONT_W'(push_pop)) < FRONT_W'(FRONT_DEPTH));
@@ -210,6 +278,7 @@ module iw_ibuf_laneq
     push_stored.beats    = i_push_desc.beats;
     push_stored.credits  = i_push_desc.credits;
     push_stored.arrival  = i_push_desc.arrival;
+    push_stored.tag      = tag_t'(i_push_tag);
   end
 
   iw_secded_enc #(
@@ -274,20 +343,24 @@ module iw_ibuf_laneq
           marked[e].bad = 1'b1;
         end
       end
-      pop = i_q_pop && (i_q_pop_lane == LANE_W'(l));
+      pop = lane_pop[l];
       front_nxt[l] = marked;
+      front_tag_nxt[l] = front_tag_r[l];
       if (pop) begin
         for (int e = 0; e < FRONT_DEPTH - 1; e++) begin
           front_nxt[l][e] = marked[e+1];
+          front_tag_nxt[l][e] = front_tag_r[l][e+1];
         end
       end
       fill_at = front_count_r[l] - FRONT_W'(pop);
       front_count_nxt[l] = fill_at;
       if (fill_valid_r && (fill_lane_r == LANE_IDX_W'(l))) begin
         front_nxt[l][fill_at] = fill_desc;
+        front_tag_nxt[l][fill_at] = fill_stored.tag;
         front_count_nxt[l] = fill_at + FRONT_W'(1);
       end else if (push_front && (push_lane == LANE_IDX_W'(l))) begin
         front_nxt[l][fill_at] = i_push_desc;
+        front_tag_nxt[l][fill_at] = tag_t'(i_push_tag);
         front_count_nxt[l] = fill_at + FRONT_W'(1);
       end
     end
@@ -302,12 +375,13 @@ module iw_ibuf_laneq
   end
 
   always_ff @(posedge i_clk) begin
-    front_r <= front_nxt;
+    front_r     <= front_nxt;
+    front_tag_r <= front_tag_nxt;
   end
 
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      o_q_valid[l] = front_count_r[l] != '0;
+      o_q_valid[l] = (front_count_r[l] != '0) && !head_dead[l];
       o_q_desc[l]  = '0;
       if (o_q_valid[l]) begin
         o_q_desc[l]      = front_r[l][0];
@@ -350,6 +424,11 @@ module iw_ibuf_laneq
     i_q_pop |-> (i_q_pop_lane < LANE_W'(NUM_LANES)) && o_q_valid[i_q_pop_lane[LANE_IDX_W-1:0]])
   else $error("pop of lane %0d with no descriptor", i_q_pop_lane);
 
+  a_dead_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dead_pop |-> !(i_q_pop && (i_q_pop_lane == LANE_W'(dead_idx))))
+  else $error("lane %0d: retired head also taken by the window", dead_idx);
+
   a_push_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_push |-> i_push_desc.lane < LANE_W'(NUM_LANES))
@@ -374,8 +453,7 @@ module iw_ibuf_laneq
 
   a_fill_lands_in_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fill_valid_r |-> (front_count_r[fill_lane_r] - FRONT_W'(i_q_pop && (i_q_pop_lane
-                      == LANE_W'(fill_lane_r)))) < FRONT_W'(FRONT_DEPTH))
+    fill_valid_r |-> (front_count_r[fill_lane_r] - FRONT_W'(lane_pop[fill_lane_r])) < FRONT_W'(FRONT_DEPTH))
   else $error("refill of lane %0d lands in a full front FIFO", fill_lane_r);
 `endif
 

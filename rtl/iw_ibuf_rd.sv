@@ -59,6 +59,8 @@ module iw_ibuf_rd
   localparam int WORD_CODE_W = ECC_WORD_W + ECC_PAR_W;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam logic [BYTES_W-1:0] CLOSE_BYTES = BYTES_W'(4);
+  localparam int MAX_STARTED = 2;
+  localparam int PEND_W = $clog2(MAX_STARTED + 1);
 
   typedef struct packed {
     logic [PORT_W-1:0] dest;
@@ -216,10 +218,11 @@ module iw_ibuf_rd
   assign dest_ready = (out_head.dest <= PORT_W'(NUM_PORTS)) && i_xb_ready[out_head.dest];
   assign beat_out   = !out_empty && dest_ready && !i_flush;
 
-  // Close a packet cut by a port reset
-  // A packet whose first beat went out ends with a short stomped beat, so its
-  // column is released. One that sent nothing just reports done.
-  logic              busy_r;
+  // Close the packets cut by a port reset
+  // The packet whose first beat went out ends with a short stomped beat, so its
+  // column is released. Each started packet that sent nothing just reports done,
+  // one a cycle and in start order, so the allocator's count stays exact.
+  logic [PEND_W-1:0] pend_r;
   logic              in_packet_r;
   logic [PORT_W-1:0] cur_dest_r;
   logic [  VL_W-1:0] cur_vl_r;
@@ -228,18 +231,14 @@ module iw_ibuf_rd
 
   assign close_out   = i_flush && in_packet_r && (cur_dest_r <= PORT_W'(NUM_PORTS))
       && i_xb_ready[cur_dest_r];
-  assign close_quiet = i_flush && busy_r && !in_packet_r;
+  assign close_quiet = i_flush && (pend_r != '0) && !in_packet_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r      <= 1'b0;
+      pend_r      <= '0;
       in_packet_r <= 1'b0;
     end else begin
-      if (i_start_valid && !i_flush) begin
-        busy_r <= 1'b1;
-      end else if (o_rd_done) begin
-        busy_r <= 1'b0;
-      end
+      pend_r <= pend_r + PEND_W'(i_start_valid && !i_flush) - PEND_W'(o_rd_done);
       if (beat_out) begin
         in_packet_r <= !out_head.sb.last;
       end else if (close_out) begin
@@ -273,7 +272,7 @@ module iw_ibuf_rd
   end
 
   assign o_rd_done = (beat_out && out_head.sb.last) || close_out || close_quiet;
-  assign o_busy    = busy_r;
+  assign o_busy    = pend_r != '0;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -294,12 +293,17 @@ module iw_ibuf_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_out |-> (out_head.sb.start != in_packet_r))
   else $error("port %0d: start flag %0b inside packet %0b", PORT, out_head.sb.start, in_packet_r);
 
-  a_start_when_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start_valid && !i_flush |-> !busy_r || o_rd_done)
-  else $error("port %0d: start while the previous packet is in progress", PORT);
+  a_start_when_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start_valid && !i_flush |-> (pend_r < PEND_W'(MAX_STARTED)) || o_rd_done)
+  else $error("port %0d: start with %0d packets outstanding", PORT, pend_r);
+
+  a_done_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_done |-> pend_r != '0)
+  else $error("port %0d: done with no packet started", PORT);
 
   a_beats_in_packet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_out |-> busy_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_out |-> pend_r != '0)
   else $error("port %0d: beat outside a started packet", PORT);
 `endif
 

@@ -7,6 +7,7 @@ rtl/iw_fifo.sv
 rtl/iw_rr_arb.sv
 rtl/iw_ibuf_free.sv
 rtl/iw_ibuf_credit.sv
+rtl/iw_ibuf_strand.sv
 rtl/iw_ibuf_laneq.sv
 rtl/iw_ibuf_cmdq.sv
 rtl/iw_ibuf_walk.sv

@@ -17,6 +17,12 @@ module tb_ibuf;
   localparam int MGMT_RELEASE = 2000;
   localparam int WINDOW_SLOTS = 4;
 
+  // Cycles from a start to its first beat with the buffer idle and the column ready
+  localparam int START_LATENCY = 4;
+
+  // Retired groups are reported this soon after the drain state begins
+  localparam int STRAND_BOUND = 64;
+
   // ---------------------------------------------------------------------------
   // Device under test
   logic                                        clk;
@@ -56,48 +62,54 @@ module tb_ibuf;
   logic      [     NUM_DISC-1:0]               disc_evt;
   ecc_evt_t                                    ecc;
   logic                                        init_done;
+  logic      [    NUM_PORTS-1:0]               drain_mask;
+  logic                                        strand_valid;
+  logic      [         CELL_W:0]               strand_count;
 
   iw_ibuf #(
       .PORT     (PORT),
       .NUM_PORTS(NUM_PORTS)
   ) u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_port_rst   (port_rst),
-      .i_port_cfg   (port_cfg),
-      .i_time       (time_now),
-      .i_wr_valid   (wr_valid),
-      .i_wr_start   (wr_start),
-      .i_wr_last    (wr_last),
-      .i_wr_bytes   (wr_bytes),
-      .i_wr_data    (wr_data),
-      .i_wr_lane    (wr_lane),
-      .i_wr_credits (wr_credits),
-      .i_vrd_valid  (vrd_valid),
-      .i_vrd        (vrd),
-      .i_blocks_rcvd(blocks),
-      .i_lkp_valid  (lkp_valid),
-      .i_lkp        (lkp),
-      .o_limit      (limit),
-      .o_q_valid    (q_valid),
-      .o_q_desc     (q_desc),
-      .i_q_pop      (q_pop),
-      .i_q_pop_lane (q_pop_lane),
-      .i_free_valid (free_valid),
-      .i_free_head  (free_head),
-      .i_drop_valid (drop_valid),
-      .i_drop_head  (drop_head),
-      .i_start      (start),
-      .o_xb_valid   (xb_valid),
-      .o_xb_data    (xb_data),
-      .o_xb_sb      (xb_sb),
-      .o_xb_dest    (xb_dest),
-      .i_xb_ready   (xb_ready),
-      .o_rd_done    (rd_done),
-      .o_busy       (busy),
-      .o_disc_evt   (disc_evt),
-      .o_ecc        (ecc),
-      .o_init_done  (init_done)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_port_rst    (port_rst),
+      .i_port_cfg    (port_cfg),
+      .i_time        (time_now),
+      .i_drain       (drain_mask),
+      .i_wr_valid    (wr_valid),
+      .i_wr_start    (wr_start),
+      .i_wr_last     (wr_last),
+      .i_wr_bytes    (wr_bytes),
+      .i_wr_data     (wr_data),
+      .i_wr_lane     (wr_lane),
+      .i_wr_credits  (wr_credits),
+      .i_vrd_valid   (vrd_valid),
+      .i_vrd         (vrd),
+      .i_blocks_rcvd (blocks),
+      .i_lkp_valid   (lkp_valid),
+      .i_lkp         (lkp),
+      .o_limit       (limit),
+      .o_q_valid     (q_valid),
+      .o_q_desc      (q_desc),
+      .i_q_pop       (q_pop),
+      .i_q_pop_lane  (q_pop_lane),
+      .i_free_valid  (free_valid),
+      .i_free_head   (free_head),
+      .i_drop_valid  (drop_valid),
+      .i_drop_head   (drop_head),
+      .i_start       (start),
+      .o_xb_valid    (xb_valid),
+      .o_xb_data     (xb_data),
+      .o_xb_sb       (xb_sb),
+      .o_xb_dest     (xb_dest),
+      .i_xb_ready    (xb_ready),
+      .o_rd_done     (rd_done),
+      .o_strand_valid(strand_valid),
+      .o_strand_count(strand_count),
+      .o_busy        (busy),
+      .o_disc_evt    (disc_evt),
+      .o_ecc         (ecc),
+      .o_init_done   (init_done)
   );
 
   // ---------------------------------------------------------------------------
@@ -235,14 +247,42 @@ module tb_ibuf;
   logic   [NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit_prev;
   longint                                  link_cycles;
 
-  // Reader
-  Packet                                   rd_pkt;
-  int                                      rd_k;
-  bit                                      rd_active;
-  int                                      rd_dest;
-  int                                      rd_vl;
-  longint                                  rd_start_cycle;
-  bit                                      expect_close;
+  // Reader: started packets in start order, the oldest issuing
+  class Started;
+    Packet  p;
+    int     dest;
+    int     vl;
+    int     k;
+    longint start_cycle;
+    longint own_at;
+    bit     idle_start;
+    bit     vrd_known;
+  endclass
+
+  Started rd_q               [$];
+  bit     expect_close;
+  int     max_started;
+  bit     own_mode;
+  int     own_wait;
+  bit     spread_dest;
+  int     last_dest;
+  longint last_beat_cycle;
+  int     gap_samples;
+  int     gap_max;
+  int     quiet_dones;
+  int     close_beats;
+  int     waiting_starts;
+
+  // Stranding
+  bit     strand_check;
+  longint strand_at;
+  int     strand_reported;
+  int     strand_reports;
+  int     strand_removed;
+  int     strand_popped;
+  int     strand_covered;
+  longint strand_last_report;
+  bit     strandable         [int];
 
   // Sender's view of a VL's credit
   function automatic int credit_seen(input int v);
@@ -314,6 +354,15 @@ module tb_ibuf;
 
   // ---------------------------------------------------------------------------
   // Drive inputs in the middle of each cycle
+  // Ownership of a column: the oldest started packet for it, once the other
+  // inputs ahead of it on that column are taken to have finished
+  function automatic bit owned(input int c);
+    foreach (rd_q[i]) begin
+      if (rd_q[i].dest == c) return (rd_q[i].k != 0) || (rd_q[i].own_at <= cyc);
+    end
+    return 1'b0;
+  endfunction
+
   task automatic drive_idle();
     wr_valid   = 1'b0;
     wr_start   = 1'b0;
@@ -534,8 +583,7 @@ module tb_ibuf;
     return -1;
   endfunction
 
-  // Allocator: start one packet at a time, drop some committed packets
-  bit alloc_busy;
+  // Allocator: up to max_started packets outstanding, drop some committed packets
 
   task automatic drive_alloc();
     if ((alloc_ids.size() != 0) && ($urandom_range(999) < p_drop)) begin
@@ -551,24 +599,37 @@ module tb_ibuf;
       packets_dropped++;
       mgmt_release(p);
     end
-    if (start_en && !alloc_busy && (alloc_ids.size() != 0) && ($urandom_range(99) < p_start)) begin
-      int    i;
-      Packet p;
+    if (start_en && (rd_q.size() < max_started) && (alloc_ids.size() != 0) && ($urandom_range(
+            99
+        ) < p_start)) begin
+      int     i;
+      int     dest;
+      Packet  p;
+      Started e;
       i = $urandom_range(alloc_ids.size() - 1);
       p = pkts[alloc_ids[i]];
       alloc_ids.delete(i);
-      start.valid    = 1'b1;
-      start.head     = CELL_W'(head_of(p.id));
-      start.beats    = BEATS_W'(p.beats);
-      start.port     = PORT_W'($urandom_range(NUM_PORTS));
-      start.vl       = VL_W'($urandom_range(NUM_DATA_VLS - 1));
-      alloc_busy     = 1'b1;
-      rd_pkt         = p;
-      rd_k           = 0;
-      rd_active      = 1'b1;
-      rd_dest        = int'(start.port);
-      rd_vl          = int'(start.vl);
-      rd_start_cycle = cyc;
+      dest = $urandom_range(NUM_PORTS);
+      if (spread_dest) begin
+        while (dest == last_dest) dest = $urandom_range(NUM_PORTS);
+      end
+      last_dest     = dest;
+      start.valid   = 1'b1;
+      start.head    = CELL_W'(head_of(p.id));
+      start.beats   = BEATS_W'(p.beats);
+      start.port    = PORT_W'(dest);
+      start.vl      = VL_W'($urandom_range(NUM_DATA_VLS - 1));
+      e             = new();
+      e.p           = p;
+      e.dest        = dest;
+      e.vl          = int'(start.vl);
+      e.k           = 0;
+      e.start_cycle = cyc;
+      e.own_at      = cyc + ((own_wait > 0) ? $urandom_range(own_wait) : 0);
+      e.idle_start  = rd_q.size() == 0;
+      e.vrd_known   = p.vrd_seen && (p.vrd_cycle < cyc);
+      if (rd_q.size() != 0) waiting_starts++;
+      rd_q.push_back(e);
       live.delete(p.id);
       head_id.delete(head_of(p.id));
     end
@@ -579,7 +640,7 @@ module tb_ibuf;
       drive_idle();
       time_now = TIME_W'(cyc);
       for (int c = 0; c <= NUM_PORTS; c++) begin
-        xb_ready[c] = $urandom_range(99) < p_ready;
+        xb_ready[c] = ($urandom_range(99) < p_ready) && (!own_mode || owned(c));
       end
       if (port_rst_req && !port_rst) enter_port_reset();
       if (!port_rst_req && port_rst) leave_port_reset();
@@ -620,8 +681,21 @@ module tb_ibuf;
             ));
       return;
     end
+    // Packets of a retired group leave the queue unseen
+    while ((exp_q[lane].size() > 1) && strandable.exists(
+        exp_q[lane][0]
+    ) && (pkts[exp_q[lane][0]].arrival != int'(d.arrival))) begin
+      strand_leave(exp_q[lane].pop_front());
+    end
     id = exp_q[lane].pop_front();
-    p = pkts[id];
+    p  = pkts[id];
+    if (strandable.exists(id)) begin
+      check(cyc <= strand_at + STRAND_BOUND, $sformatf(
+            "packet %0d of a drained group popped %0d cycles after the drain", id, cyc - strand_at
+            ));
+      strandable.delete(id);
+      strand_popped++;
+    end
     exp_bad = (p.verdict != VRD_GOOD) && p.vrd_seen && (p.vrd_cycle < cyc);
     check(d.lane == LANE_W'(lane), $sformatf("packet %0d: lane %0d", id, d.lane));
     check(d.beats == BEATS_W'(p.beats), $sformatf(
@@ -657,38 +731,51 @@ module tb_ibuf;
     win_free.push_back(d.bad || ($urandom_range(99) < p_free));
   endtask
 
+  task automatic strand_leave(input int id);
+    strandable.delete(id);
+    live.delete(id);
+    mgmt_release(pkts[id]);
+    strand_removed++;
+  endtask
+
   task automatic take_beat();
     Packet p;
     bit    exp_last;
     bit    exp_stomp;
     logic [BEAT_W-1:0] exp_data;
     logic [BEAT_W-1:0] mask;
-    if (expect_close) begin
-      check(
-          !xb_sb.start && xb_sb.last && xb_sb.stomp && (xb_sb.bytes == 8'd4) && (int'(xb_dest) == rd_dest)
-            && (int'(xb_sb.vl) == rd_vl) && (xb_sb.src == PORT_W'(PORT)) && rd_done,
-          "closing beat after a port reset is not a short stomped last beat");
-      expect_close = 1'b0;
-      rd_active = 1'b0;
-      alloc_busy = 1'b0;
-      return;
-    end
-    if (!rd_active) begin
+    Started e;
+    int rd_k;
+    if (rd_q.size() == 0) begin
       check(0, "beat with no packet started");
       return;
     end
-    p = rd_pkt;
+    e = rd_q[0];
+    if (expect_close) begin
+      check(
+          !xb_sb.start && xb_sb.last && xb_sb.stomp && (xb_sb.bytes == 8'd4)
+            && (int'(xb_dest) == e.dest) && (int'(xb_sb.vl) == e.vl)
+            && (xb_sb.src == PORT_W'(PORT)) && rd_done,
+          "closing beat after a port reset is not a short stomped last beat");
+      expect_close = 1'b0;
+      close_beats++;
+      void'(rd_q.pop_front());
+      return;
+    end
+    check(port_rst == 1'b0, "beat of a waiting packet during a port reset");
+    p = e.p;
+    rd_k = e.k;
     check(xb_ready[xb_dest], "beat issued to a column without room");
     exp_last = rd_k == p.written - 1;
     exp_stomp = exp_last && ((p.verdict != VRD_GOOD) || (p.ecc_kind == 2));
     exp_data = beat_data(p.id, rd_k);
     mask = '1;
     if ((p.ecc_kind == 2) && (rd_k == 0)) mask[p.ecc_word*64+:64] = '0;
-    check(int'(xb_dest) == rd_dest, $sformatf(
-          "packet %0d: dest %0d, expected %0d", p.id, xb_dest, rd_dest));
+    check(int'(xb_dest) == e.dest, $sformatf(
+          "packet %0d: dest %0d, expected %0d", p.id, xb_dest, e.dest));
     check(xb_sb.src == PORT_W'(PORT), $sformatf("packet %0d: src %0d", p.id, xb_sb.src));
-    check(int'(xb_sb.vl) == rd_vl, $sformatf(
-          "packet %0d: vl %0d, expected %0d", p.id, xb_sb.vl, rd_vl));
+    check(int'(xb_sb.vl) == e.vl, $sformatf("packet %0d: vl %0d, expected %0d", p.id, xb_sb.vl, e.vl
+          ));
     check(xb_sb.start == (rd_k == 0), $sformatf(
           "packet %0d beat %0d: start %0b", p.id, rd_k, xb_sb.start));
     check(xb_sb.last == exp_last, $sformatf(
@@ -710,16 +797,26 @@ module tb_ibuf;
     check(rd_done == exp_last, $sformatf("packet %0d beat %0d: done %0b", p.id, rd_k, rd_done));
     if (rd_k == 0) begin
       int lat;
-      lat = int'(cyc - rd_start_cycle);
-      if (p_ready == 100) begin
+      lat = int'(cyc - e.start_cycle);
+      if ((p_ready == 100) && e.idle_start && (e.own_at == e.start_cycle)) begin
         if (lat < latency_min) latency_min = lat;
         if (lat > latency_max) latency_max = lat;
       end
+
+      // Gap after the previous packet, when this one was started and its
+      // verdict known well before that packet's last beat
+      if ((p_ready == 100) && !e.idle_start && e.vrd_known && (e.own_at == e.start_cycle)
+          && (e.start_cycle + 6 <= last_beat_cycle)) begin
+        int gap;
+        gap = int'(cyc - last_beat_cycle - 1);
+        gap_samples++;
+        if (gap > gap_max) gap_max = gap;
+      end
     end
-    rd_k++;
+    e.k++;
     if (exp_last) begin
-      rd_active  = 1'b0;
-      alloc_busy = 1'b0;
+      last_beat_cycle = cyc;
+      void'(rd_q.pop_front());
       packets_read++;
       mgmt_release(p);
     end
@@ -750,9 +847,9 @@ module tb_ibuf;
       if (xb_valid) begin
         take_beat();
       end else begin
-        if (rd_done && port_rst && rd_active && (rd_k == 0)) begin
-          rd_active  = 1'b0;
-          alloc_busy = 1'b0;
+        if (rd_done && port_rst && (rd_q.size() != 0) && (rd_q[0].k == 0) && !expect_close) begin
+          void'(rd_q.pop_front());
+          quiet_dones++;
         end else begin
           check(!rd_done, "done without a last beat");
         end
@@ -760,6 +857,16 @@ module tb_ibuf;
       check(!(free_valid && drop_valid && (free_head == drop_head)), "free and drop of one head");
       for (int r = 0; r < NUM_DISC; r++) begin
         if (disc_evt[r]) disc_count[r]++;
+      end
+      if (strand_valid) begin
+        check(strand_check && (cyc - strand_at <= STRAND_BOUND), $sformatf(
+              "stranded report of %0d packets %0d cycles after the drain",
+              strand_count,
+              cyc - strand_at
+              ));
+        strand_reported += int'(strand_count);
+        strand_reports++;
+        strand_last_report = cyc;
       end
       if (ecc.buf_single) ecc_single_count++;
       if (ecc.buf_double) ecc_double_count++;
@@ -779,7 +886,7 @@ module tb_ibuf;
   function automatic int outstanding_work();
     int n;
     n = int'(sending) + lkp_q.size() + vrd_q.size() + blk_q.size() + win_ids.size() + alloc_ids.size()
-        + int'(rd_active) + force_q.size();
+        + rd_q.size() + force_q.size();
     for (int l = 0; l < NUM_LANES; l++) n += exp_q[l].size();
     return n;
   endfunction
@@ -888,10 +995,9 @@ module tb_ibuf;
     int held;
     held = live.size();
     exp_disc[DISC_RESET] += held;
-    expect_close = rd_active && (rd_k != 0);
-    $display(
-        "tb_ibuf: port reset at cycle %0d with %0d packets held, read in progress %0b, beats out %0d",
-        cyc, held, rd_active, rd_k);
+    expect_close = (rd_q.size() != 0) && (rd_q[0].k != 0);
+    $display("tb_ibuf: port reset at cycle %0d with %0d packets held, %0d started, beats out %0d",
+             cyc, held, rd_q.size(), (rd_q.size() != 0) ? rd_q[0].k : 0);
     sending = 1'b0;
     lkp_q.delete();
     vrd_q.delete();
@@ -910,7 +1016,7 @@ module tb_ibuf;
   endtask
 
   task automatic leave_port_reset();
-    check(!expect_close && !rd_active, "read in progress not closed during the port reset");
+    check(!expect_close && (rd_q.size() == 0), "started packets not closed during the port reset");
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
       blocks[v]  = '0;
       charged[v] = '0;
@@ -976,6 +1082,109 @@ module tb_ibuf;
     end
   endtask
 
+  // Queue a single-beat packet for a list of candidate outputs
+  task automatic send_cands(input int lane, input int ports[$]);
+    Packet p;
+    p = make_packet(lane, $urandom_range(32, 16));
+    p.verdict = VRD_GOOD;
+    p.written = p.beats;
+    p.last_bytes = p.words * 4 - 128 * (p.beats - 1);
+    p.result.disc = DISC_NONE;
+    p.result.adaptive = ports.size() > 1;
+    for (int c = 0; c < NUM_CAND; c++) begin
+      p.result.cand[c].valid = c < ports.size();
+      p.result.cand[c].port  = PORT_W'((c < ports.size()) ? ports[c] : 0);
+    end
+    force_q.push_back(p);
+  endtask
+
+  // A packet strands when each of its candidates is a drained output
+  function automatic bit covered(input Packet p, input logic [NUM_PORTS-1:0] mask);
+    bit any;
+    any = 1'b0;
+    for (int c = 0; c < NUM_CAND; c++) begin
+      if (p.result.cand[c].valid) begin
+        if ((int'(p.result.cand[c].port) >= NUM_PORTS) || !mask[p.result.cand[c].port]) return 1'b0;
+        any = 1'b1;
+      end
+    end
+    return any;
+  endfunction
+
+  // Fill the lane queues from a set of candidate lists, then drain outputs
+  typedef int port_list_t[$];
+
+  task automatic strand_event(input string name, input int count, input port_list_t sets[$],
+                              input logic [NUM_PORTS-1:0] mask, input bit pop_during);
+    longint limit_cycle;
+    int     queued;
+    send_en = 1'b0;
+    pop_en  = 1'b0;
+    for (int i = 0; i < count; i++) begin
+      int lane;
+      lane = (i % 50 == 7) ? MGMT_LANE : $urandom_range(NUM_DATA_VLS - 1);
+      send_cands(lane, sets[$urandom_range(sets.size()-1)]);
+    end
+    limit_cycle = cyc + 50_000;
+    while (((force_q.size() != 0) || sending || (lkp_q.size() != 0)) && (cyc < limit_cycle))
+      @(posedge clk);
+    wait_cycles(20);
+    queued = 0;
+    strand_covered = 0;
+    strand_reported = 0;
+    strand_reports = 0;
+    strand_removed = 0;
+    strand_popped = 0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      queued += exp_q[l].size();
+      foreach (exp_q[l][i]) begin
+        if (covered(pkts[exp_q[l][i]], mask)) begin
+          strandable[exp_q[l][i]] = 1'b1;
+          strand_covered++;
+        end
+      end
+    end
+
+    // Drain in the middle of a cycle
+    @(negedge clk);
+    drain_mask   = mask;
+    strand_at    = cyc;
+    strand_check = 1'b1;
+    pop_en       = pop_during;
+    p_pop        = 100;
+    wait_cycles(STRAND_BOUND + 2);
+    strand_check = 1'b0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      int keep[$];
+      foreach (exp_q[l][i]) begin
+        if (strandable.exists(exp_q[l][i])) strand_leave(exp_q[l][i]);
+        else keep.push_back(exp_q[l][i]);
+      end
+      exp_q[l] = keep;
+    end
+    $display("tb_ibuf: %s: %0d queued, %0d for drained outputs only, %0d popped first", name,
+             queued, strand_covered, strand_popped);
+    $display("tb_ibuf: %s: %0d reported in %0d reports, the last %0d cycles after the drain", name,
+             strand_reported, strand_reports, strand_last_report - strand_at);
+    check(strand_covered > 200, $sformatf("%s: only %0d packets to strand", name, strand_covered));
+    check(strand_reported == strand_removed, $sformatf(
+          "%s: %0d stranded reported, %0d left the queues unseen",
+          name,
+          strand_reported,
+          strand_removed
+          ));
+    check(strand_reported + strand_popped == strand_covered, $sformatf(
+          "%s: %0d reported and %0d popped of %0d",
+          name,
+          strand_reported,
+          strand_popped,
+          strand_covered
+          ));
+    @(negedge clk);
+    drain_mask = '0;
+    drain(name);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
   initial begin
@@ -992,6 +1201,18 @@ module tb_ibuf;
     errors = 0;
     next_id = 1;
     latency_min = 1_000_000;
+    max_started = 2;
+    own_mode = 1'b0;
+    own_wait = 0;
+    spread_dest = 1'b0;
+    last_dest = -1;
+    last_beat_cycle = -100;
+    gap_samples = 0;
+    gap_max = 0;
+    quiet_dones = 0;
+    close_beats = 0;
+    waiting_starts = 0;
+    strand_check = 1'b0;
     latency_max = 0;
     read_waits = 0;
     win_delay = 12;
@@ -1001,6 +1222,7 @@ module tb_ibuf;
     blocks = '0;
     time_now = '0;
     xb_ready = '0;
+    drain_mask = '0;
     q_pop_lane = '0;
     free_head = '0;
     drop_head = '0;
@@ -1050,6 +1272,33 @@ module tb_ibuf;
     drain("short");
     $display("tb_ibuf: start to first beat %0d to %0d cycles with every column ready", latency_min,
              latency_max);
+    check(latency_max == START_LATENCY, $sformatf(
+          "short: start to first beat up to %0d cycles, expected %0d", latency_max, START_LATENCY));
+
+    // Back-to-back packets to different columns with two started at a time
+    send_en = 1'b1;
+    set_traffic(9'h0FF, 2, 0, 0, 0, 0, 0, 0);
+    set_consumer(100, 0, 0, 100, 100);
+    own_mode    = 1'b1;
+    spread_dest = 1'b1;
+    run("back to back", 15_000);
+    drain("back to back");
+    $display("tb_ibuf: back to back: %0d gaps measured, largest %0d cycles", gap_samples, gap_max);
+    check(gap_samples > 100, $sformatf("back to back: only %0d gaps measured", gap_samples));
+    check(gap_max == 0, $sformatf("back to back: gap of %0d cycles between packets", gap_max));
+
+    // Columns owned by other inputs for a while before each first beat
+    send_en = 1'b1;
+    own_wait = 40;
+    waiting_starts = 0;
+    set_traffic(9'h1FF, 2, 20, 10, 20, 10, 20, 10);
+    set_consumer(80, 20, 50, 80, 70);
+    run("ownership", 20_000);
+    drain("ownership");
+    $display("tb_ibuf: ownership: %0d starts given while another packet was outstanding",
+             waiting_starts);
+    check(waiting_starts > 100, "ownership: few starts given while another was outstanding");
+    spread_dest = 1'b0;
 
     // Mixed sizes with heavy back-pressure, frees and drops at once
     send_en = 1'b1;
@@ -1120,8 +1369,11 @@ module tb_ibuf;
     send_en = 1'b1;
     set_traffic(9'h1FF, 0, 10, 10, 10, 5, 10, 10);
     set_consumer(70, 10, 20, 70, 70);
+    own_mode = 1'b1;
+    own_wait = 60;
     run("before reset", 5_000);
-    while (!(rd_active && (rd_k != 0) && (rd_k < rd_pkt.written - 1))) @(posedge clk);
+    while (!((rd_q.size() == 2) && (rd_q[0].k != 0) && (rd_q[0].k < rd_q[0].p.written - 1)))
+    @(posedge clk);
     port_rst_req = 1'b1;
     wait_cycles(20);
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
@@ -1141,6 +1393,12 @@ module tb_ibuf;
     wait_cycles(2);
     while (!init_done) @(posedge clk);
     $display("tb_ibuf: buffer ready again at cycle %0d", cyc);
+    check((close_beats == 1) && (quiet_dones == 1), $sformatf(
+          "port reset: %0d closing beats and %0d quiet dones, expected 1 and 1",
+          close_beats,
+          quiet_dones
+          ));
+    own_wait = 0;
     wait_cycles(LINK_DELAY + 10);
     begin
       // A packet as soon as there is credit after the reset
@@ -1218,6 +1476,36 @@ module tb_ibuf;
       check(read_waits > waits_before, "bank full: no read ever waited for a write to its bank");
       $display("tb_ibuf: bank full: %0d reads waited for the write", read_waits - waits_before);
       drain("bank full");
+    end
+
+    // Hundreds of queued packets whose outputs all drain, in several groups
+    begin
+      port_list_t sets[$];
+      int reserved[NUM_DATA_VLS];
+      int shared_max[NUM_DATA_VLS];
+      reserved   = '{80, 80, 80, 80, 80, 80, 80, 80};
+      shared_max = '{128, 128, 128, 128, 128, 128, 128, 128};
+      reconfigure(reserved, shared_max, 16);
+      set_traffic(9'h1FF, 0, 0, 0, 0, 0, 0, 0);
+      set_consumer(100, 0, 0, 100, 100);
+      own_mode = 1'b0;
+      sets = '{
+          '{1},
+          '{2},
+          '{5},
+          '{1, 1},
+          '{1, 2},
+          '{2, 5},
+          '{1, 5},
+          '{1, 2, 5},
+          '{5, 2, 1, 1},
+          '{6},
+          '{5, 6},
+          '{1, NUM_PORTS}
+      };
+      strand_event("stranded", 400, sets, NUM_PORTS'(8'b0010_0110), 1'b0);
+      sets = '{'{3}, '{4}, '{0}, '{3, 4}, '{0, 3, 4}, '{4, 0}, '{0, 3}, '{7}, '{0, 7}, '{3, 4, 7}};
+      strand_event("stranded while popping", 400, sets, NUM_PORTS'(8'b0001_1001), 1'b1);
     end
 
     check_counts("end");

@@ -169,6 +169,8 @@ module tb_regs;
   logic        [  NUM_PORTS-1:0][      LANE_W-1:0]               tx_pkt_lane;
   logic        [  NUM_PORTS-1:0][    NUM_DISC-1:0]               disc_evt;
   logic        [  NUM_PORTS-1:0]                                 alloc_flush;
+  logic        [  NUM_PORTS-1:0]                                 strand_valid;
+  logic        [  NUM_PORTS-1:0][        CELL_W:0]               strand_count;
   rx_err_t     [  NUM_PORTS-1:0]                                 rx_err;
   ecc_evt_t    [  NUM_PORTS-1:0]                                 ecc;
   logic        [  NUM_PORTS-1:0]                                 link_up;
@@ -265,6 +267,8 @@ module tb_regs;
       .i_port_rst     (port_rst),
       .i_disc_evt     (disc_evt),
       .i_alloc_flush  (alloc_flush),
+      .i_strand_valid (strand_valid),
+      .i_strand_count (strand_count),
       .i_mrx_drop     (mrx_drop),
       .i_mrx_drop_port(mrx_drop_port),
       .i_rx_err       (rx_err),
@@ -323,6 +327,7 @@ module tb_regs;
   int unsigned                                 log_double_bit;
   int unsigned                                 mtx_go_bit;
   int unsigned                                 disc_flush;
+  int unsigned                                 disc_stranded;
   int unsigned                                 disc_local_full;
   int unsigned                                 err_ecc_single;
   int unsigned                                 err_ecc_double;
@@ -365,6 +370,8 @@ module tb_regs;
   force_t                                      forced               [         $];
   logic        [  NUM_PORTS-1:0][NUM_DISC-1:0] cur_disc;
   logic        [  NUM_PORTS-1:0]               cur_flush;
+  logic        [  NUM_PORTS-1:0]               cur_strand;
+  logic        [  NUM_PORTS-1:0][    CELL_W:0] cur_strand_count;
   rx_err_t     [  NUM_PORTS-1:0]               cur_rx_err;
   ecc_evt_t    [  NUM_PORTS-1:0]               cur_ecc;
   logic        [  NUM_PORTS-1:0]               cur_rx_pkt;
@@ -562,6 +569,7 @@ module tb_regs;
     log_double_bit       = bit_index(header_const("IW_LOG_DOUBLE"));
     mtx_go_bit           = bit_index(header_const("IW_MTX_GO"));
     disc_flush           = header_const("IW_DISC_FLUSH");
+    disc_stranded        = header_const("IW_DISC_STRANDED");
     disc_local_full      = header_const("IW_DISC_LOCAL_FULL");
     err_ecc_single       = header_const("IW_ERR_ECC_SINGLE");
     err_ecc_double       = header_const("IW_ERR_ECC_DOUBLE");
@@ -772,6 +780,10 @@ module tb_regs;
         disc_count[p][disc_flush]++;
         counter_events++;
       end
+      if (cur_strand[p]) begin
+        disc_count[p][disc_stranded] += cur_strand_count[p];
+        counter_events++;
+      end
       if (local_full_cur[p]) begin
         disc_count[p][disc_local_full]++;
         counter_events++;
@@ -814,20 +826,24 @@ module tb_regs;
   // Choose the events of the next cycle
   function automatic void choose_events();
     force_t f;
-    cur_disc    = '0;
-    cur_flush   = '0;
-    cur_rx_err  = '0;
-    cur_ecc     = '0;
-    cur_rx_pkt  = '0;
-    cur_rx_lane = '0;
-    cur_tx_pkt  = '0;
-    cur_tx_lane = '0;
+    cur_disc         = '0;
+    cur_flush        = '0;
+    cur_strand       = '0;
+    cur_strand_count = '0;
+    cur_rx_err       = '0;
+    cur_ecc          = '0;
+    cur_rx_pkt       = '0;
+    cur_rx_lane      = '0;
+    cur_tx_pkt       = '0;
+    cur_tx_lane      = '0;
     if (gen_on) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int r = 1; r < NUM_DISC; r++) begin
           cur_disc[p][r] = ($urandom_range(999) < gen_percent * 3);
         end
         cur_flush[p] = ($urandom_range(999) < gen_percent * 5);
+        cur_strand[p] = ($urandom_range(999) < gen_percent);
+        cur_strand_count[p] = (CELL_W + 1)'($urandom_range(1024));
         cur_rx_err[p] = rx_err_t'(($urandom_range(999) < gen_percent * 3) ? $urandom() : 0);
         cur_ecc[p] = ecc_evt_t'(($urandom_range(999) < gen_percent * 3) ? ($urandom() & 7'h3F) : 0);
         cur_rx_pkt[p] = ($urandom_range(99) < gen_percent * 3);
@@ -1228,16 +1244,18 @@ module tb_regs;
       init_rise  = cyc + 1;
     end
     cur_link = link_drive;
-    link_up     <= link_drive;
-    init_done   <= init_drive;
-    disc_evt    <= cur_disc;
-    alloc_flush <= cur_flush;
-    rx_err      <= cur_rx_err;
-    ecc         <= cur_ecc;
-    rx_pkt      <= cur_rx_pkt;
-    rx_pkt_lane <= cur_rx_lane;
-    tx_pkt      <= cur_tx_pkt;
-    tx_pkt_lane <= cur_tx_lane;
+    link_up      <= link_drive;
+    init_done    <= init_drive;
+    disc_evt     <= cur_disc;
+    alloc_flush  <= cur_flush;
+    strand_valid <= cur_strand;
+    strand_count <= cur_strand_count;
+    rx_err       <= cur_rx_err;
+    ecc          <= cur_ecc;
+    rx_pkt       <= cur_rx_pkt;
+    rx_pkt_lane  <= cur_rx_lane;
+    tx_pkt       <= cur_tx_pkt;
+    tx_pkt_lane  <= cur_tx_lane;
   end
 
   // One APB access, its setup phase in the cycle after the current edge

@@ -1,0 +1,40 @@
+// Rotating priority pick
+module iw_alloc_pick #(
+    parameter  int N     = 4,
+    localparam int IDX_W = (N > 1) ? $clog2(N) : 1
+) (
+    input  logic [    N-1:0] i_req,
+    input  logic [IDX_W-1:0] i_ptr,
+    output logic [    N-1:0] o_grant
+);
+
+  localparam int STAGES = (N > 1) ? $clog2(N) : 1;
+
+  if (N < 1) begin : g_size_check
+    $error("iw_alloc_pick needs N of 1 or more, not %0d", N);
+  end
+
+  logic [N-1:0] upper;
+  logic [N-1:0] pick;
+  logic [N-1:0] seen;
+
+  // Prefer requests at or above the pointer
+  always_comb begin
+    for (int n = 0; n < N; n++) begin
+      upper[n] = i_req[n] && (IDX_W'(n) >= i_ptr);
+    end
+  end
+
+  assign pick = (upper != '0) ? upper : i_req;
+
+  // Take the lowest set bit through a log-depth prefix OR
+  always_comb begin
+    seen = pick;
+    for (int s = 0; s < STAGES; s++) begin
+      seen = seen | (seen << (1 << s));
+    end
+  end
+
+  assign o_grant = pick & ~(seen << 1);
+
+endmodule

@@ -1,0 +1,90 @@
+// Switch allocator types
+package iw_alloc_pkg;
+  import iw_pkg::*;
+
+  // Arbitration classes: data VLs 0 to 7, then the management lane
+  localparam int NUM_CLASSES = NUM_DATA_VLS + 1;
+  localparam int CLASS_W = 4;
+  localparam logic [CLASS_W-1:0] MGMT_CLASS = CLASS_W'(NUM_DATA_VLS);
+
+  // Credit and replay-room levels seen by the request stage
+  // A level is exact below 128, so it decides coverage of any packet exactly.
+  localparam int LVL_W = 8;
+  localparam logic [LVL_W-1:0] LVL_MAX = '1;
+  localparam int ROOM_LVL_W = 7;
+  localparam int RANK_W = 2;
+
+  // VL arbiter table and pass number
+  localparam int PASS_W = 3;
+  localparam int ARB_ENTRIES = 16;
+  localparam int ALLOW_W = 12;
+  localparam int USED_W = 13;
+
+  typedef enum logic [1:0] {
+    TBL_NONE = 2'd0,
+    TBL_HIGH = 2'd1,
+    TBL_LOW  = 2'd2
+  } arb_tbl_e;
+
+  typedef struct packed {
+    arb_tbl_e          tbl;
+    logic [PASS_W-1:0] pass;
+  } arb_tag_t;
+
+  // Packet fields carried from request to commit
+  typedef struct packed {
+    logic [SLOT_W-1:0]        slot;
+    logic [GEN_W-1:0]         gen;
+    logic [CELL_W-1:0]        head;
+    logic [BEATS_W-1:0]       beats;
+    logic [PKT_CREDITS_W-1:0] credits;
+  } pkt_t;
+
+  // Match of one input in a round
+  typedef struct packed {
+    logic               valid;
+    logic               forced;
+    logic [PORT_W-1:0]  out;
+    logic [LANE_W-1:0]  lane;
+    logic [CAND_W-1:0]  cand;
+    logic [CLASS_W-1:0] cls;
+    arb_tag_t           tag;
+    pkt_t               pkt;
+  } match_t;
+
+  // Commit queue entries
+  typedef struct packed {
+    logic [PORT_W-1:0]  out;
+    logic [CELL_W-1:0]  head;
+    logic [BEATS_W-1:0] beats;
+    logic [VL_W-1:0]    vl;
+  } in_entry_t;
+
+  typedef struct packed {
+    logic [PORT_W-1:0]        src;
+    logic [VL_W-1:0]          vl;
+    logic [PKT_CREDITS_W-1:0] credits;
+    logic [BEATS_W-1:0]       beats;
+  } out_entry_t;
+
+  // Credit level: exact below 128, then steps of 16 up to 2,160
+  function automatic logic [LVL_W-1:0] credit_level(input logic [CREDIT_W-1:0] credit);
+    logic [CREDIT_W-5:0] coarse;
+    if (credit[CREDIT_W-1:7] == '0) begin
+      return {1'b0, credit[6:0]};
+    end
+    coarse = credit[CREDIT_W-1:4] - (CREDIT_W - 4)'(8);
+    return {1'b1, (coarse > (CREDIT_W - 4)'(127)) ? 7'h7F : coarse[6:0]};
+  endfunction
+
+  // Replay-room level, saturated at 127 beats
+  function automatic logic [ROOM_LVL_W-1:0] room_level(input logic [REPLAY_W:0] room);
+    return (room > (REPLAY_W + 1)'(127)) ? '1 : room[ROOM_LVL_W-1:0];
+  endfunction
+
+  // Wire VL of a class
+  function automatic logic [VL_W-1:0] class_vl(input logic [CLASS_W-1:0] cls);
+    return (cls == MGMT_CLASS) ? MGMT_VL : VL_W'(cls);
+  endfunction
+
+endpackage

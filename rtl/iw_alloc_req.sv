@@ -1,0 +1,247 @@
+// Allocator request stage of one input
+module iw_alloc_req
+  import iw_pkg::*;
+  import iw_alloc_pkg::*;
+#(
+    parameter  int NUM_PORTS   = 32,
+    parameter  bit ADAPTIVE_EN = 1,
+    parameter  bit RETRY_EN    = 1,
+    parameter  int INPUT       = 0,
+    localparam int NUM_OUTS    = NUM_PORTS + 1,
+    localparam int OUT_W       = $clog2(NUM_OUTS)
+) (
+    // Lane heads offered by the window, registered
+    input req_t [NUM_LANES-1:0] i_req,
+
+    // Registered availability, credit and replay room
+    input logic                                              i_in_ok,
+    input logic [ NUM_OUTS-1:0]                              i_avail,
+    input logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][LVL_W-1:0] i_cred_lvl,
+    input logic [NUM_PORTS-1:0][          ROOM_LVL_W-1:0]    i_room_lvl,
+
+    // Reservations held against starvation
+    input logic [NUM_OUTS-1:0]              i_res_valid,
+    input logic [NUM_OUTS-1:0][CLASS_W-1:0] i_res_cls,
+    input logic [NUM_OUTS-1:0]              i_res_short,
+    input logic [NUM_OUTS-1:0][ PORT_W-1:0] i_res_in,
+    input logic [NUM_OUTS-1:0][ LANE_W-1:0] i_res_lane,
+
+    // Rotating pointers of this input
+    input logic [      2:0] i_lane_ptr,
+    input logic [OUT_W-1:0] i_out_ptr,
+
+    // One request per output, after the lane choice
+    output logic [NUM_OUTS-1:0]              o_req,
+    output logic [NUM_OUTS-1:0][ LANE_W-1:0] o_lane,
+    output logic [NUM_OUTS-1:0][CLASS_W-1:0] o_cls,
+    output logic [NUM_OUTS-1:0][ RANK_W-1:0] o_rank,
+    output logic [NUM_OUTS-1:0][ CAND_W-1:0] o_cand,
+
+    // Lanes refused for credit or replay room
+    output logic [NUM_LANES-1:0]              o_refused,
+    output logic [NUM_LANES-1:0][ PORT_W-1:0] o_ref_out,
+    output logic [NUM_LANES-1:0][ CAND_W-1:0] o_ref_cand,
+    output logic [NUM_LANES-1:0][CLASS_W-1:0] o_ref_cls
+);
+
+  localparam int NC = ADAPTIVE_EN ? NUM_CAND : 1;
+  localparam int NUM_DATA_LANES = NUM_LANES - 1;
+
+  // Candidates
+  logic [NUM_LANES-1:0][NC-1:0]                      cand_ok;
+  logic [NUM_LANES-1:0][NC-1:0][CLASS_W-1:0]         cand_cls;
+  logic [NUM_LANES-1:0][NC-1:0][NUM_OUTS-1:0]        hit;
+  logic [NUM_LANES-1:0][NC-1:0][   LVL_W-1:0]        cand_lvl;
+  logic [NUM_LANES-1:0][NC-1:0][   OUT_W-1:0]        cand_dist;
+  logic [NUM_LANES-1:0][NC-1:0][  RANK_W-1:0]        cand_rank;
+  logic [NUM_LANES-1:0][NC-1:0]                      cand_refused;
+
+  // Lanes per output
+  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               want;
+  logic [ NUM_OUTS-1:0][NUM_LANES-1:0][ CAND_W-1:0]  want_cand;
+  logic [ NUM_OUTS-1:0][NUM_LANES-1:0][CLASS_W-1:0]  want_cls;
+  logic [ NUM_OUTS-1:0][NUM_LANES-1:0][  LVL_W-1:0]  want_lvl;
+  logic [ NUM_OUTS-1:0][NUM_LANES-1:0][ RANK_W-1:0]  want_rank;
+  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               base;
+  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               fits;
+  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               ok;
+  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               refusal;
+  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               pick;
+  logic [ NUM_OUTS-1:0][NUM_DATA_LANES-1:0]          data_pick;
+
+  logic                                              unused_bits;
+
+  assign unused_bits = ^{i_req};
+
+  // Decode the candidates of every lane head
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int k = 0; k < NC; k++) begin
+        cand_ok[l][k] = i_req[l].valid && i_req[l].cand[k].valid &&
+            (i_req[l].cand[k].port < PORT_W'(NUM_OUTS)) &&
+            ((l == MGMT_LANE) || (i_req[l].cand[k].vl < VL_W'(NUM_DATA_VLS)));
+        cand_cls[l][k] = (l == MGMT_LANE) ? MGMT_CLASS : CLASS_W'(i_req[l].cand[k].vl);
+        for (int o = 0; o < NUM_OUTS; o++) begin
+          hit[l][k][o] = cand_ok[l][k] && (i_req[l].cand[k].port == PORT_W'(o));
+        end
+      end
+    end
+  end
+
+  // Gather the lanes that want each output, through their first matching candidate
+  always_comb begin
+    for (int o = 0; o < NUM_OUTS; o++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        want[o][l]      = 1'b0;
+        want_cand[o][l] = '0;
+        want_cls[o][l]  = '0;
+        for (int k = NC - 1; k >= 0; k--) begin
+          if (hit[l][k][o]) begin
+            want[o][l]      = 1'b1;
+            want_cand[o][l] = CAND_W'(k);
+            want_cls[o][l]  = cand_cls[l][k];
+          end
+        end
+      end
+    end
+  end
+
+  // Check availability, credit, replay room and reservations
+  always_comb begin
+    for (int o = 0; o < NUM_OUTS; o++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        logic credit_fit;
+        logic room_fit;
+        logic blocked;
+        if ((o == NUM_PORTS) || (l == MGMT_LANE)) begin
+          want_lvl[o][l] = LVL_MAX;
+        end else begin
+          want_lvl[o][l] = i_cred_lvl[o%NUM_PORTS][want_cls[o][l][2:0]];
+        end
+        credit_fit = want_lvl[o][l] >= LVL_W'(i_req[l].credits);
+        if (!RETRY_EN || (o == NUM_PORTS)) begin
+          room_fit = 1'b1;
+        end else begin
+          room_fit = i_room_lvl[o%NUM_PORTS] >= ROOM_LVL_W'(i_req[l].beats);
+        end
+        blocked = i_res_valid[o] && ((i_res_cls[o] == want_cls[o][l]) || i_res_short[o]) &&
+            !((i_res_in[o] == PORT_W'(INPUT)) && (i_res_lane[o] == LANE_W'(l)));
+        base[o][l]    = want[o][l] && i_avail[o] && i_in_ok && !blocked;
+        fits[o][l]    = credit_fit && room_fit;
+        ok[o][l]      = base[o][l] && fits[o][l];
+        refusal[o][l] = base[o][l] && !fits[o][l];
+      end
+    end
+  end
+
+  // Choose one lane per output: the management lane, then the lane pointer
+  for (genvar o = 0; o < NUM_OUTS; o++) begin : g_lane_pick
+    iw_alloc_pick #(
+        .N(NUM_DATA_LANES)
+    ) u_pick (
+        .i_req  (ok[o][NUM_DATA_LANES-1:0]),
+        .i_ptr  (i_lane_ptr),
+        .o_grant(data_pick[o])
+    );
+
+    assign pick[o] = ok[o][MGMT_LANE] ? NUM_LANES'(1) << MGMT_LANE :
+        {1'b0, data_pick[o]};
+  end
+
+  // Rank the candidates of each lane by credit, then by the output pointer
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int k = 0; k < NC; k++) begin
+        logic [OUT_W:0] port;
+        cand_lvl[l][k] = '0;
+        for (int o = 0; o < NUM_OUTS; o++) begin
+          if (hit[l][k][o]) begin
+            cand_lvl[l][k] = want_lvl[o][l];
+          end
+        end
+        port = (OUT_W + 1)'(i_req[l].cand[k].port);
+        if (port >= (OUT_W + 1)'(i_out_ptr)) begin
+          cand_dist[l][k] = OUT_W'(port - (OUT_W + 1)'(i_out_ptr));
+        end else begin
+          cand_dist[l][k] = OUT_W'(port + (OUT_W + 1)'(NUM_OUTS) - (OUT_W + 1)'(i_out_ptr));
+        end
+      end
+      for (int k = 0; k < NC; k++) begin
+        cand_rank[l][k] = '0;
+        for (int j = 0; j < NC; j++) begin
+          if ((j != k) && cand_ok[l][j] &&
+              ((cand_lvl[l][j] > cand_lvl[l][k]) ||
+               ((cand_lvl[l][j] == cand_lvl[l][k]) &&
+                ((cand_dist[l][j] < cand_dist[l][k]) ||
+                 ((cand_dist[l][j] == cand_dist[l][k]) && (j < k)))))) begin
+            cand_rank[l][k] = cand_rank[l][k] + RANK_W'(1);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int o = 0; o < NUM_OUTS; o++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        want_rank[o][l] = '0;
+        for (int k = 0; k < NC; k++) begin
+          if (want_cand[o][l] == CAND_W'(k)) begin
+            want_rank[o][l] = cand_rank[l][k];
+          end
+        end
+      end
+    end
+  end
+
+  // Drive one request per output
+  always_comb begin
+    for (int o = 0; o < NUM_OUTS; o++) begin
+      o_req[o]  = ok[o] != '0;
+      o_lane[o] = '0;
+      o_cls[o]  = '0;
+      o_rank[o] = '0;
+      o_cand[o] = '0;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (pick[o][l]) begin
+          o_lane[o] = LANE_W'(l);
+          o_cls[o]  = want_cls[o][l];
+          o_rank[o] = want_rank[o][l];
+          o_cand[o] = want_cand[o][l];
+        end
+      end
+    end
+  end
+
+  // Report lanes refused for credit or room alone, with their first such candidate
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      logic any_ok;
+      logic any_refusal;
+      any_ok      = 1'b0;
+      any_refusal = 1'b0;
+      for (int o = 0; o < NUM_OUTS; o++) begin
+        any_ok      = any_ok || ok[o][l];
+        any_refusal = any_refusal || refusal[o][l];
+      end
+      for (int k = 0; k < NC; k++) begin
+        cand_refused[l][k] = 1'b0;
+        for (int o = 0; o < NUM_OUTS; o++) begin
+          cand_refused[l][k] = cand_refused[l][k] || (hit[l][k][o] && refusal[o][l]);
+        end
+      end
+      o_refused[l]  = any_refusal && !any_ok;
+      o_ref_out[l]  = '0;
+      o_ref_cand[l] = '0;
+      o_ref_cls[l]  = '0;
+      for (int k = NC - 1; k >= 0; k--) begin
+        if (cand_refused[l][k]) begin
+          o_ref_out[l]  = i_req[l].cand[k].port;
+          o_ref_cand[l] = CAND_W'(k);
+          o_ref_cls[l]  = cand_cls[l][k];
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,375 @@
+// Output VL arbiter
+module iw_vl_arb
+  import iw_pkg::*;
+  import iw_alloc_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Output down or in reset: start over
+    input logic i_clear,
+
+    // Arbitration tables
+    input arb_entry_t [ARB_ENTRIES-1:0] i_high,
+    input arb_entry_t [ARB_ENTRIES-1:0] i_low,
+    input logic       [            7:0] i_high_limit,
+
+    // Classes requested at this output's first grant, and credits still in flight per VL
+    input logic [ NUM_CLASSES-1:0]                    i_has,
+    input logic [NUM_DATA_VLS-1:0][PKT_CREDITS_W+1:0] i_infl,
+
+    // Commit of a packet to this output
+    input logic                     i_upd_valid,
+    input logic [      CLASS_W-1:0] i_upd_cls,
+    input arb_tag_t                 i_upd_tag,
+    input logic [PKT_CREDITS_W-1:0] i_upd_credits,
+
+    // Grant ranking: class u before class v, and the tag each data class gets
+    output logic     [NUM_CLASSES-1:0][NUM_CLASSES-1:0] o_before,
+    output arb_tag_t [NUM_DATA_VLS-1:0]                 o_tag,
+
+    // State for the commit checks
+    output logic     [      PASS_W-1:0] o_pass_high,
+    output logic     [      PASS_W-1:0] o_pass_low,
+    output logic     [NUM_DATA_VLS-1:0] o_fresh_high,
+    output logic     [NUM_DATA_VLS-1:0] o_fresh_low,
+    output logic     [ NUM_CLASSES-1:0] o_exp_ok,
+    output arb_tag_t [NUM_DATA_VLS-1:0] o_exp_tag
+);
+
+  localparam int HIST = 4;
+  localparam int HI_W = 14;
+  localparam int TIER_W = 3;
+  localparam int ROT_W = 3;
+  localparam logic [7:0] NO_LIMIT = 8'hFF;
+  localparam int REM_W = PKT_CREDITS_W + 2;
+  localparam int BAL_W = ALLOW_W + 2;
+
+  // Table sums
+  logic     [NUM_DATA_VLS-1:0][ ALLOW_W-1:0]              allow_high_r;
+  logic     [NUM_DATA_VLS-1:0][ ALLOW_W-1:0]              allow_low_r;
+  logic     [NUM_DATA_VLS-1:0][ ALLOW_W-1:0]              allow_high_nxt;
+  logic     [NUM_DATA_VLS-1:0][ ALLOW_W-1:0]              allow_low_nxt;
+  logic     [NUM_DATA_VLS-1:0]                            listed_high;
+  logic     [NUM_DATA_VLS-1:0]                            listed_low;
+
+  // Pass state: weight left to each VL, carried over up to one pass
+  logic     [NUM_DATA_VLS-1:0][   BAL_W-1:0]              bal_high_r;
+  logic     [NUM_DATA_VLS-1:0][   BAL_W-1:0]              bal_low_r;
+  logic     [NUM_DATA_VLS-1:0][   BAL_W-1:0]              bal_high_nxt;
+  logic     [NUM_DATA_VLS-1:0][   BAL_W-1:0]              bal_low_nxt;
+  logic     [      PASS_W-1:0]                            pass_high_r;
+  logic     [      PASS_W-1:0]                            pass_low_r;
+  logic     [      PASS_W-1:0]                            pass_high_nxt;
+  logic     [      PASS_W-1:0]                            pass_low_nxt;
+  logic     [        HI_W-1:0]                            hi_count_r;
+  logic     [        HI_W-1:0]                            hi_count_nxt;
+  logic     [       ROT_W-1:0]                            rot_r;
+  logic     [        HIST-1:0][NUM_CLASSES-1:0]           hist_r;
+
+  // Weight left in the pass, less what rounds in flight will take
+  logic     [NUM_DATA_VLS-1:0][   REM_W-1:0]              rem_high_r;
+  logic     [NUM_DATA_VLS-1:0][   REM_W-1:0]              rem_low_r;
+  logic     [NUM_DATA_VLS-1:0]                            proj_high;
+  logic     [NUM_DATA_VLS-1:0]                            proj_low;
+
+  // Ranking
+  logic     [NUM_DATA_VLS-1:0]                            fresh_high;
+  logic     [NUM_DATA_VLS-1:0]                            fresh_low;
+  logic                                                   low_turn;
+  logic     [ NUM_CLASSES-1:0]                            recent;
+  logic     [NUM_DATA_VLS-1:0][  TIER_W-1:0]              tier;
+  arb_tag_t [NUM_DATA_VLS-1:0]                            tag_nxt;
+  logic     [ NUM_CLASSES-1:0][NUM_CLASSES-1:0]           before_nxt;
+  logic     [ NUM_CLASSES-1:0]                            exp_ok_nxt;
+  arb_tag_t [NUM_DATA_VLS-1:0]                            exp_tag_nxt;
+  logic                                                   order_bad;
+
+  // Fixed order used out of reset: management, then VL number
+  function automatic logic [NUM_CLASSES-1:0][NUM_CLASSES-1:0] fixed_order();
+    logic [NUM_CLASSES-1:0][NUM_CLASSES-1:0] order;
+    order = '0;
+    for (int u = 0; u < NUM_CLASSES; u++) begin
+      for (int v = 0; v < NUM_CLASSES; v++) begin
+        order[u][v] = (u == int'(MGMT_CLASS)) ? (v != u) : ((v != int'(MGMT_CLASS)) && (u < v));
+      end
+    end
+    return order;
+  endfunction
+
+  // Weight left after a new pass: the table weight added, at most twice the weight in all
+  function automatic logic [BAL_W-1:0] refill(input logic [BAL_W-1:0] bal,
+                                              input logic [ALLOW_W-1:0] allow);
+    logic signed [BAL_W:0] sum;
+    logic signed [BAL_W:0] cap;
+    sum = $signed({bal[BAL_W-1], bal}) + $signed({2'b0, allow});
+    cap = $signed({1'b0, allow, 1'b0});
+    return (sum > cap) ? BAL_W'(cap) : BAL_W'(sum);
+  endfunction
+
+  // Sum the weights of each VL in each table
+  always_comb begin
+    allow_high_nxt = '0;
+    allow_low_nxt  = '0;
+    for (int e = 0; e < ARB_ENTRIES; e++) begin
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        if (i_high[e].vl == VL_W'(v)) begin
+          allow_high_nxt[v] = allow_high_nxt[v] + ALLOW_W'(i_high[e].weight);
+        end
+        if (i_low[e].vl == VL_W'(v)) begin
+          allow_low_nxt[v] = allow_low_nxt[v] + ALLOW_W'(i_low[e].weight);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    allow_high_r <= allow_high_nxt;
+    allow_low_r  <= allow_low_nxt;
+  end
+
+  // Rank with the sums of the next cycle, so the registered state agrees with its own sums
+  always_comb begin
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      listed_high[v] = allow_high_nxt[v] != '0;
+      listed_low[v]  = allow_low_nxt[v] != '0;
+    end
+  end
+
+  // Charge a commit to its table, starting a new pass when its tag asks
+  always_comb begin
+    bal_high_nxt  = bal_high_r;
+    bal_low_nxt   = bal_low_r;
+    pass_high_nxt = pass_high_r;
+    pass_low_nxt  = pass_low_r;
+    hi_count_nxt  = hi_count_r;
+    if (i_upd_valid && (i_upd_cls != MGMT_CLASS)) begin
+      if (i_upd_tag.tbl == TBL_HIGH) begin
+        if (i_upd_tag.pass == pass_high_r + PASS_W'(1)) begin
+          pass_high_nxt = pass_high_r + PASS_W'(1);
+          for (int v = 0; v < NUM_DATA_VLS; v++) begin
+            bal_high_nxt[v] = refill(bal_high_r[v], allow_high_r[v]);
+          end
+        end
+        bal_high_nxt[i_upd_cls[2:0]] = bal_high_nxt[i_upd_cls[2:0]] - BAL_W'(i_upd_credits);
+        hi_count_nxt = (hi_count_r > ~HI_W'(i_upd_credits)) ? '1 :
+            hi_count_r + HI_W'(i_upd_credits);
+      end else if (i_upd_tag.tbl == TBL_LOW) begin
+        if (i_upd_tag.pass == pass_low_r + PASS_W'(1)) begin
+          pass_low_nxt = pass_low_r + PASS_W'(1);
+          for (int v = 0; v < NUM_DATA_VLS; v++) begin
+            bal_low_nxt[v] = refill(bal_low_r[v], allow_low_r[v]);
+          end
+        end
+        bal_low_nxt[i_upd_cls[2:0]] = bal_low_nxt[i_upd_cls[2:0]] - BAL_W'(i_upd_credits);
+        hi_count_nxt = '0;
+      end
+    end
+    if (i_clear) begin
+      bal_high_nxt = '0;
+      bal_low_nxt  = '0;
+      hi_count_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bal_high_r  <= '0;
+      bal_low_r   <= '0;
+      pass_high_r <= '0;
+      pass_low_r  <= '0;
+      hi_count_r  <= '0;
+      rot_r       <= '0;
+      hist_r      <= '0;
+    end else begin
+      bal_high_r  <= bal_high_nxt;
+      bal_low_r   <= bal_low_nxt;
+      pass_high_r <= pass_high_nxt;
+      pass_low_r  <= pass_low_nxt;
+      hi_count_r  <= hi_count_nxt;
+      rot_r       <= rot_r + ROT_W'(1);
+      hist_r      <= {hist_r[HIST-2:0], i_has};
+    end
+  end
+
+  // Find the VLs with weight left in this pass
+  always_comb begin
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      fresh_high[v] = !bal_high_nxt[v][BAL_W-1] && (bal_high_nxt[v] != '0);
+      fresh_low[v]  = !bal_low_nxt[v][BAL_W-1] && (bal_low_nxt[v] != '0);
+    end
+  end
+
+  // Keep the weight left, saturated, to project the rounds in flight a cycle later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rem_high_r <= '0;
+      rem_low_r  <= '0;
+    end else begin
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        rem_high_r[v] <= !fresh_high[v] ? '0 :
+            (bal_high_nxt[v] > BAL_W'({REM_W{1'b1}})) ? '1 : REM_W'(bal_high_nxt[v]);
+        rem_low_r[v] <= !fresh_low[v] ? '0 :
+            (bal_low_nxt[v] > BAL_W'({REM_W{1'b1}})) ? '1 : REM_W'(bal_low_nxt[v]);
+      end
+    end
+  end
+
+  // A VL counts as fresh for ranking only if its weight outlasts the rounds in flight
+  always_comb begin
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      proj_high[v] = i_infl[v] < rem_high_r[v];
+      proj_low[v]  = i_infl[v] < rem_low_r[v];
+    end
+  end
+
+  // Give the low table a turn once the high table has sent its limit
+  assign low_turn = (i_high_limit != NO_LIMIT) && (hi_count_nxt != '0) &&
+      (hi_count_nxt >= {i_high_limit, 6'b0});
+
+  // Tier of each data VL: high table first unless the low table has its turn
+  always_comb begin
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      if (!low_turn && proj_high[v]) begin
+        tier[v]    = TIER_W'(1);
+        tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_nxt};
+      end else if (!low_turn && listed_high[v]) begin
+        tier[v]    = TIER_W'(2);
+        tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_nxt + PASS_W'(1)};
+      end else if (proj_low[v]) begin
+        tier[v]    = low_turn ? TIER_W'(1) : TIER_W'(3);
+        tag_nxt[v] = '{tbl: TBL_LOW, pass: pass_low_nxt};
+      end else if (listed_low[v]) begin
+        tier[v]    = low_turn ? TIER_W'(2) : TIER_W'(4);
+        tag_nxt[v] = '{tbl: TBL_LOW, pass: pass_low_nxt + PASS_W'(1)};
+      end else if (proj_high[v]) begin
+        tier[v]    = TIER_W'(3);
+        tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_nxt};
+      end else if (listed_high[v]) begin
+        tier[v]    = TIER_W'(4);
+        tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_nxt + PASS_W'(1)};
+      end else begin
+        tier[v]    = TIER_W'(5);
+        tag_nxt[v] = '{tbl: TBL_NONE, pass: '0};
+      end
+    end
+  end
+
+  // Rank the classes: management first, then by tier, then in rotating order
+  // The rotation moves every cycle so that overlapping rounds favour different VLs.
+  always_comb begin
+    before_nxt = '0;
+    for (int u = 0; u < NUM_DATA_VLS; u++) begin
+      before_nxt[MGMT_CLASS][u] = 1'b1;
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        logic [ROT_W-1:0] dist_u;
+        logic [ROT_W-1:0] dist_v;
+        dist_u = ROT_W'(u) - (rot_r + ROT_W'(1));
+        dist_v = ROT_W'(v) - (rot_r + ROT_W'(1));
+        if ((u != v) && ((tier[u] < tier[v]) || ((tier[u] == tier[v]) && (dist_u < dist_v)))) begin
+          before_nxt[u][v] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Allow an express commit within the pass, or a new pass when no other VL waits
+  always_comb begin
+    logic others_wait;
+    recent = '0;
+    for (int h = 0; h < HIST; h++) begin
+      recent = recent | hist_r[h];
+    end
+    exp_ok_nxt = '0;
+    exp_ok_nxt[MGMT_CLASS] = 1'b1;
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      others_wait = 1'b0;
+      for (int u = 0; u < NUM_DATA_VLS; u++) begin
+        if ((u != v) && (fresh_high[u] || fresh_low[u]) && recent[u]) begin
+          others_wait = 1'b1;
+        end
+      end
+      if (fresh_high[v]) begin
+        exp_ok_nxt[v]  = 1'b1;
+        exp_tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_nxt};
+      end else if (fresh_low[v]) begin
+        exp_ok_nxt[v]  = 1'b1;
+        exp_tag_nxt[v] = '{tbl: TBL_LOW, pass: pass_low_nxt};
+      end else if (listed_high[v]) begin
+        exp_ok_nxt[v]  = !others_wait;
+        exp_tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_nxt + PASS_W'(1)};
+      end else if (listed_low[v]) begin
+        exp_ok_nxt[v]  = !others_wait;
+        exp_tag_nxt[v] = '{tbl: TBL_LOW, pass: pass_low_nxt + PASS_W'(1)};
+      end else begin
+        exp_ok_nxt[v]  = 1'b1;
+        exp_tag_nxt[v] = '{tbl: TBL_NONE, pass: '0};
+      end
+    end
+  end
+
+  // Register the ranking and the check state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_before     <= fixed_order();
+      o_tag        <= '0;
+      o_fresh_high <= '0;
+      o_fresh_low  <= '0;
+      o_exp_ok     <= '0;
+      o_exp_tag    <= '0;
+    end else begin
+      o_before     <= before_nxt;
+      o_tag        <= tag_nxt;
+      o_fresh_high <= fresh_high;
+      o_fresh_low  <= fresh_low;
+      o_exp_ok     <= exp_ok_nxt;
+      o_exp_tag    <= exp_tag_nxt;
+    end
+  end
+
+  assign o_pass_high = pass_high_r;
+  assign o_pass_low  = pass_low_r;
+
+  // Check that the ranking is total and antisymmetric
+  always_comb begin
+    order_bad = 1'b0;
+    for (int u = 0; u < NUM_CLASSES; u++) begin
+      for (int v = 0; v < NUM_CLASSES; v++) begin
+        if ((u == v) ? o_before[u][v] : (o_before[u][v] == o_before[v][u])) begin
+          order_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Assertions
+  a_update_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n |-> !$isunknown(i_upd_valid) && (!i_upd_valid || !$isunknown({i_upd_cls, i_upd_tag})))
+  else $error("commit update is unknown");
+
+  a_update_class :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_upd_valid |-> i_upd_cls <= MGMT_CLASS)
+  else $error("commit of class %0d", i_upd_cls);
+
+  a_before_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> !order_bad)
+  else $error("class ranking is not a strict order");
+
+  // Weight of a pass: a VL takes a current-pass commit only while its weight lasts
+  a_within_weight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_upd_valid && (i_upd_tag.tbl == TBL_HIGH) &&
+      (i_upd_tag.pass != pass_high_r + PASS_W'(1)) |->
+      !bal_high_r[i_upd_cls[2:0]][BAL_W-1] && (bal_high_r[i_upd_cls[2:0]] != '0))
+  else $error("VL %0d committed past its high-table weight", i_upd_cls);
+
+  a_within_weight_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_upd_valid && (i_upd_tag.tbl == TBL_LOW) &&
+      (i_upd_tag.pass != pass_low_r + PASS_W'(1)) |->
+      !bal_low_r[i_upd_cls[2:0]][BAL_W-1] && (bal_low_r[i_upd_cls[2:0]] != '0))
+  else $error("VL %0d committed past its low-table weight", i_upd_cls);
+
+endmodule
