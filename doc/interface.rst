@@ -98,9 +98,9 @@ APB
 ~~~
 
 The APB port follows the AMBA APB3 protocol. Every access takes at least two
-cycles. Registers answer with ``o_pready`` high in the access phase, except
-that forwarding-table accesses can hold ``o_pready`` low (see
-`Forwarding-table access`_). An access to an unmapped address, a write to a
+cycles. A register access completes after at most 3 wait states (``o_pready``
+low in the access phase). Forwarding-table accesses can hold ``o_pready`` low
+longer (see `Forwarding-table access`_). An access to an unmapped address, a write to a
 read-only register or a read of a write-only register completes with
 ``o_pslverr`` high and has no effect. Read data of an unmapped address is 0.
 

@@ -35,6 +35,7 @@ package iw_pkg;
   // Credit in 64-byte blocks
   localparam int CREDIT_W = 12;
   localparam int PKT_CREDITS_W = 7;
+  localparam int BLOCK_BYTES = 64;
 
   // Input buffer
   localparam int NUM_CELLS = 1024;
