@@ -41,10 +41,39 @@ ifndef SIM_RUN
 $(error SIM=$(SIM) names no simulator known to this Makefile or tools/tools.mk)
 endif
 
+# Synthesis libraries: slow corner (SS, 0.63 V, 100 C), regular threshold
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYN_LIBS := $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+	SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib)
+SYN_LEFS := $(addprefix $(PLATFORM_DIR)/lef/,asap7_tech_1x_201209.lef asap7sc7p5t_28_R_1x_220121a.lef)
+SYN_RC := $(PLATFORM_DIR)/setRC.tcl
+SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Synthesis settings
+SYN_FILES := rtl/iw_switch.f
+SYN_SDC := syn/iw_switch.sdc
+SYN_RESET := i_rst_n
+SYN_THREADS ?= 4
+UNIT_PARAMS ?=
+SYN_DIR ?= build/syn/$(UNIT)$(subst $(space),,$(foreach param,$(UNIT_PARAMS),.$(subst =,-,$(param))))
+space := $(subst ,, )
+
+# Largest array built from flops, per unit
+# The crossbar keeps each staging FIFO (8 beats of 1,045 bits) in flops, past
+# the 4,096 bits above which arrays go to RAM macros.
+SYN_MEMORY_BITS = $(SYN_MEMORY_BITS_$(UNIT))
+SYN_MEMORY_BITS_iw_xbar := 8360
+
+# Modules built once for all their places
+# The flat 32-port allocator was stopped past 19 GB of memory.
+SYN_KEEP = $(SYN_KEEP_$(UNIT))
+SYN_KEEP_iw_sw_alloc := iw_alloc_req iw_alloc_grant iw_alloc_accept iw_vl_arb
+
 RUN_TEST = scripts/run_test $(TEST_DIR) $(TIMEOUT)
 SUMMARY = scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING)
 
-.PHONY: all lint test elab model check-tools clean FORCE
+.PHONY: all lint test elab synth-unit mutants model check-tools clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -92,7 +121,21 @@ $(UNIT_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/unit-%/build.status
 	@$(RUN_TEST) $* $* $(<D) $(call SIM_RUN,$(<D),tb_$*,$(UNIT_DIR)/$*/files.f,,+seed=$(SEED))
 
 $(TOP_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/switch-$$(call build_of,$$*)/build.status
-	@$(RUN_TEST) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_switch,$(FILES_$(call build_of,$*)) $(TOP_TB_FILES),$(PARAMS_$(call build_of,$*)),+test=$(call test_of,$*) +seed=$(SEED))
+	@$(RUN_TEST) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_switch,$(FILES_$(call build_of,$*)) $(TOP_TB_FILES),$(PARAMS_$(call build_of,$*)),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
+
+# Synthesize one unit alone, for example UNIT=iw_xbar UNIT_PARAMS=NUM_PORTS=8
+synth-unit:
+	$(if $(UNIT),,$(error name the unit, for example make synth-unit UNIT=iw_sw_alloc))
+	@$(call SYNTH_UNIT,$(UNIT),$(SYN_FILES),$(UNIT_PARAMS),$(SYN_DIR))
+
+# Run the mutant table, each row on its own copy of rtl/ against its unit test
+MUTANT_JOBS ?= 4
+MUTANT_TIMEOUT ?= 300
+
+mutants:
+	@scripts/mutants_run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	  --build '$(call SIM_BUILD,@WORK@,@TOP@,@FILES@)' \
+	  --run '$(call SIM_RUN,@WORK@,@TOP@,@FILES@,,+seed=$(SEED))'
 
 model:
 	bash model/run.sh

@@ -91,7 +91,7 @@ Link up
 
 ``i_link_up`` low means the PCS has no link. While it is low, the port's
 transmit side offers nothing and its receive side ignores ``i_rx_valid``.
-A packet in progress when it falls is truncated (see `Failover`_). When it
+A packet in progress when it falls is truncated (see `Failover and lifetime`_). When it
 rises, the port runs the link init handshake before it carries data.
 
 APB
@@ -655,11 +655,14 @@ Two VLs of one input for one output              One is granted, in VL arbitrati
 A counter read while it counts                   The value includes every event counted before the
                                                  access phase. An event in the same cycle may or may
                                                  not be included.
-A reset during a transfer                        A packet in progress at the input is dropped. A
-                                                 packet in progress at an output ends with a stomped
-                                                 CRC.
+A reset during a transfer                        A packet that a port in reset was receiving is
+                                                 dropped. A packet that a port in reset was sending
+                                                 is cut short without an end beat, and the partner
+                                                 treats it as a framing error. A packet whose input
+                                                 is reset while it crosses the crossbar ends at its
+                                                 output with a stomped CRC.
 An access in the first cycle after reset         Completes normally with reset values.
-``PORT_RESET`` set while the port sends          As a reset during a transfer.
+``PORT_RESET`` set while the port transfers      As a reset during a transfer.
 ``MTX_CTRL.GO`` written while busy               Ignored, ``o_pslverr`` high.
 ``MRX_POP`` while the queue is empty             No effect.
 A packet for the full management queue           Dropped and counted as DISC_LOCAL_FULL.
