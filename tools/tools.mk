@@ -27,3 +27,13 @@ endif
 # wrapper in ELAB_BLACKBOX, because --no-latches refuses clock gates too.
 ELAB_BLACKBOX :=
 ELAB_CMD = $(GATESYN) lint --top $1 --rules chip --no-latches $(addprefix --blackbox ,$(ELAB_BLACKBOX)) $(addprefix -G,$3) -f $2
+
+# Unit synthesis
+# Takes: top, file list, parameters (NAME=VALUE), output folder. The settings
+# are the Makefile's SYN_SDC, SYN_LIBS, SYN_LEFS, SYN_RC, SYN_DONT_USE,
+# SYN_RESET, SYN_MEMORY_BITS, SYN_KEEP and SYN_THREADS.
+SYNTH_UNIT = python3 tools/synth_unit.py --tool $(GATESYN) --top $1 --files $2 --out $4 $(addprefix --param ,$3) \
+	--sdc $(SYN_SDC) $(addprefix --lib ,$(SYN_LIBS)) $(addprefix --lef ,$(SYN_LEFS)) \
+	$(if $(SYN_RC),--rc $(SYN_RC)) $(foreach pattern,$(SYN_DONT_USE),--dont-use '$(pattern)') \
+	$(if $(SYN_RESET),--reset $(SYN_RESET)) $(if $(SYN_MEMORY_BITS),--memory-bits $(SYN_MEMORY_BITS)) $(addprefix --keep ,$(SYN_KEEP)) \
+	--threads $(SYN_THREADS)
