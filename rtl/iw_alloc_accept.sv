@@ -18,12 +18,12 @@ module iw_alloc_accept
   localparam int NUM_DATA_LANES = NUM_LANES - 1;
   localparam int NUM_RANKS = 2 ** RANK_W;
 
-  logic [ NUM_OUTS-1:0][NUM_LANES-1:0] lane_hot;
-  logic [NUM_LANES-1:0]                granted;
-  logic [NUM_DATA_LANES-1:0]           data_pick;
-  logic [ NUM_OUTS-1:0]                sel;
-  logic [NUM_RANKS-1:0]                rank_any;
-  logic [NUM_RANKS-1:0]                rank_pick;
+  logic [      NUM_OUTS-1:0][NUM_LANES-1:0] lane_hot;
+  logic [     NUM_LANES-1:0]                granted;
+  logic [NUM_DATA_LANES-1:0]                data_pick;
+  logic [      NUM_OUTS-1:0]                sel;
+  logic [     NUM_RANKS-1:0]                rank_any;
+  logic [     NUM_RANKS-1:0]                rank_pick;
 
   // Find the lanes with grants
   always_comb begin
@@ -60,6 +60,25 @@ module iw_alloc_accept
     for (int o = 0; o < NUM_OUTS; o++) begin
       o_accept[o] = sel[o] && rank_pick[i_rank[o]];
     end
+  end
+
+  // Output checks
+  always_comb begin
+    a_accept_granted :
+    assert final ($isunknown(
+        {i_grant, i_lane, i_rank, i_lane_ptr}
+    ) || ($onehot0(
+        o_accept
+    ) && ((o_accept & ~i_grant) == '0) && $onehot0(
+        o_lane
+    )))
+    else $error("accept %b is not a single grant of %b", o_accept, i_grant);
+
+    a_accept_when_granted :
+    assert final ($isunknown(
+        {i_grant, i_lane, i_rank, i_lane_ptr}
+    ) || (i_grant == '0) || (o_accept != '0))
+    else $error("grants %b but no accept", i_grant);
   end
 
 endmodule

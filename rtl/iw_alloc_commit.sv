@@ -25,7 +25,7 @@ module iw_alloc_commit
 
     // Credit and replay room of every output
     input logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][CREDIT_W-1:0] i_credit,
-    input logic [NUM_PORTS-1:0][                  REPLAY_W:0]   i_replay_room,
+    input logic [NUM_PORTS-1:0][      REPLAY_W:0]               i_replay_room,
 
     // Inputs and outputs
     input logic [NUM_PORTS-1:0] i_in_rst,
@@ -79,70 +79,65 @@ module iw_alloc_commit
   localparam int LANE_IDX_W = $clog2(NUM_LANES);
 
   // Charges of the last cycle, not yet in the credit and room inputs
-  charge_t [NUM_PORTS-1:0]                      charge_r;
-  charge_t [NUM_PORTS-1:0]                      charge_nxt;
+  charge_t  [NUM_PORTS-1:0]                charge_r;
+  charge_t  [NUM_PORTS-1:0]                charge_nxt;
 
   // Commit of each input in the last cycle
-  logic    [NUM_PORTS-1:0]                      last_valid_r;
-  logic    [NUM_PORTS-1:0][        PORT_W-1:0]  last_out_r;
-  logic    [NUM_PORTS-1:0][        LANE_W-1:0]  last_lane_r;
-  logic    [NUM_PORTS-1:0][        SLOT_W-1:0]  last_slot_r;
-  logic    [NUM_PORTS-1:0][         GEN_W-1:0]  last_gen_r;
-  logic    [NUM_PORTS-1:0][       CLASS_W-1:0]  last_cls_r;
+  logic     [NUM_PORTS-1:0]                last_valid_r;
+  logic     [NUM_PORTS-1:0][   PORT_W-1:0] last_out_r;
+  logic     [NUM_PORTS-1:0][   LANE_W-1:0] last_lane_r;
+  logic     [NUM_PORTS-1:0][   SLOT_W-1:0] last_slot_r;
+  logic     [NUM_PORTS-1:0][    GEN_W-1:0] last_gen_r;
+  logic     [NUM_PORTS-1:0][  CLASS_W-1:0] last_cls_r;
 
   // Round checks
-  logic    [NUM_PORTS-1:0]                      round_live;
-  logic    [NUM_PORTS-1:0]                      round_fit;
-  logic    [NUM_PORTS-1:0]                      round_ok;
+  logic     [NUM_PORTS-1:0]                round_live;
+  logic     [NUM_PORTS-1:0]                round_fit;
+  logic     [NUM_PORTS-1:0]                round_ok;
 
   // Express checks
-  logic    [NUM_PORTS-1:0]                      exp_hit;
-  logic    [NUM_PORTS-1:0][        CAND_W-1:0]  exp_cand;
-  logic    [NUM_PORTS-1:0][       CLASS_W-1:0]  exp_cls;
-  logic    [NUM_PORTS-1:0][      CREDIT_W-1:0]  exp_credit;
-  logic    [NUM_PORTS-1:0][        REPLAY_W:0]  exp_room;
-  logic    [NUM_PORTS-1:0]                      exp_ok;
+  logic     [NUM_PORTS-1:0]                exp_hit;
+  logic     [NUM_PORTS-1:0][   CAND_W-1:0] exp_cand;
+  logic     [NUM_PORTS-1:0][  CLASS_W-1:0] exp_cls;
+  logic     [NUM_PORTS-1:0][ CREDIT_W-1:0] exp_credit;
+  logic     [NUM_PORTS-1:0][   REPLAY_W:0] exp_room;
+  logic     [NUM_PORTS-1:0]                exp_ok;
 
   // Decisions
-  logic    [NUM_PORTS-1:0]                      take_round;
-  logic    [NUM_PORTS-1:0]                      take_exp;
-  logic    [NUM_PORTS-1:0][       CLASS_W-1:0]  take_cls;
-  logic    [NUM_PORTS-1:0][        PORT_W-1:0]  take_out;
-  pkt_t    [NUM_PORTS-1:0]                      take_pkt;
-  arb_tag_t [NUM_PORTS-1:0]                     take_tag;
-  logic    [ NUM_OUTS-1:0][     NUM_PORTS-1:0]  out_from;
+  logic     [NUM_PORTS-1:0]                take_round;
+  logic     [NUM_PORTS-1:0]                take_exp;
+  logic     [NUM_PORTS-1:0][  CLASS_W-1:0] take_cls;
+  logic     [NUM_PORTS-1:0][   PORT_W-1:0] take_out;
+  pkt_t     [NUM_PORTS-1:0]                take_pkt;
+  arb_tag_t [NUM_PORTS-1:0]                take_tag;
+  logic     [ NUM_OUTS-1:0][NUM_PORTS-1:0] out_from;
 
-  logic                                         unused_bits;
+  logic                                    unused_bits;
 
   assign unused_bits = ^{i_exp};
 
   // Credit the previous charge leaves on a VL
-  function automatic logic [CREDIT_W-1:0] credit_left(input logic [CREDIT_W-1:0] credit,
-                                                      input logic pend_valid,
-                                                      input logic [VL_W-1:0] pend_vl,
-                                                      input logic [PKT_CREDITS_W-1:0] pend_credits,
-                                                      input logic [CLASS_W-1:0] cls);
+  function automatic logic [CREDIT_W-1:0] credit_left(
+      input logic [CREDIT_W-1:0] credit, input logic pend_valid, input logic [VL_W-1:0] pend_vl,
+      input logic [PKT_CREDITS_W-1:0] pend_credits, input logic [CLASS_W-1:0] cls);
     logic [CREDIT_W-1:0] used;
     used = (pend_valid && (pend_vl == class_vl(cls))) ? CREDIT_W'(pend_credits) : '0;
     return (credit > used) ? credit - used : '0;
   endfunction
 
   // Replay room the previous charge leaves
-  function automatic logic [REPLAY_W:0] room_left(input logic [REPLAY_W:0] room,
-                                                 input logic pend_valid,
-                                                 input logic [BEATS_W-1:0] pend_beats);
+  function automatic logic [REPLAY_W:0] room_left(
+      input logic [REPLAY_W:0] room, input logic pend_valid, input logic [BEATS_W-1:0] pend_beats);
     logic [REPLAY_W:0] used;
     used = pend_valid ? (REPLAY_W + 1)'(pend_beats) : '0;
     return (room > used) ? room - used : '0;
   endfunction
 
   // Reservation of an output against a packet that is not its own
-  function automatic logic reserved_away(input logic [NUM_OUTS-1:0] out_hot,
-                                         input logic [PORT_W-1:0] src,
-                                         input logic [LANE_W-1:0] lane,
-                                         input logic [SLOT_W-1:0] slot,
-                                         input logic [GEN_W-1:0] gen,
-                                         input logic [CLASS_W-1:0] cls);
+  function automatic logic reserved_away(
+      input logic [NUM_OUTS-1:0] out_hot, input logic [PORT_W-1:0] src,
+      input logic [LANE_W-1:0] lane, input logic [SLOT_W-1:0] slot, input logic [GEN_W-1:0] gen,
+      input logic [CLASS_W-1:0] cls);
     logic away;
     away = 1'b0;
     for (int o = 0; o < NUM_OUTS; o++) begin
@@ -178,25 +173,23 @@ module iw_alloc_commit
           !(last_valid_r[i] && (last_lane_r[i] == i_match[i].lane) && (last_slot_r[i] == i_match[i].pkt.slot) &&
             (last_gen_r[i] == i_match[i].pkt.gen));
 
-      out_ok    = (out_hot & i_out_usable & i_out_room) != '0;
+      out_ok = (out_hot & i_out_usable & i_out_room) != '0;
       credit_ok = 1'b1;
-      room_ok   = 1'b1;
-      arb_ok    = 1'b1;
+      room_ok = 1'b1;
+      arb_ok = 1'b1;
       if (ext) begin
         if (i_match[i].cls != MGMT_CLASS) begin
           credit_ok = credit_left(
-              i_credit[o%NUM_PORTS][i_match[i].cls[2:0]],
-              charge_r[o%NUM_PORTS].valid,
-              charge_r[o%NUM_PORTS].vl,
-              charge_r[o%NUM_PORTS].credits,
-              i_match[i].cls
+            i_credit[o%NUM_PORTS][i_match[i].cls[2:0]],
+            charge_r[o%NUM_PORTS].valid,
+            charge_r[o%NUM_PORTS].vl,
+            charge_r[o%NUM_PORTS].credits,
+            i_match[i].cls
           ) >= CREDIT_W'(i_match[i].pkt.credits);
         end
         if (RETRY_EN) begin
-          room_ok = room_left(
-              i_replay_room[o%NUM_PORTS], charge_r[o%NUM_PORTS].valid, charge_r[o%NUM_PORTS].beats
-          ) >=
-              (REPLAY_W + 1)'(i_match[i].pkt.beats);
+          room_ok = room_left(i_replay_room[o%NUM_PORTS], charge_r[o%NUM_PORTS].valid,
+                              charge_r[o%NUM_PORTS].beats) >= (REPLAY_W + 1)'(i_match[i].pkt.beats);
         end
         if (!i_match[i].forced && (i_match[i].cls != MGMT_CLASS)) begin
           if (i_match[i].tag.tbl == TBL_HIGH) begin
@@ -212,7 +205,14 @@ module iw_alloc_commit
       round_fit[i] = credit_ok && room_ok;
       round_ok[i]  = i_match[i].valid && !i_in_rst[i] && i_in_room[i] && out_ok && round_live[i] &&
           credit_ok && room_ok && arb_ok &&
-          !reserved_away(out_hot, PORT_W'(i), i_match[i].lane, i_match[i].pkt.slot, i_match[i].pkt.gen, i_match[i].cls);
+          !reserved_away(
+        out_hot,
+        PORT_W'(i),
+        i_match[i].lane,
+        i_match[i].pkt.slot,
+        i_match[i].pkt.gen,
+        i_match[i].cls
+      );
     end
   end
 
@@ -237,15 +237,14 @@ module iw_alloc_commit
       // Credit and room left for the class of the last commit
       if (ext) begin
         exp_credit[i] = credit_left(
-            i_credit[o%NUM_PORTS][last_cls_r[i][2:0]],
-            charge_r[o%NUM_PORTS].valid,
-            charge_r[o%NUM_PORTS].vl,
-            charge_r[o%NUM_PORTS].credits,
-            last_cls_r[i]
+          i_credit[o%NUM_PORTS][last_cls_r[i][2:0]],
+          charge_r[o%NUM_PORTS].valid,
+          charge_r[o%NUM_PORTS].vl,
+          charge_r[o%NUM_PORTS].credits,
+          last_cls_r[i]
         );
-        exp_room[i] = room_left(
-            i_replay_room[o%NUM_PORTS], charge_r[o%NUM_PORTS].valid, charge_r[o%NUM_PORTS].beats
-        );
+        exp_room[i] = room_left(i_replay_room[o%NUM_PORTS], charge_r[o%NUM_PORTS].valid,
+                                charge_r[o%NUM_PORTS].beats);
       end else begin
         exp_credit[i] = '1;
         exp_room[i]   = '1;
@@ -257,7 +256,7 @@ module iw_alloc_commit
       exp_cls[i]  = '0;
       for (int k = NC - 1; k >= 0; k--) begin
         if (i_exp[i].cand[k].valid && (i_exp[i].cand[k].port == last_out_r[i])) begin
-          exp_hit[i]  = 1'b1;
+          exp_hit[i] = 1'b1;
           exp_cand[i] = CAND_W'(k);
           exp_cls[i]  = (i_exp_lane[i] == LANE_W'(MGMT_LANE)) ? MGMT_CLASS :
               CLASS_W'(i_exp[i].cand[k].vl);
@@ -270,14 +269,15 @@ module iw_alloc_commit
             (last_gen_r[i] == i_exp[i].gen));
 
       credit_ok = (last_cls_r[i] == MGMT_CLASS) || (exp_credit[i] >= CREDIT_W'(i_exp[i].credits));
-      room_ok   = !RETRY_EN || (exp_room[i] >= (REPLAY_W + 1)'(i_exp[i].beats));
-      arb_ok    = !ext || i_exp_ok[o%NUM_PORTS][last_cls_r[i]];
+      room_ok = !RETRY_EN || (exp_room[i] >= (REPLAY_W + 1)'(i_exp[i].beats));
+      arb_ok = !ext || i_exp_ok[o%NUM_PORTS][last_cls_r[i]];
 
       exp_ok[i] = last_valid_r[i] && i_exp[i].valid && (i_exp_lane[i] == last_lane_r[i]) &&
           exp_hit[i] && (exp_cls[i] == last_cls_r[i]) && live && !i_in_rst[i] &&
           i_in_room[i] && ((out_hot & i_out_usable & i_out_exp_room) != '0) && credit_ok &&
           room_ok && arb_ok && !i_match[i].valid && ((out_hot & i_round_at_out) == '0) &&
-          !reserved_away(out_hot, PORT_W'(i), i_exp_lane[i], i_exp[i].slot, i_exp[i].gen, exp_cls[i]);
+          !reserved_away(out_hot, PORT_W'(i), i_exp_lane[i], i_exp[i].slot, i_exp[i].gen,
+                         exp_cls[i]);
     end
   end
 
@@ -301,20 +301,21 @@ module iw_alloc_commit
             beats: i_exp[i].beats,
             credits: i_exp[i].credits
         };
-        take_tag[i] = (last_cls_r[i] == MGMT_CLASS) ? '{tbl: TBL_NONE, pass: '0} :
-            i_exp_tag[int'(last_out_r[i])%NUM_PORTS][last_cls_r[i][2:0]];
+        take_tag[i] = (last_cls_r[i] == MGMT_CLASS) ?
+        '{tbl: TBL_NONE, pass: '0}
+        : i_exp_tag[int'(last_out_r[i])%NUM_PORTS][last_cls_r[i][2:0]];
       end
       if (take_cls[i] == MGMT_CLASS) begin
         take_tag[i] = '{tbl: TBL_NONE, pass: '0};
       end
 
-      o_commit[i].valid   = take_round[i] || take_exp[i];
-      o_commit[i].lane    = take_round[i] ? i_match[i].lane : i_exp_lane[i];
-      o_commit[i].slot    = take_pkt[i].slot;
-      o_commit[i].cand    = take_round[i] ? i_match[i].cand : exp_cand[i];
+      o_commit[i].valid = take_round[i] || take_exp[i];
+      o_commit[i].lane = take_round[i] ? i_match[i].lane : i_exp_lane[i];
+      o_commit[i].slot = take_pkt[i].slot;
+      o_commit[i].cand = take_round[i] ? i_match[i].cand : exp_cand[i];
       o_commit[i].express = !take_round[i] && take_exp[i];
 
-      o_in_push[i]  = o_commit[i].valid;
+      o_in_push[i] = o_commit[i].valid;
       o_in_entry[i] = '{
           out: take_out[i],
           head: take_pkt[i].head,
@@ -333,7 +334,7 @@ module iw_alloc_commit
       for (int i = 0; i < NUM_PORTS; i++) begin
         if (o_commit[i].valid && (take_out[i] == PORT_W'(o))) begin
           out_from[o][i] = 1'b1;
-          o_out_push[o]  = 1'b1;
+          o_out_push[o] = 1'b1;
           o_out_entry[o] = '{
               src: PORT_W'(i),
               vl: class_vl(take_cls[i]),
@@ -361,9 +362,9 @@ module iw_alloc_commit
               credits: (take_cls[i] == MGMT_CLASS) ? '0 : take_pkt[i].credits,
               beats: take_pkt[i].beats
           };
-          o_upd_valid[o]   = 1'b1;
-          o_upd_cls[o]     = take_cls[i];
-          o_upd_tag[o]     = take_tag[i];
+          o_upd_valid[o] = 1'b1;
+          o_upd_cls[o] = take_cls[i];
+          o_upd_tag[o] = take_tag[i];
           o_upd_credits[o] = take_pkt[i].credits;
         end
       end
@@ -432,8 +433,14 @@ module iw_alloc_commit
         (CREDIT_W + 1)'(charge_nxt[o].credits) +
         ((charge_r[o].valid && (charge_r[o].vl == charge_nxt[o].vl)) ?
          (CREDIT_W + 1)'(charge_r[o].credits) : '0))
-    else $error("output %0d: commit of %0d credits on VL %0d beyond credit %0d", o,
-                charge_nxt[o].credits, charge_nxt[o].vl, i_credit[o][charge_nxt[o].vl[2:0]]);
+    else
+      $error(
+          "output %0d: commit of %0d credits on VL %0d beyond credit %0d",
+          o,
+          charge_nxt[o].credits,
+          charge_nxt[o].vl,
+          i_credit[o][charge_nxt[o].vl[2:0]]
+      );
 
     if (RETRY_EN) begin : g_room
       a_within_room :
@@ -441,8 +448,13 @@ module iw_alloc_commit
           i_rst_n && charge_nxt[o].valid |->
           {1'b0, i_replay_room[o]} >= (REPLAY_W + 2)'(charge_nxt[o].beats) +
           (charge_r[o].valid ? (REPLAY_W + 2)'(charge_r[o].beats) : '0))
-      else $error("output %0d: commit of %0d beats beyond replay room %0d", o,
-                  charge_nxt[o].beats, i_replay_room[o]);
+      else
+        $error(
+            "output %0d: commit of %0d beats beyond replay room %0d",
+            o,
+            charge_nxt[o].beats,
+            i_replay_room[o]
+        );
     end
   end
 
@@ -457,8 +469,10 @@ module iw_alloc_commit
         i_rst_n && o_commit[i].valid && last_valid_r[i] |->
         !((o_commit[i].lane == last_lane_r[i]) && (take_pkt[i].slot == last_slot_r[i]) &&
           (take_pkt[i].gen == last_gen_r[i])))
-    else $error("input %0d: slot %0d of lane %0d committed twice", i, take_pkt[i].slot,
-                o_commit[i].lane);
+    else
+      $error(
+          "input %0d: slot %0d of lane %0d committed twice", i, take_pkt[i].slot, o_commit[i].lane
+      );
 
     a_slot_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

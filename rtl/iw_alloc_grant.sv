@@ -5,10 +5,10 @@ module iw_alloc_grant
     parameter  int NUM_PORTS = 32,
     localparam int IN_W      = $clog2(NUM_PORTS)
 ) (
-    input logic [  NUM_PORTS-1:0]                 i_req,
-    input logic [  NUM_PORTS-1:0][   CLASS_W-1:0] i_cls,
+    input logic [  NUM_PORTS-1:0]                  i_req,
+    input logic [  NUM_PORTS-1:0][    CLASS_W-1:0] i_cls,
     input logic [NUM_CLASSES-1:0][NUM_CLASSES-1:0] i_before,
-    input logic [       IN_W-1:0]                 i_ptr,
+    input logic [       IN_W-1:0]                  i_ptr,
 
     output logic [  NUM_PORTS-1:0] o_grant,
     output logic [NUM_CLASSES-1:0] o_win,
@@ -55,5 +55,22 @@ module iw_alloc_grant
       .i_ptr  (i_ptr),
       .o_grant(o_grant)
   );
+
+  // Output checks
+  always_comb begin
+    a_grant_requested :
+    assert final ($isunknown(
+        {i_req, i_cls, i_before, i_ptr}
+    ) || ($onehot0(
+        o_grant
+    ) && ((o_grant & ~i_req) == '0) && $onehot0(
+        o_win
+    )))
+    else $error("grant %b or class %b is not a single request", o_grant, o_win);
+
+    a_grant_when_requested :
+    assert final ($isunknown({i_req, i_cls, i_before, i_ptr}) || (i_req == '0) || (o_grant != '0))
+    else $error("requests %b but no grant", i_req);
+  end
 
 endmodule

@@ -21,11 +21,11 @@ module iw_alloc_pair
     output logic [ NUM_OUTS-1:0]                o_out_taken
 );
 
-  logic [NUM_OUTS-1:0][OUT_DEPTH-1:0] can;
-  logic [NUM_OUTS-1:0][OUT_DEPTH-1:0] pick;
-  logic [NUM_OUTS-1:0][   PORT_W-1:0] pick_src;
-  logic [NUM_OUTS-1:0]                pick_any;
-  logic [NUM_PORTS-1:0][NUM_OUTS-1:0] offer;
+  logic [ NUM_OUTS-1:0][OUT_DEPTH-1:0] can;
+  logic [ NUM_OUTS-1:0][OUT_DEPTH-1:0] pick;
+  logic [ NUM_OUTS-1:0][   PORT_W-1:0] pick_src;
+  logic [ NUM_OUTS-1:0]                pick_any;
+  logic [NUM_PORTS-1:0][ NUM_OUTS-1:0] offer;
 
   // Each output offers its oldest entry whose input may pair
   always_comb begin
@@ -84,6 +84,31 @@ module iw_alloc_pair
     end
     for (int o = 0; o < NUM_OUTS; o++) begin
       o_entry[o] = o_out_taken[o] ? pick[o] : '0;
+    end
+  end
+
+  // Output checks
+  for (genvar o = 0; o < NUM_OUTS; o++) begin : g_out_checks
+    always_comb begin
+      a_entry_onehot :
+      assert final ($isunknown(
+          {i_out_ok, i_in_ok, i_entry_ok, i_entry_src, i_older, i_in_ptr}
+      ) || ($onehot0(
+          o_entry[o]
+      ) && ((o_entry[o] & ~i_entry_ok[o]) == '0)))
+      else $error("output %0d pairs entries %b", o, o_entry[o]);
+    end
+  end
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in_checks
+    always_comb begin
+      a_take_onehot :
+      assert final ($isunknown(
+          {i_out_ok, i_in_ok, i_entry_ok, i_entry_src, i_older, i_in_ptr}
+      ) || ($onehot0(
+          o_take[i]
+      ) && (i_in_ok[i] || (o_take[i] == '0))))
+      else $error("input %0d takes outputs %b", i, o_take[i]);
     end
   end
 

@@ -37,4 +37,15 @@ module iw_alloc_pick #(
 
   assign o_grant = pick & ~(seen << 1);
 
+  // Output checks
+  always_comb begin
+    a_grant_onehot :
+    assert final ($isunknown({i_req, i_ptr}) || ($onehot0(o_grant) && ((o_grant & ~i_req) == '0)))
+    else $error("pick %b is not one of the requests %b", o_grant, i_req);
+
+    a_grant_when_requested :
+    assert final ($isunknown({i_req, i_ptr}) || (i_req == '0) || (o_grant != '0))
+    else $error("requests %b but no pick", i_req);
+  end
+
 endmodule

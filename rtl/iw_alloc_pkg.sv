@@ -18,7 +18,6 @@ package iw_alloc_pkg;
   localparam int PASS_W = 3;
   localparam int ARB_ENTRIES = 16;
   localparam int ALLOW_W = 12;
-  localparam int USED_W = 13;
 
   typedef enum logic [1:0] {
     TBL_NONE = 2'd0,

@@ -46,104 +46,104 @@ module iw_alloc_queues
   localparam int OUT_W = $clog2(NUM_OUTS);
 
   // Input entries: the packet fields, and where the packet sits in its output queue
-  in_entry_t [NUM_PORTS-1:0][ IN_DEPTH-1:0]                  in_mem_r;
-  logic      [NUM_PORTS-1:0][ IN_DEPTH-1:0]                  in_valid_r;
-  logic      [NUM_PORTS-1:0][ IN_DEPTH-1:0]                  in_valid_nxt;
-  logic      [NUM_PORTS-1:0][ IN_CNT_W-1:0]                  in_cnt_r;
-  logic      [NUM_PORTS-1:0][ IN_CNT_W-1:0]                  in_cnt_nxt;
-  logic      [NUM_PORTS-1:0][ IN_IDX_W-1:0]                  in_free_idx;
+  in_entry_t  [NUM_PORTS-1:0][ IN_DEPTH-1:0]                in_mem_r;
+  logic       [NUM_PORTS-1:0][ IN_DEPTH-1:0]                in_valid_r;
+  logic       [NUM_PORTS-1:0][ IN_DEPTH-1:0]                in_valid_nxt;
+  logic       [NUM_PORTS-1:0][ IN_CNT_W-1:0]                in_cnt_r;
+  logic       [NUM_PORTS-1:0][ IN_CNT_W-1:0]                in_cnt_nxt;
+  logic       [NUM_PORTS-1:0][ IN_IDX_W-1:0]                in_free_idx;
 
   // Output entries: source, slot at the input, charge fields, and age order
-  out_entry_t [NUM_OUTS-1:0][OUT_DEPTH-1:0]                  out_mem_r;
-  logic      [ NUM_OUTS-1:0][OUT_DEPTH-1:0][ IN_IDX_W-1:0]   out_islot_r;
-  logic      [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                  out_valid_r;
-  logic      [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                  out_valid_nxt;
-  logic      [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                  out_cancel_r;
-  logic      [ NUM_OUTS-1:0][OUT_DEPTH-1:0][OUT_DEPTH-1:0]   older_r;
-  logic      [ NUM_OUTS-1:0][OUT_CNT_W-1:0]                  out_cnt_r;
-  logic      [ NUM_OUTS-1:0][OUT_CNT_W-1:0]                  out_cnt_nxt;
-  logic      [ NUM_OUTS-1:0][OUT_IDX_W-1:0]                  out_free_idx;
+  out_entry_t [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                out_mem_r;
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0][ IN_IDX_W-1:0] out_islot_r;
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                out_valid_r;
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                out_valid_nxt;
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                out_cancel_r;
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0][OUT_DEPTH-1:0] older_r;
+  logic       [ NUM_OUTS-1:0][OUT_CNT_W-1:0]                out_cnt_r;
+  logic       [ NUM_OUTS-1:0][OUT_CNT_W-1:0]                out_cnt_nxt;
+  logic       [ NUM_OUTS-1:0][OUT_IDX_W-1:0]                out_free_idx;
 
   // Read engines and their expected cycles to the last beat
-  logic      [NUM_PORTS-1:0]                                 busy_in_r;
-  logic      [NUM_PORTS-1:0][   PORT_W-1:0]                  cur_out_r;
-  logic      [ NUM_OUTS-1:0]                                 busy_out_r;
-  logic      [NUM_PORTS-1:0][  BEATS_W-1:0]                  exp_in_r;
-  logic      [ NUM_OUTS-1:0][  BEATS_W-1:0]                  exp_out_r;
-  logic      [NUM_PORTS-1:0]                                 in_free;
-  logic      [ NUM_OUTS-1:0]                                 out_done;
-  logic      [ NUM_OUTS-1:0]                                 out_freed;
+  logic       [NUM_PORTS-1:0]                               busy_in_r;
+  logic       [NUM_PORTS-1:0][   PORT_W-1:0]                cur_out_r;
+  logic       [ NUM_OUTS-1:0]                               busy_out_r;
+  logic       [NUM_PORTS-1:0][  BEATS_W-1:0]                exp_in_r;
+  logic       [ NUM_OUTS-1:0][  BEATS_W-1:0]                exp_out_r;
+  logic       [NUM_PORTS-1:0]                               in_free;
+  logic       [ NUM_OUTS-1:0]                               out_done;
+  logic       [ NUM_OUTS-1:0]                               out_freed;
 
   // Flush of downed outputs
-  logic      [ NUM_OUTS-1:0]                                 hold_r;
-  logic      [ NUM_OUTS-1:0]                                 flush;
+  logic       [ NUM_OUTS-1:0]                               hold_r;
+  logic       [ NUM_OUTS-1:0]                               flush;
 
   // Pairs to start in this cycle (now) and in the next (soon), per input
-  logic      [NUM_PORTS-1:0]                                 now_valid_r;
-  logic      [NUM_PORTS-1:0][   PORT_W-1:0]                  now_out_r;
-  logic      [NUM_PORTS-1:0][OUT_IDX_W-1:0]                  now_oslot_r;
-  logic      [NUM_PORTS-1:0][ IN_IDX_W-1:0]                  now_islot_r;
-  logic      [NUM_PORTS-1:0]                                 now_one_r;
-  logic      [NUM_PORTS-1:0]                                 now_two_r;
-  logic      [NUM_PORTS-1:0]                                 soon_valid_r;
-  logic      [NUM_PORTS-1:0][   PORT_W-1:0]                  soon_out_r;
-  logic      [NUM_PORTS-1:0][OUT_IDX_W-1:0]                  soon_oslot_r;
-  logic      [NUM_PORTS-1:0][ IN_IDX_W-1:0]                  soon_islot_r;
-  logic      [NUM_PORTS-1:0]                                 soon_one_r;
-  logic      [NUM_PORTS-1:0]                                 soon_two_r;
-  logic      [NUM_PORTS-1:0][    OUT_W-1:0]                  late_ptr_r;
-  logic      [NUM_PORTS-1:0][    OUT_W-1:0]                  early_ptr_r;
+  logic       [NUM_PORTS-1:0]                               now_valid_r;
+  logic       [NUM_PORTS-1:0][   PORT_W-1:0]                now_out_r;
+  logic       [NUM_PORTS-1:0][OUT_IDX_W-1:0]                now_oslot_r;
+  logic       [NUM_PORTS-1:0][ IN_IDX_W-1:0]                now_islot_r;
+  logic       [NUM_PORTS-1:0]                               now_one_r;
+  logic       [NUM_PORTS-1:0]                               now_two_r;
+  logic       [NUM_PORTS-1:0]                               soon_valid_r;
+  logic       [NUM_PORTS-1:0][   PORT_W-1:0]                soon_out_r;
+  logic       [NUM_PORTS-1:0][OUT_IDX_W-1:0]                soon_oslot_r;
+  logic       [NUM_PORTS-1:0][ IN_IDX_W-1:0]                soon_islot_r;
+  logic       [NUM_PORTS-1:0]                               soon_one_r;
+  logic       [NUM_PORTS-1:0]                               soon_two_r;
+  logic       [NUM_PORTS-1:0][    OUT_W-1:0]                late_ptr_r;
+  logic       [NUM_PORTS-1:0][    OUT_W-1:0]                early_ptr_r;
 
   // Pairing state seen from the outputs
-  logic      [ NUM_OUTS-1:0]                                 now_at_out;
-  logic      [ NUM_OUTS-1:0]                                 now_one_out;
-  logic      [ NUM_OUTS-1:0]                                 now_two_out;
-  logic      [ NUM_OUTS-1:0]                                 soon_at_out;
-  logic      [ NUM_OUTS-1:0]                                 soon_one_out;
-  logic      [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                  locked;
-  logic      [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                  first_of_src;
-  logic      [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                  next_of_src;
-  logic      [ NUM_OUTS-1:0][OUT_DEPTH-1:0][   PORT_W-1:0]   entry_src;
+  logic       [ NUM_OUTS-1:0]                               now_at_out;
+  logic       [ NUM_OUTS-1:0]                               now_one_out;
+  logic       [ NUM_OUTS-1:0]                               now_two_out;
+  logic       [ NUM_OUTS-1:0]                               soon_at_out;
+  logic       [ NUM_OUTS-1:0]                               soon_one_out;
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                locked;
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                first_of_src;
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                next_of_src;
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0][   PORT_W-1:0] entry_src;
 
   // Predictions: free in the next cycle, and in the one after
-  logic      [NUM_PORTS-1:0]                                 in_free1;
-  logic      [ NUM_OUTS-1:0]                                 out_free1;
-  logic      [NUM_PORTS-1:0]                                 in_free2;
-  logic      [ NUM_OUTS-1:0]                                 out_free2;
+  logic       [NUM_PORTS-1:0]                               in_free1;
+  logic       [ NUM_OUTS-1:0]                               out_free1;
+  logic       [NUM_PORTS-1:0]                               in_free2;
+  logic       [ NUM_OUTS-1:0]                               out_free2;
 
   // Late pairing: second chance for the next cycle; early pairing: first chance for the one after
-  logic      [NUM_PORTS-1:0][ NUM_OUTS-1:0]                  late_take;
-  logic      [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                  late_entry;
-  logic      [ NUM_OUTS-1:0]                                 late_out;
-  logic      [NUM_PORTS-1:0][ NUM_OUTS-1:0]                  early_take;
-  logic      [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                  early_entry;
-  logic      [ NUM_OUTS-1:0]                                 unused_early_out;
-  logic      [NUM_PORTS-1:0]                                 late_in;
-  logic      [NUM_PORTS-1:0]                                 early_keep;
+  logic       [NUM_PORTS-1:0][ NUM_OUTS-1:0]                late_take;
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                late_entry;
+  logic       [ NUM_OUTS-1:0]                               late_out;
+  logic       [NUM_PORTS-1:0][ NUM_OUTS-1:0]                early_take;
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                early_entry;
+  logic       [ NUM_OUTS-1:0]                               unused_early_out;
+  logic       [NUM_PORTS-1:0]                               late_in;
+  logic       [NUM_PORTS-1:0]                               early_keep;
 
   // Starts from the pairs of this cycle
-  logic      [NUM_PORTS-1:0]                                 start;
-  logic      [ NUM_OUTS-1:0]                                 out_started;
-  logic      [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                  start_entry;
+  logic       [NUM_PORTS-1:0]                               start;
+  logic       [ NUM_OUTS-1:0]                               out_started;
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                start_entry;
 
   // Drops of flushing outputs, and cancelled entries
-  logic      [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                  drop_pick;
-  logic      [ NUM_OUTS-1:0]                                 drop_any;
-  logic      [ NUM_OUTS-1:0][   PORT_W-1:0]                  drop_src;
-  logic      [ NUM_OUTS-1:0][ IN_IDX_W-1:0]                  drop_pick_islot;
-  logic      [NUM_PORTS-1:0][ NUM_OUTS-1:0]                  drop_offer;
-  logic      [NUM_PORTS-1:0][ NUM_OUTS-1:0]                  drop_take;
-  logic      [NUM_PORTS-1:0][    OUT_W-1:0]                  drop_ptr_r;
-  logic      [NUM_PORTS-1:0]                                 drop;
-  logic      [NUM_PORTS-1:0][ IN_IDX_W-1:0]                  drop_islot;
-  logic      [ NUM_OUTS-1:0]                                 out_dropped;
-  logic      [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                  cancel_pick;
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                drop_pick;
+  logic       [ NUM_OUTS-1:0]                               drop_any;
+  logic       [ NUM_OUTS-1:0][   PORT_W-1:0]                drop_src;
+  logic       [ NUM_OUTS-1:0][ IN_IDX_W-1:0]                drop_pick_islot;
+  logic       [NUM_PORTS-1:0][ NUM_OUTS-1:0]                drop_offer;
+  logic       [NUM_PORTS-1:0][ NUM_OUTS-1:0]                drop_take;
+  logic       [NUM_PORTS-1:0][    OUT_W-1:0]                drop_ptr_r;
+  logic       [NUM_PORTS-1:0]                               drop;
+  logic       [NUM_PORTS-1:0][ IN_IDX_W-1:0]                drop_islot;
+  logic       [ NUM_OUTS-1:0]                               out_dropped;
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                cancel_pick;
 
   // Registered outputs
-  start_t    [NUM_PORTS-1:0]                                 start_r;
-  logic      [NUM_PORTS-1:0]                                 drop_r;
-  logic      [NUM_PORTS-1:0][   CELL_W-1:0]                  drop_head_r;
-  charge_t   [NUM_PORTS-1:0]                                 refund_r;
+  start_t     [NUM_PORTS-1:0]                               start_r;
+  logic       [NUM_PORTS-1:0]                               drop_r;
+  logic       [NUM_PORTS-1:0][   CELL_W-1:0]                drop_head_r;
+  charge_t    [NUM_PORTS-1:0]                               refund_r;
 
   // Lowest free slot of each queue
   always_comb begin
@@ -197,8 +197,7 @@ module iw_alloc_queues
       out_ok = 1'b0;
       for (int o = 0; o < NUM_OUTS; o++) begin
         if (now_out_r[i] == PORT_W'(o)) begin
-          out_ok = (!busy_out_r[o] || out_done[o]) && !flush[o] &&
-              first_of_src[o][now_oslot_r[i]];
+          out_ok = (!busy_out_r[o] || out_done[o]) && !flush[o] && first_of_src[o][now_oslot_r[i]];
         end
       end
       start[i] = now_valid_r[i] && in_free[i] && out_ok;
@@ -222,13 +221,13 @@ module iw_alloc_queues
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int o = 0; o < NUM_OUTS; o++) begin
         if (now_valid_r[i] && (now_out_r[i] == PORT_W'(o))) begin
-          now_at_out[o]  = 1'b1;
+          now_at_out[o] = 1'b1;
           now_one_out[o] = now_one_r[i];
           now_two_out[o] = now_two_r[i];
           locked[o][now_oslot_r[i]] = 1'b1;
         end
         if (soon_valid_r[i] && (soon_out_r[i] == PORT_W'(o))) begin
-          soon_at_out[o]  = 1'b1;
+          soon_at_out[o] = 1'b1;
           soon_one_out[o] = soon_one_r[i];
           locked[o][soon_oslot_r[i]] = 1'b1;
         end
@@ -465,7 +464,7 @@ module iw_alloc_queues
   always_ff @(posedge i_clk) begin
     for (int o = 0; o < NUM_OUTS; o++) begin
       if (i_out_push[o]) begin
-        out_mem_r[o][out_free_idx[o]] <= i_out_entry[o];
+        out_mem_r[o][out_free_idx[o]]   <= i_out_entry[o];
         out_islot_r[o][out_free_idx[o]] <= in_free_idx[int'(i_out_entry[o].src)%NUM_PORTS];
       end
     end
@@ -646,8 +645,7 @@ module iw_alloc_queues
     else $error("input %0d: read done without a started packet", i);
 
     a_one_read :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n && start[i] |-> in_free[i])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && start[i] |-> in_free[i])
     else $error("input %0d: start while its read engine is busy", i);
 
     a_start_entry :
@@ -696,8 +694,13 @@ module iw_alloc_queues
     else $error("output %0d: fed while not marked busy", o);
 
     a_pairs_onehot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n |-> $onehot0(late_entry[o]) && $onehot0(early_entry[o]) && $onehot0(drop_pick[o]))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> $onehot0(
+        late_entry[o]
+    ) && $onehot0(
+        early_entry[o]
+    ) && $onehot0(
+        drop_pick[o]
+    ))
     else $error("output %0d: pairs take several entries", o);
 
     a_pair_locked :
@@ -707,7 +710,9 @@ module iw_alloc_queues
 
     a_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n |-> out_cnt_r[o] == OUT_CNT_W'($countones(out_valid_r[o])))
+        i_rst_n |-> out_cnt_r[o] == OUT_CNT_W'($countones(
+        out_valid_r[o]
+    )))
     else $error("output %0d: count %0d does not match its entries", o, out_cnt_r[o]);
   end
 

@@ -17,7 +17,10 @@ module iw_alloc_req
     input logic                                              i_in_ok,
     input logic [ NUM_OUTS-1:0]                              i_avail,
     input logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][LVL_W-1:0] i_cred_lvl,
-    input logic [NUM_PORTS-1:0][          ROOM_LVL_W-1:0]    i_room_lvl,
+    input logic [NUM_PORTS-1:0][  ROOM_LVL_W-1:0]            i_room_lvl,
+
+    // Classes each output would take first
+    input logic [NUM_OUTS-1:0][NUM_CLASSES-1:0] i_prefer,
 
     // Reservations held against starvation
     input logic [NUM_OUTS-1:0]              i_res_valid,
@@ -48,28 +51,30 @@ module iw_alloc_req
   localparam int NUM_DATA_LANES = NUM_LANES - 1;
 
   // Candidates
-  logic [NUM_LANES-1:0][NC-1:0]                      cand_ok;
-  logic [NUM_LANES-1:0][NC-1:0][CLASS_W-1:0]         cand_cls;
-  logic [NUM_LANES-1:0][NC-1:0][NUM_OUTS-1:0]        hit;
-  logic [NUM_LANES-1:0][NC-1:0][   LVL_W-1:0]        cand_lvl;
-  logic [NUM_LANES-1:0][NC-1:0][   OUT_W-1:0]        cand_dist;
-  logic [NUM_LANES-1:0][NC-1:0][  RANK_W-1:0]        cand_rank;
-  logic [NUM_LANES-1:0][NC-1:0]                      cand_refused;
+  logic [NUM_LANES-1:0][            NC-1:0]               cand_ok;
+  logic [NUM_LANES-1:0][            NC-1:0][ CLASS_W-1:0] cand_cls;
+  logic [NUM_LANES-1:0][            NC-1:0][NUM_OUTS-1:0] hit;
+  logic [NUM_LANES-1:0][            NC-1:0][   LVL_W-1:0] cand_lvl;
+  logic [NUM_LANES-1:0][            NC-1:0][   OUT_W-1:0] cand_dist;
+  logic [NUM_LANES-1:0][            NC-1:0][  RANK_W-1:0] cand_rank;
+  logic [NUM_LANES-1:0][            NC-1:0]               cand_refused;
 
   // Lanes per output
-  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               want;
-  logic [ NUM_OUTS-1:0][NUM_LANES-1:0][ CAND_W-1:0]  want_cand;
-  logic [ NUM_OUTS-1:0][NUM_LANES-1:0][CLASS_W-1:0]  want_cls;
-  logic [ NUM_OUTS-1:0][NUM_LANES-1:0][  LVL_W-1:0]  want_lvl;
-  logic [ NUM_OUTS-1:0][NUM_LANES-1:0][ RANK_W-1:0]  want_rank;
-  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               base;
-  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               fits;
-  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               ok;
-  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               refusal;
-  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               pick;
-  logic [ NUM_OUTS-1:0][NUM_DATA_LANES-1:0]          data_pick;
+  logic [ NUM_OUTS-1:0][     NUM_LANES-1:0]               want;
+  logic [ NUM_OUTS-1:0][     NUM_LANES-1:0][  CAND_W-1:0] want_cand;
+  logic [ NUM_OUTS-1:0][     NUM_LANES-1:0][ CLASS_W-1:0] want_cls;
+  logic [ NUM_OUTS-1:0][     NUM_LANES-1:0][   LVL_W-1:0] want_lvl;
+  logic [ NUM_OUTS-1:0][     NUM_LANES-1:0][  RANK_W-1:0] want_rank;
+  logic [ NUM_OUTS-1:0][     NUM_LANES-1:0]               base;
+  logic [ NUM_OUTS-1:0][     NUM_LANES-1:0]               fits;
+  logic [ NUM_OUTS-1:0][     NUM_LANES-1:0]               ok;
+  logic [ NUM_OUTS-1:0][     NUM_LANES-1:0]               refusal;
+  logic [ NUM_OUTS-1:0][     NUM_LANES-1:0]               pick;
+  logic [ NUM_OUTS-1:0][NUM_DATA_LANES-1:0]               data_pick;
+  logic [ NUM_OUTS-1:0][NUM_DATA_LANES-1:0]               pref_pick;
+  logic [ NUM_OUTS-1:0][     NUM_LANES-1:0]               preferred;
 
-  logic                                              unused_bits;
+  logic                                                   unused_bits;
 
   assign unused_bits = ^{i_req};
 
@@ -126,15 +131,24 @@ module iw_alloc_req
         end
         blocked = i_res_valid[o] && ((i_res_cls[o] == want_cls[o][l]) || i_res_short[o]) &&
             !((i_res_in[o] == PORT_W'(INPUT)) && (i_res_lane[o] == LANE_W'(l)));
-        base[o][l]    = want[o][l] && i_avail[o] && i_in_ok && !blocked;
-        fits[o][l]    = credit_fit && room_fit;
-        ok[o][l]      = base[o][l] && fits[o][l];
+        base[o][l] = want[o][l] && i_avail[o] && i_in_ok && !blocked;
+        fits[o][l] = credit_fit && room_fit;
+        ok[o][l] = base[o][l] && fits[o][l];
         refusal[o][l] = base[o][l] && !fits[o][l];
       end
     end
   end
 
-  // Choose one lane per output: the management lane, then the lane pointer
+  // Choose one lane per output: the management lane, then by the lane pointer a lane whose
+  // VL still has weight at the output, then any
+  always_comb begin
+    for (int o = 0; o < NUM_OUTS; o++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        preferred[o][l] = ok[o][l] && i_prefer[o][want_cls[o][l]];
+      end
+    end
+  end
+
   for (genvar o = 0; o < NUM_OUTS; o++) begin : g_lane_pick
     iw_alloc_pick #(
         .N(NUM_DATA_LANES)
@@ -144,8 +158,16 @@ module iw_alloc_req
         .o_grant(data_pick[o])
     );
 
+    iw_alloc_pick #(
+        .N(NUM_DATA_LANES)
+    ) u_pref_pick (
+        .i_req  (preferred[o][NUM_DATA_LANES-1:0]),
+        .i_ptr  (i_lane_ptr),
+        .o_grant(pref_pick[o])
+    );
+
     assign pick[o] = ok[o][MGMT_LANE] ? NUM_LANES'(1) << MGMT_LANE :
-        {1'b0, data_pick[o]};
+        (pref_pick[o] != '0) ? {1'b0, pref_pick[o]} : {1'b0, data_pick[o]};
   end
 
   // Rank the candidates of each lane by credit, then by the output pointer
@@ -241,6 +263,23 @@ module iw_alloc_req
           o_ref_cls[l]  = cand_cls[l][k];
         end
       end
+    end
+  end
+
+  // Output checks
+  for (genvar o = 0; o < NUM_OUTS; o++) begin : g_out_checks
+    always_comb begin
+      a_lane_onehot :
+      assert final ($isunknown(
+          {i_req, i_avail, i_in_ok}
+      ) || ($onehot0(
+          pick[o]
+      ) && ((pick[o] & ~ok[o]) == '0) && (o_req[o] == (pick[o] != '0))))
+      else $error("output %0d: lane choice %b of lanes %b", o, pick[o], ok[o]);
+
+      a_request_available :
+      assert final ($isunknown({i_req, i_avail, i_in_ok}) || !o_req[o] || (i_avail[o] && i_in_ok))
+      else $error("request to output %0d that is not available", o);
     end
   end
 

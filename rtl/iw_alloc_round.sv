@@ -21,7 +21,7 @@ module iw_alloc_round
     input logic [NUM_PORTS-1:0]                              i_in_ok,
     input logic [ NUM_OUTS-1:0]                              i_avail,
     input logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][LVL_W-1:0] i_cred_lvl,
-    input logic [NUM_PORTS-1:0][          ROOM_LVL_W-1:0]    i_room_lvl,
+    input logic [NUM_PORTS-1:0][  ROOM_LVL_W-1:0]            i_room_lvl,
 
     // Reservations and their forced matches
     input logic [ NUM_OUTS-1:0]              i_res_valid,
@@ -37,8 +37,9 @@ module iw_alloc_round
     input pkt_t [NUM_PORTS-1:0]              i_force_pkt,
 
     // VL arbiter ranking of each output
-    input logic     [NUM_OUTS-1:0][NUM_CLASSES-1:0][NUM_CLASSES-1:0] i_before,
-    input arb_tag_t [NUM_OUTS-1:0][NUM_DATA_VLS-1:0]                 i_tag,
+    input logic     [NUM_OUTS-1:0][ NUM_CLASSES-1:0][NUM_CLASSES-1:0] i_before,
+    input logic     [NUM_OUTS-1:0][ NUM_CLASSES-1:0]                  i_prefer,
+    input arb_tag_t [NUM_OUTS-1:0][NUM_DATA_VLS-1:0]                  i_tag,
 
     // Matches at the commit stage
     output match_t [NUM_PORTS-1:0] o_match,
@@ -49,7 +50,7 @@ module iw_alloc_round
     output logic [ NUM_OUTS-1:0][1:0] o_infl_out,
 
     // Classes requested at each output, and credits of grants and matches not yet committed
-    output logic [NUM_OUTS-1:0][NUM_CLASSES-1:0]               o_has,
+    output logic [NUM_OUTS-1:0][ NUM_CLASSES-1:0]             o_has,
     output logic [NUM_OUTS-1:0][NUM_DATA_VLS-1:0][INFL_W-1:0] o_infl_vl,
 
     // Lanes refused for credit or room, one cycle after the request stage
@@ -70,106 +71,106 @@ module iw_alloc_round
   typedef pkt_t [NUM_PORTS-1:0][NUM_LANES-1:0] pkt_matrix_t;
 
   // Registered window requests and forced matches
-  logic         [NUM_PORTS-1:0][NUM_LANES-1:0]               req_valid_r;
-  logic         [NUM_PORTS-1:0]                              force_offered;
-  logic         [NUM_PORTS-1:0]                              force_r;
-  logic         [NUM_PORTS-1:0][ PORT_W-1:0]                 force_out_r;
-  logic         [NUM_PORTS-1:0][ LANE_W-1:0]                 force_lane_r;
-  logic         [NUM_PORTS-1:0][ CAND_W-1:0]                 force_cand_r;
-  logic         [NUM_PORTS-1:0][CLASS_W-1:0]                 force_cls_r;
-  req_t         [NUM_PORTS-1:0][NUM_LANES-1:0]               req_r;
-  req_t         [NUM_PORTS-1:0][NUM_LANES-1:0]               req_view;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0]              req_valid_r;
+  logic         [NUM_PORTS-1:0]                               force_offered;
+  logic         [NUM_PORTS-1:0]                               force_r;
+  logic         [NUM_PORTS-1:0][     PORT_W-1:0]              force_out_r;
+  logic         [NUM_PORTS-1:0][     LANE_W-1:0]              force_lane_r;
+  logic         [NUM_PORTS-1:0][     CAND_W-1:0]              force_cand_r;
+  logic         [NUM_PORTS-1:0][    CLASS_W-1:0]              force_cls_r;
+  req_t         [NUM_PORTS-1:0][  NUM_LANES-1:0]              req_r;
+  req_t         [NUM_PORTS-1:0][  NUM_LANES-1:0]              req_view;
 
   // Request stage
-  matrix_t                                                   s0_req;
-  lane_matrix_t                                              s0_lane;
-  cls_matrix_t                                               s0_cls;
-  rank_matrix_t                                              s0_rank;
-  cand_matrix_t                                              s0_cand;
-  pkt_matrix_t                                               s0_pkt;
-  logic         [NUM_PORTS-1:0][NUM_LANES-1:0]               s0_ref;
-  logic         [NUM_PORTS-1:0][NUM_LANES-1:0][ PORT_W-1:0]  s0_ref_out;
-  logic         [NUM_PORTS-1:0][NUM_LANES-1:0][ CAND_W-1:0]  s0_ref_cand;
-  logic         [NUM_PORTS-1:0][NUM_LANES-1:0][CLASS_W-1:0]  s0_ref_cls;
-  logic         [NUM_PORTS-1:0][NUM_OUTS-1:0]                force_hot;
-  logic         [ NUM_OUTS-1:0]                              force_col;
+  matrix_t                                                    s0_req;
+  lane_matrix_t                                               s0_lane;
+  cls_matrix_t                                                s0_cls;
+  rank_matrix_t                                               s0_rank;
+  cand_matrix_t                                               s0_cand;
+  pkt_matrix_t                                                s0_pkt;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0]              s0_ref;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0][ PORT_W-1:0] s0_ref_out;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0][ CAND_W-1:0] s0_ref_cand;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0][CLASS_W-1:0] s0_ref_cls;
+  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]              force_hot;
+  logic         [ NUM_OUTS-1:0]                               force_col;
 
   // Stage 1: first grant
-  matrix_t                                                   r1_req;
-  lane_matrix_t                                              r1_lane;
-  cls_matrix_t                                               r1_cls;
-  rank_matrix_t                                              r1_rank;
-  cand_matrix_t                                              r1_cand;
-  pkt_matrix_t                                               r1_pkt;
-  logic         [NUM_PORTS-1:0]                              r1_force;
-  logic         [NUM_PORTS-1:0][NUM_OUTS-1:0]                r1_force_hot;
-  logic         [NUM_PORTS-1:0][NUM_LANES-1:0]               r1_ref;
-  logic         [NUM_PORTS-1:0][NUM_LANES-1:0][ PORT_W-1:0]  r1_ref_out;
-  logic         [NUM_PORTS-1:0][NUM_LANES-1:0][ CAND_W-1:0]  r1_ref_cand;
-  logic         [NUM_PORTS-1:0][NUM_LANES-1:0][CLASS_W-1:0]  r1_ref_cls;
-  logic         [ NUM_OUTS-1:0][NUM_PORTS-1:0]               grant1;
-  logic         [ NUM_OUTS-1:0][NUM_CLASSES-1:0]             win1;
-  arb_tag_t     [ NUM_OUTS-1:0]                              tag1;
+  matrix_t                                                    r1_req;
+  lane_matrix_t                                               r1_lane;
+  cls_matrix_t                                                r1_cls;
+  rank_matrix_t                                               r1_rank;
+  cand_matrix_t                                               r1_cand;
+  pkt_matrix_t                                                r1_pkt;
+  logic         [NUM_PORTS-1:0]                               r1_force;
+  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]              r1_force_hot;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0]              r1_ref;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0][ PORT_W-1:0] r1_ref_out;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0][ CAND_W-1:0] r1_ref_cand;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0][CLASS_W-1:0] r1_ref_cls;
+  logic         [ NUM_OUTS-1:0][  NUM_PORTS-1:0]              grant1;
+  logic         [ NUM_OUTS-1:0][NUM_CLASSES-1:0]              win1;
+  arb_tag_t     [ NUM_OUTS-1:0]                               tag1;
 
   // Stage 2: first accept
-  matrix_t                                                   r2_req;
-  lane_matrix_t                                              r2_lane;
-  cls_matrix_t                                               r2_cls;
-  rank_matrix_t                                              r2_rank;
-  cand_matrix_t                                              r2_cand;
-  pkt_matrix_t                                               r2_pkt;
-  logic         [NUM_PORTS-1:0]                              r2_force;
-  logic         [NUM_PORTS-1:0][NUM_OUTS-1:0]                r2_force_hot;
-  logic         [ NUM_OUTS-1:0][NUM_PORTS-1:0]               r2_grant;
-  arb_tag_t     [ NUM_OUTS-1:0]                              r2_tag;
-  logic         [NUM_PORTS-1:0][NUM_OUTS-1:0]                acc1;
-  logic         [NUM_PORTS-1:0][NUM_LANES-1:0]               acc1_lane;
-  match_t       [NUM_PORTS-1:0]                              m1;
+  matrix_t                                                    r2_req;
+  lane_matrix_t                                               r2_lane;
+  cls_matrix_t                                                r2_cls;
+  rank_matrix_t                                               r2_rank;
+  cand_matrix_t                                               r2_cand;
+  pkt_matrix_t                                                r2_pkt;
+  logic         [NUM_PORTS-1:0]                               r2_force;
+  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]              r2_force_hot;
+  logic         [ NUM_OUTS-1:0][  NUM_PORTS-1:0]              r2_grant;
+  arb_tag_t     [ NUM_OUTS-1:0]                               r2_tag;
+  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]              acc1;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0]              acc1_lane;
+  match_t       [NUM_PORTS-1:0]                               m1;
 
   // Stage 3: second grant
-  matrix_t                                                   r3_req;
-  lane_matrix_t                                              r3_lane;
-  cls_matrix_t                                               r3_cls;
-  rank_matrix_t                                              r3_rank;
-  cand_matrix_t                                              r3_cand;
-  pkt_matrix_t                                               r3_pkt;
-  match_t       [NUM_PORTS-1:0]                              r3_m1;
-  logic         [NUM_PORTS-1:0][NUM_OUTS-1:0]                r3_m1_hot;
-  logic         [ NUM_OUTS-1:0]                              r3_out_taken;
-  logic         [ NUM_OUTS-1:0][NUM_PORTS-1:0]               req2;
-  logic         [ NUM_OUTS-1:0][NUM_PORTS-1:0]               grant2;
-  logic         [ NUM_OUTS-1:0][NUM_CLASSES-1:0]             win2;
-  logic         [ NUM_OUTS-1:0][NUM_CLASSES-1:0]             has2;
-  arb_tag_t     [ NUM_OUTS-1:0]                              tag2;
+  matrix_t                                                    r3_req;
+  lane_matrix_t                                               r3_lane;
+  cls_matrix_t                                                r3_cls;
+  rank_matrix_t                                               r3_rank;
+  cand_matrix_t                                               r3_cand;
+  pkt_matrix_t                                                r3_pkt;
+  match_t       [NUM_PORTS-1:0]                               r3_m1;
+  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]              r3_m1_hot;
+  logic         [ NUM_OUTS-1:0]                               r3_out_taken;
+  logic         [ NUM_OUTS-1:0][  NUM_PORTS-1:0]              req2;
+  logic         [ NUM_OUTS-1:0][  NUM_PORTS-1:0]              grant2;
+  logic         [ NUM_OUTS-1:0][NUM_CLASSES-1:0]              win2;
+  logic         [ NUM_OUTS-1:0][NUM_CLASSES-1:0]              has2;
+  arb_tag_t     [ NUM_OUTS-1:0]                               tag2;
 
   // Stage 4: second accept
-  lane_matrix_t                                              r4_lane;
-  cls_matrix_t                                               r4_cls;
-  rank_matrix_t                                              r4_rank;
-  cand_matrix_t                                              r4_cand;
-  pkt_matrix_t                                               r4_pkt;
-  match_t       [NUM_PORTS-1:0]                              r4_m1;
-  logic         [NUM_PORTS-1:0][NUM_OUTS-1:0]                r4_m1_hot;
-  logic         [ NUM_OUTS-1:0]                              r4_out_taken;
-  logic         [ NUM_OUTS-1:0][NUM_PORTS-1:0]               r4_grant;
-  arb_tag_t     [ NUM_OUTS-1:0]                              r4_tag;
-  logic         [NUM_PORTS-1:0][NUM_OUTS-1:0]                acc2;
-  logic         [NUM_PORTS-1:0][NUM_LANES-1:0]               acc2_lane;
-  match_t       [NUM_PORTS-1:0]                              m2;
+  lane_matrix_t                                               r4_lane;
+  cls_matrix_t                                                r4_cls;
+  rank_matrix_t                                               r4_rank;
+  cand_matrix_t                                               r4_cand;
+  pkt_matrix_t                                                r4_pkt;
+  match_t       [NUM_PORTS-1:0]                               r4_m1;
+  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]              r4_m1_hot;
+  logic         [ NUM_OUTS-1:0]                               r4_out_taken;
+  logic         [ NUM_OUTS-1:0][  NUM_PORTS-1:0]              r4_grant;
+  arb_tag_t     [ NUM_OUTS-1:0]                               r4_tag;
+  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]              acc2;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0]              acc2_lane;
+  match_t       [NUM_PORTS-1:0]                               m2;
 
   // Stage 5: commit
-  match_t       [NUM_PORTS-1:0]                              r5_match;
-  logic         [NUM_PORTS-1:0][NUM_OUTS-1:0]                r5_hot;
+  match_t       [NUM_PORTS-1:0]                               r5_match;
+  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]              r5_hot;
 
   // Rotating pointers
-  logic         [ NUM_OUTS-1:0][     IN_W-1:0]               grant_ptr_r;
-  logic         [NUM_PORTS-1:0][          2:0]               lane_ptr_r;
-  logic         [NUM_PORTS-1:0][    OUT_W-1:0]               out_ptr_r;
+  logic         [ NUM_OUTS-1:0][       IN_W-1:0]              grant_ptr_r;
+  logic         [NUM_PORTS-1:0][            2:0]              lane_ptr_r;
+  logic         [NUM_PORTS-1:0][      OUT_W-1:0]              out_ptr_r;
 
-  logic         [ NUM_OUTS-1:0]                              req_any;
-  logic         [ NUM_OUTS-1:0]                              force_clash;
+  logic         [ NUM_OUTS-1:0]                               req_any;
+  logic         [ NUM_OUTS-1:0]                               force_clash;
 
-  logic                                                      unused_bits;
+  logic                                                       unused_bits;
 
   assign unused_bits = ^{has2};
 
@@ -255,6 +256,7 @@ module iw_alloc_round
         .i_req      (req_view[i]),
         .i_in_ok    (i_in_ok[i] && !force_r[i]),
         .i_avail    (i_avail & ~force_col),
+        .i_prefer   (i_prefer),
         .i_cred_lvl (i_cred_lvl),
         .i_room_lvl (i_room_lvl),
         .i_res_valid(i_res_valid),
@@ -403,8 +405,8 @@ module iw_alloc_round
 
   // First accept of every input
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_accept1
-    logic [NUM_OUTS-1:0] row_grant;
-    logic [NUM_OUTS-1:0] pick;
+    logic [ NUM_OUTS-1:0] row_grant;
+    logic [ NUM_OUTS-1:0] pick;
     logic [NUM_LANES-1:0] pick_lane;
 
     always_comb begin
@@ -697,8 +699,9 @@ module iw_alloc_round
     else $error("output %0d: second grant %b is not one-hot", o, grant2[o]);
 
     a_win_onehot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n |-> $onehot0(win1[o]) && ((grant1[o] != '0) == (win1[o] != '0)))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> $onehot0(
+        win1[o]
+    ) && ((grant1[o] != '0) == (win1[o] != '0)))
     else $error("output %0d: winning class %b does not match its grant", o, win1[o]);
   end
 

@@ -36,7 +36,7 @@ module iw_alloc_starve
     input logic [ NUM_OUTS-1:0]                              i_out_flush,
     input logic [ NUM_OUTS-1:0]                              i_avail,
     input logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][LVL_W-1:0] i_cred_lvl,
-    input logic [NUM_PORTS-1:0][          ROOM_LVL_W-1:0]    i_room_lvl,
+    input logic [NUM_PORTS-1:0][  ROOM_LVL_W-1:0]            i_room_lvl,
 
     // Reservations, registered
     output logic [NUM_OUTS-1:0]              o_res_valid,
@@ -65,29 +65,29 @@ module iw_alloc_starve
   localparam int LANE_IDX_W = $clog2(NUM_LANES);
 
   // Trackers, one per input
-  logic   [NUM_PORTS-1:0]                       trk_valid_r;
-  logic   [NUM_PORTS-1:0]                       trk_res_r;
-  logic   [NUM_PORTS-1:0][    LANE_W-1:0]       trk_lane_r;
-  logic   [NUM_PORTS-1:0][    PORT_W-1:0]       trk_out_r;
-  logic   [NUM_PORTS-1:0][    CAND_W-1:0]       trk_cand_r;
-  logic   [NUM_PORTS-1:0][   CLASS_W-1:0]       trk_cls_r;
-  pkt_t   [NUM_PORTS-1:0]                       trk_pkt_r;
-  logic   [NUM_PORTS-1:0][     CNT_W-1:0]       trk_cnt_r;
-  logic   [NUM_PORTS-1:0][     AGE_W-1:0]       trk_age_r;
-  logic   [NUM_PORTS-1:0][LANE_IDX_W-1:0]       trk_ptr_r;
+  logic [NUM_PORTS-1:0]                 trk_valid_r;
+  logic [NUM_PORTS-1:0]                 trk_res_r;
+  logic [NUM_PORTS-1:0][    LANE_W-1:0] trk_lane_r;
+  logic [NUM_PORTS-1:0][    PORT_W-1:0] trk_out_r;
+  logic [NUM_PORTS-1:0][    CAND_W-1:0] trk_cand_r;
+  logic [NUM_PORTS-1:0][   CLASS_W-1:0] trk_cls_r;
+  pkt_t [NUM_PORTS-1:0]                 trk_pkt_r;
+  logic [NUM_PORTS-1:0][     CNT_W-1:0] trk_cnt_r;
+  logic [NUM_PORTS-1:0][     AGE_W-1:0] trk_age_r;
+  logic [NUM_PORTS-1:0][LANE_IDX_W-1:0] trk_ptr_r;
 
-  logic   [NUM_PORTS-1:0]                       clear;
-  logic   [NUM_PORTS-1:0]                       starving;
-  logic   [NUM_PORTS-1:0]                       covered;
-  logic   [NUM_PORTS-1:0]                       force_nxt;
-  logic   [NUM_PORTS-1:0][ NUM_LANES-1:0]       new_pick;
-  logic   [NUM_PORTS-1:0]                       claimed;
+  logic [NUM_PORTS-1:0]                 clear;
+  logic [NUM_PORTS-1:0]                 starving;
+  logic [NUM_PORTS-1:0]                 covered;
+  logic [NUM_PORTS-1:0]                 force_nxt;
+  logic [NUM_PORTS-1:0][ NUM_LANES-1:0] new_pick;
+  logic [NUM_PORTS-1:0]                 claimed;
 
   // Claims, one reservation per output
-  logic   [ NUM_OUTS-1:0][      IN_W-1:0]       claim_ptr_r;
-  logic   [ NUM_OUTS-1:0]                       held;
-  logic   [ NUM_OUTS-1:0][ NUM_PORTS-1:0]       claim_req;
-  logic   [ NUM_OUTS-1:0][ NUM_PORTS-1:0]       claim_grant;
+  logic [ NUM_OUTS-1:0][      IN_W-1:0] claim_ptr_r;
+  logic [ NUM_OUTS-1:0]                 held;
+  logic [ NUM_OUTS-1:0][ NUM_PORTS-1:0] claim_req;
+  logic [ NUM_OUTS-1:0][ NUM_PORTS-1:0] claim_grant;
 
   // Cover test of a packet at an output with the registered levels
   function automatic logic covers(input logic [PORT_W-1:0] out, input logic [CLASS_W-1:0] cls,

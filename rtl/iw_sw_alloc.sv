@@ -19,7 +19,7 @@ module iw_sw_alloc
 
     // Transmit links
     input logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][CREDIT_W-1:0] i_credit,
-    input logic [NUM_PORTS-1:0][                  REPLAY_W:0]   i_replay_room,
+    input logic [NUM_PORTS-1:0][      REPLAY_W:0]               i_replay_room,
     input logic [NUM_PORTS-1:0]                                 i_out_ready,
 
     // Port state
@@ -68,80 +68,81 @@ module iw_sw_alloc
   end
 
   // Registered port state
-  logic       [NUM_PORTS-1:0]                                 link_up_r;
-  logic       [NUM_PORTS-1:0]                                 port_rst_r;
-  logic       [NUM_PORTS-1:0]                                 out_ready_r;
-  logic       [ NUM_OUTS-1:0]                                 out_down;
-  logic       [ NUM_OUTS-1:0]                                 out_flush;
+  logic       [NUM_PORTS-1:0]                                       link_up_r;
+  logic       [NUM_PORTS-1:0]                                       port_rst_r;
+  logic       [NUM_PORTS-1:0]                                       out_ready_r;
+  logic       [ NUM_OUTS-1:0]                                       out_down;
+  logic       [ NUM_OUTS-1:0]                                       out_flush;
 
   // Registered levels and availability for the request stage
-  logic       [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][ LVL_W-1:0]   cred_lvl_r;
-  logic       [NUM_PORTS-1:0][  ROOM_LVL_W-1:0]               room_lvl_r;
-  logic       [ NUM_OUTS-1:0]                                 avail_r;
-  logic       [NUM_PORTS-1:0]                                 in_avail_r;
+  logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0][        LVL_W-1:0] cred_lvl_r;
+  logic       [NUM_PORTS-1:0][   ROOM_LVL_W-1:0]                    room_lvl_r;
+  logic       [ NUM_OUTS-1:0]                                       avail_r;
+  logic       [NUM_PORTS-1:0]                                       in_avail_r;
 
   // Round
-  match_t     [NUM_PORTS-1:0]                                 match;
-  logic       [ NUM_OUTS-1:0]                                 round_at_out;
-  logic       [NUM_PORTS-1:0][           1:0]                 infl_in;
-  logic       [ NUM_OUTS-1:0][           1:0]                 infl_out;
-  logic       [ NUM_OUTS-1:0][ NUM_CLASSES-1:0]               has;
-  logic       [ NUM_OUTS-1:0][NUM_DATA_VLS-1:0][PKT_CREDITS_W+1:0] infl_vl;
-  logic       [NUM_PORTS-1:0][   NUM_LANES-1:0]               ref_valid;
-  logic       [NUM_PORTS-1:0][   NUM_LANES-1:0][ PORT_W-1:0]  ref_out;
-  logic       [NUM_PORTS-1:0][   NUM_LANES-1:0][ CAND_W-1:0]  ref_cand;
-  logic       [NUM_PORTS-1:0][   NUM_LANES-1:0][CLASS_W-1:0]  ref_cls;
-  pkt_t       [NUM_PORTS-1:0][   NUM_LANES-1:0]               ref_pkt;
+  match_t     [NUM_PORTS-1:0]                                       match;
+  logic       [ NUM_OUTS-1:0]                                       round_at_out;
+  logic       [NUM_PORTS-1:0][              1:0]                    infl_in;
+  logic       [ NUM_OUTS-1:0][              1:0]                    infl_out;
+  logic       [ NUM_OUTS-1:0][  NUM_CLASSES-1:0]                    has;
+  logic       [ NUM_OUTS-1:0][ NUM_DATA_VLS-1:0][PKT_CREDITS_W+1:0] infl_vl;
+  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0]                    ref_valid;
+  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0][       PORT_W-1:0] ref_out;
+  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0][       CAND_W-1:0] ref_cand;
+  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0][      CLASS_W-1:0] ref_cls;
+  pkt_t       [NUM_PORTS-1:0][    NUM_LANES-1:0]                    ref_pkt;
 
   // VL arbiters
-  logic       [ NUM_OUTS-1:0][ NUM_CLASSES-1:0][NUM_CLASSES-1:0] class_order;
-  arb_tag_t   [ NUM_OUTS-1:0][NUM_DATA_VLS-1:0]               tag;
-  logic       [NUM_PORTS-1:0][      PASS_W-1:0]               pass_high;
-  logic       [NUM_PORTS-1:0][      PASS_W-1:0]               pass_low;
-  logic       [NUM_PORTS-1:0][NUM_DATA_VLS-1:0]               fresh_high;
-  logic       [NUM_PORTS-1:0][NUM_DATA_VLS-1:0]               fresh_low;
-  logic       [NUM_PORTS-1:0][ NUM_CLASSES-1:0]               exp_ok;
-  arb_tag_t   [NUM_PORTS-1:0][NUM_DATA_VLS-1:0]               exp_tag;
+  logic       [ NUM_OUTS-1:0][  NUM_CLASSES-1:0][  NUM_CLASSES-1:0] class_order;
+  logic       [ NUM_OUTS-1:0][  NUM_CLASSES-1:0]                    class_prefer;
+  arb_tag_t   [ NUM_OUTS-1:0][ NUM_DATA_VLS-1:0]                    tag;
+  logic       [NUM_PORTS-1:0][       PASS_W-1:0]                    pass_high;
+  logic       [NUM_PORTS-1:0][       PASS_W-1:0]                    pass_low;
+  logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                    fresh_high;
+  logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                    fresh_low;
+  logic       [NUM_PORTS-1:0][  NUM_CLASSES-1:0]                    exp_ok;
+  arb_tag_t   [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                    exp_tag;
 
   // Commit
-  logic       [NUM_PORTS-1:0]                                 in_push;
-  in_entry_t  [NUM_PORTS-1:0]                                 in_entry;
-  logic       [ NUM_OUTS-1:0]                                 out_push;
-  out_entry_t [ NUM_OUTS-1:0]                                 out_entry;
-  logic       [NUM_PORTS-1:0]                                 upd_valid;
-  logic       [NUM_PORTS-1:0][     CLASS_W-1:0]               upd_cls;
-  arb_tag_t   [NUM_PORTS-1:0]                                 upd_tag;
-  logic       [NUM_PORTS-1:0][PKT_CREDITS_W-1:0]              upd_credits;
-  logic       [NUM_PORTS-1:0]                                 evt_done;
-  logic       [NUM_PORTS-1:0]                                 evt_fail;
-  logic       [NUM_PORTS-1:0][      LANE_W-1:0]               evt_lane;
-  logic       [NUM_PORTS-1:0][      SLOT_W-1:0]               evt_slot;
-  logic       [NUM_PORTS-1:0][       GEN_W-1:0]               evt_gen;
+  logic       [NUM_PORTS-1:0]                                       in_push;
+  in_entry_t  [NUM_PORTS-1:0]                                       in_entry;
+  logic       [ NUM_OUTS-1:0]                                       out_push;
+  out_entry_t [ NUM_OUTS-1:0]                                       out_entry;
+  logic       [NUM_PORTS-1:0]                                       upd_valid;
+  logic       [NUM_PORTS-1:0][      CLASS_W-1:0]                    upd_cls;
+  arb_tag_t   [NUM_PORTS-1:0]                                       upd_tag;
+  logic       [NUM_PORTS-1:0][PKT_CREDITS_W-1:0]                    upd_credits;
+  logic       [NUM_PORTS-1:0]                                       evt_done;
+  logic       [NUM_PORTS-1:0]                                       evt_fail;
+  logic       [NUM_PORTS-1:0][       LANE_W-1:0]                    evt_lane;
+  logic       [NUM_PORTS-1:0][       SLOT_W-1:0]                    evt_slot;
+  logic       [NUM_PORTS-1:0][        GEN_W-1:0]                    evt_gen;
 
   // Queues
-  logic       [NUM_PORTS-1:0][    IN_CNT_W-1:0]               in_count;
-  logic       [ NUM_OUTS-1:0][   OUT_CNT_W-1:0]               out_count;
-  logic       [NUM_PORTS-1:0]                                 in_room;
-  logic       [ NUM_OUTS-1:0]                                 out_room;
-  logic       [ NUM_OUTS-1:0]                                 out_exp_room;
+  logic       [NUM_PORTS-1:0][     IN_CNT_W-1:0]                    in_count;
+  logic       [ NUM_OUTS-1:0][    OUT_CNT_W-1:0]                    out_count;
+  logic       [NUM_PORTS-1:0]                                       in_room;
+  logic       [ NUM_OUTS-1:0]                                       out_room;
+  logic       [ NUM_OUTS-1:0]                                       out_exp_room;
 
   // Reservations
-  logic       [ NUM_OUTS-1:0]                                 res_valid;
-  logic       [ NUM_OUTS-1:0][      PORT_W-1:0]               res_in;
-  logic       [ NUM_OUTS-1:0][      LANE_W-1:0]               res_lane;
-  logic       [ NUM_OUTS-1:0][      SLOT_W-1:0]               res_slot;
-  logic       [ NUM_OUTS-1:0][       GEN_W-1:0]               res_gen;
-  logic       [ NUM_OUTS-1:0][     CLASS_W-1:0]               res_cls;
-  logic       [ NUM_OUTS-1:0]                                 res_all;
-  logic       [NUM_PORTS-1:0]                                 hold_in;
-  logic       [NUM_PORTS-1:0]                                 force_valid;
-  logic       [NUM_PORTS-1:0][      PORT_W-1:0]               force_out;
-  logic       [NUM_PORTS-1:0][      LANE_W-1:0]               force_lane;
-  logic       [NUM_PORTS-1:0][      CAND_W-1:0]               force_cand;
-  logic       [NUM_PORTS-1:0][     CLASS_W-1:0]               force_cls;
-  pkt_t       [NUM_PORTS-1:0]                                 force_pkt;
+  logic       [ NUM_OUTS-1:0]                                       res_valid;
+  logic       [ NUM_OUTS-1:0][       PORT_W-1:0]                    res_in;
+  logic       [ NUM_OUTS-1:0][       LANE_W-1:0]                    res_lane;
+  logic       [ NUM_OUTS-1:0][       SLOT_W-1:0]                    res_slot;
+  logic       [ NUM_OUTS-1:0][        GEN_W-1:0]                    res_gen;
+  logic       [ NUM_OUTS-1:0][      CLASS_W-1:0]                    res_cls;
+  logic       [ NUM_OUTS-1:0]                                       res_all;
+  logic       [NUM_PORTS-1:0]                                       hold_in;
+  logic       [NUM_PORTS-1:0]                                       force_valid;
+  logic       [NUM_PORTS-1:0][       PORT_W-1:0]                    force_out;
+  logic       [NUM_PORTS-1:0][       LANE_W-1:0]                    force_lane;
+  logic       [NUM_PORTS-1:0][       CAND_W-1:0]                    force_cand;
+  logic       [NUM_PORTS-1:0][      CLASS_W-1:0]                    force_cls;
+  pkt_t       [NUM_PORTS-1:0]                                       force_pkt;
 
-  logic                                                       unused_cfg;
+  logic                                                             unused_cfg;
 
   assign unused_cfg = ^{i_port_cfg, has[NUM_PORTS], infl_vl[NUM_PORTS]};
 
@@ -244,6 +245,7 @@ module iw_sw_alloc
       .i_force_cls   (force_cls),
       .i_force_pkt   (force_pkt),
       .i_before      (class_order),
+      .i_prefer      (class_prefer),
       .i_tag         (tag),
       .o_match       (match),
       .o_round_at_out(round_at_out),
@@ -274,6 +276,7 @@ module iw_sw_alloc
         .i_upd_tag    (upd_tag[o]),
         .i_upd_credits(upd_credits[o]),
         .o_before     (class_order[o]),
+        .o_prefer     (class_prefer[o]),
         .o_tag        (tag[o]),
         .o_pass_high  (pass_high[o]),
         .o_pass_low   (pass_low[o]),
@@ -294,6 +297,7 @@ module iw_sw_alloc
       end
     end
     tag[NUM_PORTS] = '0;
+    class_prefer[NUM_PORTS] = '1;
   end
 
   // Commit stage
@@ -423,8 +427,9 @@ module iw_sw_alloc
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in_checks
     a_start_known :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n |-> !$isunknown({o_commit[i].valid, o_start[i].valid, o_drop_valid[i]}))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> !$isunknown(
+        {o_commit[i].valid, o_start[i].valid, o_drop_valid[i]}
+    ))
     else $error("input %0d: commit, start or drop is unknown", i);
 
     a_start_port :
@@ -435,8 +440,9 @@ module iw_sw_alloc
 
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_out_checks
     a_charge_known :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n |-> !$isunknown({o_charge[o].valid, o_refund[o].valid}))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> !$isunknown(
+        {o_charge[o].valid, o_refund[o].valid}
+    ))
     else $error("output %0d: charge or refund is unknown", o);
   end
 

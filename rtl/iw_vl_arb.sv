@@ -19,14 +19,16 @@ module iw_vl_arb
     input logic [NUM_DATA_VLS-1:0][PKT_CREDITS_W+1:0] i_infl,
 
     // Commit of a packet to this output
-    input logic                     i_upd_valid,
-    input logic [      CLASS_W-1:0] i_upd_cls,
-    input arb_tag_t                 i_upd_tag,
-    input logic [PKT_CREDITS_W-1:0] i_upd_credits,
+    input logic                         i_upd_valid,
+    input logic     [      CLASS_W-1:0] i_upd_cls,
+    input arb_tag_t                     i_upd_tag,
+    input logic     [PKT_CREDITS_W-1:0] i_upd_credits,
 
-    // Grant ranking: class u before class v, and the tag each data class gets
-    output logic     [NUM_CLASSES-1:0][NUM_CLASSES-1:0] o_before,
-    output arb_tag_t [NUM_DATA_VLS-1:0]                 o_tag,
+    // Grant ranking: class u before class v, the classes with weight left that inputs should
+    // offer first, and the tag each data class gets
+    output logic     [ NUM_CLASSES-1:0][NUM_CLASSES-1:0] o_before,
+    output logic     [ NUM_CLASSES-1:0]                  o_prefer,
+    output arb_tag_t [NUM_DATA_VLS-1:0]                  o_tag,
 
     // State for the commit checks
     output logic     [      PASS_W-1:0] o_pass_high,
@@ -46,44 +48,44 @@ module iw_vl_arb
   localparam int BAL_W = ALLOW_W + 2;
 
   // Table sums
-  logic     [NUM_DATA_VLS-1:0][ ALLOW_W-1:0]              allow_high_r;
-  logic     [NUM_DATA_VLS-1:0][ ALLOW_W-1:0]              allow_low_r;
-  logic     [NUM_DATA_VLS-1:0][ ALLOW_W-1:0]              allow_high_nxt;
-  logic     [NUM_DATA_VLS-1:0][ ALLOW_W-1:0]              allow_low_nxt;
-  logic     [NUM_DATA_VLS-1:0]                            listed_high;
-  logic     [NUM_DATA_VLS-1:0]                            listed_low;
+  logic     [NUM_DATA_VLS-1:0][    ALLOW_W-1:0] allow_high_r;
+  logic     [NUM_DATA_VLS-1:0][    ALLOW_W-1:0] allow_low_r;
+  logic     [NUM_DATA_VLS-1:0][    ALLOW_W-1:0] allow_high_nxt;
+  logic     [NUM_DATA_VLS-1:0][    ALLOW_W-1:0] allow_low_nxt;
+  logic     [NUM_DATA_VLS-1:0]                  listed_high;
+  logic     [NUM_DATA_VLS-1:0]                  listed_low;
 
   // Pass state: weight left to each VL, carried over up to one pass
-  logic     [NUM_DATA_VLS-1:0][   BAL_W-1:0]              bal_high_r;
-  logic     [NUM_DATA_VLS-1:0][   BAL_W-1:0]              bal_low_r;
-  logic     [NUM_DATA_VLS-1:0][   BAL_W-1:0]              bal_high_nxt;
-  logic     [NUM_DATA_VLS-1:0][   BAL_W-1:0]              bal_low_nxt;
-  logic     [      PASS_W-1:0]                            pass_high_r;
-  logic     [      PASS_W-1:0]                            pass_low_r;
-  logic     [      PASS_W-1:0]                            pass_high_nxt;
-  logic     [      PASS_W-1:0]                            pass_low_nxt;
-  logic     [        HI_W-1:0]                            hi_count_r;
-  logic     [        HI_W-1:0]                            hi_count_nxt;
-  logic     [       ROT_W-1:0]                            rot_r;
-  logic     [        HIST-1:0][NUM_CLASSES-1:0]           hist_r;
+  logic     [NUM_DATA_VLS-1:0][      BAL_W-1:0] bal_high_r;
+  logic     [NUM_DATA_VLS-1:0][      BAL_W-1:0] bal_low_r;
+  logic     [NUM_DATA_VLS-1:0][      BAL_W-1:0] bal_high_nxt;
+  logic     [NUM_DATA_VLS-1:0][      BAL_W-1:0] bal_low_nxt;
+  logic     [      PASS_W-1:0]                  pass_high_r;
+  logic     [      PASS_W-1:0]                  pass_low_r;
+  logic     [      PASS_W-1:0]                  pass_high_nxt;
+  logic     [      PASS_W-1:0]                  pass_low_nxt;
+  logic     [        HI_W-1:0]                  hi_count_r;
+  logic     [        HI_W-1:0]                  hi_count_nxt;
+  logic     [       ROT_W-1:0]                  rot_r;
+  logic     [        HIST-1:0][NUM_CLASSES-1:0] hist_r;
 
   // Weight left in the pass, less what rounds in flight will take
-  logic     [NUM_DATA_VLS-1:0][   REM_W-1:0]              rem_high_r;
-  logic     [NUM_DATA_VLS-1:0][   REM_W-1:0]              rem_low_r;
-  logic     [NUM_DATA_VLS-1:0]                            proj_high;
-  logic     [NUM_DATA_VLS-1:0]                            proj_low;
+  logic     [NUM_DATA_VLS-1:0][      REM_W-1:0] rem_high_r;
+  logic     [NUM_DATA_VLS-1:0][      REM_W-1:0] rem_low_r;
+  logic     [NUM_DATA_VLS-1:0]                  proj_high;
+  logic     [NUM_DATA_VLS-1:0]                  proj_low;
 
   // Ranking
-  logic     [NUM_DATA_VLS-1:0]                            fresh_high;
-  logic     [NUM_DATA_VLS-1:0]                            fresh_low;
-  logic                                                   low_turn;
-  logic     [ NUM_CLASSES-1:0]                            recent;
-  logic     [NUM_DATA_VLS-1:0][  TIER_W-1:0]              tier;
-  arb_tag_t [NUM_DATA_VLS-1:0]                            tag_nxt;
-  logic     [ NUM_CLASSES-1:0][NUM_CLASSES-1:0]           before_nxt;
-  logic     [ NUM_CLASSES-1:0]                            exp_ok_nxt;
-  arb_tag_t [NUM_DATA_VLS-1:0]                            exp_tag_nxt;
-  logic                                                   order_bad;
+  logic     [NUM_DATA_VLS-1:0]                  fresh_high;
+  logic     [NUM_DATA_VLS-1:0]                  fresh_low;
+  logic                                         low_turn;
+  logic     [ NUM_CLASSES-1:0]                  recent;
+  logic     [NUM_DATA_VLS-1:0][     TIER_W-1:0] tier;
+  arb_tag_t [NUM_DATA_VLS-1:0]                  tag_nxt;
+  logic     [ NUM_CLASSES-1:0][NUM_CLASSES-1:0] before_nxt;
+  logic     [ NUM_CLASSES-1:0]                  exp_ok_nxt;
+  arb_tag_t [NUM_DATA_VLS-1:0]                  exp_tag_nxt;
+  logic                                         order_bad;
 
   // Fixed order used out of reset: management, then VL number
   function automatic logic [NUM_CLASSES-1:0][NUM_CLASSES-1:0] fixed_order();
@@ -103,7 +105,7 @@ module iw_vl_arb
     logic signed [BAL_W:0] sum;
     logic signed [BAL_W:0] cap;
     sum = $signed({bal[BAL_W-1], bal}) + $signed({2'b0, allow});
-    cap = $signed({1'b0, allow, 1'b0});
+    cap = $signed({2'b0, allow, 1'b0});
     return (sum > cap) ? BAL_W'(cap) : BAL_W'(sum);
   endfunction
 
@@ -312,6 +314,7 @@ module iw_vl_arb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_before     <= fixed_order();
+      o_prefer     <= '1;
       o_tag        <= '0;
       o_fresh_high <= '0;
       o_fresh_low  <= '0;
@@ -319,6 +322,7 @@ module iw_vl_arb
       o_exp_tag    <= '0;
     end else begin
       o_before     <= before_nxt;
+      o_prefer     <= {1'b1, proj_high | proj_low};
       o_tag        <= tag_nxt;
       o_fresh_high <= fresh_high;
       o_fresh_low  <= fresh_low;
@@ -344,8 +348,11 @@ module iw_vl_arb
 
   // Assertions
   a_update_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n |-> !$isunknown(i_upd_valid) && (!i_upd_valid || !$isunknown({i_upd_cls, i_upd_tag})))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> !$isunknown(
+      i_upd_valid
+  ) && (!i_upd_valid || !$isunknown(
+      {i_upd_cls, i_upd_tag}
+  )))
   else $error("commit update is unknown");
 
   a_update_class :

@@ -221,6 +221,8 @@ module tb_ibuf;
   int                                      ecc_single_count;
   int                                      ecc_double_count;
   int                                      fatal_count;
+  int                                      exp_fatal;
+  bit                                      fatal_mode;
   int                                      exp_ecc_single;
   int                                      exp_ecc_double;
   int                                      mgmt_used;
@@ -437,6 +439,9 @@ module tb_ibuf;
       if (!init_done) begin
         cur.stored = 1'b0;
         cur.drop_reason = DISC_RESET;
+      end else if (fatal_mode) begin
+        cur.stored = 1'b0;
+        cur.drop_reason = DISC_NO_CREDIT;
       end else if (cur.lane == MGMT_LANE) begin
         if (mgmt_used + cur.beats > cfg_mgmt) begin
           cur.stored = 1'b0;
@@ -971,7 +976,8 @@ module tb_ibuf;
           "%s: %0d single-bit events, expected %0d", name, ecc_single_count, exp_ecc_single));
     check(ecc_double_count == exp_ecc_double, $sformatf(
           "%s: %0d double-bit events, expected %0d", name, ecc_double_count, exp_ecc_double));
-    check(fatal_count == 0, $sformatf("%s: %0d fatal events", name, fatal_count));
+    check(fatal_count == exp_fatal, $sformatf(
+          "%s: %0d fatal events, expected %0d", name, fatal_count, exp_fatal));
     $display("tb_ibuf: %s: %0d sent, %0d read, %0d freed, %0d dropped by the allocator, errors %0d",
              name, packets_sent, packets_read, packets_freed, packets_dropped, errors);
   endtask
@@ -1506,6 +1512,54 @@ module tb_ibuf;
       strand_event("stranded", 400, sets, NUM_PORTS'(8'b0010_0110), 1'b0);
       sets = '{'{3}, '{4}, '{0}, '{3, 4}, '{0, 3, 4}, '{4, 0}, '{0, 3}, '{7}, '{0, 7}, '{3, 4, 7}};
       strand_event("stranded while popping", 400, sets, NUM_PORTS'(8'b0001_1001), 1'b1);
+    end
+
+    // Stop taking packets after a double-bit error in a next pointer
+    // The two top check bits are flipped, so the pointer itself reads back intact and the
+    // packet is delivered. The specification names no discard reason for a port
+    // stopped this way; the model counts the packet after it as without credit.
+    begin
+      Packet p;
+      Packet after;
+      longint limit_cycle;
+      int top;
+      top = $bits(u_dut.u_walk.u_link_ram.mem_r[0]) - 1;
+      set_traffic(9'h1FF, 0, 0, 0, 0, 0, 0, 0);
+      set_consumer(100, 0, 0, 100, 100);
+      send_held(2, 96, 0, p);
+      u_dut.u_walk.u_link_ram.mem_r[head_of(p.id)][top] =
+          !u_dut.u_walk.u_link_ram.mem_r[head_of(p.id)][top];
+      u_dut.u_walk.u_link_ram.mem_r[head_of(p.id)][top-1] =
+          !u_dut.u_walk.u_link_ram.mem_r[head_of(p.id)][top-1];
+      exp_fatal++;
+      exp_ecc_double++;
+      hold_lane = -1;
+      limit_cycle = cyc + 2000;
+      while ((fatal_count != exp_fatal) && (cyc < limit_cycle)) @(posedge clk);
+      check(fatal_count == exp_fatal, "fatal: no fatal event after a double-bit error in a next pointer");
+      $display("tb_ibuf: fatal event at cycle %0d", cyc);
+      fatal_mode = 1'b1;
+      wait_cycles(200);
+      after = make_packet(0, 16);
+      after.verdict = VRD_GOOD;
+      after.result.disc = DISC_NONE;
+      force_q.push_back(after);
+      while (force_q.size() != 0) @(posedge clk);
+      wait_cycles(LKP_LAT + 20);
+      check(!after.stored && (exp_disc[DISC_NO_CREDIT] != 0),
+            "fatal: a packet after the fatal error was not modelled as dropped");
+
+      // Recover through a port reset
+      port_rst_req = 1'b1;
+      wait_cycles(10);
+      fatal_mode = 1'b0;
+      port_rst_req = 1'b0;
+      wait_cycles(2);
+      while (!init_done) @(posedge clk);
+      wait_cycles(LINK_DELAY + 10);
+      send_held(2, 32, 0, p);
+      hold_lane = -1;
+      drain("fatal");
     end
 
     check_counts("end");

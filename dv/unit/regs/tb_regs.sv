@@ -20,6 +20,7 @@ module tb_regs;
 
   localparam int CLOCK_HALF = 5;
   localparam longint WATCHDOG_CYCLES = 3_000_000;
+  localparam int ERROR_LIMIT = 100;
   localparam int APB_TIMEOUT = 5000;
   localparam int NUM_ERR = 9;
   localparam int MRX_SLOTS = 8;
@@ -451,6 +452,7 @@ module tb_regs;
   function automatic void fail(input string message);
     errors++;
     $error("cycle %0d: %s", cyc, message);
+    if (errors >= ERROR_LIMIT) $fatal(1, "stopping after %0d errors", errors);
   endfunction
 
   function automatic void check_equal(input string what, input longint unsigned got,

@@ -772,6 +772,9 @@ module tb_tx_link;
         dut_wait_init = 1'b1;
         if (o_link_state == LINK_INIT) begin
           if (!o_link_restart) fail("INIT without a restart pulse");
+          if (cycle - down_since < int'(i_cfg.link_quiet))
+            fail($sformatf("INIT %0d cycles after the link came up, before the quiet time of %0d",
+                           cycle - down_since, i_cfg.link_quiet));
           dut_m.state   = HS_INIT;
           dut_wait_init = 1'b0;
           dut_restarts_seen++;

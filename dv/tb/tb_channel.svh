@@ -1,0 +1,189 @@
+// Link channel between a host and a switch port
+class tb_channel;
+  int                port;
+  virtual tb_port_if vif;
+  tb_scoreboard      sb;
+
+  // Delay in cycles each way, and the share of cycles with i_tx_ready high
+  int                delay_in;
+  int                delay_out;
+  int                ready_pct;
+  bit                up;
+
+  // Beats in flight each way, with the cycle each is due
+  tb_beat_t          in_q                [$];
+  longint            in_due              [$];
+  tb_beat_t          out_q               [$];
+  longint            out_due             [$];
+  longint            out_cycle           [$];
+  longint            last_in_due;
+  bit                in_packet;
+
+  // Pending faults that are not tied to a packet
+  int                stray_beats;
+  int                ctl_faults;
+
+  // Switch output counts
+  longint            tx_beats;
+  longint            tx_first_beat_cycle;
+
+  function new(int port, virtual tb_port_if vif, tb_scoreboard sb);
+    this.port = port;
+    this.vif = vif;
+    this.sb = sb;
+    delay_in = 2;
+    delay_out = 2;
+    ready_pct = 100;
+    up = 1'b0;
+    last_in_due = 0;
+    in_packet = 1'b0;
+    stray_beats = 0;
+    ctl_faults = 0;
+    tx_beats = 0;
+    tx_first_beat_cycle = -1;
+  endfunction
+
+  // Raise or drop the link; a drop loses every beat in flight
+  function void set_link(bit value);
+    up = value;
+    vif.link_up <= value;
+    if (!value) begin
+      in_q.delete();
+      in_due.delete();
+      out_q.delete();
+      out_due.delete();
+      out_cycle.delete();
+      in_packet = 1'b0;
+    end
+  endfunction
+
+  // Beats of a packet as they go on the wire, damaged as its fault asks
+  function void wire_beats(tb_packet pkt, bit first, ref tb_beat_t beats[$]);
+    fault_e fault = first ? pkt.fault : FAULT_NONE;
+    tb_packet w = pkt;
+    int nb = pkt.num_beats();
+    beats.delete();
+
+    // Rebuild the packet at another length with a good CRC
+    if (fault inside {FAULT_LEN, FAULT_RUNT, FAULT_GIANT}) begin
+      int new_bytes;
+      case (fault)
+        FAULT_LEN:
+        new_bytes = (pkt.num_bytes > BEAT_BYTES) ? (nb - 1) * BEAT_BYTES :
+            (pkt.num_bytes + 32 <= BEAT_BYTES) ? pkt.num_bytes + 32 : pkt.num_bytes - 32;
+        FAULT_RUNT: new_bytes = 32;
+        default: new_bytes = pkt.num_bytes + BEAT_BYTES;
+      endcase
+      w = new();
+      w.hdr = pkt.hdr;
+      w.num_bytes = new_bytes;
+      w.beat = new[(new_bytes + BEAT_BYTES - 1) / BEAT_BYTES];
+      foreach (w.beat[b])
+      w.beat[b] = (b < nb) ? pkt.beat[b] : beat_data_t'({BEAT_W / 32{$urandom}});
+      w.seal();
+    end
+    for (int b = 0; b < w.num_beats(); b++) beats.push_back(w.get_beat(b));
+
+    // Damage the beats in place
+    case (fault)
+      FAULT_CRC: begin
+        int k = $urandom_range(pkt.num_bytes - 1, 16);
+        beats[k/BEAT_BYTES].data[8*(k%BEAT_BYTES)+$urandom_range(7, 0)] ^= 1'b1;
+      end
+      FAULT_STOMP: begin
+        int k = pkt.num_bytes - 4;
+        for (int i = 0; i < 32; i++)
+        beats[(k+i/8)/BEAT_BYTES].data[8*((k+i/8)%BEAT_BYTES)+i%8] ^= 1'b1;
+      end
+      FAULT_FRAME_BYTES: beats[0].bytes = BEAT_BYTES - 4;
+      FAULT_FRAME_CUT: begin
+        if (nb > 1) void'(beats.pop_back());
+        beats[$].last  = 1'b0;
+        beats[$].bytes = BEAT_BYTES;
+      end
+      default: ;
+    endcase
+
+    if (fault != FAULT_NONE) sb.note_fault(port, fault);
+  endfunction
+
+  // Damage a control beat's CRC when one is pending
+  function void wire_ctl(ref tb_beat_t beat);
+    if (ctl_faults == 0) return;
+    ctl_faults--;
+    beat.data[8*(CTL_BYTES-4)+$urandom_range(31, 0)] ^= 1'b1;
+    sb.note_fault(port, FAULT_CTL_CRC);
+  endfunction
+
+  // Take one cycle of host output toward the switch
+  virtual function void push_in(tb_beat_t beat, longint cycle);
+    longint due = cycle + delay_in;
+    if (!up) return;
+
+    // Put a stray beat in an idle cycle between packets
+    if (!beat.valid && !in_packet && stray_beats > 0) begin
+      stray_beats--;
+      beat.valid = 1'b1;
+      beat.start = 1'b0;
+      beat.last  = 1'b0;
+      beat.bytes = BEAT_BYTES;
+      beat.data  = {BEAT_W / 32{$urandom}};
+      sb.stray_beats[port]++;
+    end
+    if (!beat.valid) return;
+    if (beat.start) in_packet = 1'b1;
+    if (beat.last) in_packet = 1'b0;
+    if (due <= last_in_due) due = last_in_due + 1;
+    last_in_due = due;
+    in_q.push_back(beat);
+    in_due.push_back(due);
+  endfunction
+
+  // Drive the switch input for the next edge
+  virtual function void drive(longint cycle);
+    tb_beat_t beat = '0;
+    if (in_q.size() != 0 && in_due[0] <= cycle) begin
+      beat = in_q.pop_front();
+      void'(in_due.pop_front());
+
+      // The switch takes the beat at the next edge
+      if (beat.start && beat.data[0] == KIND_DATA) sb.note_arrival(beat.data[95:64], cycle + 1);
+    end
+    vif.rx_valid <= beat.valid;
+    vif.rx_start <= beat.start;
+    vif.rx_end   <= beat.last;
+    vif.rx_bytes <= beat.bytes;
+    vif.rx_data  <= beat.data;
+  endfunction
+
+  // Take the beat the switch transferred at this edge, then set i_tx_ready
+  virtual function void sample_out(longint cycle);
+    if (vif.tx_valid === 1'b1 && vif.tx_ready === 1'b1) begin
+      tb_beat_t beat;
+      beat.valid = 1'b1;
+      beat.start = vif.tx_start;
+      beat.last  = vif.tx_end;
+      beat.bytes = vif.tx_bytes;
+      beat.data  = vif.tx_data;
+      tx_beats++;
+      if (up) begin
+        out_q.push_back(beat);
+        out_due.push_back(cycle + delay_out);
+        out_cycle.push_back(cycle);
+      end
+    end
+    vif.tx_ready <= (ready_pct >= 100) || ($urandom_range(99, 0) < ready_pct);
+  endfunction
+
+  // Hand the host the next beat that has crossed the link, with the cycle
+  // the switch sent it
+  virtual function bit pull_out(longint cycle, output tb_beat_t beat, output longint sent_cycle);
+    beat = '0;
+    sent_cycle = -1;
+    if (out_q.size() == 0 || out_due[0] > cycle) return 1'b0;
+    beat = out_q.pop_front();
+    void'(out_due.pop_front());
+    sent_cycle = out_cycle.pop_front();
+    return 1'b1;
+  endfunction
+endclass

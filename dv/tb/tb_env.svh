@@ -1,0 +1,409 @@
+// Testbench environment around one switch
+class tb_env;
+  int               num_ports;
+  bit               adaptive_en;
+  bit               retry_en;
+  virtual tb_apb_if apb_vif;
+
+  tb_ref_model      model;
+  tb_scoreboard     sb;
+  tb_channel        chan          [];
+  tb_host           host          [];
+  tb_apb_driver     apb;
+  tb_subnet_manager sm;
+  tb_endpoint       host_ep       [];
+  longint           cycle;
+
+  // Final checks that a test may turn off, with the reason printed
+  bit               check_rx_pkts;
+  bit               check_tx_pkts;
+  bit               check_credit;
+  int               drain_quiet;
+  int               ctl_gap_limit;
+
+  function new(int num_ports, bit adaptive_en, bit retry_en, virtual tb_apb_if apb_vif);
+    this.num_ports = num_ports;
+    this.adaptive_en = adaptive_en;
+    this.retry_en = retry_en;
+    this.apb_vif = apb_vif;
+    cycle = 0;
+    check_rx_pkts = 1'b1;
+    check_tx_pkts = 1'b1;
+    check_credit = 1'b1;
+    drain_quiet = 3000;
+    ctl_gap_limit = CTL_INTERVAL_RESET + MAX_PKT_BEATS + 8;
+    model = new(num_ports, adaptive_en, retry_en);
+    sb = new(model, num_ports);
+    apb = new(apb_vif);
+    sm = new(apb, model, num_ports);
+    chan = new[num_ports];
+    host = new[num_ports];
+    host_ep = new[num_ports];
+    for (int p = 0; p < num_ports; p++) begin
+      chan[p] = new(p, null, sb);
+      host[p] = new(p, host_lid(p), retry_en, chan[p], sb);
+      host_ep[p] = sm.add_endpoint($sformatf("host%0d", p), host_lid(p));
+      host_ep[p].attach(0, p);
+    end
+  endfunction
+
+  function void set_port_if(int p, virtual tb_port_if vif);
+    chan[p].vif = vif;
+  endfunction
+
+  // Every endpoint owns an aligned block of four LIDs
+  static function int host_lid(int port);
+    return 4 * (port + 1);
+  endfunction
+
+  // Advance the hosts and channels at every edge
+  task run();
+    forever begin
+      @(posedge apb_vif.clk);
+      cycle = apb_vif.cycle;
+      tb_report::cycle = cycle;
+      for (int p = 0; p < num_ports; p++) step_port(p);
+    end
+  endtask
+
+  function void step_port(int p);
+    tb_beat_t beat;
+    longint   sent_cycle;
+    chan[p].sample_out(cycle);
+    while (chan[p].pull_out(cycle, beat, sent_cycle)) host[p].rx_beat(beat, sent_cycle);
+    beat = chan[p].up ? host[p].tx_step(cycle) : tb_beat_t'('0);
+    chan[p].push_in(beat, cycle);
+    chan[p].drive(cycle);
+  endfunction
+
+  task wait_cycles(int n);
+    repeat (n) @(posedge apb_vif.clk);
+  endtask
+
+  // Global reset; with first_access set, an APB access starts in the first
+  // cycle after the reset ends and must complete with the reset values
+  task reset(int cycles, bit first_access = 1'b0);
+    @(posedge apb_vif.clk);
+    apb_vif.rst_n <= 1'b0;
+    repeat (cycles) @(posedge apb_vif.clk);
+    model.reset(apb_vif.cycle);
+    foreach (chan[p]) model.out_up[p] = chan[p].up;
+    apb_vif.rst_n <= 1'b1;
+    if (first_access) begin
+      bit [31:0] data;
+      bit err;
+      longint start = apb_vif.cycle;
+      apb.access(1'b0, REG_CTL_INTERVAL, 32'h0, data, err, 1'b1);
+      if (err || data != CTL_INTERVAL_RESET) begin
+        tb_report::fail(
+            $sformatf(
+            "read of CTL_INTERVAL in the first cycle after reset gave %0d, error %0d", data, err));
+      end
+      if (apb.last_cycle - start > 2 + tb_apb_driver::MAX_WAIT_STATES) begin
+        tb_report::fail($sformatf("read in the first cycle after reset took %0d cycles", apb.last_cycle - start));
+      end
+      apb.access(1'b0, REG_ID, 32'h0, data, err, 1'b1);
+      if (err || data != ID_VALUE)
+        tb_report::fail($sformatf("ID read after reset gave %08h", data));
+      tb_report::note("APB access in the first cycle after reset completed with reset values");
+    end
+  endtask
+
+  // Identity of the block against the build
+  task check_ids();
+    bit [31:0] data;
+    apb.read(REG_ID, data);
+    if (data != ID_VALUE) tb_report::fail($sformatf("ID reads %08h", data));
+    apb.read(REG_BUILD, data);
+    if (data[7:0] != 8'(num_ports) || data[8] != adaptive_en || data[9] != retry_en) begin
+      tb_report::fail($sformatf(
+                      "BUILD reads %08h for %0d ports, adaptive %0d, retry %0d",
+                      data,
+                      num_ports,
+                      adaptive_en,
+                      retry_en
+                      ));
+    end
+  endtask
+
+  task wait_init_done();
+    bit [31:0] data;
+    for (int i = 0; i < 400; i++) begin
+      apb.read(REG_STATUS, data);
+      if (data[0]) begin
+        tb_report::note("switch initialized");
+        return;
+      end
+      wait_cycles(32);
+    end
+    tb_report::fail("STATUS.INIT_DONE did not rise");
+  endtask
+
+  // Reset, check identity and wait for the tables and free lists
+  task bring_up();
+    reset(16);
+    check_ids();
+    wait_init_done();
+  endtask
+
+  function void set_link(int p, bit up);
+    chan[p].set_link(up);
+    host[p].link_change(up, cycle);
+    model.out_up[p] = up;
+  endfunction
+
+  // Raise every link and wait for the init handshake on each
+  task links_up();
+    for (int p = 0; p < num_ports; p++) set_link(p, 1'b1);
+    wait_active();
+  endtask
+
+  task wait_active();
+    bit [31:0] lo, hi;
+    int waited = 0;
+    forever begin
+      int n = 0;
+      foreach (host[p]) n += (host[p].state == HOST_ACTIVE);
+      if (n == num_ports) break;
+      if (waited > 20000) begin
+        tb_report::fail($sformatf(
+                        "only %0d of %0d links active after %0d cycles", n, num_ports, waited));
+        return;
+      end
+      wait_cycles(16);
+      waited += 16;
+    end
+
+    // The switch side reaches ACTIVE once the hosts' beats arrive
+    wait_cycles(64);
+    apb.read(REG_LINK_STATE_LO, lo);
+    apb.read(REG_LINK_STATE_HI, hi);
+    for (int p = 0; p < num_ports; p++) begin
+      int state = (p < 16) ? lo[2*p+:2] : hi[2*(p-16)+:2];
+      if (state != 2)
+        tb_report::fail($sformatf("LINK_STATE of port %0d reads %0d, not ACTIVE", p, state));
+    end
+    tb_report::note($sformatf("all %0d links active", num_ports));
+  endtask
+
+  function int hosts_busy();
+    int n = 0;
+    foreach (host[p]) n += host[p].busy();
+    return n;
+  endfunction
+
+  // Wait until the hosts have sent everything and deliveries stop
+  task drain(int limit = 200000);
+    int quiet = 0;
+    int last = sb.total_delivered;
+    int waited = 0;
+    while (hosts_busy() != 0 && waited < limit) begin
+      wait_cycles(50);
+      waited += 50;
+    end
+    if (hosts_busy() != 0)
+      tb_report::fail($sformatf(
+                      "hosts still hold %0d packets after %0d cycles", hosts_busy(), waited));
+    while (sb.pending.num() != 0 && quiet < drain_quiet) begin
+      wait_cycles(50);
+      quiet = (sb.total_delivered == last) ? quiet + 50 : 0;
+      last  = sb.total_delivered;
+    end
+
+    // Let the last control beats carry the final limits
+    wait_cycles(4 * host[0].ctl_interval + 64);
+    tb_report::note($sformatf(
+                    "drained: %0d injected, %0d delivered, %0d outstanding",
+                    sb.total_injected,
+                    sb.total_delivered,
+                    sb.pending.num()
+                    ));
+  endtask
+
+  // Receive error classes each fault may be counted under
+  static function bit [NUM_RX_ERR-1:0] fault_classes(fault_e kind);
+    case (kind)
+      FAULT_CRC: return 7'b0000001;
+      FAULT_LEN: return 7'b0000010;
+      FAULT_RUNT: return 7'b0000110;
+      FAULT_GIANT: return 7'b0001010;
+      FAULT_FRAME_BYTES, FAULT_FRAME_CUT: return 7'b0010011;
+      FAULT_STOMP: return 7'b0100000;
+      FAULT_CTL_CRC: return 7'b1000000;
+      default: return '0;
+    endcase
+  endfunction
+
+  // Read every counter and reconcile it with the scoreboard
+  task final_check();
+    int exact[MAX_PORTS][NUM_DISC];
+    int slack[MAX_PORTS][NUM_DISC];
+    int vague[MAX_PORTS];
+    int lossy[MAX_PORTS];
+    bit [31:0] data;
+    sb.expected_discards(cycle, exact, slack, vague, lossy);
+    for (int p = 0; p < num_ports; p++) begin
+      int sum = 0;
+      int sum_exact = 0;
+      int must[NUM_RX_ERR];
+      int may[NUM_RX_ERR];
+      int faults_total = sb.stray_beats[p];
+      int errs_total = 0;
+
+      // Discards by reason
+      for (int r = 1; r < NUM_DISC; r++) begin
+        apb.read(port_reg(p, PREG_DISC_COUNT + 20'(4 * r)), data);
+        sum += data;
+        sum_exact += exact[p][r];
+        if (int'(data) < exact[p][r] || int'(data) > exact[p][r] + slack[p][r]) begin
+          tb_report::fail($sformatf(
+                          "port %0d DISC_COUNT[%s] reads %0d, expected %0d%s",
+                          p,
+                          disc_e'(r),
+                          data,
+                          exact[p][r],
+                          slack[p][r] ? $sformatf(
+                              " to %0d", exact[p][r] + slack[p][r]
+                          ) : ""
+                          ));
+        end
+      end
+      if (sum < sum_exact + vague[p] || sum > sum_exact + vague[p] + lossy[p]) begin
+        tb_report::fail($sformatf(
+                        "port %0d counts %0d discards, expected %0d to %0d",
+                        p,
+                        sum,
+                        sum_exact + vague[p],
+                        sum_exact + vague[p] + lossy[p]
+                        ));
+      end
+
+      // Receive errors: each fault counted once under one of its classes
+      foreach (must[c]) begin
+        must[c] = 0;
+        may[c]  = 0;
+      end
+      may[ERR_FRAMING] += sb.stray_beats[p];
+      must[ERR_FRAMING] += sb.stray_beats[p];
+      for (int k = 0; k < FAULT_CTL_CRC + 1; k++) begin
+        fault_e kind = fault_e'(k);
+        bit [NUM_RX_ERR-1:0] classes = fault_classes(kind);
+        if (!sb.faults[p].exists(kind)) continue;
+        faults_total += sb.faults[p][kind];
+        for (int c = 0; c < NUM_RX_ERR; c++) begin
+          if (classes[c]) may[c] += sb.faults[p][kind];
+          if (classes == (1 << c)) must[c] += sb.faults[p][kind];
+        end
+      end
+      for (int c = 0; c < NUM_ERR; c++) begin
+        apb.read(port_reg(p, PREG_ERR_COUNT + 20'(4 * c)), data);
+        if (c < NUM_RX_ERR) begin
+          errs_total += data;
+          if (int'(data) < must[c] || int'(data) > may[c]) begin
+            tb_report::fail($sformatf(
+                            "port %0d ERR_COUNT[%s] reads %0d, expected %0d%s",
+                            p,
+                            err_index_e'(c),
+                            data,
+                            must[c],
+                            may[c] != must[c] ? $sformatf(
+                                " to %0d", may[c]
+                            ) : ""
+                            ));
+          end
+        end else if (data != 0) begin
+          tb_report::fail(
+              $sformatf(
+              "port %0d ERR_COUNT[%s] reads %0d with no error injected", p, err_index_e'(c), data));
+        end
+      end
+      if (errs_total != faults_total) begin
+        tb_report::fail($sformatf(
+                        "port %0d counts %0d receive errors for %0d faults put on its link",
+                        p,
+                        errs_total,
+                        faults_total
+                        ));
+      end
+
+      // Packets per lane at each end
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (check_tx_pkts) begin
+          apb.read(port_reg(p, PREG_TX_PKTS + 20'(4 * l)), data);
+          if (int'(data) != sb.delivered_vl[p][l]) begin
+            tb_report::fail($sformatf(
+                            "port %0d TX_PKTS[%0d] reads %0d, host received %0d",
+                            p,
+                            l,
+                            data,
+                            sb.delivered_vl[p][l]
+                            ));
+          end
+        end
+        if (check_rx_pkts) begin
+          int low = sb.delivered_from_vl[p][l];
+          int high = sb.injected_vl[p][l];
+          apb.read(port_reg(p, PREG_RX_PKTS + 20'(4 * l)), data);
+          if (int'(data) < low || int'(data) > high) begin
+            tb_report::fail($sformatf(
+                            "port %0d RX_PKTS[%0d] reads %0d, expected %0d%s",
+                            p,
+                            l,
+                            data,
+                            high,
+                            low != high ? $sformatf(
+                                " or down to the %0d delivered", low
+                            ) : ""
+                            ));
+          end
+        end
+      end
+
+      // Credit left toward each host
+      if (check_credit) begin
+        for (int v = 0; v < NUM_DATA_VLS; v++) begin
+          apb.read(port_reg(p, PREG_CREDIT + 20'(4 * v)), data);
+          if (int'(data[11:0]) != host[p].expected_credit(v)) begin
+            tb_report::fail($sformatf(
+                            "port %0d CREDIT[%0d] reads %0d, host advertised %0d beyond what it received",
+                            p,
+                            v,
+                            data[11:0],
+                            host[p].expected_credit(
+                                v
+                            )
+                            ));
+          end
+        end
+      end
+    end
+    // Control beats at least every CTL_INTERVAL cycles, allowing for the
+    // packet in progress when the interval ran out
+    if (ctl_gap_limit > 0) begin
+      foreach (host[p]) begin
+        if (host[p].max_ctl_gap > ctl_gap_limit) begin
+          tb_report::fail($sformatf("port %0d left %0d cycles between control beats, over %0d", p,
+                                    host[p].max_ctl_gap, ctl_gap_limit));
+        end
+      end
+    end
+    if (apb.slow_accesses > 1) begin
+      tb_report::note($sformatf("%0d of %0d APB register accesses had wait states", apb.slow_accesses,
+                                apb.accesses));
+    end
+    tb_report::note($sformatf("counters reconciled on %0d ports", num_ports));
+    if (sb.adaptive_delivered != 0) begin
+      tb_report::note($sformatf("%0d adaptive packets delivered, %0d on another entry than their block's first",
+                                sb.adaptive_delivered, sb.adaptive_moved));
+    end
+  endtask
+
+  function void print_hosts();
+    foreach (host[p]) begin
+      tb_report::note($sformatf("host %0d: sent %0d, received %0d, out of sequence %0d, replays %0d", p,
+                                host[p].data_sent, host[p].data_rcvd, host[p].dup_dropped, host[p].replays));
+      tb_report::note($sformatf("host %0d: control beats %0d out, %0d in, widest gap %0d cycles", p,
+                                host[p].ctl_sent, host[p].ctl_rcvd, host[p].max_ctl_gap));
+    end
+  endfunction
+endclass

@@ -1,0 +1,37 @@
+// Predicted outcome of one packet
+class tb_expect;
+  bit                adaptive;
+  bit [ MAX_PORTS:0] legal;
+  int                out_vl   [MAX_PORTS+1];
+  bit [NUM_DISC-1:0] disc;
+  bit [   LID_W-1:0] block;
+
+  function new();
+    adaptive = 1'b0;
+    legal = '0;
+    disc = '0;
+    block = '0;
+    foreach (out_vl[p]) out_vl[p] = -1;
+  endfunction
+
+  // Delivery is the only outcome
+  function bit must_deliver();
+    return (legal != '0) && (disc == '0);
+  endfunction
+
+  // A discard with exactly one reason is the only outcome
+  function int sure_reason();
+    if (legal != '0 || $countones(disc) != 1) return -1;
+    for (int r = 0; r < NUM_DISC; r++) if (disc[r]) return r;
+    return -1;
+  endfunction
+
+  function string describe();
+    string s = $sformatf("%s, legal outputs", adaptive ? "adaptive" : "deterministic");
+    for (int p = 0; p <= MAX_PORTS; p++)
+    if (legal[p]) s = {s, $sformatf(" %0d (vl %0d)", p, out_vl[p])};
+    if (legal == '0) s = {s, " none"};
+    for (int r = 1; r < NUM_DISC; r++) if (disc[r]) s = {s, $sformatf(", discard %s", disc_e'(r))};
+    return s;
+  endfunction
+endclass

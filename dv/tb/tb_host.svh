@@ -1,0 +1,561 @@
+// Host adapter at one switch port
+typedef class tb_traffic;
+
+typedef enum int {
+  HOST_DOWN,
+  HOST_INIT,
+  HOST_CONFIRM,
+  HOST_ACTIVE
+} host_state_e;
+
+class tb_host;
+  localparam int QUIET_CYCLES = 64;
+
+  int                  port;
+  int                  lid;
+  bit                  retry;
+  tb_channel           chan;
+  tb_scoreboard        sb;
+  tb_traffic           source;
+
+  // Link state
+  host_state_e         state;
+  longint              quiet_until;
+  bit                  partner_active;
+  bit                  nak_state;
+  bit                  nak_due;
+  longint              last_nak;
+  int                  restarts;
+  longint              active_cycle;
+
+  // Transmit queues per lane and the packet on the wire
+  tb_packet            txq                [   NUM_LANES] [$];
+  tb_beat_t            cur                [           $];
+  int                  rr;
+  int                  gap_pct;
+  int                  load_pct;
+  bit                  hold_tx;
+  bit                  hold_after_restart;
+
+  // Credit toward the switch, modulo 4,096
+  bit           [11:0] limit              [NUM_DATA_VLS];
+  bit           [11:0] charged            [NUM_DATA_VLS];
+  bit           [11:0] sent               [NUM_DATA_VLS];
+
+  // Retry state of the transmit side
+  bit           [11:0] next_lsn;
+  tb_packet            replay_q           [           $];
+  int                  replay_pos;
+  bit                  replay_wanted;
+  longint              last_ack_cycle;
+  int                  replay_timeout;
+  int                  replays;
+
+  // Control beats
+  int                  ctl_interval;
+  int                  ctl_threshold;
+  longint              last_ctl;
+  bit           [11:0] last_limit_sent    [NUM_DATA_VLS];
+  int                  ctl_sent;
+  int                  ctl_rcvd;
+  longint              last_ctl_rx;
+  longint              max_ctl_gap;
+
+  // Receive side
+  tb_beat_t            rx_beats           [           $];
+  longint              rx_first_cycle;
+  bit           [11:0] exp_lsn;
+  longint              rx_blocks          [NUM_DATA_VLS];
+  longint              raw_blocks         [NUM_DATA_VLS];
+  longint              adv_limit          [NUM_DATA_VLS];
+  longint              limit_now          [NUM_DATA_VLS];
+  int                  grant              [NUM_DATA_VLS];
+  bit                  withhold           [NUM_DATA_VLS];
+  bit                  allow_cut;
+
+  // Totals
+  int                  data_sent;
+  int                  data_rcvd;
+  int                  dup_dropped;
+
+  function new(int port, int lid, bit retry, tb_channel chan, tb_scoreboard sb);
+    this.port = port;
+    this.lid = lid;
+    this.retry = retry;
+    this.chan = chan;
+    this.sb = sb;
+    source = null;
+    state = HOST_DOWN;
+    quiet_until = -1;
+    restarts = 0;
+    active_cycle = -1;
+    rr = 0;
+    gap_pct = 0;
+    load_pct = 100;
+    hold_tx = 1'b0;
+    hold_after_restart = 1'b0;
+    replay_timeout = 4096;
+    replays = 0;
+    ctl_interval = 64;
+    ctl_threshold = 8;
+    ctl_sent = 0;
+    ctl_rcvd = 0;
+    max_ctl_gap = 0;
+    allow_cut = 1'b0;
+    data_sent = 0;
+    data_rcvd = 0;
+    dup_dropped = 0;
+    foreach (grant[v]) begin
+      grant[v] = 512;
+      withhold[v] = 1'b0;
+    end
+    restart_state(0);
+  endfunction
+
+  // Clear the link state as link init asks
+  function void restart_state(longint cycle);
+    partner_active = 1'b0;
+    nak_state = 1'b0;
+    nak_due = 1'b0;
+    last_nak = -1_000_000;
+    next_lsn = '0;
+    exp_lsn = '0;
+    replay_q.delete();
+    replay_pos = -1;
+    replay_wanted = 1'b0;
+    last_ack_cycle = cycle;
+    last_ctl = -1_000_000;
+    last_ctl_rx = -1;
+    foreach (limit[v]) begin
+      limit[v] = '0;
+      charged[v] = '0;
+      sent[v] = '0;
+      rx_blocks[v] = 0;
+      raw_blocks[v] = 0;
+      limit_now[v] = grant[v];
+      adv_limit[v] = grant[v];
+      last_limit_sent[v] = '0;
+    end
+  endfunction
+
+  function void fail(string msg);
+    tb_report::fail($sformatf("host %0d: %s", port, msg));
+  endfunction
+
+  // Link up or down from the channel
+  // Link init follows a quiet time after the link comes up
+  function void link_change(bit up, longint cycle);
+    cur.delete();
+    rx_beats.delete();
+    state = HOST_DOWN;
+    quiet_until = up ? cycle + QUIET_CYCLES : -1;
+  endfunction
+
+  function void enqueue(tb_packet pkt);
+    txq[vl_lane(pkt.hdr.vl)].push_back(pkt);
+  endfunction
+
+  function int queued();
+    int n = cur.size() != 0;
+    foreach (txq[l]) n += txq[l].size();
+    return n;
+  endfunction
+
+  // Packets queued here or still to come from the source
+  function int busy();
+    return queued() + ((source != null) ? source.remaining() : 0);
+  endfunction
+
+  // Credit free on a VL, taking a limit behind the charge as none
+  function int credit_free(int vl);
+    bit [11:0] free = limit[vl] - charged[vl];
+    return free[11] ? 0 : int'(free);
+  endfunction
+
+  // Produce this cycle's beat toward the switch
+  function tb_beat_t tx_step(longint cycle);
+    tb_beat_t none = '0;
+    if (state == HOST_DOWN) begin
+      if (quiet_until < 0 || cycle < quiet_until) return none;
+      quiet_until = -1;
+      restart_state(cycle);
+      enter(HOST_INIT);
+    end
+
+    // Continue the packet on the wire, idling inside it on request
+    if (cur.size() != 0) begin
+      if (gap_pct > 0 && $urandom_range(99, 0) < gap_pct) return none;
+      return cur.pop_front();
+    end
+
+    // Send a control beat when one is due
+    if (ctl_due(cycle)) return send_ctl(cycle);
+    if (state != HOST_ACTIVE || hold_tx) return none;
+
+    // Replay go-back-N when asked or when ACKs stall
+    if (retry && replay_q.size() != 0 && cycle - last_ack_cycle > replay_timeout) begin
+      replay_wanted  = 1'b1;
+      last_ack_cycle = cycle;
+    end
+    if (replay_wanted) begin
+      replay_wanted = 1'b0;
+      replay_pos = 0;
+    end
+    if (replay_pos >= 0 && replay_pos < replay_q.size()) begin
+      tb_packet pkt = replay_q[replay_pos++];
+      replays++;
+      chan.wire_beats(pkt, 1'b0, cur);
+      return cur.pop_front();
+    end
+    replay_pos = -1;
+
+    // Start a new packet
+    if (source != null) source.refill(this, cycle);
+    if (load_pct < 100 && $urandom_range(99, 0) >= load_pct) return none;
+    for (int i = 0; i < NUM_LANES; i++) begin
+      int l = (rr + i) % NUM_LANES;
+      tb_packet pkt;
+      if (txq[l].size() == 0) continue;
+      pkt = txq[l][0];
+      if (l < NUM_DATA_VLS && credit_free(l) < pkt.credits()) continue;
+      void'(txq[l].pop_front());
+      rr = (l + 1) % NUM_LANES;
+      start_packet(pkt, cycle);
+      return cur.pop_front();
+    end
+    return none;
+  endfunction
+
+  // Charge, number and send a new data packet
+  function void start_packet(tb_packet pkt, longint cycle);
+    int l = vl_lane(pkt.hdr.vl);
+    pkt.hdr.lsn = retry ? next_lsn : '0;
+    if (retry) next_lsn++;
+    pkt.src = port;
+    pkt.seal();
+    if (l < NUM_DATA_VLS) begin
+      charged[l] += 12'(pkt.credits());
+      sent[l] += 12'(pkt.credits());
+    end
+    sb.note_injected(pkt, cycle);
+    tb_report::trace(port, $sformatf("data out: %s lsn %0d", pkt.describe(), pkt.hdr.lsn));
+    chan.wire_beats(pkt, 1'b1, cur);
+    if (retry) replay_q.push_back(pkt);
+    data_sent++;
+  endfunction
+
+  function bit ctl_due(longint cycle);
+    if (cycle - last_ctl >= ctl_interval) return 1'b1;
+    if (state != HOST_ACTIVE) return 1'b0;
+    if (nak_due) return 1'b1;
+    foreach (limit_now[v]) begin
+      bit [11:0] moved = 12'(limit_now[v]) - last_limit_sent[v];
+      if (int'(moved) > ctl_threshold) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Build and send a control beat
+  function tb_beat_t send_ctl(longint cycle);
+    ctl_t c = '0;
+    tb_packet pkt;
+    tb_beat_t beat;
+    c.flags.init = (state != HOST_ACTIVE);
+    c.flags.init_ack = (state != HOST_INIT);
+    c.flags.limit_vld = 1'b1;
+    foreach (limit_now[v]) begin
+      c.limit[v] = 12'(limit_now[v]);
+      last_limit_sent[v] = c.limit[v];
+      if (limit_now[v] > adv_limit[v]) adv_limit[v] = limit_now[v];
+    end
+    if (state == HOST_ACTIVE) begin
+      c.flags.resync_vld = 1'b1;
+      c.resync_tag = retry ? next_lsn : '0;
+      foreach (sent[v]) c.sent[v] = sent[v];
+      if (retry) begin
+        c.flags.ack_vld = 1'b1;
+        c.ack_lsn = exp_lsn;
+        c.flags.nak_vld = nak_due;
+        c.nak_lsn = nak_due ? exp_lsn : '0;
+        if (nak_due) last_nak = cycle;
+        nak_due = 1'b0;
+      end
+    end
+    pkt  = tb_packet::make_ctl(c);
+    beat = pkt.get_beat(0);
+    tb_report::trace(port, $sformatf("control out: flags %08b limit %s sent %s tag %0d ack %0d", c.flags,
+                                     counts(c.limit), counts(c.sent), c.resync_tag, c.ack_lsn));
+    chan.wire_ctl(beat);
+    last_ctl = cycle;
+    ctl_sent++;
+    return beat;
+  endfunction
+
+  // Per-VL counts of a control beat, VL 0 first
+  static function string counts(logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] v);
+    string s = "";
+    for (int i = 0; i < NUM_DATA_VLS; i++) s = {s, $sformatf("%s%0d", i ? " " : "", v[i])};
+    return s;
+  endfunction
+
+  // Take one beat from the switch, sent at the given cycle of its pins
+  function void rx_beat(tb_beat_t beat, longint cycle);
+    check_framing(beat);
+    if (beat.start) begin
+      rx_beats.delete();
+      rx_first_cycle = cycle;
+    end else if (rx_beats.size() == 0) begin
+      return;
+    end
+    rx_beats.push_back(beat);
+    if (rx_beats.size() > MAX_PKT_BEATS) begin
+      fail($sformatf("packet longer than %0d beats", MAX_PKT_BEATS));
+      rx_beats.delete();
+      return;
+    end
+    if (beat.last) begin
+      tb_packet pkt = tb_packet::from_beats(rx_beats);
+      rx_beats.delete();
+      rx_packet(pkt, cycle);
+    end
+  endfunction
+
+  // Beat-level rules of the transmit interface
+  function void check_framing(tb_beat_t beat);
+    if (beat.start && rx_beats.size() != 0 && !allow_cut) begin
+      hdr_t cut = rx_beats[0].data[HDR_W-1:0];
+      fail($sformatf("start beat inside a packet: packet %0d (LEN %0d words) ended after %0d of %0d beats",
+                     rx_beats[0].data[95:64], cut.len, rx_beats.size(), len_beats(cut.len)));
+    end
+    if (!beat.start && rx_beats.size() == 0) fail("beat outside a packet");
+    if (!beat.last && beat.bytes != BEAT_BYTES)
+      fail($sformatf("%0d bytes on a beat before the last", beat.bytes));
+    if (beat.last && (beat.bytes < 4 || beat.bytes > BEAT_BYTES || beat.bytes % 4 != 0)) begin
+      fail($sformatf("%0d bytes on a last beat", beat.bytes));
+    end
+  endfunction
+
+  // Check and use one packet from the switch
+  function void rx_packet(tb_packet pkt, longint cycle);
+    bit [31:0] crc = pkt.calc_crc();
+    bit stomped;
+    if (pkt.num_bytes < MIN_PKT_BYTES) begin
+      fail($sformatf("runt of %0d bytes", pkt.num_bytes));
+      return;
+    end
+    if (pkt.stored_crc() == crc) begin
+      stomped = 1'b0;
+    end else if (pkt.stored_crc() == (crc ^ CRC_STOMP)) begin
+      stomped = 1'b1;
+    end else begin
+      fail($sformatf(
+           "bad CRC %08h (expected %08h) on a %0d-byte packet, header %h",
+           pkt.stored_crc(),
+           crc,
+           pkt.num_bytes,
+           pkt.hdr
+           ));
+      return;
+    end
+    if (pkt.is_ctl()) begin
+      if (stomped) fail("control beat with a stomped CRC");
+      else rx_ctl(pkt, cycle);
+    end else begin
+      rx_data(pkt, stomped, cycle);
+    end
+  endfunction
+
+  // Link control beat from the switch
+  function void rx_ctl(tb_packet pkt, longint cycle);
+    ctl_t c = pkt.get_ctl();
+    hdr_t expect_hdr = '0;
+    bit [BEAT_W-1:0] rest = pkt.beat[0];
+    expect_hdr.kind = KIND_CTL;
+    expect_hdr.len = LEN_W'(CTL_BYTES / 4);
+    rest[CTL_OFFSET+:$bits(ctl_t)] = '0;
+    rest[HDR_W-1:0] = '0;
+    rest[8*(CTL_BYTES-4)+:32] = '0;
+    if (pkt.num_bytes != CTL_BYTES) fail($sformatf("control beat of %0d bytes", pkt.num_bytes));
+    if (pkt.hdr != expect_hdr) fail($sformatf("control beat header %h", pkt.hdr));
+    if (rest[8*CTL_BYTES-1:0] != '0 || c.flags.rsvd != '0)
+      fail("control beat with nonzero reserved bits");
+    ctl_rcvd++;
+    tb_report::trace(port, $sformatf("control in: flags %08b limit %s sent %s tag %0d ack %0d nak %0d", c.flags,
+                                     counts(c.limit), counts(c.sent), c.resync_tag, c.ack_lsn, c.nak_lsn));
+
+    // Check the spacing of the partner's control beats
+    if (state == HOST_ACTIVE && last_ctl_rx >= 0 && cycle - last_ctl_rx > max_ctl_gap) begin
+      max_ctl_gap = cycle - last_ctl_rx;
+    end
+    last_ctl_rx = cycle;
+
+    // Flags each state may send
+    if (!c.flags.init && !c.flags.init_ack) fail("control beat with neither INIT nor INIT_ACK");
+    if (!c.flags.limit_vld) fail("control beat without LIMIT");
+    if (c.epoch != 0) fail($sformatf("control beat with EPOCH %0d", c.epoch));
+    if (retry && !c.flags.init && !c.flags.ack_vld) fail("active control beat without ACK with retry");
+    if (c.flags.nak_vld && (!c.flags.ack_vld || c.nak_lsn != c.ack_lsn)) fail("NAK without a matching ACK");
+    if (c.flags.init && (c.flags.resync_vld || c.flags.ack_vld || c.flags.nak_vld)) begin
+      fail("control beat flagged INIT with RESYNC, ACK or NAK");
+    end
+    if (!c.flags.init && !c.flags.resync_vld) fail("active control beat without RESYNC");
+    if (!retry && (c.flags.ack_vld || c.flags.nak_vld)) fail("ACK or NAK without retry");
+
+    // Move through the handshake
+    case (state)
+      HOST_INIT: begin
+        if (c.flags.init) begin
+          take_limits(c);
+          if (c.flags.init_ack) go_active(cycle);
+          else enter(HOST_CONFIRM);
+        end
+      end
+      HOST_CONFIRM: begin
+        if (c.flags.init) take_limits(c);
+        if (c.flags.init_ack) go_active(cycle);
+        if (!c.flags.init) apply(c, cycle);
+      end
+      HOST_ACTIVE: begin
+        if (!c.flags.init) begin
+          apply(c, cycle);
+        end else if (c.flags.init_ack) begin
+          take_limits(c);
+          last_ctl = -1_000_000;
+        end else begin
+          tb_report::note($sformatf("host %0d: partner restarted its link", port));
+          restarts++;
+          restart_state(cycle);
+          sb.allow_loss_from(port);
+          if (hold_after_restart) hold_tx = 1'b1;
+          take_limits(c);
+          enter(HOST_CONFIRM);
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void enter(host_state_e next);
+    state = next;
+    last_ctl = -1_000_000;
+  endfunction
+
+  function void go_active(longint cycle);
+    enter(HOST_ACTIVE);
+    active_cycle = cycle;
+  endfunction
+
+  // Limits of an INIT or confirm beat replace the old ones
+  function void take_limits(ctl_t c);
+    foreach (limit[v]) limit[v] = c.limit[v];
+  endfunction
+
+  // Limits, resynchronization, ACK and NAK of an active partner
+  function void apply(ctl_t c, longint cycle);
+    partner_active = 1'b1;
+    foreach (limit[v]) begin
+      bit [11:0] step = c.limit[v] - limit[v];
+      if (step[11]) fail($sformatf("credit limit of vl %0d moved back from %0d to %0d", v, limit[v], c.limit[v]));
+      else limit[v] = c.limit[v];
+    end
+    if (c.flags.resync_vld && (!retry || c.resync_tag == exp_lsn)) begin
+      foreach (rx_blocks[v]) begin
+        bit [11:0] diff = c.sent[v] - 12'(rx_blocks[v]);
+        rx_blocks[v] += diff[11] ? longint'(diff) - 4096 : longint'(diff);
+        if (!withhold[v]) limit_now[v] = rx_blocks[v] + grant[v];
+      end
+    end
+    if (retry && c.flags.ack_vld) take_ack(c.ack_lsn, cycle);
+    if (retry && c.flags.nak_vld) begin
+      take_ack(c.nak_lsn, cycle);
+      replay_wanted = 1'b1;
+    end
+  endfunction
+
+  // Free replay copies before an LSN
+  function void take_ack(bit [11:0] lsn, longint cycle);
+    bit [11:0] span;
+    if (replay_q.size() == 0) return;
+    span = lsn - replay_q[0].hdr.lsn;
+    if (int'(span) > replay_q.size()) begin
+      fail($sformatf("ACK or NAK of LSN %0d outside the %0d outstanding packets from LSN %0d", lsn,
+                     replay_q.size(), replay_q[0].hdr.lsn));
+      return;
+    end
+    for (int i = 0; i < int'(span); i++) begin
+      void'(replay_q.pop_front());
+      if (replay_pos > 0) replay_pos--;
+      last_ack_cycle = cycle;
+    end
+  endfunction
+
+  // Data packet from the switch
+  function void rx_data(tb_packet pkt, bit stomped, longint cycle);
+    int l = vl_lane(pkt.hdr.vl);
+    int credits = pkt.credits();
+    if (state != HOST_ACTIVE) begin
+      fail($sformatf("data packet %0d while the link is not active", pkt.id));
+      return;
+    end
+    if (!partner_active) fail($sformatf("data packet %0d before the partner's first active control beat", pkt.id));
+    if (pkt.hdr.vl >= NUM_DATA_VLS && pkt.hdr.vl != MGMT_VL)
+      fail($sformatf("data packet on vl %0d", pkt.hdr.vl));
+    if (!stomped && int'(pkt.hdr.len) * 4 != pkt.num_bytes) begin
+      fail($sformatf("LEN %0d words on a packet of %0d bytes", pkt.hdr.len, pkt.num_bytes));
+    end
+    if (stomped && pkt.num_beats() > int'(len_beats(pkt.hdr.len))) begin
+      fail($sformatf("stomped packet of %0d beats, more than its LEN %0d words allows", pkt.num_beats(), pkt.hdr.len));
+    end
+
+    // Accept in sequence
+    if (retry) begin
+      if (pkt.hdr.lsn != exp_lsn) begin
+        bit [11:0] ahead = pkt.hdr.lsn - exp_lsn;
+        if (!ahead[11] && (!nak_state || cycle - last_nak >= ctl_interval)) begin
+          nak_state = 1'b1;
+          nak_due = 1'b1;
+        end
+        dup_dropped++;
+        if (dup_dropped <= 3) begin
+          tb_report::note($sformatf("host %0d: dropped packet %0d out of sequence, LSN %0d where %0d was expected",
+                                    port, pkt.id, pkt.hdr.lsn, exp_lsn));
+        end
+        return;
+      end
+      exp_lsn++;
+      nak_state = 1'b0;
+    end else if (pkt.hdr.lsn != 0) begin
+      fail($sformatf("LSN %0d without retry", pkt.hdr.lsn));
+    end
+
+    // Count blocks against the limit this host advertised
+    if (l < NUM_DATA_VLS) begin
+      rx_blocks[l] += credits;
+      raw_blocks[l] += credits;
+      if (raw_blocks[l] > adv_limit[l]) begin
+        fail($sformatf(
+             "vl %0d received %0d blocks, beyond the limit %0d advertised",
+             l,
+             raw_blocks[l],
+             adv_limit[l]
+             ));
+      end
+      if (!withhold[l]) limit_now[l] = rx_blocks[l] + grant[l];
+    end
+    data_rcvd++;
+    tb_report::trace(port, $sformatf("data in: packet %0d, %0d bytes, vl %0d, lsn %0d%s", pkt.id, pkt.num_bytes,
+                                     pkt.hdr.vl, pkt.hdr.lsn, stomped ? ", stomped" : ""));
+    sb.note_delivered(port, pkt, stomped, rx_first_cycle);
+  endfunction
+
+  // Stop returning credit on a VL, or give it back
+  function void set_withhold(int vl, bit value);
+    withhold[vl] = value;
+    if (!value) limit_now[vl] = rx_blocks[vl] + grant[vl];
+  endfunction
+
+  // Credit the switch should show once the last control beat has arrived
+  function int expected_credit(int vl);
+    return int'(last_limit_sent[vl] - 12'(raw_blocks[vl]));
+  endfunction
+endclass

@@ -1,0 +1,174 @@
+// Transaction-level reference model of forwarding
+class tb_entry_log;
+  longint     cycle[$];
+  fwd_entry_t entry[$];
+
+  function new();
+    cycle.push_back(-1);
+    entry.push_back('0);
+  endfunction
+endclass
+
+class tb_ref_model;
+  int                num_ports;
+  bit                adaptive_en;
+  bit                retry_en;
+  int                adaptive_bits;
+  tb_entry_log       table_log[int];
+  bit          [3:0] sl2vl          [MAX_PORTS] [16];
+  bit          [7:0] vl_enable      [MAX_PORTS];
+  bit                out_up         [MAX_PORTS];
+
+  // A lookup sees the new entry from this many cycles after the write
+  localparam int TABLE_SETTLE = 8;
+
+  function new(int num_ports, bit adaptive_en, bit retry_en);
+    this.num_ports = num_ports;
+    this.adaptive_en = adaptive_en;
+    this.retry_en = retry_en;
+    reset();
+  endfunction
+
+  // Reset values of the switch
+  function void reset(longint cycle = -1);
+    adaptive_bits = 0;
+    foreach (sl2vl[p, s]) sl2vl[p][s] = 4'(s % NUM_DATA_VLS);
+    foreach (vl_enable[p]) vl_enable[p] = 8'hFF;
+    foreach (out_up[p]) out_up[p] = 1'b0;
+    foreach (table_log[i]) record_entry(i, '0, cycle);
+  endfunction
+
+  // Effective A
+  function int eff_bits();
+    return adaptive_en ? adaptive_bits : 0;
+  endfunction
+
+  function void record_entry(int index, fwd_entry_t value, longint cycle);
+    if (!table_log.exists(index)) table_log[index] = new();
+    table_log[index].cycle.push_back(cycle);
+    table_log[index].entry.push_back(value);
+  endfunction
+
+  function fwd_entry_t current_entry(int index);
+    if (!table_log.exists(index)) return '0;
+    return table_log[index].entry[$];
+  endfunction
+
+  // Values a lookup of a packet arriving at cycle t may see: the entry as it
+  // was TABLE_SETTLE cycles before, and every later write up to TABLE_SETTLE
+  // cycles after the arrival and before now
+  function void entry_choices(int index, longint t, longint now, ref fwd_entry_t choices[$]);
+    tb_entry_log log;
+    int first = 0;
+    choices.delete();
+    if (!table_log.exists(index)) begin
+      choices.push_back('0);
+      return;
+    end
+    log = table_log[index];
+    for (int i = 0; i < log.cycle.size(); i++) begin
+      if (log.cycle[i] <= t - TABLE_SETTLE) first = i;
+    end
+    for (int i = first; i < log.cycle.size(); i++) begin
+      if (i == first || (log.cycle[i] <= now && log.cycle[i] <= t + TABLE_SETTLE))
+        choices.push_back(log.entry[i]);
+    end
+  endfunction
+
+  function bit [LID_W-1:0] block_of(bit [LID_W-1:0] dlid);
+    return dlid & ~LID_W'((1 << eff_bits()) - 1);
+  endfunction
+
+  function bit is_adaptive(hdr_t hdr);
+    if (hdr.vl == MGMT_VL || int'(hdr.dlid) >= FWD_ENTRIES) return 1'b0;
+    return (eff_bits() > 0) && ((int'(hdr.dlid) & ((1 << eff_bits()) - 1)) != 0);
+  endfunction
+
+  // Reason a candidate is removed, or DISC_NONE when it stays
+  function disc_e check_candidate(hdr_t hdr, fwd_entry_t e, output int vl);
+    bit mgmt = (hdr.vl == MGMT_VL);
+    vl = -1;
+    if (!e.valid) return DISC_INVALID;
+    if (int'(e.port) == num_ports) begin
+      if (!mgmt) return DISC_LOCAL_DATA;
+      vl = MGMT_VL;
+      return DISC_NONE;
+    end
+    if (int'(e.port) > num_ports) return DISC_INVALID;
+    if (!out_up[e.port]) return DISC_DOWN;
+    if (mgmt) begin
+      vl = MGMT_VL;
+      return DISC_NONE;
+    end
+    vl = sl2vl[e.port][hdr.sl];
+    if (vl >= NUM_DATA_VLS || !vl_enable[e.port][vl]) return DISC_DOWN;
+    return DISC_NONE;
+  endfunction
+
+  // Predict the outcome of a packet that arrived at cycle t
+  function tb_expect predict(tb_packet pkt, longint t, longint now);
+    tb_expect x = new();
+    hdr_t hdr = pkt.hdr;
+    int num_cand;
+    fwd_entry_t choices[NUM_CAND][$];
+    int pick[NUM_CAND];
+    bit done;
+
+    x.adaptive = is_adaptive(hdr);
+    x.block = block_of(hdr.dlid);
+
+    // Check the header
+    if ((hdr.vl >= NUM_DATA_VLS && hdr.vl != MGMT_VL) || hdr.len < 16 || hdr.len > 1040 ||
+        (hdr.vl == MGMT_VL && hdr.len > 64)) begin
+      x.disc[DISC_BAD_HDR] = 1'b1;
+      return x;
+    end
+    if (int'(hdr.dlid) >= FWD_ENTRIES) begin
+      x.disc[DISC_NO_ROUTE] = 1'b1;
+      return x;
+    end
+
+    // Read the candidates' possible entries
+    num_cand = x.adaptive ? (1 << eff_bits()) : 1;
+    for (int k = 0; k < num_cand; k++) begin
+      int index = x.adaptive ? int'(x.block) + k : int'(hdr.dlid);
+      entry_choices(index, t, now, choices[k]);
+      pick[k] = 0;
+    end
+
+    // Walk every combination of entry values
+    done = 1'b0;
+    while (!done) begin
+      bit [MAX_PORTS:0] alive = '0;
+      disc_e first_reason = DISC_NONE;
+      for (int k = 0; k < num_cand; k++) begin
+        int vl;
+        fwd_entry_t e = choices[k][pick[k]];
+        disc_e r = check_candidate(hdr, e, vl);
+        if (r == DISC_NONE) begin
+          alive[e.port] = 1'b1;
+          x.out_vl[e.port] = vl;
+        end else if (k == 0) begin
+          first_reason = r;
+        end
+
+        // A local candidate of a data packet discards the whole packet
+        if (r == DISC_LOCAL_DATA) x.disc[DISC_LOCAL_DATA] = 1'b1;
+      end
+      if (alive == '0) x.disc[first_reason] = 1'b1;
+      x.legal |= alive;
+
+      // Step to the next combination
+      done = 1'b1;
+      for (int k = 0; k < num_cand; k++) begin
+        if (pick[k] + 1 < choices[k].size()) begin
+          pick[k]++;
+          done = 1'b0;
+          break;
+        end
+        pick[k] = 0;
+      end
+    end
+    return x;
+  endfunction
+endclass

@@ -1,0 +1,258 @@
+// Scoreboard for delivery, order and discards
+class tb_scoreboard;
+  tb_ref_model model;
+  int          num_ports;
+  int          errors;
+
+  // Packets injected and not yet delivered, by identifier
+  tb_packet    pending[int unsigned];
+  bit          may_lose[int unsigned];
+
+  // Order state: sequence per input, VL and block, and the newest
+  // deterministic packet seen per input, VL, block and output
+  int unsigned order_next[longint];
+  int unsigned det_newest[longint];
+
+  // Receive faults put on each input, by fault kind
+  int          faults                 [MAX_PORTS] [  fault_e];
+  int          stray_beats            [MAX_PORTS];
+
+  // Totals
+  int          injected               [MAX_PORTS];
+  int          delivered              [MAX_PORTS];
+  int          delivered_vl           [MAX_PORTS] [NUM_LANES];
+  int          delivered_from_vl      [MAX_PORTS] [NUM_LANES];
+  int          injected_vl            [MAX_PORTS] [NUM_LANES];
+  int          stomped_rx             [MAX_PORTS];
+  longint      bytes_out              [MAX_PORTS];
+  int          total_delivered;
+  int          adaptive_delivered;
+  int          adaptive_moved;
+  int          total_injected;
+  bit          quiet;
+
+  function new(tb_ref_model model, int num_ports);
+    this.model = model;
+    this.num_ports = num_ports;
+    errors = 0;
+    quiet = 1'b0;
+    clear_totals();
+  endfunction
+
+  function void clear_totals();
+    foreach (injected[p]) begin
+      injected[p] = 0;
+      delivered[p] = 0;
+      stomped_rx[p] = 0;
+      bytes_out[p] = 0;
+      stray_beats[p] = 0;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        delivered_vl[p][l] = 0;
+        delivered_from_vl[p][l] = 0;
+        injected_vl[p][l] = 0;
+      end
+    end
+    foreach (faults[p]) faults[p].delete();
+    total_delivered = 0;
+    adaptive_delivered = 0;
+    adaptive_moved = 0;
+    total_injected  = 0;
+  endfunction
+
+  function void fail(string msg);
+    errors++;
+    tb_report::fail(msg);
+  endfunction
+
+  function longint order_key(int src, int vl, int block, int out);
+    return (longint'(src) << 40) | (longint'(vl) << 32) | (longint'(block) << 8) | longint'(out + 1);
+  endfunction
+
+  // First transmission of a packet by its host
+  function void note_injected(tb_packet pkt, longint cycle);
+    longint key = order_key(pkt.src, pkt.hdr.vl, model.block_of(pkt.hdr.dlid), -1);
+    if (pending.exists(pkt.id)) fail($sformatf("%s injected twice", pkt.describe()));
+    if (!order_next.exists(key)) order_next[key] = 0;
+    pkt.order_seq = order_next[key]++;
+    pkt.tx_cycle = cycle;
+    pending[pkt.id] = pkt;
+    injected[pkt.src]++;
+    injected_vl[pkt.src][vl_lane(pkt.hdr.vl)]++;
+    total_injected++;
+  endfunction
+
+  // First beat taken by the switch
+  function void note_arrival(int unsigned id, longint cycle);
+    if (pending.exists(id) && pending[id].arrival_cycle < 0) pending[id].arrival_cycle = cycle;
+  endfunction
+
+  function void note_fault(int port, fault_e kind);
+    if (!faults[port].exists(kind)) faults[port][kind] = 0;
+    faults[port][kind]++;
+  endfunction
+
+  // Every packet in the switch may be lost from here on, as in a global reset
+  function void allow_loss_all();
+    foreach (pending[id]) may_lose[id] = 1'b1;
+  endfunction
+
+  // Packets of one input not yet taken by the switch may be lost
+  function void allow_loss_from(int src);
+    foreach (pending[id]) if (pending[id].src == src) may_lose[id] = 1'b1;
+  endfunction
+
+  // Check one packet delivered by the switch at an output
+  function void note_delivered(int port, tb_packet rx, bit stomped, longint cycle);
+    tb_packet pkt;
+    tb_expect x;
+    longint   key;
+    if (!pending.exists(rx.id)) begin
+      fail($sformatf(
+           "port %0d received packet %0d (dlid %0d, %0d bytes), which is not outstanding: duplicate or never sent",
+           port,
+           rx.id,
+           rx.hdr.dlid,
+           rx.num_bytes
+           ));
+      return;
+    end
+    pkt = pending[rx.id];
+    x   = model.predict(pkt, pkt.arrival_cycle, cycle);
+
+    // Output and VL
+    if (!x.legal[port]) begin
+      fail($sformatf("%s left on port %0d; expected %s", pkt.describe(), port, x.describe()));
+    end else if (int'(rx.hdr.vl) != x.out_vl[port]) begin
+      fail($sformatf(
+           "%s left port %0d on vl %0d; expected vl %0d",
+           pkt.describe(),
+           port,
+           rx.hdr.vl,
+           x.out_vl[port]
+           ));
+    end
+
+    // Content, or a stomp for a packet the channel damaged
+    if (pkt.fault != FAULT_NONE) begin
+      if (!stomped)
+        fail($sformatf("%s with fault %s left with a good CRC", pkt.describe(), pkt.fault.name()));
+      stomped_rx[pkt.src]++;
+    end else if (stomped) begin
+      if (!may_lose.exists(pkt.id)) fail($sformatf("%s left with a stomped CRC", pkt.describe()));
+      stomped_rx[pkt.src]++;
+    end else begin
+      compare(pkt, rx, port);
+    end
+
+    // Deterministic order per input, VL and destination block at this output
+    key = order_key(pkt.src, pkt.hdr.vl, x.block, port);
+    if (det_newest.exists(key) && det_newest[key] > pkt.order_seq) begin
+      fail($sformatf(
+           "%s (order %0d) left port %0d after deterministic packet order %0d of its input, vl and block",
+           pkt.describe(),
+           pkt.order_seq,
+           port,
+           det_newest[key]
+           ));
+    end
+    if (!x.adaptive && (!det_newest.exists(key) || det_newest[key] < pkt.order_seq)) begin
+      det_newest[key] = pkt.order_seq;
+    end
+
+    // Cover adaptive packets that left on another entry than the block's first
+    if (x.adaptive) begin
+      fwd_entry_t first = model.current_entry(int'(x.block));
+      adaptive_delivered++;
+      if (int'(first.port) != port) adaptive_moved++;
+    end
+
+    pkt.rx_port  = port;
+    pkt.rx_cycle = cycle;
+    pending.delete(pkt.id);
+    if (may_lose.exists(pkt.id)) may_lose.delete(pkt.id);
+    delivered[port]++;
+    delivered_vl[port][vl_lane(rx.hdr.vl)]++;
+    delivered_from_vl[pkt.src][vl_lane(pkt.hdr.vl)]++;
+    bytes_out[port] += rx.num_bytes;
+    total_delivered++;
+  endfunction
+
+  // Compare everything the switch must not change
+  function void compare(tb_packet pkt, tb_packet rx, int port);
+    hdr_t a = pkt.hdr;
+    hdr_t b = rx.hdr;
+    int   last;
+    if (rx.num_bytes != pkt.num_bytes) begin
+      fail($sformatf("%s arrived at port %0d with %0d bytes", pkt.describe(), port, rx.num_bytes));
+      return;
+    end
+    if (a.kind != b.kind || a.sl != b.sl || a.len != b.len || a.dlid != b.dlid || a.slid != b.slid) begin
+      fail($sformatf("%s arrived at port %0d with header %h, sent %h", pkt.describe(), port, b, a));
+    end
+    last = pkt.num_bytes - 5;
+    for (int k = HDR_W / 8; k <= last; k++) begin
+      if (rx.get_byte(k) != pkt.get_byte(k)) begin
+        fail($sformatf(
+             "%s arrived at port %0d with byte %0d = %02h, sent %02h",
+             pkt.describe(),
+             port,
+             k,
+             rx.get_byte(
+                 k
+             ),
+             pkt.get_byte(
+                 k
+             )
+             ));
+        return;
+      end
+    end
+  endfunction
+
+  // Expected discard counts of every packet still outstanding
+  // A packet with one sure reason adds to exact. A packet with several
+  // possible reasons adds to slack for each of them and to vague once, and a
+  // packet that may be lost adds to slack for every reason and to lossy.
+  function void expected_discards(longint now, ref int exact[MAX_PORTS][NUM_DISC],
+                                  ref int slack[MAX_PORTS][NUM_DISC], ref int vague[MAX_PORTS],
+                                  ref int lossy[MAX_PORTS]);
+    foreach (exact[p, r]) begin
+      exact[p][r] = 0;
+      slack[p][r] = 0;
+    end
+    foreach (vague[p]) begin
+      vague[p] = 0;
+      lossy[p] = 0;
+    end
+    foreach (pending[id]) begin
+      tb_packet pkt = pending[id];
+      tb_expect x;
+      int reason;
+      if (may_lose.exists(id)) begin
+        for (int r = 1; r < NUM_DISC; r++) slack[pkt.src][r]++;
+        lossy[pkt.src]++;
+        continue;
+      end
+      if (pkt.arrival_cycle < 0) begin
+        fail($sformatf("%s was sent but never reached the switch", pkt.describe()));
+        continue;
+      end
+      if (pkt.fault != FAULT_NONE) begin
+        exact[pkt.src][DISC_BAD_PKT]++;
+        continue;
+      end
+      x = model.predict(pkt, pkt.arrival_cycle, now);
+      if (x.must_deliver()) begin
+        fail($sformatf("%s lost; expected %s", pkt.describe(), x.describe()));
+        continue;
+      end
+      reason = x.sure_reason();
+      if (reason > 0) begin
+        exact[pkt.src][reason]++;
+      end else begin
+        for (int r = 1; r < NUM_DISC; r++) if (x.disc[r]) slack[pkt.src][r]++;
+        vague[pkt.src]++;
+      end
+    end
+  endfunction
+endclass

@@ -1,0 +1,192 @@
+// Switch top-level testbench
+module tb_switch #(
+    parameter int NUM_PORTS   = 8,
+    parameter bit ADAPTIVE_EN = 1,
+    parameter bit RETRY_EN    = 1
+);
+  import iw_pkg::*;
+  import tb_switch_pkg::*;
+
+  localparam time HALF_PERIOD = 1111ps;
+
+  logic clk;
+  logic [NUM_PORTS-1:0] rx_valid;
+  logic [NUM_PORTS-1:0] rx_start;
+  logic [NUM_PORTS-1:0] rx_end;
+  logic [NUM_PORTS-1:0][BYTES_W-1:0] rx_bytes;
+  logic [NUM_PORTS-1:0][BEAT_W-1:0] rx_data;
+  logic [NUM_PORTS-1:0] link_up;
+  logic [NUM_PORTS-1:0] tx_valid;
+  logic [NUM_PORTS-1:0] tx_start;
+  logic [NUM_PORTS-1:0] tx_end;
+  logic [NUM_PORTS-1:0][BYTES_W-1:0] tx_bytes;
+  logic [NUM_PORTS-1:0][BEAT_W-1:0] tx_data;
+  logic [NUM_PORTS-1:0] tx_ready;
+
+  tb_apb_if apb_if (.clk(clk));
+  tb_port_if port_if[NUM_PORTS] (.clk(clk));
+  virtual tb_port_if port_vif[NUM_PORTS];
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  // Switch under test
+  iw_switch #(
+      .NUM_PORTS  (NUM_PORTS),
+      .ADAPTIVE_EN(ADAPTIVE_EN),
+      .RETRY_EN   (RETRY_EN)
+  ) dut (
+      .i_clk     (clk),
+      .i_rst_n   (apb_if.rst_n),
+      .i_rx_valid(rx_valid),
+      .i_rx_start(rx_start),
+      .i_rx_end  (rx_end),
+      .i_rx_bytes(rx_bytes),
+      .i_rx_data (rx_data),
+      .i_link_up (link_up),
+      .o_tx_valid(tx_valid),
+      .o_tx_start(tx_start),
+      .o_tx_end  (tx_end),
+      .o_tx_bytes(tx_bytes),
+      .o_tx_data (tx_data),
+      .i_tx_ready(tx_ready),
+      .i_psel    (apb_if.psel),
+      .i_penable (apb_if.penable),
+      .i_pwrite  (apb_if.pwrite),
+      .i_paddr   (apb_if.paddr),
+      .i_pwdata  (apb_if.pwdata),
+      .o_prdata  (apb_if.prdata),
+      .o_pready  (apb_if.pready),
+      .o_pslverr (apb_if.pslverr),
+      .o_irq     (apb_if.irq)
+  );
+
+  // Port pins to their interfaces
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    assign rx_valid[p] = port_if[p].rx_valid;
+    assign rx_start[p] = port_if[p].rx_start;
+    assign rx_end[p] = port_if[p].rx_end;
+    assign rx_bytes[p] = port_if[p].rx_bytes;
+    assign rx_data[p] = port_if[p].rx_data;
+    assign link_up[p] = port_if[p].link_up;
+    assign tx_ready[p] = port_if[p].tx_ready;
+    assign port_if[p].tx_valid = tx_valid[p];
+    assign port_if[p].tx_start = tx_start[p];
+    assign port_if[p].tx_end = tx_end[p];
+    assign port_if[p].tx_bytes = tx_bytes[p];
+    assign port_if[p].tx_data = tx_data[p];
+  end
+
+  // Hand the interfaces to the classes
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_vif
+    initial port_vif[p] = port_if[p];
+  end
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (tb_report::cycle_limit > 0 && apb_if.cycle > tb_report::cycle_limit) begin
+      $fatal(1, "watchdog: test ran past %0d cycles", tb_report::cycle_limit);
+    end
+  end
+
+  // Transmit rule: the outputs hold while the PCS is not ready
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_tx_check
+    logic held;
+    logic [BEAT_W+BYTES_W+1:0] last_beat;
+    always @(posedge clk) begin
+      if (!apb_if.rst_n) begin
+        held <= 1'b0;
+      end else begin
+        if (held && (tx_valid[p] !== 1'b1 || {tx_start[p], tx_end[p], tx_bytes[p], tx_data[p]} !== last_beat)) begin
+          tb_report::fail($sformatf("port %0d changed its offered beat while i_tx_ready was low", p
+                          ));
+        end
+        held <= (tx_valid[p] === 1'b1) && (tx_ready[p] !== 1'b1);
+        last_beat <= {tx_start[p], tx_end[p], tx_bytes[p], tx_data[p]};
+      end
+    end
+  end
+
+  // Run the test named by +test
+  initial begin
+    string name;
+    int unsigned seed;
+    int host_retry;
+    tb_env env;
+    tb_test test;
+    if (!$value$plusargs("test=%s", name)) name = "single_packet";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("trace=%d", tb_report::trace_port)) tb_report::trace_port = -1;
+    if (!$value$plusargs("max_errors=%d", tb_report::max_errors)) tb_report::max_errors = 20;
+    process::self().srandom(seed);
+    $display("tb_switch: test %s, seed %0d, %0d ports, adaptive %0d, retry %0d", name, seed,
+             NUM_PORTS, ADAPTIVE_EN, RETRY_EN);
+    #2ps;
+    env = new(NUM_PORTS, ADAPTIVE_EN, RETRY_EN, apb_if);
+    foreach (port_vif[p]) env.set_port_if(p, port_vif[p]);
+
+    // Run the hosts without retry on a retry build when asked
+    if ($value$plusargs("host_retry=%d", host_retry)) begin
+      foreach (env.host[p]) env.host[p].retry = (host_retry != 0);
+      $display("tb_switch: hosts run with retry %0d", host_retry);
+    end
+    case (name)
+      "single_packet": begin
+        automatic tb_test_single_packet t = new(name, env);
+        test = t;
+      end
+      "random_mixed": begin
+        automatic tb_test_random_mixed t = new(name, env);
+        test = t;
+      end
+      "single_beat": begin
+        automatic tb_test_single_beat t = new(name, env);
+        test = t;
+      end
+      "rx_errors": begin
+        automatic tb_test_rx_errors t = new(name, env);
+        test = t;
+      end
+      "no_route": begin
+        automatic tb_test_no_route t = new(name, env);
+        test = t;
+      end
+      "vl_blocked": begin
+        automatic tb_test_vl_blocked t = new(name, env);
+        test = t;
+      end
+      "vl_burst": begin
+        automatic tb_test_vl_burst t = new(name, env);
+        test = t;
+      end
+      "table_rewrite": begin
+        automatic tb_test_table_rewrite t = new(name, env);
+        test = t;
+      end
+      "reset_traffic": begin
+        automatic tb_test_reset_traffic t = new(name, env);
+        test = t;
+      end
+      "latency": begin
+        automatic tb_test_latency t = new(name, env);
+        test = t;
+      end
+      "throughput": begin
+        automatic tb_test_throughput t = new(name, env);
+        test = t;
+      end
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+    fork
+      env.run();
+    join_none
+    test.run();
+    if (tb_report::errors != 0)
+      $fatal(1, "TEST %s FAILED with %0d errors", name, tb_report::errors);
+    $display("TEST %s PASSED", name);
+    $finish;
+  end
+endmodule

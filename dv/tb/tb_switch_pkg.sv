@@ -1,0 +1,120 @@
+// Top-level testbench classes
+package tb_switch_pkg;
+  import iw_pkg::*;
+
+  import "DPI-C" function int unsigned iw_dpi_crc32(
+    input int unsigned crc,
+    input bit [1023:0] data,
+    input int unsigned nbytes
+  );
+
+  // Beat on a link
+  typedef bit [BEAT_W-1:0] beat_data_t;
+
+  typedef struct packed {
+    bit               valid;
+    bit               start;
+    bit               last;
+    bit [BYTES_W-1:0] bytes;
+    beat_data_t       data;
+  } tb_beat_t;
+
+  // Global registers
+  localparam bit [19:0] REG_ID = 20'h00000;
+  localparam bit [19:0] REG_BUILD = 20'h00004;
+  localparam bit [19:0] REG_STATUS = 20'h00008;
+  localparam bit [19:0] REG_CFG = 20'h00010;
+  localparam bit [19:0] REG_TIME_PRESCALE = 20'h00014;
+  localparam bit [19:0] REG_HOQ_LIMIT = 20'h00018;
+  localparam bit [19:0] REG_LIFETIME = 20'h0001C;
+  localparam bit [19:0] REG_CTL_INTERVAL = 20'h00020;
+  localparam bit [19:0] REG_CTL_THRESHOLD = 20'h00024;
+  localparam bit [19:0] REG_REPLAY_TIMEOUT = 20'h00028;
+  localparam bit [19:0] REG_IRQ_STATUS = 20'h00030;
+  localparam bit [19:0] REG_IRQ_ENABLE = 20'h00034;
+  localparam bit [19:0] REG_PORT_RESET = 20'h00040;
+  localparam bit [19:0] REG_LINK_STATE_LO = 20'h00044;
+  localparam bit [19:0] REG_LINK_STATE_HI = 20'h00048;
+  localparam bit [19:0] REG_DRAIN = 20'h0004C;
+  localparam bit [19:0] REG_FATAL = 20'h00050;
+  localparam bit [19:0] REG_FT_INDEX = 20'h00100;
+  localparam bit [19:0] REG_FT_DATA = 20'h00104;
+  localparam bit [19:0] REG_CRC_LOG = 20'h00210;
+
+  localparam bit [31:0] ID_VALUE = 32'h4957_5357;
+  localparam bit [31:0] CTL_INTERVAL_RESET = 32'd256;
+
+  // Per-port registers
+  localparam bit [19:0] PORT_BASE = 20'h10000;
+  localparam bit [19:0] PORT_STRIDE = 20'h00800;
+  localparam bit [19:0] PREG_SL2VL_LO = 20'h000;
+  localparam bit [19:0] PREG_SL2VL_HI = 20'h004;
+  localparam bit [19:0] PREG_VL_ENABLE = 20'h008;
+  localparam bit [19:0] PREG_DISC_COUNT = 20'h180;
+  localparam bit [19:0] PREG_ERR_COUNT = 20'h1C0;
+  localparam bit [19:0] PREG_RX_PKTS = 20'h200;
+  localparam bit [19:0] PREG_TX_PKTS = 20'h240;
+  localparam bit [19:0] PREG_CREDIT = 20'h280;
+
+  // Receive and ECC error counters
+  typedef enum int {
+    ERR_CRC        = 0,
+    ERR_LEN        = 1,
+    ERR_RUNT       = 2,
+    ERR_GIANT      = 3,
+    ERR_FRAMING    = 4,
+    ERR_STOMP_RCVD = 5,
+    ERR_CTL_BAD    = 6,
+    ERR_ECC_SINGLE = 7,
+    ERR_ECC_DOUBLE = 8
+  } err_index_e;
+
+  localparam int NUM_ERR = 9;
+  localparam int NUM_RX_ERR = 7;
+
+  // Faults the link channel can put on a packet
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_CRC,
+    FAULT_LEN,
+    FAULT_RUNT,
+    FAULT_GIANT,
+    FAULT_FRAME_BYTES,
+    FAULT_FRAME_CUT,
+    FAULT_STOMP,
+    FAULT_CTL_CRC
+  } fault_e;
+
+  // Address of a register of port p
+  function automatic bit [19:0] port_reg(int port, bit [19:0] offset);
+    return PORT_BASE + PORT_STRIDE * 20'(port) + offset;
+  endfunction
+
+  `include "tb_report.svh"
+  `include "tb_packet.svh"
+  `include "tb_expect.svh"
+  `include "tb_ref_model.svh"
+  `include "tb_scoreboard.svh"
+  `include "tb_channel.svh"
+  `include "tb_host.svh"
+  `include "tb_traffic.svh"
+  `include "tb_random_traffic.svh"
+  `include "tb_list_traffic.svh"
+  `include "tb_apb_driver.svh"
+  `include "tb_endpoint.svh"
+  `include "tb_subnet_manager.svh"
+  `include "tb_env.svh"
+  `include "tb_test.svh"
+  `include "tb_test_single_packet.svh"
+  `include "tb_test_random_mixed.svh"
+  `include "tb_test_single_beat.svh"
+  `include "tb_test_rx_errors.svh"
+  `include "tb_test_no_route.svh"
+  `include "tb_test_vl_blocked.svh"
+  `include "tb_test_vl_burst.svh"
+  `include "tb_test_table_rewrite.svh"
+  `include "tb_test_reset_traffic.svh"
+  `include "tb_test_latency.svh"
+  `include "tb_test_throughput.svh"
+
+endpackage

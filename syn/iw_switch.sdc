@@ -1,0 +1,33 @@
+# Iwate-SW core constraints
+
+# Core clock, 450 MHz
+set clock_period 2222
+create_clock -name i_clk -period $clock_period [get_ports i_clk]
+
+# Port budget
+# A signal that crosses a port has half the cycle on each side of it, and it
+# never changes within 20 ps of the edge. The register that launches it covers
+# the 20 ps with its clock-to-output time (about 35 ps at the fast corner).
+set port_delay_max [expr {0.5 * $clock_period}]
+set port_delay_min 20
+
+# Inputs
+# The reset is synchronous and reaches the registers only through their data
+# pins, so i_rst_n is timed as data, with the same delays as every other input.
+# No asynchronous set or clear pin is left out before placement, because the
+# design has none.
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -clock i_clk -max $port_delay_max $data_inputs
+set_input_delay -clock i_clk -min $port_delay_min $data_inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
+# Outputs
+# The negative minimum makes every output hold for 20 ps after the edge. The
+# load is that of four small buffers.
+set_output_delay -clock i_clk -max $port_delay_max [all_outputs]
+set_output_delay -clock i_clk -min [expr {-$port_delay_min}] [all_outputs]
+set_load 3.9 [all_outputs]
+
+# Timing exceptions
+# None. A false path, multicycle path or delay limit added here must carry its
+# reason above it.
