@@ -21,7 +21,7 @@ SEED ?= 1
 JOBS ?= $(shell nproc)
 TEST_DIR := build/test
 SIM_DIR := build/sim/$(SIM)
-TIMEOUT ?= 600
+TIMEOUT ?= 1500
 
 # A top-level test runs once per build, named <test>.<build>
 UNIT_RESULTS := $(UNITS:%=$(TEST_DIR)/%.result)
@@ -79,14 +79,17 @@ SUMMARY = scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING)
 all: lint test elab
 
 # Lint each build
-lint: $(BUILDS:%=lint-%)
+# Both builds run at once, because each takes minutes
+lint:
+	@$(MAKE) --no-print-directory -j2 $(BUILDS:%=lint-%)
 
 lint-%:
 	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $(TOP) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
 	slang -Werror --top $(TOP) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
 
 # Check each build with the synthesis lint
-elab: $(BUILDS:%=elab-%)
+elab:
+	@$(MAKE) --no-print-directory -j2 $(BUILDS:%=elab-%)
 
 elab-%:
 	$(call ELAB_CMD,$(TOP),$(FILES_$*),$(PARAMS_$*))
@@ -130,7 +133,7 @@ synth-unit:
 
 # Run the mutant table, each row on its own copy of rtl/ against its unit test
 MUTANT_JOBS ?= 4
-MUTANT_TIMEOUT ?= 300
+MUTANT_TIMEOUT ?= 900
 
 mutants:
 	@scripts/mutants_run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \

@@ -127,9 +127,33 @@ The file holds no timing exception. One that is added must carry its reason.
 Results
 -------
 
-RESULTS
+The crossbar was synthesized alone at its full size with
+``make synth-unit UNIT=iw_xbar``.
+
+=========================== ====================================================
+Figure                      ``iw_xbar``, ``NUM_PORTS`` = 32
+=========================== ====================================================
+Timing at 2,222 ps          met
+Worst slack                 +127.7 ps (ideal clock)
+Estimated slack             +7 ps (with layout wires, clock tree and port buffers)
+Critical path               ``i_row_valid[31]`` to the column occupancy counter,
+                            14 cells
+Cells                       1,891,762, of which 448,910 registers
+Area                        292,795 um2
+Run time                    170 s wall, 4.6 GB peak memory
+=========================== ====================================================
+
+Most of the crossbar's area is its 33 staging FIFOs of 8 beats in flops and
+the two register stages of the column multiplexers.
 
 What was not run
 ----------------
 
-NOTRUN
+- The allocator (``iw_sw_alloc``) has not been timed on the sources of this
+  release. A 32-port run with its repeated modules kept did not finish within
+  the time available. An earlier revision of ``iw_vl_arb``, synthesized
+  alone, missed the clock by 117 ps on the paths from its low-priority table
+  to its ordering outputs. The module has changed since and was not run again.
+- No other unit, and not the top level, has been synthesized with this flow.
+- Nothing has been placed or routed, and no equivalence check has been run.
+- Hold timing is not checked before layout.

@@ -89,8 +89,57 @@ the mutant table.
 
 ## Measured results
 
-RESULTS
+| Figure | Requirement | Measured | Make target |
+|---|---|---|---|
+| Uncontended latency, first beat in to first beat out | at most 40 cycles | not measured yet | test written (`latency`), not run by `make test` |
+| Throughput, 32 ports, 256-byte packets, uniform, 8 VLs | every output at least 90% of 400 Gb/s | not measured yet | test written (`throughput`), not run by `make test` |
+| Crossbar alone at 450 MHz, slow corner, 32 ports | met | +127.7 ps worst slack, +7 ps with estimated layout wires | `make synth-unit UNIT=iw_xbar` |
+| Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
+| Link pipeline model | no error, no deadlock | 414,440 states, all properties hold | `make model` |
+
+Top-level tests at 8 ports pass on both builds, except the known issue below;
+unit tests of every unit pass. `make test` prints the table of every test.
 
 ## Known issues
 
-KNOWN
+Each line is a missing feature, a missed or unmeasured target, a failing test
+or a weakness found by reasoning.
+
+- Link-level retry is not built: no replay buffer, LSN assignment, ACK, NAK or
+  go-back-N replay. The default build behaves as `RETRY_EN=0` on the link, and
+  its top-level tests run the hosts without retry (`+host_retry=0`). The
+  protocol is specified and model checked.
+- The latency and throughput targets are not measured: their tests need a
+  32-port build of the testbench, which `make test` does not make yet.
+- The throughput target is expected to be missed until the allocator gives an
+  input its next start while the previous packet is still issuing and hands
+  each crossbar column to the next input in commit order. The input buffer
+  already takes two starts and prefetches, but the allocator still starts a
+  packet only after both its input and its output have finished the previous
+  one, so an output that changes source idles a few cycles per packet.
+- The adaptive spreading target (two switches joined by four links) and the
+  recovery target (HOQ limit plus 64 cycles) have no tests yet. Stranded
+  packets are counted in one step by the input buffer, but more than eight
+  distinct candidate masks queued at once fall back to one discard a cycle.
+- `reset_traffic` fails on both builds: the host treats a packet cut short by
+  the global reset as a test failure, while the specification makes it a
+  framing error at the partner. It is listed in `dv/tests/known_failing.txt`.
+- Not tested at the top level yet: management packets and the management
+  queues, link drops and failover, HOQ and lifetime limits, per-port reset,
+  ECC errors, the output VL arbitration weights, and more than one switch.
+- The allocator is not timed on this release's sources, and an earlier
+  revision of the output VL arbiter missed 450 MHz by 117 ps. No unit but the
+  crossbar has been timed, the RAM wrappers are not mapped to the PDK's
+  macros, and nothing has been placed or routed.
+- Line and branch coverage, formal proofs and the mutant runs are not in CI
+  yet. The mutant table is drawn (`dv/mutants/table.tsv`) and its rows have not
+  all been run.
+- CI runs the tests in the team simulator only. The input buffer's unit test
+  fails in Verilator on a start-to-first-beat latency check (5 cycles where 4
+  are expected), which is not yet explained.
+- A double-bit error in a next pointer or descriptor stops admission and sets
+  `FATAL`, but the buffer's walkers are not stopped, and this path is untested.
+- A stomped management packet is delivered to the management receive queue
+  like a good one, with no flag for software. A management transmit to a port
+  that never becomes active cannot be cancelled.
+- Verilator lint of one 32-port build takes about ten minutes.
