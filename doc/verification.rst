@@ -241,3 +241,38 @@ the README), so no test forces a NAK, and on the retry build the hosts expect
 LSNs that the switch does not yet send. ``+host_retry=0`` runs the hosts
 without retry on that build, so that its adaptive routing can be exercised
 until retry is built. CI uses it on the default build.
+
+Tests still to be written
+-------------------------
+
+The link protocol models found the cases below. Each becomes a directed test
+of the retry logic once retry is built. The interface specification describes
+the stimulus and the expected result of each (section Link-level retry,
+directed tests).
+
+=============================== ==================================================
+Test                            Case
+=============================== ==================================================
+``init_ignores_active``         A port in INIT ignores ACTIVE beats of the
+                                partner's previous session.
+``init_lost``                   Every INIT beat of one port is lost.
+``init_copy``                   Late INIT with INIT_ACK beats after ACTIVE.
+``quiet_time``                  A reset while both ports are in CONFIRM.
+``flush_in_flight``             A sender reset with packets in flight.
+``stomp_truncated``             A truncated packet with a stomped CRC.
+``resync_behind_drop``          RESYNC behind a packet that was not accepted.
+``bad_then_good``               A bad packet followed back to back by a good one.
+``bad_verdict_same_cycle``      A first beat in the cycle of a bad verdict.
+``ack_before_verdict``          A control beat while a packet waits for its
+                                verdict.
+``resync_after_bad``            RESYNC right behind a corrupted packet.
+``replay_mid_packet``           A NAK or timeout while a packet is on the wire.
+``room_at_commit``              Two commits against three beats of replay room.
+``nak_lost_wrap``               A NAK lost while the window spans the LSN wrap.
+=============================== ==================================================
+
+The review cases also need top-level tests that are not written yet: one flow
+of 128-byte packets at line rate, the recovery target with hundreds of queued
+packets for a downed port, management packets interleaved with data, a
+per-port reset with committed packets, and output VL arbitration weights with
+single-beat packets.

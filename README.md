@@ -117,6 +117,8 @@ or a weakness found by reasoning.
   already takes two starts and prefetches, but the allocator still starts a
   packet only after both its input and its output have finished the previous
   one, so an output that changes source idles a few cycles per packet.
+- One flow of 128-byte packets has no line-rate test yet. Express commits,
+  which let such a flow commit one packet a cycle, are built and unit tested.
 - The adaptive spreading target (two switches joined by four links) and the
   recovery target (HOQ limit plus 64 cycles) have no tests yet. Stranded
   packets are counted in one step by the input buffer, but more than eight
