@@ -25,8 +25,11 @@ endif
 # Synthesis lint with the chip rules
 # Without --no-latches the chip rules only warn of a latch. Name a clock-gate
 # wrapper in ELAB_BLACKBOX, because --no-latches refuses clock gates too.
+# Takes: top, file list, parameters, and the macro models, which are read as
+# trusted files and not judged by the chip rules.
 ELAB_BLACKBOX :=
-ELAB_CMD = $(GATESYN) lint --top $1 --rules chip --no-latches $(addprefix --blackbox ,$(ELAB_BLACKBOX)) $(addprefix -G,$3) -f $2
+ELAB_CMD = $(GATESYN) lint --top $1 --rules chip --no-latches $(addprefix --blackbox ,$(ELAB_BLACKBOX)) \
+	$(addprefix --ours ,$4) $(addprefix -G,$3) -f $2
 
 # Unit synthesis
 # Takes: top, file list, parameters (NAME=VALUE), output folder. The settings
