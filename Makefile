@@ -11,6 +11,10 @@ PARAMS_default :=
 PARAMS_base := ADAPTIVE_EN=0 RETRY_EN=0
 LINT_WAIVERS := rtl/lint.vlt
 
+# Models of the PDK's memory macros, which simulation and lint read and synthesis does not
+MODEL_FILES := rtl/macros/models.f
+MODEL_SOURCES := $(shell cat $(MODEL_FILES))
+
 # Tests
 UNIT_DIR := dv/unit
 UNITS := $(patsubst $(UNIT_DIR)/%/files.f,%,$(wildcard $(UNIT_DIR)/*/files.f))
@@ -48,6 +52,12 @@ SYN_LIBS := $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_,AO_RVT_SS_nldm_211
 	SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib)
 SYN_LEFS := $(addprefix $(PLATFORM_DIR)/lef/,asap7_tech_1x_201209.lef asap7sc7p5t_28_R_1x_220121a.lef)
 SYN_RC := $(PLATFORM_DIR)/setRC.tcl
+
+# Memory macros behind the RAM wrappers
+# Their Liberty files come after the cells', because the first file read gives the units.
+SYN_MACROS := fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64
+SYN_LIBS += $(SYN_MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
+SYN_LEFS += $(SYN_MACROS:%=$(PLATFORM_DIR)/lef/%.lef)
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # Synthesis settings
@@ -61,9 +71,11 @@ space := $(subst ,, )
 
 # Largest array built from flops, per unit
 # The crossbar keeps each staging FIFO (8 beats of 1,045 bits) in flops, past
-# the 4,096 bits above which arrays go to RAM macros.
+# the 4,096 bits above which arrays go to RAM macros, and so does the transmit
+# link layer with its beat FIFO (6 beats of 1,040 bits) in each port.
 SYN_MEMORY_BITS = $(SYN_MEMORY_BITS_$(UNIT))
 SYN_MEMORY_BITS_iw_xbar := 8360
+SYN_MEMORY_BITS_iw_port := 6240
 
 # Modules built once for all their places
 # The flat 32-port allocator was stopped past 19 GB of memory.
@@ -84,15 +96,15 @@ lint:
 	@$(MAKE) --no-print-directory -j2 $(BUILDS:%=lint-%)
 
 lint-%:
-	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $(TOP) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
-	slang -Werror --top $(TOP) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
+	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
+	slang -Werror --top $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
 
 # Check each build with the synthesis lint
 elab:
 	@$(MAKE) --no-print-directory -j2 $(BUILDS:%=elab-%)
 
 elab-%:
-	$(call ELAB_CMD,$(TOP),$(FILES_$*),$(PARAMS_$*))
+	$(call ELAB_CMD,$(TOP),$(FILES_$*),$(PARAMS_$*),$(MODEL_SOURCES))
 
 # Run every test, then the summary
 test:
@@ -117,14 +129,14 @@ $(SIM_DIR)/unit-%/build.status: FORCE
 $(SIM_DIR)/switch-%/build.status: FORCE
 	@mkdir -p $(@D)
 	@echo "building tb_switch ($* build)"
-	@$(call SIM_BUILD,$(@D),tb_switch,$(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*)) > $(@D)/build.log 2>&1; echo $$? > $@
+	@$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*)) > $(@D)/build.log 2>&1; echo $$? > $@
 
 # Run one test
 $(UNIT_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/unit-%/build.status
 	@$(RUN_TEST) $* $* $(<D) $(call SIM_RUN,$(<D),tb_$*,$(UNIT_DIR)/$*/files.f,,+seed=$(SEED))
 
 $(TOP_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/switch-$$(call build_of,$$*)/build.status
-	@$(RUN_TEST) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_switch,$(FILES_$(call build_of,$*)) $(TOP_TB_FILES),$(PARAMS_$(call build_of,$*)),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
+	@$(RUN_TEST) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_switch,$(MODEL_FILES) $(FILES_$(call build_of,$*)) $(TOP_TB_FILES),$(PARAMS_$(call build_of,$*)),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
 
 # Synthesize one unit alone, for example UNIT=iw_xbar UNIT_PARAMS=NUM_PORTS=8
 synth-unit:

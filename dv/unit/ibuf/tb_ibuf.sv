@@ -1054,13 +1054,13 @@ module tb_ibuf;
   // Flip bits of a stored cell
   task automatic flip_cell(input int cell_id, input int bit_a, input int bit_b);
     if (cell_id >= NUM_CELLS / 2) begin
-      u_dut.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_a] = !u_dut.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_a];
+      u_dut.g_bank[1].u_ram.flip_bit(cell_id - NUM_CELLS / 2, bit_a);
       if (bit_b >= 0)
-        u_dut.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_b] = !u_dut.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_b];
+        u_dut.g_bank[1].u_ram.flip_bit(cell_id - NUM_CELLS / 2, bit_b);
     end else begin
-      u_dut.g_bank[0].u_ram.mem_r[cell_id][bit_a] = !u_dut.g_bank[0].u_ram.mem_r[cell_id][bit_a];
+      u_dut.g_bank[0].u_ram.flip_bit(cell_id, bit_a);
       if (bit_b >= 0)
-        u_dut.g_bank[0].u_ram.mem_r[cell_id][bit_b] = !u_dut.g_bank[0].u_ram.mem_r[cell_id][bit_b];
+        u_dut.g_bank[0].u_ram.flip_bit(cell_id, bit_b);
     end
   endtask
 
@@ -1358,8 +1358,7 @@ module tb_ibuf;
       hold_lane = -1;
       wait_cycles(200);
       send_held(2, 96, 0, p);
-      u_dut.u_walk.u_link_ram.mem_r[head_of(p.id)][7] =
-          !u_dut.u_walk.u_link_ram.mem_r[head_of(p.id)][7];
+      u_dut.u_walk.u_link_ram.flip_bit(head_of(p.id), 7);
       exp_ecc_single++;
       hold_lane = -1;
       wait_cycles(200);
@@ -1523,14 +1522,12 @@ module tb_ibuf;
       Packet after;
       longint limit_cycle;
       int top;
-      top = $bits(u_dut.u_walk.u_link_ram.mem_r[0]) - 1;
+      top = $bits(u_dut.u_walk.u_link_ram.o_rd_data) - 1;
       set_traffic(9'h1FF, 0, 0, 0, 0, 0, 0, 0);
       set_consumer(100, 0, 0, 100, 100);
       send_held(2, 96, 0, p);
-      u_dut.u_walk.u_link_ram.mem_r[head_of(p.id)][top] =
-          !u_dut.u_walk.u_link_ram.mem_r[head_of(p.id)][top];
-      u_dut.u_walk.u_link_ram.mem_r[head_of(p.id)][top-1] =
-          !u_dut.u_walk.u_link_ram.mem_r[head_of(p.id)][top-1];
+      u_dut.u_walk.u_link_ram.flip_bit(head_of(p.id), top);
+      u_dut.u_walk.u_link_ram.flip_bit(head_of(p.id), top - 1);
       exp_fatal++;
       exp_ecc_double++;
       hold_lane = -1;

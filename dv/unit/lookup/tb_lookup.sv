@@ -192,11 +192,11 @@ module tb_lookup;
     int row;
     row = index >> 2;
     case (index & 3)
-      0: u_table.g_bank[0].u_ram.mem_r[row][bit_pos] = ~u_table.g_bank[0].u_ram.mem_r[row][bit_pos];
-      1: u_table.g_bank[1].u_ram.mem_r[row][bit_pos] = ~u_table.g_bank[1].u_ram.mem_r[row][bit_pos];
-      2: u_table.g_bank[2].u_ram.mem_r[row][bit_pos] = ~u_table.g_bank[2].u_ram.mem_r[row][bit_pos];
+      0: u_table.g_bank[0].u_ram.flip_bit(row, bit_pos);
+      1: u_table.g_bank[1].u_ram.flip_bit(row, bit_pos);
+      2: u_table.g_bank[2].u_ram.flip_bit(row, bit_pos);
       default:
-      u_table.g_bank[3].u_ram.mem_r[row][bit_pos] = ~u_table.g_bank[3].u_ram.mem_r[row][bit_pos];
+      u_table.g_bank[3].u_ram.flip_bit(row, bit_pos);
     endcase
     model_flip[index][bit_pos] = ~model_flip[index][bit_pos];
   endtask

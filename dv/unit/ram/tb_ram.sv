@@ -3,7 +3,7 @@ module tb_ram;
 
   localparam int CLOCK_HALF = 5;
   localparam longint unsigned WATCHDOG_CYCLES = 100_000;
-  localparam int CASES = 4;
+  localparam int CASES = 10;
 
   logic clk;
   logic start;
@@ -13,7 +13,7 @@ module tb_ram;
   int unsigned errors[CASES];
   int unsigned checks[CASES];
 
-  // Sizes: an odd depth and a power of two for each wrapper
+  // Sizes in flops: an odd depth and a power of two for each wrapper
   tb_ram_case #(
       .DEPTH   (20),
       .WIDTH   (16),
@@ -68,6 +68,92 @@ module tb_ram;
       .o_done  (done[3]),
       .o_errors(errors[3]),
       .o_checks(checks[3])
+  );
+
+  // Sizes on macros: several rows and columns, a part-filled last row, and
+  // entries that share a macro word two, four and eight to one
+  tb_ram_case #(
+      .DEPTH   (600),
+      .WIDTH   (300),
+      .TWO_PORT(1'b0),
+      .CASE_ID (4)
+  ) one_port_600 (
+      .i_clk   (clk),
+      .i_start (start),
+      .i_seed  (seed),
+      .o_done  (done[4]),
+      .o_errors(errors[4]),
+      .o_checks(checks[4])
+  );
+
+  tb_ram_case #(
+      .DEPTH   (300),
+      .WIDTH   (110),
+      .TWO_PORT(1'b1),
+      .CASE_ID (5)
+  ) two_port_300 (
+      .i_clk   (clk),
+      .i_start (start),
+      .i_seed  (seed),
+      .o_done  (done[5]),
+      .o_errors(errors[5]),
+      .o_checks(checks[5])
+  );
+
+  tb_ram_case #(
+      .DEPTH   (1000),
+      .WIDTH   (20),
+      .TWO_PORT(1'b1),
+      .CASE_ID (6)
+  ) two_port_1000 (
+      .i_clk   (clk),
+      .i_start (start),
+      .i_seed  (seed),
+      .o_done  (done[6]),
+      .o_errors(errors[6]),
+      .o_checks(checks[6])
+  );
+
+  tb_ram_case #(
+      .DEPTH   (700),
+      .WIDTH   (7),
+      .TWO_PORT(1'b1),
+      .CASE_ID (7)
+  ) two_port_700 (
+      .i_clk   (clk),
+      .i_start (start),
+      .i_seed  (seed),
+      .o_done  (done[7]),
+      .o_errors(errors[7]),
+      .o_checks(checks[7])
+  );
+
+  tb_ram_case #(
+      .DEPTH   (16),
+      .WIDTH   (1024),
+      .TWO_PORT(1'b1),
+      .CASE_ID (8)
+  ) two_port_16 (
+      .i_clk   (clk),
+      .i_start (start),
+      .i_seed  (seed),
+      .o_done  (done[8]),
+      .o_errors(errors[8]),
+      .o_checks(checks[8])
+  );
+
+  tb_ram_case #(
+      .DEPTH   (2000),
+      .WIDTH   (12),
+      .TWO_PORT(1'b1),
+      .CASE_ID (9)
+  ) two_port_2000 (
+      .i_clk   (clk),
+      .i_start (start),
+      .i_seed  (seed),
+      .o_done  (done[9]),
+      .o_errors(errors[9]),
+      .o_checks(checks[9])
   );
 
   // Clock

@@ -31,9 +31,10 @@ module tb_ram_case #(
   logic [ADDR_W-1:0] read_addr;
   int unsigned collisions;
   int unsigned held_over_write;
+  int unsigned flips;
 
   // Both wrappers take the same traffic; the one-port one never sees a read and a write together
-  if (TWO_PORT) begin : g_two_port
+  if (TWO_PORT) begin : g_dut
     iw_ram_1r1w #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH)
@@ -46,7 +47,11 @@ module tb_ram_case #(
         .i_rd_addr(rd_addr),
         .o_rd_data(rd_data)
     );
-  end else begin : g_one_port
+
+    task automatic flip(input int unsigned addr, input int unsigned index);
+      dut.flip_bit(addr, index);
+    endtask
+  end else begin : g_dut
     iw_ram_1rw #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH)
@@ -58,6 +63,10 @@ module tb_ram_case #(
         .i_wdata(wr_data),
         .o_rdata(rd_data)
     );
+
+    task automatic flip(input int unsigned addr, input int unsigned index);
+      dut.flip_bit(addr, index);
+    endtask
   end
 
   // Random data word
@@ -107,6 +116,7 @@ module tb_ram_case #(
     o_checks = 0;
     collisions = 0;
     held_over_write = 0;
+    flips = 0;
     expected_known = 1'b0;
     expected = '0;
     foreach (written[a]) begin
@@ -126,6 +136,20 @@ module tb_ram_case #(
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(posedge i_clk);
       check_and_update();
+
+      // Flip a stored bit now and then, away from this edge's accesses to avoid a race
+      if ($urandom_range(99) < 2) begin
+        int unsigned addr;
+        int unsigned index;
+        addr  = $urandom_range(DEPTH - 1);
+        index = $urandom_range(WIDTH - 1);
+        if (written[addr] && !(wr_en === 1'b1 && wr_addr == addr) &&
+            !(rd_en === 1'b1 && rd_addr == addr)) begin
+          g_dut.flip(addr, index);
+          model[addr][index] = ~model[addr][index];
+          flips++;
+        end
+      end
 
       // Change the traffic mix from phase to phase
       if (cycle > 0 && cycle % PHASE_CYCLES == 0) begin
@@ -148,9 +172,9 @@ module tb_ram_case #(
     wr_en <= 1'b0;
     rd_en <= 1'b0;
     $display(
-        "tb_ram: depth %0d width %0d two-port %0d: %0d checks, %0d same-address reads, %0d holds over a write, %0d errors",
-        DEPTH, WIDTH, TWO_PORT, o_checks, collisions, held_over_write, o_errors);
-    if ((TWO_PORT && collisions == 0) || held_over_write == 0) begin
+        "tb_ram: depth %0d width %0d two-port %0d: %0d checks, %0d same-address reads, %0d holds over a write, %0d flips, %0d errors",
+        DEPTH, WIDTH, TWO_PORT, o_checks, collisions, held_over_write, flips, o_errors);
+    if ((TWO_PORT && collisions == 0) || held_over_write == 0 || flips == 0) begin
       o_errors++;
       $error("ram %0dx%0d two-port %0d: stimulus missed a case", DEPTH, WIDTH, TWO_PORT);
     end
