@@ -23,8 +23,16 @@ TOP_TB_FILES ?= dv/tb/files.f
 KNOWN_FAILING := dv/tests/known_failing.txt
 SEED ?= 1
 JOBS ?= $(shell nproc)
-TEST_DIR := build/test
+TEST_DIR := build/test/$(SIM)
 SIM_DIR := build/sim/$(SIM)
+
+# Simulators that make test runs, one after the other: the default and Verilator
+# SIM on the command line narrows the run to that one simulator.
+ifeq ($(origin SIM),command line)
+TEST_SIMS ?= $(SIM)
+else
+TEST_SIMS ?= $(SIM) $(filter-out $(SIM),verilator)
+endif
 TIMEOUT ?= 1500
 
 # A top-level test runs once per build, named <test>.<build>
@@ -83,12 +91,12 @@ SYN_KEEP = $(SYN_KEEP_$(UNIT))
 SYN_KEEP_iw_sw_alloc := iw_alloc_req iw_alloc_grant iw_alloc_accept iw_vl_arb
 
 RUN_TEST = scripts/run_test $(TEST_DIR) $(TIMEOUT)
-SUMMARY = scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING)
+SUMMARY = scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING) $(SIM)
 
-.PHONY: all lint test elab synth-unit mutants model check-tools clean FORCE
+.PHONY: all lint test test-sim elab synth-unit mutants model check-tools clean FORCE
 .SECONDEXPANSION:
 
-all: lint test elab
+all: lint test elab mutants
 
 # Lint each build
 # Both builds run at once, because each takes minutes
@@ -106,8 +114,20 @@ elab:
 elab-%:
 	$(call ELAB_CMD,$(TOP),$(FILES_$*),$(PARAMS_$*),$(MODEL_SOURCES))
 
-# Run every test, then the summary
+# Run every test in each simulator, then the totals of both
 test:
+	@status=0; \
+	for sim in $(TEST_SIMS); do \
+	  $(MAKE) --no-print-directory test-sim SIM=$$sim || status=1; \
+	done; \
+	echo; \
+	for sim in $(TEST_SIMS); do \
+	  echo "SIM=$$sim: $$(tail -n 1 build/test/$$sim/totals.txt 2> /dev/null || echo 'no totals')"; \
+	done; \
+	exit $$status
+
+# Run every test in one simulator, then the summary
+test-sim:
 	@rm -f $(TEST_DIR)/*.result $(TEST_DIR)/totals.txt
 	@$(if $(wildcard dv/tb/tests.mk),,echo "dv/tb/tests.mk not found")
 	@echo "running $(words $(UNIT_RESULTS)) unit and $(words $(TOP_RESULTS)) top-level tests, $(JOBS) jobs, SIM=$(SIM)"
@@ -144,11 +164,12 @@ synth-unit:
 	@$(call SYNTH_UNIT,$(UNIT),$(SYN_FILES),$(UNIT_PARAMS),$(SYN_DIR))
 
 # Run the mutant table, each row on its own copy of rtl/ against its unit test
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(JOBS)
 MUTANT_TIMEOUT ?= 900
+MUTANT_IDS ?=
 
 mutants:
-	@scripts/mutants_run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	@scripts/mutants_run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) $(MUTANT_IDS) \
 	  --build '$(call SIM_BUILD,@WORK@,@TOP@,@FILES@)' \
 	  --run '$(call SIM_RUN,@WORK@,@TOP@,@FILES@,,+seed=$(SEED))'
 
@@ -156,9 +177,9 @@ model:
 	bash model/run.sh
 
 check-tools:
-	@for tool in verilator slang $(TEAM_TOOLS); do \
+	@for tool in verilator slang yosys yosys-abc $(TEAM_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
-	done; echo "tools found: verilator slang $(TEAM_TOOLS)"
+	done; echo "tools found: verilator slang yosys yosys-abc $(TEAM_TOOLS)"
 
 clean:
 	rm -rf build/test build/sim

@@ -212,7 +212,7 @@ To run one test by hand in Verilator, from the repository root::
 
     verilator --binary --timing --assert -Wno-fatal -LDFLAGS -lz \
         -Mdir build/tb/obj --top-module tb_switch \
-        -f rtl/iw_switch.f -f dv/tb/files.f -GNUM_PORTS=8
+        -f rtl/macros/models.f -f rtl/iw_switch.f -f dv/tb/files.f -GNUM_PORTS=8
     build/tb/obj/Vtb_switch +test=random_mixed +seed=1
 
 Add ``-GADAPTIVE_EN=0 -GRETRY_EN=0`` for the base build.
@@ -220,13 +220,55 @@ Add ``-GADAPTIVE_EN=0 -GRETRY_EN=0`` for the base build.
 What runs in CI
 ---------------
 
-The ``test`` target runs ``TOP_TESTS`` on both builds at 8 ports, each on one
-seed. The target tests in ``TOP_TESTS_32`` need a 32-port build of the
-testbench, which the ``test`` target does not make, so they do not run in CI.
-The throughput test is also the longest, with about 60,000 cycles of a full
+``.ci/run`` installs the packages it needs, checks the tools and runs
+``make -k lint test elab mutants``. The ``-k`` lets every step run and report
+even when an earlier one fails, and the run ends with the test totals of each
+simulator.
+
+==========  ===============================================================
+Target      What it runs
+==========  ===============================================================
+``lint``    Verilator ``-Wall`` and slang on the default and base builds at
+            32 ports, both builds at once
+``test``    Every unit test, and ``TOP_TESTS`` on both builds at 8 ports, in
+            the team simulator and then in Verilator
+``elab``    The synthesis lint with the chip rules on both builds
+``mutants`` The rows of the mutant table whose test is a unit test
+==========  ===============================================================
+
+Every test runs on one seed in each simulator. A test that passes in one
+simulator and fails in the other is a race in the testbench or the RTL until
+shown otherwise. Verilator starts every run from random values
+(``+verilator+rand+reset+2``), and the team simulator runs in four states, so
+a design that reads a register before its reset fails in one or the other.
+A test that fails in one simulator alone is listed in
+``dv/tests/known_failing.txt`` as ``<sim>:<test>`` with its reason.
+
+The target tests in ``TOP_TESTS_32`` need a 32-port build of the testbench,
+which the ``test`` target does not make, so they do not run in CI. The
+throughput test is also the longest, with about 60,000 cycles of a full
 32-port switch. On the default build, CI runs the hosts with
 ``+host_retry=0`` (``TOP_PLUSARGS_default`` in ``dv/tb/tests.mk``), because
 retry is not built yet. Other seeds are run by hand and not in CI.
+
+Mutants
+~~~~~~~
+
+``dv/mutants/table.tsv`` holds a fixed draw of single-line faults in the
+RTL, half in control and half in data. ``make mutants`` copies the RTL once
+per row, applies the row's one line to its copy and runs the row's unit test
+on it in the team simulator. A row passes when the test fails on its own
+checks or its cycle watchdog. A build error or a wall-clock time-out is not a
+kill, and every unit must pass unmutated first.
+
+A row whose status is ``equivalent`` is proved instead: both copies of the
+row's module are read by Yosys at the parameters the status names and
+compared by sequential equivalence from reset (ABC's ``dsec``). The row
+passes only when the proof ends with the two equivalent. At most two rows may
+be waived, each with its reason in the table. Rows whose test is
+``top-level`` do not run yet. ``make mutants MUTANT_IDS="m02 m05"`` runs some
+rows, and ``scripts/mutants_run --record`` writes the results into the
+table.
 
 Limits
 ------
