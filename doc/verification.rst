@@ -220,10 +220,12 @@ Add ``-GADAPTIVE_EN=0 -GRETRY_EN=0`` for the base build.
 What runs in CI
 ---------------
 
-``.ci/run`` installs the packages it needs, checks the tools and runs
-``make -k lint test elab mutants``. The ``-k`` lets every step run and report
-even when an earlier one fails, and the run ends with the test totals of each
-simulator.
+``.ci/run`` installs the packages it needs, checks the tools and runs the
+steps of ``make lint test elab mutants``. Lint takes about ten minutes on one
+core per build, so it runs in the background on two cores while
+``make -k test elab mutants`` takes the others, and its log is printed when
+both are done. The ``-k`` lets every step run and report even when an earlier
+one fails, and the run ends with the test totals of each simulator.
 
 ==========  ===============================================================
 Target      What it runs
