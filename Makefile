@@ -93,7 +93,7 @@ SYN_KEEP_iw_sw_alloc := iw_alloc_req iw_alloc_grant iw_alloc_accept iw_vl_arb
 RUN_TEST = scripts/run_test $(TEST_DIR) $(TIMEOUT)
 SUMMARY = scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING) $(SIM)
 
-.PHONY: all lint test test-sim elab synth-unit mutants model check-tools clean FORCE
+.PHONY: all lint test test-sim elab synth synth-unit mutants model check-tools clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab mutants
@@ -158,6 +158,26 @@ $(UNIT_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/unit-%/build.status
 $(TOP_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/switch-$$(call build_of,$$*)/build.status
 	@$(RUN_TEST) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_switch,$(MODEL_FILES) $(FILES_$(call build_of,$*)) $(TOP_TB_FILES),$(PARAMS_$(call build_of,$*)),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
 
+# Synthesize the switch unit by unit at full size
+# The flat 32-port switch does not fit in the build machine's memory.
+SYNTH_UNITS := iw_regs iw_err_mon iw_xbar iw_port iw_sw_alloc
+
+synth:
+	@status=0; \
+	for unit in $(SYNTH_UNITS); do \
+	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit || { status=1; echo "synth: $$unit FAILED"; }; \
+	done; \
+	echo; \
+	for unit in $(SYNTH_UNITS); do \
+	  summary=build/syn/$$unit/summary.txt; \
+	  if [ -f $$summary ]; then \
+	    printf '%-12s %s\n' $$unit "$$(grep -h '^timing\|^worst slack\|^estimated slack' $$summary | tr -s ' ' | paste -sd ';')"; \
+	  else \
+	    printf '%-12s %s\n' $$unit 'no summary'; \
+	  fi; \
+	done; \
+	exit $$status
+
 # Synthesize one unit alone, for example UNIT=iw_xbar UNIT_PARAMS=NUM_PORTS=8
 synth-unit:
 	$(if $(UNIT),,$(error name the unit, for example make synth-unit UNIT=iw_sw_alloc))
@@ -165,7 +185,7 @@ synth-unit:
 
 # Run the mutant table, each row on its own copy of rtl/ against its unit test
 MUTANT_JOBS ?= $(JOBS)
-MUTANT_TIMEOUT ?= 900
+MUTANT_TIMEOUT ?= 2400
 MUTANT_IDS ?=
 
 mutants:

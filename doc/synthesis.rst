@@ -10,6 +10,17 @@ placed or routed yet, so every figure here is an estimate made before layout.
 Running synthesis
 -----------------
 
+``make synth`` synthesizes the whole switch at its full size of 32 ports, one
+unit after another: the registers (``iw_regs``), the error monitor
+(``iw_err_mon``), the crossbar (``iw_xbar``), one port (``iw_port``) and the
+allocator (``iw_sw_alloc``) with its repeated modules kept. The switch is not
+synthesized flat, because the allocator alone took 8.3 GB with its modules
+kept and was stopped at 19.8 GB flat, and the crossbar took 4.6 GB, so the
+32-port switch would not fit in the build machine's 24 GB. The 32 ports are
+copies of one module that differ only in their port number (``PORT``), so
+port 0 stands for all of them. The target prints the worst slack of each unit and fails when a unit
+fails.
+
 You synthesize one unit with ``make synth-unit``, naming the module in
 ``UNIT`` and, if you want other sizes, its parameters in ``UNIT_PARAMS``::
 
@@ -77,12 +88,69 @@ wire estimate. The platform's do-not-use cells are barred, as in layout
 (``*x1p*_ASAP7*``, ``*xp*_ASAP7*``, ``SDF*``, ``ICG*``). Every register keeps
 the polarity of its source, so that an equivalence check can pair registers.
 
-Two units need settings of their own, in the Makefile:
+Memory macros
+~~~~~~~~~~~~~
+
+Every RAM wrapper over 4,096 bits is built from the platform's memory
+macros, which the wrappers instantiate themselves, so synthesis finds no
+array to map. The macros' Liberty files (``lib/NLDM``) are read after the
+cells', and their LEF files with the cell LEF. Their timing is that of the
+platform's macros, which are placeholders (``fakeram``) and not a real
+memory compiler's.
+
+=================================  ===========================  ===================
+Wrapper                            Macro                        Tiling
+=================================  ===========================  ===================
+``iw_ram_1rw``                     ``fakeram7_256x256``         rows of 256 words,
+                                   (one port, no write mask)    columns of 256 bits
+``iw_ram_1r1w``, up to 64 words    ``fakeregfile_64x64``        columns of 64 bits
+``iw_ram_1r1w``, more words        ``fakeregfile_128x64``       rows of 128 words,
+                                   (one read, one write port)   columns of 64 bits
+=================================  ===========================  ===================
+
+A two-port wrapper whose entries are 32 bits or narrower packs two, four or
+eight of them into one 64-bit macro word and writes one of them under the
+macro's write mask, so that the forwarding table's 12-bit entries fill 48 of
+the 64 bits. Only the addressed row of macros is enabled, so the other rows
+keep their outputs, and a register of the row last read picks the output.
+One port uses these macros:
+
+=============================  ===============  ==============================
+Memory                         Words x bits     Macros
+=============================  ===============  ==============================
+Input buffer cells, 2 banks    512 x 1,152      2 x 10 ``fakeram7_256x256``
+Forwarding table, 4 banks      4,096 x 12       4 x 8 ``fakeregfile_128x64``
+Lane descriptors               1,024 x 110      16 ``fakeregfile_128x64``
+Lane links                     1,024 x 15       2 ``fakeregfile_128x64``
+Walk links                     1,024 x 29       4 ``fakeregfile_128x64``
+Start commands, 2 banks        512 x 15         2 x 1 ``fakeregfile_128x64``
+=============================  ===============  ==============================
+
+The registers' management receive queue (16 x 1,024 bits) takes 16
+``fakeregfile_64x64``. The whole switch thus has 640 ``fakeram7_256x256``,
+1,792 ``fakeregfile_128x64`` and 16 ``fakeregfile_64x64``.
+
+The platform gives the macros no behavior, so the models in ``rtl/macros/``
+are the team's own. They assume that a read port keeps its output until the
+next read and that a read of the word being written returns the old word, as
+the wrappers promise. Both must be checked against the memory that replaces
+the placeholders. The RAM unit test runs the wrappers at sizes that take
+several rows, columns and packed entries, and every unit test that flips
+stored bits does so through the wrappers' ``flip_bit`` task, which reaches the
+bit in whichever macro holds it.
+
+Other settings
+~~~~~~~~~~~~~~
+
+Three units need settings of their own, in the Makefile:
 
 - The crossbar keeps each staging FIFO (8 beats of 1,045 bits) in flops. That
   is past the 4,096 bits above which synthesis expects an array to be a RAM
   macro, so the limit is raised to 8,360 bits for ``iw_xbar``
   (``SYN_MEMORY_BITS_iw_xbar``).
+- The transmit link layer of each port keeps a FIFO of 6 beats of 1,040 bits
+  in flops, so the limit is raised to 6,240 bits for ``iw_port``
+  (``SYN_MEMORY_BITS_iw_port``).
 - The allocator's repeated modules (``iw_alloc_req``, ``iw_alloc_grant``,
   ``iw_alloc_accept`` and ``iw_vl_arb``) are each built once for all their
   places, and logic is not optimized across their ports
@@ -116,6 +184,15 @@ path that runs from an input to an output without a register has no time
 left under this budget. Such a path must be timed where both its ends are, in
 the synthesis of the top level.
 
+Because the switch is synthesized unit by unit, a path between two units is
+timed in two halves, each in its own unit, from a register to the boundary
+and from the boundary to a register. It counts as met when both halves meet
+under the budget. The top level (``iw_switch``) adds only the link-up gating
+between the units (an AND of the ports' init flags with ``i_link_up``, the
+fatal flags and the port resets), which no unit run times. A unit whose output is driven
+straight from a register leaves the rest of the cycle to the unit that reads
+it, so the budget is pessimistic for such a path but never optimistic.
+
 The reset is synchronous and reaches the registers only through their data
 pins, so ``i_rst_n`` is timed as data, with the same delays as every other
 input. Before placement only data pins are timed, and the design has no
@@ -127,33 +204,66 @@ The file holds no timing exception. One that is added must carry its reason.
 Results
 -------
 
-The crossbar was synthesized alone at its full size with
-``make synth-unit UNIT=iw_xbar``.
+Each unit was synthesized at its full size of 32 ports from the sources of
+this release, under the make target in the first column. The worst slack is
+that of the timing report, with an ideal clock and nets not yet buffered, and
+the estimated slack adds the wires, clock tree and buffers of layout.
 
-=========================== ====================================================
-Figure                      ``iw_xbar``, ``NUM_PORTS`` = 32
-=========================== ====================================================
-Timing at 2,222 ps          met
-Worst slack                 +127.7 ps (ideal clock)
-Estimated slack             +7 ps (with layout wires, clock tree and port buffers)
-Critical path               ``i_row_valid[31]`` to the column occupancy counter,
-                            14 cells
-Cells                       1,891,762, of which 448,910 registers
-Area                        292,795 um2
-Run time                    170 s wall, 4.6 GB peak memory
-=========================== ====================================================
+=================================  ==========  ==========  ============  ==========  =====================
+Make target                        Worst       Estimated   Cells         Area        Run time, memory
+                                   slack (ps)  slack (ps)                (um2)
+=================================  ==========  ==========  ============  ==========  =====================
+``make synth-unit UNIT=iw_port``   -1,218.3    -219        179,406       95,769      1,028 s, 1.0 GB
+=================================  ==========  ==========  ============  ==========  =====================
 
-Most of the crossbar's area is its 33 staging FIFOs of 8 beats in flops and
-the two register stages of the column multiplexers.
+The run times were taken on a shared machine with a load of 60 to 75 on 8
+cores, so only their size matters.
+
+One port
+~~~~~~~~
+
+One port misses the clock. Its 6,722 failing endpoints fall into 61 groups
+by start and end, and the worst are these:
+
+=============================================  ============================  ==========
+Start                                          End                           Slack (ps)
+=============================================  ============================  ==========
+``u_ibuf.arrival_r``                           write data of the lane        -1,218.3
+                                               descriptor macros
+``u_ibuf.arrival_r``                           write data of the lane link   -721.0
+                                               macros
+``u_lookup.s6_lkp_r``                          ``u_ibuf.u_strand.used_r``    -715.6
+``i_port_rst``                                 write data of the walk link   -558.5
+                                               macros
+``i_drain``                                    ``u_ibuf.live_r``             -531.8
+``i_cfg``                                      ``u_tx_link.u_credit``        -443.5
+``i_xb_ready``                                 ``o_rd_done``                 -385.1
+=============================================  ============================  ==========
+
+The worst path runs from ``arrival_r`` through an inverter with a fan-out
+of 32, three full adders and the SECDED encoder to the write data of the
+eight rows of descriptor macros, in one cycle. The port reset ``i_port_rst`` reaches most
+registers of the port without a register of its own, and it and
+``i_xb_ready`` reach outputs without a register, for which the budget leaves
+no time. The estimate, which buffers the large fan-outs, misses the clock by
+219 ps, on the path from ``i_cfg`` to ``o_st_pop``. These paths are known
+issues. The port holds 20 ``fakeram7_256x256`` and 56 ``fakeregfile_128x64``,
+as the table of macros above gives.
 
 What was not run
 ----------------
 
-- The allocator (``iw_sw_alloc``) has not been timed on the sources of this
-  release. A 32-port run with its repeated modules kept did not finish within
-  the time available. An earlier revision of ``iw_vl_arb``, synthesized
+- ``make synth`` has not been run whole. Of its units, only the port was
+  synthesized on the sources of this release. The registers, the monitor,
+  the crossbar and the allocator waited for the shared build machine and did
+  not run, so their worst slack at 450 MHz is not known for this release. An
+  earlier run of ``make synth-unit UNIT=iw_xbar``, on earlier sources, met the
+  clock with a worst slack of +127.7 ps and an estimated slack of +7 ps.
+- The allocator (``iw_sw_alloc``) has not been timed at 32 ports on the
+  sources of this release. An earlier revision of ``iw_vl_arb``, synthesized
   alone, missed the clock by 117 ps on the paths from its low-priority table
-  to its ordering outputs. The module has changed since and was not run again.
-- No other unit, and not the top level, has been synthesized with this flow.
+  to its ordering outputs.
+- The top level (``iw_switch``) has not been synthesized, so the link-up
+  gating between the units is not timed.
 - Nothing has been placed or routed, and no equivalence check has been run.
 - Hold timing is not checked before layout.
