@@ -13,10 +13,16 @@ module fakeregfile_128x64 (
 
   logic [63:0] mem_r[128];
 
-  // Write the bits of the mask
+  // Write only the bits of the mask
+  // Each bit is written alone, so the bits outside the mask are never written
+  // back, and a testbench flip of one of them in the same time step is kept.
   always_ff @(posedge wclk) begin
     if (wen_in) begin
-      mem_r[waddr_in] <= (wdata_in & wmask_in) | (mem_r[waddr_in] & ~wmask_in);
+      for (int b = 0; b < 64; b++) begin
+        if (wmask_in[b]) begin
+          mem_r[waddr_in][b] <= wdata_in[b];
+        end
+      end
     end
   end
 

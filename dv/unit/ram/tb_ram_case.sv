@@ -32,9 +32,13 @@ module tb_ram_case #(
   int unsigned collisions;
   int unsigned held_over_write;
   int unsigned flips;
+  int unsigned flip_addr;
+  int unsigned flip_index;
+  event flip_req;
+  event flip_done;
 
   // Both wrappers take the same traffic; the one-port one never sees a read and a write together
-  if (TWO_PORT) begin : g_dut
+  if (TWO_PORT) begin : g_two_port
     iw_ram_1r1w #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH)
@@ -48,10 +52,11 @@ module tb_ram_case #(
         .o_rd_data(rd_data)
     );
 
-    task automatic flip(input int unsigned addr, input int unsigned index);
-      dut.flip_bit(addr, index);
-    endtask
-  end else begin : g_dut
+    always @(flip_req) begin
+      dut.flip_bit(flip_addr, flip_index);
+      ->flip_done;
+    end
+  end else begin : g_one_port
     iw_ram_1rw #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH)
@@ -64,9 +69,10 @@ module tb_ram_case #(
         .o_rdata(rd_data)
     );
 
-    task automatic flip(input int unsigned addr, input int unsigned index);
-      dut.flip_bit(addr, index);
-    endtask
+    always @(flip_req) begin
+      dut.flip_bit(flip_addr, flip_index);
+      ->flip_done;
+    end
   end
 
   // Random data word
@@ -145,7 +151,10 @@ module tb_ram_case #(
         index = $urandom_range(WIDTH - 1);
         if (written[addr] && !(wr_en === 1'b1 && wr_addr == addr) &&
             !(rd_en === 1'b1 && rd_addr == addr)) begin
-          g_dut.flip(addr, index);
+          flip_addr  = addr;
+          flip_index = index;
+          ->flip_req;
+          @(flip_done);
           model[addr][index] = ~model[addr][index];
           flips++;
         end
