@@ -272,6 +272,14 @@ be waived, each with its reason in the table. Rows whose test is
 rows, and ``scripts/mutants_run --record`` writes the results into the
 table.
 
+Of the 30 rows, 28 are in CI scope. In the last run of ``make mutants``, 19
+were killed, m20 was proved equivalent at ``NUM_PORTS=4``, and m06 and m08
+are the two waivers, with their reasons in the table. The six rows of the
+allocator (m03, m05, m12, m16, m19, m27) were not decided: on a shared machine
+under heavy load one run of its unit test took longer than the wall-clock
+limit, and the unmutated run did not finish either. The rows of
+``top-level`` (m01, m07) do not run.
+
 Limits
 ------
 
