@@ -18,8 +18,8 @@ synthesized flat, because the allocator alone took 8.3 GB with its modules
 kept and was stopped at 19.8 GB flat, and the crossbar took 4.6 GB, so the
 32-port switch would not fit in the build machine's 24 GB. The 32 ports are
 copies of one module that differ only in their port number (``PORT``), so
-port 0 stands for all of them. The target prints the worst slack of each unit and fails when a unit
-fails.
+port 0 stands for all of them. The target prints the worst slack of each
+unit, and it fails when a unit fails.
 
 You synthesize one unit with ``make synth-unit``, naming the module in
 ``UNIT`` and, if you want other sizes, its parameters in ``UNIT_PARAMS``::
