@@ -22,6 +22,12 @@ SIM_BUILD = $(POPPY) sim --lint-only --top $2 $(addprefix -f ,$3) $(addprefix -G
 SIM_RUN = $(POPPY) sim --top $2 $(addprefix -f ,$3) $(addprefix -G,$4) -sv_lib $(ZLIB_SO) $5
 endif
 
+# Run option that ends a run at its first error, for mutant runs
+# Verilator already stops at the first $error.
+ifeq ($(SIM),poppy)
+SIM_FIRST_ERROR := --stop-after-errors 1
+endif
+
 # Synthesis lint with the chip rules
 # Without --no-latches the chip rules only warn of a latch. Name a clock-gate
 # wrapper in ELAB_BLACKBOX, because --no-latches refuses clock gates too.
