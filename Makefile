@@ -184,6 +184,7 @@ synth-unit:
 	@$(call SYNTH_UNIT,$(UNIT),$(SYN_FILES),$(UNIT_PARAMS),$(SYN_DIR))
 
 # Run the mutant table, each row on its own copy of rtl/ against its unit test
+# A run ends at its first error, because one failed check kills the row.
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_TIMEOUT ?= 2400
 MUTANT_IDS ?=
@@ -191,7 +192,7 @@ MUTANT_IDS ?=
 mutants:
 	@scripts/mutants_run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) $(MUTANT_IDS) \
 	  --build '$(call SIM_BUILD,@WORK@,@TOP@,@FILES@)' \
-	  --run '$(call SIM_RUN,@WORK@,@TOP@,@FILES@,,+seed=$(SEED))'
+	  --run '$(call SIM_RUN,@WORK@,@TOP@,@FILES@,,+seed=$(SEED) $(SIM_FIRST_ERROR))'
 
 model:
 	bash model/run.sh
