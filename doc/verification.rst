@@ -227,16 +227,16 @@ core per build, so it runs in the background on two cores while
 both are done. The ``-k`` lets every step run and report even when an earlier
 one fails, and the run ends with the test totals of each simulator.
 
-==========  ===============================================================
-Target      What it runs
-==========  ===============================================================
-``lint``    Verilator ``-Wall`` and slang on the default and base builds at
-            32 ports, both builds at once
-``test``    Every unit test, and ``TOP_TESTS`` on both builds at 8 ports, in
-            the team simulator and then in Verilator
-``elab``    The synthesis lint with the chip rules on both builds
-``mutants`` The rows of the mutant table whose test is a unit test
-==========  ===============================================================
+===========  ===============================================================
+Target       What it runs
+===========  ===============================================================
+``lint``     Verilator ``-Wall`` and slang on the default and base builds at
+             32 ports, both builds at once
+``test``     Every unit test, and ``TOP_TESTS`` on both builds at 8 ports, in
+             the team simulator and then in Verilator
+``elab``     The synthesis lint with the chip rules on both builds
+``mutants``  The rows of the mutant table whose test is a unit test
+===========  ===============================================================
 
 Every test runs on one seed in each simulator. A test that passes in one
 simulator and fails in the other is a race in the testbench or the RTL until
@@ -260,8 +260,9 @@ Mutants
 RTL, half in control and half in data. ``make mutants`` copies the RTL once
 per row, applies the row's one line to its copy and runs the row's unit test
 on it in the team simulator. A row passes when the test fails on its own
-checks or its cycle watchdog. A build error or a wall-clock time-out is not a
-kill, and every unit must pass unmutated first.
+checks or its cycle watchdog, and the run ends at its first error. A build
+error or a wall-clock time-out is not a kill, and every unit must pass
+unmutated first.
 
 A row whose status is ``equivalent`` is proved instead: both copies of the
 row's module are read by Yosys at the parameters the status names and
