@@ -214,6 +214,7 @@ Make target                        Worst       Estimated   Cells         Area   
                                    slack (ps)  slack (ps)                (um2)
 =================================  ==========  ==========  ============  ==========  =====================
 ``make synth-unit UNIT=iw_port``   -1,218.3    -219        179,406       95,769      1,028 s, 1.0 GB
+``make synth-unit UNIT=iw_regs``   -185.2      +12         191,104       30,451      49 s, 1.0 GB
 =================================  ==========  ==========  ============  ==========  =====================
 
 The run times were taken on a shared machine with a load of 60 to 75 on 8
@@ -250,13 +251,22 @@ no time. The estimate, which buffers the large fan-outs, misses the clock by
 issues. The port holds 20 ``fakeram7_256x256`` and 56 ``fakeregfile_128x64``,
 as the table of macros above gives.
 
+Registers
+~~~~~~~~~
+
+The registers miss the clock by the timing report, on 185 endpoints, and meet
+it by the estimate with 12 ps to spare. Every failing path starts at the
+registered APB address (``addr_r``) and ends in the management receive queue
+(``u_mrx``): at its length and source registers (-185.2 ps, 18 cells) and at
+the write address of its macros (-155.8 ps). These paths are known issues.
+
 What was not run
 ----------------
 
-- ``make synth`` has not been run whole. Of its units, only the port was
-  synthesized on the sources of this release. The registers, the monitor,
-  the crossbar and the allocator waited for the shared build machine and did
-  not run, so their worst slack at 450 MHz is not known for this release. An
+- ``make synth`` has not been run whole. Of its units, only the port and the
+  registers were synthesized on the sources of this release. The monitor, the
+  crossbar and the allocator waited for the shared build machine and did not
+  run, so their worst slack at 450 MHz is not known for this release. An
   earlier run of ``make synth-unit UNIT=iw_xbar``, on earlier sources, met the
   clock with a worst slack of +127.7 ps and an estimated slack of +7 ps.
 - The allocator (``iw_sw_alloc``) has not been timed at 32 ports on the
