@@ -64,6 +64,11 @@ space := $(subst ,, )
 # the 4,096 bits above which arrays go to RAM macros.
 SYN_MEMORY_BITS = $(SYN_MEMORY_BITS_$(UNIT))
 SYN_MEMORY_BITS_iw_xbar := 8360
+# The replay buffer (512 beats of 1,165 bits) and its table of packet
+# positions (512 of 20 bits) are built from flops until the RAM wrapper maps
+# them to macros.
+SYN_MEMORY_BITS_iw_tx_link := 596480
+SYN_MEMORY_BITS_iw_tx_replay := 596480
 
 # Modules built once for all their places
 # The flat 32-port allocator was stopped past 19 GB of memory.

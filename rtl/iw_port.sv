@@ -151,6 +151,8 @@ module iw_port
   logic        [     NUM_DISC-1:0]               tx_disc;
   ecc_evt_t                                      buf_ecc;
   ecc_evt_t                                      tx_ecc;
+  rx_err_t                                       rx_err;
+  logic                                          tx_ctl_bad;
   logic                                          buf_busy;
   logic                                          buf_init_done;
   logic                                          tbl_init_done;
@@ -189,7 +191,7 @@ module iw_port
       .o_ack_lsn     (ack_lsn),
       .o_nak_req     (nak_req),
       .o_nak_lsn     (nak_lsn),
-      .o_rx_err      (o_rx_err),
+      .o_rx_err      (rx_err),
       .o_disc_evt    (rx_disc),
       .o_rx_pkt      (o_rx_pkt),
       .o_rx_pkt_lane (o_rx_pkt_lane)
@@ -356,12 +358,21 @@ module iw_port
       .o_mtx_done    (o_mtx_done),
       .o_disc_evt    (tx_disc),
       .o_ecc         (tx_ecc),
+      .o_ctl_bad     (tx_ctl_bad),
       .o_tx_pkt      (o_tx_pkt),
       .o_tx_pkt_lane (o_tx_pkt_lane)
   );
 
   // Merge unit events; each reason has one source unit
   assign o_disc_evt = rx_disc | lkp_disc | buf_disc | win_disc | tx_disc;
+
+  // Count ACK or NAK outside the window with bad control beats
+  // The transmit link flags a good beat in the cycle the receive link hands
+  // it over, so the two never flag one cycle.
+  always_comb begin
+    o_rx_err         = rx_err;
+    o_rx_err.ctl_bad = rx_err.ctl_bad | tx_ctl_bad;
+  end
 
   always_comb begin
     o_ecc = buf_ecc | tx_ecc;
@@ -376,6 +387,9 @@ module iw_port
 `ifndef SYNTHESIS
   a_done_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_done |-> buf_busy);
+
+  a_ctl_bad_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rx_err.ctl_bad && tx_ctl_bad));
 
   a_disc_sources_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

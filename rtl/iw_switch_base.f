@@ -42,5 +42,6 @@ rtl/iw_switch.sv
 rtl/iw_tx_credit.sv
 rtl/iw_tx_ctl.sv
 rtl/iw_tx_link.sv
+rtl/iw_tx_replay.sv
 rtl/iw_vl_arb.sv
 rtl/iw_xbar.sv

@@ -2,13 +2,15 @@
 module iw_tx_ctl
   import iw_pkg::*;
 #(
-    parameter int PORT = 0
+    parameter int PORT = 0,
+    parameter bit RETRY_EN = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_clear,
     input logic i_link_ok,
     input logic i_drained,
+    input logic i_fault,
     input cfg_t i_cfg,
 
     // Control beats received with a good CRC
@@ -18,6 +20,9 @@ module iw_tx_ctl
     // Values advertised in our control beats
     input logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] i_limit,
     input logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] i_sent,
+    input logic [       LSN_W-1:0]               i_ack_lsn,
+    input logic                                  i_nak_req,
+    input logic [       LSN_W-1:0]               i_resync_tag,
 
     // Link state
     output link_state_e o_state,
@@ -27,6 +32,11 @@ module iw_tx_ctl
     // Partner limits to the credit counters
     output logic                                  o_limit_valid,
     output logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] o_limit,
+
+    // Partner ACK or NAK to the replay buffer
+    output logic             o_seq_valid,
+    output logic             o_seq_nak,
+    output logic [LSN_W-1:0] o_seq_lsn,
 
     // Control beat request, taken by the sender between packets
     output logic o_ctl_req,
@@ -77,7 +87,7 @@ module iw_tx_ctl
     state_nxt   = state_r;
     restart_nxt = 1'b0;
     take_limit  = 1'b0;
-    if (!i_link_ok) begin
+    if (!i_link_ok || i_fault) begin
       state_nxt = HS_DOWN;
     end else begin
       case (state_r)
@@ -135,15 +145,28 @@ module iw_tx_ctl
   assign o_limit_valid = take_limit && i_ctl.flags.limit_vld;
   assign o_limit       = i_ctl.limit;
 
+  // Apply ACK and NAK from beats with INIT_ACK alone, in CONFIRM or ACTIVE
+  logic seq_beat;
+
+  assign seq_beat = RETRY_EN && i_link_ok && !i_fault && ctl_ack && !ctl_init &&
+      ((state_r == HS_CONFIRM) || (state_r == HS_ACTIVE));
+  assign o_seq_valid = seq_beat && (i_ctl.flags.ack_vld || i_ctl.flags.nak_vld);
+  assign o_seq_nak = i_ctl.flags.nak_vld;
+  assign o_seq_lsn = i_ctl.flags.nak_vld ? i_ctl.nak_lsn : i_ctl.ack_lsn;
+
   // Request control beats: on a state change, at the interval, on a limit move
   localparam int TIMER_W = 16;
+  localparam int SETTLE_CYCLES = 4;
+  localparam int SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
   logic [     TIMER_W-1:0]               timer_r;
   logic                                  init_req_r;
+  logic [    SETTLE_W-1:0]               settle_r;
   logic                                  moved_r;
   logic                                  issued_r;
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] adv_r;
   logic [NUM_DATA_VLS-1:0]               moved;
+  logic                                  nak_pend_r;
 
   always_comb begin
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
@@ -158,6 +181,7 @@ module iw_tx_ctl
       moved_r    <= 1'b0;
       issued_r   <= 1'b0;
       adv_r      <= '0;
+      nak_pend_r <= 1'b0;
     end else begin
       issued_r <= i_ctl_issue;
       moved_r  <= |moved;
@@ -172,12 +196,31 @@ module iw_tx_ctl
       end else if (i_ctl_issue) begin
         init_req_r <= 1'b0;
       end
+      if (i_ctl_issue || (state_r != HS_ACTIVE)) begin
+        nak_pend_r <= 1'b0;
+      end else if (RETRY_EN && i_nak_req) begin
+        nak_pend_r <= 1'b1;
+      end
+    end
+  end
+
+  // Hold control beats for a few cycles after a restart
+  // Blocks received are zeroed by the registered restart pulse and reach the
+  // advertised limit through the input buffer's register, so a beat sent at
+  // once would carry the limit of the session before.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      settle_r <= '0;
+    end else if (restart_nxt) begin
+      settle_r <= SETTLE_W'(SETTLE_CYCLES);
+    end else if (settle_r != '0) begin
+      settle_r <= settle_r - SETTLE_W'(1);
     end
   end
 
   // The move flag lags its compare by a cycle, so it is ignored just after an issue.
-  assign o_ctl_req = (state_r != HS_DOWN) && (init_req_r || (timer_r >= i_cfg.ctl_interval)
-      || (moved_r && !issued_r));
+  assign o_ctl_req = (state_r != HS_DOWN) && (settle_r == '0) && (init_req_r || (timer_r >= i_cfg.ctl_interval)
+      || (moved_r && !issued_r) || nak_pend_r);
 
   // Build the control beat body
   always_comb begin
@@ -188,9 +231,16 @@ module iw_tx_ctl
     o_ctl_body.flags.resync_vld = state_r == HS_ACTIVE;
     o_ctl_body.limit            = i_limit;
     o_ctl_body.sent             = i_sent;
+    if (RETRY_EN && (state_r == HS_ACTIVE)) begin
+      o_ctl_body.flags.ack_vld = 1'b1;
+      o_ctl_body.flags.nak_vld = nak_pend_r;
+      o_ctl_body.ack_lsn       = i_ack_lsn;
+      o_ctl_body.nak_lsn       = nak_pend_r ? i_ack_lsn : '0;
+      o_ctl_body.resync_tag    = i_resync_tag;
+    end
   end
 
-  // Fields used with retry only
+  // Fields not read here
   logic unused_fields;
   assign unused_fields = ^{i_cfg, i_ctl};
 

@@ -55,6 +55,7 @@ module iw_tx_link
     // Events
     output logic     [NUM_DISC-1:0] o_disc_evt,
     output ecc_evt_t                o_ecc,
+    output logic                    o_ctl_bad,
     output logic                    o_tx_pkt,
     output logic     [  LANE_W-1:0] o_tx_pkt_lane
 );
@@ -67,7 +68,7 @@ module iw_tx_link
   localparam int BEAT_WORDS = BEAT_BYTES / WORD_BYTES;
   localparam int WORD_LSB = $clog2(WORD_BYTES);
   localparam int CTL_W = $bits(ctl_t);
-  localparam int FLUSH_W = 4;
+  localparam int FLUSH_W = REPLAY_W + 2;
   localparam logic [BYTES_W-1:0] FULL_BEAT = BYTES_W'(BEAT_BYTES);
   localparam logic [BYTES_W-1:0] CRC_BYTES = BYTES_W'(CRC_W / 8);
   localparam logic [BYTES_W-1:0] HDR_CRC_BYTES = BYTES_W'(HDR_W / 8) + CRC_BYTES;
@@ -81,6 +82,7 @@ module iw_tx_link
     logic [BYTES_W-1:0] bytes;
     logic               stomp;
     logic               packet;
+    logic               stored;
     logic [LANE_W-1:0]  lane;
     logic [BEAT_W-1:0]  data;
   } beat_t;
@@ -102,6 +104,7 @@ module iw_tx_link
   logic s_data_r;
   logic s_drop_r;
   logic s_mgmt_r;
+  logic s_rp_r;
   logic room;
   logic boundary;
 
@@ -109,26 +112,42 @@ module iw_tx_link
   logic [COUNT_W-1:0] fifo_count;
 
   assign room     = (COUNT_W'(p_valid_r) + fifo_count) < COUNT_W'(DEPTH);
-  assign boundary = !s_data_r && !s_drop_r && !s_mgmt_r;
+  assign boundary = !s_data_r && !s_drop_r && !s_mgmt_r && !s_rp_r;
+
+  // Replay buffer outputs
+  logic               rp_block;
+  logic               rp_valid;
+  logic               rp_start;
+  logic               rp_last;
+  logic               rp_stomp;
+  logic [BYTES_W-1:0] rp_bytes;
+  logic [ BEAT_W-1:0] rp_data;
+  logic [  LSN_W-1:0] next_lsn;
+  logic               mgmt_charged_r;
+  logic               mgmt_ok;
 
   // Choose the source between packets: control beat, management, data
-  logic            ctl_req;
-  logic            ctl_issue;
-  ctl_t            ctl_body;
-  logic            mgmt_issue;
-  logic            mgmt_two;
-  logic            mgmt_second;
-  logic            data_issue;
-  logic            data_drop;
-  logic            data_abort;
-  logic            st_take;
-  logic [VL_W-1:0] st_vl;
-  hdr_t            st_hdr;
+  logic               ctl_req;
+  logic               ctl_issue;
+  ctl_t               ctl_body;
+  logic               mgmt_issue;
+  logic               mgmt_two;
+  logic               mgmt_second;
+  logic               data_issue;
+  logic               data_drop;
+  logic               data_abort;
+  logic               rp_issue;
+  logic               rp_abort;
+  logic               st_take;
+  logic [   VL_W-1:0] st_vl;
+  hdr_t               st_hdr;
 
   assign mgmt_two = i_mtx_bytes > 9'(BEAT_BYTES);
   assign st_vl    = i_st_sb.vl;
   assign st_hdr   = hdr_t'(i_st_data[HDR_W-1:0]);
+  assign mgmt_ok  = i_mtx_valid && active && (!RETRY_EN || mgmt_charged_r);
 
+  // A requested or running replay holds back new packets, management ones too
   always_comb begin
     ctl_issue   = 1'b0;
     mgmt_issue  = 1'b0;
@@ -136,8 +155,17 @@ module iw_tx_link
     data_issue  = 1'b0;
     data_drop   = 1'b0;
     data_abort  = 1'b0;
+    rp_issue    = 1'b0;
+    rp_abort    = 1'b0;
     if (s_mgmt_r) begin
       mgmt_second = room;
+    end else if (s_rp_r) begin
+      // A restart flushes the rest of a replayed packet, so it is closed
+      if (down || !rp_block) begin
+        rp_abort = room;
+      end else begin
+        rp_issue = rp_valid && room;
+      end
     end else if (s_data_r) begin
       if (down) begin
         data_abort = room;
@@ -148,7 +176,9 @@ module iw_tx_link
       data_drop = i_st_valid;
     end else if (ctl_req && !down) begin
       ctl_issue = room;
-    end else if (i_mtx_valid && active) begin
+    end else if (rp_block && active) begin
+      rp_issue = rp_valid && room;
+    end else if (mgmt_ok) begin
       mgmt_issue = room;
     end else if (i_st_valid) begin
       if (!i_st_sb.start) begin
@@ -169,7 +199,13 @@ module iw_tx_link
       s_data_r <= 1'b0;
       s_drop_r <= 1'b0;
       s_mgmt_r <= 1'b0;
+      s_rp_r   <= 1'b0;
     end else begin
+      if (rp_abort) begin
+        s_rp_r <= 1'b0;
+      end else if (rp_issue) begin
+        s_rp_r <= !rp_last;
+      end
       if (data_abort) begin
         s_data_r <= 1'b0;
         s_drop_r <= 1'b1;
@@ -186,6 +222,32 @@ module iw_tx_link
   end
 
   assign o_mtx_done = (mgmt_issue && !mgmt_two) || mgmt_second;
+
+  // Keep each first transmission in the replay buffer
+  // A restart flushes the buffer, so the rest of a packet that it cuts is
+  // not kept.
+  logic pkt_store_r;
+  logic s_store;
+  hdr_t rp_hdr;
+  logic [LANE_W-1:0] rp_lane_r;
+
+  assign rp_hdr = hdr_t'(rp_data[HDR_W-1:0]);
+  assign s_store = RETRY_EN && !restart_now && !i_port_rst && (mgmt_issue || (data_issue && i_st_sb.start) ||
+      ((mgmt_second || data_issue) && pkt_store_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart_now || i_port_rst) begin
+      pkt_store_r <= 1'b0;
+    end else if (mgmt_issue || (data_issue && i_st_sb.start)) begin
+      pkt_store_r <= RETRY_EN;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rp_issue && rp_start) begin
+      rp_lane_r <= vl_lane(rp_hdr.vl);
+    end
+  end
 
   // Rewrite and build the beat
   beat_t s_beat;
@@ -207,13 +269,21 @@ module iw_tx_link
       s_beat.bytes                   = CTL_BEAT_BYTES;
       s_beat.data[HDR_W-1:0]         = ctl_hdr;
       s_beat.data[CTL_OFFSET+:CTL_W] = ctl_body;
-    end else if (data_abort) begin
+    end else if (data_abort || rp_abort) begin
       // Close a packet cut by the link falling, so the CRC and the flush count
-      // see its end; the PCS register drops it
+      // see its end, and the PCS register drops it
       s_beat.last   = 1'b1;
       s_beat.bytes  = CRC_BYTES;
       s_beat.stomp  = 1'b1;
       s_beat.packet = 1'b1;
+    end else if (rp_issue) begin
+      s_beat.start  = rp_start;
+      s_beat.last   = rp_last;
+      s_beat.bytes  = rp_bytes;
+      s_beat.stomp  = rp_stomp;
+      s_beat.packet = 1'b1;
+      s_beat.lane   = rp_start ? vl_lane(rp_hdr.vl) : rp_lane_r;
+      s_beat.data   = rp_data;
     end else if (mgmt_issue || mgmt_second) begin
       s_beat.start  = mgmt_issue;
       s_beat.last   = mgmt_second || !mgmt_two;
@@ -235,17 +305,20 @@ module iw_tx_link
       s_beat.data   = i_st_data;
     end
 
-    // Rewrite VL and LSN of a first beat; LSN is zero without retry
+    // Rewrite VL and LSN of a first beat
+    // LSN is zero without retry. A replayed packet keeps the header it was
+    // first sent with.
     s_hdr = hdr_t'(s_beat.data[HDR_W-1:0]);
     if (mgmt_issue) begin
       s_hdr.kind = KIND_DATA;
       s_hdr.vl   = MGMT_VL;
-      s_hdr.lsn  = '0;
-    end else if (!ctl_issue && !mgmt_second && !data_abort && s_beat.start) begin
+      s_hdr.lsn  = RETRY_EN ? next_lsn : '0;
+    end else if (data_issue && s_beat.start) begin
       s_hdr.vl  = st_vl;
-      s_hdr.lsn = '0;
+      s_hdr.lsn = RETRY_EN ? next_lsn : '0;
     end
     s_beat.data[HDR_W-1:0] = s_hdr;
+    s_beat.stored = s_store;
 
     // Widen a cut-short last beat so it can hold the CRC
     // A single beat keeps its header in front of the CRC, so the receiver
@@ -263,7 +336,8 @@ module iw_tx_link
   beat_t               p_beat_r;
   logic  [BYTES_W-1:0] p_crc_bytes_r;
 
-  assign issue = ctl_issue || mgmt_issue || mgmt_second || data_issue || data_abort;
+  assign issue = ctl_issue || mgmt_issue || mgmt_second || data_issue || data_abort || rp_issue ||
+      rp_abort;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -297,11 +371,19 @@ module iw_tx_link
   );
 
   // Beats wait here, and a last beat waits for its CRC
-  beat_t head;
-  logic  fifo_empty;
-  logic  fifo_full;
-  logic  head_ok;
-  logic  out_load;
+  // Every beat stays CRC_LAT cycles, so a short packet's last beat meets its
+  // CRC at the head and packets leave back to back. A count of entries that
+  // are old enough stands in for a time stamp per entry.
+  localparam int AGE = CRC_LAT - 1;
+
+  logic  [    AGE-1:0] pushed_r;
+  logic  [COUNT_W-1:0] aged_r;
+  logic                head_aged;
+  beat_t               head;
+  logic                fifo_empty;
+  logic                fifo_full;
+  logic                head_ok;
+  logic                out_load;
 
   iw_fifo #(
       .DEPTH(DEPTH),
@@ -367,10 +449,21 @@ module iw_tx_link
   logic  out_take;
   logic  out_sent;
 
-  assign head_ok  = !fifo_empty && (!head.last || crc_avail);
-  assign out_sent = o_tx_valid && i_tx_ready;
-  assign out_take = out_valid_r && (out_sent || down);
-  assign out_load = head_ok && (!out_valid_r || out_take);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pushed_r <= '0;
+      aged_r   <= '0;
+    end else begin
+      pushed_r <= {pushed_r[AGE-2:0], p_valid_r};
+      aged_r   <= aged_r + COUNT_W'(pushed_r[AGE-1]) - COUNT_W'(out_load);
+    end
+  end
+
+  assign head_aged = aged_r != '0;
+  assign head_ok   = !fifo_empty && head_aged && (!head.last || crc_avail);
+  assign out_sent  = o_tx_valid && i_tx_ready;
+  assign out_take  = out_valid_r && (out_sent || down);
+  assign out_load  = head_ok && (!out_valid_r || out_take);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -418,15 +511,18 @@ module iw_tx_link
   // Count flushed packets, one pulse each
   // A packet dropped at the sender and one whose last beat is dropped at the
   // PCS register can fall in the same cycle, so the pulses queue in a count.
-  logic               flush_sender;
-  logic               flush_output;
-  logic [FLUSH_W-1:0] flush_r;
-  logic [FLUSH_W-1:0] flush_sum;
-  logic               flush_evt_r;
+  logic                flush_sender;
+  logic                flush_output;
+  logic                flush_replay;
+  logic [REPLAY_W-1:0] flush_replay_count;
+  logic [ FLUSH_W-1:0] flush_r;
+  logic [ FLUSH_W-1:0] flush_sum;
+  logic                flush_evt_r;
 
   assign flush_sender = data_drop && boundary && i_st_sb.start;
-  assign flush_output = out_take && down && out_r.last && out_r.packet;
-  assign flush_sum    = flush_r + FLUSH_W'(flush_sender) + FLUSH_W'(flush_output);
+  assign flush_output = out_take && down && out_r.last && out_r.packet && !out_r.stored;
+  assign flush_sum    = flush_r + FLUSH_W'(flush_sender) + FLUSH_W'(flush_output) +
+      (flush_replay ? FLUSH_W'(flush_replay_count) : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -448,27 +544,39 @@ module iw_tx_link
   logic                                  limit_valid;
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit;
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] sent;
+  logic                                  seq_valid;
+  logic                                  seq_nak;
+  logic [       LSN_W-1:0]               seq_lsn;
+  logic                                  rp_fault;
 
   assign drained = !p_valid_r && fifo_empty && !out_valid_r && boundary;
 
   iw_tx_ctl #(
-      .PORT(PORT)
+      .PORT    (PORT),
+      .RETRY_EN(RETRY_EN)
   ) u_ctl (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_clear      (i_port_rst),
       .i_link_ok    (link_ok),
       .i_drained    (drained),
+      .i_fault      (rp_fault),
       .i_cfg        (i_cfg),
       .i_ctl_valid  (i_ctl_valid),
       .i_ctl        (i_ctl),
       .i_limit      (i_limit),
       .i_sent       (sent),
+      .i_ack_lsn    (i_ack_lsn),
+      .i_nak_req    (i_nak_req),
+      .i_resync_tag (next_lsn),
       .o_state      (state),
       .o_restart    (restart),
       .o_restart_now(restart_now),
       .o_limit_valid(limit_valid),
       .o_limit      (limit),
+      .o_seq_valid  (seq_valid),
+      .o_seq_nak    (seq_nak),
+      .o_seq_lsn    (seq_lsn),
       .o_ctl_req    (ctl_req),
       .i_ctl_issue  (ctl_issue),
       .o_ctl_body   (ctl_body)
@@ -496,16 +604,121 @@ module iw_tx_link
 
   assign o_link_state   = state;
   assign o_link_restart = restart;
-  assign o_ready        = active;
+  assign o_ready        = active && !rp_block;
 
-  // Without retry the replay buffer never limits the allocator
-  assign o_replay_room  = (REPLAY_W + 1)'(REPLAY_BEATS);
-  assign o_ecc          = '0;
+  if (RETRY_EN) begin : g_replay
+    logic               issue_first;
+    logic [BEATS_W-1:0] issue_beats;
+    logic               pend_dec;
+    logic [BEATS_W-1:0] pend_beats;
+    logic [BEATS_W-1:0] mgmt_beats;
+    logic               mgmt_grant;
+    logic               ecc_single;
+    logic               ecc_double;
 
-  // Sequence inputs, used with retry only
+    // Charge a management packet once, while it waits
+    // The request stays up until the cycle after its last beat, so the
+    // packet in progress is not charged again.
+    logic               mgmt_wait;
+    assign mgmt_wait = i_mtx_valid && active && !mgmt_charged_r && !mgmt_issue && !s_mgmt_r;
+
+    // Charge new packets by LEN, and management packets by their byte count
+    assign mgmt_beats  = mgmt_two ? BEATS_W'(2) : BEATS_W'(1);
+    assign issue_first = s_store && s_beat.start;
+    assign issue_beats = mgmt_issue ? mgmt_beats : len_beats(st_hdr.len);
+    assign pend_dec    = (st_take && boundary && i_st_sb.start) || mgmt_issue;
+    assign pend_beats  = mgmt_issue ? mgmt_beats : len_beats(st_hdr.len);
+
+    iw_tx_replay #(
+        .PORT(PORT)
+    ) u_replay (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_clear      (i_port_rst),
+        .i_restart    (restart_now),
+        .i_link_ok    (link_ok),
+        .i_cfg        (i_cfg),
+        .i_issue      (s_store),
+        .i_issue_first(issue_first),
+        .i_issue_beats(issue_beats),
+        .i_pend_dec   (pend_dec),
+        .i_pend_beats (pend_beats),
+        .i_boundary   (boundary),
+        .o_lsn        (next_lsn),
+        .o_block      (rp_block),
+        .i_wr_valid   (p_valid_r && p_beat_r.stored),
+        .i_wr_start   (p_beat_r.start),
+        .i_wr_last    (p_beat_r.last),
+        .i_wr_stomp   (p_beat_r.stomp),
+        .i_wr_bytes   (p_beat_r.bytes),
+        .i_wr_data    (p_beat_r.data),
+        .o_rp_valid   (rp_valid),
+        .o_rp_start   (rp_start),
+        .o_rp_last    (rp_last),
+        .o_rp_stomp   (rp_stomp),
+        .o_rp_bytes   (rp_bytes),
+        .o_rp_data    (rp_data),
+        .i_rp_pop     (rp_issue),
+        .i_seq_valid  (seq_valid),
+        .i_seq_nak    (seq_nak),
+        .i_seq_lsn    (seq_lsn),
+        .o_ctl_bad    (o_ctl_bad),
+        .i_charge     (i_charge),
+        .i_refund     (i_refund),
+        .i_mgmt_wait  (mgmt_wait),
+        .i_mgmt_beats (mgmt_beats),
+        .o_mgmt_grant (mgmt_grant),
+        .o_room       (o_replay_room),
+        .o_flush_valid(flush_replay),
+        .o_flush_count(flush_replay_count),
+        .o_ecc_single (ecc_single),
+        .o_ecc_double (ecc_double),
+        .o_fault      (rp_fault)
+    );
+
+    // Hold the management charge until the packet goes
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_port_rst || mgmt_issue) begin
+        mgmt_charged_r <= 1'b0;
+      end else if (mgmt_grant) begin
+        mgmt_charged_r <= 1'b1;
+      end
+    end
+
+    always_comb begin
+      o_ecc               = '0;
+      o_ecc.replay_single = ecc_single;
+      o_ecc.replay_double = ecc_double;
+    end
+
+    logic unused_seq;
+    assign unused_seq = ^{i_nak_lsn};
+  end else begin : g_no_replay
+    // Without retry the replay buffer never limits the allocator
+    assign next_lsn           = '0;
+    assign rp_block           = 1'b0;
+    assign rp_valid           = 1'b0;
+    assign rp_start           = 1'b0;
+    assign rp_last            = 1'b0;
+    assign rp_stomp           = 1'b0;
+    assign rp_bytes           = '0;
+    assign rp_data            = '0;
+    assign rp_fault           = 1'b0;
+    assign flush_replay       = 1'b0;
+    assign flush_replay_count = '0;
+    assign mgmt_charged_r     = 1'b0;
+    assign o_ctl_bad          = 1'b0;
+    assign o_replay_room      = (REPLAY_W + 1)'(REPLAY_BEATS);
+    assign o_ecc              = '0;
+
+    logic unused_seq;
+    assign unused_seq = ^{i_nak_lsn, seq_valid, seq_nak, seq_lsn, s_store};
+  end
+
+  // Inputs and fields not read here
   logic unused_inputs;
-  assign unused_inputs = ^{i_ack_lsn, i_nak_req, i_nak_lsn, RETRY_EN, i_st_sb.src, st_hdr,
-                           out_r.stomp, fifo_full, crc_q_full, crc_q_count};
+  assign unused_inputs = ^{i_ack_lsn, i_st_sb.src, st_hdr, rp_hdr, out_r.stomp, fifo_full, crc_q_full,
+                           crc_q_count};
 
   // Assertions
 `ifndef SYNTHESIS
@@ -522,6 +735,10 @@ module iw_tx_link
   a_beat_room :
   assert property (@(posedge i_clk) disable iff (!check_on) p_valid_r |-> !fifo_full || out_load)
   else $error("port %0d: beat FIFO overflow", PORT);
+
+  a_aged_in_fifo :
+  assert property (@(posedge i_clk) disable iff (!check_on) aged_r <= fifo_count)
+  else $error("port %0d: %0d aged beats counted in a FIFO of %0d", PORT, aged_r, fifo_count);
 
   a_crc_room :
   assert property (@(posedge i_clk) disable iff (!check_on)

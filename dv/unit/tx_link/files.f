@@ -1,8 +1,13 @@
 rtl/iw_pkg.sv
 rtl/iw_crc32.sv
 rtl/iw_fifo.sv
+rtl/iw_secded_enc.sv
+rtl/iw_secded_dec.sv
+rtl/iw_ram_1rw.sv
+rtl/iw_ram_1r1w.sv
 rtl/iw_tx_credit.sv
 rtl/iw_tx_ctl.sv
 rtl/iw_tx_link.sv
+rtl/iw_tx_replay.sv
 dv/unit/tx_link/tb_tx_link.sv
 dv/c/iw_dpi.c

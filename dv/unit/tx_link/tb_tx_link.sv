@@ -119,6 +119,7 @@ module tb_tx_link;
       .o_mtx_done    (o_mtx_done),
       .o_disc_evt    (o_disc_evt),
       .o_ecc         (o_ecc),
+      .o_ctl_bad     (),
       .o_tx_pkt      (o_tx_pkt),
       .o_tx_pkt_lane (o_tx_pkt_lane)
   );

@@ -1,0 +1,605 @@
+// Replay buffer and go-back-N replay
+module iw_tx_replay
+  import iw_pkg::*;
+#(
+    parameter int PORT = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+    input logic i_restart,
+    input logic i_link_ok,
+    input cfg_t i_cfg,
+
+    // Sender issue stage
+    input  logic               i_issue,
+    input  logic               i_issue_first,
+    input  logic [BEATS_W-1:0] i_issue_beats,
+    input  logic               i_pend_dec,
+    input  logic [BEATS_W-1:0] i_pend_beats,
+    input  logic               i_boundary,
+    output logic [  LSN_W-1:0] o_lsn,
+    output logic               o_block,
+
+    // Sender pipeline register, beats of first transmissions
+    input logic               i_wr_valid,
+    input logic               i_wr_start,
+    input logic               i_wr_last,
+    input logic               i_wr_stomp,
+    input logic [BYTES_W-1:0] i_wr_bytes,
+    input logic [ BEAT_W-1:0] i_wr_data,
+
+    // Replayed beats
+    output logic               o_rp_valid,
+    output logic               o_rp_start,
+    output logic               o_rp_last,
+    output logic               o_rp_stomp,
+    output logic [BYTES_W-1:0] o_rp_bytes,
+    output logic [ BEAT_W-1:0] o_rp_data,
+    input  logic               i_rp_pop,
+
+    // ACK or NAK taken from a partner's control beat
+    input  logic             i_seq_valid,
+    input  logic             i_seq_nak,
+    input  logic [LSN_W-1:0] i_seq_lsn,
+    output logic             o_ctl_bad,
+
+    // Replay room
+    input  charge_t               i_charge,
+    input  charge_t               i_refund,
+    input  logic                  i_mgmt_wait,
+    input  logic    [BEATS_W-1:0] i_mgmt_beats,
+    output logic                  o_mgmt_grant,
+    output logic    [ REPLAY_W:0] o_room,
+
+    // Events
+    output logic                o_flush_valid,
+    output logic [REPLAY_W-1:0] o_flush_count,
+    output logic                o_ecc_single,
+    output logic                o_ecc_double,
+    output logic                o_fault
+);
+
+  localparam int ADDR_W = $clog2(REPLAY_BEATS);
+  localparam int POS_W = ADDR_W + 1;
+  localparam int CUM_W = REPLAY_W;
+  localparam int ROOM_W = REPLAY_W + 1;
+  localparam int NUM_WORDS = BEAT_W / ECC_WORD_W;
+  localparam int WORD_CODE_W = ECC_WORD_W + ECC_PAR_W;
+  localparam int DATA_CODE_W = NUM_WORDS * WORD_CODE_W;
+  localparam int CODE_BYTES_W = 5;
+  localparam int SIDE_W = 3 + CODE_BYTES_W;
+  localparam int SIDE_CODE_W = SIDE_W + secded_par_w(SIDE_W);
+  localparam int RAM_W = DATA_CODE_W + SIDE_CODE_W;
+  localparam int ENTRY_W = POS_W + CUM_W;
+  localparam int PREFETCH = 3;
+  localparam int FILL_W = $clog2(PREFETCH + 1);
+  localparam int TIMER_W = 16;
+  localparam logic [ROOM_W-1:0] FULL_ROOM = ROOM_W'(REPLAY_BEATS);
+
+  // Beat stored in the replay buffer
+  typedef struct packed {
+    logic                    start;
+    logic                    last;
+    logic                    stomp;
+    logic [CODE_BYTES_W-1:0] bytes_code;
+  } side_t;
+
+  // Replayed beat waiting for the sender
+  typedef struct packed {
+    logic               fault;
+    logic               start;
+    logic               last;
+    logic               stomp;
+    logic [BYTES_W-1:0] bytes;
+    logic [BEAT_W-1:0]  data;
+  } rp_t;
+
+  // Start position and cumulative charge of a packet, by LSN
+  typedef struct packed {
+    logic [POS_W-1:0] pos;
+    logic [CUM_W-1:0] cum;
+  } slot_t;
+
+  // Check the code layout
+  if (NUM_WORDS * ECC_WORD_W != BEAT_W) begin : g_code_check
+    $error("iw_tx_replay: %0d words of %0d bits do not fill a beat", NUM_WORDS, ECC_WORD_W);
+  end
+
+  // A port reset flushes the buffer as a restart does, so its packets are counted
+  logic clear;
+  logic flush;
+  assign clear = !i_rst_n;
+  assign flush = i_restart || i_clear;
+
+  // Sequence and position state
+  // Positions count beats modulo twice the buffer, so a full buffer differs from
+  // an empty one. Charges are counted apart from positions because a packet cut
+  // short holds fewer beats than it was charged.
+  logic [ LSN_W-1:0] next_lsn_r;
+  logic [ LSN_W-1:0] old_lsn_r;
+  logic [ POS_W-1:0] head_r;
+  logic [ POS_W-1:0] tail_r;
+  logic [ADDR_W-1:0] wr_pos_r;
+  logic [ CUM_W-1:0] cum_r;
+  logic [ CUM_W-1:0] cum_tail_r;
+  logic [ROOM_W-1:0] pend_r;
+
+  // Count the LSNs and positions of first transmissions
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      next_lsn_r <= '0;
+      head_r     <= '0;
+      cum_r      <= '0;
+    end else begin
+      if (flush) begin
+        next_lsn_r <= '0;
+      end else if (i_issue && i_issue_first) begin
+        next_lsn_r <= next_lsn_r + LSN_W'(1);
+      end
+      if (i_issue) begin
+        head_r <= head_r + POS_W'(1);
+      end
+      if (i_issue && i_issue_first) begin
+        cum_r <= cum_r + CUM_W'(i_issue_beats);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_issue) begin
+      wr_pos_r <= head_r[ADDR_W-1:0];
+    end
+  end
+
+  assign o_lsn = next_lsn_r;
+
+  // Table of packet positions, written at each first beat
+  logic               slot_rd;
+  logic  [ADDR_W-1:0] slot_rd_addr;
+  slot_t              slot_rd_data;
+
+  iw_ram_1r1w #(
+      .DEPTH(REPLAY_BEATS),
+      .WIDTH(ENTRY_W)
+  ) u_slots (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_issue && i_issue_first),
+      .i_wr_addr(next_lsn_r[ADDR_W-1:0]),
+      .i_wr_data({head_r, cum_r}),
+      .i_rd_en  (slot_rd),
+      .i_rd_addr(slot_rd_addr),
+      .o_rd_data(slot_rd_data)
+  );
+
+  // Check an ACK or NAK against the window
+  // The update of the previous beat is bypassed, so back-to-back beats see
+  // the window that the earlier one left.
+  logic             ack_b_r;
+  logic             ack_all_r;
+  logic             ack_nak_r;
+  logic             ack_rel_r;
+  logic [LSN_W-1:0] ack_lsn_r;
+  logic [POS_W-1:0] all_pos_r;
+  logic [CUM_W-1:0] all_cum_r;
+  logic [LSN_W-1:0] old_eff;
+  logic [LSN_W-1:0] distance;
+  logic [LSN_W-1:0] count;
+  logic             in_window;
+  logic             seq_ok;
+
+  assign old_eff      = ack_b_r ? ack_lsn_r : old_lsn_r;
+  assign distance     = i_seq_lsn - old_eff;
+  assign count        = next_lsn_r - old_eff;
+  assign in_window    = distance <= count;
+  assign seq_ok       = i_seq_valid && in_window && !flush;
+  assign o_ctl_bad    = i_seq_valid && !in_window;
+  assign slot_rd      = seq_ok;
+  assign slot_rd_addr = i_seq_lsn[ADDR_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (clear || flush) begin
+      ack_b_r <= 1'b0;
+    end else begin
+      ack_b_r <= seq_ok;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seq_ok) begin
+      ack_all_r <= distance == count;
+      ack_nak_r <= i_seq_nak;
+      ack_rel_r <= distance != '0;
+      ack_lsn_r <= i_seq_lsn;
+      all_pos_r <= head_r;
+      all_cum_r <= cum_r;
+    end
+  end
+
+  // Release the acknowledged packets
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      old_lsn_r  <= '0;
+      tail_r     <= '0;
+      cum_tail_r <= '0;
+    end else if (flush) begin
+      old_lsn_r  <= '0;
+      tail_r     <= head_r;
+      cum_tail_r <= cum_r;
+    end else if (ack_b_r) begin
+      old_lsn_r  <= ack_lsn_r;
+      tail_r     <= ack_all_r ? all_pos_r : slot_rd_data.pos;
+      cum_tail_r <= ack_all_r ? all_cum_r : slot_rd_data.cum;
+    end
+  end
+
+  // Request a replay on NAK, or when no ACK has released a packet in time
+  // A timeout of 0 disables the timer.
+  logic [TIMER_W-1:0] timer_r;
+  logic               outstanding;
+  logic               timeout;
+  logic               rp_req_r;
+  logic               rp_take;
+
+  assign outstanding = next_lsn_r != old_lsn_r;
+  assign timeout = outstanding && (i_cfg.replay_timeout != '0) && (timer_r >= i_cfg.replay_timeout);
+
+  always_ff @(posedge i_clk) begin
+    if (clear || flush || !outstanding || timeout || (ack_b_r && ack_rel_r)) begin
+      timer_r <= '0;
+    end else if (timer_r != '1) begin
+      timer_r <= timer_r + TIMER_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (clear || flush) begin
+      rp_req_r <= 1'b0;
+    end else if (timeout || (ack_b_r && ack_nak_r)) begin
+      rp_req_r <= 1'b1;
+    end else if (rp_take) begin
+      rp_req_r <= 1'b0;
+    end
+  end
+
+  // Start or restart the replay at a packet boundary
+  // New packets wait while a replay is requested or running, so the one-port
+  // RAM is only read during a replay and only written outside one.
+  logic              replaying_r;
+  logic [ POS_W-1:0] rd_pos_r;
+  logic              rd_go;
+  logic              rd_wait_r;
+  logic              rp_flush;
+  logic              rp_done;
+  logic              fifo_empty;
+  logic              fifo_full;
+  logic [FILL_W-1:0] fifo_count;
+
+  assign rp_take = rp_req_r && i_boundary;
+  assign rp_flush = rp_take || flush;
+  assign rd_go    = replaying_r && !rp_flush && (rd_pos_r != head_r) &&
+      ((FILL_W + 1)'(fifo_count) + (FILL_W + 1)'(rd_wait_r) < (FILL_W + 1)'(PREFETCH));
+  assign rp_done = replaying_r && (rd_pos_r == head_r) && !rd_wait_r && fifo_empty && i_boundary;
+
+  always_ff @(posedge i_clk) begin
+    if (clear || flush) begin
+      replaying_r <= 1'b0;
+      rd_wait_r   <= 1'b0;
+    end else begin
+      if (rp_take) begin
+        replaying_r <= outstanding;
+      end else if (rp_done) begin
+        replaying_r <= 1'b0;
+      end
+      rd_wait_r <= rd_go;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rp_take) begin
+      rd_pos_r <= tail_r;
+    end else if (rd_go) begin
+      rd_pos_r <= rd_pos_r + POS_W'(1);
+    end
+  end
+
+  assign o_block = rp_req_r || replaying_r;
+
+  // Encode beats of first transmissions
+  side_t             wr_side;
+  logic  [RAM_W-1:0] wr_code;
+  logic  [RAM_W-1:0] rd_code;
+
+  always_comb begin
+    wr_side.start      = i_wr_start;
+    wr_side.last       = i_wr_last;
+    wr_side.stomp      = i_wr_stomp;
+    wr_side.bytes_code = CODE_BYTES_W'((i_wr_bytes >> 2) - BYTES_W'(1));
+  end
+
+  for (genvar w = 0; w < NUM_WORDS; w++) begin : g_enc
+    iw_secded_enc #(
+        .DATA_W(ECC_WORD_W)
+    ) u_enc (
+        .i_data(i_wr_data[w*ECC_WORD_W+:ECC_WORD_W]),
+        .o_code(wr_code[w*WORD_CODE_W+:WORD_CODE_W])
+    );
+  end
+
+  iw_secded_enc #(
+      .DATA_W(SIDE_W)
+  ) u_side_enc (
+      .i_data(wr_side),
+      .o_code(wr_code[DATA_CODE_W+:SIDE_CODE_W])
+  );
+
+  // Replay buffer, one port
+  iw_ram_1rw #(
+      .DEPTH(REPLAY_BEATS),
+      .WIDTH(RAM_W)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_en   (i_wr_valid || rd_go),
+      .i_we   (i_wr_valid),
+      .i_addr (i_wr_valid ? wr_pos_r : rd_pos_r[ADDR_W-1:0]),
+      .i_wdata(wr_code),
+      .o_rdata(rd_code)
+  );
+
+  // Correct the beat read
+  // A double-bit error in the sideband or in the header word of a first beat
+  // leaves the packet without framing, LSN or LEN, so the port restarts its
+  // link. Any other double-bit error stomps the packet.
+  logic  [NUM_WORDS-1:0] word_single;
+  logic  [NUM_WORDS-1:0] word_double;
+  logic  [   BEAT_W-1:0] rd_data;
+  side_t                 rd_side;
+  logic                  side_single;
+  logic                  side_double;
+  logic                  rd_fault;
+  logic                  rd_bad;
+  logic                  bad_acc_r;
+  logic                  rd_push;
+  rp_t                   rd_entry;
+  rp_t                   head;
+
+  for (genvar w = 0; w < NUM_WORDS; w++) begin : g_dec
+    logic [ECC_PAR_W-1:0] unused_syndrome;
+
+    iw_secded_dec #(
+        .DATA_W(ECC_WORD_W)
+    ) u_dec (
+        .i_code    (rd_code[w*WORD_CODE_W+:WORD_CODE_W]),
+        .o_data    (rd_data[w*ECC_WORD_W+:ECC_WORD_W]),
+        .o_single  (word_single[w]),
+        .o_double  (word_double[w]),
+        .o_syndrome(unused_syndrome)
+    );
+  end
+
+  logic [SIDE_CODE_W-SIDE_W-1:0] unused_side_syndrome;
+
+  iw_secded_dec #(
+      .DATA_W(SIDE_W)
+  ) u_side_dec (
+      .i_code    (rd_code[DATA_CODE_W+:SIDE_CODE_W]),
+      .o_data    (rd_side),
+      .o_single  (side_single),
+      .o_double  (side_double),
+      .o_syndrome(unused_side_syndrome)
+  );
+
+  assign rd_push  = rd_wait_r && !rp_flush;
+  assign rd_fault = side_double || (rd_side.start && word_double[0]);
+  assign rd_bad   = word_double != '0;
+
+  always_comb begin
+    rd_entry       = '0;
+    rd_entry.fault = rd_fault;
+    rd_entry.start = rd_side.start;
+    rd_entry.last  = rd_side.last;
+    rd_entry.stomp = rd_side.stomp || rd_bad || (bad_acc_r && !rd_side.start);
+    rd_entry.bytes = BYTES_W'({rd_side.bytes_code, 2'b00}) + BYTES_W'(4);
+    rd_entry.data  = rd_data;
+  end
+
+  // Carry a double-bit error of an earlier beat to the packet's last beat
+  always_ff @(posedge i_clk) begin
+    if (clear || rp_flush) begin
+      bad_acc_r <= 1'b0;
+    end else if (rd_push) begin
+      bad_acc_r <= rd_entry.stomp && !rd_side.last;
+    end
+  end
+
+  // Prefetch queue to the sender
+  logic fifo_rst_n;
+  assign fifo_rst_n = !(clear || rp_flush);
+
+  iw_fifo #(
+      .DEPTH(PREFETCH),
+      .WIDTH($bits(rp_t))
+  ) u_prefetch (
+      .i_clk  (i_clk),
+      .i_rst_n(fifo_rst_n),
+      .i_push (rd_push),
+      .i_wdata(rd_entry),
+      .i_pop  (i_rp_pop),
+      .o_rdata(head),
+      .o_empty(fifo_empty),
+      .o_full (fifo_full),
+      .o_count(fifo_count)
+  );
+
+  // A restart taken at this boundary flushes the queue, so no beat leaves with it
+  assign o_rp_valid = !fifo_empty && !head.fault && replaying_r && !rp_take;
+  assign o_rp_start = head.start;
+  assign o_rp_last  = head.last;
+  assign o_rp_stomp = head.stomp;
+  assign o_rp_bytes = head.bytes;
+  assign o_rp_data  = head.data;
+
+  // Report ECC events and faults
+  logic ecc_single_r;
+  logic ecc_double_r;
+  logic fault_r;
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      ecc_single_r <= 1'b0;
+      ecc_double_r <= 1'b0;
+      fault_r      <= 1'b0;
+    end else begin
+      ecc_single_r <= rd_push && ((word_single != '0) || side_single);
+      ecc_double_r <= rd_push && (rd_bad || side_double);
+      fault_r      <= rd_push && rd_fault;
+    end
+  end
+
+  assign o_ecc_single = ecc_single_r;
+  assign o_ecc_double = ecc_double_r;
+  assign o_fault      = fault_r;
+
+  // Charge, refund and release replay room
+  // Room is charged at commit and while a link is down every queued commit is
+  // flushed without a refund, so pending charges are cleared then. A
+  // management packet is charged by hiding its beats from the allocator for a
+  // cycle first, so a commit in the cycle of its charge cannot overrun.
+  logic [ROOM_W-1:0] charge_in;
+  logic [ROOM_W-1:0] refund_in;
+  logic [ROOM_W-1:0] dec_in;
+  logic [ROOM_W-1:0] mgmt_in;
+  logic [ROOM_W-1:0] pend_up;
+  logic [ROOM_W-1:0] pend_down;
+  logic [ROOM_W-1:0] pend_nxt;
+  logic [ CUM_W-1:0] held;
+  logic [ROOM_W-1:0] room_now;
+  logic [ CUM_W-1:0] cum_nxt;
+  logic [ CUM_W-1:0] cum_tail_nxt;
+  logic [ CUM_W-1:0] held_nxt;
+  logic [ROOM_W-1:0] room_nxt;
+  logic              hide_r;
+  logic              hide_nxt;
+  logic [ROOM_W-1:0] room_r;
+
+  assign charge_in    = i_charge.valid ? ROOM_W'(i_charge.beats) : '0;
+  assign refund_in    = i_refund.valid ? ROOM_W'(i_refund.beats) : '0;
+  assign dec_in       = i_pend_dec ? ROOM_W'(i_pend_beats) : '0;
+  assign mgmt_in      = ROOM_W'(i_mgmt_beats);
+  assign held         = cum_r - cum_tail_r;
+  assign room_now     = FULL_ROOM - pend_r - ROOM_W'(held);
+
+  assign o_mgmt_grant = i_mgmt_wait && hide_r && (room_now >= charge_in + mgmt_in);
+  assign hide_nxt     = i_mgmt_wait && !o_mgmt_grant;
+
+  always_comb begin
+    pend_up   = pend_r + charge_in + (o_mgmt_grant ? mgmt_in : '0);
+    pend_down = refund_in + dec_in;
+    pend_nxt  = (pend_up > pend_down) ? pend_up - pend_down : '0;
+    if (!i_link_ok) begin
+      pend_nxt = '0;
+    end
+  end
+
+  // Next values of the charge counters, as the registers above take them
+  always_comb begin
+    cum_nxt = cum_r;
+    if (i_issue && i_issue_first) begin
+      cum_nxt = cum_r + CUM_W'(i_issue_beats);
+    end
+    cum_tail_nxt = cum_tail_r;
+    if (flush) begin
+      cum_tail_nxt = cum_r;
+    end else if (ack_b_r) begin
+      cum_tail_nxt = ack_all_r ? all_cum_r : slot_rd_data.cum;
+    end
+    held_nxt = cum_nxt - cum_tail_nxt;
+    room_nxt = FULL_ROOM - pend_nxt - ROOM_W'(held_nxt);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      pend_r <= '0;
+      hide_r <= 1'b0;
+      room_r <= '0;
+    end else begin
+      pend_r <= pend_nxt;
+      hide_r <= hide_nxt;
+      if (!hide_nxt) begin
+        room_r <= room_nxt;
+      end else if (room_nxt > mgmt_in) begin
+        room_r <= room_nxt - mgmt_in;
+      end else begin
+        room_r <= '0;
+      end
+    end
+  end
+
+  assign o_room = room_r;
+
+  // Count the packets flushed at a restart
+  assign o_flush_valid = flush && (count != '0);
+  assign o_flush_count = REPLAY_W'(count);
+
+  logic unused_bits;
+  assign unused_bits = ^{fifo_full, i_cfg, i_charge.vl, i_charge.credits, i_refund.vl, i_refund.credits};
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic check_on;
+  assign check_on = !clear;
+
+  a_room_not_negative :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    {1'b0, pend_r} + (ROOM_W + 1)'(held) <= (ROOM_W + 1)'(REPLAY_BEATS))
+  else $error("port %0d: replay room below zero, %0d pending and %0d held", PORT, pend_r, held);
+
+  a_outstanding_below_buffer :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    (next_lsn_r - old_lsn_r) < LSN_W'(REPLAY_BEATS))
+  else $error("port %0d: %0d packets outstanding", PORT, next_lsn_r - old_lsn_r);
+
+  a_positions_in_buffer :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    (head_r - tail_r) <= POS_W'(REPLAY_BEATS))
+  else $error("port %0d: replay buffer holds %0d beats", PORT, head_r - tail_r);
+
+  a_lsn_in_order :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    i_issue && i_issue_first && !flush |=> next_lsn_r == $past(
+      next_lsn_r
+  ) + LSN_W'(1))
+  else $error("port %0d: LSN did not advance by one", PORT);
+
+  a_one_port :
+  assert property (@(posedge i_clk) disable iff (!check_on) !(i_wr_valid && rd_go))
+  else $error("port %0d: replay buffer written and read in one cycle", PORT);
+
+  a_no_issue_while_blocked :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    i_issue && i_issue_first |-> !replaying_r && !rp_req_r)
+  else $error("port %0d: new packet sent during a replay", PORT);
+
+  a_no_issue_at_restart :
+  assert property (@(posedge i_clk) disable iff (!check_on) !(i_issue && flush))
+  else $error("port %0d: beat stored in the cycle of a restart", PORT);
+
+  a_replay_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!check_on) rp_take |-> i_boundary)
+  else $error("port %0d: replay started inside a packet", PORT);
+
+  a_replay_starts_with_start :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    i_rp_pop && i_boundary |-> o_rp_start && o_rp_valid)
+  else $error("port %0d: replay resumed at a beat that starts no packet", PORT);
+
+  a_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!check_on) i_rp_pop |-> o_rp_valid)
+  else $error("port %0d: replay beat taken while none is ready", PORT);
+
+  a_prefetch_room :
+  assert property (@(posedge i_clk) disable iff (!check_on) rd_push |-> !fifo_full || i_rp_pop)
+  else $error("port %0d: replay prefetch overflow", PORT);
+`endif
+
+endmodule
