@@ -115,10 +115,12 @@ package iw_pkg;
   localparam int CTL_BYTES = 64;
 
   // Tail verdict of a received packet
+  // VRD_SEQ marks a good or stomped packet out of sequence, dropped as DISC_SEQ.
   typedef enum logic [1:0] {
     VRD_GOOD  = 2'd0,
     VRD_BAD   = 2'd1,
-    VRD_STOMP = 2'd2
+    VRD_STOMP = 2'd2,
+    VRD_SEQ   = 2'd3
   } verdict_e;
 
   // Link state of a port

@@ -89,6 +89,11 @@ module iw_rx_link
   // One released beat's share of the tail verdict and events
   typedef struct packed {
     logic                     tail;
+    logic                     wr;
+    logic                     cnt;
+    logic                     inseq;
+    logic [LSN_W-1:0]         lsn;
+    logic [PKT_CREDITS_W-1:0] credits;
     logic                     ctl;
     logic                     checkable;
     logic [CRC_W-1:0]         rcv_crc;
@@ -158,18 +163,34 @@ module iw_rx_link
   end
 
   // Packet context of released beats
-  mode_e               ctx_mode_r;
-  logic  [BEATS_W-1:0] ctx_count_r;
-  logic  [BEATS_W-1:0] ctx_beats_r;
-  logic  [TOTAL_W-1:0] ctx_expect_r;
-  logic  [ LANE_W-1:0] ctx_lane_r;
-  logic                ctx_framing_r;
+  mode_e                     ctx_mode_r;
+  logic  [      BEATS_W-1:0] ctx_count_r;
+  logic  [      BEATS_W-1:0] ctx_beats_r;
+  logic  [      TOTAL_W-1:0] ctx_expect_r;
+  logic  [       LANE_W-1:0] ctx_lane_r;
+  logic                      ctx_framing_r;
+  logic                      ctx_wr_r;
+  logic                      ctx_inseq_r;
+  logic                      ctx_cnt_r;
+  logic  [        LSN_W-1:0] ctx_lsn_r;
+  logic  [PKT_CREDITS_W-1:0] ctx_credits_r;
+
+  // Sequence state
+  // S assumes every packet still waiting for its verdict is good, and E counts
+  // the packets accepted. A bad verdict marks every pending packet, including
+  // one whose first beat is released in that cycle, out of sequence.
+  logic  [        LSN_W-1:0] e_r;
+  logic  [        LSN_W-1:0] s_r;
+  logic                      bad_now;
+  logic                      seq_cut;
+  logic                      first_inseq;
+  logic                      first_cnt;
 
   // Header of a start beat
-  hdr_t                hdr;
-  logic                is_ctl;
-  logic                ctl_ok;
-  logic                hdr_ok;
+  hdr_t                      hdr;
+  logic                      is_ctl;
+  logic                      ctl_ok;
+  logic                      hdr_ok;
 
   assign hdr = hdr_t'(hold_data_r[HDR_W-1:0]);
   assign is_ctl = hdr.kind == KIND_CTL;
@@ -183,6 +204,7 @@ module iw_rx_link
   end
 
   // Released beat classification
+  logic               rel_wr;
   logic               rel_beat;
   logic               rel_first;
   logic               rel_fwd;
@@ -216,6 +238,11 @@ module iw_rx_link
     rel_limit = hold_start_r ? len_beats(hdr.len) : ctx_beats_r;
     rel_expect = hold_start_r ? TOTAL_W'({hdr.len, 2'b00}) : ctx_expect_r;
     rel_lane = hold_start_r ? vl_lane(hdr.vl) : ctx_lane_r;
+
+    // Test the LSN of a first beat; without retry every packet is in sequence
+    first_inseq = !RETRY_EN || ((hdr.lsn == s_r) && !seq_cut);
+    rel_wr = rel_fwd && (hold_start_r ? first_inseq : ctx_wr_r);
+    first_cnt = RETRY_EN && rel_fwd && first_inseq && (hdr.vl != MGMT_VL) && !i_link_restart;
     rel_total = TOTAL_W'({rel_index - BEATS_W'(1), BEAT_SHIFT'(0)}) + TOTAL_W'(hold_bytes_r);
 
     // Cut by a new start or a link drop; truncated at LEN's beats when more follow
@@ -257,15 +284,37 @@ module iw_rx_link
       ctx_count_r   <= rel_index;
       ctx_framing_r <= rel_framing;
       if (hold_start_r) begin
-        ctx_beats_r  <= rel_limit;
-        ctx_expect_r <= rel_expect;
-        ctx_lane_r   <= rel_lane;
+        ctx_beats_r   <= rel_limit;
+        ctx_expect_r  <= rel_expect;
+        ctx_lane_r    <= rel_lane;
+        ctx_wr_r      <= rel_wr;
+        ctx_lsn_r     <= hdr.lsn;
+        ctx_credits_r <= len_credits(hdr.len);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      ctx_inseq_r <= 1'b0;
+      ctx_cnt_r   <= 1'b0;
+    end else begin
+      if (rel_first) begin
+        ctx_inseq_r <= first_inseq;
+      end else if (seq_cut) begin
+        ctx_inseq_r <= 1'b0;
+      end
+      if (rel_first) begin
+        ctx_cnt_r <= first_cnt;
+      end else if (i_link_restart) begin
+        ctx_cnt_r <= 1'b0;
       end
     end
   end
 
   // Release register, also the buffer write port
   logic                      r_wr_valid;
+  logic                      r_chk;
   logic                      r_ctl;
   logic                      r_start;
   logic                      r_last;
@@ -281,6 +330,11 @@ module iw_rx_link
   always_comb begin
     rel_item             = '0;
     rel_item.tail        = rel_beat && rel_fwd && rel_last;
+    rel_item.wr          = rel_wr;
+    rel_item.cnt         = hold_start_r ? first_cnt : (ctx_cnt_r && !i_link_restart);
+    rel_item.inseq       = hold_start_r ? first_inseq : (ctx_inseq_r && !seq_cut);
+    rel_item.lsn         = hold_start_r ? hdr.lsn : ctx_lsn_r;
+    rel_item.credits     = hold_start_r ? len_credits(hdr.len) : ctx_credits_r;
     rel_item.ctl         = rel_beat && rel_ctl;
     rel_item.checkable   = rel_end_ok;
     rel_item.rcv_crc     = rel_rcv_crc;
@@ -291,7 +345,7 @@ module iw_rx_link
     rel_item.lane        = rel_lane;
     rel_item.stray       = release_beat && hold_stray_r;
     rel_item.ctl_bad     = rel_first && rel_ctl_bad;
-    rel_item.inc         = rel_first && rel_fwd && (hdr.vl != MGMT_VL);
+    rel_item.inc         = rel_first && rel_wr && (hdr.vl != MGMT_VL) && !i_link_restart;
     rel_item.inc_vl      = hdr.vl[VL_IDX_W-1:0];
     rel_item.inc_credits = len_credits(hdr.len);
   end
@@ -299,11 +353,13 @@ module iw_rx_link
   always_ff @(posedge i_clk) begin
     if (clear) begin
       r_wr_valid <= 1'b0;
+      r_chk      <= 1'b0;
       r_ctl      <= 1'b0;
       r_bad_hdr  <= 1'b0;
       r_item     <= '0;
     end else begin
-      r_wr_valid <= rel_beat && rel_fwd;
+      r_wr_valid <= rel_beat && rel_wr;
+      r_chk      <= rel_beat && rel_fwd;
       r_ctl      <= rel_beat && rel_ctl;
       r_bad_hdr  <= rel_first && rel_bad_hdr;
       r_item     <= rel_item;
@@ -344,7 +400,7 @@ module iw_rx_link
   iw_crc32 u_crc (
       .i_clk  (i_clk),
       .i_rst_n(crc_rst_n),
-      .i_valid(r_wr_valid || r_ctl),
+      .i_valid(r_chk || r_ctl),
       .i_start(r_start),
       .i_end  (r_last),
       .i_bytes(r_crc_bytes),
@@ -365,11 +421,15 @@ module iw_rx_link
     if (clear) begin
       pipe_r <= '0;
     end else begin
-      pipe_r[0]     <= r_item;
-      pipe_r[0].inc <= r_item.inc && !i_link_restart;
+      pipe_r[0]       <= r_item;
+      pipe_r[0].inc   <= r_item.inc && !i_link_restart;
+      pipe_r[0].cnt   <= r_item.cnt && !i_link_restart;
+      pipe_r[0].inseq <= r_item.inseq && !seq_cut;
       for (int s = 1; s < CRC_LAT; s++) begin
-        pipe_r[s]     <= pipe_r[s-1];
-        pipe_r[s].inc <= pipe_r[s-1].inc && !i_link_restart;
+        pipe_r[s]       <= pipe_r[s-1];
+        pipe_r[s].inc   <= pipe_r[s-1].inc && !i_link_restart;
+        pipe_r[s].cnt   <= pipe_r[s-1].cnt && !i_link_restart;
+        pipe_r[s].inseq <= pipe_r[s-1].inseq && !seq_cut;
       end
     end
   end
@@ -405,7 +465,7 @@ module iw_rx_link
   // Resynchronize only while active and only from an active partner; a
   // restart moves the state out of ACTIVE in the cycle it zeroes the count.
   assign resync     = ctl_good && last_body.flags.resync_vld && !last_body.flags.init
-      && (i_link_state == LINK_ACTIVE);
+      && (i_link_state == LINK_ACTIVE) && (!RETRY_EN || (last_body.resync_tag == e_r));
 
   // Count one error per bad packet, the stomp first
   always_comb begin
@@ -429,33 +489,104 @@ module iw_rx_link
   logic                  rx_pkt_r;
   logic     [LANE_W-1:0] rx_pkt_lane_r;
 
+  // Judge the packet's sequence at its verdict
+  // A packet out of sequence at its first beat was not written, so it is
+  // counted here as DISC_SEQ, bad or not.
+  logic                  vrd_bad;
+  logic                  accept;
+  logic                  seq_drop;
+  logic                  ahead;
+  logic     [ LSN_W-1:0] ahead_by;
+  logic                  seq_evt_r;
+
+  assign vrd_bad  = !stomp && (forced_bad || !crc_good);
+  assign bad_now  = RETRY_EN && last_item.tail && vrd_bad;
+  assign seq_cut  = bad_now || i_link_restart;
+  assign accept   = last_item.tail && !vrd_bad && (!RETRY_EN || last_item.inseq);
+  assign seq_drop = RETRY_EN && last_item.tail && !vrd_bad && !last_item.inseq;
+  assign ahead_by = last_item.lsn - e_r;
+  assign ahead    = (ahead_by != '0) && !ahead_by[LSN_W-1];
+
   always_ff @(posedge i_clk) begin
     if (clear) begin
       vrd_valid_r <= 1'b0;
       ctl_valid_r <= 1'b0;
       rx_err_r    <= '0;
       rx_pkt_r    <= 1'b0;
+      seq_evt_r   <= 1'b0;
     end else begin
-      vrd_valid_r <= last_item.tail;
+      vrd_valid_r <= last_item.tail && last_item.wr;
       ctl_valid_r <= ctl_good;
       rx_err_r    <= err_nxt;
-      rx_pkt_r    <= last_item.tail;
+      rx_pkt_r    <= RETRY_EN ? accept : last_item.tail;
+      seq_evt_r   <= RETRY_EN && last_item.tail && !last_item.wr;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (last_item.tail) begin
       rx_pkt_lane_r <= last_item.lane;
-      if (stomp) begin
-        vrd_r <= VRD_STOMP;
-      end else if (forced_bad || !crc_good) begin
+      if (vrd_bad) begin
         vrd_r <= VRD_BAD;
+      end else if (seq_drop) begin
+        vrd_r <= VRD_SEQ;
+      end else if (stomp) begin
+        vrd_r <= VRD_STOMP;
       end else begin
         vrd_r <= VRD_GOOD;
       end
     end
     if (ctl_good) begin
       ctl_r <= last_body;
+    end
+  end
+
+  // Move E and S
+  always_ff @(posedge i_clk) begin
+    if (clear || i_link_restart) begin
+      e_r <= '0;
+      s_r <= '0;
+    end else begin
+      if (RETRY_EN && accept) begin
+        e_r <= e_r + LSN_W'(1);
+      end
+      if (bad_now) begin
+        s_r <= e_r;
+      end else if (RETRY_EN && rel_first && rel_fwd && first_inseq) begin
+        s_r <= s_r + LSN_W'(1);
+      end
+    end
+  end
+
+  // Send a NAK for a bad packet at once, and for an ahead packet at most once an interval
+  // A behind packet is a duplicate of one accepted and causes no NAK.
+  localparam int NAK_TIMER_W = 16;
+
+  logic                   nak_state_r;
+  logic [NAK_TIMER_W-1:0] nak_timer_r;
+  logic                   nak_nxt;
+  logic                   nak_r;
+
+  assign nak_nxt = (i_link_state == LINK_ACTIVE) && !i_link_restart && (bad_now ||
+      (seq_drop && ahead && (!nak_state_r || (nak_timer_r >= i_cfg.ctl_interval))));
+
+  always_ff @(posedge i_clk) begin
+    if (clear || i_link_restart) begin
+      nak_state_r <= 1'b0;
+      nak_timer_r <= '0;
+      nak_r       <= 1'b0;
+    end else begin
+      nak_r <= nak_nxt;
+      if (nak_nxt) begin
+        nak_state_r <= 1'b1;
+      end else if (RETRY_EN && accept) begin
+        nak_state_r <= 1'b0;
+      end
+      if (nak_nxt) begin
+        nak_timer_r <= '0;
+      end else if (nak_timer_r != '1) begin
+        nak_timer_r <= nak_timer_r + NAK_TIMER_W'(1);
+      end
     end
   end
 
@@ -468,15 +599,48 @@ module iw_rx_link
   assign o_rx_pkt_lane = rx_pkt_lane_r;
 
   // Blocks received per data VL
+  // Without retry a packet counts at its first beat. With retry it counts when
+  // it is accepted, but the input buffer takes a packet's credit as used when
+  // it writes the packet, so the count given to it also holds the packets
+  // written and still waiting for their verdict. Otherwise the advertised
+  // limit would step back for each packet between its first beat and verdict.
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] blocks_r;
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] blocks_nxt;
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] pend_r;
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] pend_nxt;
+  logic                                  judged;
+  logic [    VL_IDX_W-1:0]               judged_vl;
+
+  assign judged    = last_item.tail && last_item.cnt;
+  assign judged_vl = last_item.lane[VL_IDX_W-1:0];
+
+  always_comb begin
+    pend_nxt   = pend_r;
+    blocks_nxt = blocks_r;
+    if (last_item.inc) begin
+      blocks_nxt[last_item.inc_vl] = blocks_r[last_item.inc_vl] + CREDIT_W'(last_item.inc_credits);
+      pend_nxt[last_item.inc_vl]   = pend_r[last_item.inc_vl] + CREDIT_W'(last_item.inc_credits);
+    end
+    if (judged) begin
+      pend_nxt[judged_vl] = pend_nxt[judged_vl] - CREDIT_W'(last_item.credits);
+      if (!accept) begin
+        blocks_nxt[judged_vl] = blocks_nxt[judged_vl] - CREDIT_W'(last_item.credits);
+      end
+    end
+    if (resync) begin
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        blocks_nxt[v] = last_body.sent[v] + (RETRY_EN ? pend_nxt[v] : '0);
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (clear || i_link_restart) begin
       blocks_r <= '0;
-    end else if (resync) begin
-      blocks_r <= last_body.sent;
-    end else if (last_item.inc) begin
-      blocks_r[last_item.inc_vl] <= blocks_r[last_item.inc_vl] + CREDIT_W'(last_item.inc_credits);
+      pend_r   <= '0;
+    end else begin
+      blocks_r <= blocks_nxt;
+      pend_r   <= RETRY_EN ? pend_nxt : '0;
     end
   end
 
@@ -486,15 +650,16 @@ module iw_rx_link
   always_comb begin
     o_disc_evt               = '0;
     o_disc_evt[DISC_BAD_HDR] = r_bad_hdr;
+    o_disc_evt[DISC_SEQ]     = seq_evt_r;
   end
 
-  // Sequence state, used with retry only
-  // The configuration only sets the NAK rate with retry.
+  // Sequence state to the transmit link
+  assign o_ack_lsn = e_r;
+  assign o_nak_req = nak_r;
+  assign o_nak_lsn = e_r;
+
   logic unused_cfg;
-  assign unused_cfg = ^{i_cfg, RETRY_EN};
-  assign o_ack_lsn  = '0;
-  assign o_nak_req  = 1'b0;
-  assign o_nak_lsn  = '0;
+  assign unused_cfg = ^{i_cfg};
 
   // Assertions
 `ifndef SYNTHESIS
@@ -553,6 +718,23 @@ module iw_rx_link
   assert property (@(posedge i_clk) disable iff (clear)
     crc_valid == (last_item.tail || last_item.ctl))
   else $error("port %0d: CRC result out of step with the verdict pipeline", PORT);
+
+  a_accept_in_order :
+  assert property (@(posedge i_clk) disable iff (clear) RETRY_EN && accept |-> last_item.lsn == e_r)
+  else $error("port %0d: accepted LSN %0d while expecting %0d", PORT, last_item.lsn, e_r);
+
+  a_pending_few :
+  assert property (@(posedge i_clk) disable iff (clear) (s_r - e_r) <= LSN_W'(8))
+  else $error("port %0d: %0d packets pending in sequence", PORT, s_r - e_r);
+
+  a_nak_only_active :
+  assert property (@(posedge i_clk) disable iff (clear)
+    o_nak_req |-> RETRY_EN && (i_link_state == LINK_ACTIVE))
+  else $error("port %0d: NAK outside ACTIVE or without retry", PORT);
+
+  a_pending_blocks :
+  assert property (@(posedge i_clk) disable iff (clear) RETRY_EN || (pend_r == '0))
+  else $error("port %0d: pending blocks without retry", PORT);
 
   a_hold_not_lost :
   assert property (@(posedge i_clk) disable iff (clear) in_valid && hold_valid_r |-> release_beat)
