@@ -290,11 +290,10 @@ zero and ignored.
 Link-level retry
 ----------------
 
-With ``RETRY_EN = 1``, every data packet gets an LSN modulo 4,096 and a copy of
-it is kept in a 64 KB replay buffer of 512 beats until it is acknowledged.
-Fewer than 512 packets are ever outstanding, less than half the LSN space.
-Retry is specified here but is not built yet (see the known issues in the
-README), so both builds behave today as ``RETRY_EN = 0``.
+With ``RETRY_EN = 1``, every data packet, management packets included, gets an
+LSN modulo 4,096 and a copy of it is kept in a 64 KB replay buffer of 512
+beats until it is acknowledged. Fewer than 512 packets are ever outstanding,
+less than half the LSN space.
 
 Sender
 ~~~~~~
@@ -302,7 +301,10 @@ Sender
 #. Replay room is charged when a packet is committed, with the packet's
    beats, and when a management packet is queued. A commit is made only if
    its beats fit in the room free at the start of its cycle. Beats returned
-   by an ACK in a cycle can be charged from the next cycle.
+   by an ACK in a cycle can be charged from the next cycle. A packet is
+   charged for the beats of its LEN even when it is cut short. A management
+   packet from ``MTX_DATA`` is charged for the beats of its ``MTX_CTRL``
+   length while it waits to be sent.
 #. A data packet gets the next LSN at its first transmission, when its first
    beat is written into the replay buffer. A replayed packet keeps its LSN.
 #. A beat with ACK_VLD acknowledges every outstanding packet before ACK_LSN.
@@ -318,7 +320,21 @@ Sender
    packet. It sends every outstanding packet from the oldest one, in order,
    and then continues with new packets. A request during a replay restarts it
    at the next packet boundary. A control beat may be sent between any two
-   packets, also between replayed ones.
+   packets, also between replayed ones. From the request to the end of the
+   replay no new packet is started, management packets included, and the
+   output is unavailable to the allocator. A ``REPLAY_TIMEOUT`` of 0 disables
+   the timeout.
+#. The replay buffer is a one-port RAM. Beats of first transmissions are
+   written as they are sent, and a replay only reads it, so the two never
+   meet because new packets wait while a replay runs.
+#. A replayed beat with a single-bit error is corrected. A double-bit error in
+   the data of a replayed beat stomps that packet, which the receiver then
+   accepts in sequence as bad, so the link moves on without it. A double-bit
+   error in the header word of a packet's first beat, or in the stored start,
+   end, byte count or stomp of any beat, leaves no LSN, LEN or framing to send,
+   so the port restarts its link as after a reset: it goes to DOWN, waits the
+   quiet time and runs the link init handshake. Its outstanding packets are
+   counted as DISC_FLUSH.
 #. The credit of a VL is its last LIMIT minus the blocks charged since the
    port restarted, modulo 4,096. A packet is committed only with credit for
    all its blocks. LIMIT is taken from every control beat that the handshake
@@ -326,6 +342,9 @@ Sender
 #. SENT[v] counts the blocks of first transmissions on VL v since the port
    restarted, up to the control beat. RESYNC_TAG is the LSN that the next new
    data packet will get.
+#. A restart, and a ``PORT_RESET``, flush the replay buffer. Every packet that
+   was outstanding is counted once as DISC_FLUSH, in one count that reaches
+   ``DISC_COUNT`` one packet a cycle.
 
 Receiver
 ~~~~~~~~
@@ -335,7 +354,8 @@ accepted) and a speculative expected LSN S, which assumes that every packet
 still waiting for its verdict is good.
 
 #. At a data packet's first beat, the packet is in sequence if its LSN equals
-   S, and S then advances by one. Otherwise it is out of sequence.
+   S, and S then advances by one. Otherwise it is out of sequence, and it is
+   not written into the input buffer.
 #. The tail verdict is known ``VRD_LAT`` cycles after the last beat, in the
    order of arrival. A stomped CRC takes priority over length, runt, giant and
    framing errors, so a stomped packet is never bad, even when truncated.
@@ -345,13 +365,18 @@ still waiting for its verdict is good.
 #. At its verdict, a bad packet, in sequence or not, is dropped. Every data
    packet whose first beat arrived before or in that cycle and whose verdict
    is still pending becomes out of sequence. S is set to E. A NAK is sent at
-   once and the receiver enters the NAK state.
+   once and the receiver enters the NAK state. A bad packet that was out of
+   sequence at its first beat is counted as DISC_SEQ. One that was written is
+   counted as DISC_BAD_PKT, or forwarded with a stomped CRC if it was already
+   committed.
 #. At its verdict, a good or stomped packet that is out of sequence is dropped
-   and counted as DISC_SEQ. It is ahead if its LSN minus E, modulo 4,096, is 1
-   to 2,047, and behind otherwise. An ahead packet starts the NAK state with a
-   NAK if the receiver is not in it, and otherwise repeats the NAK, at most
-   once every ``CTL_INTERVAL`` cycles. A behind packet is a duplicate of an
-   accepted one and causes no NAK.
+   and counted as DISC_SEQ. One that was written into the input buffer before
+   it became out of sequence is dropped there, or forwarded with a stomped
+   CRC if it was already committed. It is ahead if its LSN minus E, modulo
+   4,096, is 1 to 2,047, and behind otherwise. An ahead packet starts the NAK
+   state with a NAK if the receiver is not in it, and otherwise repeats the
+   NAK, at most once every ``CTL_INTERVAL`` cycles. A behind packet is a
+   duplicate of an accepted one and causes no NAK.
 #. The receiver leaves the NAK state when it accepts a packet.
 #. Every control beat of an ACTIVE port has ACK_VLD set, with ACK_LSN equal to
    E at the start of the cycle in which the beat is assembled. A NAK is the
@@ -595,10 +620,12 @@ ECC
 Forwarding-table entries, input-buffer cells, next pointers, descriptors and
 replay-buffer beats carry SECDED check bits. A single-bit error is corrected,
 counted and logged. A double-bit error in a table entry removes that candidate.
-A double-bit error in buffer or replay data stomps the packet. A double-bit
-error in a next pointer, free list or descriptor is fatal for the port: it
-stops receiving, sets its bit in ``FATAL``, raises an interrupt, and you must
-reset the port with ``PORT_RESET``.
+A double-bit error in buffer or replay data stomps the packet, except in the
+parts of a replayed beat that carry its header or framing, which restart the
+link (see `Link-level retry`_). A double-bit error in a next pointer, free list
+or descriptor is fatal for the port: it stops receiving, sets its bit in
+``FATAL``, raises an interrupt, and you must reset the port with
+``PORT_RESET``.
 
 Failover and lifetime
 ---------------------
