@@ -20,7 +20,5 @@ TOP_TESTS_32 := \
 TOP_PARAMS_32 := NUM_PORTS=32
 
 # Plusargs per build
-# Link-level retry is not built yet, and the specification says both builds
-# behave as RETRY_EN = 0 until it is, so the hosts of the default build run
-# without retry.
-TOP_PLUSARGS_default := +host_retry=0
+# The default build runs link-level retry, so its hosts run it too.
+TOP_PLUSARGS_default :=
