@@ -774,10 +774,11 @@ module iw_tx_link
   else $error("port %0d: flush event count saturated", PORT);
 
   // One end beat for every start beat on the PCS
+  // DOWN cuts a packet short without its end beat, as a reset does.
   logic pcs_open_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !link_ok) begin
+    if (!i_rst_n || !link_ok || down) begin
       pcs_open_r <= 1'b0;
     end else if (out_sent) begin
       pcs_open_r <= !o_tx_end;
