@@ -317,6 +317,8 @@ module tb_link_retry;
   bit traffic_on = 1'b0;
   bit ecc_single_on = 1'b0;
   bit ecc_double_on = 1'b0;
+  bit ecc_header_on = 1'b0;
+  int header_hits = 0;
 
   // Counts
   int next_id = 0;
@@ -338,10 +340,32 @@ module tb_link_retry;
   int stomp_unplanned = 0;
   int restarts_a = 0;
   int resets_done = 0;
+  int faults_a = 0;
   int restarts_b = 0;
   int last_lsn_b = -1;
   int max_held = 0;
   int lsn_wraps = 0;
+
+  // One random stream for every process, so the seed steers the whole run
+  bit [63:0] rng_r = 64'h9E37_79B9_7F4A_7C15;
+
+  function automatic int unsigned rand32();
+    rng_r ^= rng_r << 13;
+    rng_r ^= rng_r >> 7;
+    rng_r ^= rng_r << 17;
+    return rng_r[63:32];
+  endfunction
+
+  function automatic int rand_range(int lo, int hi);
+    int unsigned span;
+    if (hi < lo) begin
+      int t = lo;
+      lo = hi;
+      hi = t;
+    end
+    span = int'(hi - lo) + 1;
+    return lo + int'(rand32() % span);
+  endfunction
 
   function automatic int blocks_of(int len);
     return (len * 4 + 63) / 64;
@@ -353,7 +377,7 @@ module tb_link_retry;
 
   function automatic bit [1023:0] random_beat();
     bit [1023:0] d;
-    for (int w = 0; w < 32; w++) d[w*32+:32] = $urandom();
+    for (int w = 0; w < 32; w++) d[w*32+:32] = rand32();
     return d;
   endfunction
 
@@ -382,13 +406,13 @@ module tb_link_retry;
     p.vl = vl;
     p.len = len;
     p.mgmt = 1'b0;
-    p.stomp = ($urandom_range(0, 49) == 0);
+    p.stomp = (rand_range(0, 49) == 0);
     cut = n;
     last_bytes = len * 4 - 128 * (n - 1);
     // Cut a packet short now and then, as an input reset does
-    if ($urandom_range(0, 99) == 0) begin
-      cut = $urandom_range(1, n);
-      last_bytes = 4 * $urandom_range(3, 32);
+    if (rand_range(0, 99) == 0) begin
+      cut = rand_range(1, n);
+      last_bytes = 4 * rand_range(3, 32);
       p.stomp = 1'b1;
     end
     for (int i = 0; i < cut; i++) begin
@@ -416,7 +440,7 @@ module tb_link_retry;
       b.sb.bytes = BYTES_W'(p.bytes[i]);
       b.sb.vl = VL_W'(p.vl);
       b.sb.stomp = b.sb.last && p.stomp;
-      b.sb.src = PORT_W'($urandom_range(0, 31));
+      b.sb.src = PORT_W'(rand_range(0, 31));
       stq.push_back(b);
     end
     started.push_back(p);
@@ -424,13 +448,13 @@ module tb_link_retry;
   endfunction
 
   function automatic int random_len();
-    if ($urandom_range(0, 99) < short_pct) return 16;
-    case ($urandom_range(
+    if (rand_range(0, 99) < short_pct) return 16;
+    case (rand_range(
         0, 2
     ))
-      0: return $urandom_range(16, 64);
-      1: return $urandom_range(16, 300);
-      default: return $urandom_range(16, 1040);
+      0: return rand_range(16, 64);
+      1: return rand_range(16, 300);
+      default: return rand_range(16, 1040);
     endcase
   endfunction
 
@@ -438,8 +462,8 @@ module tb_link_retry;
     a_charge = '0;
     if (i_rst_n) begin
       // Commit within credit and replay room, as the allocator does
-      if (traffic_on && a_ready && ($urandom_range(0, 99) < load_pct) && commit_q.size() < 4) begin
-        automatic int vl = $urandom_range(0, 7);
+      if (traffic_on && a_ready && (rand_range(0, 99) < load_pct) && commit_q.size() < 4) begin
+        automatic int vl = rand_range(0, 7);
         automatic int len = random_len();
         if (int'(a_credit[vl]) >= blocks_of(len) && int'(a_room) >= beats_of(len)) begin
           a_charge.valid = 1'b1;
@@ -462,7 +486,7 @@ module tb_link_retry;
       end
 
       // Offer the staging head, with gaps
-      if (stq.size() > 0 && $urandom_range(0, 99) >= gap_pct) begin
+      if (stq.size() > 0 && rand_range(0, 99) >= gap_pct) begin
         a_st_valid = 1'b1;
         a_st_data  = stq[0].data;
         a_st_sb    = stq[0].sb;
@@ -472,8 +496,8 @@ module tb_link_retry;
       end
 
       // Management transmit requests
-      if (!a_mtx_valid && traffic_on && $urandom_range(0, 999) < mgmt_per_mille) begin
-        automatic int bytes = 4 * $urandom_range(16, 64);
+      if (!a_mtx_valid && traffic_on && rand_range(0, 999) < mgmt_per_mille) begin
+        automatic int bytes = 4 * rand_range(16, 64);
         automatic pkt_t p;
         automatic bit [63:0] h;
         a_mtx_data[0] = random_beat();
@@ -498,7 +522,7 @@ module tb_link_retry;
         mgmt_pend = p;
       end
 
-      a_tx_ready = ($urandom_range(0, 99) < ready_pct);
+      a_tx_ready = (rand_range(0, 99) < ready_pct);
     end
   end
 
@@ -556,14 +580,14 @@ module tb_link_retry;
         if (a_tx_end) check_wire_packet();
         // Drop whole data packets, or corrupt one bit of a beat
         if (a_tx_start) begin
-          ab_drop_pkt = !a_tx_data[0] && ($urandom_range(0, 999) < drop_per_mille);
+          ab_drop_pkt = !a_tx_data[0] && (rand_range(0, 999) < drop_per_mille);
           if (ab_drop_pkt) dropped++;
         end
-        if (a_tx_start && a_tx_data[0] && $urandom_range(0, 999) < ctl_drop_per_mille) begin
+        if (a_tx_start && a_tx_data[0] && rand_range(0, 999) < ctl_drop_per_mille) begin
           ctl_dropped++;
         end else if (!ab_drop_pkt) begin
-          if ($urandom_range(0, 999) < corrupt_per_mille) begin
-            automatic int bit_pos = $urandom_range(0, 8 * int'(a_tx_bytes) - 1);
+          if (rand_range(0, 999) < corrupt_per_mille) begin
+            automatic int bit_pos = rand_range(0, 8 * int'(a_tx_bytes) - 1);
             w.data[bit_pos] = !w.data[bit_pos];
             corrupted++;
           end
@@ -577,11 +601,11 @@ module tb_link_retry;
         w.last  = b_tx_end;
         w.bytes = b_tx_bytes;
         w.data  = b_tx_data;
-        if ($urandom_range(0, 999) < ctl_drop_per_mille) begin
+        if (rand_range(0, 999) < ctl_drop_per_mille) begin
           ctl_dropped++;
         end else begin
-          if ($urandom_range(0, 999) < corrupt_per_mille) begin
-            automatic int bit_pos = $urandom_range(0, 8 * int'(b_tx_bytes) - 1);
+          if (rand_range(0, 999) < corrupt_per_mille) begin
+            automatic int bit_pos = rand_range(0, 8 * int'(b_tx_bytes) - 1);
             w.data[bit_pos] = !w.data[bit_pos];
             corrupted++;
           end
@@ -631,8 +655,8 @@ module tb_link_retry;
   // its verdict returns them at once
   always @(posedge i_clk) begin
     if (i_rst_n) begin
-      automatic int v = $urandom_range(0, 7);
-      if (occ[v] > 0 && $urandom_range(0, 2) != 0) occ[v] = occ[v] - 1;
+      automatic int v = rand_range(0, 7);
+      if (occ[v] > 0 && rand_range(0, 2) != 0) occ[v] = occ[v] - 1;
       if (u_b_rx.last_item.inc) begin
         occ[u_b_rx.last_item.inc_vl] += int'(u_b_rx.last_item.inc_credits);
       end
@@ -778,6 +802,7 @@ module tb_link_retry;
       if (a_ecc.replay_single) ecc_single_seen++;
       if (a_ecc.replay_double) ecc_double_seen++;
       if (a_restart) restarts_a++;
+      if (u_a_tx.rp_fault) faults_a++;
       if (b_restart) begin
         restarts_b++;
         last_lsn_b = -1;
@@ -806,16 +831,34 @@ module tb_link_retry;
   localparam int WORD_CODE = 72;
 
   always @(negedge i_clk) begin
-    if (i_rst_n && (ecc_single_on || ecc_double_on) && $urandom_range(0, 199) == 0) begin
-      automatic int addr = $urandom_range(0, REPLAY_BEATS - 1);
-      automatic int word = $urandom_range(1, RAM_WORDS - 1);
-      automatic int b0 = $urandom_range(0, WORD_CODE - 1);
-      automatic int b1 = (b0 + $urandom_range(1, WORD_CODE - 1)) % WORD_CODE;
-      if (ecc_double_on && $urandom_range(0, 3) == 0) begin
+    if (i_rst_n && (ecc_single_on || ecc_double_on) && rand_range(0, 199) == 0) begin
+      automatic int addr = rand_range(0, REPLAY_BEATS - 1);
+      automatic int word = rand_range(1, RAM_WORDS - 1);
+      automatic int b0 = rand_range(0, WORD_CODE - 1);
+      automatic int b1 = (b0 + rand_range(1, WORD_CODE - 1)) % WORD_CODE;
+      if (ecc_double_on && rand_range(0, 3) == 0) begin
         u_a_tx.g_replay.u_replay.u_ram.mem_r[addr][word*WORD_CODE+b0] ^= 1'b1;
         u_a_tx.g_replay.u_replay.u_ram.mem_r[addr][word*WORD_CODE+b1] ^= 1'b1;
       end else if (ecc_single_on) begin
         u_a_tx.g_replay.u_replay.u_ram.mem_r[addr][word*WORD_CODE+b0] ^= 1'b1;
+      end
+    end
+  end
+
+  // Break the header word of an outstanding first beat, which must restart the link
+  localparam int SIDE_START = RAM_WORDS * WORD_CODE + 7;
+
+  always @(negedge i_clk) begin
+    if (i_rst_n && ecc_header_on && rand_range(0, 99) == 0) begin
+      automatic int tail = int'(u_a_tx.g_replay.u_replay.tail_r);
+      automatic int held = int'(u_a_tx.g_replay.u_replay.head_r - u_a_tx.g_replay.u_replay.tail_r);
+      if (held > 0) begin
+        automatic int addr = (tail + rand_range(0, held - 1)) % REPLAY_BEATS;
+        if (u_a_tx.g_replay.u_replay.u_ram.mem_r[addr][SIDE_START]) begin
+          u_a_tx.g_replay.u_replay.u_ram.mem_r[addr][3] ^= 1'b1;
+          u_a_tx.g_replay.u_replay.u_ram.mem_r[addr][40] ^= 1'b1;
+          header_hits++;
+        end
       end
     end
   end
@@ -876,7 +919,7 @@ module tb_link_retry;
   initial begin
     automatic int seed = 1;
     void'($value$plusargs("seed=%d", seed));
-    void'($urandom(seed));
+    rng_r = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
     $display("tb_link_retry: seed %0d", seed);
 
     cfg = '0;
@@ -940,13 +983,36 @@ module tb_link_retry;
            ));
     end
 
+    // Double-bit errors in header words: A restarts and counts its flushed packets
+    begin
+      automatic int restarts_before = restarts_a;
+      automatic int faults_before = faults_a;
+      resets_done++;
+      ecc_header_on = 1'b1;
+      run_phase("replay header ECC", 20000);
+      ecc_header_on = 1'b0;
+      if (faults_a == faults_before) fail("no header double-bit error was replayed");
+      // Faults read while the port is already going down share its restart
+      if (restarts_a == restarts_before || restarts_a - restarts_before > faults_a - faults_before) begin
+        fail($sformatf(
+             "%0d header faults but %0d restarts of A",
+             faults_a - faults_before,
+             restarts_a - restarts_before
+             ));
+      end
+      $display("[%0d] %0d header words broken, %0d replayed and restarted the link", cycle,
+               header_hits, faults_a - faults_before);
+      restarts_b = restarts_b - (restarts_a - restarts_before);
+      restarts_a = restarts_before;
+    end
+
     // Resets of A in mid-traffic: flushed packets are counted
     corrupt_per_mille = 4;
     traffic_on = 1'b1;
     for (int i = 0; i < 3; i++) begin
-      repeat ($urandom_range(2000, 5000)) @(negedge i_clk);
+      repeat (rand_range(2000, 5000)) @(negedge i_clk);
       a_port_rst = 1'b1;
-      repeat ($urandom_range(1, 20)) @(negedge i_clk);
+      repeat (rand_range(1, 20)) @(negedge i_clk);
       a_port_rst = 1'b0;
       resets_done++;
       wait_active(5000);
@@ -962,9 +1028,9 @@ module tb_link_retry;
     // Resets of B: A restarts once for each, in mid-replay too
     traffic_on = 1'b1;
     for (int i = 0; i < 3; i++) begin
-      repeat ($urandom_range(2000, 5000)) @(negedge i_clk);
+      repeat (rand_range(2000, 5000)) @(negedge i_clk);
       b_port_rst = 1'b1;
-      repeat ($urandom_range(1, 20)) @(negedge i_clk);
+      repeat (rand_range(1, 20)) @(negedge i_clk);
       b_port_rst = 1'b0;
       resets_done++;
       wait_active(5000);
