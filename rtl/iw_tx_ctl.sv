@@ -160,6 +160,8 @@ module iw_tx_ctl
   localparam int SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
   logic [     TIMER_W-1:0]               timer_r;
+  logic [     TIMER_W-1:0]               timer_nxt;
+  logic                                  due_r;
   logic                                  init_req_r;
   logic [    SETTLE_W-1:0]               settle_r;
   logic                                  moved_r;
@@ -174,6 +176,25 @@ module iw_tx_ctl
     end
   end
 
+  // Compare the timer with the interval a cycle ahead
+  // This keeps the interval register off the paths to the sender's outputs.
+  always_comb begin
+    timer_nxt = timer_r;
+    if (i_ctl_issue) begin
+      timer_nxt = '0;
+    end else if (timer_r != '1) begin
+      timer_nxt = timer_r + TIMER_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || (state_r == HS_DOWN)) begin
+      due_r <= i_cfg.ctl_interval == '0;
+    end else begin
+      due_r <= timer_nxt >= i_cfg.ctl_interval;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || (state_r == HS_DOWN)) begin
       timer_r    <= '0;
@@ -185,11 +206,9 @@ module iw_tx_ctl
     end else begin
       issued_r <= i_ctl_issue;
       moved_r  <= |moved;
+      timer_r  <= timer_nxt;
       if (i_ctl_issue) begin
-        timer_r <= '0;
-        adv_r   <= i_limit;
-      end else if (timer_r != '1) begin
-        timer_r <= timer_r + TIMER_W'(1);
+        adv_r <= i_limit;
       end
       if (state_r != state_nxt) begin
         init_req_r <= 1'b1;
@@ -219,7 +238,7 @@ module iw_tx_ctl
   end
 
   // The move flag lags its compare by a cycle, so it is ignored just after an issue.
-  assign o_ctl_req = (state_r != HS_DOWN) && (settle_r == '0) && (init_req_r || (timer_r >= i_cfg.ctl_interval)
+  assign o_ctl_req = (state_r != HS_DOWN) && (settle_r == '0) && (init_req_r || due_r
       || (moved_r && !issued_r) || nak_pend_r);
 
   // Build the control beat body

@@ -112,7 +112,7 @@ module iw_tx_replay
   assign clear = !i_rst_n;
   assign flush = i_restart || i_clear;
 
-  // Sequence and position state
+  // Keep the sequence and position state
   // Positions count beats modulo twice the buffer, so a full buffer differs from
   // an empty one. Charges are counted apart from positions because a packet cut
   // short holds fewer beats than it was charged.
@@ -154,7 +154,7 @@ module iw_tx_replay
 
   assign o_lsn = next_lsn_r;
 
-  // Table of packet positions, written at each first beat
+  // Record where each packet starts, at its first beat
   logic               slot_rd;
   logic  [ADDR_W-1:0] slot_rd_addr;
   slot_t              slot_rd_data;
@@ -333,7 +333,7 @@ module iw_tx_replay
       .o_code(wr_code[DATA_CODE_W+:SIDE_CODE_W])
   );
 
-  // Replay buffer, one port
+  // Hold the beats in a one-port RAM
   iw_ram_1rw #(
       .DEPTH(REPLAY_BEATS),
       .WIDTH(RAM_W)
@@ -412,7 +412,7 @@ module iw_tx_replay
     end
   end
 
-  // Prefetch queue to the sender
+  // Queue prefetched beats for the sender
   logic fifo_rst_n;
   assign fifo_rst_n = !(clear || rp_flush);
 
