@@ -46,18 +46,34 @@ module iw_tx_credit
   // Charge at commit, return on refund
   // Charges and refunds outside ACTIVE, and in the cycle of a restart, belong
   // to commits that the allocator flushes when the port leaves ACTIVE.
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] charge_in;
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] refund_in;
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit_sel;
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit_restart;
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] credit_calc;
+
   always_comb begin
-    charged_nxt = charged_r;
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      charge_in[v] = '0;
+      refund_in[v] = '0;
       if (i_active && i_charge.valid && (i_charge.vl == VL_W'(v))) begin
-        charged_nxt[v] = charged_nxt[v] + CREDIT_W'(i_charge.credits);
+        charge_in[v] = CREDIT_W'(i_charge.credits);
       end
       if (i_active && i_refund.valid && (i_refund.vl == VL_W'(v))) begin
-        charged_nxt[v] = charged_nxt[v] - CREDIT_W'(i_refund.credits);
+        refund_in[v] = CREDIT_W'(i_refund.credits);
       end
+      charged_nxt[v] = i_restart ? '0 : charged_r[v] + charge_in[v] - refund_in[v];
     end
-    if (i_restart) begin
-      charged_nxt = '0;
+  end
+
+  // Compute the credit from the registered charges in one sum
+  // The restart only picks the result, so the handshake's decision and the
+  // charge inputs do not meet in series in front of the adders.
+  always_comb begin
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      limit_sel[v]     = i_limit_valid ? i_limit[v] : limit_r[v];
+      limit_restart[v] = i_limit_valid ? i_limit[v] : '0;
+      credit_calc[v]   = limit_sel[v] - charged_r[v] - charge_in[v] + refund_in[v];
     end
   end
 
@@ -72,7 +88,13 @@ module iw_tx_credit
       limit_r   <= limit_nxt;
       charged_r <= charged_nxt;
       for (int v = 0; v < NUM_DATA_VLS; v++) begin
-        credit_r[v] <= (seen_nxt && i_active) ? limit_nxt[v] - charged_nxt[v] : '0;
+        if (!(seen_nxt && i_active)) begin
+          credit_r[v] <= '0;
+        end else if (i_restart) begin
+          credit_r[v] <= limit_restart[v];
+        end else begin
+          credit_r[v] <= credit_calc[v];
+        end
       end
     end
   end
