@@ -102,19 +102,37 @@ module iw_tx_credit
   assign o_credit = credit_r;
 
   // Count blocks sent for resynchronization
-  logic [VL_IDX_W-1:0] sent_idx;
-
-  assign sent_idx = i_sent_vl[VL_IDX_W-1:0];
+  // The last packet's blocks wait a cycle in a register and are added to the
+  // output, so the staging inputs reach no adder in the cycle they arrive.
+  logic                     add_valid_r;
+  logic [     VL_IDX_W-1:0] add_vl_r;
+  logic [PKT_CREDITS_W-1:0] add_credits_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || i_restart) begin
-      sent_r <= '0;
-    end else if (i_sent_valid && (i_sent_vl < VL_W'(NUM_DATA_VLS))) begin
-      sent_r[sent_idx] <= sent_r[sent_idx] + CREDIT_W'(i_sent_credits);
+      add_valid_r <= 1'b0;
+      sent_r      <= '0;
+    end else begin
+      add_valid_r <= i_sent_valid && (i_sent_vl < VL_W'(NUM_DATA_VLS));
+      if (add_valid_r) begin
+        sent_r[add_vl_r] <= sent_r[add_vl_r] + CREDIT_W'(add_credits_r);
+      end
     end
   end
 
-  assign o_sent = sent_r;
+  always_ff @(posedge i_clk) begin
+    add_vl_r      <= i_sent_vl[VL_IDX_W-1:0];
+    add_credits_r <= i_sent_credits;
+  end
+
+  always_comb begin
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      o_sent[v] = sent_r[v];
+      if (add_valid_r && (add_vl_r == VL_IDX_W'(v))) begin
+        o_sent[v] = sent_r[v] + CREDIT_W'(add_credits_r);
+      end
+    end
+  end
 
   // Replay beats are charged with retry only
   logic unused_beats;
