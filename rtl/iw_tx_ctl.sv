@@ -215,10 +215,13 @@ module iw_tx_ctl
       end else if (i_ctl_issue) begin
         init_req_r <= 1'b0;
       end
-      if (i_ctl_issue || (state_r != HS_ACTIVE)) begin
+      // A NAK asked for in the cycle a beat leaves goes on the next beat
+      if (state_r != HS_ACTIVE) begin
         nak_pend_r <= 1'b0;
       end else if (RETRY_EN && i_nak_req) begin
         nak_pend_r <= 1'b1;
+      end else if (i_ctl_issue) begin
+        nak_pend_r <= 1'b0;
       end
     end
   end
@@ -276,6 +279,11 @@ module iw_tx_ctl
   assert property (@(posedge i_clk) disable iff (!check_on)
     o_restart |-> (state_r == HS_INIT) || (state_r == HS_CONFIRM))
   else $error("port %0d: restart pulse outside INIT and CONFIRM", PORT);
+
+  a_nak_kept :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    RETRY_EN && i_nak_req && (state_r == HS_ACTIVE) && (state_nxt == HS_ACTIVE) |=> nak_pend_r)
+  else $error("port %0d: NAK request lost", PORT);
 
   a_down_without_link :
   assert property (@(posedge i_clk) disable iff (!check_on) !i_link_ok |=> o_state == LINK_DOWN)
