@@ -440,15 +440,16 @@ Test                        Stimulus and expected result
                             the partner keeps sending ACTIVE beats. The reset port must stay
                             in INIT until it takes the partner's INIT, and the partner must
                             restart exactly once.
-``init_lost``               Drop every INIT beat of one port during link init. The other
-                            port must stay in CONFIRM, sending INIT with INIT_ACK, until the
-                            first port is ACTIVE, and both must become ACTIVE.
+``init_lost``               Drop, for a few control intervals, every beat with INIT that one
+                            port sends after it has entered CONFIRM. That port must stay in
+                            CONFIRM, sending INIT with INIT_ACK, neither port may become
+                            ACTIVE, and both must become ACTIVE once the beats pass.
 ``init_copy``               Deliver several INIT beats with INIT_ACK after a port went
                             ACTIVE. It must not restart.
-``quiet_time``              Reset one port while both are in CONFIRM, with a data packet and
-                            a control beat in flight, on a link whose round trip equals the
-                            quiet time. No ACK may fall outside a window, and each port
-                            restarts once.
+``quiet_time``              With one port ACTIVE and its partner in CONFIRM, reset the ACTIVE
+                            port while its first data packet and a control beat are in flight,
+                            on a link whose round trip equals the quiet time. No ACK may fall
+                            outside a window, and each port restarts once.
 ``flush_in_flight``         Reset the sending port with packets in flight. Every packet is
                             either accepted once or counted as DISC_FLUSH, and possibly
                             both.
@@ -775,7 +776,8 @@ Offset Name               Type  Reset       Fields
                                             STOMP_RCVD, CTL_BAD, ECC_SINGLE, ECC_DOUBLE.
 0x200  RX_PKTS[9]         RO    0           Packets accepted on lane l (0 to 7 data, 8
                                             management) at 0x200+4l.
-0x240  TX_PKTS[9]         RO    0           Packets sent on lane l at 0x240+4l.
+0x240  TX_PKTS[9]         RO    0           Packets sent on lane l at 0x240+4l, replayed
+                                            packets included.
 0x280  CREDIT[8]          RO    0           Credit available on data VL v of this output at
                                             0x280+4v, [11:0].
 ====== ================== ===== =========== =======================================================
