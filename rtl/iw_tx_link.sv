@@ -637,6 +637,7 @@ module iw_tx_link
         .i_clear      (i_port_rst),
         .i_restart    (restart_now),
         .i_link_ok    (link_ok),
+        .i_down       (down),
         .i_cfg        (i_cfg),
         .i_issue      (s_store),
         .i_issue_first(issue_first),

@@ -9,6 +9,7 @@ module iw_tx_replay
     input logic i_clear,
     input logic i_restart,
     input logic i_link_ok,
+    input logic i_down,
     input cfg_t i_cfg,
 
     // Sender issue stage
@@ -461,8 +462,10 @@ module iw_tx_replay
   assign o_fault      = fault_r;
 
   // Charge, refund and release replay room
-  // Room is charged at commit and while a link is down every queued commit is
-  // flushed without a refund, so pending charges are cleared then. A
+  // Room is charged at commit, and the allocator flushes the commits queued
+  // for a downed output without a refund, also for a few cycles after the link
+  // returns. Pending charges are therefore cleared for as long as the port is
+  // DOWN, which lasts at least the quiet time. A
   // management packet is charged by hiding its beats from the allocator for a
   // cycle first, so a commit in the cycle of its charge cannot overrun.
   logic [ROOM_W-1:0] charge_in;
@@ -496,7 +499,7 @@ module iw_tx_replay
     pend_up   = pend_r + charge_in + (o_mgmt_grant ? mgmt_in : '0);
     pend_down = refund_in + dec_in;
     pend_nxt  = (pend_up > pend_down) ? pend_up - pend_down : '0;
-    if (!i_link_ok) begin
+    if (!i_link_ok || i_down) begin
       pend_nxt = '0;
     end
   end
