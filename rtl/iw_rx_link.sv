@@ -719,18 +719,23 @@ module iw_rx_link
     crc_valid == (last_item.tail || last_item.ctl))
   else $error("port %0d: CRC result out of step with the verdict pipeline", PORT);
 
-  a_accept_in_order :
-  assert property (@(posedge i_clk) disable iff (clear) RETRY_EN && accept |-> last_item.lsn == e_r)
-  else $error("port %0d: accepted LSN %0d while expecting %0d", PORT, last_item.lsn, e_r);
+  if (RETRY_EN) begin : g_seq_checks
+    a_accept_in_order :
+    assert property (@(posedge i_clk) disable iff (clear) accept |-> last_item.lsn == e_r)
+    else $error("port %0d: accepted LSN %0d while expecting %0d", PORT, last_item.lsn, e_r);
 
-  a_pending_few :
-  assert property (@(posedge i_clk) disable iff (clear) (s_r - e_r) <= LSN_W'(8))
-  else $error("port %0d: %0d packets pending in sequence", PORT, s_r - e_r);
+    a_pending_few :
+    assert property (@(posedge i_clk) disable iff (clear) (s_r - e_r) <= LSN_W'(8))
+    else $error("port %0d: %0d packets pending in sequence", PORT, s_r - e_r);
 
-  a_nak_only_active :
-  assert property (@(posedge i_clk) disable iff (clear)
-    o_nak_req |-> RETRY_EN && (i_link_state == LINK_ACTIVE))
-  else $error("port %0d: NAK outside ACTIVE or without retry", PORT);
+    a_nak_only_active :
+    assert property (@(posedge i_clk) disable iff (clear) o_nak_req |-> i_link_state == LINK_ACTIVE)
+    else $error("port %0d: NAK outside ACTIVE", PORT);
+  end else begin : g_no_seq_checks
+    a_no_nak :
+    assert property (@(posedge i_clk) disable iff (clear) !o_nak_req)
+    else $error("port %0d: NAK without retry", PORT);
+  end
 
   a_pending_blocks :
   assert property (@(posedge i_clk) disable iff (clear) RETRY_EN || (pend_r == '0))

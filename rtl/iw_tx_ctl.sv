@@ -280,10 +280,12 @@ module iw_tx_ctl
     o_restart |-> (state_r == HS_INIT) || (state_r == HS_CONFIRM))
   else $error("port %0d: restart pulse outside INIT and CONFIRM", PORT);
 
-  a_nak_kept :
-  assert property (@(posedge i_clk) disable iff (!check_on)
-    RETRY_EN && i_nak_req && (state_r == HS_ACTIVE) && (state_nxt == HS_ACTIVE) |=> nak_pend_r)
-  else $error("port %0d: NAK request lost", PORT);
+  if (RETRY_EN) begin : g_nak_check
+    a_nak_kept :
+    assert property (@(posedge i_clk) disable iff (!check_on)
+      i_nak_req && (state_r == HS_ACTIVE) && (state_nxt == HS_ACTIVE) |=> nak_pend_r)
+    else $error("port %0d: NAK request lost", PORT);
+  end
 
   a_down_without_link :
   assert property (@(posedge i_clk) disable iff (!check_on) !i_link_ok |=> o_state == LINK_DOWN)
