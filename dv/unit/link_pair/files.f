@@ -1,0 +1,14 @@
+rtl/iw_pkg.sv
+rtl/iw_crc32.sv
+rtl/iw_fifo.sv
+rtl/iw_secded_enc.sv
+rtl/iw_secded_dec.sv
+rtl/iw_ram_1r1w.sv
+rtl/iw_ram_1rw.sv
+rtl/iw_rx_link.sv
+rtl/iw_tx_credit.sv
+rtl/iw_tx_ctl.sv
+rtl/iw_tx_link.sv
++incdir+dv/unit/link_pair
+dv/unit/link_pair/tb_link_pair.sv
+dv/c/iw_dpi.c
