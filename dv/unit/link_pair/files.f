@@ -9,6 +9,7 @@ rtl/iw_rx_link.sv
 rtl/iw_tx_credit.sv
 rtl/iw_tx_ctl.sv
 rtl/iw_tx_link.sv
+rtl/iw_tx_replay.sv
 +incdir+dv/unit/link_pair
 dv/unit/link_pair/tb_link_pair.sv
 dv/c/iw_dpi.c

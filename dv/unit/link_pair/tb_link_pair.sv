@@ -135,6 +135,7 @@ module tb_link_pair #(
   logic mtx_done[SIDES];
   logic [NUM_DISC-1:0] tx_disc[SIDES];
   ecc_evt_t tx_ecc[SIDES];
+  logic tx_ctl_bad[SIDES];
   logic tx_pkt[SIDES];
   logic [LANE_W-1:0] tx_pkt_lane[SIDES];
 
@@ -217,6 +218,7 @@ module tb_link_pair #(
         .o_mtx_done    (mtx_done[s]),
         .o_disc_evt    (tx_disc[s]),
         .o_ecc         (tx_ecc[s]),
+        .o_ctl_bad     (tx_ctl_bad[s]),
         .o_tx_pkt      (tx_pkt[s]),
         .o_tx_pkt_lane (tx_pkt_lane[s])
     );
@@ -236,6 +238,7 @@ module tb_link_pair #(
   string failed_tests[$];
   int tests_run = 0;
   bit trace = 1'b0;
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] last_blocks_shown[SIDES];
 
   // Traffic knobs per side
   bit traffic[SIDES];
@@ -345,7 +348,8 @@ module tb_link_pair #(
 
   // Persistent mismatch timers
   longint ls_since[SIDES];
-  longint room_since[SIDES];
+  longint room_event[SIDES];
+  longint blocks_since[SIDES];
   longint credit_since[SIDES];
 
   // Counts
@@ -360,6 +364,7 @@ module tb_link_pair #(
   int naks_sent[SIDES];
   int ctl_sent[SIDES];
   int bad_verdicts[SIDES];
+  int seq_verdicts[SIDES];
   int disc_seq[SIDES];
   int disc_hdr[SIDES];
   int flushed[SIDES];
@@ -454,7 +459,8 @@ module tb_link_pair #(
       tx_beats[s].delete();
       tx_nbytes[s].delete();
       ls_since[s] = 0;
-      room_since[s] = 0;
+      room_event[s] = cycle;
+      blocks_since[s] = 0;
       credit_since[s] = 0;
       committed[s] = 0;
       accepted[s] = 0;
@@ -467,6 +473,7 @@ module tb_link_pair #(
       naks_sent[s] = 0;
       ctl_sent[s] = 0;
       bad_verdicts[s] = 0;
+      seq_verdicts[s] = 0;
       disc_seq[s] = 0;
       disc_hdr[s] = 0;
       flushed[s] = 0;
@@ -539,6 +546,7 @@ module tb_link_pair #(
     // Replay room and credit in flight
     if (RETRY_EN) begin
       outstanding_beats[s] += beats;
+      room_event[s] = cycle;
       if (outstanding_beats[s] > REPLAY_BEATS) begin
         fail($sformatf("port %0d committed packet %0d past its replay room: %0d beats outstanding",
                        s, id, outstanding_beats[s]));
@@ -798,6 +806,7 @@ module tb_link_pair #(
           one.push_back(rx_data[s]);
           nb.push_back(CTL_BYTES);
           if (word_at(rx_data[s], CTL_BYTES - 4) == crc_of(one, nb)) begin
+            ack_arrived(s, ctl_t'(rx_data[s][CTL_OFFSET+:$bits(ctl_t)]));
             ctl_q[s].push_back(ctl_t'(rx_data[s][CTL_OFFSET+:$bits(ctl_t)]));
             ctl_q_due[s].push_back(cycle + ctl_lag);
           end
@@ -843,12 +852,20 @@ module tb_link_pair #(
       if (tx_disc[s][DISC_FLUSH] === 1'b1) flushed[s]++;
       if (rx_disc[s][DISC_SEQ] === 1'b1) begin
         disc_seq[s]++;
-        if (RETRY_EN && hs[s] == HS_ACTIVE && !nak_on[s]) nak_on[s] = 1'b1;
+        if (RETRY_EN && hs[s] == HS_ACTIVE) begin
+          nak_on[s] = 1'b1;
+          bad_since_nak[s] = 1'b1;
+        end
       end
       if (rx_disc[s][DISC_BAD_HDR] === 1'b1) disc_hdr[s]++;
       if (tx_ecc[s] != '0) fail($sformatf("port %0d reported a replay ECC event", s));
+      if (tx_ctl_bad[s] === 1'b1) fail($sformatf("port %0d took an ACK or NAK outside its window", s));
 
       cycle_checks(s);
+      if (trace && blocks_rcvd[s] != last_blocks_shown[s]) begin
+        $display("[%0d] port %0d blocks received %p", cycle, s, blocks_rcvd[s]);
+        last_blocks_shown[s] = blocks_rcvd[s];
+      end
     end
   end
 
@@ -976,8 +993,8 @@ module tb_link_pair #(
       note($sformatf("port %0d: %0d committed, %0d sent new, %0d replayed in %0d passes (%0d on timeout), %0d accepted by the partner (%0d stomped)",
                      s, committed[s], new_sent[s], replays[s], passes[s], timeout_passes[s],
                      accepted[1-s], stomps[1-s]));
-      note($sformatf("port %0d: %0d control beats, %0d NAKs sent, %0d taken, %0d bad verdicts, %0d DISC_SEQ, %0d DISC_BAD_HDR, %0d DISC_FLUSH, %0d lost, %0d restarts, %0d LSN wraps",
-                     s, ctl_sent[s], naks_sent[s], naks_taken[s], bad_verdicts[s], disc_seq[s],
+      note($sformatf("port %0d: %0d control beats, %0d NAKs sent, %0d taken, %0d bad verdicts, %0d sequence verdicts, %0d DISC_SEQ, %0d DISC_BAD_HDR, %0d DISC_FLUSH, %0d lost, %0d restarts, %0d LSN wraps",
+                     s, ctl_sent[s], naks_sent[s], naks_taken[s], bad_verdicts[s], seq_verdicts[s], disc_seq[s],
                      disc_hdr[s], flushed[s], lost[s], dut_restarts[s], wraps[s]));
     end
     if (test_errors == 0) begin
@@ -1158,7 +1175,7 @@ module tb_link_pair #(
       order(0, (i + 1) % 8, 16);
       wait_cycles(1500);
     end
-    if (RETRY_EN && disc_seq[1] == 0) fail("no packet behind a bad one was dropped as DISC_SEQ");
+    if (RETRY_EN && disc_seq[1] + seq_verdicts[1] == 0) fail("no packet behind a bad one was dropped out of sequence");
     end_test();
   endtask
 
@@ -1169,15 +1186,15 @@ module tb_link_pair #(
     for (int k = 1; k <= 10 && !abort; k++) begin
       int seq_before;
       int acc_before;
-      seq_before = disc_seq[1];
+      seq_before = disc_seq[1] + seq_verdicts[1];
       acc_before = accepted[1];
       corrupt_data_left[0] = 1;
       time_after_bad[0] = k;
       order(0, k % 8, 64);
       order(0, (k + 3) % 8, 16);
       wait_cycles(2000);
-      note($sformatf("next beat %0d cycles after the bad last beat: %0d DISC_SEQ, %0d accepted", k,
-                     disc_seq[1] - seq_before, accepted[1] - acc_before));
+      note($sformatf("next beat %0d cycles after the bad last beat: %0d dropped out of sequence, %0d accepted", k,
+                     disc_seq[1] + seq_verdicts[1] - seq_before, accepted[1] - acc_before));
     end
     time_after_bad[0] = 0;
     end_test();

@@ -169,12 +169,11 @@ function automatic void port_restarted(int s);
     r_model[s][v] = 0;
   end
   outstanding_beats[s] = 0;
+  room_event[s] = cycle;
   restart_cycle[s] = cycle;
   absorb_until[s] = cycle + 4;
   timer_base[s] = cycle;
   last_timeout_pass[s] = cycle;
-  e_hist_cycle[s].delete();
-  e_hist_val[s].delete();
   e_set(s, 0);
   r_changed[s] = cycle;
   nak_on[s] = 1'b0;
@@ -216,6 +215,7 @@ function automatic void take_ack(int s, int lsn, bit nak);
     outstanding_beats[s] -= win[s][i].beats;
   end
   if (span > 0) begin
+    room_event[s] = cycle;
     timer_base[s] = cycle;
     late_reported[s] = 1'b0;
   end
@@ -224,6 +224,14 @@ function automatic void take_ack(int s, int lsn, bit nak);
     req_pending[s] = 1'b1;
     naks_taken[s]++;
   end
+endfunction
+
+// ACK and NAK at their arrival, so the model never frees replay room after the port
+function automatic void ack_arrived(int r, ctl_t c);
+  if (!RETRY_EN || c.flags.init || !c.flags.init_ack) return;
+  if (hs[r] != HS_ACTIVE && hs[r] != HS_CONFIRM) return;
+  if (c.flags.ack_vld) take_ack(r, int'(c.ack_lsn), 1'b0);
+  if (c.flags.nak_vld) take_ack(r, int'(c.nak_lsn), 1'b1);
 endfunction
 
 // Control beat with a good CRC taken by port r, in order with its data
@@ -255,11 +263,7 @@ function automatic void ctl_arrived(int r, ctl_t c);
   endcase
   if (!apply) return;
 
-  // ACK, NAK and RESYNC of an active partner
-  if (RETRY_EN) begin
-    if (c.flags.ack_vld) take_ack(r, int'(c.ack_lsn), 1'b0);
-    if (c.flags.nak_vld) take_ack(r, int'(c.nak_lsn), 1'b1);
-  end
+  // RESYNC of an active partner, in order with the data verdicts
   if (RETRY_EN && c.flags.resync_vld && rcv_e[r] == int'(c.resync_tag)) begin
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
       if (r_model[r][v] != int'(c.sent[v])) begin
@@ -465,6 +469,7 @@ function automatic void wire_ctl(int s, bit [BEAT_W-1:0] d, int nbytes);
 
   // NAK only in the NAK state, repeats at most once per interval
   if (c.flags.nak_vld) begin
+    if (trace) $display("[%0d] port %0d sends NAK %0d", cycle, s, c.nak_lsn);
     naks_sent[s]++;
     nak_due_by[s] = 0;
     if (!nak_on[s] && cycle - nak_off_cycle[s] > window)
@@ -483,12 +488,17 @@ function automatic void verdict(int r, wpkt_t p, verdict_e v);
   longint key;
   pkt_info_t info;
   bit [63:0] h;
+  if (trace) $display("[%0d] port %0d verdict %s, %0d beats, header %h", cycle, r, v.name(), p.n, p.beat[0][63:0]);
+  if (v == VRD_SEQ) begin
+    seq_verdicts[r]++;
+    return;
+  end
   if (v == VRD_BAD) begin
     bad_verdicts[r]++;
     if (RETRY_EN && hs[r] == HS_ACTIVE) begin
       nak_on[r] = 1'b1;
       bad_since_nak[r] = 1'b1;
-      if (nak_due_by[r] == 0) nak_due_by[r] = cycle + NAK_SLACK;
+      if (nak_due_by[r] == 0 && cycle - last_nak_cycle[r] > LAG) nak_due_by[r] = cycle + NAK_SLACK;
     end
     return;
   end
@@ -624,27 +634,32 @@ function automatic void cycle_checks(int s);
   end
   if (!RETRY_EN || hs[s] == HS_DOWN) return;
 
-  // Replay room against the packets committed and not acknowledged
-  if (int'(replay_room[s]) != REPLAY_BEATS - outstanding_beats[s]) begin
-    if (room_since[s] == 0) room_since[s] = cycle;
-    if (cycle - room_since[s] > LAG + ctl_lag) begin
-      fail($sformatf("port %0d shows %0d beats of replay room, %0d expected", s, replay_room[s],
-                     REPLAY_BEATS - outstanding_beats[s]));
-      room_since[s] = cycle;
-    end
-  end else begin
-    room_since[s] = 0;
+  // Replay room against the packets committed and not acknowledged, once quiet
+  if (cycle - room_event[s] > LAG + ctl_lag && int'(replay_room[s]) != REPLAY_BEATS - outstanding_beats[s]) begin
+    fail($sformatf("port %0d shows %0d beats of replay room, %0d expected", s, replay_room[s],
+                   REPLAY_BEATS - outstanding_beats[s]));
+    room_event[s] = cycle;
   end
 
-  // Blocks received once quiet
-  if (cycle - r_changed[s] > LAG + ctl_lag) begin
-    for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      if (int'(blocks_rcvd[s][v]) != r_model[s][v]) begin
-        fail($sformatf("port %0d counts %0d blocks received on VL %0d, %0d expected", s,
-                       blocks_rcvd[s][v], v, r_model[s][v]));
-        r_changed[s] = cycle;
-        break;
+  // Blocks received against the model, allowing the verdict's own lag
+  begin
+    bit differs;
+    differs = 1'b0;
+    for (int v = 0; v < NUM_DATA_VLS; v++) if (int'(blocks_rcvd[s][v]) != r_model[s][v]) differs = 1'b1;
+    if (!differs) begin
+      blocks_since[s] = 0;
+    end else if (blocks_since[s] == 0) begin
+      blocks_since[s] = cycle;
+    end else if (cycle - blocks_since[s] > LAG + ctl_lag && cycle - r_changed[s] > LAG + ctl_lag) begin
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        if (int'(blocks_rcvd[s][v]) != r_model[s][v]) begin
+          fail($sformatf("port %0d counts %0d blocks received on VL %0d, %0d expected", s,
+                         blocks_rcvd[s][v], v, r_model[s][v]));
+          break;
+        end
       end
+      blocks_since[s] = 0;
+      r_changed[s] = cycle;
     end
   end
 
