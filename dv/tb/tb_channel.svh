@@ -18,10 +18,20 @@ class tb_channel;
   longint            out_cycle           [$];
   longint            last_in_due;
   bit                in_packet;
+  bit                out_bad;
 
   // Pending faults that are not tied to a packet
   int                stray_beats;
   int                ctl_faults;
+
+  // Retry faults: data packets damaged toward the host, NAKs lost each way
+  int                out_corrupt_pm;
+  int                out_corrupt_lsn;
+  int                out_damaged;
+  int                out_faults;
+  int                drop_naks_in;
+  int                drop_naks_out;
+  bit                drop_ctl_in;
 
   // Switch output counts
   longint            tx_beats;
@@ -37,8 +47,16 @@ class tb_channel;
     up = 1'b0;
     last_in_due = 0;
     in_packet = 1'b0;
+    out_bad = 1'b0;
     stray_beats = 0;
     ctl_faults = 0;
+    out_corrupt_pm = 0;
+    out_corrupt_lsn = -1;
+    out_damaged = 0;
+    out_faults = 0;
+    drop_naks_in = 0;
+    drop_naks_out = 0;
+    drop_ctl_in = 1'b0;
     tx_beats = 0;
     tx_first_beat_cycle = -1;
   endfunction
@@ -131,6 +149,15 @@ class tb_channel;
       sb.stray_beats[port]++;
     end
     if (!beat.valid) return;
+    if (beat.start && beat.last && beat.data[0] == KIND_CTL) begin
+      ctl_t c = beat.data[CTL_OFFSET+:$bits(ctl_t)];
+      if (drop_ctl_in) return;
+      if (c.flags.nak_vld && drop_naks_in > 0) begin
+        drop_naks_in--;
+        tb_report::note($sformatf("channel %0d loses a NAK of LSN %0d toward the switch", port, c.nak_lsn));
+        return;
+      end
+    end
     if (beat.start) in_packet = 1'b1;
     if (beat.last) in_packet = 1'b0;
     if (due <= last_in_due) due = last_in_due + 1;
@@ -166,6 +193,26 @@ class tb_channel;
       beat.bytes = vif.tx_bytes;
       beat.data  = vif.tx_data;
       tx_beats++;
+      if (beat.start && beat.last && beat.data[0] == KIND_CTL) begin
+        ctl_t c = beat.data[CTL_OFFSET+:$bits(ctl_t)];
+        if (c.flags.nak_vld && drop_naks_out > 0) begin
+          drop_naks_out--;
+          tb_report::note($sformatf("channel %0d loses a NAK of LSN %0d toward the host", port, c.nak_lsn));
+          return;
+        end
+      end
+      if (beat.start && beat.data[0] == KIND_DATA) begin
+        hdr_t h = beat.data[HDR_W-1:0];
+        out_bad = (out_corrupt_pm > 0 && $urandom_range(999, 0) < out_corrupt_pm)
+            || (out_corrupt_lsn >= 0 && int'(h.lsn) == out_corrupt_lsn);
+        if (out_corrupt_lsn >= 0 && int'(h.lsn) == out_corrupt_lsn) out_corrupt_lsn = -1;
+      end
+      if (beat.last && out_bad && up) begin
+        beat.data[8*$urandom_range(int'(beat.bytes) - 1, beat.start ? HDR_W / 8 : 0)+$urandom_range(7, 0)] ^= 1'b1;
+        out_bad = 1'b0;
+        out_damaged++;
+        out_faults++;
+      end
       if (up) begin
         out_q.push_back(beat);
         out_due.push_back(cycle + delay_out);

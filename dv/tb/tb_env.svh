@@ -34,6 +34,7 @@ class tb_env;
     ctl_gap_limit = CTL_INTERVAL_RESET + MAX_PKT_BEATS + 8;
     model = new(num_ports, adaptive_en, retry_en);
     sb = new(model, num_ports);
+    sb.retry = retry_en;
     apb = new(apb_vif);
     sm = new(apb, model, num_ports);
     chan = new[num_ports];
@@ -242,6 +243,29 @@ class tb_env;
     int lossy[MAX_PORTS];
     bit [31:0] data;
     sb.expected_discards(cycle, exact, slack, vague, lossy);
+
+    // With retry the bad copies and the packets dropped behind them are not
+    // predicted one by one, so those two reasons are bounded from below only
+    if (sb.retry) begin
+      for (int p = 0; p < num_ports; p++) begin
+        int bad_copies = 0;
+        int counted = sb.stomped_rx[p];
+        for (int k = FAULT_CRC; k < FAULT_STOMP; k++) begin
+          if (sb.faults[p].exists(fault_e'(k))) bad_copies += sb.faults[p][fault_e'(k)];
+        end
+        apb.read(port_reg(p, PREG_DISC_COUNT + 20'(4 * DISC_BAD_PKT)), data);
+        counted += data;
+        apb.read(port_reg(p, PREG_DISC_COUNT + 20'(4 * DISC_SEQ)), data);
+        counted += data;
+        if (counted < bad_copies) begin
+          tb_report::fail($sformatf("port %0d counts %0d bad or out-of-sequence packets for %0d damaged ones",
+                                    p, counted, bad_copies));
+        end
+        slack[p][DISC_BAD_PKT] += 1_000_000;
+        slack[p][DISC_SEQ] += 1_000_000;
+        lossy[p] += 1_000_000;
+      end
+    end
     for (int p = 0; p < num_ports; p++) begin
       int sum = 0;
       int sum_exact = 0;
@@ -330,7 +354,9 @@ class tb_env;
       for (int l = 0; l < NUM_LANES; l++) begin
         if (check_tx_pkts) begin
           apb.read(port_reg(p, PREG_TX_PKTS + 20'(4 * l)), data);
-          if (int'(data) != sb.delivered_vl[p][l]) begin
+          if (sb.retry && int'(data) >= sb.delivered_vl[p][l]
+              && int'(data) <= host[p].all_rcvd[l] + host[p].bad_rcvd + chan[p].out_faults) begin
+          end else if (int'(data) != sb.delivered_vl[p][l]) begin
             tb_report::fail($sformatf(
                             "port %0d TX_PKTS[%0d] reads %0d, host received %0d",
                             p,

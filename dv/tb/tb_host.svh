@@ -73,6 +73,11 @@ class tb_host;
   bit                  withhold           [NUM_DATA_VLS];
   bit                  allow_cut;
 
+  // Faults asked of the host, for the retry tests
+  int                  fault_lsn;
+  int                  bad_rcvd;
+  int                  all_rcvd           [NUM_LANES];
+
   // Totals
   int                  data_sent;
   int                  data_rcvd;
@@ -102,6 +107,9 @@ class tb_host;
     ctl_rcvd = 0;
     max_ctl_gap = 0;
     allow_cut = 1'b0;
+    fault_lsn = -1;
+    bad_rcvd = 0;
+    foreach (all_rcvd[l]) all_rcvd[l] = 0;
     data_sent = 0;
     data_rcvd = 0;
     dup_dropped = 0;
@@ -230,7 +238,13 @@ class tb_host;
   function void start_packet(tb_packet pkt, longint cycle);
     int l = vl_lane(pkt.hdr.vl);
     pkt.hdr.lsn = retry ? next_lsn : '0;
+    if (retry && int'(next_lsn) == fault_lsn && pkt.fault == FAULT_NONE) begin
+      pkt.fault = FAULT_CRC;
+      fault_lsn = -1;
+      tb_report::note($sformatf("host %0d: LSN %0d goes out with a CRC error", port, pkt.hdr.lsn));
+    end
     if (retry) next_lsn++;
+    if (retry && replay_q.size() == 0) last_ack_cycle = cycle;
     pkt.src = port;
     pkt.seal();
     if (l < NUM_DATA_VLS) begin
@@ -347,6 +361,14 @@ class tb_host;
       stomped = 1'b0;
     end else if (pkt.stored_crc() == (crc ^ CRC_STOMP)) begin
       stomped = 1'b1;
+    end else if (retry && chan.out_damaged > 0 && !pkt.is_ctl()) begin
+      chan.out_damaged--;
+      bad_rcvd++;
+      if (state == HOST_ACTIVE) begin
+        nak_state = 1'b1;
+        nak_due = 1'b1;
+      end
+      return;
     end else begin
       fail($sformatf(
            "bad CRC %08h (expected %08h) on a %0d-byte packet, header %h",
@@ -475,7 +497,10 @@ class tb_host;
   // Free replay copies before an LSN
   function void take_ack(bit [11:0] lsn, longint cycle);
     bit [11:0] span;
-    if (replay_q.size() == 0) return;
+    if (replay_q.size() == 0) begin
+      if (lsn != next_lsn) fail($sformatf("ACK or NAK of LSN %0d with nothing outstanding, next LSN %0d", lsn, next_lsn));
+      return;
+    end
     span = lsn - replay_q[0].hdr.lsn;
     if (int'(span) > replay_q.size()) begin
       fail($sformatf("ACK or NAK of LSN %0d outside the %0d outstanding packets from LSN %0d", lsn,
@@ -493,6 +518,7 @@ class tb_host;
   function void rx_data(tb_packet pkt, bit stomped, longint cycle);
     int l = vl_lane(pkt.hdr.vl);
     int credits = pkt.credits();
+    if (l < NUM_LANES) all_rcvd[l]++;
     if (state != HOST_ACTIVE) begin
       fail($sformatf("data packet %0d while the link is not active", pkt.id));
       return;

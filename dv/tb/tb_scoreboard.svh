@@ -3,6 +3,7 @@ class tb_scoreboard;
   tb_ref_model model;
   int          num_ports;
   int          errors;
+  bit          retry;
 
   // Packets injected and not yet delivered, by identifier
   tb_packet    pending[int unsigned];
@@ -35,6 +36,7 @@ class tb_scoreboard;
     this.model = model;
     this.num_ports = num_ports;
     errors = 0;
+    retry = 1'b0;
     quiet = 1'b0;
     clear_totals();
   endfunction
@@ -133,7 +135,15 @@ class tb_scoreboard;
     end
 
     // Content, or a stomp for a packet the channel damaged
-    if (pkt.fault != FAULT_NONE) begin
+    // With retry a damaged packet comes again intact, after any stomped copy
+    // that was cut through before its verdict.
+    if (retry && pkt.fault != FAULT_NONE && pkt.fault != FAULT_STOMP) begin
+      if (stomped) begin
+        stomped_rx[pkt.src]++;
+        return;
+      end
+      compare(pkt, rx, port);
+    end else if (pkt.fault != FAULT_NONE) begin
       if (!stomped)
         fail($sformatf("%s with fault %s left with a good CRC", pkt.describe(), pkt.fault.name()));
       stomped_rx[pkt.src]++;
@@ -235,6 +245,10 @@ class tb_scoreboard;
       end
       if (pkt.arrival_cycle < 0) begin
         fail($sformatf("%s was sent but never reached the switch", pkt.describe()));
+        continue;
+      end
+      if (retry && pkt.fault != FAULT_NONE && pkt.fault != FAULT_STOMP) begin
+        fail($sformatf("%s with fault %s never came again after its replay", pkt.describe(), pkt.fault.name()));
         continue;
       end
       if (pkt.fault != FAULT_NONE) begin

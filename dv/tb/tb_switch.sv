@@ -131,6 +131,7 @@ module tb_switch #(
     // Run the hosts without retry on a retry build when asked
     if ($value$plusargs("host_retry=%d", host_retry)) begin
       foreach (env.host[p]) env.host[p].retry = (host_retry != 0);
+      env.sb.retry = (host_retry != 0);
       $display("tb_switch: hosts run with retry %0d", host_retry);
     end
     case (name)
@@ -176,6 +177,22 @@ module tb_switch #(
       end
       "throughput": begin
         automatic tb_test_throughput t = new(name, env);
+        test = t;
+      end
+      "retry_errors": begin
+        automatic tb_test_retry_errors t = new(name, env);
+        test = t;
+      end
+      "retry_wrap": begin
+        automatic tb_test_retry_wrap t = new(name, env);
+        test = t;
+      end
+      "retry_room": begin
+        automatic tb_test_retry_room t = new(name, env);
+        test = t;
+      end
+      "retry_link_drop": begin
+        automatic tb_test_retry_link_drop t = new(name, env);
         test = t;
       end
       default: $fatal(1, "unknown test %s", name);

@@ -116,5 +116,9 @@ package tb_switch_pkg;
   `include "tb_test_reset_traffic.svh"
   `include "tb_test_latency.svh"
   `include "tb_test_throughput.svh"
+  `include "tb_test_retry_errors.svh"
+  `include "tb_test_retry_wrap.svh"
+  `include "tb_test_retry_room.svh"
+  `include "tb_test_retry_link_drop.svh"
 
 endpackage

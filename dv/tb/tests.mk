@@ -11,7 +11,11 @@ TOP_TESTS := \
 	vl_blocked \
 	vl_burst \
 	table_rewrite \
-	reset_traffic
+	reset_traffic \
+	retry_errors \
+	retry_wrap \
+	retry_room \
+	retry_link_drop
 
 # Target measurements, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
