@@ -224,52 +224,95 @@ The ``test`` target runs ``TOP_TESTS`` on both builds at 8 ports, each on one
 seed. The target tests in ``TOP_TESTS_32`` need a 32-port build of the
 testbench, which the ``test`` target does not make, so they do not run in CI.
 The throughput test is also the longest, with about 60,000 cycles of a full
-32-port switch. On the default build, CI runs the hosts with
-``+host_retry=0`` (``TOP_PLUSARGS_default`` in ``dv/tb/tests.mk``), because
-retry is not built yet. Other seeds are run by hand and not in CI.
+32-port switch. The hosts run link-level retry on the default build and not
+on the base build. Other seeds are run by hand and not in CI.
+
+Retry at the top level
+----------------------
+
+=================== ==========================================================
+Test                Stimulus and checks
+=================== ==========================================================
+``retry_errors``    Random mixed traffic with CRC errors on about one packet
+                    in thirty toward the switch, 2% of data packets damaged
+                    toward the hosts and damaged control beats. Every packet
+                    arrives once, in order, and every retransmission of a host
+                    shows in its port's RX_PKTS, DISC_BAD_PKT and DISC_SEQ.
+``retry_wrap``      4,300 small packets from host 0 to host 1. LSN 4,095 is
+                    damaged in both directions while every NAK is lost, so the
+                    replay timeouts recover across the LSN wrap.
+``retry_room``      Large packets from six hosts and small ones from a
+                    seventh to one output whose host's ACKs are withheld for
+                    3,000 cycles. The output may send at most 512 data beats
+                    in that time.
+``retry_link_drop`` A link drop of 400 cycles in mid-traffic. Packets lost to
+                    the dropped port must not outnumber DISC_FLUSH.
+=================== ==========================================================
+
+Without retry (the base build) the same tests run without the faults toward
+the hosts and without the NAK losses.
 
 Limits
 ------
 
 These parts of the specification are not exercised at the top level yet:
-management packets and the management queues, link drops and failover, the
-HOQ and lifetime limits, per-port reset, ECC errors, the output VL arbitration
-weights, and a topology of more than one switch. The host adapters
-replay go-back-N on NAK and on timeout and send NAKs for packets ahead of
-sequence, but retry is not built in the switch yet (see the known issues in
-the README), so no test forces a NAK, and on the retry build the hosts expect
-LSNs that the switch does not yet send. ``+host_retry=0`` runs the hosts
-without retry on that build, so that its adaptive routing can be exercised
-until retry is built. CI uses it on the default build.
+management packets and the management queues, failover, the HOQ and lifetime
+limits, per-port reset, ECC errors, the output VL arbitration weights, and a
+topology of more than one switch. With retry, the final counter check bounds
+DISC_BAD_PKT and DISC_SEQ from below only, because the bad copies of damaged
+packets and the packets dropped behind them are not predicted one by one.
 
-Tests still to be written
--------------------------
+Link pair testbench
+-------------------
 
-The link protocol models found the cases below. Each becomes a directed test
-of the retry logic once retry is built. The interface specification describes
-the stimulus and the expected result of each (section Link-level retry,
-directed tests).
+``dv/unit/link_pair`` joins two ports' receive and transmit link layers back
+to back, wired as ``iw_port`` wires them, through channels that delay, drop
+and corrupt single beats. An allocator model commits packets of random size
+and VL within ``o_credit`` and ``o_replay_room``, and a buffer model
+advertises limits from ``o_blocks_rcvd`` and drains at random. You run it
+with ``make unit-link_pair``. ``+only=<test>`` runs one test and ``+trace``
+prints verdicts, control beats taken, NAKs and commits.
 
-=============================== ==================================================
-Test                            Case
-=============================== ==================================================
-``init_ignores_active``         A port in INIT ignores ACTIVE beats of the
-                                partner's previous session.
-``init_lost``                   Every INIT beat of one port is lost.
-``init_copy``                   Late INIT with INIT_ACK beats after ACTIVE.
-``quiet_time``                  A reset while both ports are in CONFIRM.
-``flush_in_flight``             A sender reset with packets in flight.
-``stomp_truncated``             A truncated packet with a stomped CRC.
-``resync_behind_drop``          RESYNC behind a packet that was not accepted.
-``bad_then_good``               A bad packet followed back to back by a good one.
-``bad_verdict_same_cycle``      A first beat in the cycle of a bad verdict.
-``ack_before_verdict``          A control beat while a packet waits for its
-                                verdict.
-``resync_after_bad``            RESYNC right behind a corrupted packet.
-``replay_mid_packet``           A NAK or timeout while a packet is on the wire.
-``room_at_commit``              Two commits against three beats of replay room.
-``nak_lost_wrap``               A NAK lost while the window spans the LSN wrap.
-=============================== ==================================================
+The protocol model is written from the interface specification. It follows
+each port's handshake from the control beats it receives, each sender's
+window from the ACKs and NAKs it receives, and each receiver's expected LSN
+and blocks received from its verdicts. It checks:
+
+* every accepted packet is the next one of its sender, with its staged
+  content, and a packet is lost only at a restart of its sender, with at
+  least as many DISC_FLUSH counts as losses,
+* new packets carry the next LSN, replays keep theirs and go back to the
+  oldest outstanding packet only after a NAK or a replay timeout, and a new
+  packet never skips an unreplayed one,
+* control-beat flags match a handshake state, SENT and RESYNC_TAG match the
+  wire exactly, ACK_LSN matches the expected LSN, NAKs come at once after a
+  bad verdict and repeat at most once per ``CTL_INTERVAL``,
+* replay room, blocks received and the link state agree with the model once
+  it has been quiet for 36 cycles, and credit never exceeds the partner's
+  free cells.
+
+The model takes beats as they cross the wire, and the ports act on them a
+few cycles later, so a state may be off by up to 36 cycles before it counts
+as a failure. Management packets and refunds are not driven.
+
+The directed tests are the fourteen of the interface specification's table
+(Link-level retry, directed tests), run in that order, then a random run of
+9,000 packets per direction with errors both ways, which wraps each LSN
+twice. Each test starts from a global reset and stops at its own cycle
+budget or after ten errors. These readings were taken where the table cannot
+be followed word for word:
+
+* ``init_lost`` drops every beat with INIT set from port 0 for six control
+  intervals. Port 0 must stay in CONFIRM, resending INIT with INIT_ACK,
+  neither port may become ACTIVE, and both must be ACTIVE afterwards.
+* ``quiet_time`` resets port 0 while port 1 is still in CONFIRM and port 0's
+  first control beat and data packet are in flight, as in the models'
+  counterexample, because no port sends data in CONFIRM.
+* ``bad_verdict_same_cycle`` sweeps the gap between the bad last beat and the
+  next first beat from 1 to 10 cycles, so one of them meets the verdict.
+
+With ``-GRETRY_EN=0`` the testbench checks the same links without retry,
+where damaged packets are lost and counted instead of replayed.
 
 The review cases also need top-level tests that are not written yet: one flow
 of 128-byte packets at line rate, the recovery target with hundreds of queued
