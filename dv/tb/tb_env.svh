@@ -20,6 +20,7 @@ class tb_env;
   bit               check_credit;
   int               drain_quiet;
   int               ctl_gap_limit;
+  int               flush_slack   [MAX_PORTS];
 
   function new(int num_ports, bit adaptive_en, bit retry_en, virtual tb_apb_if apb_vif);
     this.num_ports = num_ports;
@@ -31,6 +32,7 @@ class tb_env;
     check_tx_pkts = 1'b1;
     check_credit = 1'b1;
     drain_quiet = 3000;
+    foreach (flush_slack[p]) flush_slack[p] = 0;
     ctl_gap_limit = CTL_INTERVAL_RESET + MAX_PKT_BEATS + 8;
     model = new(num_ports, adaptive_en, retry_en);
     sb = new(model, num_ports);
@@ -244,6 +246,12 @@ class tb_env;
     bit [31:0] data;
     sb.expected_discards(cycle, exact, slack, vague, lossy);
 
+    // A restart may flush packets that the partner had already taken
+    for (int p = 0; p < num_ports; p++) begin
+      slack[p][DISC_FLUSH] += flush_slack[p];
+      lossy[p] += flush_slack[p];
+    end
+
     // With retry the bad copies and the packets dropped behind them are not
     // predicted one by one, so those two reasons are bounded from below only
     if (sb.retry) begin
@@ -281,9 +289,9 @@ class tb_env;
         sum_exact += exact[p][r];
         if (int'(data) < exact[p][r] || int'(data) > exact[p][r] + slack[p][r]) begin
           tb_report::fail($sformatf(
-                          "port %0d DISC_COUNT[%s] reads %0d, expected %0d%s",
+                          "port %0d DISC_COUNT[%0d] reads %0d, expected %0d%s",
                           p,
-                          disc_e'(r),
+                          r,
                           data,
                           exact[p][r],
                           slack[p][r] ? $sformatf(

@@ -137,11 +137,12 @@ class tb_scoreboard;
     // Content, or a stomp for a packet the channel damaged
     // With retry a damaged packet comes again intact, after any stomped copy
     // that was cut through before its verdict.
+    // The same holds for a packet dropped out of sequence behind a bad one.
+    if (retry && pkt.fault != FAULT_STOMP && stomped) begin
+      stomped_rx[pkt.src]++;
+      return;
+    end
     if (retry && pkt.fault != FAULT_NONE && pkt.fault != FAULT_STOMP) begin
-      if (stomped) begin
-        stomped_rx[pkt.src]++;
-        return;
-      end
       compare(pkt, rx, port);
     end else if (pkt.fault != FAULT_NONE) begin
       if (!stomped)

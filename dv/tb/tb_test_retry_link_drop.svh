@@ -43,9 +43,12 @@ class tb_test_retry_link_drop extends tb_test;
     end
     env.wait_cycles(1500);
 
-    // Drop the link in mid-traffic, with host 0's traffic to it held
+    // Drop the link in mid-traffic at a packet boundary of the host, with
+    // host 0's traffic to it held
     sources[0].running = 1'b0;
+    env.host[DROPPED].hold_tx = 1'b1;
     env.wait_cycles(50);
+    while (env.host[DROPPED].cur.size() != 0 || env.chan[DROPPED].in_q.size() != 0) env.wait_cycles(1);
     tb_report::note($sformatf("%s: link %0d drops with %0d packets outstanding", name, DROPPED,
                               env.sb.pending.num()));
     if (env.sb.pending.num() == 0) tb_report::fail("the link dropped with no traffic outstanding");
@@ -54,7 +57,12 @@ class tb_test_retry_link_drop extends tb_test;
     env.set_link(DROPPED, 1'b0);
     env.wait_cycles(400);
     env.set_link(DROPPED, 1'b1);
+    env.host[DROPPED].hold_tx = 1'b0;
     env.wait_active();
+
+    // DISC_FLUSH may count packets that the host took before the drop, up to
+    // a full replay buffer of single-beat packets
+    env.flush_slack[DROPPED] = REPLAY_BEATS;
     sources[0].running = 1'b1;
     wait_traffic(2000, 400000);
     finish();
