@@ -598,14 +598,13 @@ endfunction
 
 // Buffer cells: every block counted as received is held until it drains
 function automatic void count_held(int s);
-  bit zeroed;
-  zeroed = (blocks_rcvd[s] == '0);
+  if (link_restart[s] === 1'b1) absorb_until[s] = cycle + 4;
   for (int v = 0; v < NUM_DATA_VLS; v++) begin
     int step;
     step = (int'(blocks_rcvd[s][v]) - prev_blocks[s][v] + LSN_MOD) % LSN_MOD;
     if (step >= LSN_MOD / 2) step -= LSN_MOD;
     prev_blocks[s][v] = int'(blocks_rcvd[s][v]);
-    if (step == 0 || cycle < absorb_until[s] || (zeroed && step < 0)) continue;
+    if (step == 0 || cycle < absorb_until[s]) continue;
     held[s][v] += step;
     held_q[s].push_back(v);
     held_n[s].push_back(step);
