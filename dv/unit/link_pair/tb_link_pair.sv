@@ -290,6 +290,8 @@ module tb_link_pair #(
   bit in_pass[SIDES];
   int last_replay_lsn[SIDES];
   bit req_pending[SIDES];
+  bit spare_req[SIDES];
+  longint last_req[SIDES];
   longint req_cycle[SIDES];
   longint timer_base[SIDES];
   longint last_timeout_pass[SIDES];
@@ -421,6 +423,8 @@ module tb_link_pair #(
       in_pass[s] = 1'b0;
       last_replay_lsn[s] = 0;
       req_pending[s] = 1'b0;
+      spare_req[s] = 1'b0;
+      last_req[s] = -1_000_000;
       req_cycle[s] = 0;
       timer_base[s] = cycle;
       last_timeout_pass[s] = cycle;

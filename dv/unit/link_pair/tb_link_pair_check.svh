@@ -162,6 +162,7 @@ function automatic void port_restarted(int s);
   win[s].delete();
   in_pass[s] = 1'b0;
   req_pending[s] = 1'b0;
+  spare_req[s] = 1'b0;
   late_reported[s] = 1'b0;
   for (int v = 0; v < NUM_DATA_VLS; v++) begin
     sent_blocks[s][v] = 0;
@@ -220,6 +221,7 @@ function automatic void take_ack(int s, int lsn, bit nak);
     late_reported[s] = 1'b0;
   end
   if (nak && span < n) begin
+    last_req[s] = cycle;
     if (!req_pending[s]) req_cycle[s] = cycle;
     req_pending[s] = 1'b1;
     naks_taken[s]++;
@@ -352,6 +354,7 @@ function automatic void wire_data(int s, bit [BEAT_W-1:0] beats[$], int bytes[$]
       if (u == win[s].size()) timer_base[s] = cycle;
     end
     in_pass[s] = 1'b0;
+    spare_req[s] = 1'b0;
     info.transmitted = 1'b1;
     info.lsn = int'(h[31:20]);
     info.session = snd_session[s];
@@ -396,13 +399,21 @@ function automatic void wire_data(int s, bit [BEAT_W-1:0] beats[$], int bytes[$]
     base = (timer_base[s] > last_timeout_pass[s]) ? timer_base[s] : last_timeout_pass[s];
     timeout_ok = (first - base) >= longint'(cfg.replay_timeout) - LAG;
     for (int i = 0; i < idx; i++) if (win[s][i].released == 0) start_ok = 1'b0;
-    if (win[s][idx].released != 0 && first - win[s][idx].released > LAG + replay_lag) start_ok = 1'b0;
-    if (start_ok && (req_pending[s] || timeout_ok) && !(cont && !req_pending[s])) begin
+    if (win[s][idx].released != 0 && first - win[s][idx].released > 2 * LAG + MAX_PKT_BEATS) start_ok = 1'b0;
+    // A continuation that is also the oldest outstanding packet may be the
+    // restart that a pending request asked for, or not, so one spare restart
+    // is allowed until the next new packet.
+    if (cont && start_ok && req_pending[s]) begin
+      spare_req[s] = 1'b1;
+      req_pending[s] = 1'b0;
+    end else if (start_ok && !cont && (req_pending[s] || spare_req[s] || timeout_ok
+                                        || first - last_req[s] <= 2 * LAG + MAX_PKT_BEATS)) begin
       passes[s]++;
-      if (!req_pending[s]) begin
+      if (!req_pending[s] && !spare_req[s]) begin
         timeout_passes[s]++;
         last_timeout_pass[s] = first;
       end
+      spare_req[s] = 1'b0;
       req_pending[s] = 1'b0;
       last_pass_start[s] = first;
       late_reported[s] = 1'b0;
@@ -706,7 +717,7 @@ function automatic void cycle_checks(int s);
   end
 
   // Drop released entries that no pass can still reach
-  while (win[s].size() > 0 && win[s][0].released != 0 && cycle - win[s][0].released > LAG + replay_lag
+  while (win[s].size() > 0 && win[s][0].released != 0 && cycle - win[s][0].released > 2 * LAG + MAX_PKT_BEATS
          && (!in_pass[s] || lsn_dist(win[s][0].lsn, last_replay_lsn[s]) < LSN_MOD / 2)) begin
     void'(win[s].pop_front());
   end
