@@ -289,7 +289,9 @@ and blocks received from its verdicts. It checks:
   bad verdict and repeat at most once per ``CTL_INTERVAL``,
 * replay room, blocks received and the link state agree with the model once
   it has been quiet for 36 cycles, and credit never exceeds the partner's
-  free cells.
+  free cells. The receive link's ``o_blocks_rcvd`` also holds the blocks of
+  packets written to the buffer and still waiting for their verdict, so the
+  model adds those.
 
 The model takes beats as they cross the wire, and the ports act on them a
 few cycles later, so a state may be off by up to 36 cycles before it counts

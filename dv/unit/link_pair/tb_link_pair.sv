@@ -69,7 +69,9 @@ module tb_link_pair #(
   typedef struct {
     bit [BEAT_W-1:0] beat [MAX_PKT_BEATS];
     int              bytes[MAX_PKT_BEATS];
-    int n;
+    int              n;
+    int              lane;
+    int              credits;
   } wpkt_t;
 
   // Commit asked for by a directed test
@@ -313,6 +315,7 @@ module tb_link_pair #(
   int held_q[SIDES][$];
   int held_n[SIDES][$];
   int prev_blocks[SIDES][NUM_DATA_VLS];
+  int pend[SIDES][NUM_DATA_VLS];
   longint absorb_until[SIDES];
   bit nak_on[SIDES];
   longint nak_off_cycle[SIDES];
@@ -492,6 +495,7 @@ module tb_link_pair #(
         r_model[s][v] = 0;
         held[s][v] = 0;
         prev_blocks[s][v] = 0;
+        pend[s][v] = 0;
       end
     end
     seq_drop_offsets.delete();
@@ -744,6 +748,7 @@ module tb_link_pair #(
         ctl_q_due[s].delete();
         written[s].delete();
         wr_open[s] = 1'b0;
+        for (int v = 0; v < NUM_DATA_VLS; v++) pend[s][v] = 0;
         if (port_rst[s]) begin
           held_q[s].delete();
           held_n[s].delete();
@@ -830,6 +835,9 @@ module tb_link_pair #(
         if (wr_start[s]) begin
           if (wr_open[s]) written[s].push_back(wr_cur[s]);
           wr_cur[s].n = 0;
+          wr_cur[s].lane = int'(wr_lane[s]);
+          wr_cur[s].credits = int'(wr_credits[s]);
+          if (wr_cur[s].lane < NUM_DATA_VLS) pend[s][wr_cur[s].lane] += wr_cur[s].credits;
           wr_open[s] = 1'b1;
         end
         if (wr_open[s] && wr_cur[s].n < MAX_PKT_BEATS) begin
@@ -848,6 +856,7 @@ module tb_link_pair #(
         end else begin
           automatic wpkt_t p;
           p = written[s].pop_front();
+          if (p.lane < NUM_DATA_VLS) pend[s][p.lane] -= p.credits;
           verdict(s, p, vrd[s]);
         end
       end

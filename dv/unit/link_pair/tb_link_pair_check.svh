@@ -651,20 +651,21 @@ function automatic void cycle_checks(int s);
     room_event[s] = cycle;
   end
 
-  // Blocks received against the model, allowing the verdict's own lag
+  // Blocks received and those of written packets awaiting their verdict,
+  // which the port counts as used from the write
   begin
     bit differs;
     differs = 1'b0;
-    for (int v = 0; v < NUM_DATA_VLS; v++) if (int'(blocks_rcvd[s][v]) != r_model[s][v]) differs = 1'b1;
+    for (int v = 0; v < NUM_DATA_VLS; v++) if (int'(blocks_rcvd[s][v]) != (r_model[s][v] + pend[s][v]) % LSN_MOD) differs = 1'b1;
     if (!differs) begin
       blocks_since[s] = 0;
     end else if (blocks_since[s] == 0) begin
       blocks_since[s] = cycle;
     end else if (cycle - blocks_since[s] > LAG + ctl_lag && cycle - r_changed[s] > LAG + ctl_lag) begin
       for (int v = 0; v < NUM_DATA_VLS; v++) begin
-        if (int'(blocks_rcvd[s][v]) != r_model[s][v]) begin
-          fail($sformatf("port %0d counts %0d blocks received on VL %0d, %0d expected", s,
-                         blocks_rcvd[s][v], v, r_model[s][v]));
+        if (int'(blocks_rcvd[s][v]) != (r_model[s][v] + pend[s][v]) % LSN_MOD) begin
+          fail($sformatf("port %0d counts %0d blocks on VL %0d, %0d received and %0d pending expected", s,
+                         blocks_rcvd[s][v], v, r_model[s][v], pend[s][v]));
           break;
         end
       end
