@@ -72,6 +72,7 @@ class tb_host;
   int                  grant              [NUM_DATA_VLS];
   bit                  withhold           [NUM_DATA_VLS];
   bit                  allow_cut;
+  int                  cut_packets;
 
   // Totals
   int                  data_sent;
@@ -102,6 +103,7 @@ class tb_host;
     ctl_rcvd = 0;
     max_ctl_gap = 0;
     allow_cut = 1'b0;
+    cut_packets = 0;
     data_sent = 0;
     data_rcvd = 0;
     dup_dropped = 0;
@@ -321,11 +323,19 @@ class tb_host;
   endfunction
 
   // Beat-level rules of the transmit interface
+  // A packet cut short is a framing error at the partner, legal only while
+  // the switch or its port is reset or the link drops
   function void check_framing(tb_beat_t beat);
-    if (beat.start && rx_beats.size() != 0 && !allow_cut) begin
+    if (beat.start && rx_beats.size() != 0) begin
       hdr_t cut = rx_beats[0].data[HDR_W-1:0];
-      fail($sformatf("start beat inside a packet: packet %0d (LEN %0d words) ended after %0d of %0d beats",
-                     rx_beats[0].data[95:64], cut.len, rx_beats.size(), len_beats(cut.len)));
+      string what = $sformatf("packet %0d (LEN %0d words) ended after %0d of %0d beats",
+                              rx_beats[0].data[95:64], cut.len, rx_beats.size(), len_beats(cut.len));
+      if (allow_cut) begin
+        cut_packets++;
+        tb_report::note($sformatf("host %0d: %s, cut short", port, what));
+      end else begin
+        fail($sformatf("start beat inside a packet: %s", what));
+      end
     end
     if (!beat.start && rx_beats.size() == 0) fail("beat outside a packet");
     if (!beat.last && beat.bytes != BEAT_BYTES)

@@ -38,6 +38,8 @@ class tb_test_reset_traffic extends tb_test;
     tb_report::note($sformatf("%s: %0d delivered before the reset", name, delivered_before));
 
     // Reset the switch; the hosts keep sending and restart when the switch does
+    // A packet the switch was sending is cut short, which its host takes as a framing error.
+    foreach (env.host[p]) env.host[p].allow_cut = 1'b1;
     env.sb.allow_loss_all();
     env.reset(8, 1'b1);
     env.check_ids();
@@ -50,9 +52,15 @@ class tb_test_reset_traffic extends tb_test;
       if (env.host[p].restarts != 1) begin
         tb_report::fail($sformatf("host %0d restarted its link %0d times for one reset", p, env.host[p].restarts));
       end
-      env.host[p].hold_tx = 1'b0;
+      env.host[p].hold_tx   = 1'b0;
+      env.host[p].allow_cut = 1'b0;
     end
     env.wait_active();
+    begin
+      int cut = 0;
+      foreach (env.host[p]) cut += env.host[p].cut_packets;
+      tb_report::note($sformatf("%s: %0d packets cut short by the reset at the switch outputs", name, cut));
+    end
 
     // Traffic resumes and drains
     env.wait_cycles(3000);
