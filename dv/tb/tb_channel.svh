@@ -18,6 +18,7 @@ class tb_channel;
   longint            out_cycle           [$];
   longint            last_in_due;
   bit                in_packet;
+  longint            driving_id;
 
   // Pending faults that are not tied to a packet
   int                stray_beats;
@@ -37,10 +38,19 @@ class tb_channel;
     up = 1'b0;
     last_in_due = 0;
     in_packet = 1'b0;
+    driving_id = -1;
     stray_beats = 0;
     ctl_faults = 0;
     tx_beats = 0;
     tx_first_beat_cycle = -1;
+  endfunction
+
+  // Data packets whose beats are still on their way in, the one the switch is
+  // taking first
+  function void inbound_ids(ref int unsigned ids[$]);
+    ids.delete();
+    if (driving_id >= 0) ids.push_back(driving_id[31:0]);
+    foreach (in_q[i]) if (in_q[i].start && in_q[i].data[0] == KIND_DATA) ids.push_back(in_q[i].data[95:64]);
   endfunction
 
   // Raise or drop the link; a drop loses every beat in flight
@@ -53,7 +63,8 @@ class tb_channel;
       out_q.delete();
       out_due.delete();
       out_cycle.delete();
-      in_packet = 1'b0;
+      in_packet  = 1'b0;
+      driving_id = -1;
     end
   endfunction
 
@@ -148,6 +159,8 @@ class tb_channel;
 
       // The switch takes the beat at the next edge
       if (beat.start && beat.data[0] == KIND_DATA) sb.note_arrival(beat.data[95:64], cycle + 1);
+      if (beat.start && beat.data[0] == KIND_DATA) driving_id = beat.data[95:64];
+      if (beat.last) driving_id = -1;
     end
     vif.rx_valid <= beat.valid;
     vif.rx_start <= beat.start;

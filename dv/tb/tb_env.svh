@@ -87,7 +87,7 @@ class tb_env;
     apb_vif.rst_n <= 1'b0;
     repeat (cycles) @(posedge apb_vif.clk);
     model.reset(apb_vif.cycle);
-    foreach (chan[p]) model.out_up[p] = chan[p].up;
+    foreach (chan[p]) model.note_link(p, chan[p].up, apb_vif.cycle);
     apb_vif.rst_n <= 1'b1;
     if (first_access) begin
       bit [31:0] data;
@@ -146,11 +146,31 @@ class tb_env;
     wait_init_done();
   endtask
 
+  // Drop or raise a link
+  // Beats that the switch sent before a drop still reach the host. Packets on
+  // their way in are lost on the wire, and one the switch was taking arrives
+  // truncated, which it may count as a receive error.
   function void set_link(int p, bit up);
+    if (!up && chan[p].up) begin
+      tb_beat_t beat;
+      longint sent_cycle;
+      int unsigned ids[$];
+      while (chan[p].pull_out(64'h3FFF_FFFF_FFFF_FFFF, beat, sent_cycle)) host[p].rx_beat(beat, sent_cycle);
+      chan[p].inbound_ids(ids);
+      if (chan[p].driving_id >= 0) sb.truncated[p]++;
+      sb.aborted_max[p] += 2;
+      foreach (ids[i]) sb.may_lose[ids[i]] = 1'b1;
+    end
     chan[p].set_link(up);
     host[p].link_change(up, cycle);
-    model.out_up[p] = up;
+    model.note_link(p, up, cycle);
   endfunction
+
+  // Drop or raise a link from a test, after the hosts have taken this edge's beats
+  task change_link(int p, bit up);
+    #1ps;
+    set_link(p, up);
+  endtask
 
   // Raise every link and wait for the init handshake on each
   task links_up();
@@ -241,10 +261,17 @@ class tb_env;
     int vague[MAX_PORTS];
     int lossy[MAX_PORTS];
     bit [31:0] data;
+    int total = 0;
+    int total_low = 0;
+    int total_lossy = 0;
     sb.expected_discards(cycle, exact, slack, vague, lossy);
+
+    // A packet aborted in flight by a link drop or a port reset is counted at its output
+    for (int p = 0; p < num_ports; p++) slack[p][DISC_FLUSH] += sb.aborted_max[p];
     for (int p = 0; p < num_ports; p++) begin
       int sum = 0;
       int sum_exact = 0;
+      int low;
       int must[NUM_RX_ERR];
       int may[NUM_RX_ERR];
       int faults_total = sb.stray_beats[p];
@@ -259,7 +286,7 @@ class tb_env;
           tb_report::fail($sformatf(
                           "port %0d DISC_COUNT[%s] reads %0d, expected %0d%s",
                           p,
-                          disc_e'(r),
+                          disc_e'(r).name(),
                           data,
                           exact[p][r],
                           slack[p][r] ? $sformatf(
@@ -268,15 +295,14 @@ class tb_env;
                           ));
         end
       end
-      if (sum < sum_exact + vague[p] || sum > sum_exact + vague[p] + lossy[p]) begin
-        tb_report::fail($sformatf(
-                        "port %0d counts %0d discards, expected %0d to %0d",
-                        p,
-                        sum,
-                        sum_exact + vague[p],
-                        sum_exact + vague[p] + lossy[p]
-                        ));
+      low = sum_exact + vague[p] - sb.flex[p];
+      if (sum < low || sum > sum_exact + vague[p] + lossy[p] + sb.aborted_max[p]) begin
+        tb_report::fail($sformatf("port %0d counts %0d discards, expected %0d to %0d", p, sum, low,
+                                  sum_exact + vague[p] + lossy[p] + sb.aborted_max[p]));
       end
+      total += sum;
+      total_low += sum_exact + vague[p];
+      total_lossy += lossy[p];
 
       // Receive errors: each fault counted once under one of its classes
       foreach (must[c]) begin
@@ -285,6 +311,7 @@ class tb_env;
       end
       may[ERR_FRAMING] += sb.stray_beats[p];
       must[ERR_FRAMING] += sb.stray_beats[p];
+      foreach (may[c]) if (c <= ERR_FRAMING) may[c] += sb.truncated[p];
       for (int k = 0; k < FAULT_CTL_CRC + 1; k++) begin
         fault_e kind = fault_e'(k);
         bit [NUM_RX_ERR-1:0] classes = fault_classes(kind);
@@ -311,13 +338,12 @@ class tb_env;
                             ) : ""
                             ));
           end
-        end else if (data != 0) begin
-          tb_report::fail(
-              $sformatf(
-              "port %0d ERR_COUNT[%s] reads %0d with no error injected", p, err_index_e'(c), data));
+        end else if (int'(data) != sb.ecc_expect[p][c-ERR_ECC_SINGLE]) begin
+          tb_report::fail($sformatf("port %0d ERR_COUNT[%s] reads %0d, %0d errors injected", p, err_index_e'(c),
+                                    data, sb.ecc_expect[p][c-ERR_ECC_SINGLE]));
         end
       end
-      if (errs_total != faults_total) begin
+      if (errs_total < faults_total || errs_total > faults_total + sb.truncated[p]) begin
         tb_report::fail($sformatf(
                         "port %0d counts %0d receive errors for %0d faults put on its link",
                         p,
@@ -377,6 +403,11 @@ class tb_env;
         end
       end
     end
+    if (total < total_low || total > total_low + total_lossy) begin
+      tb_report::fail($sformatf("the switch counts %0d discards over all ports, expected %0d to %0d", total, total_low,
+                                total_low + total_lossy));
+    end
+
     // Control beats at least every CTL_INTERVAL cycles, allowing for the
     // packet in progress when the interval ran out
     if (ctl_gap_limit > 0) begin

@@ -9,6 +9,17 @@ class tb_entry_log;
   endfunction
 endclass
 
+// Link changes of one output, seen by the lookup
+class tb_link_log;
+  longint cycle[$];
+  bit     up   [$];
+
+  function new();
+    cycle.push_back(-1);
+    up.push_back(1'b0);
+  endfunction
+endclass
+
 class tb_ref_model;
   int                num_ports;
   bit                adaptive_en;
@@ -18,6 +29,17 @@ class tb_ref_model;
   bit          [3:0] sl2vl          [MAX_PORTS] [16];
   bit          [7:0] vl_enable      [MAX_PORTS];
   bit                out_up         [MAX_PORTS];
+  tb_link_log        link_log       [MAX_PORTS];
+
+  // Limits in cycles that a test has set, 0 when disabled
+  longint            hoq_cycles;
+  longint            lifetime_cycles;
+
+  // Outputs that a test keeps without credit, whose packets may time out
+  bit                stalled        [MAX_PORTS];
+
+  // Management packets may be dropped at a full management region
+  bit                mgmt_may_drop;
 
   // A lookup sees the new entry from this many cycles after the write
   localparam int TABLE_SETTLE = 8;
@@ -26,6 +48,11 @@ class tb_ref_model;
     this.num_ports = num_ports;
     this.adaptive_en = adaptive_en;
     this.retry_en = retry_en;
+    foreach (link_log[p]) link_log[p] = new();
+    hoq_cycles = 0;
+    lifetime_cycles = 0;
+    foreach (stalled[p]) stalled[p] = 1'b0;
+    mgmt_may_drop = 1'b0;
     reset();
   endfunction
 
@@ -34,8 +61,52 @@ class tb_ref_model;
     adaptive_bits = 0;
     foreach (sl2vl[p, s]) sl2vl[p][s] = 4'(s % NUM_DATA_VLS);
     foreach (vl_enable[p]) vl_enable[p] = 8'hFF;
-    foreach (out_up[p]) out_up[p] = 1'b0;
+    foreach (out_up[p]) note_link(p, 1'b0, cycle);
     foreach (table_log[i]) record_entry(i, '0, cycle);
+    hoq_cycles = 0;
+    lifetime_cycles = 0;
+  endfunction
+
+  // Output p goes up or down at a cycle; a port reset counts as down
+  function void note_link(int p, bit up, longint cycle);
+    if (link_log[p] == null) link_log[p] = new();
+    out_up[p] = up;
+    link_log[p].cycle.push_back(cycle);
+    link_log[p].up.push_back(up);
+  endfunction
+
+  function bit up_at(int p, longint t);
+    tb_link_log log = link_log[p];
+    bit value = log.up[0];
+    for (int i = 0; i < log.cycle.size(); i++) if (log.cycle[i] <= t) value = log.up[i];
+    return value;
+  endfunction
+
+  // The link of p was in the given state at some cycle from t0 to t1
+  function bit seen(int p, bit up, longint t0, longint t1);
+    tb_link_log log = link_log[p];
+    if (up_at(p, t0) == up) return 1'b1;
+    for (int i = 0; i < log.cycle.size(); i++) begin
+      if (log.cycle[i] > t0 && log.cycle[i] <= t1 && log.up[i] == up) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Longest time the link of p stayed down from t0 to t1
+  function longint longest_down(int p, longint t0, longint t1);
+    tb_link_log log = link_log[p];
+    longint best = 0;
+    longint since = up_at(p, t0) ? -1 : t0;
+    for (int i = 0; i < log.cycle.size(); i++) begin
+      if (log.cycle[i] <= t0 || log.cycle[i] > t1) continue;
+      if (!log.up[i] && since < 0) since = log.cycle[i];
+      if (log.up[i] && since >= 0) begin
+        if (log.cycle[i] - since > best) best = log.cycle[i] - since;
+        since = -1;
+      end
+    end
+    if (since >= 0 && t1 - since > best) best = t1 - since;
+    return best;
   endfunction
 
   // Effective A
@@ -85,7 +156,7 @@ class tb_ref_model;
   endfunction
 
   // Reason a candidate is removed, or DISC_NONE when it stays
-  function disc_e check_candidate(hdr_t hdr, fwd_entry_t e, output int vl);
+  function disc_e check_candidate(hdr_t hdr, fwd_entry_t e, bit up, output int vl);
     bit mgmt = (hdr.vl == MGMT_VL);
     vl = -1;
     if (!e.valid) return DISC_INVALID;
@@ -95,7 +166,7 @@ class tb_ref_model;
       return DISC_NONE;
     end
     if (int'(e.port) > num_ports) return DISC_INVALID;
-    if (!out_up[e.port]) return DISC_DOWN;
+    if (!up) return DISC_DOWN;
     if (mgmt) begin
       vl = MGMT_VL;
       return DISC_NONE;
@@ -111,6 +182,7 @@ class tb_ref_model;
     hdr_t hdr = pkt.hdr;
     int num_cand;
     fwd_entry_t choices[NUM_CAND][$];
+    bit link_up[NUM_CAND][$];
     int pick[NUM_CAND];
     bit done;
 
@@ -128,26 +200,62 @@ class tb_ref_model;
       return x;
     end
 
-    // Read the candidates' possible entries
+    // Read the candidates' possible entries and the link states the lookup may see
     num_cand = x.adaptive ? (1 << eff_bits()) : 1;
     for (int k = 0; k < num_cand; k++) begin
       int index = x.adaptive ? int'(x.block) + k : int'(hdr.dlid);
-      entry_choices(index, t, now, choices[k]);
+      fwd_entry_t values[$];
+      entry_choices(index, t, now, values);
+      choices[k].delete();
+      link_up[k].delete();
+      foreach (values[i]) begin
+        int q = int'(values[i].port);
+        bit may_up = (q < num_ports) ? seen(q, 1'b1, t, t + TABLE_SETTLE) : 1'b1;
+        bit may_down = (q < num_ports) ? seen(q, 1'b0, t, t + TABLE_SETTLE) : 1'b0;
+        if (may_up) begin
+          choices[k].push_back(values[i]);
+          link_up[k].push_back(1'b1);
+        end
+        if (may_down) begin
+          choices[k].push_back(values[i]);
+          link_up[k].push_back(1'b0);
+        end
+      end
       pick[k] = 0;
     end
 
-    // Walk every combination of entry values
+    // Walk every combination of entry values and link states
     done = 1'b0;
     while (!done) begin
       bit [MAX_PORTS:0] alive = '0;
+      bit [MAX_PORTS:0] live_now = '0;
+      bit lost = 1'b0;
+      bit stranded = 1'b1;
+      bit blocked = 1'b1;
       disc_e first_reason = DISC_NONE;
       for (int k = 0; k < num_cand; k++) begin
         int vl;
         fwd_entry_t e = choices[k][pick[k]];
-        disc_e r = check_candidate(hdr, e, vl);
+        disc_e r = check_candidate(hdr, e, link_up[k][pick[k]], vl);
         if (r == DISC_NONE) begin
-          alive[e.port] = 1'b1;
-          x.out_vl[e.port] = vl;
+          int q = int'(e.port);
+          alive[q] = 1'b1;
+          x.out_vl[q] = vl;
+
+          // The management receive queue holds eight packets
+          if (q == num_ports) x.disc[DISC_LOCAL_FULL] = 1'b1;
+          if (hdr.vl == MGMT_VL && mgmt_may_drop) x.disc[DISC_MGMT_FULL] = 1'b1;
+
+          // An output that went down after the lookup loses what was committed to
+          // it, and strands what waits for it alone once the drain state starts
+          if (q < num_ports && seen(q, 1'b0, t, now)) begin
+            lost = 1'b1;
+            if (hoq_cycles == 0 || longest_down(q, t, now) < hoq_cycles) stranded = 1'b0;
+          end else begin
+            stranded = 1'b0;
+          end
+          if (q >= num_ports || up_at(q, now)) live_now[q] = 1'b1;
+          if (q >= num_ports || (up_at(q, now) && !stalled[q])) blocked = 1'b0;
         end else if (k == 0) begin
           first_reason = r;
         end
@@ -155,8 +263,18 @@ class tb_ref_model;
         // A local candidate of a data packet discards the whole packet
         if (r == DISC_LOCAL_DATA) x.disc[DISC_LOCAL_DATA] = 1'b1;
       end
-      if (alive == '0) x.disc[first_reason] = 1'b1;
-      x.legal |= alive;
+      if (alive == '0) begin
+        x.disc[first_reason] = 1'b1;
+      end else begin
+        if (lost) x.disc[DISC_FLUSH] = 1'b1;
+        if (lost && stranded) begin
+          x.disc[DISC_STRANDED] = 1'b1;
+          x.disc[DISC_HOQ] = 1'b1;
+        end
+        if (hoq_cycles > 0 && blocked) x.disc[DISC_HOQ] = 1'b1;
+        if (lifetime_cycles > 0 && blocked) x.disc[DISC_LIFETIME] = 1'b1;
+      end
+      x.legal |= live_now;
 
       // Step to the next combination
       done = 1'b1;

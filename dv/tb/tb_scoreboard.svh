@@ -16,6 +16,12 @@ class tb_scoreboard;
   // Receive faults put on each input, by fault kind
   int          faults                 [MAX_PORTS] [  fault_e];
   int          stray_beats            [MAX_PORTS];
+  int          truncated              [MAX_PORTS];
+
+  // Packets that a link drop or port reset may abort at an output, counted
+  // there, and packets whose discard may be counted at their output instead
+  int          aborted_max            [MAX_PORTS];
+  int          flex                   [MAX_PORTS];
 
   // Totals
   int          injected               [MAX_PORTS];
@@ -25,6 +31,15 @@ class tb_scoreboard;
   int          injected_vl            [MAX_PORTS] [NUM_LANES];
   int          stomped_rx             [MAX_PORTS];
   longint      bytes_out              [MAX_PORTS];
+  longint      bytes_vl               [MAX_PORTS] [NUM_LANES];
+
+  // Management packets that software sent, by identifier, with their output
+  tb_packet    mtx_pending[int unsigned];
+  int          mtx_port[int unsigned];
+
+  // ECC errors each port must count, single and double
+  int          ecc_expect             [MAX_PORTS] [2];
+  int          local_delivered;
   int          total_delivered;
   int          adaptive_delivered;
   int          adaptive_moved;
@@ -46,7 +61,12 @@ class tb_scoreboard;
       stomped_rx[p] = 0;
       bytes_out[p] = 0;
       stray_beats[p] = 0;
+      truncated[p] = 0;
+      aborted_max[p] = 0;
+      ecc_expect[p][0] = 0;
+      ecc_expect[p][1] = 0;
       for (int l = 0; l < NUM_LANES; l++) begin
+        bytes_vl[p][l] = 0;
         delivered_vl[p][l] = 0;
         delivered_from_vl[p][l] = 0;
         injected_vl[p][l] = 0;
@@ -57,6 +77,7 @@ class tb_scoreboard;
     adaptive_delivered = 0;
     adaptive_moved = 0;
     total_injected  = 0;
+    local_delivered = 0;
   endfunction
 
   function void fail(string msg);
@@ -106,6 +127,10 @@ class tb_scoreboard;
     tb_packet pkt;
     tb_expect x;
     longint   key;
+    if (mtx_pending.exists(rx.id)) begin
+      note_mtx(port, rx, stomped);
+      return;
+    end
     if (!pending.exists(rx.id)) begin
       fail($sformatf(
            "port %0d received packet %0d (dlid %0d, %0d bytes), which is not outstanding: duplicate or never sent",
@@ -174,6 +199,41 @@ class tb_scoreboard;
     delivered_vl[port][vl_lane(rx.hdr.vl)]++;
     delivered_from_vl[pkt.src][vl_lane(pkt.hdr.vl)]++;
     bytes_out[port] += rx.num_bytes;
+    bytes_vl[port][vl_lane(rx.hdr.vl)] += rx.num_bytes;
+    total_delivered++;
+  endfunction
+
+  // A management packet that software sent on a port
+  function void note_mtx(int port, tb_packet rx, bit stomped);
+    tb_packet pkt = mtx_pending[rx.id];
+    if (port != mtx_port[rx.id]) fail($sformatf("management packet %0d left port %0d, sent to %0d", rx.id, port,
+                                                mtx_port[rx.id]));
+    if (stomped) fail($sformatf("management packet %0d left with a stomped CRC", rx.id));
+    if (rx.hdr.vl != MGMT_VL) fail($sformatf("management packet %0d left on vl %0d", rx.id, rx.hdr.vl));
+    compare(pkt, rx, port);
+    mtx_pending.delete(rx.id);
+    mtx_port.delete(rx.id);
+    delivered_vl[port][MGMT_LANE]++;
+  endfunction
+
+  // A management packet taken from the management receive queue, as software read it
+  function void note_local(tb_packet rx, int in_port);
+    tb_packet pkt;
+    tb_expect x;
+    if (!pending.exists(rx.id)) begin
+      fail($sformatf("management receive queue holds packet %0d, which is not outstanding", rx.id));
+      return;
+    end
+    pkt = pending[rx.id];
+    x = model.predict(pkt, pkt.arrival_cycle, tb_report::cycle);
+    if (!x.legal[model.num_ports]) fail($sformatf("%s reached the management receive queue; expected %s",
+                                                  pkt.describe(), x.describe()));
+    if (in_port != pkt.src) fail($sformatf("%s shows input port %0d in MRX_STATUS", pkt.describe(), in_port));
+    compare(pkt, rx, model.num_ports);
+    pending.delete(pkt.id);
+    if (may_lose.exists(pkt.id)) may_lose.delete(pkt.id);
+    delivered_from_vl[pkt.src][MGMT_LANE]++;
+    local_delivered++;
     total_delivered++;
   endfunction
 
@@ -223,6 +283,7 @@ class tb_scoreboard;
     foreach (vague[p]) begin
       vague[p] = 0;
       lossy[p] = 0;
+      flex[p]  = 0;
     end
     foreach (pending[id]) begin
       tb_packet pkt = pending[id];
@@ -246,6 +307,7 @@ class tb_scoreboard;
         fail($sformatf("%s lost; expected %s", pkt.describe(), x.describe()));
         continue;
       end
+      if (x.disc[DISC_FLUSH]) flex[pkt.src]++;
       reason = x.sure_reason();
       if (reason > 0) begin
         exact[pkt.src][reason]++;
