@@ -110,6 +110,63 @@ module tb_switch #(
     end
   end
 
+  // ECC faults: flip bits of a RAM wrapper's array and log the writes of one port's RAMs
+  // The arrays are those of the simulation models behind the wrappers, so the RTL keeps no
+  // switch for this.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_backdoor
+    always @(posedge clk) begin
+      if (tb_backdoor::spy_on && tb_backdoor::spy_port == p) begin
+        if (dut.g_port[p].u_port.u_ibuf.g_bank[0].u_ram.i_en && dut.g_port[p].u_port.u_ibuf.g_bank[0].u_ram.i_we)
+          tb_backdoor::note_write(RAM_CELL0, int'(dut.g_port[p].u_port.u_ibuf.g_bank[0].u_ram.i_addr));
+        if (dut.g_port[p].u_port.u_ibuf.g_bank[1].u_ram.i_en && dut.g_port[p].u_port.u_ibuf.g_bank[1].u_ram.i_we)
+          tb_backdoor::note_write(RAM_CELL1, int'(dut.g_port[p].u_port.u_ibuf.g_bank[1].u_ram.i_addr));
+        if (dut.g_port[p].u_port.u_ibuf.u_laneq.u_desc_ram.i_wr_en)
+          tb_backdoor::note_write(RAM_DESC, int'(dut.g_port[p].u_port.u_ibuf.u_laneq.u_desc_ram.i_wr_addr));
+        if (dut.g_port[p].u_port.u_ibuf.u_laneq.u_list_ram.i_wr_en)
+          tb_backdoor::note_write(RAM_LIST, int'(dut.g_port[p].u_port.u_ibuf.u_laneq.u_list_ram.i_wr_addr));
+        if (dut.g_port[p].u_port.u_ibuf.u_walk.u_link_ram.i_wr_en)
+          tb_backdoor::note_write(RAM_LINK, int'(dut.g_port[p].u_port.u_ibuf.u_walk.u_link_ram.i_wr_addr));
+        if (dut.g_port[p].u_port.u_fwd_table.g_bank[0].u_ram.i_wr_en)
+          tb_backdoor::note_write(RAM_TABLE0, int'(dut.g_port[p].u_port.u_fwd_table.g_bank[0].u_ram.i_wr_addr));
+        if (dut.g_port[p].u_port.u_fwd_table.g_bank[1].u_ram.i_wr_en)
+          tb_backdoor::note_write(RAM_TABLE1, int'(dut.g_port[p].u_port.u_fwd_table.g_bank[1].u_ram.i_wr_addr));
+        if (dut.g_port[p].u_port.u_fwd_table.g_bank[2].u_ram.i_wr_en)
+          tb_backdoor::note_write(RAM_TABLE2, int'(dut.g_port[p].u_port.u_fwd_table.g_bank[2].u_ram.i_wr_addr));
+        if (dut.g_port[p].u_port.u_fwd_table.g_bank[3].u_ram.i_wr_en)
+          tb_backdoor::note_write(RAM_TABLE3, int'(dut.g_port[p].u_port.u_fwd_table.g_bank[3].u_ram.i_wr_addr));
+      end
+
+      // Flip the requested bits
+      if (tb_backdoor::flip_req && tb_backdoor::flip_port == p) begin
+        foreach (tb_backdoor::flip_bits[i]) begin
+          automatic int a = tb_backdoor::flip_addr;
+          automatic int b = tb_backdoor::flip_bits[i];
+          case (tb_backdoor::flip_ram)
+            RAM_CELL0:
+            dut.g_port[p].u_port.u_ibuf.g_bank[0].u_ram.mem_r[a][b] = ~dut.g_port[p].u_port.u_ibuf.g_bank[0].u_ram.mem_r[a][b];
+            RAM_CELL1:
+            dut.g_port[p].u_port.u_ibuf.g_bank[1].u_ram.mem_r[a][b] = ~dut.g_port[p].u_port.u_ibuf.g_bank[1].u_ram.mem_r[a][b];
+            RAM_DESC:
+            dut.g_port[p].u_port.u_ibuf.u_laneq.u_desc_ram.mem_r[a][b] = ~dut.g_port[p].u_port.u_ibuf.u_laneq.u_desc_ram.mem_r[a][b];
+            RAM_LIST:
+            dut.g_port[p].u_port.u_ibuf.u_laneq.u_list_ram.mem_r[a][b] = ~dut.g_port[p].u_port.u_ibuf.u_laneq.u_list_ram.mem_r[a][b];
+            RAM_LINK:
+            dut.g_port[p].u_port.u_ibuf.u_walk.u_link_ram.mem_r[a][b] = ~dut.g_port[p].u_port.u_ibuf.u_walk.u_link_ram.mem_r[a][b];
+            RAM_TABLE0:
+            dut.g_port[p].u_port.u_fwd_table.g_bank[0].u_ram.mem_r[a][b] = ~dut.g_port[p].u_port.u_fwd_table.g_bank[0].u_ram.mem_r[a][b];
+            RAM_TABLE1:
+            dut.g_port[p].u_port.u_fwd_table.g_bank[1].u_ram.mem_r[a][b] = ~dut.g_port[p].u_port.u_fwd_table.g_bank[1].u_ram.mem_r[a][b];
+            RAM_TABLE2:
+            dut.g_port[p].u_port.u_fwd_table.g_bank[2].u_ram.mem_r[a][b] = ~dut.g_port[p].u_port.u_fwd_table.g_bank[2].u_ram.mem_r[a][b];
+            default:
+            dut.g_port[p].u_port.u_fwd_table.g_bank[3].u_ram.mem_r[a][b] = ~dut.g_port[p].u_port.u_fwd_table.g_bank[3].u_ram.mem_r[a][b];
+          endcase
+        end
+        tb_backdoor::flip_req = 1'b0;
+      end
+    end
+  end
+
   // Run the test named by +test
   initial begin
     string name;
@@ -168,6 +225,62 @@ module tb_switch #(
       end
       "reset_traffic": begin
         automatic tb_test_reset_traffic t = new(name, env);
+        test = t;
+      end
+      "recovery": begin
+        automatic tb_test_recovery t = new(name, env);
+        test = t;
+      end
+      "strand_four": begin
+        automatic tb_test_strand t = new(name, env);
+        test = t;
+      end
+      "strand_masks": begin
+        automatic tb_test_strand t = new(name, env);
+        test = t;
+      end
+      "hoq_discard": begin
+        automatic tb_test_timeouts t = new(name, env);
+        test = t;
+      end
+      "lifetime": begin
+        automatic tb_test_timeouts t = new(name, env);
+        test = t;
+      end
+      "link_flap": begin
+        automatic tb_test_link_flap t = new(name, env);
+        test = t;
+      end
+      "link_rejoin": begin
+        automatic tb_test_link_flap t = new(name, env);
+        test = t;
+      end
+      "port_reset_input": begin
+        automatic tb_test_port_reset t = new(name, env);
+        test = t;
+      end
+      "port_reset_output": begin
+        automatic tb_test_port_reset t = new(name, env);
+        test = t;
+      end
+      "port_reset_both": begin
+        automatic tb_test_port_reset t = new(name, env);
+        test = t;
+      end
+      "mgmt_local", "mgmt_send", "mgmt_output": begin
+        automatic tb_test_mgmt t = new(name, env);
+        test = t;
+      end
+      "irq_causes": begin
+        automatic tb_test_irq t = new(name, env);
+        test = t;
+      end
+      "ecc_buffer", "ecc_table", "ecc_pointer": begin
+        automatic tb_test_ecc t = new(name, env);
+        test = t;
+      end
+      "vl_arb": begin
+        automatic tb_test_vl_arb t = new(name, env);
         test = t;
       end
       "latency": begin

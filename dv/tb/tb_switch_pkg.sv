@@ -40,6 +40,13 @@ package tb_switch_pkg;
   localparam bit [19:0] REG_FT_INDEX = 20'h00100;
   localparam bit [19:0] REG_FT_DATA = 20'h00104;
   localparam bit [19:0] REG_CRC_LOG = 20'h00210;
+  localparam bit [19:0] REG_LINK_QUIET = 20'h0002C;
+  localparam bit [19:0] REG_ECC_LOG = 20'h00200;
+  localparam bit [19:0] REG_MRX_STATUS = 20'h00300;
+  localparam bit [19:0] REG_MRX_POP = 20'h00304;
+  localparam bit [19:0] REG_MTX_CTRL = 20'h00308;
+  localparam bit [19:0] REG_MRX_DATA = 20'h00400;
+  localparam bit [19:0] REG_MTX_DATA = 20'h00500;
 
   localparam bit [31:0] ID_VALUE = 32'h4957_5357;
   localparam bit [31:0] CTL_INTERVAL_RESET = 32'd256;
@@ -50,6 +57,12 @@ package tb_switch_pkg;
   localparam bit [19:0] PREG_SL2VL_LO = 20'h000;
   localparam bit [19:0] PREG_SL2VL_HI = 20'h004;
   localparam bit [19:0] PREG_VL_ENABLE = 20'h008;
+  localparam bit [19:0] PREG_HIGH_LIMIT = 20'h00C;
+  localparam bit [19:0] PREG_ARB_HIGH = 20'h040;
+  localparam bit [19:0] PREG_ARB_LOW = 20'h080;
+  localparam bit [19:0] PREG_RESERVED = 20'h0C0;
+  localparam bit [19:0] PREG_SHARED_MAX = 20'h0E0;
+  localparam bit [19:0] PREG_MGMT_CELLS = 20'h100;
   localparam bit [19:0] PREG_DISC_COUNT = 20'h180;
   localparam bit [19:0] PREG_ERR_COUNT = 20'h1C0;
   localparam bit [19:0] PREG_RX_PKTS = 20'h200;
@@ -91,6 +104,7 @@ package tb_switch_pkg;
   endfunction
 
   `include "tb_report.svh"
+  `include "tb_backdoor.svh"
   `include "tb_packet.svh"
   `include "tb_expect.svh"
   `include "tb_ref_model.svh"
@@ -114,6 +128,16 @@ package tb_switch_pkg;
   `include "tb_test_vl_burst.svh"
   `include "tb_test_table_rewrite.svh"
   `include "tb_test_reset_traffic.svh"
+  `include "tb_failure_test.svh"
+  `include "tb_test_recovery.svh"
+  `include "tb_test_strand.svh"
+  `include "tb_test_timeouts.svh"
+  `include "tb_test_link_flap.svh"
+  `include "tb_test_port_reset.svh"
+  `include "tb_test_mgmt.svh"
+  `include "tb_test_irq.svh"
+  `include "tb_test_ecc.svh"
+  `include "tb_test_vl_arb.svh"
   `include "tb_test_latency.svh"
   `include "tb_test_throughput.svh"
 

@@ -11,12 +11,30 @@ TOP_TESTS := \
 	vl_blocked \
 	vl_burst \
 	table_rewrite \
-	reset_traffic
+	reset_traffic \
+	strand_four \
+	strand_masks \
+	hoq_discard \
+	lifetime \
+	link_flap \
+	link_rejoin \
+	port_reset_input \
+	port_reset_output \
+	port_reset_both \
+	mgmt_local \
+	mgmt_send \
+	mgmt_output \
+	irq_causes \
+	ecc_buffer \
+	ecc_table \
+	ecc_pointer \
+	vl_arb
 
 # Target measurements, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
 	latency \
-	throughput
+	throughput \
+	recovery
 TOP_PARAMS_32 := NUM_PORTS=32
 
 # Plusargs per build
@@ -24,3 +42,22 @@ TOP_PARAMS_32 := NUM_PORTS=32
 # behave as RETRY_EN = 0 until it is, so the hosts of the default build run
 # without retry.
 TOP_PLUSARGS_default := +host_retry=0
+
+# Recovery target at 32 ports on each build: make test-recovery
+# Variables of the Makefile that are set after this file is read are named
+# here by their values, because a rule's targets are expanded as it is read.
+RECOVERY_RESULTS := $(foreach b,$(BUILDS),build/test/recovery.$(b).result)
+
+.PHONY: test-recovery
+test-recovery:
+	@rm -f $(RECOVERY_RESULTS)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(RECOVERY_RESULTS)
+	@$(SUMMARY) $(BUILDS:%=recovery.%)
+
+build/sim/$(SIM)/switch32-%/build.status: FORCE
+	@mkdir -p $(@D)
+	@echo "building tb_switch at 32 ports ($* build)"
+	@$(call SIM_BUILD,$(@D),tb_switch,$(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*) $(TOP_PARAMS_32)) > $(@D)/build.log 2>&1; echo $$? > $@
+
+$(RECOVERY_RESULTS): build/test/recovery.%.result: build/sim/$(SIM)/switch32-%/build.status
+	@$(RUN_TEST) recovery.$* recovery $(<D) $(call SIM_RUN,$(<D),tb_switch,$(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*) $(TOP_PARAMS_32),+test=recovery +seed=$(SEED) $(TOP_PLUSARGS_$*))

@@ -1,0 +1,191 @@
+// Management lane, management queues and software access to them
+class tb_test_mgmt extends tb_failure_test;
+  localparam int LOCAL_LID = 3000;
+  localparam int QUEUE_DEPTH = 8;
+  localparam int SENDER = 1;
+  localparam int NO_CREDIT_OUT = 2;
+  localparam int STALLED_OUT = 4;
+
+  function new(string name, tb_env env);
+    super.new(name, env);
+  endfunction
+
+  function tb_packet mgmt_packet(int src, int dlid, int num_bytes);
+    return tb_traffic::make(src, lid_of(src), dlid, $urandom_range(15, 0), MGMT_VL, num_bytes);
+  endfunction
+
+  // Read the head packet of the management receive queue and pop it
+  task pop_local(output int count);
+    bit [31:0] status, word;
+    int num_bytes, in_port;
+    tb_packet rx = new();
+    env.apb.read(REG_MRX_STATUS, status);
+    count = int'(status[3:0]);
+    if (count == 0) return;
+    num_bytes = int'(status[24:16]);
+    in_port = int'(status[15:10]);
+    if (num_bytes < MIN_PKT_BYTES || num_bytes > MGMT_MAX_BYTES || num_bytes % 4 != 0) begin
+      tb_report::fail($sformatf("MRX_STATUS shows a head packet of %0d bytes", num_bytes));
+      num_bytes = MIN_PKT_BYTES;
+    end
+    rx.num_bytes = num_bytes;
+    rx.beat = new[(num_bytes + BEAT_BYTES - 1) / BEAT_BYTES];
+    foreach (rx.beat[b]) rx.beat[b] = '0;
+    for (int w = 0; w < num_bytes / 4; w++) begin
+      env.apb.read(REG_MRX_DATA + 20'(4 * w), word);
+      rx.set_word(4 * w, word);
+    end
+    rx.hdr = rx.beat[0][HDR_W-1:0];
+    rx.id = rx.get_word(8);
+    env.sb.note_local(rx, in_port);
+    env.apb.write(REG_MRX_POP, 32'h0);
+  endtask
+
+  // Send a management packet from software and wait for GO to clear
+  task send_mtx(int port, int num_bytes, output tb_packet pkt);
+    bit [31:0] ctrl;
+    pkt = tb_traffic::make(-1, 0, lid_of(port), 0, MGMT_VL, num_bytes);
+    pkt.seal();
+    for (int w = 0; w < num_bytes / 4 - 1; w++) env.apb.write(REG_MTX_DATA + 20'(4 * w), pkt.get_word(4 * w));
+    env.sb.mtx_pending[pkt.id] = pkt;
+    env.sb.mtx_port[pkt.id] = port;
+    env.apb.write(REG_MTX_CTRL, {1'b1, 6'b0, 9'(num_bytes), 10'b0, 6'(port)});
+    for (int waited = 0; waited < 5000; waited += 16) begin
+      env.apb.read(REG_MTX_CTRL, ctrl);
+      if (!ctrl[31]) break;
+      env.wait_cycles(16);
+    end
+    if (ctrl[31]) tb_report::fail($sformatf("MTX_CTRL.GO still set for a packet to port %0d", port));
+  endtask
+
+  task run_local();
+    tb_list_traffic list = new(env.sb);
+    tb_packet sent[$];
+    int count, full, base_full;
+    route(LOCAL_LID, env.num_ports);
+    read_disc(SENDER, DISC_LOCAL_FULL, base_full);
+
+    // Send more than the queue holds, then read them back in order
+    for (int i = 0; i < QUEUE_DEPTH + 4; i++) begin
+      tb_packet pkt = mgmt_packet(SENDER, LOCAL_LID, 4 * $urandom_range(MGMT_MAX_BYTES / 4, MIN_PKT_BYTES / 4));
+      list.add(pkt);
+      sent.push_back(pkt);
+    end
+    env.host[SENDER].source = list;
+    env.wait_cycles(1500);
+    read_disc(SENDER, DISC_LOCAL_FULL, full);
+    tb_report::note($sformatf("%s: %0d management packets sent to the local port, %0d counted DISC_LOCAL_FULL", name,
+                              sent.size(), full - base_full));
+    if (full - base_full != sent.size() - QUEUE_DEPTH) begin
+      tb_report::fail($sformatf("DISC_LOCAL_FULL counts %0d with %0d packets for a queue of %0d", full - base_full,
+                                sent.size(), QUEUE_DEPTH));
+    end
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      pop_local(count);
+      if (i == 0 && count != QUEUE_DEPTH) tb_report::fail($sformatf("MRX_STATUS shows %0d packets queued, expected %0d",
+                                                                   count, QUEUE_DEPTH));
+      if (count == 0) begin
+        tb_report::fail($sformatf("management receive queue empty after %0d packets", i));
+        break;
+      end
+      if (env.sb.pending.exists(sent[i].id)) tb_report::fail($sformatf("packet %0d read out of order", sent[i].id));
+    end
+    pop_local(count);
+    if (count != 0) tb_report::fail($sformatf("MRX_STATUS shows %0d packets after the queue was read", count));
+
+    // The queue takes packets again once read
+    list.add(mgmt_packet(SENDER, LOCAL_LID, MIN_PKT_BYTES));
+    env.wait_cycles(500);
+    pop_local(count);
+    if (count != 1) tb_report::fail($sformatf("MRX_STATUS shows %0d packets after one more was sent", count));
+  endtask
+
+  task run_send();
+    for (int i = 0; i < 4; i++) begin
+      tb_packet pkt;
+      int port = 1 + 2 * i;
+      send_mtx(port, 4 * $urandom_range(MGMT_MAX_BYTES / 4, MIN_PKT_BYTES / 4), pkt);
+      env.wait_cycles(200);
+      if (env.sb.mtx_pending.exists(pkt.id)) tb_report::fail($sformatf("management packet to port %0d not received",
+                                                                       port));
+    end
+    tb_report::note($sformatf("%s: 4 management packets sent from software reached their ports", name));
+  endtask
+
+  task run_output();
+    tb_list_traffic list = new(env.sb);
+    tb_random_traffic flood;
+    int base[NUM_DISC];
+    int after[NUM_DISC];
+    int sent = 0;
+    int delivered_before, lost = 0;
+    int data_alone, data_flood;
+
+    // Management packets pass an output without data credit
+    for (int i = 0; i < 4; i++) list.add(mgmt_packet(SENDER, lid_of(NO_CREDIT_OUT), MGMT_MAX_BYTES));
+    env.host[SENDER].source = list;
+    env.wait_cycles(800);
+    tb_report::note($sformatf("%s: output %0d without data credit sent %0d management packets", name, NO_CREDIT_OUT,
+                              env.sb.delivered_vl[NO_CREDIT_OUT][MGMT_LANE]));
+    if (env.sb.delivered_vl[NO_CREDIT_OUT][MGMT_LANE] != 4)
+      tb_report::fail("management packets waited for data credit");
+
+    // A stalled output drops management packets and counts them
+    env.model.mgmt_may_drop = 1'b1;
+    for (int r = 1; r < NUM_DISC; r++) read_disc(SENDER, disc_e'(r), base[r]);
+    env.chan[STALLED_OUT].ready_pct = 0;
+    delivered_before = env.sb.delivered_vl[STALLED_OUT][MGMT_LANE];
+    for (int i = 0; i < 40; i++) begin
+      list.add(mgmt_packet(SENDER, lid_of(STALLED_OUT), MGMT_MAX_BYTES));
+      sent++;
+    end
+    env.wait_cycles(3000);
+    env.chan[STALLED_OUT].ready_pct = 100;
+    env.wait_cycles(2000);
+    for (int r = 1; r < NUM_DISC; r++) begin
+      read_disc(SENDER, disc_e'(r), after[r]);
+      if (after[r] != base[r])
+        tb_report::note($sformatf("%s: input %0d counted %0d as %s", name, SENDER, after[r] - base[r], disc_e'(r)));
+      lost += after[r] - base[r];
+    end
+    tb_report::note($sformatf("%s: %0d management packets for a stalled output, %0d delivered, %0d counted as discards",
+                              name, sent, env.sb.delivered_vl[STALLED_OUT][MGMT_LANE] - delivered_before, lost));
+    if (env.sb.delivered_vl[STALLED_OUT][MGMT_LANE] - delivered_before + lost != sent)
+      tb_report::fail("management packets lost without a count at a stalled output");
+    if (lost == 0) tb_report::fail("no management packet dropped at an output stalled for 3,000 cycles");
+
+    // Management packets at line rate do not stall data on the other lanes
+    flood = small_source('{lid_of(6)}, '{0}, 256);
+    env.host[0].source = flood;
+    env.wait_cycles(500);
+    data_alone = env.sb.delivered_vl[6][0];
+    env.wait_cycles(2000);
+    data_alone = env.sb.delivered_vl[6][0] - data_alone;
+    for (int i = 0; i < 200; i++) env.host[0].enqueue(mgmt_packet(0, lid_of(5), MGMT_MAX_BYTES));
+    data_flood = env.sb.delivered_vl[6][0];
+    env.wait_cycles(2000);
+    data_flood = env.sb.delivered_vl[6][0] - data_flood;
+    flood.running = 1'b0;
+    tb_report::note($sformatf("%s: data on VL 0 from input 0, %0d packets in 2,000 cycles alone and %0d beside management packets at line rate",
+                              name, data_alone, data_flood));
+    if (data_flood < data_alone / 3) tb_report::fail("management packets at line rate stalled data");
+  endtask
+
+  virtual task run();
+    tb_report::cycle_limit = 200000;
+    if (name == "mgmt_output") env.host[NO_CREDIT_OUT].grant = '{default: 0};
+    start(env.adaptive_en ? 2 : 0);
+    case (name)
+      "mgmt_local": run_local();
+      "mgmt_send": run_send();
+      default: run_output();
+    endcase
+    if (name == "mgmt_output") begin
+      foreach (env.host[NO_CREDIT_OUT].grant[v]) begin
+        env.host[NO_CREDIT_OUT].grant[v] = 512;
+        env.host[NO_CREDIT_OUT].set_withhold(v, 1'b0);
+      end
+    end
+    finish();
+  endtask
+endclass

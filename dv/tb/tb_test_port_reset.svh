@@ -1,0 +1,127 @@
+// Per-port reset in mid-traffic
+class tb_test_port_reset extends tb_failure_test;
+  localparam int PORT = 2;
+  localparam int HOT_OUT = 5;
+  localparam int RESET_CYCLES = 200;
+  localparam bit [7:0] HIGH_LIMIT_MARK = 8'd7;
+
+  function new(string name, tb_env env);
+    super.new(name, env);
+  endfunction
+
+  virtual task run();
+    bit as_input = (name != "port_reset_output");
+    bit as_output = (name != "port_reset_input");
+    tb_random_traffic sources[];
+    int unsigned queued_ids[$];
+    int base_reset;
+    int rx_before = 0;
+    int rx_after = 0;
+    int left = 0;
+    int value;
+    int sent_before, took_before;
+    bit [31:0] data;
+    bit err;
+    longint start_cycle;
+    tb_report::cycle_limit = 300000;
+    start(env.adaptive_en ? 2 : 0);
+
+    // Mark a configuration register, which the port reset must keep
+    env.apb.write(port_reg(PORT, PREG_HIGH_LIMIT), 32'(HIGH_LIMIT_MARK));
+
+    // Every other port runs at full load; the reset port sends, receives or both
+    sources = new[env.num_ports];
+    foreach (sources[p]) begin
+      int dlids[$];
+      for (int q = 0; q < env.num_ports; q++) begin
+        if (q == p) continue;
+        if (q == PORT && !as_output) continue;
+        dlids.push_back(lid_of(q) + (q % 4));
+      end
+      if (p == PORT && !as_output) dlids = '{lid_of(HOT_OUT), lid_of(HOT_OUT) + 1};
+      if (p == PORT && !as_input) continue;
+      sources[p] = small_source(dlids, '{0, 1, 2, 3, 4, 5, 6, 7}, as_output ? MAX_PKT_BYTES : 512);
+      sources[p].small_pct = 50;
+      env.host[p].source = sources[p];
+    end
+    env.wait_cycles(3000);
+
+    // Let the port's host finish the packet on the wire, so the port takes no packet half way
+    env.host[PORT].hold_tx = 1'b1;
+    env.wait_cycles(MAX_PKT_BEATS + 8);
+    for (int l = 0; l < NUM_LANES; l++) begin
+      env.apb.read(port_reg(PORT, PREG_RX_PKTS + 20'(4 * l)), data);
+      rx_before += int'(data);
+    end
+    read_disc(PORT, DISC_RESET, base_reset);
+
+    // Hold the port in reset; its packets in the switch are discarded or finish
+    foreach (env.sb.pending[id]) begin
+      if (env.sb.pending[id].src == PORT && env.sb.pending[id].arrival_cycle >= 0) begin
+        queued_ids.push_back(id);
+        env.sb.may_lose[id] = 1'b1;
+      end
+    end
+    sent_before = env.sb.delivered[PORT];
+    took_before = env.sb.injected[PORT];
+    env.host[PORT].allow_cut = 1'b1;
+    env.apb.write(REG_PORT_RESET, 32'(1 << PORT));
+    env.model.note_link(PORT, 1'b0, env.apb.last_cycle);
+    env.sb.aborted_max[PORT] += 2;
+    tb_report::note($sformatf("%s: port %0d reset at cycle %0d with %0d of its packets in the switch", name, PORT,
+                              env.apb.last_cycle, queued_ids.size()));
+    env.wait_cycles(RESET_CYCLES);
+
+    // Release it; a register access in the next cycle completes at once
+    env.apb.write(REG_PORT_RESET, 32'h0);
+    start_cycle = env.apb_vif.cycle;
+    env.apb.access(1'b0, port_reg(PORT, PREG_HIGH_LIMIT), 32'h0, data, err, 1'b1);
+    if (err || data[7:0] != HIGH_LIMIT_MARK) begin
+      tb_report::fail($sformatf("HIGH_LIMIT of port %0d reads %0d after its reset, error %0d, written %0d", PORT,
+                                data[7:0], err, HIGH_LIMIT_MARK));
+    end
+    if (env.apb.last_cycle - start_cycle > 2 + tb_apb_driver::MAX_WAIT_STATES) begin
+      tb_report::fail($sformatf("access in the first cycle after the port reset took %0d cycles",
+                                env.apb.last_cycle - start_cycle));
+    end
+    tb_report::note($sformatf("%s: APB access in the first cycle after the port reset ended in %0d cycles", name,
+                              env.apb.last_cycle - start_cycle));
+
+    // The link comes back through the init handshake
+    for (int waited = 0; waited < 20000 && env.host[PORT].restarts == 0; waited += 8) env.wait_cycles(8);
+    if (env.host[PORT].restarts != 1) tb_report::fail($sformatf("host %0d restarted %0d times", PORT,
+                                                                env.host[PORT].restarts));
+    for (int waited = 0; waited < 20000 && env.host[PORT].state != HOST_ACTIVE; waited += 8) env.wait_cycles(8);
+    env.model.note_link(PORT, 1'b1, env.cycle);
+    env.host[PORT].hold_tx = 1'b0;
+    env.host[PORT].allow_cut = 1'b0;
+    tb_report::note($sformatf("%s: port %0d active again, %0d packets cut short at its output", name, PORT,
+                              env.host[PORT].cut_packets));
+    env.wait_cycles(3000);
+    if (as_output && env.sb.delivered[PORT] == sent_before)
+      tb_report::fail("nothing sent to the port after its reset");
+    if (as_input && env.sb.injected[PORT] == took_before) tb_report::fail("the port sent nothing after its reset");
+
+    // Counters of the port survive its reset
+    for (int l = 0; l < NUM_LANES; l++) begin
+      env.apb.read(port_reg(PORT, PREG_RX_PKTS + 20'(4 * l)), data);
+      rx_after += int'(data);
+    end
+    if (rx_after < rx_before) tb_report::fail($sformatf("RX_PKTS of port %0d fell from %0d to %0d over its reset",
+                                                        PORT, rx_before, rx_after));
+
+    // Stop, drain, and count the port's lost packets as reset discards
+    stop_sources();
+    env.drain();
+    foreach (queued_ids[i]) left += env.sb.pending.exists(queued_ids[i]);
+    read_disc(PORT, DISC_RESET, value);
+    tb_report::note($sformatf("%s: %0d of the port's %0d packets were lost, DISC_RESET counts %0d", name, left,
+                              queued_ids.size(), value - base_reset));
+    if (value - base_reset != left) begin
+      tb_report::fail($sformatf("port %0d DISC_RESET counts %0d for %0d packets lost to its reset", PORT,
+                                value - base_reset, left));
+    end
+    env.final_check();
+    env.print_hosts();
+  endtask
+endclass

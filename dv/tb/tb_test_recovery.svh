@@ -1,0 +1,198 @@
+// Recovery from a link drop with packets queued for the port
+class tb_test_recovery extends tb_failure_test;
+  localparam int HOQ_TICKS = 1024;
+  localparam int MARGIN = 64;
+  localparam int SPARE_BLOCK = 1000;
+  localparam int NUM_INPUTS = 3;
+
+  // The dropped port counts the packet it aborts in flight
+  int down_port_of_round;
+  int base_out;
+
+  function new(string name, tb_env env);
+    super.new(name, env);
+  endfunction
+
+  // Discards of the failover reasons at the inputs and the dropped output, less the counts
+  // before; the stranded counts are read last, as close to the deadline as they can be
+  task read_failover(int inputs[$], int base[$], output int flush, output int hoq,
+                     output int stranded, output longint round_end);
+    int value;
+    read_disc(down_port_of_round, DISC_FLUSH, value);
+    flush = value - base_out;
+    hoq = 0;
+    stranded = 0;
+    foreach (inputs[i]) begin
+      read_disc(inputs[i], DISC_FLUSH, value);
+      flush += value - base[3*i];
+    end
+    foreach (inputs[i]) begin
+      read_disc(inputs[i], DISC_HOQ, value);
+      hoq += value - base[3*i+1];
+    end
+    foreach (inputs[i]) begin
+      read_disc(inputs[i], DISC_STRANDED, value);
+      stranded += value - base[3*i+2];
+    end
+    round_end = env.apb.last_cycle;
+  endtask
+
+  virtual task run();
+    int n = env.num_ports;
+    int down_port = n - 1;
+    int live_a = n - 2;
+    int live_b = n - 3;
+    int inputs[$];
+    int base[$];
+    int sls[$] = '{0, 1, 2, 3};
+    int dlids[$];
+    int lost = 0;
+    int live = 0;
+    int flush, hoq, stranded;
+    int hoq_before;
+    int lost_at[$];
+    longint round_cycles = 80;
+    longint last_short;
+    int moved_before;
+    longint fall, deadline, round_end;
+    longint done_cycle = -1;
+    longint next_note = HOQ_TICKS / 2;
+    tb_report::cycle_limit = 300000;
+    if (n != MAX_PORTS) begin
+      tb_report::note($sformatf("%s: %0d ports; only a run at %0d ports counts for the recovery target", name, n,
+                                MAX_PORTS));
+    end
+    start(env.adaptive_en ? 2 : 0);
+    set_time_limits(0, HOQ_TICKS, 0);
+    down_port_of_round = down_port;
+    read_disc(down_port, DISC_FLUSH, base_out);
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      for (int r = 0; r < 3; r++) begin
+        int value;
+        read_disc(i, (r == 0) ? DISC_FLUSH : (r == 1) ? DISC_HOQ : DISC_STRANDED, value);
+        base.push_back(value);
+      end
+    end
+
+    // Spare block: the dropped port and two live ones
+    route(SPARE_BLOCK, down_port);
+    route(SPARE_BLOCK + 1, live_a);
+    route(SPARE_BLOCK + 2, down_port);
+    route(SPARE_BLOCK + 3, live_b);
+
+    // Inputs flood the port on four VLs, deterministic and adaptive
+    for (int k = 0; k < 4; k++) dlids.push_back(lid_of(down_port) + k);
+    for (int k = 1; k < 4; k++) dlids.push_back(SPARE_BLOCK + k);
+    for (int i = 0; i < NUM_INPUTS; i++) begin
+      inputs.push_back(i);
+      env.host[i].source = small_source(dlids, sls);
+    end
+    for (int i = 0; i < 4; i++) begin
+      env.wait_cycles(1000);
+      tb_report::note($sformatf("%s: %0d injected, %0d delivered, port %0d sent %0d", name, env.sb.total_injected,
+                                env.sb.total_delivered, down_port, env.sb.delivered[down_port]));
+    end
+
+    // Hold the inputs so that every packet for the port is in the switch at the drop
+    stop_sources();
+    foreach (inputs[i]) env.host[inputs[i]].hold_tx = 1'b1;
+    env.wait_cycles(2 * MAX_PKT_BEATS + 16);
+    read_disc_sum(inputs, '{DISC_HOQ}, hoq_before);
+    tb_report::note($sformatf("%s: %0d packets counted as DISC_HOQ before the drop", name, hoq_before));
+    moved_before = env.sb.delivered[live_a] + env.sb.delivered[live_b];
+
+    // Drop the link
+    fall = env.cycle;
+    env.change_link(down_port, 1'b0);
+    deadline = fall + HOQ_TICKS + MARGIN;
+    last_short = fall;
+    fork
+      watch_tx_quiet(down_port, deadline + 4000);
+    join_none
+    foreach (inputs[i]) begin
+      lost_at.push_back(pending_lost(inputs[i]));
+      lost += lost_at[i];
+      live += pending_live(inputs[i]);
+    end
+    tb_report::note($sformatf(
+                    "%s: link %0d dropped at cycle %0d with %0d packets for it alone and %0d with a live candidate queued",
+                    name, down_port, fall, lost, live));
+    if (lost < 50) tb_report::fail($sformatf("only %0d packets were queued for port %0d at the drop", lost, down_port));
+
+    // Follow the counts until the read round that ends at the deadline
+    env.wait_cycles(HOQ_TICKS / 2);
+    while (env.cycle < deadline - 2 * round_cycles) begin
+      longint round_start = env.cycle;
+      read_failover(inputs, base, flush, hoq, stranded, round_end);
+      if (round_end - round_start + 4 > round_cycles) round_cycles = round_end - round_start + 4;
+      if (flush + hoq + stranded >= lost && done_cycle < 0) done_cycle = round_end;
+      if (flush + hoq + stranded < lost) last_short = round_end;
+      if (round_end - fall >= next_note) begin
+        tb_report::note($sformatf("%s: %0d cycles after the drop, %0d of %0d stranded packets counted", name,
+                                  round_end - fall, flush + hoq + stranded, lost));
+        next_note += 128;
+      end
+    end
+
+    // Read at the deadline and reconcile with the scoreboard
+    while (env.cycle < deadline - round_cycles) env.wait_cycles(1);
+    begin
+      longint round_start = env.cycle;
+      read_failover(inputs, base, flush, hoq, stranded, round_end);
+      tb_report::note($sformatf("%s: deadline read round from %0d to %0d cycles after the drop (deadline %0d)", name,
+                                round_start - fall, round_end - fall, deadline - fall));
+      if (round_end > deadline) tb_report::fail("the deadline read round ended after the deadline");
+    end
+    if (flush + hoq + stranded >= lost && done_cycle < 0) done_cycle = round_end;
+    if (flush + hoq + stranded < lost) last_short = round_end;
+
+    // Follow the counts past the deadline to give the figure when they are late
+    while (done_cycle < 0 && env.cycle < deadline + 4 * HOQ_TICKS) begin
+      int f, h, st;
+      read_failover(inputs, base, f, h, st, round_end);
+      if (f + h + st >= lost) done_cycle = round_end;
+      else last_short = round_end;
+    end
+    if (done_cycle < 0) begin
+      tb_report::fail($sformatf("%s: stranded packets not all counted %0d cycles after the drop", name,
+                                env.cycle - fall));
+    end else begin
+      tb_report::note($sformatf(
+                      "%s: every stranded packet counted between %0d and %0d cycles after the drop (limit %0d)",
+                      name, last_short - fall, done_cycle - fall, HOQ_TICKS + MARGIN));
+    end
+    tb_report::note($sformatf("%s: at the deadline, DISC_STRANDED %0d, DISC_HOQ %0d (%0d before the drop), DISC_FLUSH %0d",
+                              name, stranded, hoq, hoq_before, flush));
+    if (flush + hoq + stranded < lost || flush + hoq + stranded > lost + live) begin
+      int shown = 0;
+      tb_report::fail($sformatf("%s: %0d failover discards counted, expected %0d to %0d", name,
+                                flush + hoq + stranded, lost, lost + live));
+      foreach (env.sb.pending[id]) begin
+        tb_packet pkt = env.sb.pending[id];
+        if (pkt.arrival_cycle < 0 || shown >= 8) continue;
+        if (env.model.predict(pkt, pkt.arrival_cycle, env.cycle).legal != '0) continue;
+        tb_report::note($sformatf("%s: lost %s, sent at %0d, arrived at %0d", name, pkt.describe(), pkt.tx_cycle,
+                                  pkt.arrival_cycle));
+        shown++;
+      end
+    end
+    if (hoq - hoq_before > NUM_INPUTS * sls.size()) begin
+      tb_report::fail($sformatf("%0d packets counted as DISC_HOQ after the drop, more than the %0d lane heads",
+                                hoq - hoq_before, NUM_INPUTS * sls.size()));
+    end
+    if (stranded == 0) tb_report::fail("no packet counted as DISC_STRANDED");
+
+    // Adaptive packets leave on their live candidates
+    foreach (inputs[i]) env.host[inputs[i]].hold_tx = 1'b0;
+    env.wait_cycles(2000);
+    tb_report::note($sformatf("%s: ports %0d and %0d sent %0d packets after the drop", name, live_a, live_b,
+                              env.sb.delivered[live_a] + env.sb.delivered[live_b] - moved_before));
+    if (env.adaptive_en && live > 0 && env.sb.delivered[live_a] + env.sb.delivered[live_b] == moved_before)
+      tb_report::fail("no adaptive packet left on a live candidate after the drop");
+
+    // Bring the link back and drain
+    env.change_link(down_port, 1'b1);
+    env.wait_active();
+    finish();
+  endtask
+endclass

@@ -1,0 +1,133 @@
+// Output VL arbitration weights, the high-priority limit and reprogramming
+class tb_test_vl_arb extends tb_test;
+  localparam int OUT = 1;
+  localparam int WINDOW = 8000;
+  localparam int SETTLE = 1500;
+
+  tb_random_traffic sources[$];
+
+  function new(string name, tb_env env);
+    super.new(name, env);
+  endfunction
+
+  // Program one table: entry e carries vls[e] with weights[e]; the other entries are cleared
+  task program_table(bit [19:0] base, int vls[$], int weights[$]);
+    for (int e = 0; e < 16; e++) begin
+      int vl = (e < vls.size()) ? vls[e] : 0;
+      int weight = (e < weights.size()) ? weights[e] : 0;
+      env.apb.write(port_reg(OUT, base + 20'(4 * e)), {16'b0, 8'(weight), 4'b0, 4'(vl)});
+    end
+  endtask
+
+  // Packet sizes of every source
+  function void set_sizes(int min_bytes, int max_bytes);
+    foreach (sources[i]) begin
+      sources[i].min_bytes = min_bytes;
+      sources[i].max_bytes = max_bytes;
+    end
+  endfunction
+
+  // Bytes sent on each data VL of the output over the window
+  task measure(ref longint bytes[NUM_DATA_VLS], ref int packets[NUM_DATA_VLS]);
+    longint start_bytes[NUM_DATA_VLS];
+    int start_packets[NUM_DATA_VLS];
+    env.wait_cycles(SETTLE);
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      start_bytes[v] = env.sb.bytes_vl[OUT][v];
+      start_packets[v] = env.sb.delivered_vl[OUT][v];
+    end
+    env.wait_cycles(WINDOW);
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      bytes[v] = env.sb.bytes_vl[OUT][v] - start_bytes[v];
+      packets[v] = env.sb.delivered_vl[OUT][v] - start_packets[v];
+    end
+  endtask
+
+  // Shares follow the weights within two packets of the largest size
+  task check_shares(string phase, int weights[NUM_DATA_VLS], int max_bytes);
+    longint bytes[NUM_DATA_VLS];
+    int packets[NUM_DATA_VLS];
+    longint total = 0;
+    int weight_sum = 0;
+    measure(bytes, packets);
+    foreach (bytes[v]) begin
+      total += bytes[v];
+      weight_sum += weights[v];
+    end
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      real expected = real'(total) * weights[v] / weight_sum;
+      tb_report::note($sformatf("%s: %s, VL %0d weight %0d sent %0d bytes in %0d packets, %0.0f expected", name, phase,
+                                v, weights[v], bytes[v], packets[v], expected));
+      if (real'(bytes[v]) < expected - 2.0 * max_bytes || real'(bytes[v]) > expected + 2.0 * max_bytes) begin
+        tb_report::fail($sformatf("%s: VL %0d sent %0d bytes, expected %0.0f within %0d", phase, v, bytes[v],
+                                  expected, 2 * max_bytes));
+      end
+    end
+    if (total < longint'(WINDOW) * BEAT_BYTES / 2)
+      tb_report::fail($sformatf("%s: output %0d sent only %0d bytes in %0d cycles", phase, OUT, total, WINDOW));
+  endtask
+
+  // With the high table's limit, one low packet follows each HIGH_LIMIT times 4 KB of high traffic
+  task check_high_limit(int limit_units);
+    longint bytes[NUM_DATA_VLS];
+    int packets[NUM_DATA_VLS];
+    int low_packets = 0;
+    real turns;
+    measure(bytes, packets);
+    for (int v = 1; v < NUM_DATA_VLS; v++) low_packets += packets[v];
+    turns = real'(bytes[0]) / (4096.0 * limit_units);
+    tb_report::note($sformatf("%s: high table sent %0d bytes on VL 0, low table %0d packets (%0.1f turns due)", name,
+                              bytes[0], low_packets, turns));
+    if (real'(low_packets) < turns - 2.0 || real'(low_packets) > turns + 2.0)
+      tb_report::fail($sformatf("low table sent %0d packets beside %0.1f turns of the high-priority limit", low_packets,
+                                turns));
+  endtask
+
+  virtual task run();
+    int inputs[$] = '{0, 2, 3, 4, 5};
+    int sls[$] = '{0, 1, 2, 3, 4, 5, 6, 7};
+    int vls[$] = '{0, 1, 2, 3, 4, 5, 6, 7};
+    int weights[NUM_DATA_VLS] = '{16, 32, 48, 64, 16, 32, 48, 64};
+    int swapped[NUM_DATA_VLS] = '{64, 56, 48, 40, 32, 24, 16, 8};
+    int low_weights[$];
+    int none[$];
+    tb_report::cycle_limit = 300000;
+    start(0);
+
+    // Every input keeps every VL of the output backlogged
+    foreach (inputs[i]) begin
+      tb_random_traffic source = new();
+      source.dlids.push_back(lid_of(OUT));
+      source.sls = sls;
+      source.depth = 8;
+      sources.push_back(source);
+      env.host[inputs[i]].source = source;
+    end
+
+    // Low table alone, single-beat and then long packets
+    foreach (weights[v]) low_weights.push_back(weights[v]);
+    program_table(PREG_ARB_LOW, vls, low_weights);
+    set_sizes(MIN_PKT_BYTES, BEAT_BYTES);
+    check_shares("low table, single-beat packets", weights, BEAT_BYTES);
+    set_sizes(MAX_PKT_BYTES, MAX_PKT_BYTES);
+    check_shares("low table, 4,160-byte packets", weights, MAX_PKT_BYTES);
+
+    // High table with a limit of 4 KB
+    set_sizes(MIN_PKT_BYTES, BEAT_BYTES);
+    program_table(PREG_ARB_LOW, '{1, 2, 3, 4, 5, 6, 7}, '{16, 16, 16, 16, 16, 16, 16});
+    program_table(PREG_ARB_HIGH, '{0}, '{255});
+    env.apb.write(port_reg(OUT, PREG_HIGH_LIMIT), 32'd1);
+    check_high_limit(1);
+
+    // Reprogram both tables in mid-traffic
+    program_table(PREG_ARB_HIGH, none, none);
+    env.apb.write(port_reg(OUT, PREG_HIGH_LIMIT), 32'd255);
+    low_weights.delete();
+    foreach (swapped[v]) low_weights.push_back(swapped[v]);
+    program_table(PREG_ARB_LOW, vls, low_weights);
+    check_shares("reprogrammed low table, single-beat packets", swapped, BEAT_BYTES);
+
+    foreach (sources[i]) sources[i].running = 1'b0;
+    finish();
+  endtask
+endclass
