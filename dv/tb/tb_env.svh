@@ -279,6 +279,7 @@ class tb_env;
 
       // Discards by reason
       for (int r = 1; r < NUM_DISC; r++) begin
+        disc_e reason = disc_e'(r);
         apb.read(port_reg(p, PREG_DISC_COUNT + 20'(4 * r)), data);
         sum += data;
         sum_exact += exact[p][r];
@@ -286,7 +287,7 @@ class tb_env;
           tb_report::fail($sformatf(
                           "port %0d DISC_COUNT[%s] reads %0d, expected %0d%s",
                           p,
-                          disc_e'(r).name(),
+                          reason.name(),
                           data,
                           exact[p][r],
                           slack[p][r] ? $sformatf(
