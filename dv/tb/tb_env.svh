@@ -324,6 +324,7 @@ class tb_env;
         end
       end
       for (int c = 0; c < NUM_ERR; c++) begin
+        err_index_e index = err_index_e'(c);
         apb.read(port_reg(p, PREG_ERR_COUNT + 20'(4 * c)), data);
         if (c < NUM_RX_ERR) begin
           errs_total += data;
@@ -331,7 +332,7 @@ class tb_env;
             tb_report::fail($sformatf(
                             "port %0d ERR_COUNT[%s] reads %0d, expected %0d%s",
                             p,
-                            err_index_e'(c),
+                            index.name(),
                             data,
                             must[c],
                             may[c] != must[c] ? $sformatf(
@@ -340,7 +341,7 @@ class tb_env;
                             ));
           end
         end else if (int'(data) != sb.ecc_expect[p][c-ERR_ECC_SINGLE]) begin
-          tb_report::fail($sformatf("port %0d ERR_COUNT[%s] reads %0d, %0d errors injected", p, err_index_e'(c),
+          tb_report::fail($sformatf("port %0d ERR_COUNT[%s] reads %0d, %0d errors injected", p, index.name(),
                                     data, sb.ecc_expect[p][c-ERR_ECC_SINGLE]));
         end
       end

@@ -100,6 +100,23 @@ class tb_failure_test extends tb_test;
     return n;
   endfunction
 
+  // Print the discards of every port by reason
+  task print_discards();
+    for (int r = 1; r < NUM_DISC; r++) begin
+      disc_e reason = disc_e'(r);
+      int total = 0;
+      string ports = "";
+      for (int p = 0; p < env.num_ports; p++) begin
+        int value;
+        read_disc(p, reason, value);
+        total += value;
+        if (value != 0) ports = {ports, $sformatf(" %0d:%0d", p, value)};
+      end
+      if (total != 0) tb_report::note($sformatf("%s: %0d discards counted as %s, by port%s", name, total, reason.name(),
+                                                ports));
+    end
+  endtask
+
   // Stop every source
   function void stop_sources();
     foreach (env.host[p]) begin

@@ -60,6 +60,8 @@ class tb_host;
   int                  ctl_rcvd;
   longint              last_ctl_rx;
   longint              max_ctl_gap;
+  longint              last_data_start;
+  longint              last_data_end;
 
   // Receive side
   tb_beat_t            rx_beats           [           $];
@@ -102,6 +104,8 @@ class tb_host;
     ctl_sent = 0;
     ctl_rcvd = 0;
     max_ctl_gap = 0;
+    last_data_start = -1;
+    last_data_end = -1;
     allow_cut = 1'b0;
     cut_packets = 0;
     data_sent = 0;
@@ -317,6 +321,10 @@ class tb_host;
     end
     if (beat.last) begin
       tb_packet pkt = tb_packet::from_beats(rx_beats);
+      if (pkt.hdr.kind == KIND_DATA || pkt.num_bytes != CTL_BYTES) begin
+        last_data_start = rx_first_cycle;
+        last_data_end = cycle;
+      end
       rx_beats.delete();
       rx_packet(pkt, cycle);
     end
@@ -367,7 +375,8 @@ class tb_host;
            ));
       return;
     end
-    if (pkt.is_ctl()) begin
+    // A stomped packet longer than a control beat is data whose header the switch found damaged
+    if (pkt.is_ctl() && !(stomped && pkt.num_bytes != CTL_BYTES)) begin
       if (stomped) fail("control beat with a stomped CRC");
       else rx_ctl(pkt, cycle);
     end else begin
@@ -394,7 +403,9 @@ class tb_host;
                                      counts(c.limit), counts(c.sent), c.resync_tag, c.ack_lsn, c.nak_lsn));
 
     // Check the spacing of the partner's control beats
-    if (state == HOST_ACTIVE && last_ctl_rx >= 0 && cycle - last_ctl_rx > max_ctl_gap) begin
+    // A beat that waited for a packet under way is due at that packet's end, idle cycles included
+    if (state == HOST_ACTIVE && last_ctl_rx >= 0 && cycle - last_ctl_rx > max_ctl_gap &&
+        !(cycle - last_data_end <= 4 && last_data_start <= last_ctl_rx + CTL_INTERVAL_RESET)) begin
       max_ctl_gap = cycle - last_ctl_rx;
     end
     last_ctl_rx = cycle;

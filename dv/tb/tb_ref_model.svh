@@ -41,6 +41,9 @@ class tb_ref_model;
   // Management packets may be dropped at a full management region
   bit                mgmt_may_drop;
 
+  // Any packet may wait at the head of its lane past HOQ_LIMIT under congestion
+  bit                hoq_any;
+
   // A lookup sees the new entry from this many cycles after the write
   localparam int TABLE_SETTLE = 8;
 
@@ -53,6 +56,7 @@ class tb_ref_model;
     lifetime_cycles = 0;
     foreach (stalled[p]) stalled[p] = 1'b0;
     mgmt_may_drop = 1'b0;
+    hoq_any = 1'b0;
     reset();
   endfunction
 
@@ -271,7 +275,7 @@ class tb_ref_model;
           x.disc[DISC_STRANDED] = 1'b1;
           x.disc[DISC_HOQ] = 1'b1;
         end
-        if (hoq_cycles > 0 && blocked) x.disc[DISC_HOQ] = 1'b1;
+        if (hoq_cycles > 0 && (blocked || hoq_any)) x.disc[DISC_HOQ] = 1'b1;
         if (lifetime_cycles > 0 && blocked) x.disc[DISC_LIFETIME] = 1'b1;
       end
       x.legal |= live_now;

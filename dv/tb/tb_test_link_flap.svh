@@ -18,10 +18,12 @@ class tb_test_link_flap extends tb_failure_test;
     int down_times[$] = rejoin ? '{1500} : '{100, 1500, 300, 40, 700};
     int up_times[$] = rejoin ? '{3000} : '{800, 600, 300, 1200, 2000};
     tb_random_traffic sources[];
+    bit [31:0] data;
     longint fall;
     tb_report::cycle_limit = 300000;
     start(env.adaptive_en ? 2 : 0);
     set_time_limits(0, HOQ_TICKS, 0);
+    env.model.hoq_any = 1'b1;
 
     // Every port sends to every other, with adaptive destinations in each block
     sources = new[env.num_ports];
@@ -47,6 +49,8 @@ class tb_test_link_flap extends tb_failure_test;
       env.wait_cycles(down_times[i]);
       env.change_link(PORT, 1'b1);
       wait_port_active(PORT);
+      env.apb.read(REG_DRAIN, data);
+      tb_report::note($sformatf("%s: port %0d active again, DRAIN reads %08h", name, PORT, data));
       env.wait_cycles(up_times[i]);
       tb_report::note($sformatf("%s: link %0d down %0d cycles (HOQ limit %0d), then port sent %0d and took %0d",
                                 name, PORT, down_times[i], HOQ_TICKS, env.sb.delivered[PORT] - sent_before,
@@ -56,6 +60,9 @@ class tb_test_link_flap extends tb_failure_test;
 
     // Stop and drain; the credit check shows that nothing leaked
     stop_sources();
-    finish();
+    env.drain();
+    print_discards();
+    env.final_check();
+    env.print_hosts();
   endtask
 endclass
