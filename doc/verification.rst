@@ -189,6 +189,66 @@ reset_traffic     8     Global reset in mid-traffic, an APB read in the first   
                         cycle after it (two-cycle access, reset values), the     reset
                         hosts restarting exactly once through the init
                         handshake, traffic resuming.
+strand_four       8     About 300 single-beat adaptive packets on one VL of one  Cycles from the drop to the
+                        input whose candidates are exactly four outputs without  last count
+                        credit; the four links drop together. Every packet is
+                        counted (DISC_STRANDED, at most one DISC_HOQ) within
+                        HOQ_LIMIT plus 64 cycles.
+strand_masks      8     As ``strand_four`` with all 56 candidate sets of one to  Cycles from the drop to the
+                        four of six outputs, past the eight that are counted in  last count
+                        one step.
+hoq_discard       8     Three packets at the head of a VL for an output without  Cycles from arrival to each
+                        credit are counted as DISC_HOQ, none before HOQ_LIMIT,   discard
+                        and the eight packets behind them leave.
+lifetime          8     Packets for an output without credit from two inputs     Cycles from arrival to each
+                        are counted as DISC_LIFETIME after LIFETIME, and the     discard
+                        packets behind them leave.
+link_flap         8     One link drops five times during all-to-all traffic,     Packets sent to the port
+                        for 40 to 1,500 cycles against a HOQ_LIMIT of 1,024:     after each return
+                        the port returns through the init handshake, traffic
+                        to it resumes, and no credit leaks.
+link_rejoin       8     One drop past HOQ_LIMIT and the return.                  As ``link_flap``
+port_reset_input  8     PORT_RESET of an input whose packets wait in a busy      Packets cut short at the
+                        output's queue, others at full load: the port's lost     port's output
+                        packets are counted as DISC_RESET, its registers and
+                        counters survive, an APB access in the first cycle
+                        after the reset completes at once, and traffic resumes.
+port_reset_output 8     As above for an output carrying long cut-through         As above
+                        packets.
+port_reset_both   8     As above for a port that is input and output.            As above
+mgmt_local        8     Twelve management packets for the local port: eight in   None
+                        order through MRX_STATUS, MRX_DATA and MRX_POP, four
+                        counted as DISC_LOCAL_FULL.
+mgmt_send         8     Management packets from MTX_DATA and MTX_CTRL reach      None
+                        their ports with a good CRC, and GO clears.
+mgmt_output       8     Management packets pass an output without data credit,   Data packets beside a
+                        are dropped and counted at a stalled output, and do not  management flood
+                        stall data from the same input.
+irq_causes        8     Causes 3 to 7 of IRQ_STATUS: raised by their event,      Causes checked
+                        masked by IRQ_ENABLE, cleared by a write of 1, driving
+                        ``o_irq``. CRC_LOG and its clear.
+ecc_buffer        8     Bits flipped in the input buffer's RAM array: a single   How the packet with a bad
+                        error corrected and counted, a double error in the last  first cell left
+                        cell stomps the packet, in the first cell the packet
+                        does not leave as good. ECC_LOG and causes 0 and 1.
+ecc_table         8     A single error in a table entry corrected (FT_DATA       ECC_SINGLE count of an APB
+                        CORRECTED), a double one makes the entry invalid in      read and a lookup
+                        that copy only until it is rewritten.
+ecc_pointer       8     A single error in a descriptor corrected, a double one   None
+                        in a next pointer sets FATAL and cause 2, and a port
+                        reset recovers the port while the others run.
+vl_arb            8     Every VL of one output backlogged from five inputs:      Bytes per VL in each phase
+                        byte shares follow the low table's weights within two
+                        packets, single-beat and 4,160-byte packets; one low
+                        packet per 4 KB of the high table under HIGH_LIMIT 1;
+                        new weights take effect in mid-traffic.
+recovery          32    Three inputs flood one output on four VLs with           Cycles from the drop to the
+                        deterministic and adaptive packets, then its link        last count
+                        drops. Its transmit side offers nothing, every packet
+                        for it alone is counted (DISC_STRANDED, DISC_HOQ or
+                        DISC_FLUSH) within HOQ_LIMIT plus 64 cycles, read at
+                        that deadline, and adaptive packets leave on their live
+                        candidates. ``make test-recovery``.
 latency           32    First beat in to first beat out of an uncontended        Each figure and the worst
                         packet, five port pairs, 64 to 4,160 bytes: at most 40
                         cycles.
@@ -231,10 +291,29 @@ retry is not built yet. Other seeds are run by hand and not in CI.
 Limits
 ------
 
-These parts of the specification are not exercised at the top level yet:
-management packets and the management queues, link drops and failover, the
-HOQ and lifetime limits, per-port reset, ECC errors, the output VL arbitration
-weights, and a topology of more than one switch. The host adapters
+A topology of more than one switch is not exercised at the top level yet.
+The tests of link drops, resets, management queues, interrupts, ECC and VL
+arbitration leave these parts out:
+
+- A packet that a port in reset was receiving. The tests hold the port's host
+  before the reset, so no packet is cut short on its way in.
+- Replay room, which is not built.
+- Counter wrap at 2^32, which no test reaches. Counters are read-only and have
+  no clear, so only the error logs are cleared.
+- ECC in the management queues, which the specification does not protect, and
+  in the commit queues of the input buffer.
+- The cycle of the last commit to a downed output. The ports show only that
+  its transmit side offers nothing while the link is down, and that adaptive
+  packets that arrive after the drop leave on their live candidates.
+
+ECC errors are made by flipping bits of the arrays in the simulation models
+behind the RAM wrappers, found by their instance paths. The tests log the
+wrappers' write ports to find the word that holds a waiting packet's cell,
+descriptor, next pointer or table entry, and flip bit 0 for a single error or
+bits 0 and 1 for a double one, which share a check word in any layout of the
+code words.
+
+The host adapters
 replay go-back-N on NAK and on timeout and send NAKs for packets ahead of
 sequence, but retry is not built in the switch yet (see the known issues in
 the README), so no test forces a NAK, and on the retry build the hosts expect
