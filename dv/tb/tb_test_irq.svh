@@ -32,6 +32,11 @@ class tb_test_irq extends tb_failure_test;
 
   // After the cause's event: the status bit is set, the enable drives o_irq, a write of 1 clears it
   task check_cause(int cause, string what);
+    check_raised(cause, what);
+    check_cleared(cause, what);
+  endtask
+
+  task check_raised(int cause, string what);
     bit [31:0] status;
     env.wait_cycles(50);
     env.apb.read(REG_IRQ_STATUS, status);
@@ -48,6 +53,10 @@ class tb_test_irq extends tb_failure_test;
     env.apb.write(REG_IRQ_ENABLE, 32'(1 << cause));
     env.wait_cycles(2);
     if (!irq()) tb_report::fail($sformatf("o_irq low with cause %0d set and enabled", cause));
+  endtask
+
+  task check_cleared(int cause, string what);
+    bit [31:0] status;
     env.apb.write(REG_IRQ_STATUS, 32'(1 << cause));
     env.apb.read(REG_IRQ_STATUS, status);
     env.wait_cycles(2);
@@ -92,9 +101,10 @@ class tb_test_irq extends tb_failure_test;
     begin
       tb_test_mgmt mgmt = new("irq", env);
       int count;
-      check_cause(CAUSE_MRX, "a management packet for the local port");
+      // The queue is read empty before the cause is cleared, since it reports a queue not empty
+      check_raised(CAUSE_MRX, "a management packet for the local port");
       mgmt.pop_local(count);
-      clear_all();
+      check_cleared(CAUSE_MRX, "a management packet for the local port");
       mgmt.send_mtx(2, 64, pkt);
       check_cause(CAUSE_MTX, "a management packet sent from software");
     end
