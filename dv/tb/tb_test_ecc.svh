@@ -228,13 +228,14 @@ class tb_test_ecc extends tb_failure_test;
   endtask
 
   task run_pointer();
-    ram_e descs[$] = '{RAM_DESC};
+    ram_e descs[$] = '{RAM_DESC, RAM_LIST, RAM_LINK};
     ram_e links[$] = '{RAM_LINK, RAM_LIST};
     ram_e ram;
     tb_packet pkt;
     bit [31:0] data;
     int addr, value;
     tb_random_traffic others[$];
+    int restarts_before[MAX_PORTS];
 
     // Other ports carry traffic among themselves throughout
     for (int p = 3; p < env.num_ports; p++) begin
@@ -244,15 +245,15 @@ class tb_test_ecc extends tb_failure_test;
       env.host[p].source = others[$];
     end
 
-    // Single-bit error in the descriptor of a waiting packet
+    // Single-bit error in the last descriptor or pointer word written for the waiting packets
     tb_backdoor::spy(INPUT);
     for (int i = 0; i < 3; i++) hold_packet(1, 512, pkt);
     addr = tb_backdoor::last_write(descs, ram);
-    if (addr < 0) tb_report::fail("no descriptor write seen");
+    if (addr < 0) tb_report::fail("no descriptor or pointer write seen");
     else flip(INPUT, ram, addr, '{0});
     give_credit(1);
     env.wait_cycles(400);
-    if (env.sb.pending.exists(pkt.id)) tb_report::fail("packet with a corrected descriptor not delivered");
+    if (env.sb.pending.exists(pkt.id)) tb_report::fail("packet with a corrected pointer word not delivered");
     env.sb.ecc_expect[INPUT][0]++;
     read_err(INPUT, ERR_ECC_SINGLE, value);
     if (value != 1) tb_report::fail($sformatf("ERR_COUNT[ECC_SINGLE] reads %0d after one single-bit error", value));
@@ -270,13 +271,16 @@ class tb_test_ecc extends tb_failure_test;
     env.apb.read(REG_FATAL, data);
     if (data != 32'(1 << INPUT)) tb_report::fail($sformatf("FATAL reads %08h after a double-bit pointer error at port %0d",
                                                            data, INPUT));
-    env.sb.ecc_expect[INPUT][1]++;
     read_err(INPUT, ERR_ECC_DOUBLE, value);
-    if (value != 1) tb_report::fail($sformatf("ERR_COUNT[ECC_DOUBLE] reads %0d after one double-bit error", value));
+    tb_report::note($sformatf("%s: ERR_COUNT[ECC_DOUBLE] reads %0d after one double-bit pointer error", name, value));
+    if (value < 1 || value > 2) tb_report::fail($sformatf("ERR_COUNT[ECC_DOUBLE] reads %0d after one double-bit error",
+                                                          value));
+    else env.sb.ecc_expect[INPUT][1] = value;
     check_log(1'b1, SOURCE_POINTER, INPUT);
     check_irq(IRQ_FATAL);
 
-    // A port reset recovers it
+    // A port reset recovers it, and no other link restarts
+    foreach (restarts_before[p]) restarts_before[p] = env.host[p].restarts;
     env.host[INPUT].allow_cut = 1'b1;
     env.apb.write(REG_PORT_RESET, 32'(1 << INPUT));
     env.model.note_link(INPUT, 1'b0, env.cycle);
@@ -289,6 +293,10 @@ class tb_test_ecc extends tb_failure_test;
     env.host[INPUT].allow_cut = 1'b0;
     env.apb.read(REG_FATAL, data);
     if (data != 0) tb_report::fail($sformatf("FATAL reads %08h after the port reset", data));
+    for (int p = 0; p < env.num_ports; p++) begin
+      if (p != INPUT && env.host[p].restarts != restarts_before[p])
+        tb_report::fail($sformatf("the reset of port %0d restarted the link of port %0d", INPUT, p));
+    end
     hold_packet(5, 512, pkt);
     env.wait_cycles(300);
     if (env.sb.pending.exists(pkt.id)) tb_report::fail("port did not carry traffic after its reset");

@@ -14,6 +14,7 @@ class tb_test_port_reset extends tb_failure_test;
     bit as_output = (name != "port_reset_input");
     tb_random_traffic sources[];
     int unsigned queued_ids[$];
+    int restarts_before[MAX_PORTS];
     int base_reset;
     int rx_before = 0;
     int rx_after = 0;
@@ -64,6 +65,7 @@ class tb_test_port_reset extends tb_failure_test;
     end
     sent_before = env.sb.delivered[PORT];
     took_before = env.sb.injected[PORT];
+    foreach (restarts_before[p]) restarts_before[p] = env.host[p].restarts;
     env.host[PORT].allow_cut = 1'b1;
     env.apb.write(REG_PORT_RESET, 32'(1 << PORT));
     env.model.note_link(PORT, 1'b0, env.apb.last_cycle);
@@ -98,6 +100,10 @@ class tb_test_port_reset extends tb_failure_test;
     tb_report::note($sformatf("%s: port %0d active again, %0d packets cut short at its output", name, PORT,
                               env.host[PORT].cut_packets));
     env.wait_cycles(3000);
+    for (int p = 0; p < env.num_ports; p++) begin
+      if (p != PORT && env.host[p].restarts != restarts_before[p])
+        tb_report::fail($sformatf("the reset of port %0d restarted the link of port %0d", PORT, p));
+    end
     if (as_output && env.sb.delivered[PORT] == sent_before)
       tb_report::fail("nothing sent to the port after its reset");
     if (as_input && env.sb.injected[PORT] == took_before) tb_report::fail("the port sent nothing after its reset");
