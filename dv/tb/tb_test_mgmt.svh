@@ -142,10 +142,14 @@ class tb_test_mgmt extends tb_failure_test;
     env.wait_cycles(3000);
     env.chan[STALLED_OUT].ready_pct = 100;
     env.wait_cycles(2000);
+
+    // The stall held the output's control beats too, so its widest gap is measured afresh
+    env.host[STALLED_OUT].max_ctl_gap = 0;
     for (int r = 1; r < NUM_DISC; r++) begin
-      read_disc(SENDER, disc_e'(r), after[r]);
+      disc_e reason = disc_e'(r);
+      read_disc(SENDER, reason, after[r]);
       if (after[r] != base[r])
-        tb_report::note($sformatf("%s: input %0d counted %0d as %s", name, SENDER, after[r] - base[r], disc_e'(r)));
+        tb_report::note($sformatf("%s: input %0d counted %0d as %s", name, SENDER, after[r] - base[r], reason.name()));
       lost += after[r] - base[r];
     end
     tb_report::note($sformatf("%s: %0d management packets for a stalled output, %0d delivered, %0d counted as discards",
