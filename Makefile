@@ -11,6 +11,10 @@ PARAMS_default :=
 PARAMS_base := ADAPTIVE_EN=0 RETRY_EN=0
 LINT_WAIVERS := rtl/lint.vlt
 
+# Models of the PDK's memory macros, which simulation and lint read and synthesis does not
+MODEL_FILES := rtl/macros/models.f
+MODEL_SOURCES := $(shell cat $(MODEL_FILES))
+
 # Tests
 UNIT_DIR := dv/unit
 UNITS := $(patsubst $(UNIT_DIR)/%/files.f,%,$(wildcard $(UNIT_DIR)/*/files.f))
@@ -19,8 +23,16 @@ TOP_TB_FILES ?= dv/tb/files.f
 KNOWN_FAILING := dv/tests/known_failing.txt
 SEED ?= 1
 JOBS ?= $(shell nproc)
-TEST_DIR := build/test
+TEST_DIR := build/test/$(SIM)
 SIM_DIR := build/sim/$(SIM)
+
+# Simulators that make test runs, one after the other: the default and Verilator
+# SIM on the command line narrows the run to that one simulator.
+ifeq ($(origin SIM),command line)
+TEST_SIMS ?= $(SIM)
+else
+TEST_SIMS ?= $(SIM) $(filter-out $(SIM),verilator)
+endif
 TIMEOUT ?= 1500
 
 # A top-level test runs once per build, named <test>.<build>
@@ -48,6 +60,12 @@ SYN_LIBS := $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_,AO_RVT_SS_nldm_211
 	SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib)
 SYN_LEFS := $(addprefix $(PLATFORM_DIR)/lef/,asap7_tech_1x_201209.lef asap7sc7p5t_28_R_1x_220121a.lef)
 SYN_RC := $(PLATFORM_DIR)/setRC.tcl
+
+# Memory macros behind the RAM wrappers
+# Their Liberty files come after the cells', because the first file read gives the units.
+SYN_MACROS := fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64
+SYN_LIBS += $(SYN_MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
+SYN_LEFS += $(SYN_MACROS:%=$(PLATFORM_DIR)/lef/%.lef)
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # Synthesis settings
@@ -61,9 +79,11 @@ space := $(subst ,, )
 
 # Largest array built from flops, per unit
 # The crossbar keeps each staging FIFO (8 beats of 1,045 bits) in flops, past
-# the 4,096 bits above which arrays go to RAM macros.
+# the 4,096 bits above which arrays go to RAM macros, and so does the transmit
+# link layer with its beat FIFO (6 beats of 1,040 bits) in each port.
 SYN_MEMORY_BITS = $(SYN_MEMORY_BITS_$(UNIT))
 SYN_MEMORY_BITS_iw_xbar := 8360
+SYN_MEMORY_BITS_iw_port := 6240
 
 # Modules built once for all their places
 # The flat 32-port allocator was stopped past 19 GB of memory.
@@ -71,12 +91,12 @@ SYN_KEEP = $(SYN_KEEP_$(UNIT))
 SYN_KEEP_iw_sw_alloc := iw_alloc_req iw_alloc_grant iw_alloc_accept iw_vl_arb
 
 RUN_TEST = scripts/run_test $(TEST_DIR) $(TIMEOUT)
-SUMMARY = scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING)
+SUMMARY = scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING) $(SIM)
 
-.PHONY: all lint test elab synth-unit mutants model check-tools clean FORCE
+.PHONY: all lint test test-sim elab synth synth-unit mutants model check-tools clean FORCE
 .SECONDEXPANSION:
 
-all: lint test elab
+all: lint test elab mutants
 
 # Lint each build
 # Both builds run at once, because each takes minutes
@@ -84,18 +104,30 @@ lint:
 	@$(MAKE) --no-print-directory -j2 $(BUILDS:%=lint-%)
 
 lint-%:
-	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $(TOP) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
-	slang -Werror --top $(TOP) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
+	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
+	slang -Werror --top $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
 
 # Check each build with the synthesis lint
 elab:
 	@$(MAKE) --no-print-directory -j2 $(BUILDS:%=elab-%)
 
 elab-%:
-	$(call ELAB_CMD,$(TOP),$(FILES_$*),$(PARAMS_$*))
+	$(call ELAB_CMD,$(TOP),$(FILES_$*),$(PARAMS_$*),$(MODEL_SOURCES))
 
-# Run every test, then the summary
+# Run every test in each simulator, then the totals of both
 test:
+	@status=0; \
+	for sim in $(TEST_SIMS); do \
+	  $(MAKE) --no-print-directory test-sim SIM=$$sim || status=1; \
+	done; \
+	echo; \
+	for sim in $(TEST_SIMS); do \
+	  echo "SIM=$$sim: $$(tail -n 1 build/test/$$sim/totals.txt 2> /dev/null || echo 'no totals')"; \
+	done; \
+	exit $$status
+
+# Run every test in one simulator, then the summary
+test-sim:
 	@rm -f $(TEST_DIR)/*.result $(TEST_DIR)/totals.txt
 	@$(if $(wildcard dv/tb/tests.mk),,echo "dv/tb/tests.mk not found")
 	@echo "running $(words $(UNIT_RESULTS)) unit and $(words $(TOP_RESULTS)) top-level tests, $(JOBS) jobs, SIM=$(SIM)"
@@ -117,14 +149,34 @@ $(SIM_DIR)/unit-%/build.status: FORCE
 $(SIM_DIR)/switch-%/build.status: FORCE
 	@mkdir -p $(@D)
 	@echo "building tb_switch ($* build)"
-	@$(call SIM_BUILD,$(@D),tb_switch,$(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*)) > $(@D)/build.log 2>&1; echo $$? > $@
+	@$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*)) > $(@D)/build.log 2>&1; echo $$? > $@
 
 # Run one test
 $(UNIT_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/unit-%/build.status
 	@$(RUN_TEST) $* $* $(<D) $(call SIM_RUN,$(<D),tb_$*,$(UNIT_DIR)/$*/files.f,,+seed=$(SEED))
 
 $(TOP_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/switch-$$(call build_of,$$*)/build.status
-	@$(RUN_TEST) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_switch,$(FILES_$(call build_of,$*)) $(TOP_TB_FILES),$(PARAMS_$(call build_of,$*)),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
+	@$(RUN_TEST) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_switch,$(MODEL_FILES) $(FILES_$(call build_of,$*)) $(TOP_TB_FILES),$(PARAMS_$(call build_of,$*)),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
+
+# Synthesize the switch unit by unit at full size
+# The flat 32-port switch does not fit in the build machine's memory.
+SYNTH_UNITS := iw_regs iw_err_mon iw_xbar iw_port iw_sw_alloc
+
+synth:
+	@status=0; \
+	for unit in $(SYNTH_UNITS); do \
+	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit || { status=1; echo "synth: $$unit FAILED"; }; \
+	done; \
+	echo; \
+	for unit in $(SYNTH_UNITS); do \
+	  summary=build/syn/$$unit/summary.txt; \
+	  if [ -f $$summary ]; then \
+	    printf '%-12s %s\n' $$unit "$$(grep -h '^timing\|^worst slack\|^estimated slack' $$summary | tr -s ' ' | paste -sd ';')"; \
+	  else \
+	    printf '%-12s %s\n' $$unit 'no summary'; \
+	  fi; \
+	done; \
+	exit $$status
 
 # Synthesize one unit alone, for example UNIT=iw_xbar UNIT_PARAMS=NUM_PORTS=8
 synth-unit:
@@ -132,11 +184,12 @@ synth-unit:
 	@$(call SYNTH_UNIT,$(UNIT),$(SYN_FILES),$(UNIT_PARAMS),$(SYN_DIR))
 
 # Run the mutant table, each row on its own copy of rtl/ against its unit test
-MUTANT_JOBS ?= 4
-MUTANT_TIMEOUT ?= 900
+MUTANT_JOBS ?= $(JOBS)
+MUTANT_TIMEOUT ?= 2400
+MUTANT_IDS ?=
 
 mutants:
-	@scripts/mutants_run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	@scripts/mutants_run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) $(MUTANT_IDS) \
 	  --build '$(call SIM_BUILD,@WORK@,@TOP@,@FILES@)' \
 	  --run '$(call SIM_RUN,@WORK@,@TOP@,@FILES@,,+seed=$(SEED))'
 
@@ -144,9 +197,9 @@ model:
 	bash model/run.sh
 
 check-tools:
-	@for tool in verilator slang $(TEAM_TOOLS); do \
+	@for tool in verilator slang yosys yosys-abc $(TEAM_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
-	done; echo "tools found: verilator slang $(TEAM_TOOLS)"
+	done; echo "tools found: verilator slang yosys yosys-abc $(TEAM_TOOLS)"
 
 clean:
 	rm -rf build/test build/sim
