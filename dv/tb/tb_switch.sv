@@ -110,9 +110,10 @@ module tb_switch #(
     end
   end
 
-  // ECC faults: flip bits of a RAM wrapper's array and log the writes of one port's RAMs
-  // The arrays are those of the simulation models behind the wrappers, so the RTL keeps no
-  // switch for this.
+  // ECC faults: flip bits through the RAM wrappers' simulation task and log the writes of one
+  // port's RAMs
+  // The task reaches the simulation models behind the wrappers, so the RTL keeps no switch
+  // for this.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_backdoor
     always @(posedge clk) begin
       if (tb_backdoor::spy_on && tb_backdoor::spy_port == p) begin
@@ -142,24 +143,15 @@ module tb_switch #(
           automatic int a = tb_backdoor::flip_addr;
           automatic int b = tb_backdoor::flip_bits[i];
           case (tb_backdoor::flip_ram)
-            RAM_CELL0:
-            dut.g_port[p].u_port.u_ibuf.g_bank[0].u_ram.mem_r[a][b] = ~dut.g_port[p].u_port.u_ibuf.g_bank[0].u_ram.mem_r[a][b];
-            RAM_CELL1:
-            dut.g_port[p].u_port.u_ibuf.g_bank[1].u_ram.mem_r[a][b] = ~dut.g_port[p].u_port.u_ibuf.g_bank[1].u_ram.mem_r[a][b];
-            RAM_DESC:
-            dut.g_port[p].u_port.u_ibuf.u_laneq.u_desc_ram.mem_r[a][b] = ~dut.g_port[p].u_port.u_ibuf.u_laneq.u_desc_ram.mem_r[a][b];
-            RAM_LIST:
-            dut.g_port[p].u_port.u_ibuf.u_laneq.u_list_ram.mem_r[a][b] = ~dut.g_port[p].u_port.u_ibuf.u_laneq.u_list_ram.mem_r[a][b];
-            RAM_LINK:
-            dut.g_port[p].u_port.u_ibuf.u_walk.u_link_ram.mem_r[a][b] = ~dut.g_port[p].u_port.u_ibuf.u_walk.u_link_ram.mem_r[a][b];
-            RAM_TABLE0:
-            dut.g_port[p].u_port.u_fwd_table.g_bank[0].u_ram.mem_r[a][b] = ~dut.g_port[p].u_port.u_fwd_table.g_bank[0].u_ram.mem_r[a][b];
-            RAM_TABLE1:
-            dut.g_port[p].u_port.u_fwd_table.g_bank[1].u_ram.mem_r[a][b] = ~dut.g_port[p].u_port.u_fwd_table.g_bank[1].u_ram.mem_r[a][b];
-            RAM_TABLE2:
-            dut.g_port[p].u_port.u_fwd_table.g_bank[2].u_ram.mem_r[a][b] = ~dut.g_port[p].u_port.u_fwd_table.g_bank[2].u_ram.mem_r[a][b];
-            default:
-            dut.g_port[p].u_port.u_fwd_table.g_bank[3].u_ram.mem_r[a][b] = ~dut.g_port[p].u_port.u_fwd_table.g_bank[3].u_ram.mem_r[a][b];
+            RAM_CELL0: dut.g_port[p].u_port.u_ibuf.g_bank[0].u_ram.flip_bit(a, b);
+            RAM_CELL1: dut.g_port[p].u_port.u_ibuf.g_bank[1].u_ram.flip_bit(a, b);
+            RAM_DESC: dut.g_port[p].u_port.u_ibuf.u_laneq.u_desc_ram.flip_bit(a, b);
+            RAM_LIST: dut.g_port[p].u_port.u_ibuf.u_laneq.u_list_ram.flip_bit(a, b);
+            RAM_LINK: dut.g_port[p].u_port.u_ibuf.u_walk.u_link_ram.flip_bit(a, b);
+            RAM_TABLE0: dut.g_port[p].u_port.u_fwd_table.g_bank[0].u_ram.flip_bit(a, b);
+            RAM_TABLE1: dut.g_port[p].u_port.u_fwd_table.g_bank[1].u_ram.flip_bit(a, b);
+            RAM_TABLE2: dut.g_port[p].u_port.u_fwd_table.g_bank[2].u_ram.flip_bit(a, b);
+            default: dut.g_port[p].u_port.u_fwd_table.g_bank[3].u_ram.flip_bit(a, b);
           endcase
         end
         tb_backdoor::flip_req = 1'b0;

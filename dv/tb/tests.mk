@@ -57,7 +57,7 @@ test-recovery:
 build/sim/$(SIM)/switch32-%/build.status: FORCE
 	@mkdir -p $(@D)
 	@echo "building tb_switch at 32 ports ($* build)"
-	@$(call SIM_BUILD,$(@D),tb_switch,$(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*) $(TOP_PARAMS_32)) > $(@D)/build.log 2>&1; echo $$? > $@
+	@$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*) $(TOP_PARAMS_32)) > $(@D)/build.log 2>&1; echo $$? > $@
 
 $(RECOVERY_RESULTS): build/test/recovery.%.result: build/sim/$(SIM)/switch32-%/build.status
-	@$(RUN_TEST) recovery.$* recovery $(<D) $(call SIM_RUN,$(<D),tb_switch,$(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*) $(TOP_PARAMS_32),+test=recovery +seed=$(SEED) $(TOP_PLUSARGS_$*))
+	@$(RUN_TEST) recovery.$* recovery $(<D) $(call SIM_RUN,$(<D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*) $(TOP_PARAMS_32),+test=recovery +seed=$(SEED) $(TOP_PLUSARGS_$*))
