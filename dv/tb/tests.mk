@@ -46,7 +46,7 @@ TOP_PLUSARGS_default := +host_retry=0
 # Recovery target at 32 ports on each build: make test-recovery
 # Variables of the Makefile that are set after this file is read are named
 # here by their values, because a rule's targets are expanded as it is read.
-RECOVERY_RESULTS := $(foreach b,$(BUILDS),build/test/recovery.$(b).result)
+RECOVERY_RESULTS := $(foreach b,$(BUILDS),build/test/$(SIM)/recovery.$(b).result)
 
 .PHONY: test-recovery
 test-recovery:
@@ -59,5 +59,5 @@ build/sim/$(SIM)/switch32-%/build.status: FORCE
 	@echo "building tb_switch at 32 ports ($* build)"
 	@$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*) $(TOP_PARAMS_32)) > $(@D)/build.log 2>&1; echo $$? > $@
 
-$(RECOVERY_RESULTS): build/test/recovery.%.result: build/sim/$(SIM)/switch32-%/build.status
+$(RECOVERY_RESULTS): build/test/$(SIM)/recovery.%.result: build/sim/$(SIM)/switch32-%/build.status
 	@$(RUN_TEST) recovery.$* recovery $(<D) $(call SIM_RUN,$(<D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*) $(TOP_PARAMS_32),+test=recovery +seed=$(SEED) $(TOP_PLUSARGS_$*))
