@@ -61,9 +61,13 @@ class tb_test_mgmt extends tb_failure_test;
   task run_local();
     tb_list_traffic list = new(env.sb);
     tb_packet sent[$];
-    int count, full, base_full;
+    int count, full, base_full, region, base_region;
     route(LOCAL_LID, env.num_ports);
     read_disc(SENDER, DISC_LOCAL_FULL, base_full);
+    read_disc(SENDER, DISC_MGMT_FULL, base_region);
+
+    // Packets that wait for the full queue can fill the input's management region first
+    env.model.mgmt_may_drop = 1'b1;
 
     // Send more than the queue holds, then read them back in order
     for (int i = 0; i < QUEUE_DEPTH + 4; i++) begin
@@ -74,11 +78,12 @@ class tb_test_mgmt extends tb_failure_test;
     env.host[SENDER].source = list;
     env.wait_cycles(1500);
     read_disc(SENDER, DISC_LOCAL_FULL, full);
-    tb_report::note($sformatf("%s: %0d management packets sent to the local port, %0d counted DISC_LOCAL_FULL", name,
-                              sent.size(), full - base_full));
-    if (full - base_full != sent.size() - QUEUE_DEPTH) begin
-      tb_report::fail($sformatf("DISC_LOCAL_FULL counts %0d with %0d packets for a queue of %0d", full - base_full,
-                                sent.size(), QUEUE_DEPTH));
+    read_disc(SENDER, DISC_MGMT_FULL, region);
+    tb_report::note($sformatf("%s: %0d management packets sent to the local port, %0d counted DISC_LOCAL_FULL and %0d DISC_MGMT_FULL",
+                              name, sent.size(), full - base_full, region - base_region));
+    if (full - base_full + region - base_region != sent.size() - QUEUE_DEPTH) begin
+      tb_report::fail($sformatf("DISC_LOCAL_FULL and DISC_MGMT_FULL count %0d with %0d packets for a queue of %0d",
+                                full - base_full + region - base_region, sent.size(), QUEUE_DEPTH));
     end
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       pop_local(count);
