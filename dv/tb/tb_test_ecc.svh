@@ -280,7 +280,7 @@ class tb_test_ecc extends tb_failure_test;
     check_irq(IRQ_FATAL);
 
     // A port reset recovers it, and no other link restarts
-    foreach (restarts_before[p]) restarts_before[p] = env.host[p].restarts;
+    for (int p = 0; p < env.num_ports; p++) restarts_before[p] = env.host[p].restarts;
     env.host[INPUT].allow_cut = 1'b1;
     env.apb.write(REG_PORT_RESET, 32'(1 << INPUT));
     env.model.note_link(INPUT, 1'b0, env.cycle);

@@ -65,7 +65,7 @@ class tb_test_port_reset extends tb_failure_test;
     end
     sent_before = env.sb.delivered[PORT];
     took_before = env.sb.injected[PORT];
-    foreach (restarts_before[p]) restarts_before[p] = env.host[p].restarts;
+    for (int p = 0; p < env.num_ports; p++) restarts_before[p] = env.host[p].restarts;
     env.host[PORT].allow_cut = 1'b1;
     env.apb.write(REG_PORT_RESET, 32'(1 << PORT));
     env.model.note_link(PORT, 1'b0, env.apb.last_cycle);
