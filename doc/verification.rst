@@ -350,8 +350,8 @@ arbitration leave these parts out:
   its transmit side offers nothing while the link is down, and that adaptive
   packets that arrive after the drop leave on their live candidates.
 
-ECC errors are made by flipping bits of the arrays in the simulation models
-behind the RAM wrappers, found by their instance paths. The tests log the
+ECC errors are made by flipping bits through the RAM wrappers' simulation task
+(``flip_bit``), called by instance path. The tests log the
 wrappers' write ports to find the word that holds a waiting packet's cell,
 descriptor, next pointer or table entry, and flip bit 0 for a single error or
 bits 0 and 1 for a double one, which share a check word in any layout of the
