@@ -90,7 +90,7 @@ class tb_env;
     apb_vif.rst_n <= 1'b0;
     repeat (cycles) @(posedge apb_vif.clk);
     model.reset(apb_vif.cycle);
-    foreach (chan[p]) model.out_up[p] = chan[p].up;
+    foreach (chan[p]) model.note_link(p, chan[p].up, apb_vif.cycle);
     apb_vif.rst_n <= 1'b1;
     if (first_access) begin
       bit [31:0] data;
@@ -149,11 +149,31 @@ class tb_env;
     wait_init_done();
   endtask
 
+  // Drop or raise a link
+  // Beats that the switch sent before a drop still reach the host. Packets on
+  // their way in are lost on the wire, and one the switch was taking arrives
+  // truncated, which it may count as a receive error.
   function void set_link(int p, bit up);
+    if (!up && chan[p].up) begin
+      tb_beat_t beat;
+      longint sent_cycle;
+      int unsigned ids[$];
+      while (chan[p].pull_out(64'h3FFF_FFFF_FFFF_FFFF, beat, sent_cycle)) host[p].rx_beat(beat, sent_cycle);
+      chan[p].inbound_ids(ids);
+      if (chan[p].driving_id >= 0) sb.truncated[p]++;
+      sb.aborted_max[p] += 2;
+      foreach (ids[i]) sb.may_lose[ids[i]] = 1'b1;
+    end
     chan[p].set_link(up);
     host[p].link_change(up, cycle);
-    model.out_up[p] = up;
+    model.note_link(p, up, cycle);
   endfunction
+
+  // Drop or raise a link from a test, after the hosts have taken this edge's beats
+  task change_link(int p, bit up);
+    #1ps;
+    set_link(p, up);
+  endtask
 
   // Raise every link and wait for the init handshake on each
   task links_up();
@@ -244,6 +264,9 @@ class tb_env;
     int vague[MAX_PORTS];
     int lossy[MAX_PORTS];
     bit [31:0] data;
+    int total = 0;
+    int total_low = 0;
+    int total_lossy = 0;
     sb.expected_discards(cycle, exact, slack, vague, lossy);
 
     // A restart may flush packets that the partner had already taken
@@ -274,9 +297,12 @@ class tb_env;
         lossy[p] += 1_000_000;
       end
     end
+    // A packet aborted in flight by a link drop or a port reset is counted at its output
+    for (int p = 0; p < num_ports; p++) slack[p][DISC_FLUSH] += sb.aborted_max[p];
     for (int p = 0; p < num_ports; p++) begin
       int sum = 0;
       int sum_exact = 0;
+      int low;
       int must[NUM_RX_ERR];
       int may[NUM_RX_ERR];
       int faults_total = sb.stray_beats[p];
@@ -284,14 +310,15 @@ class tb_env;
 
       // Discards by reason
       for (int r = 1; r < NUM_DISC; r++) begin
+        disc_e reason = disc_e'(r);
         apb.read(port_reg(p, PREG_DISC_COUNT + 20'(4 * r)), data);
         sum += data;
         sum_exact += exact[p][r];
         if (int'(data) < exact[p][r] || int'(data) > exact[p][r] + slack[p][r]) begin
           tb_report::fail($sformatf(
-                          "port %0d DISC_COUNT[%0d] reads %0d, expected %0d%s",
+                          "port %0d DISC_COUNT[%s] reads %0d, expected %0d%s",
                           p,
-                          r,
+                          reason.name(),
                           data,
                           exact[p][r],
                           slack[p][r] ? $sformatf(
@@ -300,15 +327,14 @@ class tb_env;
                           ));
         end
       end
-      if (sum < sum_exact + vague[p] || sum > sum_exact + vague[p] + lossy[p]) begin
-        tb_report::fail($sformatf(
-                        "port %0d counts %0d discards, expected %0d to %0d",
-                        p,
-                        sum,
-                        sum_exact + vague[p],
-                        sum_exact + vague[p] + lossy[p]
-                        ));
+      low = sum_exact + vague[p] - sb.flex[p];
+      if (sum < low || sum > sum_exact + vague[p] + lossy[p] + sb.aborted_max[p]) begin
+        tb_report::fail($sformatf("port %0d counts %0d discards, expected %0d to %0d", p, sum, low,
+                                  sum_exact + vague[p] + lossy[p] + sb.aborted_max[p]));
       end
+      total += sum;
+      total_low += sum_exact + vague[p];
+      total_lossy += lossy[p];
 
       // Receive errors: each fault counted once under one of its classes
       foreach (must[c]) begin
@@ -317,6 +343,7 @@ class tb_env;
       end
       may[ERR_FRAMING] += sb.stray_beats[p];
       must[ERR_FRAMING] += sb.stray_beats[p];
+      foreach (may[c]) if (c <= ERR_FRAMING) may[c] += sb.truncated[p];
       for (int k = 0; k < FAULT_CTL_CRC + 1; k++) begin
         fault_e kind = fault_e'(k);
         bit [NUM_RX_ERR-1:0] classes = fault_classes(kind);
@@ -328,6 +355,7 @@ class tb_env;
         end
       end
       for (int c = 0; c < NUM_ERR; c++) begin
+        err_index_e index = err_index_e'(c);
         apb.read(port_reg(p, PREG_ERR_COUNT + 20'(4 * c)), data);
         if (c < NUM_RX_ERR) begin
           errs_total += data;
@@ -335,7 +363,7 @@ class tb_env;
             tb_report::fail($sformatf(
                             "port %0d ERR_COUNT[%s] reads %0d, expected %0d%s",
                             p,
-                            err_index_e'(c),
+                            index.name(),
                             data,
                             must[c],
                             may[c] != must[c] ? $sformatf(
@@ -343,13 +371,12 @@ class tb_env;
                             ) : ""
                             ));
           end
-        end else if (data != 0) begin
-          tb_report::fail(
-              $sformatf(
-              "port %0d ERR_COUNT[%s] reads %0d with no error injected", p, err_index_e'(c), data));
+        end else if (int'(data) != sb.ecc_expect[p][c-ERR_ECC_SINGLE]) begin
+          tb_report::fail($sformatf("port %0d ERR_COUNT[%s] reads %0d, %0d errors injected", p, index.name(),
+                                    data, sb.ecc_expect[p][c-ERR_ECC_SINGLE]));
         end
       end
-      if (errs_total != faults_total) begin
+      if (errs_total < faults_total || errs_total > faults_total + sb.truncated[p]) begin
         tb_report::fail($sformatf(
                         "port %0d counts %0d receive errors for %0d faults put on its link",
                         p,
@@ -411,6 +438,11 @@ class tb_env;
         end
       end
     end
+    if (total < total_low || total > total_low + total_lossy) begin
+      tb_report::fail($sformatf("the switch counts %0d discards over all ports, expected %0d to %0d", total, total_low,
+                                total_low + total_lossy));
+    end
+
     // Control beats at least every CTL_INTERVAL cycles, allowing for the
     // packet in progress when the interval ran out
     if (ctl_gap_limit > 0) begin

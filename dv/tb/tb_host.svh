@@ -60,6 +60,8 @@ class tb_host;
   int                  ctl_rcvd;
   longint              last_ctl_rx;
   longint              max_ctl_gap;
+  longint              last_data_start;
+  longint              last_data_end;
 
   // Receive side
   tb_beat_t            rx_beats           [           $];
@@ -72,6 +74,7 @@ class tb_host;
   int                  grant              [NUM_DATA_VLS];
   bit                  withhold           [NUM_DATA_VLS];
   bit                  allow_cut;
+  int                  cut_packets;
 
   // Faults asked of the host, for the retry tests
   int                  fault_lsn;
@@ -106,10 +109,13 @@ class tb_host;
     ctl_sent = 0;
     ctl_rcvd = 0;
     max_ctl_gap = 0;
+    last_data_start = -1;
+    last_data_end = -1;
     allow_cut = 1'b0;
     fault_lsn = -1;
     bad_rcvd = 0;
     foreach (all_rcvd[l]) all_rcvd[l] = 0;
+    cut_packets = 0;
     data_sent = 0;
     data_rcvd = 0;
     dup_dropped = 0;
@@ -329,17 +335,29 @@ class tb_host;
     end
     if (beat.last) begin
       tb_packet pkt = tb_packet::from_beats(rx_beats);
+      if (pkt.hdr.kind == KIND_DATA || pkt.num_bytes != CTL_BYTES) begin
+        last_data_start = rx_first_cycle;
+        last_data_end = cycle;
+      end
       rx_beats.delete();
       rx_packet(pkt, cycle);
     end
   endfunction
 
   // Beat-level rules of the transmit interface
+  // A packet cut short is a framing error at the partner, legal only while
+  // the switch or its port is reset or the link drops
   function void check_framing(tb_beat_t beat);
-    if (beat.start && rx_beats.size() != 0 && !allow_cut) begin
+    if (beat.start && rx_beats.size() != 0) begin
       hdr_t cut = rx_beats[0].data[HDR_W-1:0];
-      fail($sformatf("start beat inside a packet: packet %0d (LEN %0d words) ended after %0d of %0d beats",
-                     rx_beats[0].data[95:64], cut.len, rx_beats.size(), len_beats(cut.len)));
+      string what = $sformatf("packet %0d (LEN %0d words) ended after %0d of %0d beats",
+                              rx_beats[0].data[95:64], cut.len, rx_beats.size(), len_beats(cut.len));
+      if (allow_cut) begin
+        cut_packets++;
+        tb_report::note($sformatf("host %0d: %s, cut short", port, what));
+      end else begin
+        fail($sformatf("start beat inside a packet: %s", what));
+      end
     end
     if (!beat.start && rx_beats.size() == 0) fail("beat outside a packet");
     if (!beat.last && beat.bytes != BEAT_BYTES)
@@ -379,7 +397,8 @@ class tb_host;
            ));
       return;
     end
-    if (pkt.is_ctl()) begin
+    // A stomped packet longer than a control beat is data whose header the switch found damaged
+    if (pkt.is_ctl() && !(stomped && pkt.num_bytes != CTL_BYTES)) begin
       if (stomped) fail("control beat with a stomped CRC");
       else rx_ctl(pkt, cycle);
     end else begin
@@ -406,7 +425,9 @@ class tb_host;
                                      counts(c.limit), counts(c.sent), c.resync_tag, c.ack_lsn, c.nak_lsn));
 
     // Check the spacing of the partner's control beats
-    if (state == HOST_ACTIVE && last_ctl_rx >= 0 && cycle - last_ctl_rx > max_ctl_gap) begin
+    // A beat that waited for a packet under way is due at that packet's end, idle cycles included
+    if (state == HOST_ACTIVE && last_ctl_rx >= 0 && cycle - last_ctl_rx > max_ctl_gap &&
+        !(cycle - last_data_end <= 4 && last_data_start <= last_ctl_rx + CTL_INTERVAL_RESET)) begin
       max_ctl_gap = cycle - last_ctl_rx;
     end
     last_ctl_rx = cycle;

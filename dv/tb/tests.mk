@@ -15,12 +15,30 @@ TOP_TESTS := \
 	retry_errors \
 	retry_wrap \
 	retry_room \
-	retry_link_drop
+	retry_link_drop \
+	strand_four \
+	strand_masks \
+	hoq_discard \
+	lifetime \
+	link_flap \
+	link_rejoin \
+	port_reset_input \
+	port_reset_output \
+	port_reset_both \
+	mgmt_local \
+	mgmt_send \
+	mgmt_output \
+	irq_causes \
+	ecc_buffer \
+	ecc_table \
+	ecc_pointer \
+	vl_arb
 
 # Target measurements, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
 	latency \
-	throughput
+	throughput \
+	recovery
 TOP_PARAMS_32 := NUM_PORTS=32
 
 # Plusargs per build
