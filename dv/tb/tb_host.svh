@@ -555,7 +555,9 @@ class tb_host;
   endfunction
 
   // Credit the switch should show once the last control beat has arrived
+  // The subtraction must stay 12 bits wide, because both counts wrap at 4,096
   function int expected_credit(int vl);
-    return int'(last_limit_sent[vl] - 12'(raw_blocks[vl]));
+    bit [11:0] free = last_limit_sent[vl] - 12'(raw_blocks[vl]);
+    return int'(free);
   endfunction
 endclass
