@@ -22,11 +22,13 @@ JOBS ?= $(shell nproc)
 TEST_DIR := build/test
 SIM_DIR := build/sim/$(SIM)
 TIMEOUT ?= 1500
+TIMEOUT_32 ?= 14400
 
 # A top-level test runs once per build, named <test>.<build>
 UNIT_RESULTS := $(UNITS:%=$(TEST_DIR)/%.result)
 TOP_RESULTS := $(foreach b,$(BUILDS),$(TOP_TESTS:%=$(TEST_DIR)/%.$(b).result))
-TEST_NAMES := $(patsubst $(TEST_DIR)/%.result,%,$(UNIT_RESULTS) $(TOP_RESULTS))
+TOP32_RESULTS := $(foreach b,$(BUILDS),$(TOP_TESTS_32:%=$(TEST_DIR)/%.$(b).result))
+TEST_NAMES := $(patsubst $(TEST_DIR)/%.result,%,$(TOP32_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS))
 test_of = $(basename $1)
 build_of = $(patsubst .%,%,$(suffix $1))
 
@@ -95,11 +97,12 @@ elab-%:
 	$(call ELAB_CMD,$(TOP),$(FILES_$*),$(PARAMS_$*))
 
 # Run every test, then the summary
+# The long 32-port tests come first, so that they overlap the rest.
 test:
 	@rm -f $(TEST_DIR)/*.result $(TEST_DIR)/totals.txt
 	@$(if $(wildcard dv/tb/tests.mk),,echo "dv/tb/tests.mk not found")
-	@echo "running $(words $(UNIT_RESULTS)) unit and $(words $(TOP_RESULTS)) top-level tests, $(JOBS) jobs, SIM=$(SIM)"
-	@$(if $(TEST_NAMES),$(MAKE) --no-print-directory -j$(JOBS) $(UNIT_RESULTS) $(TOP_RESULTS),true)
+	@echo "running $(words $(UNIT_RESULTS)) unit and $(words $(TOP32_RESULTS) $(TOP_RESULTS)) top-level tests, $(JOBS) jobs, SIM=$(SIM)"
+	@$(if $(TEST_NAMES),$(MAKE) --no-print-directory -j$(JOBS) $(TOP32_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS),true)
 	@$(SUMMARY) $(TEST_NAMES)
 
 unit-%:
@@ -119,12 +122,20 @@ $(SIM_DIR)/switch-%/build.status: FORCE
 	@echo "building tb_switch ($* build)"
 	@$(call SIM_BUILD,$(@D),tb_switch,$(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*)) > $(@D)/build.log 2>&1; echo $$? > $@
 
+$(SIM_DIR)/switch32-%/build.status: FORCE
+	@mkdir -p $(@D)
+	@echo "building tb_switch ($* build, 32 ports)"
+	@$(call SIM_BUILD,$(@D),tb_switch,$(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*) $(TOP_PARAMS_32)) > $(@D)/build.log 2>&1; echo $$? > $@
+
 # Run one test
 $(UNIT_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/unit-%/build.status
 	@$(RUN_TEST) $* $* $(<D) $(call SIM_RUN,$(<D),tb_$*,$(UNIT_DIR)/$*/files.f,,+seed=$(SEED))
 
 $(TOP_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/switch-$$(call build_of,$$*)/build.status
 	@$(RUN_TEST) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_switch,$(FILES_$(call build_of,$*)) $(TOP_TB_FILES),$(PARAMS_$(call build_of,$*)),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
+
+$(TOP32_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/switch32-$$(call build_of,$$*)/build.status
+	@scripts/run_test $(TEST_DIR) $(TIMEOUT_32) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_switch,$(FILES_$(call build_of,$*)) $(TOP_TB_FILES),$(PARAMS_$(call build_of,$*)) $(TOP_PARAMS_32),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
 
 # Synthesize one unit alone, for example UNIT=iw_xbar UNIT_PARAMS=NUM_PORTS=8
 synth-unit:

@@ -34,6 +34,10 @@ class tb_host;
   int                  rr;
   int                  gap_pct;
   int                  load_pct;
+  real                 pace_bytes;
+  real                 pace_tokens;
+  longint              pace_cycle;
+  longint              credit_stalls;
   bit                  hold_tx;
   bit                  hold_after_restart;
 
@@ -92,6 +96,10 @@ class tb_host;
     rr = 0;
     gap_pct = 0;
     load_pct = 100;
+    pace_bytes = 0.0;
+    pace_tokens = 0.0;
+    pace_cycle = 0;
+    credit_stalls = 0;
     hold_tx = 1'b0;
     hold_after_restart = 1'b0;
     replay_timeout = 4096;
@@ -212,6 +220,14 @@ class tb_host;
     // Start a new packet
     if (source != null) source.refill(this, cycle);
     if (load_pct < 100 && $urandom_range(99, 0) >= load_pct) return none;
+
+    // Pace starts to an average byte rate, letting at most one large packet of burst build up
+    if (pace_bytes > 0.0) begin
+      pace_tokens += pace_bytes * real'(cycle - pace_cycle);
+      pace_cycle = cycle;
+      if (pace_tokens > real'(MAX_PKT_BYTES)) pace_tokens = real'(MAX_PKT_BYTES);
+      if (pace_tokens < 0.0) return none;
+    end
     for (int i = 0; i < NUM_LANES; i++) begin
       int l = (rr + i) % NUM_LANES;
       tb_packet pkt;
@@ -221,8 +237,12 @@ class tb_host;
       void'(txq[l].pop_front());
       rr = (l + 1) % NUM_LANES;
       start_packet(pkt, cycle);
+      if (pace_bytes > 0.0) pace_tokens -= real'(pkt.num_bytes);
       return cur.pop_front();
     end
+
+    // Count idle cycles with packets waiting for credit
+    if (queued() != 0) credit_stalls++;
     return none;
   endfunction
 

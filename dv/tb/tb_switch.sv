@@ -110,6 +110,39 @@ module tb_switch #(
     end
   end
 
+  // Count where every output and input spends its cycles
+  // These probes name design signals, so they follow the allocator's and the
+  // transmit link's internal names.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stats
+    always @(posedge clk) begin
+      if (apb_if.rst_n === 1'b1) begin
+        logic request;
+        logic [PORT_W-1:0] out;
+        request = dut.exp_req[p].valid === 1'b1;
+        for (int l = 0; l < NUM_LANES; l++) request |= dut.req[p][l].valid === 1'b1;
+        out = dut.u_sw_alloc.u_commit.i_match[p].out;
+        tb_cycle_stats::sample_out(
+            p, tx_valid[p] === 1'b1, tx_ready[p] === 1'b1,
+            dut.g_port[p].u_port.u_tx_link.out_r.packet === 1'b1,
+            dut.g_port[p].u_port.u_tx_link.out_r.last === 1'b1,
+            dut.u_sw_alloc.u_queues.busy_out_r[p] === 1'b1,
+            dut.u_xbar.occ_r[p] != 0 || dut.g_port[p].u_port.u_tx_link.p_valid_r === 1'b1 ||
+                dut.g_port[p].u_port.u_tx_link.fifo_empty !== 1'b1,
+            int'(dut.u_sw_alloc.u_queues.out_cnt_r[p]));
+        tb_cycle_stats::sample_in(
+            p, dut.row_valid[p] === 1'b1, dut.u_sw_alloc.u_queues.busy_in_r[p] === 1'b1,
+            int'(dut.u_sw_alloc.u_queues.in_cnt_r[p]), |dut.slot_live[p], request,
+            dut.u_sw_alloc.u_commit.i_match[p].valid === 1'b1, dut.commit[p].valid === 1'b1,
+            dut.commit[p].express === 1'b1, dut.u_sw_alloc.u_commit.round_live[p] === 1'b1,
+            dut.u_sw_alloc.u_commit.i_in_room[p] === 1'b1,
+            (dut.u_sw_alloc.u_commit.i_out_room[out] & dut.u_sw_alloc.u_commit.i_out_usable[out]) === 1'b1,
+            dut.u_sw_alloc.u_commit.round_fit[p] === 1'b1,
+            RETRY_EN && out < PORT_W'(NUM_PORTS) &&
+                dut.replay_room[out%NUM_PORTS] < dut.u_sw_alloc.u_commit.i_match[p].pkt.beats);
+      end
+    end
+  end
+
   // Run the test named by +test
   initial begin
     string name;
@@ -174,8 +207,20 @@ module tb_switch #(
         automatic tb_test_latency t = new(name, env);
         test = t;
       end
+      "line_rate": begin
+        automatic tb_test_line_rate t = new(name, env);
+        test = t;
+      end
+      "credit_wrap": begin
+        automatic tb_test_credit_wrap t = new(name, env);
+        test = t;
+      end
       "throughput": begin
         automatic tb_test_throughput t = new(name, env);
+        test = t;
+      end
+      "throughput_saturated": begin
+        automatic tb_test_throughput t = new(name, env, 1'b1);
         test = t;
       end
       default: $fatal(1, "unknown test %s", name);

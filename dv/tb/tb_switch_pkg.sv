@@ -103,6 +103,7 @@ package tb_switch_pkg;
   `include "tb_apb_driver.svh"
   `include "tb_endpoint.svh"
   `include "tb_subnet_manager.svh"
+  `include "tb_cycle_stats.svh"
   `include "tb_env.svh"
   `include "tb_test.svh"
   `include "tb_test_single_packet.svh"
@@ -116,5 +117,7 @@ package tb_switch_pkg;
   `include "tb_test_reset_traffic.svh"
   `include "tb_test_latency.svh"
   `include "tb_test_throughput.svh"
+  `include "tb_test_line_rate.svh"
+  `include "tb_test_credit_wrap.svh"
 
 endpackage

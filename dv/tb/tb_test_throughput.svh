@@ -1,41 +1,60 @@
-// Throughput target under uniform random traffic
+// Throughput under uniform random traffic
+// The target run paces every host at 400 Gb/s. The saturated run lets the hosts
+// send at the full beat rate as a stress test, and only reports its figure.
 class tb_test_throughput extends tb_test;
   localparam int WARMUP = 5000;
   localparam int WINDOW = 50000;
   localparam real CLOCK_HZ = 450.0e6;
-  localparam real TARGET_GBPS = 0.9 * 400.0;
+  localparam real LINE_GBPS = 400.0;
+  localparam real TARGET_GBPS = 0.9 * LINE_GBPS;
 
-  function new(string name, tb_env env);
+  bit saturate;
+
+  function new(string name, tb_env env, bit saturate = 1'b0);
     super.new(name, env);
+    this.saturate = saturate;
   endfunction
 
   virtual task run();
     int n = env.num_ports;
     tb_random_traffic sources[];
     longint start_bytes[];
+    longint start_stalls[];
+    longint stalls = 0;
     real worst = 1.0e9;
+    real best = 0.0;
+    string line = "";
     tb_report::cycle_limit = 400000;
     if (n != MAX_PORTS)
       tb_report::fail($sformatf(
                       "%s is measured at %0d ports, this build has %0d", name, MAX_PORTS, n));
     start();
 
-    // Every host offers 256-byte packets on eight VLs to uniform random others
+    // Offer 256-byte packets on eight VLs to uniform random other hosts
     sources = new[n];
     foreach (sources[p]) begin
       sources[p] = new();
       sources[p].sizes.push_back(256);
       for (int q = 0; q < n; q++) if (q != p) sources[p].dlids.push_back(lid_of(q));
       env.host[p].source = sources[p];
+      if (!saturate) env.host[p].pace_bytes = LINE_GBPS * 1.0e9 / 8.0 / CLOCK_HZ;
     end
+    tb_report::note($sformatf("%s: hosts offer %s", name,
+                              saturate ? "the full beat rate" : $sformatf("%.0f Gb/s", LINE_GBPS)));
     env.wait_cycles(WARMUP);
     tb_report::note(
         $sformatf(
         "%s: warm-up of %0d cycles done, %0d delivered", name, WARMUP, env.sb.total_delivered));
 
     // Measure every output over the window
-    start_bytes = new[n];
-    foreach (start_bytes[p]) start_bytes[p] = env.sb.bytes_out[p];
+    start_bytes  = new[n];
+    start_stalls = new[n];
+    foreach (start_bytes[p]) begin
+      start_bytes[p]  = env.sb.bytes_out[p];
+      start_stalls[p] = env.host[p].credit_stalls;
+    end
+    tb_cycle_stats::clear();
+    tb_cycle_stats::on = 1'b1;
     for (int i = 0; i < 10; i++) begin
       env.wait_cycles(WINDOW / 10);
       tb_report::note($sformatf(
@@ -46,16 +65,31 @@ class tb_test_throughput extends tb_test;
                       env.sb.total_delivered
                       ));
     end
+    tb_cycle_stats::on = 1'b0;
     foreach (start_bytes[p]) begin
       real gbps = real'(env.sb.bytes_out[p] - start_bytes[p]) * 8.0 * CLOCK_HZ / real'(WINDOW) / 1.0e9;
-      tb_report::note($sformatf("%s: output %0d carried %.1f Gb/s", name, p, gbps));
+      line = {line, $sformatf(" %0d:%.1f", p, gbps)};
+      if (p % 8 == 7 || p == n - 1) begin
+        tb_report::note($sformatf("%s: Gb/s by output%s", name, line));
+        line = "";
+      end
       if (gbps < worst) worst = gbps;
+      if (gbps > best) best = gbps;
+      stalls += env.host[p].credit_stalls - start_stalls[p];
     end
-    tb_report::note($sformatf(
-                    "%s: minimum output %.1f Gb/s (target %.1f Gb/s)", name, worst, TARGET_GBPS));
-    if (worst < TARGET_GBPS)
-      tb_report::fail($sformatf(
-                      "minimum output %.1f Gb/s misses the %.1f Gb/s target", worst, TARGET_GBPS));
+    tb_cycle_stats::print(name, n);
+    tb_report::note($sformatf("%s: hosts waited for the switch's credit in %.1f%% of cycles", name,
+                              100.0 * real'(stalls) / real'(WINDOW) / real'(n)));
+    tb_report::note($sformatf("%s: outputs carried %.1f to %.1f Gb/s", name, worst, best));
+    if (saturate) begin
+      tb_report::note($sformatf("%s: minimum output %.1f Gb/s at the full beat rate", name, worst));
+    end else begin
+      tb_report::note($sformatf(
+                      "%s: minimum output %.1f Gb/s (target %.1f Gb/s)", name, worst, TARGET_GBPS));
+      if (worst < TARGET_GBPS)
+        tb_report::fail($sformatf(
+                        "minimum output %.1f Gb/s misses the %.1f Gb/s target", worst, TARGET_GBPS));
+    end
 
     // Stop and reconcile
     foreach (sources[p]) sources[p].running = 1'b0;

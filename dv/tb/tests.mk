@@ -10,13 +10,16 @@ TOP_TESTS := \
 	no_route \
 	vl_blocked \
 	vl_burst \
+	credit_wrap \
 	table_rewrite \
 	reset_traffic
 
-# Target measurements, which need a build of tb_switch with these parameters
+# Target measurements and stress at 32 ports, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
-	latency \
-	throughput
+	throughput \
+	throughput_saturated \
+	line_rate \
+	latency
 TOP_PARAMS_32 := NUM_PORTS=32
 
 # Plusargs per build
