@@ -4,7 +4,7 @@ module iw_ibuf_rd
 #(
     parameter  int PORT      = 0,
     parameter  int NUM_PORTS = 32,
-    parameter  int OUT_DEPTH = 3,
+    parameter  int OUT_DEPTH = 4,
     localparam int NUM_BANKS = 2
 ) (
     input logic i_clk,
@@ -213,10 +213,25 @@ module iw_ibuf_rd
   );
 
   // Issue a beat when its column has room
-  logic dest_ready;
+  // Columns are picked by comparison, so a destination past the last column reads no room.
+  logic              dest_ready;
+  logic              cur_ready;
+  logic [PORT_W-1:0] cur_dest_r;
 
-  assign dest_ready = (out_head.dest <= PORT_W'(NUM_PORTS)) && i_xb_ready[out_head.dest];
-  assign beat_out   = !out_empty && dest_ready && !i_flush;
+  always_comb begin
+    dest_ready = 1'b0;
+    cur_ready  = 1'b0;
+    for (int c = 0; c <= NUM_PORTS; c++) begin
+      if (out_head.dest == PORT_W'(c)) begin
+        dest_ready = i_xb_ready[c];
+      end
+      if (cur_dest_r == PORT_W'(c)) begin
+        cur_ready = i_xb_ready[c];
+      end
+    end
+  end
+
+  assign beat_out = !out_empty && dest_ready && !i_flush;
 
   // Close the packets cut by a port reset
   // The packet whose first beat went out ends with a short stomped beat, so its
@@ -224,13 +239,11 @@ module iw_ibuf_rd
   // one a cycle and in start order, so the allocator's count stays exact.
   logic [PEND_W-1:0] pend_r;
   logic              in_packet_r;
-  logic [PORT_W-1:0] cur_dest_r;
   logic [  VL_W-1:0] cur_vl_r;
   logic              close_out;
   logic              close_quiet;
 
-  assign close_out   = i_flush && in_packet_r && (cur_dest_r <= PORT_W'(NUM_PORTS))
-      && i_xb_ready[cur_dest_r];
+  assign close_out   = i_flush && in_packet_r && cur_ready;
   assign close_quiet = i_flush && (pend_r != '0) && !in_packet_r;
 
   always_ff @(posedge i_clk) begin
