@@ -34,11 +34,15 @@ else
 TEST_SIMS ?= $(SIM) $(filter-out $(SIM),verilator)
 endif
 TIMEOUT ?= 1500
+TIMEOUT_32 ?= 14400
 
 # A top-level test runs once per build, named <test>.<build>
 UNIT_RESULTS := $(UNITS:%=$(TEST_DIR)/%.result)
 TOP_RESULTS := $(foreach b,$(BUILDS),$(TOP_TESTS:%=$(TEST_DIR)/%.$(b).result))
-TEST_NAMES := $(patsubst $(TEST_DIR)/%.result,%,$(UNIT_RESULTS) $(TOP_RESULTS))
+# The 32-port target tests run in the default simulator only, because a 32-port
+# Verilator build of the testbench does not fit the CI time.
+TOP32_RESULTS := $(if $(filter verilator,$(SIM)),,$(foreach b,$(BUILDS),$(TOP_TESTS_32:%=$(TEST_DIR)/%.$(b).result)))
+TEST_NAMES := $(patsubst $(TEST_DIR)/%.result,%,$(TOP32_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS))
 test_of = $(basename $1)
 build_of = $(patsubst .%,%,$(suffix $1))
 
@@ -116,6 +120,7 @@ elab-%:
 	$(call ELAB_CMD,$(TOP),$(FILES_$*),$(PARAMS_$*),$(MODEL_SOURCES))
 
 # Run every test in each simulator, then the totals of both
+# The long 32-port tests come first, so that they overlap the rest.
 test:
 	@status=0; \
 	for sim in $(TEST_SIMS); do \
@@ -131,8 +136,8 @@ test:
 test-sim:
 	@rm -f $(TEST_DIR)/*.result $(TEST_DIR)/totals.txt
 	@$(if $(wildcard dv/tb/tests.mk),,echo "dv/tb/tests.mk not found")
-	@echo "running $(words $(UNIT_RESULTS)) unit and $(words $(TOP_RESULTS)) top-level tests, $(JOBS) jobs, SIM=$(SIM)"
-	@$(if $(TEST_NAMES),$(MAKE) --no-print-directory -j$(JOBS) $(UNIT_RESULTS) $(TOP_RESULTS),true)
+	@echo "running $(words $(UNIT_RESULTS)) unit and $(words $(TOP32_RESULTS) $(TOP_RESULTS)) top-level tests, $(JOBS) jobs, SIM=$(SIM)"
+	@$(if $(TEST_NAMES),$(MAKE) --no-print-directory -j$(JOBS) $(TOP32_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS),true)
 	@$(SUMMARY) $(TEST_NAMES)
 
 unit-%:
@@ -151,6 +156,11 @@ $(SIM_DIR)/switch-%/build.status: FORCE
 	@mkdir -p $(@D)
 	@echo "building tb_switch ($* build)"
 	@$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*)) > $(@D)/build.log 2>&1; echo $$? > $@
+
+$(SIM_DIR)/switch32-%/build.status: FORCE
+	@mkdir -p $(@D)
+	@echo "building tb_switch ($* build, 32 ports)"
+	@$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*) $(TOP_PARAMS_32)) > $(@D)/build.log 2>&1; echo $$? > $@
 
 # Run one test
 $(UNIT_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/unit-%/build.status
@@ -178,6 +188,9 @@ synth:
 	  fi; \
 	done; \
 	exit $$status
+
+$(TOP32_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/switch32-$$(call build_of,$$*)/build.status
+	@scripts/run_test $(TEST_DIR) $(TIMEOUT_32) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_switch,$(MODEL_FILES) $(FILES_$(call build_of,$*)) $(TOP_TB_FILES),$(PARAMS_$(call build_of,$*)) $(TOP_PARAMS_32),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
 
 # Synthesize one unit alone, for example UNIT=iw_xbar UNIT_PARAMS=NUM_PORTS=8
 synth-unit:

@@ -10,6 +10,7 @@ TOP_TESTS := \
 	no_route \
 	vl_blocked \
 	vl_burst \
+	credit_wrap \
 	table_rewrite \
 	reset_traffic \
 	retry_errors \
@@ -34,10 +35,12 @@ TOP_TESTS := \
 	ecc_pointer \
 	vl_arb
 
-# Target measurements, which need a build of tb_switch with these parameters
+# Target measurements and stress at 32 ports, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
 	latency \
 	throughput \
+	throughput_saturated \
+	line_rate \
 	recovery
 TOP_PARAMS_32 := NUM_PORTS=32
 
