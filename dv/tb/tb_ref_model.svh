@@ -19,6 +19,9 @@ class tb_ref_model;
   bit          [7:0] vl_enable      [MAX_PORTS];
   bit                out_up         [MAX_PORTS];
 
+  // Set while HOQ_LIMIT is enabled, so that a waiting data packet may be discarded
+  bit                hoq_enabled;
+
   // A lookup sees the new entry from this many cycles after the write
   localparam int TABLE_SETTLE = 8;
 
@@ -26,6 +29,7 @@ class tb_ref_model;
     this.num_ports = num_ports;
     this.adaptive_en = adaptive_en;
     this.retry_en = retry_en;
+    hoq_enabled = 1'b0;
     reset();
   endfunction
 
@@ -156,6 +160,7 @@ class tb_ref_model;
         if (r == DISC_LOCAL_DATA) x.disc[DISC_LOCAL_DATA] = 1'b1;
       end
       if (alive == '0) x.disc[first_reason] = 1'b1;
+      else if (hoq_enabled && hdr.vl != MGMT_VL) x.disc[DISC_HOQ] = 1'b1;
       x.legal |= alive;
 
       // Step to the next combination

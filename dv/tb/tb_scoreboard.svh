@@ -28,6 +28,11 @@ class tb_scoreboard;
   int          total_delivered;
   int          adaptive_delivered;
   int          adaptive_moved;
+
+  // Adaptive packets that left ahead of an older packet of their input, VL
+  // and block; counted only when a test sets track_passing
+  bit          track_passing;
+  int          adaptive_passed;
   int          total_injected;
   bit          quiet;
 
@@ -36,6 +41,7 @@ class tb_scoreboard;
     this.num_ports = num_ports;
     errors = 0;
     quiet = 1'b0;
+    track_passing = 1'b0;
     clear_totals();
   endfunction
 
@@ -56,6 +62,7 @@ class tb_scoreboard;
     total_delivered = 0;
     adaptive_delivered = 0;
     adaptive_moved = 0;
+    adaptive_passed = 0;
     total_injected  = 0;
   endfunction
 
@@ -69,7 +76,7 @@ class tb_scoreboard;
   endfunction
 
   // First transmission of a packet by its host
-  function void note_injected(tb_packet pkt, longint cycle);
+  virtual function void note_injected(tb_packet pkt, longint cycle);
     longint key = order_key(pkt.src, pkt.hdr.vl, model.block_of(pkt.hdr.dlid), -1);
     if (pending.exists(pkt.id)) fail($sformatf("%s injected twice", pkt.describe()));
     if (!order_next.exists(key)) order_next[key] = 0;
@@ -82,11 +89,11 @@ class tb_scoreboard;
   endfunction
 
   // First beat taken by the switch
-  function void note_arrival(int unsigned id, longint cycle);
+  virtual function void note_arrival(int unsigned id, longint cycle);
     if (pending.exists(id) && pending[id].arrival_cycle < 0) pending[id].arrival_cycle = cycle;
   endfunction
 
-  function void note_fault(int port, fault_e kind);
+  virtual function void note_fault(int port, fault_e kind);
     if (!faults[port].exists(kind)) faults[port][kind] = 0;
     faults[port][kind]++;
   endfunction
@@ -102,7 +109,7 @@ class tb_scoreboard;
   endfunction
 
   // Check one packet delivered by the switch at an output
-  function void note_delivered(int port, tb_packet rx, bit stomped, longint cycle);
+  virtual function void note_delivered(int port, tb_packet rx, bit stomped, longint cycle);
     tb_packet pkt;
     tb_expect x;
     longint   key;
@@ -164,6 +171,7 @@ class tb_scoreboard;
       fwd_entry_t first = model.current_entry(int'(x.block));
       adaptive_delivered++;
       if (int'(first.port) != port) adaptive_moved++;
+      if (track_passing && older_pending(pkt, x.block) != 0) adaptive_passed++;
     end
 
     pkt.rx_port  = port;
@@ -175,6 +183,18 @@ class tb_scoreboard;
     delivered_from_vl[pkt.src][vl_lane(pkt.hdr.vl)]++;
     bytes_out[port] += rx.num_bytes;
     total_delivered++;
+  endfunction
+
+  // Packets still outstanding that are older than pkt in its input, VL and block
+  function int older_pending(tb_packet pkt, bit [LID_W-1:0] block);
+    int n = 0;
+    foreach (pending[id]) begin
+      tb_packet q = pending[id];
+      if (q.src == pkt.src && q.hdr.vl == pkt.hdr.vl && q.order_seq < pkt.order_seq &&
+          model.block_of(q.hdr.dlid) == block)
+        n++;
+    end
+    return n;
   endfunction
 
   // Compare everything the switch must not change

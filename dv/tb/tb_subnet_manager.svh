@@ -133,12 +133,24 @@ class tb_subnet_manager;
 
   // Write one table entry and tell the model when it took effect
   task write_entry(int index, bit valid, int port);
+    write_entry_on(apb, model, index, valid, port);
+  endtask
+
+  task write_entry_on(tb_apb_driver to, tb_ref_model of, int index, bit valid, int port);
     fwd_entry_t e;
     e.valid = valid;
     e.port  = PORT_W'(port);
-    apb.write(REG_FT_INDEX, 32'(index));
-    apb.write(REG_FT_DATA, {valid, 25'b0, 6'(port)});
-    model.record_entry(index, e, apb.last_cycle);
+    to.write(REG_FT_INDEX, 32'(index));
+    to.write(REG_FT_DATA, {valid, 25'b0, 6'(port)});
+    of.record_entry(index, e, to.last_cycle);
+  endtask
+
+  // Program switch s of the topology through its own APB port
+  task program_switch(int s, tb_apb_driver to, tb_ref_model of);
+    int own[int];
+    if (routes.exists(s)) own = routes[s];
+    foreach (own[lid]) write_entry_on(to, of, lid, 1'b1, own[lid]);
+    tb_report::note($sformatf("subnet manager: %0d table entries written on switch %0d", own.num(), s));
   endtask
 
   // Program the switch under test, which is switch 0

@@ -142,6 +142,26 @@ module tb_switch #(
         automatic tb_test_random_mixed t = new(name, env);
         test = t;
       end
+      "random_mixed_a0": begin
+        automatic tb_test_random_mixed t = new(name, env, 0);
+        test = t;
+      end
+      "random_mixed_a1": begin
+        automatic tb_test_random_mixed t = new(name, env, 1);
+        test = t;
+      end
+      "adaptive_rewrite": begin
+        automatic tb_test_adaptive_rewrite t = new(name, env);
+        test = t;
+      end
+      "adaptive_no_credit": begin
+        automatic tb_test_adaptive_no_credit t = new(name, env);
+        test = t;
+      end
+      "adaptive_pass": begin
+        automatic tb_test_adaptive_pass t = new(name, env);
+        test = t;
+      end
       "single_beat": begin
         automatic tb_test_single_beat t = new(name, env);
         test = t;

@@ -116,5 +116,8 @@ package tb_switch_pkg;
   `include "tb_test_reset_traffic.svh"
   `include "tb_test_latency.svh"
   `include "tb_test_throughput.svh"
+  `include "tb_test_adaptive_rewrite.svh"
+  `include "tb_test_adaptive_no_credit.svh"
+  `include "tb_test_adaptive_pass.svh"
 
 endpackage

@@ -1,15 +1,18 @@
 // Random mixed traffic with back-pressure and receive gaps
 class tb_test_random_mixed extends tb_test;
   int per_host;
+  int adaptive_bits;
 
-  function new(string name, tb_env env);
+  // A is 2 on the default build unless the test names another value
+  function new(string name, tb_env env, int adaptive_bits = -1);
     super.new(name, env);
     per_host = 250;
+    this.adaptive_bits = adaptive_bits;
   endfunction
 
   virtual task run();
     int n = env.num_ports;
-    int a = env.adaptive_en ? 2 : 0;
+    int a = (adaptive_bits >= 0) ? adaptive_bits : (env.adaptive_en ? 2 : 0);
     tb_endpoint left;
     tb_endpoint right;
     tb_random_traffic sources[];
