@@ -189,6 +189,21 @@ reset_traffic     8     Global reset in mid-traffic, an APB read in the first   
                         cycle after it (two-cycle access, reset values), the     reset
                         hosts restarting exactly once through the init
                         handshake, traffic resuming.
+random_mixed_a0   8     The traffic of random_mixed with A = 0.                  As random_mixed
+random_mixed_a1   8     The traffic of random_mixed with A = 1.                  As random_mixed
+adaptive_rewrite  8     An adaptive block rewritten over APB while its packets   Adaptive packets of the new
+                        wait for credit: the waiting packets leave only on the   block that passed the old
+                        old options, new ones on the new options, and no
+                        deterministic packet of the new block passes them.
+adaptive_no_credit 8    Every adaptive candidate without credit and the          Cycles to leave after the
+                        deterministic port's link down: no discard while         credit returns, DISC_HOQ at
+                        ``HOQ_LIMIT`` is off, all leave when credit returns;     each input
+                        with the limit on, none discarded before it and each
+                        counted once as DISC_HOQ.
+adaptive_pass     8     A 4,160-byte adaptive packet that fits no candidate's    Cycles at which each packet
+                        credit, then 64-byte deterministic packets of its        left
+                        block: they wait until it has left. Then a 64-byte
+                        adaptive packet passes a waiting deterministic one.
 latency           32    First beat in to first beat out of an uncontended        Each figure and the worst
                         packet, five port pairs, 64 to 4,160 bytes: at most 40
                         cycles.
@@ -199,6 +214,43 @@ throughput        32    256-byte packets to uniform random other ports on eight 
 
 The target tests fail when their figure misses the requirement and when they
 run at any other port count than 32.
+
+Two switches
+~~~~~~~~~~~~
+
+``tb_fabric`` joins two switches of 20 ports by four link channels on ports 16
+to 19, with 16 hosts on ports 0 to 15 of each. Twenty ports is the smallest
+size that holds 16 hosts and the four links. The subnet manager computes
+up*/down* routes for the pair and programs each switch through its own APB
+port. Each switch has its own reference model, and the scoreboard checks every
+packet at each hop: the legal output set and VL of that switch, the
+deterministic order per input, VL, block and output of that switch, and the
+payload. At the end, the discard, error and ``TX_PKTS`` counters of every port
+of both switches are reconciled. Credit and ``RX_PKTS`` are reconciled only by
+the single-switch tests.
+
+The routes place the first entry of every block, the deterministic one, on
+link 0, so deterministic traffic between the switches overloads that link.
+
+================= ========================================================================
+Test              What it checks
+================= ========================================================================
+fabric_mixed      Every host sends random sizes on all 16 SLs to every LID of every other
+                  host, with a different SL-to-VL map on every output of both switches,
+                  ``i_tx_ready`` high 80% of cycles and receive gaps.
+fabric_spread     The 16 hosts of switch 0 send 256-byte packets to uniform random hosts of
+                  switch 1 at full load, first to the deterministic LIDs, then (A = 2) to
+                  the adaptive ones. With adaptive LIDs the four links together must carry
+                  at least 3.6 times 400 Gb/s, and every link must be within 10% of their
+                  mean, over 3,000 cycles after a 1,500-cycle warm-up.
+fabric_periodic   As fabric_spread, but every host repeats one 2,048-byte packet and three
+                  64-byte ones in step, the period of a tie-break pointer over four
+                  candidates. The same targets apply.
+================= ========================================================================
+
+Each test prints the Gb/s of every link in each phase. ``+warmup=N`` and
+``+window=N`` change the measured window. The base build runs the
+deterministic phase only.
 
 Running
 -------
@@ -233,8 +285,9 @@ Limits
 
 These parts of the specification are not exercised at the top level yet:
 management packets and the management queues, link drops and failover, the
-HOQ and lifetime limits, per-port reset, ECC errors, the output VL arbitration
-weights, and a topology of more than one switch. The host adapters
+lifetime limit, per-port reset, ECC errors and the output VL arbitration
+weights. The HOQ limit is tested only for packets whose every candidate lacks
+credit (``adaptive_no_credit``). The host adapters
 replay go-back-N on NAK and on timeout and send NAKs for packets ahead of
 sequence, but retry is not built in the switch yet (see the known issues in
 the README), so no test forces a NAK, and on the retry build the hosts expect
