@@ -44,6 +44,9 @@ class tb_ref_model;
   // Any packet may wait at the head of its lane past HOQ_LIMIT under congestion
   bit                hoq_any;
 
+  // Set while HOQ_LIMIT is enabled, so that a waiting data packet may be discarded
+  bit                hoq_enabled;
+
   // A lookup sees the new entry from this many cycles after the write
   localparam int TABLE_SETTLE = 8;
 
@@ -57,6 +60,7 @@ class tb_ref_model;
     foreach (stalled[p]) stalled[p] = 1'b0;
     mgmt_may_drop = 1'b0;
     hoq_any = 1'b0;
+    hoq_enabled = 1'b0;
     reset();
   endfunction
 
@@ -275,7 +279,8 @@ class tb_ref_model;
           x.disc[DISC_STRANDED] = 1'b1;
           x.disc[DISC_HOQ] = 1'b1;
         end
-        if (hoq_cycles > 0 && (blocked || hoq_any)) x.disc[DISC_HOQ] = 1'b1;
+        if ((hoq_cycles > 0 && (blocked || hoq_any)) || (hoq_enabled && hdr.vl != MGMT_VL))
+          x.disc[DISC_HOQ] = 1'b1;
         if (lifetime_cycles > 0 && blocked) x.disc[DISC_LIFETIME] = 1'b1;
       end
       x.legal |= live_now;

@@ -147,5 +147,8 @@ package tb_switch_pkg;
   `include "tb_test_retry_link_drop.svh"
   `include "tb_test_line_rate.svh"
   `include "tb_test_credit_wrap.svh"
+  `include "tb_test_adaptive_rewrite.svh"
+  `include "tb_test_adaptive_no_credit.svh"
+  `include "tb_test_adaptive_pass.svh"
 
 endpackage

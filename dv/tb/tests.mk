@@ -33,7 +33,12 @@ TOP_TESTS := \
 	ecc_buffer \
 	ecc_table \
 	ecc_pointer \
-	vl_arb
+	vl_arb \
+	random_mixed_a0 \
+	random_mixed_a1 \
+	adaptive_rewrite \
+	adaptive_no_credit \
+	adaptive_pass
 
 # Target measurements and stress at 32 ports, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
@@ -47,3 +52,11 @@ TOP_PARAMS_32 := NUM_PORTS=32
 # Plusargs per build
 # The default build runs link-level retry, so its hosts run it too.
 TOP_PLUSARGS_default :=
+
+# Tests of tb_fabric: two switches of 20 ports, each with 16 hosts and four
+# links to the other, run as tb_fabric +test=<name> on both builds
+FABRIC_TESTS := \
+	fabric_mixed \
+	fabric_spread \
+	fabric_periodic
+FABRIC_TB_FILES := dv/tb/fabric.f
