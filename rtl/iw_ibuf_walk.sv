@@ -266,7 +266,6 @@ module iw_ibuf_walk
   logic [ LANE_W-1:0] fr_lane;
   logic               fr_want;
   logic               fr_read;
-  logic               fr_turn_r;
 
   assign fr_take = !fr_busy_r && i_cmd_valid;
 
@@ -336,17 +335,21 @@ module iw_ibuf_walk
     fr_lane_r  <= fr_lane;
   end
 
-  // Share the link read port, taking turns when both want it
-  // A freer that only took idle cycles could fall far behind a busy reader and
-  // hold its cells, and their credit, for a long time.
-  assign rw_read = rw_want && !(fr_want && fr_turn_r);
+  // Share the link read port
+  // The reader wins unless the freer was refused in the previous cycle. A
+  // freer that only took idle cycles could fall far behind a busy reader and
+  // hold its cells, and their credit, for long. A turn bit kept across idle
+  // time would instead let a freer delay the first read of an idle start.
+  logic fr_denied_r;
+
+  assign rw_read = rw_want && !(fr_want && fr_denied_r);
   assign fr_read = fr_want && !rw_read;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fr_turn_r <= 1'b0;
-    end else if (rw_want && fr_want) begin
-      fr_turn_r <= !fr_turn_r;
+      fr_denied_r <= 1'b0;
+    end else begin
+      fr_denied_r <= fr_want && !fr_read;
     end
   end
 
@@ -379,6 +382,10 @@ module iw_ibuf_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rw_busy_r && fr_busy_r |-> rw_head_r != fr_head_r)
   else $error("head %0d read and freed at once", rw_head_r);
+
+  a_freer_refused_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fr_denied_r && fr_want |-> fr_read)
+  else $error("freer refused the link port twice in a row");
 
   a_ram_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

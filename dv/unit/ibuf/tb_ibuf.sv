@@ -1051,8 +1051,9 @@ module tb_ibuf;
              cyc, reserved, shared_max, mgmt);
   endtask
 
-  // Flip bits of a stored cell
+  // Flip bits of a stored cell between clock edges, clear of the RAM's own accesses
   task automatic flip_cell(input int cell_id, input int bit_a, input int bit_b);
+    @(negedge clk);
     if (cell_id >= NUM_CELLS / 2) begin
       u_dut.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_a] = !u_dut.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_a];
       if (bit_b >= 0)
@@ -1061,6 +1062,15 @@ module tb_ibuf;
       u_dut.g_bank[0].u_ram.mem_r[cell_id][bit_a] = !u_dut.g_bank[0].u_ram.mem_r[cell_id][bit_a];
       if (bit_b >= 0)
         u_dut.g_bank[0].u_ram.mem_r[cell_id][bit_b] = !u_dut.g_bank[0].u_ram.mem_r[cell_id][bit_b];
+    end
+  endtask
+
+  // Flip bits of a cell's link between clock edges
+  task automatic flip_link(input int cell_id, input int bit_a, input int bit_b);
+    @(negedge clk);
+    u_dut.u_walk.u_link_ram.mem_r[cell_id][bit_a] = !u_dut.u_walk.u_link_ram.mem_r[cell_id][bit_a];
+    if (bit_b >= 0) begin
+      u_dut.u_walk.u_link_ram.mem_r[cell_id][bit_b] = !u_dut.u_walk.u_link_ram.mem_r[cell_id][bit_b];
     end
   endtask
 
@@ -1358,8 +1368,7 @@ module tb_ibuf;
       hold_lane = -1;
       wait_cycles(200);
       send_held(2, 96, 0, p);
-      u_dut.u_walk.u_link_ram.mem_r[head_of(p.id)][7] =
-          !u_dut.u_walk.u_link_ram.mem_r[head_of(p.id)][7];
+      flip_link(head_of(p.id), 7, -1);
       exp_ecc_single++;
       hold_lane = -1;
       wait_cycles(200);
@@ -1527,10 +1536,7 @@ module tb_ibuf;
       set_traffic(9'h1FF, 0, 0, 0, 0, 0, 0, 0);
       set_consumer(100, 0, 0, 100, 100);
       send_held(2, 96, 0, p);
-      u_dut.u_walk.u_link_ram.mem_r[head_of(p.id)][top] =
-          !u_dut.u_walk.u_link_ram.mem_r[head_of(p.id)][top];
-      u_dut.u_walk.u_link_ram.mem_r[head_of(p.id)][top-1] =
-          !u_dut.u_walk.u_link_ram.mem_r[head_of(p.id)][top-1];
+      flip_link(head_of(p.id), top, top - 1);
       exp_fatal++;
       exp_ecc_double++;
       hold_lane = -1;
