@@ -595,10 +595,21 @@ ECC
 Forwarding-table entries, input-buffer cells, next pointers, descriptors and
 replay-buffer beats carry SECDED check bits. A single-bit error is corrected,
 counted and logged. A double-bit error in a table entry removes that candidate.
-A double-bit error in buffer or replay data stomps the packet. A double-bit
-error in a next pointer, free list or descriptor is fatal for the port: it
-stops receiving, sets its bit in ``FATAL``, raises an interrupt, and you must
-reset the port with ``PORT_RESET``.
+A double-bit error in buffer or replay data stomps the packet.
+
+A double-bit error in a next pointer, free list or descriptor is fatal for the
+port, because its buffer can no longer trust its lists. The pointer read with
+the error is never followed. From the next cycle the port's buffer admits no
+packet, offers no queued packet to the allocator and frees no cell. A packet
+it is sending through the crossbar ends with a stomped CRC, and every other
+packet the allocator has started on it, before or after the error, reports
+done without a beat, so no output waits for the port. The port sets its bit in
+``FATAL``, raises interrupt cause 2 once and holds its link down, so the other
+ports handle it as a link down. A packet that still reaches its buffer is
+dropped and counted as DISC_NO_CREDIT. To recover, set and then clear the
+port's bit in ``PORT_RESET``. The packets it still holds are then discarded
+and counted as DISC_RESET, ``FATAL`` clears, the free lists are rebuilt and
+the link init handshake runs. The other ports are not affected.
 
 Failover and lifetime
 ---------------------

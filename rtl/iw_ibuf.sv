@@ -68,41 +68,19 @@ module iw_ibuf
     output logic                    o_init_done
 );
 
+
   localparam int NUM_BANKS = 2;
-  localparam int BANK_CELLS = NUM_CELLS / NUM_BANKS;
-  localparam int BANK_IDX_W = CELL_W - 1;
-  localparam int BANK_COUNT_W = BANK_IDX_W + 1;
+  localparam int BANK_COUNT_W = CELL_W;
   localparam int COUNT_W = CELL_W + 1;
   localparam int NUM_FREES = 4;
-  localparam int NUM_WORDS = BEAT_W / ECC_WORD_W;
-  localparam int WORD_CODE_W = ECC_WORD_W + ECC_PAR_W;
-  localparam int DROP_DEPTH = 16;
   localparam int INIT_CYCLES = 4;
   localparam int INIT_W = $clog2(INIT_CYCLES + 1);
   localparam int PENDING_W = COUNT_W + 1;
   localparam int START_DEPTH = 2;
+  localparam int HALT_STARTS_W = 3;
   localparam int SHARED_GROUPS = 8;
   localparam int NUM_GROUPS = NUM_PORTS + SHARED_GROUPS;
   localparam int TAG_W = $clog2(NUM_GROUPS) + 2;
-
-  // Start beat, waiting for the lookup result
-  typedef struct packed {
-    logic                     valid;
-    logic                     stored;
-    disc_e                    reason;
-    logic [CELL_W-1:0]        head;
-    logic [LANE_W-1:0]        lane;
-    logic [PKT_CREDITS_W-1:0] credits;
-    logic [BEATS_W-1:0]       beats;
-    logic [TIME_W-1:0]        arrival;
-  } arrival_t;
-
-  // Last beat, waiting for the verdict
-  typedef struct packed {
-    logic              valid;
-    logic              stored;
-    logic [CELL_W-1:0] head;
-  } tail_t;
 
   // Run outside reset
   logic clear;
@@ -127,7 +105,7 @@ module iw_ibuf
   // Wait for the pool size after reset
   logic [INIT_W-1:0] init_count_r;
   logic              init_done_r;
-  logic              fatal_r;
+  logic              halt_r;
 
   always_ff @(posedge i_clk) begin
     if (clear) begin
@@ -147,7 +125,6 @@ module iw_ibuf
   logic [NUM_FREES-1:0]                   free;
   logic [NUM_FREES-1:0][      CELL_W-1:0] free_cell;
   logic [NUM_FREES-1:0][      LANE_W-1:0] free_lane;
-  logic [  COUNT_W-1:0]                   free_vis;
 
   iw_ibuf_free #(
       .NUM_FREES(NUM_FREES)
@@ -162,30 +139,15 @@ module iw_ibuf
       .i_free_cell (free_cell)
   );
 
-  assign free_vis = COUNT_W'(count_vis[0]) + COUNT_W'(count_vis[1]);
-
-  // Writer state
-  logic                                 wr_open_r;
-  logic                                 wr_store_r;
-  logic [      CELL_W-1:0]              wr_head_r;
-  logic [      CELL_W-1:0]              wr_prev_r;
-  logic [     BYTES_W-1:0]              wr_prev_bytes_r;
-  logic [     BEATS_W-1:0]              wr_count_r;
-  logic [     BEATS_W-1:0]              wr_max_r;
-  logic [      LANE_W-1:0]              wr_lane_r;
-  logic                                 tail_pend_r;
-  logic [      CELL_W-1:0]              tail_cell_r;
-  logic [     BYTES_W-1:0]              tail_bytes_r;
-  logic [      LANE_W-1:0]              tail_lane_r;
-
   // Credit
-  logic [      LANE_W-1:0]              pkt_lane;
   logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] promised;
   logic [     COUNT_W-1:0]              mgmt_held;
   logic                                 adm_valid;
   logic                                 accept;
-  logic [     BEATS_W-1:0]              cells_needed;
+  logic [      CELL_W-1:0]              accept_head;
+  logic [     BEATS_W-1:0]              adm_cells;
   logic                                 ret_valid;
+  logic [      LANE_W-1:0]              ret_lane;
   logic [     BEATS_W-1:0]              ret_cells;
 
   iw_ibuf_credit #(
@@ -196,14 +158,14 @@ module iw_ibuf
       .i_reserved   (reserved_r),
       .i_shared_max (shared_max_r),
       .i_mgmt_cells (mgmt_cells_r),
-      .i_grant_en   (init_done_r && !fatal_r),
+      .i_grant_en   (init_done_r && !halt_r),
       .i_adm_valid  (adm_valid),
       .i_adm_store  (accept),
       .i_adm_lane   (i_wr_lane),
       .i_adm_credits(i_wr_credits),
-      .i_adm_cells  (cells_needed),
+      .i_adm_cells  (adm_cells),
       .i_ret_valid  (ret_valid),
-      .i_ret_lane   (pkt_lane),
+      .i_ret_lane   (ret_lane),
       .i_ret_cells  (ret_cells),
       .i_free       (free),
       .i_free_lane  (free_lane),
@@ -213,259 +175,99 @@ module iw_ibuf
       .o_mgmt_held  (mgmt_held)
   );
 
-  // Admit a packet on its start beat
-  // With correct credit upstream the cell check never fails; it guards the buffer
-  // against a sender that ignores its limit.
-  logic  beat;
-  logic  start_beat;
-  logic  lane_data;
-  logic  lane_mgmt;
-  logic  credit_ok;
-  logic  cells_ok;
-  disc_e drop_reason;
+  // Writer
+  logic                                       rd_req;
+  logic  [       CELL_W-1:0]                  rd_cell;
+  logic                                       rd_go;
+  logic  [    NUM_BANKS-1:0][CELL_CODE_W-1:0] bank_rdata;
+  logic  [      COUNT_W-1:0]                  free_vis;
+  logic                                       link_we;
+  logic  [       CELL_W-1:0]                  link_addr;
+  logic  [       CELL_W-1:0]                  link_next;
+  logic                                       link_last;
+  logic  [      BYTES_W-1:0]                  link_bytes;
+  logic  [       LANE_W-1:0]                  link_lane;
+  logic                                       open_valid;
+  logic  [       CELL_W-1:0]                  open_head;
+  logic  [      BEATS_W-1:0]                  open_count;
+  logic  [      BEATS_W-1:0]                  open_need;
+  logic                                       arr_valid;
+  logic                                       arr_stored;
+  disc_e                                      arr_reason;
+  logic  [       CELL_W-1:0]                  arr_head;
+  logic  [       LANE_W-1:0]                  arr_lane;
+  logic  [PKT_CREDITS_W-1:0]                  arr_credits;
+  logic  [      BEATS_W-1:0]                  arr_beats;
+  logic  [       TIME_W-1:0]                  arr_time;
+  logic                                       arr_bad;
+  logic                                       vrd_bad;
+  logic  [       CELL_W-1:0]                  vrd_head;
+  logic  [    NUM_CELLS-1:0]                  bad;
+  logic  [              1:0][     CELL_W-1:0] query_head;
+  logic  [              1:0]                  query_pend;
 
-  assign beat         = i_wr_valid && run_rst_n;
-  assign start_beat   = beat && i_wr_start;
-  assign adm_valid    = start_beat;
-  assign cells_needed = BEATS_W'((COUNT_W'(i_wr_credits) + COUNT_W'(1)) >> 1);
-  assign lane_data    = i_wr_lane < LANE_W'(NUM_DATA_VLS);
-  assign lane_mgmt    = i_wr_lane == LANE_W'(MGMT_LANE);
-  assign cells_ok     = free_vis >= COUNT_W'(cells_needed);
-
-  always_comb begin
-    credit_ok = 1'b0;
-    if (lane_data) begin
-      credit_ok = COUNT_W'(i_wr_credits) <= promised[i_wr_lane[2:0]];
-    end else if (lane_mgmt) begin
-      credit_ok = (mgmt_held + COUNT_W'(cells_needed)) <= COUNT_W'(mgmt_cells_r);
-    end
-    accept = start_beat && init_done_r && !fatal_r && credit_ok && cells_ok;
-    if (!init_done_r) begin
-      drop_reason = DISC_RESET;
-    end else if (lane_mgmt && !credit_ok) begin
-      drop_reason = DISC_MGMT_FULL;
-    end else begin
-      drop_reason = DISC_NO_CREDIT;
-    end
-  end
-
-  // Steer the write away from the bank being read
-  // When that bank has no free cell the write takes the read's bank and the read
-  // waits a cycle, because a write cannot wait.
-  logic              rd_req;
-  logic [CELL_W-1:0] rd_cell;
-  logic              rd_go;
-  logic              rd_bank;
-  logic              wr_bank;
-  logic              store_want;
-  logic              store;
-  logic [CELL_W-1:0] wr_cell;
-  logic              pkt_stored;
-
-  assign pkt_stored = i_wr_start ? accept : wr_store_r;
-  assign store_want = beat && (i_wr_start ? accept : (wr_store_r && (wr_count_r < wr_max_r)));
-  assign rd_bank    = rd_cell[CELL_W-1];
-
-  always_comb begin
-    if (rd_req) begin
-      if (cand_valid[!rd_bank]) begin
-        wr_bank = !rd_bank;
-        rd_go   = 1'b1;
-      end else begin
-        wr_bank = rd_bank;
-        rd_go   = !store_want;
-      end
-    end else begin
-      wr_bank = !(cand_valid[0] && (!cand_valid[1] || (count_vis[0] >= count_vis[1])));
-      rd_go   = 1'b0;
-    end
-    store = store_want && cand_valid[wr_bank];
-    wr_cell = cand[wr_bank];
-    alloc = '0;
-    alloc[wr_bank] = store;
-  end
-
-  // Encode and write the beat
-  logic [CELL_CODE_W-1:0] wr_code;
-
-  for (genvar w = 0; w < NUM_WORDS; w++) begin : g_enc
-    iw_secded_enc #(
-        .DATA_W(ECC_WORD_W)
-    ) u_enc (
-        .i_data(i_wr_data[w*ECC_WORD_W+:ECC_WORD_W]),
-        .o_code(wr_code[w*WORD_CODE_W+:WORD_CODE_W])
-    );
-  end
-
-  logic [NUM_BANKS-1:0][CELL_CODE_W-1:0] bank_rdata;
-
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    logic bank_wr;
-    logic bank_rd;
-
-    assign bank_wr = store && (wr_bank == 1'(b));
-    assign bank_rd = rd_req && rd_go && (rd_bank == 1'(b));
-
-    iw_ram_1rw #(
-        .DEPTH(BANK_CELLS),
-        .WIDTH(CELL_CODE_W)
-    ) u_ram (
-        .i_clk  (i_clk),
-        .i_en   (bank_wr || bank_rd),
-        .i_we   (bank_wr),
-        .i_addr (bank_wr ? wr_cell[BANK_IDX_W-1:0] : rd_cell[BANK_IDX_W-1:0]),
-        .i_wdata(wr_code),
-        .o_rdata(bank_rdata[b])
-    );
-  end
-
-  // Follow the packet being written
-  logic               last_beat;
-  logic [BEATS_W-1:0] count_after;
-
-  assign last_beat = beat && i_wr_last && (i_wr_start || wr_open_r);
-  assign count_after = (i_wr_start ? '0 : wr_count_r) + BEATS_W'(store);
-  assign pkt_lane = i_wr_start ? i_wr_lane : wr_lane_r;
-  assign ret_valid   = last_beat && pkt_stored && (count_after < (i_wr_start ? cells_needed
-                                                                               : wr_max_r));
-  assign ret_cells = (i_wr_start ? cells_needed : wr_max_r) - count_after;
-
-  always_ff @(posedge i_clk) begin
-    if (clear) begin
-      wr_open_r   <= 1'b0;
-      wr_store_r  <= 1'b0;
-      tail_pend_r <= 1'b0;
-    end else begin
-      if (start_beat) begin
-        wr_open_r  <= !i_wr_last;
-        wr_store_r <= accept && !i_wr_last;
-      end else if (last_beat) begin
-        wr_open_r  <= 1'b0;
-        wr_store_r <= 1'b0;
-      end
-      tail_pend_r <= last_beat && pkt_stored;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (start_beat) begin
-      wr_head_r <= wr_cell;
-      wr_max_r  <= cells_needed;
-      wr_lane_r <= i_wr_lane;
-    end
-    if (beat && (i_wr_start || wr_open_r)) begin
-      wr_count_r <= count_after;
-    end
-    if (store) begin
-      wr_prev_r       <= wr_cell;
-      wr_prev_bytes_r <= i_wr_bytes;
-    end
-    if (last_beat && pkt_stored) begin
-      tail_cell_r  <= store ? wr_cell : wr_prev_r;
-      tail_bytes_r <= store ? i_wr_bytes : wr_prev_bytes_r;
-      tail_lane_r  <= pkt_lane;
-    end
-  end
-
-  // Link each cell to the next, and the tail one cycle after its beat
-  logic               link_we;
-  logic [ CELL_W-1:0] link_addr;
-  logic [ CELL_W-1:0] link_next;
-  logic               link_last;
-  logic [BYTES_W-1:0] link_bytes;
-  logic [ LANE_W-1:0] link_lane;
-  logic               open_valid;
-
-  always_comb begin
-    link_we    = 1'b0;
-    link_addr  = tail_cell_r;
-    link_next  = '0;
-    link_last  = 1'b1;
-    link_bytes = tail_bytes_r;
-    link_lane  = tail_lane_r;
-    if (store && !i_wr_start) begin
-      link_we    = 1'b1;
-      link_addr  = wr_prev_r;
-      link_next  = wr_cell;
-      link_last  = 1'b0;
-      link_bytes = wr_prev_bytes_r;
-      link_lane  = wr_lane_r;
-    end else if (tail_pend_r) begin
-      link_we = 1'b1;
-    end
-  end
-
-  assign open_valid = (wr_open_r && wr_store_r) || tail_pend_r;
-
-  // Pair start beats with lookup results, and last beats with verdicts
-  arrival_t [LKP_LAT-1:0] arrival_r;
-  arrival_t               arrival_in;
-  arrival_t               arrival_out;
-  tail_t    [VRD_LAT-1:0] tail_r;
-  tail_t                  tail_in;
-  tail_t                  tail_out;
-
-  always_comb begin
-    arrival_in.valid   = start_beat;
-    arrival_in.stored  = accept;
-    arrival_in.reason  = drop_reason;
-    arrival_in.head    = wr_cell;
-    arrival_in.lane    = i_wr_lane;
-    arrival_in.credits = i_wr_credits;
-    arrival_in.beats   = cells_needed;
-    arrival_in.arrival = i_time;
-    tail_in.valid      = last_beat;
-    tail_in.stored     = pkt_stored;
-    tail_in.head       = i_wr_start ? wr_cell : wr_head_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (clear) begin
-      arrival_r <= '0;
-      tail_r    <= '0;
-    end else begin
-      arrival_r[0] <= arrival_in;
-      for (int s = 1; s < LKP_LAT; s++) begin
-        arrival_r[s] <= arrival_r[s-1];
-      end
-      tail_r[0] <= tail_in;
-      for (int s = 1; s < VRD_LAT; s++) begin
-        tail_r[s] <= tail_r[s-1];
-      end
-    end
-  end
-
-  assign arrival_out = arrival_r[LKP_LAT-1];
-  assign tail_out    = tail_r[VRD_LAT-1];
-
-  // Verdict still to come: the packet is open or its tail is in the verdict pipe
-  function automatic logic pending(input logic [CELL_W-1:0] head);
-    logic hit;
-    hit = open_valid && (wr_head_r == head);
-    for (int s = 0; s < VRD_LAT; s++) begin
-      hit = hit || (tail_r[s].valid && tail_r[s].stored && (tail_r[s].head == head));
-    end
-    return hit;
-  endfunction
-
-  // Record known-bad packets by head
-  logic [NUM_CELLS-1:0] bad_r;
-  logic                 vrd_bad;
-
-  assign vrd_bad = tail_out.valid && tail_out.stored && (i_vrd != VRD_GOOD);
-
-  always_ff @(posedge i_clk) begin
-    if (clear) begin
-      bad_r <= '0;
-    end else begin
-      if (tail_out.valid && tail_out.stored) begin
-        bad_r[tail_out.head] <= vrd_bad;
-      end
-      if (accept) begin
-        bad_r[wr_cell] <= 1'b0;
-      end
-    end
-  end
+  iw_ibuf_wr #(
+      .PORT(PORT)
+  ) u_wr (
+      .i_clk        (i_clk),
+      .i_rst_n      (run_rst_n),
+      .i_init_done  (init_done_r),
+      .i_halt       (halt_r),
+      .i_mgmt_cells (mgmt_cells_r),
+      .i_promised   (promised),
+      .i_mgmt_held  (mgmt_held),
+      .i_time       (i_time),
+      .i_wr_valid   (i_wr_valid),
+      .i_wr_start   (i_wr_start),
+      .i_wr_last    (i_wr_last),
+      .i_wr_bytes   (i_wr_bytes),
+      .i_wr_data    (i_wr_data),
+      .i_wr_lane    (i_wr_lane),
+      .i_wr_credits (i_wr_credits),
+      .i_vrd_valid  (i_vrd_valid),
+      .i_vrd        (i_vrd),
+      .i_lkp_valid  (i_lkp_valid),
+      .i_cand_valid (cand_valid),
+      .i_cand       (cand),
+      .i_count_vis  (count_vis),
+      .o_alloc      (alloc),
+      .o_free_vis   (free_vis),
+      .o_adm_valid  (adm_valid),
+      .o_accept     (accept),
+      .o_accept_head(accept_head),
+      .o_adm_cells  (adm_cells),
+      .o_ret_valid  (ret_valid),
+      .o_ret_lane   (ret_lane),
+      .o_ret_cells  (ret_cells),
+      .i_rd_req     (rd_req),
+      .i_rd_cell    (rd_cell),
+      .o_rd_go      (rd_go),
+      .o_rdata      (bank_rdata),
+      .o_link_we    (link_we),
+      .o_link_addr  (link_addr),
+      .o_link_next  (link_next),
+      .o_link_last  (link_last),
+      .o_link_bytes (link_bytes),
+      .o_link_lane  (link_lane),
+      .o_open_valid (open_valid),
+      .o_open_head  (open_head),
+      .o_open_count (open_count),
+      .o_open_need  (open_need),
+      .o_arr_valid  (arr_valid),
+      .o_arr_stored (arr_stored),
+      .o_arr_reason (arr_reason),
+      .o_arr_head   (arr_head),
+      .o_arr_lane   (arr_lane),
+      .o_arr_credits(arr_credits),
+      .o_arr_beats  (arr_beats),
+      .o_arr_time   (arr_time),
+      .o_arr_bad    (arr_bad),
+      .o_vrd_bad    (vrd_bad),
+      .o_vrd_head   (vrd_head),
+      .o_bad        (bad),
+      .i_query_head (query_head),
+      .o_query_pend (query_pend)
+  );
 
   // Act on the lookup result
   logic  lkp_drop_count;
@@ -473,21 +275,21 @@ module iw_ibuf
   logic  lkp_queue;
   desc_t push_desc;
 
-  assign lkp_drop_count = arrival_out.valid && !arrival_out.stored && (i_lkp.disc == DISC_NONE);
-  assign lkp_discard    = arrival_out.valid && arrival_out.stored && (i_lkp.disc != DISC_NONE);
-  assign lkp_queue      = arrival_out.valid && arrival_out.stored && (i_lkp.disc == DISC_NONE);
+  assign lkp_drop_count = arr_valid && !arr_stored && (i_lkp.disc == DISC_NONE);
+  assign lkp_discard    = arr_valid && arr_stored && (i_lkp.disc != DISC_NONE);
+  assign lkp_queue      = arr_valid && arr_stored && (i_lkp.disc == DISC_NONE);
 
   always_comb begin
-    push_desc = '0;
-    push_desc.cand = i_lkp.cand;
+    push_desc          = '0;
+    push_desc.cand     = i_lkp.cand;
     push_desc.adaptive = i_lkp.adaptive;
-    push_desc.block = i_lkp.block;
-    push_desc.lane = arrival_out.lane;
-    push_desc.head = arrival_out.head;
-    push_desc.beats = arrival_out.beats;
-    push_desc.credits = arrival_out.credits;
-    push_desc.arrival = arrival_out.arrival;
-    push_desc.bad = bad_r[arrival_out.head] || (vrd_bad && (tail_out.head == arrival_out.head));
+    push_desc.block    = i_lkp.block;
+    push_desc.lane     = arr_lane;
+    push_desc.head     = arr_head;
+    push_desc.beats    = arr_beats;
+    push_desc.credits  = arr_credits;
+    push_desc.arrival  = arr_time;
+    push_desc.bad      = arr_bad;
   end
 
   // Group packets by their candidate outputs, to retire them when all drain
@@ -532,13 +334,14 @@ module iw_ibuf
   ) u_laneq (
       .i_clk       (i_clk),
       .i_rst_n     (run_rst_n),
+      .i_halt      (halt_r),
       .i_push      (lkp_queue),
       .i_push_desc (push_desc),
       .i_push_tag  (push_tag),
       .i_epoch     (epoch),
       .i_vrd_bad   (vrd_bad),
-      .i_vrd_head  (tail_out.head),
-      .i_bad       (bad_r),
+      .i_vrd_head  (vrd_head),
+      .i_bad       (bad),
       .o_q_valid   (o_q_valid),
       .o_q_desc    (o_q_desc),
       .i_q_pop     (q_pop),
@@ -552,89 +355,43 @@ module iw_ibuf
       .o_ecc_double(q_ecc_double)
   );
 
-  // Queue window frees and lookup discards first, allocator drops through a skid
-  // Drops come only in bursts of the allocator's committed packets, so the skid
-  // drains in any cycle with fewer than two other frees.
-  logic                                        window_free;
-  logic                                        drop_in;
-  logic                                        drop_valid;
-  logic [              CELL_W-1:0]             drop_head;
-  logic                                        drop_take;
-  logic                                        drop_empty;
-  logic                                        drop_full;
-  logic [$clog2(DROP_DEPTH+1)-1:0]             drop_count;
-  logic [                     1:0]             cmd_push;
-  logic [                     1:0][CELL_W-1:0] cmd_head;
-
-  assign window_free = i_free_valid && run_rst_n;
-  assign drop_in     = i_drop_valid && run_rst_n;
-  assign drop_valid  = !drop_empty;
-
-  iw_fifo #(
-      .DEPTH(DROP_DEPTH),
-      .WIDTH(CELL_W)
-  ) u_drops (
-      .i_clk  (i_clk),
-      .i_rst_n(run_rst_n),
-      .i_push (drop_in),
-      .i_wdata(i_drop_head),
-      .i_pop  (drop_take),
-      .o_rdata(drop_head),
-      .o_empty(drop_empty),
-      .o_full (drop_full),
-      .o_count(drop_count)
-  );
-
-  always_comb begin
-    cmd_push    = '0;
-    cmd_head[0] = i_free_head;
-    cmd_head[1] = arrival_out.head;
-    drop_take   = 1'b0;
-    cmd_push[0] = window_free;
-    cmd_push[1] = lkp_discard;
-    if (!window_free) begin
-      cmd_push[0] = drop_valid;
-      cmd_head[0] = drop_head;
-      drop_take   = drop_valid;
-    end else if (!lkp_discard) begin
-      cmd_push[1] = drop_valid;
-      cmd_head[1] = drop_head;
-      drop_take   = drop_valid;
-    end
-
-    // Retired heads take a command slot left over
-    dead_take = 1'b0;
-    if (!cmd_push[0]) begin
-      cmd_push[0] = dead_valid;
-      cmd_head[0] = dead_head;
-      dead_take   = dead_valid;
-    end else if (!cmd_push[1]) begin
-      cmd_push[1] = dead_valid;
-      cmd_head[1] = dead_head;
-      dead_take   = dead_valid;
-    end
-  end
-
+  // Release commands
+  logic              window_free;
+  logic              drop_in;
   logic              cmd_valid;
-  logic [CELL_W-1:0] cmd_head_out;
+  logic [CELL_W-1:0] cmd_head;
   logic              cmd_pop;
   logic              cmd_ecc_single;
   logic              cmd_ecc_double;
 
-  iw_ibuf_cmdq u_cmdq (
-      .i_clk       (i_clk),
-      .i_rst_n     (run_rst_n),
-      .i_push      (cmd_push),
-      .i_push_head (cmd_head),
-      .o_valid     (cmd_valid),
-      .o_head      (cmd_head_out),
-      .i_pop       (cmd_pop),
-      .o_ecc_single(cmd_ecc_single),
-      .o_ecc_double(cmd_ecc_double)
+  assign window_free = i_free_valid && run_rst_n;
+  assign drop_in     = i_drop_valid && run_rst_n;
+
+  iw_ibuf_release #(
+      .PORT(PORT)
+  ) u_release (
+      .i_clk         (i_clk),
+      .i_rst_n       (run_rst_n),
+      .i_window_free (window_free),
+      .i_window_head (i_free_head),
+      .i_discard     (lkp_discard),
+      .i_discard_head(arr_head),
+      .i_drop        (drop_in),
+      .i_drop_head   (i_drop_head),
+      .i_dead_valid  (dead_valid),
+      .i_dead_head   (dead_head),
+      .o_dead_take   (dead_take),
+      .o_valid       (cmd_valid),
+      .o_head        (cmd_head),
+      .i_pop         (cmd_pop),
+      .o_ecc_single  (cmd_ecc_single),
+      .o_ecc_double  (cmd_ecc_double)
   );
 
   // Walkers
   start_t               start;
+  logic                 start_run;
+  logic                 start_halt;
   logic                 walk_idle;
   logic                 item_valid;
   logic   [ CELL_W-1:0] item_cell;
@@ -656,22 +413,25 @@ module iw_ibuf
     start.valid = i_start.valid && run_rst_n && init_done_r;
   end
 
+  assign start_run  = start.valid && !halt_r;
+  assign start_halt = start.valid && halt_r;
+
   // Hold started packets until the walker is free, in start order
   // A start goes straight to an idle walker, so the queue adds no cycle.
-  start_t walk_start;
-  start_t start_head;
-  logic start_held;
-  logic start_empty;
-  logic start_full;
-  logic start_take;
-  logic [$clog2(START_DEPTH+1)-1:0] start_count;
+  start_t                             walk_start;
+  start_t                             start_head;
+  logic                               start_held;
+  logic                               start_empty;
+  logic                               start_full;
+  logic                               start_take;
+  logic   [$clog2(START_DEPTH+1)-1:0] start_count;
 
-  assign start_take = !start_empty && walk_idle;
-  assign start_held = start.valid && !(start_empty && walk_idle);
+  assign start_take = !start_empty && walk_idle && !halt_r;
+  assign start_held = start_run && !(start_empty && walk_idle);
 
   always_comb begin
     walk_start       = start_empty ? start : start_head;
-    walk_start.valid = (start.valid || !start_empty) && walk_idle;
+    walk_start.valid = (start_run || !start_empty) && walk_idle && !halt_r;
   end
 
   iw_fifo #(
@@ -689,9 +449,13 @@ module iw_ibuf
       .o_count(start_count)
   );
 
+  assign query_head[0] = freer_head;
+  assign query_head[1] = item_head;
+
   iw_ibuf_walk u_walk (
       .i_clk       (i_clk),
       .i_rst_n     (run_rst_n),
+      .i_halt      (halt_r),
       .i_link_we   (link_we),
       .i_link_addr (link_addr),
       .i_link_next (link_next),
@@ -699,8 +463,8 @@ module iw_ibuf
       .i_link_bytes(link_bytes),
       .i_link_lane (link_lane),
       .i_open_valid(open_valid),
-      .i_open_head (wr_head_r),
-      .i_open_count(wr_count_r),
+      .i_open_head (open_head),
+      .i_open_count(open_count),
       .i_start     (walk_start),
       .o_idle      (walk_idle),
       .o_item_valid(item_valid),
@@ -714,10 +478,10 @@ module iw_ibuf
       .o_item_dest (item_dest),
       .i_item_pop  (item_pop),
       .i_cmd_valid (cmd_valid),
-      .i_cmd_head  (cmd_head_out),
+      .i_cmd_head  (cmd_head),
       .o_cmd_pop   (cmd_pop),
       .o_free_head (freer_head),
-      .i_free_pend (pending(freer_head)),
+      .i_free_pend (query_pend[0]),
       .o_free      (free[3:2]),
       .o_free_cell (free_cell[3:2]),
       .o_free_lane (free_lane[3:2]),
@@ -727,8 +491,11 @@ module iw_ibuf
   );
 
   // Data read and crossbar row
+  // A halted buffer closes its packets as a port reset does.
   logic rd_ecc_single;
   logic rd_ecc_double;
+  logic rd_done;
+  logic rd_busy;
 
   iw_ibuf_rd #(
       .PORT     (PORT),
@@ -736,7 +503,7 @@ module iw_ibuf
   ) u_rd (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_flush      (i_port_rst),
+      .i_flush      (i_port_rst || halt_r),
       .i_item_valid (item_valid),
       .i_item_cell  (item_cell),
       .i_item_first (item_first),
@@ -747,8 +514,8 @@ module iw_ibuf
       .i_item_vl    (item_vl),
       .i_item_dest  (item_dest),
       .o_item_pop   (item_pop),
-      .i_pend       (pending(item_head)),
-      .i_head_bad   (bad_r[item_head]),
+      .i_pend       (query_pend[1]),
+      .i_head_bad   (bad[item_head]),
       .o_rd_req     (rd_req),
       .o_rd_cell    (rd_cell),
       .i_rd_go      (rd_go),
@@ -756,34 +523,56 @@ module iw_ibuf
       .o_free       (free[1:0]),
       .o_free_cell  (free_cell[1:0]),
       .o_free_lane  (free_lane[1:0]),
-      .i_start_valid(start.valid),
+      .i_start_valid(start_run),
       .o_xb_valid   (o_xb_valid),
       .o_xb_data    (o_xb_data),
       .o_xb_sb      (o_xb_sb),
       .o_xb_dest    (o_xb_dest),
       .i_xb_ready   (i_xb_ready),
-      .o_rd_done    (o_rd_done),
-      .o_busy       (o_busy),
+      .o_rd_done    (rd_done),
+      .o_busy       (rd_busy),
       .o_ecc_single (rd_ecc_single),
       .o_ecc_double (rd_ecc_double)
   );
 
-  // Stop taking packets after an uncorrectable pointer or descriptor
+  // Answer starts given while halted
+  // Each reports done with no beat, one a cycle after the packets started
+  // before the halt, so the allocator's count stays exact. The packet stays
+  // held and is discarded at the port reset.
+  logic [HALT_STARTS_W-1:0] halt_starts_r;
+  logic                     halt_done;
+
+  assign halt_done = (halt_starts_r != '0) && !rd_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      halt_starts_r <= '0;
+    end else begin
+      halt_starts_r <= halt_starts_r + HALT_STARTS_W'(start_halt) - HALT_STARTS_W'(halt_done);
+    end
+  end
+
+  assign o_rd_done = rd_done || halt_done;
+  assign o_busy    = rd_busy || (halt_starts_r != '0);
+
+  // Halt after an uncorrectable pointer or descriptor
+  // Admission, the lane queues and both walkers stop, and the read engine closes
+  // its packets. Only a reset of the port clears it.
   logic meta_double;
 
   assign meta_double = q_ecc_double || cmd_ecc_double || walk_ecc_double;
 
   always_ff @(posedge i_clk) begin
     if (clear) begin
-      fatal_r <= 1'b0;
+      halt_r <= 1'b0;
     end else if (meta_double) begin
-      fatal_r <= 1'b1;
+      halt_r <= 1'b1;
     end
   end
 
   // Count packets held, to discard them on a port reset
   // Each packet is counted once: at its lookup if dropped on arrival, or when a
-  // port reset finds it queued.
+  // port reset finds it queued or started while halted.
   logic [  COUNT_W-1:0] live_r;
   logic [  COUNT_W-1:0] live_nxt;
   logic [PENDING_W-1:0] reset_pend_r;
@@ -793,7 +582,7 @@ module iw_ibuf
 
   always_comb begin
     live_nxt = live_r + COUNT_W'(accept) - COUNT_W'(lkp_discard) - COUNT_W'(window_free)
-        - COUNT_W'(drop_in) - COUNT_W'(start.valid) - (retire_valid ? retire_count : '0);
+        - COUNT_W'(drop_in) - COUNT_W'(start_run) - (retire_valid ? retire_count : '0);
   end
 
   always_ff @(posedge i_clk) begin
@@ -806,7 +595,7 @@ module iw_ibuf
 
   assign reset_entry = i_rst_n && i_port_rst && !port_rst_r;
   assign reset_add   = (reset_entry ? PENDING_W'(live_r) : '0)
-      + PENDING_W'(lkp_drop_count && (arrival_out.reason == DISC_RESET));
+      + PENDING_W'(lkp_drop_count && (arr_reason == DISC_RESET));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -819,6 +608,7 @@ module iw_ibuf
   end
 
   // Events
+  // Only the error that halts the buffer is reported as fatal.
   logic     [NUM_DISC-1:0] disc_r;
   ecc_evt_t                ecc_r;
 
@@ -828,14 +618,14 @@ module iw_ibuf
       ecc_r  <= '0;
     end else begin
       disc_r <= '0;
-      disc_r[DISC_NO_CREDIT] <= lkp_drop_count && (arrival_out.reason == DISC_NO_CREDIT);
-      disc_r[DISC_MGMT_FULL] <= lkp_drop_count && (arrival_out.reason == DISC_MGMT_FULL);
+      disc_r[DISC_NO_CREDIT] <= lkp_drop_count && (arr_reason == DISC_NO_CREDIT);
+      disc_r[DISC_MGMT_FULL] <= lkp_drop_count && (arr_reason == DISC_MGMT_FULL);
       disc_r[DISC_RESET] <= reset_pend_r != '0;
       ecc_r <= '0;
-      ecc_r.buf_single       <= run_rst_n
+      ecc_r.buf_single <= run_rst_n
           && (rd_ecc_single || walk_ecc_single || q_ecc_single || cmd_ecc_single);
       ecc_r.buf_double <= run_rst_n && (rd_ecc_double || meta_double);
-      ecc_r.fatal <= run_rst_n && meta_double;
+      ecc_r.fatal <= run_rst_n && meta_double && !halt_r;
     end
   end
 
@@ -865,58 +655,10 @@ module iw_ibuf
   logic unused_inputs;
   assign unused_inputs = ^{i_port_cfg.sl2vl, i_port_cfg.vl_enable, i_port_cfg.arb_high,
                            i_port_cfg.arb_low, i_port_cfg.high_limit, i_lkp.corrected,
-                           drop_count, start_count, drop_full, freer_idle, walk_idle,
-                           i_lkp_valid, i_vrd_valid};
+                           start_count, freer_idle, open_need, free_vis};
 
   // Assertions
 `ifndef SYNTHESIS
-  a_lookup_in_step :
-  assert property (@(posedge i_clk) disable iff (clear) i_lkp_valid == arrival_out.valid)
-  else $error("port %0d: lookup result out of step with start beats", PORT);
-
-  a_verdict_in_step :
-  assert property (@(posedge i_clk) disable iff (clear) i_vrd_valid == tail_out.valid)
-  else $error("port %0d: verdict out of step with last beats", PORT);
-
-  a_one_link_write :
-  assert property (@(posedge i_clk) disable iff (clear) !(store && !i_wr_start && tail_pend_r))
-  else $error("port %0d: beat link and tail link in one cycle", PORT);
-
-  a_write_finds_cell :
-  assert property (@(posedge i_clk) disable iff (clear) store_want |-> cand_valid[wr_bank])
-  else $error("port %0d: admitted beat finds no free cell", PORT);
-
-  a_beats_in_packet :
-  assert property (@(posedge i_clk) disable iff (clear)
-    beat && !i_wr_start |-> wr_open_r && !tail_pend_r)
-  else $error("port %0d: beat outside a packet", PORT);
-
-  a_start_closed :
-  assert property (@(posedge i_clk) disable iff (clear) start_beat |-> !wr_open_r)
-  else $error("port %0d: start beat inside a packet", PORT);
-
-  a_beats_in_len :
-  assert property (@(posedge i_clk) disable iff (clear)
-    beat && !i_wr_start && wr_store_r |-> wr_count_r < wr_max_r)
-  else $error("port %0d: more beats than LEN allows", PORT);
-
-  a_lane_valid :
-  assert property (@(posedge i_clk) disable iff (clear) start_beat |-> lane_data || lane_mgmt)
-  else $error("port %0d: start beat on lane %0d", PORT, i_wr_lane);
-
-  a_one_bank_access :
-  assert property (@(posedge i_clk) disable iff (clear)
-    store && rd_req && rd_go |-> wr_bank != rd_bank)
-  else $error("port %0d: read and write in one bank", PORT);
-
-  logic new_head_pending;
-
-  assign new_head_pending = pending(wr_cell);
-
-  a_head_verdict_once :
-  assert property (@(posedge i_clk) disable iff (clear) accept |-> !new_head_pending)
-  else $error("port %0d: head %0d reused before its verdict", PORT, wr_cell);
-
   // Cells seen free cover the cells still to write, every promise and the
   // management region. The buffer configuration must leave a pool of 0 or more.
   logic [COUNT_W+3:0] promised_all;
@@ -931,7 +673,7 @@ module iw_ibuf
       config_all   = config_all + (COUNT_W + 4)'(reserved_r[v]);
     end
     needed_all = promised_all + (COUNT_W + 4)'(mgmt_cells_r) - (COUNT_W + 4)'(mgmt_held)
-        + ((wr_open_r && wr_store_r) ? (COUNT_W + 4)'(wr_max_r - wr_count_r) : '0);
+        + (COUNT_W + 4)'(open_need);
   end
 
   a_promise_backed :
@@ -948,10 +690,10 @@ module iw_ibuf
       live_head_r <= '0;
     end else begin
       if (accept) begin
-        live_head_r[wr_cell] <= 1'b1;
+        live_head_r[accept_head] <= 1'b1;
       end
       if (lkp_discard) begin
-        live_head_r[arrival_out.head] <= 1'b0;
+        live_head_r[arr_head] <= 1'b0;
       end
       if (window_free) begin
         live_head_r[i_free_head] <= 1'b0;
@@ -962,7 +704,7 @@ module iw_ibuf
       if (drop_in) begin
         live_head_r[i_drop_head] <= 1'b0;
       end
-      if (start.valid) begin
+      if (start_run) begin
         live_head_r[start.head] <= 1'b0;
       end
     end
@@ -984,9 +726,14 @@ module iw_ibuf
   assert property (@(posedge i_clk) disable iff (clear) start_held |-> !start_full)
   else $error("port %0d: more starts waiting than the walker queue holds", PORT);
 
-  a_drop_skid_room :
-  assert property (@(posedge i_clk) disable iff (clear) drop_in |-> !drop_full || drop_take)
-  else $error("port %0d: allocator drops overflow the skid", PORT);
+  a_halt_starts_room :
+  assert property (@(posedge i_clk) disable iff (clear) start_halt |-> halt_starts_r != '1)
+  else $error("port %0d: too many starts while halted", PORT);
+
+  a_halt_quiet :
+  assert property (@(posedge i_clk) disable iff (clear)
+    halt_r |-> !walk_start.valid && free == '0 && !cmd_pop && o_q_valid == '0 && !accept)
+  else $error("port %0d: halted buffer still moves packets", PORT);
 
   // Retired packets hold their heads until freed but no longer count as held
   logic [COUNT_W-1:0] retired_r;

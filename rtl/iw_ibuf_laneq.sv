@@ -10,6 +10,9 @@ module iw_ibuf_laneq
     input logic i_clk,
     input logic i_rst_n,
 
+    // Halted: no refill, and nothing offered or retired
+    input logic i_halt,
+
     // Descriptor of a packet to queue, in arrival order
     input logic              i_push,
     input desc_t             i_push_desc,
@@ -175,7 +178,7 @@ module iw_ibuf_laneq
       logic [FRONT_W:0] taken;
       taken = (FRONT_W + 1)'(front_count_r[l])
           + (FRONT_W + 1)'(fill_valid_r && (fill_lane_r == LANE_IDX_W'(l)));
-      fill_req[l] = (count_r[l] != '0) && (taken < (FRONT_W + 1)'(FRONT_DEPTH));
+      fill_req[l] = (count_r[l] != '0) && (taken < (FRONT_W + 1)'(FRONT_DEPTH)) && !i_halt;
     end
   end
 
@@ -190,9 +193,25 @@ module iw_ibuf_laneq
       .o_grant_idx(fill_idx)
   );
 
+  // Read the granted lane's fields through a compare per lane, so that no index
+  // reaches past the last lane
+  logic [ CELL_W-1:0] fill_first;
+  logic [COUNT_W-1:0] fill_count;
+
+  always_comb begin
+    fill_first = '0;
+    fill_count = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (fill_idx == LANE_IDX_W'(l)) begin
+        fill_first = first_now[l];
+        fill_count = count_r[l];
+      end
+    end
+  end
+
   assign fill    = fill_grant != '0;
   assign rd_en   = fill;
-  assign rd_addr = first_now[fill_idx];
+  assign rd_addr = fill_first;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -206,7 +225,7 @@ module iw_ibuf_laneq
     if (fill) begin
       fill_lane_r <= fill_idx;
       fill_head_r <= rd_addr;
-      fill_more_r <= count_r[fill_idx] > COUNT_W'(1);
+      fill_more_r <= fill_count > COUNT_W'(1);
     end
   end
 
@@ -225,7 +244,7 @@ module iw_ibuf_laneq
       tag_t head_tag;
       head_tag = front_tag_r[l][0];
       head_dead[l] = (front_count_r[l] != '0) && head_tag.valid
-          && (head_tag.epoch != epoch_all[head_tag.group]);
+          && (head_tag.epoch != epoch_all[head_tag.group]) && !i_halt;
     end
     for (int l = NUM_LANES - 1; l >= 0; l--) begin
       if (head_dead[l]) begin
@@ -242,9 +261,18 @@ module iw_ibuf_laneq
     end
   end
 
+  always_comb begin
+    o_dead_head = '0;
+    o_dead_tag  = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (dead_idx == LANE_IDX_W'(l)) begin
+        o_dead_head = front_r[l][0].head;
+        o_dead_tag  = front_tag_r[l][0];
+      end
+    end
+  end
+
   assign o_dead_valid = head_dead != '0;
-  assign o_dead_head  = front_r[dead_idx][0].head;
-  assign o_dead_tag   = front_tag_r[dead_idx][0];
 
   always_comb begin
     o_pop_tag = '0;
@@ -263,13 +291,32 @@ module iw_ibuf_laneq
   logic                     push_list_empty;
   stored_t                  push_stored;
 
+  logic    [   COUNT_W-1:0] push_count;
+  logic    [   FRONT_W-1:0] push_front_count;
+  logic    [    CELL_W-1:0] push_last;
+
   assign push_lane = i_push_desc.lane[LANE_IDX_W-1:0];
-  assign push_pop = lane_pop[push_lane];
-  assign push_front = i_push && (count_r[push_lane] == '0)
+
+  always_comb begin
+    push_pop         = 1'b0;
+    push_count       = '0;
+    push_front_count = '0;
+    push_last        = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (push_lane == LANE_IDX_W'(l)) begin
+        push_pop         = lane_pop[l];
+        push_count       = count_r[l];
+        push_front_count = front_count_r[l];
+        push_last        = last_r[l];
+      end
+    end
+  end
+
+  assign push_front = i_push && (push_count == '0)
       && !(fill_valid_r && (fill_lane_r == push_lane))
-      && ((front_count_r[push_lane] - FRONT_W'(push_pop)) < FRONT_W'(FRONT_DEPTH));
+      && ((push_front_count - FRONT_W'(push_pop)) < FRONT_W'(FRONT_DEPTH));
   assign push_list = i_push && !push_front;
-  assign push_list_empty = (count_r[push_lane] - COUNT_W'(fill && (fill_idx == push_lane))) == '0;
+  assign push_list_empty = (push_count - COUNT_W'(fill && (fill_idx == push_lane))) == '0;
 
   always_comb begin
     push_stored.cand     = i_push_desc.cand;
@@ -297,7 +344,7 @@ module iw_ibuf_laneq
 
   assign desc_wr_en   = push_list;
   assign link_wr_en   = push_list && !push_list_empty;
-  assign link_wr_addr = last_r[push_lane];
+  assign link_wr_addr = push_last;
 
   // Update the lists
   always_comb begin
@@ -381,7 +428,7 @@ module iw_ibuf_laneq
 
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      o_q_valid[l] = (front_count_r[l] != '0) && !head_dead[l];
+      o_q_valid[l] = (front_count_r[l] != '0) && !head_dead[l] && !i_halt;
       o_q_desc[l]  = '0;
       if (o_q_valid[l]) begin
         o_q_desc[l]      = front_r[l][0];

@@ -141,8 +141,12 @@ module iw_ibuf_strand
   end
 
   // Tag the pushed packet; one pushed into a retiring group takes the new epoch
+  // The epochs are read through a copy padded to every value of a group field.
+  logic [   2**GROUP_W-1:0] epoch_all;
   logic                     alloc;
   logic [SHARED_GROUPS-1:0] alloc_at;
+
+  assign epoch_all = (2 ** GROUP_W)'(epoch_r);
 
   always_comb begin
     push_tag = '0;
@@ -162,7 +166,7 @@ module iw_ibuf_strand
         alloc_at[free_idx] = 1'b1;
       end
     end
-    push_tag.epoch = epoch_r[push_tag.group] ^ (retire && (retire_group == push_tag.group));
+    push_tag.epoch = epoch_all[push_tag.group] ^ (retire && (retire_group == push_tag.group));
   end
 
   assign o_push_tag = push_tag;
@@ -199,8 +203,10 @@ module iw_ibuf_strand
       count_r <= count_nxt;
       dead_r  <= dead_nxt;
       used_r  <= used_nxt;
-      if (retire) begin
-        epoch_r[retire_group] <= !epoch_r[retire_group];
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (retire && (retire_group == GROUP_W'(g))) begin
+          epoch_r[g] <= !epoch_r[g];
+        end
       end
     end
   end

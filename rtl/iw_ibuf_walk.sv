@@ -8,6 +8,9 @@ module iw_ibuf_walk
     input logic i_clk,
     input logic i_rst_n,
 
+    // Halted after an uncorrectable pointer or descriptor
+    input logic i_halt,
+
     // Link writes from the writer
     input logic               i_link_we,
     input logic [ CELL_W-1:0] i_link_addr,
@@ -165,6 +168,10 @@ module iw_ibuf_walk
   logic                   item_empty;
   logic                   item_full;
 
+  // A pointer read with an uncorrectable error is never followed
+  logic                   link_lost;
+
+  assign link_lost = link_double || i_halt;
   assign rw_done = rw_inflight_r && link.last;
   assign o_idle = !rw_busy_r || rw_done;
   assign item_room = (ITEM_CNT_W + 1)'(item_count) + (ITEM_CNT_W + 1)'(rw_inflight_r)
@@ -183,9 +190,9 @@ module iw_ibuf_walk
     end else if (rw_inflight_r) begin
       rw_cell   = link.next;
       rw_index  = rw_index_r + BEATS_W'(1);
-      rw_active = !link.last;
+      rw_active = !link.last && !link_lost;
     end
-    rw_want = rw_active && item_room && readable(rw_head, rw_index);
+    rw_want = rw_active && item_room && readable(rw_head, rw_index) && !i_halt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -267,7 +274,7 @@ module iw_ibuf_walk
   logic               fr_want;
   logic               fr_read;
 
-  assign fr_take = !fr_busy_r && i_cmd_valid;
+  assign fr_take = !fr_busy_r && i_cmd_valid && !i_halt;
 
   always_comb begin
     fr_cell     = fr_cell_r;
@@ -285,6 +292,8 @@ module iw_ibuf_walk
       fr_head   = i_cmd_head;
       fr_index  = '0;
       fr_active = 1'b1;
+    end else if (fr_inflight_r && link_lost) begin
+      fr_active = 1'b0;
     end else if (fr_inflight_r) begin
       if (fr_index_r == '0) begin
         fr_lane = link.lane;
@@ -300,7 +309,7 @@ module iw_ibuf_walk
         fr_cell  = link.next;
         fr_index = fr_index_r + BEATS_W'(1);
       end
-    end else if (fr_wait_r && !i_free_pend) begin
+    end else if (fr_wait_r && !i_free_pend && !i_halt) begin
       fr_wait = 1'b0;
       fr_done = 1'b1;
     end
@@ -309,7 +318,7 @@ module iw_ibuf_walk
       o_free_cell[1] = fr_head_r;
       o_free_lane[1] = fr_lane;
     end
-    fr_want = fr_active && readable(fr_head, fr_index);
+    fr_want = fr_active && readable(fr_head, fr_index) && !i_halt;
   end
 
   assign o_cmd_pop   = fr_take;
@@ -356,8 +365,8 @@ module iw_ibuf_walk
   assign rd_en = rw_read || fr_read;
   assign rd_addr = rw_read ? rw_cell : fr_cell;
 
-  assign o_ecc_single = (rw_inflight_r || fr_inflight_r) && link_single;
-  assign o_ecc_double = (rw_inflight_r || fr_inflight_r) && link_double;
+  assign o_ecc_single = (rw_inflight_r || fr_inflight_r) && link_single && !i_halt;
+  assign o_ecc_double = (rw_inflight_r || fr_inflight_r) && link_double && !i_halt;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -371,7 +380,7 @@ module iw_ibuf_walk
 
   a_walk_within_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rw_inflight_r |-> rw_index_r < rw_beats_r && (link.last || rw_index_r + 1 < rw_beats_r))
+    rw_inflight_r && !link_lost |-> rw_index_r < rw_beats_r && (link.last || rw_index_r + 1 < rw_beats_r))
   else $error("packet at head %0d walks past its %0d beats", rw_head_r, rw_beats_r);
 
   a_item_room :
@@ -389,7 +398,7 @@ module iw_ibuf_walk
 
   a_ram_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rw_inflight_r || fr_inflight_r |-> !$isunknown(
+    (rw_inflight_r || fr_inflight_r) && !i_halt |-> !$isunknown(
       rd_code
   ))
   else $error("link read of a cell never written");

@@ -21,8 +21,10 @@ rtl/iw_ibuf_credit.sv
 rtl/iw_ibuf_free.sv
 rtl/iw_ibuf_laneq.sv
 rtl/iw_ibuf_rd.sv
+rtl/iw_ibuf_release.sv
 rtl/iw_ibuf_strand.sv
 rtl/iw_ibuf_walk.sv
+rtl/iw_ibuf_wr.sv
 rtl/iw_lookup.sv
 rtl/iw_order_lane.sv
 rtl/iw_order_window.sv

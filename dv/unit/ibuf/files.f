@@ -10,7 +10,9 @@ rtl/iw_ibuf_credit.sv
 rtl/iw_ibuf_strand.sv
 rtl/iw_ibuf_laneq.sv
 rtl/iw_ibuf_cmdq.sv
+rtl/iw_ibuf_release.sv
 rtl/iw_ibuf_walk.sv
 rtl/iw_ibuf_rd.sv
+rtl/iw_ibuf_wr.sv
 rtl/iw_ibuf.sv
 dv/unit/ibuf/tb_ibuf.sv

@@ -223,6 +223,7 @@ module tb_ibuf;
   int                                      fatal_count;
   int                                      exp_fatal;
   bit                                      fatal_mode;
+  int                                      start_only;
   int                                      exp_ecc_single;
   int                                      exp_ecc_double;
   int                                      mgmt_used;
@@ -604,7 +605,8 @@ module tb_ibuf;
       packets_dropped++;
       mgmt_release(p);
     end
-    if (start_en && (rd_q.size() < max_started) && (alloc_ids.size() != 0) && ($urandom_range(
+    if (start_en && (start_only >= 0) && (rd_q.size() < max_started) && (alloc_ids.size() != 0)
+        && ($urandom_range(
             99
         ) < p_start)) begin
       int     i;
@@ -612,6 +614,11 @@ module tb_ibuf;
       Packet  p;
       Started e;
       i = $urandom_range(alloc_ids.size() - 1);
+      if (start_only > 0) begin
+        i = -1;
+        foreach (alloc_ids[j]) if (alloc_ids[j] == start_only) i = j;
+        if (i < 0) return;
+      end
       p = pkts[alloc_ids[i]];
       alloc_ids.delete(i);
       dest = $urandom_range(NUM_PORTS);
@@ -635,7 +642,9 @@ module tb_ibuf;
       e.vrd_known   = p.vrd_seen && (p.vrd_cycle < cyc);
       if (rd_q.size() != 0) waiting_starts++;
       rd_q.push_back(e);
-      live.delete(p.id);
+
+      // A packet started while halted stays held until the port reset
+      if (!fatal_mode) live.delete(p.id);
       head_id.delete(head_of(p.id));
     end
   endtask
@@ -767,7 +776,7 @@ module tb_ibuf;
       void'(rd_q.pop_front());
       return;
     end
-    check(port_rst == 1'b0, "beat of a waiting packet during a port reset");
+    check(!port_rst && !fatal_mode, "beat of a waiting packet during a port reset or halt");
     p = e.p;
     rd_k = e.k;
     check(xb_ready[xb_dest], "beat issued to a column without room");
@@ -849,10 +858,12 @@ module tb_ibuf;
   always @(posedge clk) begin
     if (rst_n) begin
       if (q_pop) take_pop();
+      if (ecc.fatal && !fatal_mode) enter_halt();
+      if (fatal_mode) check(q_valid == '0, "lane queue offered while halted");
       if (xb_valid) begin
         take_beat();
       end else begin
-        if (rd_done && port_rst && (rd_q.size() != 0) && (rd_q[0].k == 0) && !expect_close) begin
+        if (rd_done && (port_rst || fatal_mode) && (rd_q.size() != 0) && (rd_q[0].k == 0) && !expect_close) begin
           void'(rd_q.pop_front());
           quiet_dones++;
         end else begin
@@ -1021,7 +1032,16 @@ module tb_ibuf;
     mgmt_release_cells.delete();
   endtask
 
+  // Halt: the buffer closes its packets as for a port reset and keeps the rest
+  task automatic enter_halt();
+    fatal_mode   = 1'b1;
+    expect_close = (rd_q.size() != 0) && (rd_q[0].k != 0);
+    $display("tb_ibuf: halted at cycle %0d with %0d started, beats out %0d", cyc, rd_q.size(),
+             (rd_q.size() != 0) ? rd_q[0].k : 0);
+  endtask
+
   task automatic leave_port_reset();
+    fatal_mode = 1'b0;
     check(!expect_close && (rd_q.size() == 0), "started packets not closed during the port reset");
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
       blocks[v]  = '0;
@@ -1055,13 +1075,13 @@ module tb_ibuf;
   task automatic flip_cell(input int cell_id, input int bit_a, input int bit_b);
     @(negedge clk);
     if (cell_id >= NUM_CELLS / 2) begin
-      u_dut.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_a] = !u_dut.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_a];
+      u_dut.u_wr.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_a] = !u_dut.u_wr.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_a];
       if (bit_b >= 0)
-        u_dut.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_b] = !u_dut.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_b];
+        u_dut.u_wr.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_b] = !u_dut.u_wr.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_b];
     end else begin
-      u_dut.g_bank[0].u_ram.mem_r[cell_id][bit_a] = !u_dut.g_bank[0].u_ram.mem_r[cell_id][bit_a];
+      u_dut.u_wr.g_bank[0].u_ram.mem_r[cell_id][bit_a] = !u_dut.u_wr.g_bank[0].u_ram.mem_r[cell_id][bit_a];
       if (bit_b >= 0)
-        u_dut.g_bank[0].u_ram.mem_r[cell_id][bit_b] = !u_dut.g_bank[0].u_ram.mem_r[cell_id][bit_b];
+        u_dut.u_wr.g_bank[0].u_ram.mem_r[cell_id][bit_b] = !u_dut.u_wr.g_bank[0].u_ram.mem_r[cell_id][bit_b];
     end
   endtask
 
@@ -1218,6 +1238,8 @@ module tb_ibuf;
     next_id = 1;
     latency_min = 1_000_000;
     max_started = 2;
+    start_only = 0;
+    fatal_mode = 1'b0;
     own_mode = 1'b0;
     own_wait = 0;
     spread_dest = 1'b0;
@@ -1523,29 +1545,57 @@ module tb_ibuf;
       strand_event("stranded while popping", 400, sets, NUM_PORTS'(8'b0001_1001), 1'b1);
     end
 
-    // Stop taking packets after a double-bit error in a next pointer
-    // The two top check bits are flipped, so the pointer itself reads back intact and the
-    // packet is delivered. The specification names no discard reason for a port
-    // stopped this way; the model counts the packet after it as without credit.
+    // Halt on a double-bit error in a next pointer met by the reader
+    // Two pointer bits of the sixth cell's link are flipped, so the first beats
+    // leave before the reader reaches it. The packet must then end with a short
+    // stomped beat, a packet started while halted must report done with no beat,
+    // and a queued packet must no longer be offered. The specification names no
+    // discard reason for an arrival while halted; the model counts it as without
+    // credit, as for any packet the buffer does not admit.
     begin
       Packet p;
+      Packet q;
+      Packet r;
       Packet after;
       longint limit_cycle;
-      int top;
-      top = $bits(u_dut.u_walk.u_link_ram.mem_r[0]) - 1;
+      int link_cell;
+      int free_halted;
       set_traffic(9'h1FF, 0, 0, 0, 0, 0, 0, 0);
       set_consumer(100, 0, 0, 100, 100);
-      send_held(2, 96, 0, p);
-      flip_link(head_of(p.id), top, top - 1);
+      start_only = -1;
+      send_held(3, 32, 0, q);
+      send_held(2, 512, 0, p);
+      pop_mask = 9'h1EF;
+      r = make_packet(4, 32);
+      r.verdict = VRD_GOOD;
+      r.result.disc = DISC_NONE;
+      force_q.push_back(r);
+      limit_cycle = cyc + 2000;
+      while ((exp_q[4].size() == 0) && (cyc < limit_cycle)) @(posedge clk);
+      check(exp_q[4].size() == 1, "halt: queued packet never reached its lane queue");
+      link_cell = head_of(p.id);
+      for (int k = 0; k < 5; k++) begin
+        link_cell = int'(u_dut.u_walk.u_link_ram.mem_r[link_cell][CELL_W-1:0]);
+      end
+      flip_link(link_cell, 0, 1);
       exp_fatal++;
       exp_ecc_double++;
-      hold_lane = -1;
+      start_only  = p.id;
+      hold_lane   = -1;
       limit_cycle = cyc + 2000;
       while ((fatal_count != exp_fatal) && (cyc < limit_cycle)) @(posedge clk);
-      check(fatal_count == exp_fatal, "fatal: no fatal event after a double-bit error in a next pointer");
-      $display("tb_ibuf: fatal event at cycle %0d", cyc);
-      fatal_mode = 1'b1;
+      check(fatal_count == exp_fatal,
+            "halt: no fatal event after a double-bit error in a next pointer");
+      $display("tb_ibuf: reader halted at cycle %0d, %0d closing beats so far", cyc, close_beats);
+      start_only = q.id;
+      wait_cycles(20);
+      free_halted = int'(u_dut.u_free.count_r[0]) + int'(u_dut.u_free.count_r[1]);
       wait_cycles(200);
+      check(rd_q.size() == 0, "halt: started packets not closed");
+      check(close_beats == 2, $sformatf("halt: %0d closing beats in all, expected 2", close_beats));
+      check(quiet_dones == 2, $sformatf("halt: %0d quiet dones in all, expected 2", quiet_dones));
+      check(int'(u_dut.u_free.count_r[0]) + int'(u_dut.u_free.count_r[1]) == free_halted,
+            "halt: cells returned while halted");
       after = make_packet(0, 16);
       after.verdict = VRD_GOOD;
       after.result.disc = DISC_NONE;
@@ -1553,19 +1603,112 @@ module tb_ibuf;
       while (force_q.size() != 0) @(posedge clk);
       wait_cycles(LKP_LAT + 20);
       check(!after.stored && (exp_disc[DISC_NO_CREDIT] != 0),
-            "fatal: a packet after the fatal error was not modelled as dropped");
+            "halt: a packet after the fatal error was not modelled as dropped");
+      check(live.size() == 2, $sformatf("halt: %0d packets held, expected 2", live.size()));
 
       // Recover through a port reset
       port_rst_req = 1'b1;
       wait_cycles(10);
-      fatal_mode = 1'b0;
+      port_rst_req = 1'b0;
+      wait_cycles(2);
+      while (!init_done) @(posedge clk);
+      start_only = 0;
+      pop_mask   = '1;
+      wait_cycles(LINK_DELAY + 10);
+      send_held(2, 32, 0, p);
+      hold_lane = -1;
+      drain("reader halt");
+    end
+
+    // Halt on a double-bit error in a next pointer met by the freer
+    begin
+      Packet p;
+      longint limit_cycle;
+      int free_halted;
+      set_traffic(9'h1FF, 0, 0, 0, 0, 0, 0, 0);
+      set_consumer(100, 100, 0, 100, 100);
+      send_held(2, 96, 0, p);
+      flip_link(head_of(p.id), 2, 3);
+      exp_fatal++;
+      exp_ecc_double++;
+      hold_lane   = -1;
+      limit_cycle = cyc + 2000;
+      while ((fatal_count != exp_fatal) && (cyc < limit_cycle)) @(posedge clk);
+      check(fatal_count == exp_fatal,
+            "halt: no fatal event after a double-bit error met by the freer");
+      $display("tb_ibuf: freer halted at cycle %0d", cyc);
+      wait_cycles(20);
+      free_halted = int'(u_dut.u_free.count_r[0]) + int'(u_dut.u_free.count_r[1]);
+      check(free_halted < NUM_CELLS, "halt: the packet's cells were freed past the bad pointer");
+      wait_cycles(100);
+      check(int'(u_dut.u_free.count_r[0]) + int'(u_dut.u_free.count_r[1]) == free_halted,
+            "halt: cells returned while halted");
+      port_rst_req = 1'b1;
+      wait_cycles(10);
       port_rst_req = 1'b0;
       wait_cycles(2);
       while (!init_done) @(posedge clk);
       wait_cycles(LINK_DELAY + 10);
+      set_consumer(100, 0, 0, 100, 100);
       send_held(2, 32, 0, p);
       hold_lane = -1;
-      drain("fatal");
+      drain("freer halt");
+    end
+
+    // Halt on a double-bit error in a queued descriptor
+    // Five packets queue on one lane, so the last two wait in the descriptor RAM.
+    // The last one's descriptor is corrupted. Pops then refill the front from the
+    // RAM and meet it, while the window frees the packets it took, so the freer
+    // must stop with them.
+    begin
+      Packet p;
+      longint limit_cycle;
+      int desc_cell;
+      int top;
+      int free_halted;
+      set_traffic(9'h1FF, 0, 0, 0, 0, 0, 0, 0);
+      set_consumer(100, 100, 0, 100, 100);
+      pop_mask = 9'h1DF;
+      for (int i = 0; i < 5; i++) begin
+        p = make_packet(5, 64);
+        p.verdict = VRD_GOOD;
+        p.result.disc = DISC_NONE;
+        force_q.push_back(p);
+      end
+      limit_cycle = cyc + 2000;
+      while ((exp_q[5].size() != 5) && (cyc < limit_cycle)) @(posedge clk);
+      check(exp_q[5].size() == 5, "halt: packets never reached their lane queue");
+      wait_cycles(5);
+      desc_cell = int'(u_dut.u_laneq.last_r[5]);
+      top = $bits(u_dut.u_laneq.u_desc_ram.mem_r[0]) - 1;
+      @(negedge clk);
+      u_dut.u_laneq.u_desc_ram.mem_r[desc_cell][0] = !u_dut.u_laneq.u_desc_ram.mem_r[desc_cell][0];
+      u_dut.u_laneq.u_desc_ram.mem_r[desc_cell][top] =
+          !u_dut.u_laneq.u_desc_ram.mem_r[desc_cell][top];
+      exp_fatal++;
+      exp_ecc_double++;
+      pop_mask = '1;
+      limit_cycle = cyc + 2000;
+      while ((fatal_count != exp_fatal) && (cyc < limit_cycle)) @(posedge clk);
+      check(fatal_count == exp_fatal, "halt: no fatal event after a double-bit error in a descriptor");
+      $display("tb_ibuf: descriptor halt at cycle %0d, %0d packets still queued", cyc,
+               exp_q[5].size());
+      wait_cycles(3);
+      free_halted = int'(u_dut.u_free.count_r[0]) + int'(u_dut.u_free.count_r[1]);
+      wait_cycles(100);
+      check(int'(u_dut.u_free.count_r[0]) + int'(u_dut.u_free.count_r[1]) == free_halted,
+            "halt: cells returned while halted");
+      check(free_halted <= NUM_CELLS - 4, "halt: every free went through before the halt");
+      port_rst_req = 1'b1;
+      wait_cycles(10);
+      port_rst_req = 1'b0;
+      wait_cycles(2);
+      while (!init_done) @(posedge clk);
+      wait_cycles(LINK_DELAY + 10);
+      set_consumer(100, 0, 0, 100, 100);
+      send_held(2, 32, 0, p);
+      hold_lane = -1;
+      drain("descriptor halt");
     end
 
     check_counts("end");

@@ -1,0 +1,463 @@
+// Input buffer writer
+module iw_ibuf_wr
+  import iw_pkg::*;
+#(
+    parameter  int PORT       = 0,
+    localparam int NUM_BANKS  = 2,
+    localparam int COUNT_W    = CELL_W + 1,
+    localparam int BANK_CNT_W = CELL_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Admission state
+    input logic                                 i_init_done,
+    input logic                                 i_halt,
+    input logic [      CELL_W-1:0]              i_mgmt_cells,
+    input logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] i_promised,
+    input logic [     COUNT_W-1:0]              i_mgmt_held,
+    input logic [      TIME_W-1:0]              i_time,
+
+    // Receive link writes
+    input logic                     i_wr_valid,
+    input logic                     i_wr_start,
+    input logic                     i_wr_last,
+    input logic [      BYTES_W-1:0] i_wr_bytes,
+    input logic [       BEAT_W-1:0] i_wr_data,
+    input logic [       LANE_W-1:0] i_wr_lane,
+    input logic [PKT_CREDITS_W-1:0] i_wr_credits,
+
+    // Tail verdicts and lookup results, in step with the last and start beats
+    input logic     i_vrd_valid,
+    input verdict_e i_vrd,
+    input logic     i_lkp_valid,
+
+    // Free cells
+    input  logic [NUM_BANKS-1:0]                 i_cand_valid,
+    input  logic [NUM_BANKS-1:0][    CELL_W-1:0] i_cand,
+    input  logic [NUM_BANKS-1:0][BANK_CNT_W-1:0] i_count_vis,
+    output logic [NUM_BANKS-1:0]                 o_alloc,
+    output logic [  COUNT_W-1:0]                 o_free_vis,
+
+    // Admission, and cells set aside for a packet and never written
+    output logic               o_adm_valid,
+    output logic               o_accept,
+    output logic [ CELL_W-1:0] o_accept_head,
+    output logic [BEATS_W-1:0] o_adm_cells,
+    output logic               o_ret_valid,
+    output logic [ LANE_W-1:0] o_ret_lane,
+    output logic [BEATS_W-1:0] o_ret_cells,
+
+    // Data read, refused in a cycle the write needs the bank
+    input  logic                                  i_rd_req,
+    input  logic [   CELL_W-1:0]                  i_rd_cell,
+    output logic                                  o_rd_go,
+    output logic [NUM_BANKS-1:0][CELL_CODE_W-1:0] o_rdata,
+
+    // Link writes
+    output logic               o_link_we,
+    output logic [ CELL_W-1:0] o_link_addr,
+    output logic [ CELL_W-1:0] o_link_next,
+    output logic               o_link_last,
+    output logic [BYTES_W-1:0] o_link_bytes,
+    output logic [ LANE_W-1:0] o_link_lane,
+
+    // Packet whose links are still being written, and its cells still to come
+    output logic               o_open_valid,
+    output logic [ CELL_W-1:0] o_open_head,
+    output logic [BEATS_W-1:0] o_open_count,
+    output logic [BEATS_W-1:0] o_open_need,
+
+    // Start beat at its lookup result
+    output logic                      o_arr_valid,
+    output logic                      o_arr_stored,
+    output disc_e                     o_arr_reason,
+    output logic  [       CELL_W-1:0] o_arr_head,
+    output logic  [       LANE_W-1:0] o_arr_lane,
+    output logic  [PKT_CREDITS_W-1:0] o_arr_credits,
+    output logic  [      BEATS_W-1:0] o_arr_beats,
+    output logic  [       TIME_W-1:0] o_arr_time,
+    output logic                      o_arr_bad,
+
+    // Verdict known bad this cycle, and every verdict known bad before
+    output logic                 o_vrd_bad,
+    output logic [   CELL_W-1:0] o_vrd_head,
+    output logic [NUM_CELLS-1:0] o_bad,
+
+    // Verdict still to come for the packets at these heads
+    input  logic [1:0][CELL_W-1:0] i_query_head,
+    output logic [1:0]             o_query_pend
+);
+
+  localparam int BANK_CELLS = NUM_CELLS / NUM_BANKS;
+  localparam int BANK_IDX_W = CELL_W - 1;
+  localparam int NUM_WORDS = BEAT_W / ECC_WORD_W;
+  localparam int WORD_CODE_W = ECC_WORD_W + ECC_PAR_W;
+
+  // Start beat, waiting for the lookup result
+  typedef struct packed {
+    logic                     valid;
+    logic                     stored;
+    disc_e                    reason;
+    logic [CELL_W-1:0]        head;
+    logic [LANE_W-1:0]        lane;
+    logic [PKT_CREDITS_W-1:0] credits;
+    logic [BEATS_W-1:0]       beats;
+    logic [TIME_W-1:0]        arrival;
+  } arrival_t;
+
+  // Last beat, waiting for the verdict
+  typedef struct packed {
+    logic              valid;
+    logic              stored;
+    logic [CELL_W-1:0] head;
+  } tail_t;
+
+  // Verdict still to come: the packet is open or its tail is in the verdict pipe
+  function automatic logic pending(input logic [CELL_W-1:0] head, input logic open_valid,
+                                   input logic [CELL_W-1:0] open_head,
+                                   input tail_t [VRD_LAT-1:0] tails);
+    logic hit;
+    hit = open_valid && (open_head == head);
+    for (int s = 0; s < VRD_LAT; s++) begin
+      hit = hit || (tails[s].valid && tails[s].stored && (tails[s].head == head));
+    end
+    return hit;
+  endfunction
+
+  logic clear;
+
+  assign clear = !i_rst_n;
+
+  // Writer state
+  logic                wr_open_r;
+  logic                wr_store_r;
+  logic  [ CELL_W-1:0] wr_head_r;
+  logic  [ CELL_W-1:0] wr_prev_r;
+  logic  [BYTES_W-1:0] wr_prev_bytes_r;
+  logic  [BEATS_W-1:0] wr_count_r;
+  logic  [BEATS_W-1:0] wr_max_r;
+  logic  [ LANE_W-1:0] wr_lane_r;
+  logic                tail_pend_r;
+  logic  [ CELL_W-1:0] tail_cell_r;
+  logic  [BYTES_W-1:0] tail_bytes_r;
+  logic  [ LANE_W-1:0] tail_lane_r;
+
+  // Admit a packet on its start beat
+  // With correct credit upstream the cell check never fails; it guards the buffer
+  // against a sender that ignores its limit.
+  logic                beat;
+  logic                start_beat;
+  logic                lane_data;
+  logic                lane_mgmt;
+  logic                credit_ok;
+  logic                cells_ok;
+  logic                accept;
+  logic  [BEATS_W-1:0] cells_needed;
+  disc_e               drop_reason;
+  logic  [COUNT_W-1:0] free_vis;
+
+  assign free_vis     = COUNT_W'(i_count_vis[0]) + COUNT_W'(i_count_vis[1]);
+  assign beat         = i_wr_valid && i_rst_n;
+  assign start_beat   = beat && i_wr_start;
+  assign cells_needed = BEATS_W'((COUNT_W'(i_wr_credits) + COUNT_W'(1)) >> 1);
+  assign lane_data    = i_wr_lane < LANE_W'(NUM_DATA_VLS);
+  assign lane_mgmt    = i_wr_lane == LANE_W'(MGMT_LANE);
+  assign cells_ok     = free_vis >= COUNT_W'(cells_needed);
+
+  always_comb begin
+    credit_ok = 1'b0;
+    if (lane_data) begin
+      credit_ok = COUNT_W'(i_wr_credits) <= i_promised[i_wr_lane[2:0]];
+    end else if (lane_mgmt) begin
+      credit_ok = (i_mgmt_held + COUNT_W'(cells_needed)) <= COUNT_W'(i_mgmt_cells);
+    end
+    accept = start_beat && i_init_done && !i_halt && credit_ok && cells_ok;
+    if (!i_init_done) begin
+      drop_reason = DISC_RESET;
+    end else if (lane_mgmt && !credit_ok && !i_halt) begin
+      drop_reason = DISC_MGMT_FULL;
+    end else begin
+      drop_reason = DISC_NO_CREDIT;
+    end
+  end
+
+  // Steer the write away from the bank being read
+  // When that bank has no free cell the write takes the read's bank and the read
+  // waits a cycle, because a write cannot wait.
+  logic              rd_go;
+  logic              rd_bank;
+  logic              wr_bank;
+  logic              store_want;
+  logic              store;
+  logic [CELL_W-1:0] wr_cell;
+  logic              pkt_stored;
+
+  assign pkt_stored = i_wr_start ? accept : wr_store_r;
+  assign store_want = beat && (i_wr_start ? accept : (wr_store_r && (wr_count_r < wr_max_r)));
+  assign rd_bank    = i_rd_cell[CELL_W-1];
+
+  always_comb begin
+    if (i_rd_req) begin
+      if (i_cand_valid[!rd_bank]) begin
+        wr_bank = !rd_bank;
+        rd_go   = 1'b1;
+      end else begin
+        wr_bank = rd_bank;
+        rd_go   = !store_want;
+      end
+    end else begin
+      wr_bank = !(i_cand_valid[0] && (!i_cand_valid[1] || (i_count_vis[0] >= i_count_vis[1])));
+      rd_go   = 1'b0;
+    end
+    store = store_want && i_cand_valid[wr_bank];
+    wr_cell = i_cand[wr_bank];
+    o_alloc = '0;
+    o_alloc[wr_bank] = store;
+  end
+
+  // Encode and write the beat
+  logic [CELL_CODE_W-1:0] wr_code;
+
+  for (genvar w = 0; w < NUM_WORDS; w++) begin : g_enc
+    iw_secded_enc #(
+        .DATA_W(ECC_WORD_W)
+    ) u_enc (
+        .i_data(i_wr_data[w*ECC_WORD_W+:ECC_WORD_W]),
+        .o_code(wr_code[w*WORD_CODE_W+:WORD_CODE_W])
+    );
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    logic bank_wr;
+    logic bank_rd;
+
+    assign bank_wr = store && (wr_bank == 1'(b));
+    assign bank_rd = i_rd_req && rd_go && (rd_bank == 1'(b));
+
+    iw_ram_1rw #(
+        .DEPTH(BANK_CELLS),
+        .WIDTH(CELL_CODE_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (bank_wr || bank_rd),
+        .i_we   (bank_wr),
+        .i_addr (bank_wr ? wr_cell[BANK_IDX_W-1:0] : i_rd_cell[BANK_IDX_W-1:0]),
+        .i_wdata(wr_code),
+        .o_rdata(o_rdata[b])
+    );
+  end
+
+  // Follow the packet being written
+  logic               last_beat;
+  logic [BEATS_W-1:0] count_after;
+  logic [ LANE_W-1:0] pkt_lane;
+
+  assign last_beat = beat && i_wr_last && (i_wr_start || wr_open_r);
+  assign count_after = (i_wr_start ? '0 : wr_count_r) + BEATS_W'(store);
+  assign pkt_lane = i_wr_start ? i_wr_lane : wr_lane_r;
+  assign o_ret_valid = last_beat && pkt_stored
+      && (count_after < (i_wr_start ? cells_needed : wr_max_r));
+  assign o_ret_cells = (i_wr_start ? cells_needed : wr_max_r) - count_after;
+  assign o_ret_lane = pkt_lane;
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      wr_open_r   <= 1'b0;
+      wr_store_r  <= 1'b0;
+      tail_pend_r <= 1'b0;
+    end else begin
+      if (start_beat) begin
+        wr_open_r  <= !i_wr_last;
+        wr_store_r <= accept && !i_wr_last;
+      end else if (last_beat) begin
+        wr_open_r  <= 1'b0;
+        wr_store_r <= 1'b0;
+      end
+      tail_pend_r <= last_beat && pkt_stored;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_beat) begin
+      wr_head_r <= wr_cell;
+      wr_max_r  <= cells_needed;
+      wr_lane_r <= i_wr_lane;
+    end
+    if (beat && (i_wr_start || wr_open_r)) begin
+      wr_count_r <= count_after;
+    end
+    if (store) begin
+      wr_prev_r       <= wr_cell;
+      wr_prev_bytes_r <= i_wr_bytes;
+    end
+    if (last_beat && pkt_stored) begin
+      tail_cell_r  <= store ? wr_cell : wr_prev_r;
+      tail_bytes_r <= store ? i_wr_bytes : wr_prev_bytes_r;
+      tail_lane_r  <= pkt_lane;
+    end
+  end
+
+  // Link each cell to the next, and the tail one cycle after its beat
+  logic open_valid;
+
+  always_comb begin
+    o_link_we    = 1'b0;
+    o_link_addr  = tail_cell_r;
+    o_link_next  = '0;
+    o_link_last  = 1'b1;
+    o_link_bytes = tail_bytes_r;
+    o_link_lane  = tail_lane_r;
+    if (store && !i_wr_start) begin
+      o_link_we    = 1'b1;
+      o_link_addr  = wr_prev_r;
+      o_link_next  = wr_cell;
+      o_link_last  = 1'b0;
+      o_link_bytes = wr_prev_bytes_r;
+      o_link_lane  = wr_lane_r;
+    end else if (tail_pend_r) begin
+      o_link_we = 1'b1;
+    end
+  end
+
+  assign open_valid   = (wr_open_r && wr_store_r) || tail_pend_r;
+  assign o_open_valid = open_valid;
+  assign o_open_head  = wr_head_r;
+  assign o_open_count = wr_count_r;
+  assign o_open_need  = (wr_open_r && wr_store_r) ? wr_max_r - wr_count_r : '0;
+
+  // Pair start beats with lookup results, and last beats with verdicts
+  arrival_t [LKP_LAT-1:0] arrival_r;
+  arrival_t               arrival_in;
+  arrival_t               arrival_out;
+  tail_t    [VRD_LAT-1:0] tail_r;
+  tail_t                  tail_in;
+  tail_t                  tail_out;
+
+  always_comb begin
+    arrival_in.valid   = start_beat;
+    arrival_in.stored  = accept;
+    arrival_in.reason  = drop_reason;
+    arrival_in.head    = wr_cell;
+    arrival_in.lane    = i_wr_lane;
+    arrival_in.credits = i_wr_credits;
+    arrival_in.beats   = cells_needed;
+    arrival_in.arrival = i_time;
+    tail_in.valid      = last_beat;
+    tail_in.stored     = pkt_stored;
+    tail_in.head       = i_wr_start ? wr_cell : wr_head_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      arrival_r <= '0;
+      tail_r    <= '0;
+    end else begin
+      arrival_r[0] <= arrival_in;
+      for (int s = 1; s < LKP_LAT; s++) begin
+        arrival_r[s] <= arrival_r[s-1];
+      end
+      tail_r[0] <= tail_in;
+      for (int s = 1; s < VRD_LAT; s++) begin
+        tail_r[s] <= tail_r[s-1];
+      end
+    end
+  end
+
+  assign arrival_out = arrival_r[LKP_LAT-1];
+  assign tail_out    = tail_r[VRD_LAT-1];
+
+  for (genvar q = 0; q < 2; q++) begin : g_query
+    assign o_query_pend[q] = pending(i_query_head[q], open_valid, wr_head_r, tail_r);
+  end
+
+  // Record known-bad packets by head
+  logic [NUM_CELLS-1:0] bad_r;
+  logic                 vrd_bad;
+
+  assign vrd_bad = tail_out.valid && tail_out.stored && (i_vrd != VRD_GOOD);
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      bad_r <= '0;
+    end else begin
+      if (tail_out.valid && tail_out.stored) begin
+        bad_r[tail_out.head] <= vrd_bad;
+      end
+      if (accept) begin
+        bad_r[wr_cell] <= 1'b0;
+      end
+    end
+  end
+
+  // Outputs
+  assign o_free_vis = free_vis;
+  assign o_adm_valid = start_beat;
+  assign o_accept = accept;
+  assign o_accept_head = wr_cell;
+  assign o_adm_cells = cells_needed;
+  assign o_rd_go = rd_go;
+  assign o_arr_valid = arrival_out.valid;
+  assign o_arr_stored = arrival_out.stored;
+  assign o_arr_reason = arrival_out.reason;
+  assign o_arr_head = arrival_out.head;
+  assign o_arr_lane = arrival_out.lane;
+  assign o_arr_credits = arrival_out.credits;
+  assign o_arr_beats = arrival_out.beats;
+  assign o_arr_time = arrival_out.arrival;
+  assign o_arr_bad = bad_r[arrival_out.head] || (vrd_bad && (tail_out.head == arrival_out.head));
+  assign o_vrd_bad = vrd_bad;
+  assign o_vrd_head = tail_out.head;
+  assign o_bad = bad_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_lookup_in_step :
+  assert property (@(posedge i_clk) disable iff (clear) i_lkp_valid == arrival_out.valid)
+  else $error("port %0d: lookup result out of step with start beats", PORT);
+
+  a_verdict_in_step :
+  assert property (@(posedge i_clk) disable iff (clear) i_vrd_valid == tail_out.valid)
+  else $error("port %0d: verdict out of step with last beats", PORT);
+
+  a_one_link_write :
+  assert property (@(posedge i_clk) disable iff (clear) !(store && !i_wr_start && tail_pend_r))
+  else $error("port %0d: beat link and tail link in one cycle", PORT);
+
+  a_write_finds_cell :
+  assert property (@(posedge i_clk) disable iff (clear) store_want |-> i_cand_valid[wr_bank])
+  else $error("port %0d: admitted beat finds no free cell", PORT);
+
+  a_beats_in_packet :
+  assert property (@(posedge i_clk) disable iff (clear)
+    beat && !i_wr_start |-> wr_open_r && !tail_pend_r)
+  else $error("port %0d: beat outside a packet", PORT);
+
+  a_start_closed :
+  assert property (@(posedge i_clk) disable iff (clear) start_beat |-> !wr_open_r)
+  else $error("port %0d: start beat inside a packet", PORT);
+
+  a_beats_in_len :
+  assert property (@(posedge i_clk) disable iff (clear)
+    beat && !i_wr_start && wr_store_r |-> wr_count_r < wr_max_r)
+  else $error("port %0d: more beats than LEN allows", PORT);
+
+  a_lane_valid :
+  assert property (@(posedge i_clk) disable iff (clear) start_beat |-> lane_data || lane_mgmt)
+  else $error("port %0d: start beat on lane %0d", PORT, i_wr_lane);
+
+  a_one_bank_access :
+  assert property (@(posedge i_clk) disable iff (clear)
+    store && i_rd_req && rd_go |-> wr_bank != rd_bank)
+  else $error("port %0d: read and write in one bank", PORT);
+
+  logic new_head_pending;
+
+  assign new_head_pending = pending(wr_cell, open_valid, wr_head_r, tail_r);
+
+  a_head_verdict_once :
+  assert property (@(posedge i_clk) disable iff (clear) accept |-> !new_head_pending)
+  else $error("port %0d: head %0d reused before its verdict", PORT, wr_cell);
+`endif
+
+endmodule
