@@ -37,6 +37,15 @@ module iw_ram_1r1w #(
 
   assign o_rd_data = rd_data_r;
 
+  // Flip one stored bit, for fault tests
+`ifndef SYNTHESIS
+  localparam int INDEX_W = $clog2(WIDTH);
+
+  task automatic flip_bit(input logic [ADDR_W-1:0] addr, input logic [INDEX_W-1:0] index);
+    mem_r[addr][index] = ~mem_r[addr][index];
+  endtask
+`endif
+
   // Access checks
   a_write_addr_known :
   assert property (@(posedge i_clk) i_wr_en |-> !$isunknown(i_wr_addr))

@@ -224,6 +224,9 @@ module tb_ibuf;
   int                                      exp_fatal;
   bit                                      fatal_mode;
   int                                      start_only;
+  int                                      beat_id;
+  bit                                      log_cells;
+  int                                      cells_of          [int]          [$];
   int                                      exp_ecc_single;
   int                                      exp_ecc_double;
   int                                      mgmt_used;
@@ -429,6 +432,7 @@ module tb_ibuf;
     wr_data    = beat_data(cur.id, cur_k);
     wr_lane    = LANE_W'(cur.lane);
     wr_credits = PKT_CREDITS_W'(cur.credits);
+    beat_id    = cur.id;
     if (cur_k == 0) begin
       event_t e;
       cur.arrival = int'(time_now);
@@ -889,6 +893,9 @@ module tb_ibuf;
       if (ecc.fatal) fatal_count++;
       check_credit();
       if (u_dut.rd_req && !u_dut.rd_go) read_waits++;
+
+      // Note the cells each packet is written to, in order
+      if (log_cells && u_dut.u_wr.store) cells_of[beat_id].push_back(int'(u_dut.u_wr.wr_cell));
       limit_hist[cyc%HISTORY] = limit;
       limit_prev = limit;
       blocks_prev = blocks;
@@ -1071,27 +1078,23 @@ module tb_ibuf;
              cyc, reserved, shared_max, mgmt);
   endtask
 
-  // Flip bits of a stored cell between clock edges, clear of the RAM's own accesses
+  // Flip bits of a stored cell between clock edges, through the RAM wrapper
   task automatic flip_cell(input int cell_id, input int bit_a, input int bit_b);
     @(negedge clk);
     if (cell_id >= NUM_CELLS / 2) begin
-      u_dut.u_wr.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_a] = !u_dut.u_wr.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_a];
-      if (bit_b >= 0)
-        u_dut.u_wr.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_b] = !u_dut.u_wr.g_bank[1].u_ram.mem_r[cell_id-NUM_CELLS/2][bit_b];
+      u_dut.u_wr.g_bank[1].u_ram.flip_bit(cell_id - NUM_CELLS / 2, bit_a);
+      if (bit_b >= 0) u_dut.u_wr.g_bank[1].u_ram.flip_bit(cell_id - NUM_CELLS / 2, bit_b);
     end else begin
-      u_dut.u_wr.g_bank[0].u_ram.mem_r[cell_id][bit_a] = !u_dut.u_wr.g_bank[0].u_ram.mem_r[cell_id][bit_a];
-      if (bit_b >= 0)
-        u_dut.u_wr.g_bank[0].u_ram.mem_r[cell_id][bit_b] = !u_dut.u_wr.g_bank[0].u_ram.mem_r[cell_id][bit_b];
+      u_dut.u_wr.g_bank[0].u_ram.flip_bit(cell_id, bit_a);
+      if (bit_b >= 0) u_dut.u_wr.g_bank[0].u_ram.flip_bit(cell_id, bit_b);
     end
   endtask
 
   // Flip bits of a cell's link between clock edges
   task automatic flip_link(input int cell_id, input int bit_a, input int bit_b);
     @(negedge clk);
-    u_dut.u_walk.u_link_ram.mem_r[cell_id][bit_a] = !u_dut.u_walk.u_link_ram.mem_r[cell_id][bit_a];
-    if (bit_b >= 0) begin
-      u_dut.u_walk.u_link_ram.mem_r[cell_id][bit_b] = !u_dut.u_walk.u_link_ram.mem_r[cell_id][bit_b];
-    end
+    u_dut.u_walk.u_link_ram.flip_bit(cell_id, bit_a);
+    if (bit_b >= 0) u_dut.u_walk.u_link_ram.flip_bit(cell_id, bit_b);
   endtask
 
   // Send a packet of known size and keep it in the window until released
@@ -1240,6 +1243,7 @@ module tb_ibuf;
     max_started = 2;
     start_only = 0;
     fatal_mode = 1'b0;
+    log_cells = 1'b0;
     own_mode = 1'b0;
     own_wait = 0;
     spread_dest = 1'b0;
@@ -1563,6 +1567,7 @@ module tb_ibuf;
       set_traffic(9'h1FF, 0, 0, 0, 0, 0, 0, 0);
       set_consumer(100, 0, 0, 100, 100);
       start_only = -1;
+      log_cells  = 1'b1;
       send_held(3, 32, 0, q);
       send_held(2, 512, 0, p);
       pop_mask = 9'h1EF;
@@ -1573,11 +1578,11 @@ module tb_ibuf;
       limit_cycle = cyc + 2000;
       while ((exp_q[4].size() == 0) && (cyc < limit_cycle)) @(posedge clk);
       check(exp_q[4].size() == 1, "halt: queued packet never reached its lane queue");
-      link_cell = head_of(p.id);
-      for (int k = 0; k < 5; k++) begin
-        link_cell = int'(u_dut.u_walk.u_link_ram.mem_r[link_cell][CELL_W-1:0]);
-      end
+      check(cells_of[p.id].size() == 16, $sformatf(
+            "halt: %0d cells logged for a packet of 16 beats", cells_of[p.id].size()));
+      link_cell = cells_of[p.id][5];
       flip_link(link_cell, 0, 1);
+      log_cells = 1'b0;
       exp_fatal++;
       exp_ecc_double++;
       start_only  = p.id;
@@ -1680,17 +1685,17 @@ module tb_ibuf;
       check(exp_q[5].size() == 5, "halt: packets never reached their lane queue");
       wait_cycles(5);
       desc_cell = int'(u_dut.u_laneq.last_r[5]);
-      top = $bits(u_dut.u_laneq.u_desc_ram.mem_r[0]) - 1;
+      top = $bits(u_dut.u_laneq.u_desc_ram.o_rd_data) - 1;
       @(negedge clk);
-      u_dut.u_laneq.u_desc_ram.mem_r[desc_cell][0] = !u_dut.u_laneq.u_desc_ram.mem_r[desc_cell][0];
-      u_dut.u_laneq.u_desc_ram.mem_r[desc_cell][top] =
-          !u_dut.u_laneq.u_desc_ram.mem_r[desc_cell][top];
+      u_dut.u_laneq.u_desc_ram.flip_bit(desc_cell, 0);
+      u_dut.u_laneq.u_desc_ram.flip_bit(desc_cell, top);
       exp_fatal++;
       exp_ecc_double++;
       pop_mask = '1;
       limit_cycle = cyc + 2000;
       while ((fatal_count != exp_fatal) && (cyc < limit_cycle)) @(posedge clk);
-      check(fatal_count == exp_fatal, "halt: no fatal event after a double-bit error in a descriptor");
+      check(fatal_count == exp_fatal,
+            "halt: no fatal event after a double-bit error in a descriptor");
       $display("tb_ibuf: descriptor halt at cycle %0d, %0d packets still queued", cyc,
                exp_q[5].size());
       wait_cycles(3);
