@@ -675,6 +675,8 @@ A reset during a transfer                        A packet that a port in reset w
 An access in the first cycle after reset         Completes normally with reset values.
 ``PORT_RESET`` set while the port transfers      As a reset during a transfer.
 ``MTX_CTRL.GO`` written while busy               Ignored, ``o_pslverr`` high.
+``MTX_CTRL.CANCEL`` as the port comes up         The packet is withdrawn or sent whole, never in
+                                                 part. ``CANCELLED`` tells which.
 ``MRX_POP`` while the queue is empty             No effect.
 A packet for the full management queue           Dropped and counted as DISC_LOCAL_FULL.
 =============================================== ====================================================
@@ -723,10 +725,13 @@ Offset  Name              Type  Reset        Fields
 0x210   CRC_LOG           RW    0            First receive CRC error: [31] VALID (write 1 to
                                              clear), [5:0] PORT.
 0x300   MRX_STATUS        RO    0            [3:0] packets queued, [24:16] length in bytes of
-                                             the head packet, [15:10] its input port.
+                                             the head packet, [15:10] its input port,
+                                             [31] STOMPED (it arrived with a stomped CRC).
 0x304   MRX_POP           WO    n/a          Writing any value removes the head packet.
 0x308   MTX_CTRL          RW    0            [5:0] PORT, [24:16] LENGTH in bytes (64 to 256),
-                                             [31] GO (reads 1 while the packet waits).
+                                             [31] GO (reads 1 while the packet waits),
+                                             [30] CANCEL (write 1 to withdraw it, reads 0),
+                                             [29] CANCELLED (the last packet was withdrawn).
 0x400   MRX_DATA[64]      RO    0            Head packet bytes 4w to 4w+3 at offset 0x400+4w,
                                              least significant byte first.
 0x500   MTX_DATA[64]      RW    0            Transmit packet bytes, same layout.
@@ -791,3 +796,22 @@ GO set. The switch sends it on VL 15 of that port between data packets when
 the link is ACTIVE, computes its CRC, and clears GO when it has been sent. To
 receive, poll ``MRX_STATUS`` or enable interrupt cause 5, read ``MRX_DATA``
 and write ``MRX_POP``.
+
+A management packet that arrived with a stomped CRC is still delivered, with
+``MRX_STATUS.STOMPED`` set while it is the head packet. Its input port cut it
+short or forwarded it before its CRC error was known, so you should not trust
+its contents.
+
+A packet waits while its port is not ACTIVE. To withdraw it, for example when
+the port never comes up, write ``MTX_CTRL`` with CANCEL set. Such a write never
+fails and changes no other field. A port can begin a management packet only
+while its link is ACTIVE, which gives two outcomes:
+
+* If the port has not been ACTIVE since GO was written, the packet is
+  withdrawn. GO reads 0 from the second cycle after the write, CANCELLED reads
+  1, and no done interrupt is raised. You may then write a new packet.
+* Otherwise the port may have begun the packet, and the cancel is refused.
+  The packet is sent whole, GO clears when it has been sent, and CANCELLED
+  reads 0.
+
+CANCELLED clears at the next write of ``MTX_CTRL`` without CANCEL.

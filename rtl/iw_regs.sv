@@ -117,37 +117,23 @@ module iw_regs
   logic                                global_r;
   logic                                write_done;
 
-  // Global registers
-  logic        [            1:0]       adaptive_r;
-  logic        [     TIME_W-1:0]       hoq_limit_r;
-  logic        [     TIME_W-1:0]       lifetime_r;
-  logic        [           15:0]       time_prescale_r;
-  logic        [           15:0]       ctl_interval_r;
-  logic        [   CREDIT_W-1:0]       ctl_threshold_r;
-  logic        [           15:0]       replay_timeout_r;
-  logic        [           15:0]       link_quiet_r;
-  logic        [  NUM_PORTS-1:0]       port_reset_r;
-  logic        [FWD_INDEX_W-1:0]       ft_index_r;
-  logic        [     PORT_W-1:0]       ft_copy_r;
-
-  // Status
-  logic                                init_done_r;
-  link_state_e [  NUM_PORTS-1:0]       link_state_r;
-  logic        [           31:0]       link_lo;
-  logic        [           31:0]       link_hi;
+  // Global registers and status
+  logic                                init_done;
+  link_state_e [  NUM_PORTS-1:0]       link_state;
+  logic        [FWD_INDEX_W-1:0]       ft_index;
+  logic        [     PORT_W-1:0]       ft_copy;
+  logic                                global_wr;
+  logic                                global_rd;
 
   // Forwarding-table access
-  logic                                ft_wr_en_r;
-  logic        [  NUM_PORTS-1:0]       ft_req_r;
-  logic        [  NUM_PORTS-1:0]       ft_ack;
-  logic        [           31:0]       ft_rdata_r;
-  logic        [           31:0]       ft_rdata_nxt;
+  logic                                ft_write;
+  logic                                ft_read;
+  logic                                ft_ack;
+  logic        [           31:0]       ft_rdata;
   logic        [           31:0]       mon_rdata_r;
-  fwd_entry_t                          wr_entry;
 
   // Read pipeline
-  logic        [           31:0]       global_rdata_nxt;
-  logic        [           31:0]       global_rdata_r;
+  logic        [           31:0]       global_rdata;
   logic        [  NUM_PORTS-1:0][31:0] port_rdata;
   logic        [           31:0]       rdata;
   logic                                answer_global_r;
@@ -169,6 +155,7 @@ module iw_regs
   logic        [           31:0]       mtx_data_rd;
   logic        [           31:0]       mtx_ctrl;
   logic                                mtx_busy;
+  logic                                mtx_cancel;
   logic        [     PORT_W-1:0]       mtx_port;
   logic        [ MGMT_LEN_W-1:0]       mtx_length;
   logic                                mtx_bad;
@@ -252,7 +239,8 @@ module iw_regs
   assign global_hit = (addr_r[ADDR_W-1:OFFSET_W] == '0);
   assign port_hit = (addr_r[ADDR_W-1:16] == 4'(PORT_REGION)) && (32'(port_sel) < NUM_PORTS);
 
-  // Check a transmit request
+  // Check a transmit request; a cancel is taken at any time and changes nothing else
+  assign mtx_cancel = wdata_r[MTX_CANCEL];
   assign mtx_port = wdata_r[PORT_W-1:0];
   assign mtx_length = wdata_r[MGMT_LEN_LSB+:MGMT_LEN_W];
   assign mtx_bad    = wdata_r[MTX_GO] && ((32'(mtx_port) >= NUM_PORTS)
@@ -272,13 +260,13 @@ module iw_regs
           access_nxt = (wdata_r[FT_VALID] && 32'(wdata_r[PORT_W-1:0]) > NUM_PORTS) ?
               ACCESS_ERROR : ACCESS_FT_WRITE;
         end else begin
-          access_nxt = (32'(ft_copy_r) >= NUM_PORTS) ? ACCESS_ERROR : ACCESS_FT_READ;
+          access_nxt = (32'(ft_copy) >= NUM_PORTS) ? ACCESS_ERROR : ACCESS_FT_READ;
         end
       end else if (word == word_of(OFFSET_MRX_POP)) begin
         access_nxt = write_r ? ACCESS_WRITE : ACCESS_ERROR;
       end else if (word == word_of(OFFSET_MTX_CTRL)) begin
         if (write_r) begin
-          access_nxt = (mtx_busy || mtx_bad) ? ACCESS_ERROR : ACCESS_WRITE;
+          access_nxt = (!mtx_cancel && (mtx_busy || mtx_bad)) ? ACCESS_ERROR : ACCESS_WRITE;
         end else begin
           access_nxt = ACCESS_READ;
         end
@@ -316,12 +304,12 @@ module iw_regs
       end
       ACC_READ: state_nxt = ACC_DONE;
       ACC_FT_WAIT: begin
-        if (init_done_r) begin
+        if (init_done) begin
           state_nxt = (access_r == ACCESS_FT_WRITE) ? ACC_DONE : ACC_FT_READ;
         end
       end
       ACC_FT_READ: begin
-        if (ft_ack != '0) begin
+        if (ft_ack) begin
           state_nxt = ACC_DONE;
         end
       end
@@ -358,137 +346,71 @@ module iw_regs
   // Write in the cycle that completes the access
   assign write_done = (state_r == ACC_DONE) && (access_r == ACCESS_WRITE);
 
+  // Global registers
+  assign global_wr  = write_done && global_r;
+  assign global_rd  = (state_r == ACC_READ) && global_r;
+
+  iw_regs_global #(
+      .NUM_PORTS  (NUM_PORTS),
+      .ADAPTIVE_EN(ADAPTIVE_EN),
+      .RETRY_EN   (RETRY_EN)
+  ) u_global (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_write     (global_wr),
+      .i_read      (global_rd),
+      .i_word      (word),
+      .i_wdata     (wdata_r),
+      .o_rdata     (global_rdata),
+      .i_mrx_rdata (mrx_rdata),
+      .i_mrx_status(mrx_status),
+      .i_mtx_rdata (mtx_data_rd),
+      .i_mtx_ctrl  (mtx_ctrl),
+      .i_init_done (i_init_done),
+      .i_link_state(i_link_state),
+      .o_cfg       (o_cfg),
+      .o_port_rst  (o_port_rst),
+      .o_ft_index  (ft_index),
+      .o_ft_copy   (ft_copy),
+      .o_init_done (init_done),
+      .o_link_state(link_state)
+  );
+
+  // Forwarding-table access
+  assign ft_write = (state_r == ACC_FT_WAIT) && init_done && (access_r == ACCESS_FT_WRITE);
+  assign ft_read  = (state_r == ACC_FT_WAIT) && init_done && (access_r == ACCESS_FT_READ);
+
+  iw_regs_ft #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_ft (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_write       (ft_write),
+      .i_read        (ft_read),
+      .i_copy        (ft_copy),
+      .i_index       (ft_index),
+      .i_wdata       (wdata_r),
+      .o_ack         (ft_ack),
+      .o_rdata       (ft_rdata),
+      .o_ft_wr_en    (o_ft_wr_en),
+      .o_ft_wr_index (o_ft_wr_index),
+      .o_ft_wr_entry (o_ft_wr_entry),
+      .o_ft_rd_req   (o_ft_rd_req),
+      .o_ft_rd_index (o_ft_rd_index),
+      .i_ft_rd_ack   (i_ft_rd_ack),
+      .i_ft_rd_entry (i_ft_rd_entry),
+      .i_ft_rd_single(i_ft_rd_single),
+      .i_ft_rd_double(i_ft_rd_double)
+  );
+
+  // Keep the monitor's answer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      adaptive_r       <= '0;
-      hoq_limit_r      <= '0;
-      lifetime_r       <= '0;
-      time_prescale_r  <= '0;
-      ctl_interval_r   <= 16'(CTL_INTERVAL_RESET);
-      ctl_threshold_r  <= CREDIT_W'(CTL_THRESHOLD_RESET);
-      replay_timeout_r <= 16'(REPLAY_TIMEOUT_RESET);
-      link_quiet_r     <= 16'(LINK_QUIET_RESET);
-      port_reset_r     <= '0;
-      ft_index_r       <= '0;
-      ft_copy_r        <= '0;
-    end else if (write_done && global_r) begin
-      case (word)
-        word_of(OFFSET_CFG):            adaptive_r <= wdata_r[1:0];
-        word_of(OFFSET_TIME_PRESCALE):  time_prescale_r <= wdata_r[15:0];
-        word_of(OFFSET_HOQ_LIMIT):      hoq_limit_r <= wdata_r[TIME_W-1:0];
-        word_of(OFFSET_LIFETIME):       lifetime_r <= wdata_r[TIME_W-1:0];
-        word_of(OFFSET_CTL_INTERVAL):   ctl_interval_r <= wdata_r[15:0];
-        word_of(OFFSET_CTL_THRESHOLD):  ctl_threshold_r <= wdata_r[CREDIT_W-1:0];
-        word_of(OFFSET_REPLAY_TIMEOUT): replay_timeout_r <= wdata_r[15:0];
-        word_of(OFFSET_LINK_QUIET):     link_quiet_r <= wdata_r[15:0];
-        word_of(OFFSET_PORT_RESET):     port_reset_r <= wdata_r[NUM_PORTS-1:0];
-        default:                        ;
-      endcase
-      if (word == word_of(OFFSET_FT_INDEX)) begin
-        ft_index_r <= wdata_r[FWD_INDEX_W-1:0];
-        ft_copy_r  <= wdata_r[FT_COPY_LSB+:PORT_W];
-      end
-    end
-  end
-
-  // Drive the configuration
-  // ADAPTIVE of 3 is taken as 2, and an interval below the minimum as the minimum.
-  always_comb begin
-    o_cfg = '0;
-    if (ADAPTIVE_EN) begin
-      o_cfg.adaptive_bits = (adaptive_r == 2'd3) ? 2'd2 : adaptive_r;
-    end
-    o_cfg.hoq_limit = hoq_limit_r;
-    o_cfg.lifetime = lifetime_r;
-    o_cfg.time_prescale = time_prescale_r;
-    o_cfg.ctl_interval   = (ctl_interval_r < 16'(CTL_INTERVAL_MIN)) ?
-        16'(CTL_INTERVAL_MIN) : ctl_interval_r;
-    o_cfg.ctl_threshold = ctl_threshold_r;
-    o_cfg.replay_timeout = replay_timeout_r;
-    o_cfg.link_quiet = link_quiet_r;
-  end
-
-  assign o_port_rst = port_reset_r;
-
-  // Register the status
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_done_r  <= 1'b0;
-      link_state_r <= {NUM_PORTS{LINK_DOWN}};
-    end else begin
-      init_done_r  <= i_init_done;
-      link_state_r <= i_link_state;
-    end
-  end
-
-  always_comb begin
-    link_lo = '0;
-    link_hi = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (p < 16) begin
-        link_lo[2*p+:2] = link_state_r[p];
-      end else begin
-        link_hi[2*(p-16)+:2] = link_state_r[p];
-      end
-    end
-  end
-
-  // Request the selected table copy until it answers
-  assign ft_ack = i_ft_rd_ack & ft_req_r;
-
-  always_comb begin
-    fwd_entry_t entry;
-    logic       single;
-    logic       double;
-    entry  = '0;
-    single = 1'b0;
-    double = 1'b0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (ft_ack[p]) begin
-        entry  = entry | i_ft_rd_entry[p];
-        single = single | i_ft_rd_single[p];
-        double = double | i_ft_rd_double[p];
-      end
-    end
-    ft_rdata_nxt                   = '0;
-    ft_rdata_nxt[FT_VALID]         = entry.valid;
-    ft_rdata_nxt[PORT_W-1:0]       = entry.port;
-    ft_rdata_nxt[FT_CORRECTED]     = single;
-    ft_rdata_nxt[FT_UNCORRECTABLE] = double;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ft_req_r    <= '0;
-      ft_wr_en_r  <= 1'b0;
-      ft_rdata_r  <= '0;
       mon_rdata_r <= '0;
-    end else begin
-      if (state_r == ACC_MON && i_mon_ack) begin
-        mon_rdata_r <= i_mon_err ? '0 : i_mon_rdata;
-      end
-      ft_wr_en_r <= (state_r == ACC_FT_WAIT) && init_done_r && (access_r == ACCESS_FT_WRITE);
-      if ((state_r == ACC_FT_WAIT) && init_done_r && (access_r == ACCESS_FT_READ)) begin
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          ft_req_r[p] <= (ft_copy_r == PORT_W'(p));
-        end
-      end else if (ft_ack != '0) begin
-        ft_req_r <= '0;
-      end
-      if (ft_ack != '0) begin
-        ft_rdata_r <= ft_rdata_nxt;
-      end
+    end else if (state_r == ACC_MON && i_mon_ack) begin
+      mon_rdata_r <= i_mon_err ? '0 : i_mon_rdata;
     end
   end
-
-  assign wr_entry.valid = wdata_r[FT_VALID];
-  assign wr_entry.port  = wdata_r[PORT_W-1:0];
-
-  assign o_ft_wr_en    = ft_wr_en_r;
-  assign o_ft_wr_index = ft_index_r;
-  assign o_ft_wr_entry = wr_entry;
-  assign o_ft_rd_req   = ft_req_r;
-  assign o_ft_rd_index = ft_index_r;
 
   // Per-port registers
   // The first read stage runs a cycle after decode, because the lane events are registered at
@@ -545,60 +467,22 @@ module iw_regs
   iw_regs_mtx #(
       .NUM_PORTS(NUM_PORTS)
   ) u_mtx (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_data_wr  (mtx_data_wr),
-      .i_ctrl_wr  (mtx_ctrl_wr),
-      .i_word     (word[MGMT_WORD_W-1:0]),
-      .i_wdata    (wdata_r),
-      .o_data_rd  (mtx_data_rd),
-      .o_ctrl     (mtx_ctrl),
-      .o_busy     (mtx_busy),
-      .o_mtx_valid(o_mtx_valid),
-      .o_mtx_data (o_mtx_data),
-      .o_mtx_bytes(o_mtx_bytes),
-      .i_mtx_done (i_mtx_done),
-      .o_done_evt (o_mtx_done_evt)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_data_wr   (mtx_data_wr),
+      .i_ctrl_wr   (mtx_ctrl_wr),
+      .i_word      (word[MGMT_WORD_W-1:0]),
+      .i_wdata     (wdata_r),
+      .i_link_state(link_state),
+      .o_data_rd   (mtx_data_rd),
+      .o_ctrl      (mtx_ctrl),
+      .o_busy      (mtx_busy),
+      .o_mtx_valid (o_mtx_valid),
+      .o_mtx_data  (o_mtx_data),
+      .o_mtx_bytes (o_mtx_bytes),
+      .i_mtx_done  (i_mtx_done),
+      .o_done_evt  (o_mtx_done_evt)
   );
-
-  // Select a global word in the first read stage
-  always_comb begin
-    global_rdata_nxt = '0;
-    if (in_array(word, OFFSET_MRX_DATA, MGMT_WORDS)) begin
-      global_rdata_nxt = mrx_rdata;
-    end else if (in_array(word, OFFSET_MTX_DATA, MGMT_WORDS)) begin
-      global_rdata_nxt = mtx_data_rd;
-    end else begin
-      case (word)
-        word_of(OFFSET_ID): global_rdata_nxt = ID_VALUE;
-        word_of(OFFSET_BUILD): global_rdata_nxt = {22'b0, RETRY_EN, ADAPTIVE_EN, 8'(NUM_PORTS)};
-        word_of(OFFSET_STATUS): global_rdata_nxt = {31'b0, init_done_r};
-        word_of(OFFSET_CFG): global_rdata_nxt = {30'b0, adaptive_r};
-        word_of(OFFSET_TIME_PRESCALE): global_rdata_nxt = {16'b0, time_prescale_r};
-        word_of(OFFSET_HOQ_LIMIT): global_rdata_nxt = 32'(hoq_limit_r);
-        word_of(OFFSET_LIFETIME): global_rdata_nxt = 32'(lifetime_r);
-        word_of(OFFSET_CTL_INTERVAL): global_rdata_nxt = {16'b0, ctl_interval_r};
-        word_of(OFFSET_CTL_THRESHOLD): global_rdata_nxt = 32'(ctl_threshold_r);
-        word_of(OFFSET_REPLAY_TIMEOUT): global_rdata_nxt = {16'b0, replay_timeout_r};
-        word_of(OFFSET_LINK_QUIET): global_rdata_nxt = {16'b0, link_quiet_r};
-        word_of(OFFSET_PORT_RESET): global_rdata_nxt = 32'(port_reset_r);
-        word_of(OFFSET_LINK_STATE_LO): global_rdata_nxt = link_lo;
-        word_of(OFFSET_LINK_STATE_HI): global_rdata_nxt = link_hi;
-        word_of(OFFSET_FT_INDEX): global_rdata_nxt = {10'b0, ft_copy_r, 2'b0, ft_index_r};
-        word_of(OFFSET_MRX_STATUS): global_rdata_nxt = mrx_status;
-        word_of(OFFSET_MTX_CTRL): global_rdata_nxt = mtx_ctrl;
-        default: global_rdata_nxt = '0;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      global_rdata_r <= '0;
-    end else if (state_r == ACC_READ && global_r) begin
-      global_rdata_r <= global_rdata_nxt;
-    end
-  end
 
   // Choose the answer a cycle ahead, so the last read stage is a plain AND-OR
   always_ff @(posedge i_clk) begin
@@ -610,14 +494,14 @@ module iw_regs
     end else begin
       answer_global_r <= (state_r == ACC_READ) && global_r;
       answer_port_r   <= (state_r == ACC_READ) ? port_oh_r : '0;
-      answer_ft_r     <= (state_r == ACC_FT_READ) && (ft_ack != '0);
+      answer_ft_r     <= (state_r == ACC_FT_READ) && ft_ack;
       answer_mon_r    <= (state_r == ACC_MON) && i_mon_ack;
     end
   end
 
   // Select the answer in the second read stage
   always_comb begin
-    rdata = (global_rdata_r & {32{answer_global_r}}) | (ft_rdata_r & {32{answer_ft_r}})
+    rdata = (global_rdata & {32{answer_global_r}}) | (ft_rdata & {32{answer_ft_r}})
         | (mon_rdata_r & {32{answer_mon_r}});
     for (int p = 0; p < NUM_PORTS; p++) begin
       rdata = rdata | (port_rdata[p] & {32{answer_port_r[p]}});
@@ -660,40 +544,10 @@ module iw_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !o_pready)
   else $error("access completed in its setup cycle");
 
-  a_ft_req_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_ft_rd_req))
-  else $error("table read request to several copies");
-
-  a_ft_req_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ft_rd_req != '0 && ft_ack == '0 |=> $stable(
-      o_ft_rd_req
-  ) && $stable(
-      o_ft_rd_index
-  ))
-  else $error("table read request changed before its acknowledge");
-
-  a_ft_req_drops :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ft_ack != '0 |=> o_ft_rd_req == '0)
-  else $error("table read request held after its acknowledge");
-
-  a_ft_ack_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_ft_rd_ack & ~o_ft_rd_req) == '0)
-  else $error("table read acknowledge without a request");
-
   a_ft_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ft_wr_en || o_ft_rd_req != '0 |-> init_done_r)
+    o_ft_wr_en || o_ft_rd_req != '0 |-> init_done)
   else $error("table access before initialization");
-
-  a_ft_write_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ft_wr_en |=> !o_ft_wr_en)
-  else $error("table write longer than one cycle");
-
-  a_ft_write_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ft_wr_en && o_ft_wr_entry.valid |-> 32'(o_ft_wr_entry.port) <= NUM_PORTS)
-  else $error("valid table entry for port %0d", o_ft_wr_entry.port);
 
   a_mon_req_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mon_req |-> state_r == ACC_MON)

@@ -42,6 +42,7 @@ module iw_regs_mrx
   logic     [MRX_COUNT_W-1:0]                 count_nxt;
   logic     [  MRX_SLOTS-1:0][MGMT_LEN_W-1:0] length_r;
   logic     [  MRX_SLOTS-1:0][    PORT_W-1:0] source_r;
+  logic     [  MRX_SLOTS-1:0]                 stomped_r;
 
   // Packet being stored or dropped
   logic                                       filling_r;
@@ -50,6 +51,8 @@ module iw_regs_mrx
   logic                                       fill_beat_r;
   logic     [ MGMT_LEN_W-1:0]                 fill_bytes_r;
   logic     [     PORT_W-1:0]                 fill_source_r;
+  logic                                       fill_stomp_r;
+  logic                                       commit_stomp;
   logic     [ MRX_SLOT_W-1:0]                 tail;
   logic                                       full;
   logic                                       pop;
@@ -99,8 +102,8 @@ module iw_regs_mrx
     end
   end
 
-  // The mapped VL and stomp flag are not kept
-  assign unused_sb  = ^{beat_sb_r.vl, beat_sb_r.stomp};
+  // The mapped VL is not kept
+  assign unused_sb  = ^beat_sb_r.vl;
 
   // Decide at a start beat whether the packet fits
   // A pop in the same cycle frees the slot, and the tail slot stays head plus count.
@@ -121,11 +124,13 @@ module iw_regs_mrx
     commit_slot   = fill_slot_r;
     commit_bytes  = fill_bytes_r + beat_bytes;
     commit_source = fill_source_r;
+    commit_stomp  = fill_stomp_r || beat_sb_r.stomp;
     if (accept && beat_sb_r.last) begin
       commit        = 1'b1;
       commit_slot   = tail;
       commit_bytes  = beat_bytes;
       commit_source = beat_sb_r.src;
+      commit_stomp  = beat_sb_r.stomp;
     end else if (beat_valid_r && !beat_sb_r.start && filling_r && beat_sb_r.last) begin
       commit = 1'b1;
     end
@@ -140,6 +145,7 @@ module iw_regs_mrx
       fill_beat_r   <= 1'b0;
       fill_bytes_r  <= '0;
       fill_source_r <= '0;
+      fill_stomp_r  <= 1'b0;
     end else if (beat_valid_r) begin
       if (beat_sb_r.start) begin
         filling_r     <= accept && !beat_sb_r.last;
@@ -148,6 +154,7 @@ module iw_regs_mrx
         fill_beat_r   <= 1'b0;
         fill_bytes_r  <= beat_bytes;
         fill_source_r <= beat_sb_r.src;
+        fill_stomp_r  <= beat_sb_r.stomp;
       end else begin
         if (beat_sb_r.last) begin
           filling_r  <= 1'b0;
@@ -155,6 +162,7 @@ module iw_regs_mrx
         end
         fill_beat_r  <= 1'b1;
         fill_bytes_r <= fill_bytes_r + beat_bytes;
+        fill_stomp_r <= fill_stomp_r || beat_sb_r.stomp;
       end
     end
   end
@@ -164,18 +172,20 @@ module iw_regs_mrx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r   <= '0;
-      count_r  <= '0;
+      head_r <= '0;
+      count_r <= '0;
       length_r <= '0;
       source_r <= '0;
+      stomped_r <= '0;
     end else begin
       count_r <= count_nxt;
       if (pop) begin
         head_r <= head_r + MRX_SLOT_W'(1);
       end
       if (commit) begin
-        length_r[commit_slot] <= commit_bytes;
-        source_r[commit_slot] <= commit_source;
+        length_r[commit_slot]  <= commit_bytes;
+        source_r[commit_slot]  <= commit_source;
+        stomped_r[commit_slot] <= commit_stomp;
       end
     end
   end
@@ -232,6 +242,7 @@ module iw_regs_mrx
     if (count_r != '0) begin
       o_status[MRX_PORT_LSB+:PORT_W]     = source_r[head_r];
       o_status[MGMT_LEN_LSB+:MGMT_LEN_W] = length_r[head_r];
+      o_status[MRX_STOMPED]              = stomped_r[head_r];
     end
   end
 

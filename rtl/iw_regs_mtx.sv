@@ -14,8 +14,12 @@ module iw_regs_mtx
     input  logic [MGMT_WORD_W-1:0] i_word,
     input  logic [           31:0] i_wdata,
     output logic [           31:0] o_data_rd,
-    output logic [           31:0] o_ctrl,
-    output logic                   o_busy,
+
+    // Registered link state of each port, one cycle behind the port
+    input link_state_e [NUM_PORTS-1:0] i_link_state,
+
+    output logic [31:0] o_ctrl,
+    output logic        o_busy,
 
     // Packet offered to one port
     output logic [ NUM_PORTS-1:0]             o_mtx_valid,
@@ -39,6 +43,21 @@ module iw_regs_mtx
   logic [ NUM_PORTS-1:0]       valid_r;
   logic                        done;
   logic                        done_r;
+  logic                        cancel_req;
+  logic                        check_r;
+  logic                        seen_active_r;
+  logic                        cancelled_r;
+  logic                        port_active;
+  logic                        maybe_sent;
+
+  // One-hot mask of a port
+  function automatic logic [NUM_PORTS-1:0] port_mask(input logic [PORT_W-1:0] port);
+    logic [NUM_PORTS-1:0] mask;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      mask[p] = port == PORT_W'(p);
+    end
+    return mask;
+  endfunction
 
   // Write the packet words
   always_ff @(posedge i_clk) begin
@@ -49,11 +68,28 @@ module iw_regs_mtx
     end
   end
 
-  assign o_data_rd = data_r[i_word];
+  assign o_data_rd  = data_r[i_word];
   assign o_mtx_data = data_r;
 
   // Offer the packet to its port until the port has sent it
-  assign done = |(i_mtx_done & valid_r);
+  // A cancel withdraws the offer at once and is judged a cycle later, when the
+  // registered link state shows the cycle of the withdrawal. A port can start a
+  // packet only while ACTIVE, so one that was never ACTIVE during the offer has
+  // sent none of it and the packet is dropped. Otherwise the port may have begun
+  // it, and the offer is restored so the packet is sent whole. A done in the
+  // cycle of the check still counts.
+  always_comb begin
+    port_active = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_r == PORT_W'(p)) begin
+        port_active = i_link_state[p] == LINK_ACTIVE;
+      end
+    end
+  end
+
+  assign maybe_sent = seen_active_r || port_active;
+  assign cancel_req = i_ctrl_wr && i_wdata[MTX_CANCEL] && go_r && !check_r;
+  assign done = |(i_mtx_done & (valid_r | (check_r ? port_mask(port_r) : '0)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -64,16 +100,37 @@ module iw_regs_mtx
       done_r   <= 1'b0;
     end else begin
       done_r <= done;
-      if (i_ctrl_wr) begin
+      if (done) begin
+        go_r    <= 1'b0;
+        valid_r <= '0;
+      end else if (check_r) begin
+        go_r    <= maybe_sent;
+        valid_r <= maybe_sent ? port_mask(port_r) : '0;
+      end else if (cancel_req) begin
+        valid_r <= '0;
+      end else if (i_ctrl_wr && !i_wdata[MTX_CANCEL] && !go_r) begin
         port_r   <= i_wdata[PORT_W-1:0];
         length_r <= i_wdata[MGMT_LEN_LSB+:MGMT_LEN_W];
         go_r     <= i_wdata[MTX_GO];
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          valid_r[p] <= i_wdata[MTX_GO] && (i_wdata[PORT_W-1:0] == PORT_W'(p));
-        end
-      end else if (done) begin
-        go_r    <= 1'b0;
-        valid_r <= '0;
+        valid_r  <= i_wdata[MTX_GO] ? port_mask(i_wdata[PORT_W-1:0]) : '0;
+      end
+    end
+  end
+
+  // Follow the link state under the offer, and the outcome of a cancel
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_r       <= 1'b0;
+      seen_active_r <= 1'b0;
+      cancelled_r   <= 1'b0;
+    end else begin
+      check_r <= cancel_req && !done;
+      if (i_ctrl_wr && !i_wdata[MTX_CANCEL] && !go_r) begin
+        seen_active_r <= 1'b0;
+        cancelled_r   <= 1'b0;
+      end else begin
+        seen_active_r <= seen_active_r || (go_r && port_active);
+        cancelled_r   <= cancelled_r || (check_r && !done && !maybe_sent);
       end
     end
   end
@@ -88,6 +145,7 @@ module iw_regs_mtx
     o_ctrl[PORT_W-1:0]               = port_r;
     o_ctrl[MGMT_LEN_LSB+:MGMT_LEN_W] = length_r;
     o_ctrl[MTX_GO]                   = go_r;
+    o_ctrl[MTX_CANCELLED]            = cancelled_r;
   end
 
   // Assertions
@@ -97,11 +155,12 @@ module iw_regs_mtx
   else $error("management packet offered to several ports");
 
   a_valid_with_go :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (valid_r != '0) == go_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !check_r |-> (valid_r != '0) == go_r)
   else $error("offer and GO disagree");
 
   a_offer_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) go_r && !done |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) go_r && !done && !cancel_req && !check_r
+    |=> $stable(
       valid_r
   ) && $stable(
       data_r
@@ -111,12 +170,24 @@ module iw_regs_mtx
   else $error("management packet changed while offered");
 
   a_done_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_mtx_done & ~valid_r) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_mtx_done & ~(valid_r | (check_r ? port_mask(
+      port_r
+  ) : '0))) == '0)
   else $error("transmit done from a port without an offer");
 
   a_no_write_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) go_r |-> !i_data_wr && !i_ctrl_wr)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    go_r |-> !i_data_wr && !(i_ctrl_wr && !i_wdata[MTX_CANCEL]))
   else $error("management transmit register written while busy");
+
+  a_data_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) go_r |=> $stable(data_r))
+  else $error("management packet words changed while GO is set");
+
+  a_cancel_judged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel_req && !done |=> check_r)
+  else $error("cancel not judged in the next cycle");
 
   a_bytes_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -102,7 +102,10 @@ package iw_regs_pkg;
   // Management queue register fields
   localparam int MRX_PORT_LSB = 10;
   localparam int MGMT_LEN_LSB = 16;
+  localparam int MRX_STOMPED = 31;
   localparam int MTX_GO = 31;
+  localparam int MTX_CANCEL = 30;
+  localparam int MTX_CANCELLED = 29;
   localparam int MTX_MIN_BYTES = 64;
 
   // Reset values

@@ -32,6 +32,8 @@ rtl/iw_port.sv
 rtl/iw_ram_1r1w.sv
 rtl/iw_ram_1rw.sv
 rtl/iw_regs.sv
+rtl/iw_regs_ft.sv
+rtl/iw_regs_global.sv
 rtl/iw_regs_mrx.sv
 rtl/iw_regs_mtx.sv
 rtl/iw_regs_port.sv

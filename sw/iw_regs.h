@@ -80,8 +80,11 @@
 #define IW_MRX_COUNT(v)       ((v) & 0xFu)
 #define IW_MRX_PORT(v)        (((v) >> 10) & 0x3Fu)
 #define IW_MRX_LENGTH(v)      (((v) >> 16) & 0x1FFu)
+#define IW_MRX_STOMPED(v)     (((v) >> 31) & 0x1u)
 #define IW_MTX_CTRL_VAL(port, len) (((uint32_t)(port) & 0x3Fu) | (((uint32_t)(len) & 0x1FFu) << 16) | (1u << 31))
 #define IW_MTX_GO             (1u << 31)
+#define IW_MTX_CANCEL         (1u << 30)
+#define IW_MTX_CANCELLED      (1u << 29)
 
 /* Per-port registers */
 #define IW_PORT_BASE(p)       (0x10000u + 0x800u * (uint32_t)(p))

@@ -4,6 +4,8 @@ rtl/iw_ram_1r1w.sv
 rtl/iw_regs_port.sv
 rtl/iw_regs_mrx.sv
 rtl/iw_regs_mtx.sv
+rtl/iw_regs_global.sv
+rtl/iw_regs_ft.sv
 rtl/iw_regs.sv
 rtl/iw_err_mon_port.sv
 rtl/iw_err_mon.sv

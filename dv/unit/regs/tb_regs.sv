@@ -327,6 +327,8 @@ module tb_regs;
   int unsigned                                 log_valid_bit;
   int unsigned                                 log_double_bit;
   int unsigned                                 mtx_go_bit;
+  int unsigned                                 mtx_cancel_bit;
+  int unsigned                                 mtx_cancelled_bit;
   int unsigned                                 disc_flush;
   int unsigned                                 disc_stranded;
   int unsigned                                 disc_local_full;
@@ -412,6 +414,13 @@ module tb_regs;
   bit                                          mtx_evt_due;
   bit                                          mtx_hold;
   longint                                      mtx_clear_cycle;
+
+  // Transmit cancel model
+  bit                                          mtx_cancelled;
+  bit                                          mtx_cancel_open;
+  bit                                          mtx_taken;
+  bit                                          mtx_withdrawn;
+  longint                                      mtx_active_cycle;
 
   // Management receive model
   packet_t                                     packets              [         $];
@@ -570,6 +579,8 @@ module tb_regs;
     log_valid_bit        = bit_index(header_const("IW_LOG_VALID"));
     log_double_bit       = bit_index(header_const("IW_LOG_DOUBLE"));
     mtx_go_bit           = bit_index(header_const("IW_MTX_GO"));
+    mtx_cancel_bit       = bit_index(header_const("IW_MTX_CANCEL"));
+    mtx_cancelled_bit    = bit_index(header_const("IW_MTX_CANCELLED"));
     disc_flush           = header_const("IW_DISC_FLUSH");
     disc_stranded        = header_const("IW_DISC_STRANDED");
     disc_local_full      = header_const("IW_DISC_LOCAL_FULL");
@@ -993,15 +1004,26 @@ module tb_regs;
     for (int w = 0; w < MGMT_WORDS; w++) begin
       words[w/32][(w%32)*32+:32] = mtx_words[w];
     end
+    // Note the first cycle the target port is ACTIVE under the offer
+    if (mtx_go && mtx_active_cycle < 0 && link_state[mtx_port] == LINK_ACTIVE) begin
+      mtx_active_cycle = cyc;
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (mtx_done_cur[p]) begin
         mtx_busy[p]     = 1'b0;
         mtx_evt_due     = 1'b1;
         mtx_go          = 1'b0;
         mtx_clear_cycle = cyc;
+        mtx_cancel_open = 1'b0;
         mtx_sent++;
+      end else if (mtx_busy[p]) begin
+        // A port that has begun a packet finishes it, as the transmit link does
+        transmit_offer(p, words, done_next);
       end else if (mtx_valid_prev[p] && !mtx_valid[p]) begin
-        fail($sformatf("management packet to port %0d withdrawn before done", p));
+        if (!mtx_cancel_open) begin
+          fail($sformatf("management packet to port %0d withdrawn before done", p));
+        end
+        mtx_withdrawn = 1'b1;
       end else if (mtx_valid[p]) begin
         transmit_offer(p, words, done_next);
       end
@@ -1027,8 +1049,11 @@ module tb_regs;
            (mtx_data === words) ? "equal" : "differs"
            ));
     end
+    // The port takes the packet only while ACTIVE
     if (!mtx_busy[p]) begin
+      if (link_state[p] != LINK_ACTIVE) return;
       mtx_busy[p]  = 1'b1;
+      mtx_taken    = 1'b1;
       mtx_delay[p] = $urandom_range(12);
     end
     if (mtx_delay[p] == 0 && !mtx_hold) begin
@@ -1224,6 +1249,8 @@ module tb_regs;
         mtx_busy[p] = 1'b0;
       end
       mtx_go = 1'b0;
+      mtx_cancelled = 1'b0;
+      mtx_cancel_open = 1'b0;
       for (int h = 0; h < HISTORY; h++) mrx_count_at[h] = 0;
       mrx_valid <= 1'b0;
       ft_rd_ack <= '0;
@@ -1467,6 +1494,8 @@ module tb_regs;
                       packets[mrx_queue[0]].length);
           check_equal("MRX_STATUS port", tb_regs_field("MRX_PORT", data, 0),
                       packets[mrx_queue[0]].source);
+          check_equal("MRX_STATUS stomped", tb_regs_field("MRX_STOMPED", data, 0),
+                      32'(packets[mrx_queue[0]].stomp));
         end else begin
           check_equal("MRX_STATUS of an empty queue", data, 0);
         end
@@ -1477,10 +1506,13 @@ module tb_regs;
       K_MTX_CTRL: begin
         // GO may still read 1 if the port finished during the access
         expected = (mtx_port & 32'h3F) | ((mtx_length & 32'h1FF) << 16)
-            | (32'(mtx_go) << mtx_go_bit);
+            | (32'(mtx_go) << mtx_go_bit) | (32'(mtx_cancelled) << mtx_cancelled_bit);
         if (!mtx_go && data[mtx_go_bit] && mtx_clear_cycle >= last_access) begin
           expected |= 1 << mtx_go_bit;
         end
+
+        // The outcome of a cancel is judged by the test that made it
+        if (mtx_cancel_open) known = 1'b0;
       end
       K_MTX_DATA: expected = mtx_words[info.index];
       K_IRQ_STATUS, K_DRAIN, K_FATAL, K_ECC_LOG, K_CRC_LOG: known = 1'b0;
@@ -1527,8 +1559,8 @@ module tb_regs;
       K_MTX_CTRL: begin
         port = data & 32'h3F;
         length = (data >> 16) & 32'h1FF;
-        expect_err = mtx_go || (data[mtx_go_bit] && (port >= NUM_PORTS || length < 64
-            || length > 256 || length % 4 != 0));
+        expect_err = !data[mtx_cancel_bit] && (mtx_go || (data[mtx_go_bit] && (port >= NUM_PORTS
+            || length < 64 || length > 256 || length % 4 != 0)));
       end
       K_MTX_DATA:                                          expect_err = mtx_go;
       default:                                             expect_err = 1'b1;
@@ -1550,9 +1582,17 @@ module tb_regs;
         K_RW:       rw_value[aligned] = data & rw_mask[aligned];
         K_FT_DATA:  ft_model[ft_write.index] = ft_write.entry;
         K_MTX_CTRL: begin
-          mtx_port   = port;
-          mtx_length = length;
-          mtx_go     = data[mtx_go_bit];
+          if (data[mtx_cancel_bit]) begin
+            mtx_cancel_open = mtx_go;
+          end else begin
+            mtx_port         = port;
+            mtx_length       = length;
+            mtx_go           = data[mtx_go_bit];
+            mtx_cancelled    = 1'b0;
+            mtx_taken        = 1'b0;
+            mtx_withdrawn    = 1'b0;
+            mtx_active_cycle = -1;
+          end
         end
         K_MTX_DATA: mtx_words[info.index] = data;
         K_MRX_POP: begin
@@ -1837,6 +1877,9 @@ module tb_regs;
   endtask
 
   // Build a management packet and queue its beats on the column
+  // A stomp_next of 0 or 1 sets the stomp of the packets sent, -1 draws it.
+  int stomp_next = -1;
+
   task automatic send_packet(input int unsigned length, input int unsigned source);
     packet_t   packet;
     col_beat_t beat;
@@ -1845,7 +1888,7 @@ module tb_regs;
     end
     packet.length   = length;
     packet.source   = source;
-    packet.stomp    = ($urandom_range(9) == 0);
+    packet.stomp    = (stomp_next >= 0) ? bit'(stomp_next) : ($urandom_range(9) == 0);
     packet.accepted = 1'b0;
     packets.push_back(packet);
     beat.id   = packets.size() - 1;
@@ -1900,10 +1943,12 @@ module tb_regs;
     col_percent  = 100;
     for (int k = 0; k < MRX_SLOTS + 3; k++) begin
       sources.push_back($urandom_range(NUM_PORTS - 1));
+      stomp_next = (k == 0) ? 0 : (k <= 2) ? 1 : -1;
       send_packet(
           (k == 0) ? 64 : (k == 1) ? 256 : (k == 2) ? 128 : (k == 3) ? 132 : random_length(),
           sources[k]);
     end
+    stomp_next = -1;
     wait_column();
     check_equal("packets dropped on a full queue", drops_seen - drops_before, 3);
     expect_read("MRX_STATUS count when full", a_mrx_status, tb_regs_field("MRX_COUNT", 8, 0
@@ -1913,6 +1958,11 @@ module tb_regs;
     check_read(a_irq_status, data);
     check_equal("receive queue interrupt cause", (data >> irq_bit[5]) & 1, 1);
     for (int k = 0; k < MRX_SLOTS; k++) begin
+      if (k == 1) begin
+        check_read(a_mrx_status, data);
+        check_equal("stomped flag of a stomped two-beat packet", tb_regs_field(
+                    "MRX_STOMPED", data, 0), 1);
+      end
       receive_head(1'b1);
     end
     expect_read("MRX_STATUS when empty", a_mrx_status, 0);
@@ -1949,7 +1999,8 @@ module tb_regs;
         if ($urandom_range(1)) check_write(header_addr("MTX_DATA", 0, w), $urandom(), err);
       end
       port = $urandom_range(NUM_PORTS - 1);
-      length = (k == 0) ? 64 : (k == 1) ? 256 : random_length();
+      set_link_state(port, LINK_ACTIVE);
+      length   = (k == 0) ? 64 : (k == 1) ? 256 : random_length();
       mtx_hold = (k % 3 == 0);
       check_write(a_mtx_ctrl, tb_regs_field("MTX_CTRL_VAL", port, length), err);
       check_read(a_mtx_ctrl, data);
@@ -1982,6 +2033,142 @@ module tb_regs;
     expect_read("MTX_CTRL without GO", a_mtx_ctrl, (5 | (100 << 16)));
     idle(20);
     check_equal("management packets sent", mtx_sent - sent_before, 12);
+  endtask
+
+  // Drive one port's link state between accesses
+  task automatic set_link_state(input int unsigned port, input link_state_e state);
+    @(posedge clk);
+    link_state[port] <= state;
+  endtask
+
+  // Wait until GO reads 0
+  task automatic wait_go_clear(output int unsigned data);
+    int unsigned polls;
+    polls = 0;
+    do begin
+      read_value(a_mtx_ctrl, data);
+      polls++;
+      if (polls > 200) $fatal(1, "GO never cleared");
+    end while ((data >> mtx_go_bit) & 1);
+  endtask
+
+  int unsigned cancels_taken = 0;
+  int unsigned cancels_refused = 0;
+
+  // Judge a cancel against the model: a packet is withdrawn exactly when its
+  // port was never ACTIVE under the offer, up to the cancel. Two cycles either
+  // side of that edge are left to the design, because the model's samples and
+  // the registered link state differ in phase there.
+  task automatic judge_cancel(input string what, input longint cancel_cycle,
+                              input int unsigned sent_before);
+    int unsigned data;
+    bit          withdrawn;
+    wait_go_clear(data);
+    withdrawn = (data >> mtx_cancelled_bit) & 1;
+    checks++;
+    if (withdrawn) begin
+      if (!mtx_withdrawn) fail($sformatf("%s: cancelled with the offer never withdrawn", what));
+      if (mtx_taken) fail($sformatf("%s: packet withdrawn after its port had begun it", what));
+      if (mtx_sent != sent_before) fail($sformatf("%s: packet withdrawn and sent", what));
+      if (mtx_active_cycle >= 0 && mtx_active_cycle + 2 < cancel_cycle) begin
+        fail($sformatf(
+             "%s: withdrawn though the port was ACTIVE at cycle %0d, cancel at %0d",
+             what,
+             mtx_active_cycle,
+             cancel_cycle
+             ));
+      end
+      mtx_go        = 1'b0;
+      mtx_cancelled = 1'b1;
+      cancels_taken++;
+    end else begin
+      if (mtx_sent != sent_before + 1) fail($sformatf("%s: cancel refused and nothing sent", what));
+      if (mtx_active_cycle < 0 || mtx_active_cycle > cancel_cycle + 2) begin
+        fail($sformatf("%s: cancel refused with the port never ACTIVE before it", what));
+      end
+      cancels_refused++;
+    end
+    mtx_cancel_open = 1'b0;
+  endtask
+
+  // Cancel management packets for ports that are not ACTIVE, or become ACTIVE around the cancel
+  task automatic mtx_cancel_test();
+    int unsigned data;
+    int unsigned port;
+    int unsigned length;
+    int unsigned sent_before;
+    int unsigned events_before;
+    longint      cancel_cycle;
+    bit          err;
+
+    // A port that stays down: the packet waits, then the cancel withdraws it
+    port = $urandom_range(NUM_PORTS - 1);
+    set_link_state(port, LINK_DOWN);
+    sent_before   = mtx_sent;
+    events_before = mtx_done_events;
+    check_write(a_mtx_ctrl, tb_regs_field("MTX_CTRL_VAL", port, 200), err);
+    idle(40);
+    expect_read("GO while the port is down", a_mtx_ctrl, (port | (200 << 16) | (1 << mtx_go_bit)));
+    check_write(a_mtx_ctrl, 1 << mtx_cancel_bit, err);
+    cancel_cycle = last_done;
+    judge_cancel("cancel on a down port", cancel_cycle, sent_before);
+    check_equal("cancel on a down port withdrawn", mtx_cancelled, 1);
+    expect_read("MTX_CTRL after a cancel", a_mtx_ctrl,
+                (port | (200 << 16) | (1 << mtx_cancelled_bit)));
+    idle(20);
+    check_equal("done events after a withdrawn packet", mtx_done_events - events_before, 0);
+
+    // The transmit registers are free again
+    check_write(header_addr("MTX_DATA", 0, 3), $urandom(), err);
+    check_equal("MTX_DATA write after a cancel refused", err, 0);
+
+    // A port that has taken the packet: the cancel is refused and the packet sent
+    port = $urandom_range(NUM_PORTS - 1);
+    set_link_state(port, LINK_ACTIVE);
+    sent_before = mtx_sent;
+    mtx_hold = 1'b1;
+    check_write(a_mtx_ctrl, tb_regs_field("MTX_CTRL_VAL", port, 128), err);
+    idle(6);
+    check_write(a_mtx_ctrl, 1 << mtx_cancel_bit, err);
+    cancel_cycle = last_done;
+    idle(4);
+    mtx_hold = 1'b0;
+    judge_cancel("cancel on an active port", cancel_cycle, sent_before);
+    check_equal("cancel on an active port refused", mtx_cancelled, 0);
+
+    // A cancel with no packet waiting changes nothing
+    check_write(a_mtx_ctrl, (1 << mtx_cancel_bit) | tb_regs_field("MTX_CTRL_VAL", 3, 64), err);
+    check_equal("cancel with no packet waiting refused", err, 0);
+    idle(10);
+    check_equal("packets sent after an idle cancel", mtx_sent, sent_before + 1);
+
+    // The port comes up around the cancel
+    for (int k = 0; k < 40; k++) begin
+      int unsigned up_after;
+      port = $urandom_range(NUM_PORTS - 1);
+      set_link_state(port, LINK_INIT);
+      sent_before = mtx_sent;
+      length = random_length();
+      check_write(a_mtx_ctrl, tb_regs_field("MTX_CTRL_VAL", port, length), err);
+      up_after = $urandom_range(12);
+      fork
+        begin
+          idle(up_after);
+          link_state[port] <= LINK_ACTIVE;
+        end
+        begin
+          idle($urandom_range(8));
+          check_write(a_mtx_ctrl, 1 << mtx_cancel_bit, err);
+          cancel_cycle = last_done;
+        end
+      join
+      judge_cancel($sformatf("cancel %0d", k), cancel_cycle, sent_before);
+      set_link_state(port, LINK_DOWN);
+    end
+    $display("tb_regs: %0d cancels withdrew their packet, %0d were refused and sent",
+             cancels_taken, cancels_refused);
+    check_equal("some cancels withdrew their packet", cancels_taken > 2, 1);
+    check_equal("some cancels were refused", cancels_refused > 2, 1);
   endtask
 
   // Clear interrupt causes and check that they stay clear
@@ -2065,6 +2252,7 @@ module tb_regs;
           4: link_drive[port] = 1'b0;
           5: send_packet(random_length(), port);
           6: begin
+            set_link_state(port, LINK_ACTIVE);
             check_write(a_mtx_ctrl, tb_regs_field("MTX_CTRL_VAL", port, 64), err);
           end
           default: force_event(EV_DISC, port, $urandom_range(15, 1));
@@ -2324,6 +2512,7 @@ module tb_regs;
 
     $display("tb_regs: management transmit");
     mtx_test();
+    mtx_cancel_test();
 
     $display("tb_regs: interrupts");
     irq_test();

@@ -30,7 +30,7 @@ static const struct named_value constants[] = {
   NAMED(IW_IRQ_LINK_DOWN), NAMED(IW_IRQ_MRX), NAMED(IW_IRQ_MTX_DONE), NAMED(IW_IRQ_DISCARD),
   NAMED(IW_LINK_DOWN), NAMED(IW_LINK_ACTIVE), NAMED(IW_FT_VALID), NAMED(IW_FT_CORRECTED),
   NAMED(IW_FT_UNCORRECTABLE), NAMED(IW_FT_ENTRIES), NAMED(IW_LOG_VALID), NAMED(IW_LOG_DOUBLE),
-  NAMED(IW_MTX_GO), NAMED(IW_DISC_FLUSH), NAMED(IW_DISC_STRANDED), NAMED(IW_DISC_LOCAL_FULL),
+  NAMED(IW_MTX_GO), NAMED(IW_MTX_CANCEL), NAMED(IW_MTX_CANCELLED), NAMED(IW_DISC_FLUSH), NAMED(IW_DISC_STRANDED), NAMED(IW_DISC_LOCAL_FULL),
   NAMED(IW_ERR_CRC), NAMED(IW_ERR_STOMP_RCVD), NAMED(IW_ERR_CTL_BAD),
   NAMED(IW_ERR_ECC_SINGLE), NAMED(IW_ERR_ECC_DOUBLE),
 };
@@ -78,6 +78,7 @@ uint32_t tb_regs_field(const char *name, uint32_t a, uint32_t b) {
   if (strcmp(name, "MRX_COUNT") == 0) return IW_MRX_COUNT(a);
   if (strcmp(name, "MRX_PORT") == 0) return IW_MRX_PORT(a);
   if (strcmp(name, "MRX_LENGTH") == 0) return IW_MRX_LENGTH(a);
+  if (strcmp(name, "MRX_STOMPED") == 0) return IW_MRX_STOMPED(a);
   if (strcmp(name, "LOG_SOURCE") == 0) return IW_LOG_SOURCE(a);
   if (strcmp(name, "LOG_PORT") == 0) return IW_LOG_PORT(a);
   if (strcmp(name, "ARB_ENTRY") == 0) return IW_ARB_ENTRY(a, b);
