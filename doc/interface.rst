@@ -604,12 +604,13 @@ packet, offers no queued packet to the allocator and frees no cell. A packet
 it is sending through the crossbar ends with a stomped CRC, and every other
 packet the allocator has started on it, before or after the error, reports
 done without a beat, so no output waits for the port. The port sets its bit in
-``FATAL``, raises interrupt cause 2 once and holds its link down, so the other
-ports handle it as a link down. A packet that still reaches its buffer is
-dropped and counted as DISC_NO_CREDIT. To recover, set and then clear the
-port's bit in ``PORT_RESET``. The packets it still holds are then discarded
-and counted as DISC_RESET, ``FATAL`` clears, the free lists are rebuilt and
-the link init handshake runs. The other ports are not affected.
+``FATAL``, raises interrupt cause 2 and holds its link down, so the other ports
+handle it as a link down. The error is counted once, as ECC_DOUBLE. A packet
+that still reaches the buffer is dropped and counted as DISC_NO_CREDIT. To
+recover, set and then clear the port's bit in ``PORT_RESET``. The packets it
+still holds are then discarded and counted as DISC_RESET, ``FATAL`` clears,
+the free lists are rebuilt and the link init handshake runs. The other ports
+are not affected.
 
 Failover and lifetime
 ---------------------

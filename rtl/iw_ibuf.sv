@@ -608,7 +608,8 @@ module iw_ibuf
   end
 
   // Events
-  // Only the error that halts the buffer is reported as fatal.
+  // A double-bit error in a pointer or descriptor is reported as fatal alone, so
+  // the monitor counts it once.
   logic     [NUM_DISC-1:0] disc_r;
   ecc_evt_t                ecc_r;
 
@@ -624,8 +625,8 @@ module iw_ibuf
       ecc_r <= '0;
       ecc_r.buf_single <= run_rst_n
           && (rd_ecc_single || walk_ecc_single || q_ecc_single || cmd_ecc_single);
-      ecc_r.buf_double <= run_rst_n && (rd_ecc_double || meta_double);
-      ecc_r.fatal <= run_rst_n && meta_double && !halt_r;
+      ecc_r.buf_double <= run_rst_n && rd_ecc_double;
+      ecc_r.fatal <= run_rst_n && meta_double;
     end
   end
 
