@@ -21,8 +21,10 @@ rtl/iw_ibuf_credit.sv
 rtl/iw_ibuf_free.sv
 rtl/iw_ibuf_laneq.sv
 rtl/iw_ibuf_rd.sv
+rtl/iw_ibuf_release.sv
 rtl/iw_ibuf_strand.sv
 rtl/iw_ibuf_walk.sv
+rtl/iw_ibuf_wr.sv
 rtl/iw_lookup.sv
 rtl/iw_order_lane.sv
 rtl/iw_order_window.sv
@@ -30,6 +32,8 @@ rtl/iw_port.sv
 rtl/iw_ram_1r1w.sv
 rtl/iw_ram_1rw.sv
 rtl/iw_regs.sv
+rtl/iw_regs_ft.sv
+rtl/iw_regs_global.sv
 rtl/iw_regs_mrx.sv
 rtl/iw_regs_mtx.sv
 rtl/iw_regs_port.sv
