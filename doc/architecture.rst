@@ -79,8 +79,9 @@ Each cycle every window presents, per lane, the oldest eligible packet that is
 not already in flight in an earlier round and has an available candidate. A
 deterministic packet is eligible only when no older packet of its lane in the
 window has the same destination block. Requests go through two separable
-iterations of request, grant and accept, each in up to two pipeline stages, so
-a round takes ``ROUND_LAT`` (6) cycles. A new round starts every cycle.
+iterations of request, grant and accept, each in up to two pipeline stages,
+and the commit decision is registered before it reaches the windows, so a
+round takes ``ROUND_LAT`` (7) cycles. A new round starts every cycle.
 
 One commit stage serves the whole switch and re-checks each match against
 exact state: the slot still holds the same packet (its generation number is
@@ -92,13 +93,47 @@ generation number removes the stale matches that overlapping rounds produce.
 Short packets of one flow would leave only one per round if every packet went
 through a full round. After a commit, the window therefore presents an express
 request for the next packet of the same lane to the same output. The commit
-stage takes it when no round match uses that input or output in the cycle, so
-a flow of single-beat packets commits one packet a cycle.
+stage takes it when no round match uses that input or output in the cycle.
+Because the commit is registered and the window answers it in the next cycle,
+one flow commits a packet every other cycle, which is line rate for packets of
+two beats and more. A flow of single-beat packets reaches half the beat rate.
 
 Starts are elastic. A packet starts when it heads the commit queue of its input
 and of its output and both have issued the last beat of their previous packet.
 A stall, a wait for an unwritten cell or a wait for a tail verdict delays the
 packets behind it instead of colliding with them.
+
+Output VL arbitration
+---------------------
+
+Each output's ``iw_vl_arb`` keeps, per table and VL, the weight left in the
+current pass in 64-byte credits. It ranks the classes for the grant stages:
+the management lane first, then the VLs whose weight outlasts the packets
+already in flight, then the VLs that would start a new pass, each group in a
+rotating order. The ranking works from registered state and only steers the
+grants. The commit stage decides exactly, with the arbiter state that includes
+the commit of the previous cycle at that output:
+
+- A packet commits on a VL with weight left in the pass of its table, and is
+  charged to that pass.
+- A packet whose VL has no weight left commits only if its grant was ranked
+  for the next pass, and it starts that pass. A new pass adds each VL's weight
+  to what it has left, up to twice its weight, so a VL carries at most one
+  pass over. The tag that a grant carries names the pass it was ranked for,
+  so two matches ranked for the same new pass in overlapping rounds cannot
+  both start one.
+- A low-table packet commits only while no high-table VL has been requested in
+  the last four cycles, or once the high table has sent ``HIGH_LIMIT`` times
+  4 KB since the last low-table packet. Exactly one low-table packet then goes
+  per turn.
+- An express commit that would start a new pass waits while another VL of its
+  table with weight left has been requested in the last four cycles, so an
+  express flow cannot renew its own pass ahead of the other VLs.
+
+A pass can start while another VL still has weight left, when no grant for
+that VL reaches the commit stage in time. Holding the output idle for it
+would cost throughput under uniform traffic, so the design lets the pass
+start, and the weight the other VL had left carries over into the new pass.
 
 Latency budget
 --------------
@@ -109,12 +144,12 @@ Step                                       Cycles
 RX register and header extract             2
 Lookup                                     6
 Descriptor to window and request           3
-Allocation and commit                      6
+Allocation and commit                      7
 Buffer read and ECC                        4
 Crossbar                                   3
 Staging                                    1
 TX rewrite, CRC and output register        4
-Total                                      29
+Total                                      30
 ========================================== ======
 
 The requirement is 40 cycles from first beat in to first beat out for an

@@ -29,9 +29,10 @@ module iw_alloc_req
     input logic [NUM_OUTS-1:0][ PORT_W-1:0] i_res_in,
     input logic [NUM_OUTS-1:0][ LANE_W-1:0] i_res_lane,
 
-    // Rotating pointers of this input
-    input logic [      2:0] i_lane_ptr,
-    input logic [OUT_W-1:0] i_out_ptr,
+    // Rotating lane pointer of this input, and each candidate's distance from its output
+    // pointer
+    input logic [          2:0]                          i_lane_ptr,
+    input logic [NUM_LANES-1:0][NUM_CAND-1:0][OUT_W-1:0] i_cand_dist,
 
     // One request per output, after the lane choice
     output logic [NUM_OUTS-1:0]              o_req,
@@ -144,7 +145,12 @@ module iw_alloc_req
   always_comb begin
     for (int o = 0; o < NUM_OUTS; o++) begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        preferred[o][l] = ok[o][l] && i_prefer[o][want_cls[o][l]];
+        preferred[o][l] = 1'b0;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (want_cls[o][l] == CLASS_W'(c)) begin
+            preferred[o][l] = ok[o][l] && i_prefer[o][c];
+          end
+        end
       end
     end
   end
@@ -174,19 +180,11 @@ module iw_alloc_req
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
       for (int k = 0; k < NC; k++) begin
-        logic [OUT_W:0] port;
         cand_lvl[l][k] = '0;
         for (int o = 0; o < NUM_OUTS; o++) begin
-          if (hit[l][k][o]) begin
-            cand_lvl[l][k] = want_lvl[o][l];
-          end
+          cand_lvl[l][k] = cand_lvl[l][k] | ({LVL_W{hit[l][k][o]}} & want_lvl[o][l]);
         end
-        port = (OUT_W + 1)'(i_req[l].cand[k].port);
-        if (port >= (OUT_W + 1)'(i_out_ptr)) begin
-          cand_dist[l][k] = OUT_W'(port - (OUT_W + 1)'(i_out_ptr));
-        end else begin
-          cand_dist[l][k] = OUT_W'(port + (OUT_W + 1)'(NUM_OUTS) - (OUT_W + 1)'(i_out_ptr));
-        end
+        cand_dist[l][k] = i_cand_dist[l][k];
       end
       for (int k = 0; k < NC; k++) begin
         cand_rank[l][k] = '0;
@@ -225,12 +223,10 @@ module iw_alloc_req
       o_rank[o] = '0;
       o_cand[o] = '0;
       for (int l = 0; l < NUM_LANES; l++) begin
-        if (pick[o][l]) begin
-          o_lane[o] = LANE_W'(l);
-          o_cls[o]  = want_cls[o][l];
-          o_rank[o] = want_rank[o][l];
-          o_cand[o] = want_cand[o][l];
-        end
+        o_lane[o] = o_lane[o] | ({LANE_W{pick[o][l]}} & LANE_W'(l));
+        o_cls[o]  = o_cls[o] | ({CLASS_W{pick[o][l]}} & want_cls[o][l]);
+        o_rank[o] = o_rank[o] | ({RANK_W{pick[o][l]}} & want_rank[o][l]);
+        o_cand[o] = o_cand[o] | ({CAND_W{pick[o][l]}} & want_cand[o][l]);
       end
     end
   end

@@ -61,8 +61,6 @@ module iw_alloc_round
     output pkt_t [NUM_PORTS-1:0][NUM_LANES-1:0]              o_ref_pkt
 );
 
-  localparam int LANE_IDX_W = $clog2(NUM_LANES);
-
   typedef logic [NUM_PORTS-1:0][NUM_OUTS-1:0] matrix_t;
   typedef logic [NUM_PORTS-1:0][NUM_OUTS-1:0][LANE_W-1:0] lane_matrix_t;
   typedef logic [NUM_PORTS-1:0][NUM_OUTS-1:0][CLASS_W-1:0] cls_matrix_t;
@@ -71,106 +69,107 @@ module iw_alloc_round
   typedef pkt_t [NUM_PORTS-1:0][NUM_LANES-1:0] pkt_matrix_t;
 
   // Registered window requests and forced matches
-  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0]              req_valid_r;
-  logic         [NUM_PORTS-1:0]                               force_offered;
-  logic         [NUM_PORTS-1:0]                               force_r;
-  logic         [NUM_PORTS-1:0][     PORT_W-1:0]              force_out_r;
-  logic         [NUM_PORTS-1:0][     LANE_W-1:0]              force_lane_r;
-  logic         [NUM_PORTS-1:0][     CAND_W-1:0]              force_cand_r;
-  logic         [NUM_PORTS-1:0][    CLASS_W-1:0]              force_cls_r;
-  req_t         [NUM_PORTS-1:0][  NUM_LANES-1:0]              req_r;
-  req_t         [NUM_PORTS-1:0][  NUM_LANES-1:0]              req_view;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0]                          req_valid_r;
+  logic         [NUM_PORTS-1:0]                                           force_offered;
+  logic         [NUM_PORTS-1:0]                                           force_r;
+  logic         [NUM_PORTS-1:0][     PORT_W-1:0]                          force_out_r;
+  logic         [NUM_PORTS-1:0][     LANE_W-1:0]                          force_lane_r;
+  logic         [NUM_PORTS-1:0][     CAND_W-1:0]                          force_cand_r;
+  logic         [NUM_PORTS-1:0][    CLASS_W-1:0]                          force_cls_r;
+  req_t         [NUM_PORTS-1:0][  NUM_LANES-1:0]                          req_r;
+  req_t         [NUM_PORTS-1:0][  NUM_LANES-1:0]                          req_view;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0][NUM_CAND-1:0][OUT_W-1:0] dist_r;
 
   // Request stage
-  matrix_t                                                    s0_req;
-  lane_matrix_t                                               s0_lane;
-  cls_matrix_t                                                s0_cls;
-  rank_matrix_t                                               s0_rank;
-  cand_matrix_t                                               s0_cand;
-  pkt_matrix_t                                                s0_pkt;
-  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0]              s0_ref;
-  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0][ PORT_W-1:0] s0_ref_out;
-  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0][ CAND_W-1:0] s0_ref_cand;
-  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0][CLASS_W-1:0] s0_ref_cls;
-  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]              force_hot;
-  logic         [ NUM_OUTS-1:0]                               force_col;
+  matrix_t                                                                s0_req;
+  lane_matrix_t                                                           s0_lane;
+  cls_matrix_t                                                            s0_cls;
+  rank_matrix_t                                                           s0_rank;
+  cand_matrix_t                                                           s0_cand;
+  pkt_matrix_t                                                            s0_pkt;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0]                          s0_ref;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0][  PORT_W-1:0]            s0_ref_out;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0][  CAND_W-1:0]            s0_ref_cand;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0][ CLASS_W-1:0]            s0_ref_cls;
+  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]                          force_hot;
+  logic         [ NUM_OUTS-1:0]                                           force_col;
 
   // Stage 1: first grant
-  matrix_t                                                    r1_req;
-  lane_matrix_t                                               r1_lane;
-  cls_matrix_t                                                r1_cls;
-  rank_matrix_t                                               r1_rank;
-  cand_matrix_t                                               r1_cand;
-  pkt_matrix_t                                                r1_pkt;
-  logic         [NUM_PORTS-1:0]                               r1_force;
-  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]              r1_force_hot;
-  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0]              r1_ref;
-  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0][ PORT_W-1:0] r1_ref_out;
-  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0][ CAND_W-1:0] r1_ref_cand;
-  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0][CLASS_W-1:0] r1_ref_cls;
-  logic         [ NUM_OUTS-1:0][  NUM_PORTS-1:0]              grant1;
-  logic         [ NUM_OUTS-1:0][NUM_CLASSES-1:0]              win1;
-  arb_tag_t     [ NUM_OUTS-1:0]                               tag1;
+  matrix_t                                                                r1_req;
+  lane_matrix_t                                                           r1_lane;
+  cls_matrix_t                                                            r1_cls;
+  rank_matrix_t                                                           r1_rank;
+  cand_matrix_t                                                           r1_cand;
+  pkt_matrix_t                                                            r1_pkt;
+  logic         [NUM_PORTS-1:0]                                           r1_force;
+  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]                          r1_force_hot;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0]                          r1_ref;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0][  PORT_W-1:0]            r1_ref_out;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0][  CAND_W-1:0]            r1_ref_cand;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0][ CLASS_W-1:0]            r1_ref_cls;
+  logic         [ NUM_OUTS-1:0][  NUM_PORTS-1:0]                          grant1;
+  logic         [ NUM_OUTS-1:0][NUM_CLASSES-1:0]                          win1;
+  arb_tag_t     [ NUM_OUTS-1:0]                                           tag1;
 
   // Stage 2: first accept
-  matrix_t                                                    r2_req;
-  lane_matrix_t                                               r2_lane;
-  cls_matrix_t                                                r2_cls;
-  rank_matrix_t                                               r2_rank;
-  cand_matrix_t                                               r2_cand;
-  pkt_matrix_t                                                r2_pkt;
-  logic         [NUM_PORTS-1:0]                               r2_force;
-  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]              r2_force_hot;
-  logic         [ NUM_OUTS-1:0][  NUM_PORTS-1:0]              r2_grant;
-  arb_tag_t     [ NUM_OUTS-1:0]                               r2_tag;
-  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]              acc1;
-  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0]              acc1_lane;
-  match_t       [NUM_PORTS-1:0]                               m1;
+  matrix_t                                                                r2_req;
+  lane_matrix_t                                                           r2_lane;
+  cls_matrix_t                                                            r2_cls;
+  rank_matrix_t                                                           r2_rank;
+  cand_matrix_t                                                           r2_cand;
+  pkt_matrix_t                                                            r2_pkt;
+  logic         [NUM_PORTS-1:0]                                           r2_force;
+  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]                          r2_force_hot;
+  logic         [ NUM_OUTS-1:0][  NUM_PORTS-1:0]                          r2_grant;
+  arb_tag_t     [ NUM_OUTS-1:0]                                           r2_tag;
+  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]                          acc1;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0]                          acc1_lane;
+  match_t       [NUM_PORTS-1:0]                                           m1;
 
   // Stage 3: second grant
-  matrix_t                                                    r3_req;
-  lane_matrix_t                                               r3_lane;
-  cls_matrix_t                                                r3_cls;
-  rank_matrix_t                                               r3_rank;
-  cand_matrix_t                                               r3_cand;
-  pkt_matrix_t                                                r3_pkt;
-  match_t       [NUM_PORTS-1:0]                               r3_m1;
-  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]              r3_m1_hot;
-  logic         [ NUM_OUTS-1:0]                               r3_out_taken;
-  logic         [ NUM_OUTS-1:0][  NUM_PORTS-1:0]              req2;
-  logic         [ NUM_OUTS-1:0][  NUM_PORTS-1:0]              grant2;
-  logic         [ NUM_OUTS-1:0][NUM_CLASSES-1:0]              win2;
-  logic         [ NUM_OUTS-1:0][NUM_CLASSES-1:0]              has2;
-  arb_tag_t     [ NUM_OUTS-1:0]                               tag2;
+  matrix_t                                                                r3_req;
+  lane_matrix_t                                                           r3_lane;
+  cls_matrix_t                                                            r3_cls;
+  rank_matrix_t                                                           r3_rank;
+  cand_matrix_t                                                           r3_cand;
+  pkt_matrix_t                                                            r3_pkt;
+  match_t       [NUM_PORTS-1:0]                                           r3_m1;
+  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]                          r3_m1_hot;
+  logic         [ NUM_OUTS-1:0]                                           r3_out_taken;
+  logic         [ NUM_OUTS-1:0][  NUM_PORTS-1:0]                          req2;
+  logic         [ NUM_OUTS-1:0][  NUM_PORTS-1:0]                          grant2;
+  logic         [ NUM_OUTS-1:0][NUM_CLASSES-1:0]                          win2;
+  logic         [ NUM_OUTS-1:0][NUM_CLASSES-1:0]                          has2;
+  arb_tag_t     [ NUM_OUTS-1:0]                                           tag2;
 
   // Stage 4: second accept
-  lane_matrix_t                                               r4_lane;
-  cls_matrix_t                                                r4_cls;
-  rank_matrix_t                                               r4_rank;
-  cand_matrix_t                                               r4_cand;
-  pkt_matrix_t                                                r4_pkt;
-  match_t       [NUM_PORTS-1:0]                               r4_m1;
-  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]              r4_m1_hot;
-  logic         [ NUM_OUTS-1:0]                               r4_out_taken;
-  logic         [ NUM_OUTS-1:0][  NUM_PORTS-1:0]              r4_grant;
-  arb_tag_t     [ NUM_OUTS-1:0]                               r4_tag;
-  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]              acc2;
-  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0]              acc2_lane;
-  match_t       [NUM_PORTS-1:0]                               m2;
+  lane_matrix_t                                                           r4_lane;
+  cls_matrix_t                                                            r4_cls;
+  rank_matrix_t                                                           r4_rank;
+  cand_matrix_t                                                           r4_cand;
+  pkt_matrix_t                                                            r4_pkt;
+  match_t       [NUM_PORTS-1:0]                                           r4_m1;
+  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]                          r4_m1_hot;
+  logic         [ NUM_OUTS-1:0]                                           r4_out_taken;
+  logic         [ NUM_OUTS-1:0][  NUM_PORTS-1:0]                          r4_grant;
+  arb_tag_t     [ NUM_OUTS-1:0]                                           r4_tag;
+  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]                          acc2;
+  logic         [NUM_PORTS-1:0][  NUM_LANES-1:0]                          acc2_lane;
+  match_t       [NUM_PORTS-1:0]                                           m2;
 
   // Stage 5: commit
-  match_t       [NUM_PORTS-1:0]                               r5_match;
-  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]              r5_hot;
+  match_t       [NUM_PORTS-1:0]                                           r5_match;
+  logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]                          r5_hot;
 
   // Rotating pointers
-  logic         [ NUM_OUTS-1:0][       IN_W-1:0]              grant_ptr_r;
-  logic         [NUM_PORTS-1:0][            2:0]              lane_ptr_r;
-  logic         [NUM_PORTS-1:0][      OUT_W-1:0]              out_ptr_r;
+  logic         [ NUM_OUTS-1:0][       IN_W-1:0]                          grant_ptr_r;
+  logic         [NUM_PORTS-1:0][            2:0]                          lane_ptr_r;
+  logic         [NUM_PORTS-1:0][      OUT_W-1:0]                          out_ptr_r;
 
-  logic         [ NUM_OUTS-1:0]                               req_any;
-  logic         [ NUM_OUTS-1:0]                               force_clash;
+  logic         [ NUM_OUTS-1:0]                                           req_any;
+  logic         [ NUM_OUTS-1:0]                                           force_clash;
 
-  logic                                                       unused_bits;
+  logic                                                                   unused_bits;
 
   assign unused_bits = ^{has2};
 
@@ -186,6 +185,19 @@ module iw_alloc_round
     return idx;
   endfunction
 
+  // Credits of the packet on one lane
+  function automatic logic [PKT_CREDITS_W-1:0] lane_credits(input pkt_t [NUM_LANES-1:0] pkts,
+                                                            input logic [LANE_W-1:0] lane);
+    logic [PKT_CREDITS_W-1:0] credits;
+    credits = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (lane == LANE_W'(l)) begin
+        credits = pkts[l].credits;
+      end
+    end
+    return credits;
+  endfunction
+
   // Register the window requests
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -199,8 +211,23 @@ module iw_alloc_round
     end
   end
 
+  // Register each candidate's distance from the output pointer with the request
+  // The pointer is the one of the cycle before, which only delays the tie-break.
   always_ff @(posedge i_clk) begin
     req_r <= i_req;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        for (int k = 0; k < NUM_CAND; k++) begin
+          logic [OUT_W:0] port;
+          port = (OUT_W + 1)'(i_req[i][l].cand[k].port);
+          if (port >= (OUT_W + 1)'(out_ptr_r[i])) begin
+            dist_r[i][l][k] <= OUT_W'(port - (OUT_W + 1)'(out_ptr_r[i]));
+          end else begin
+            dist_r[i][l][k] <= OUT_W'(port + (OUT_W + 1)'(NUM_OUTS) - (OUT_W + 1)'(out_ptr_r[i]));
+          end
+        end
+      end
+    end
   end
 
   // Force an armed reservation when the window offers its packet with the reserved output
@@ -265,7 +292,7 @@ module iw_alloc_round
         .i_res_in   (i_res_in),
         .i_res_lane (i_res_lane),
         .i_lane_ptr (lane_ptr_r[i]),
-        .i_out_ptr  (out_ptr_r[i]),
+        .i_cand_dist(dist_r[i]),
         .o_req      (s0_req[i]),
         .o_lane     (s0_lane[i]),
         .o_cls      (s0_cls[i]),
@@ -370,12 +397,8 @@ module iw_alloc_round
       tag1[o] = '{tbl: TBL_NONE, pass: '0};
       tag2[o] = '{tbl: TBL_NONE, pass: '0};
       for (int c = 0; c < NUM_DATA_VLS; c++) begin
-        if (win1[o][c]) begin
-          tag1[o] = i_tag[o][c];
-        end
-        if (win2[o][c]) begin
-          tag2[o] = i_tag[o][c];
-        end
+        tag1[o] = tag1[o] | ({$bits(arb_tag_t) {win1[o][c]}} & i_tag[o][c]);
+        tag2[o] = tag2[o] | ({$bits(arb_tag_t) {win2[o][c]}} & i_tag[o][c]);
       end
     end
   end
@@ -434,8 +457,9 @@ module iw_alloc_round
         acc1[i]      = r2_force_hot[i];
         acc1_lane[i] = '0;
         for (int o = 0; o < NUM_OUTS; o++) begin
-          if (r2_force_hot[i][o]) begin
-            acc1_lane[i] = NUM_LANES'(1) << r2_lane[i][o];
+          for (int l = 0; l < NUM_LANES; l++) begin
+            acc1_lane[i][l] = acc1_lane[i][l] |
+                (r2_force_hot[i][o] && (r2_lane[i][o] == LANE_W'(l)));
           end
         end
       end
@@ -450,22 +474,18 @@ module iw_alloc_round
       m1[i].forced = r2_force[i];
       m1[i].out    = index_of(acc1[i]);
       for (int o = 0; o < NUM_OUTS; o++) begin
-        if (acc1[i][o]) begin
-          m1[i].lane = r2_lane[i][o];
-          m1[i].cand = r2_cand[i][o];
-          m1[i].cls  = r2_cls[i][o];
-          m1[i].tag  = r2_force[i] ? '{tbl: TBL_NONE, pass: '0} : r2_tag[o];
-        end
+        m1[i].lane = m1[i].lane | ({LANE_W{acc1[i][o]}} & r2_lane[i][o]);
+        m1[i].cand = m1[i].cand | ({CAND_W{acc1[i][o]}} & r2_cand[i][o]);
+        m1[i].cls  = m1[i].cls | ({CLASS_W{acc1[i][o]}} & r2_cls[i][o]);
+        m1[i].tag  = m1[i].tag | ({$bits(arb_tag_t) {acc1[i][o] && !r2_force[i]}} & r2_tag[o]);
       end
       for (int l = 0; l < NUM_LANES; l++) begin
-        if (acc1_lane[i][l]) begin
-          m1[i].pkt = r2_pkt[i][l];
-        end
+        m1[i].pkt = m1[i].pkt | ({$bits(pkt_t) {acc1_lane[i][l]}} & r2_pkt[i][l]);
       end
     end
   end
 
-  // Move the pointers on first-iteration accepts
+  // Move the pointers on first-iteration accepts, a cycle later from the stage 3 registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       grant_ptr_r <= '0;
@@ -473,16 +493,17 @@ module iw_alloc_round
       out_ptr_r   <= '0;
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        if (m1[i].valid && !r2_force[i]) begin
-          if (!acc1_lane[i][MGMT_LANE]) begin
-            lane_ptr_r[i] <= 3'(m1[i].lane + LANE_W'(1));
+        if (r3_m1[i].valid && !r3_m1[i].forced) begin
+          if (r3_m1[i].lane != LANE_W'(MGMT_LANE)) begin
+            lane_ptr_r[i] <= 3'(r3_m1[i].lane + LANE_W'(1));
           end
-          out_ptr_r[i] <= (m1[i].out == PORT_W'(NUM_PORTS)) ? '0 : OUT_W'(m1[i].out + PORT_W'(1));
+          out_ptr_r[i] <= (r3_m1[i].out == PORT_W'(NUM_PORTS)) ? '0 :
+              OUT_W'(r3_m1[i].out + PORT_W'(1));
         end
       end
       for (int o = 0; o < NUM_OUTS; o++) begin
         for (int i = 0; i < NUM_PORTS; i++) begin
-          if (r2_grant[o][i] && acc1[i][o]) begin
+          if (r3_m1_hot[i][o] && !r3_m1[i].forced) begin
             grant_ptr_r[o] <= (i == NUM_PORTS - 1) ? '0 : IN_W'(i + 1);
           end
         end
@@ -601,17 +622,13 @@ module iw_alloc_round
       m2[i].forced = 1'b0;
       m2[i].out    = index_of(acc2[i]);
       for (int o = 0; o < NUM_OUTS; o++) begin
-        if (acc2[i][o]) begin
-          m2[i].lane = r4_lane[i][o];
-          m2[i].cand = r4_cand[i][o];
-          m2[i].cls  = r4_cls[i][o];
-          m2[i].tag  = r4_tag[o];
-        end
+        m2[i].lane = m2[i].lane | ({LANE_W{acc2[i][o]}} & r4_lane[i][o]);
+        m2[i].cand = m2[i].cand | ({CAND_W{acc2[i][o]}} & r4_cand[i][o]);
+        m2[i].cls  = m2[i].cls | ({CLASS_W{acc2[i][o]}} & r4_cls[i][o]);
+        m2[i].tag  = m2[i].tag | ({$bits(arb_tag_t) {acc2[i][o]}} & r4_tag[o]);
       end
       for (int l = 0; l < NUM_LANES; l++) begin
-        if (acc2_lane[i][l]) begin
-          m2[i].pkt = r4_pkt[i][l];
-        end
+        m2[i].pkt = m2[i].pkt | ({$bits(pkt_t) {acc2_lane[i][l]}} & r4_pkt[i][l]);
       end
     end
   end
@@ -654,29 +671,39 @@ module iw_alloc_round
   end
 
   // Add up, per output and VL, the credits of grants and matches ahead of the next grant
+  // Each stage holds at most one grant or match per output, so each term is a one-hot select.
   always_comb begin
     for (int o = 0; o < NUM_OUTS; o++) begin
       for (int v = 0; v < NUM_DATA_VLS; v++) begin
-        o_infl_vl[o][v] = '0;
+        logic [PKT_CREDITS_W-1:0] at2;
+        logic [PKT_CREDITS_W-1:0] at3;
+        logic [PKT_CREDITS_W-1:0] at4;
+        logic [PKT_CREDITS_W-1:0] at4_grant;
+        logic [PKT_CREDITS_W-1:0] at5;
+        at2       = '0;
+        at3       = '0;
+        at4       = '0;
+        at4_grant = '0;
+        at5       = '0;
         for (int i = 0; i < NUM_PORTS; i++) begin
           if (r2_grant[o][i] && (r2_cls[i][o] == CLASS_W'(v))) begin
-            o_infl_vl[o][v] = o_infl_vl[o][v] +
-                INFL_W'(r2_pkt[i][LANE_IDX_W'(r2_lane[i][o])].credits);
+            at2 = at2 | lane_credits(r2_pkt[i], r2_lane[i][o]);
           end
           if (r3_m1_hot[i][o] && (r3_m1[i].cls == CLASS_W'(v))) begin
-            o_infl_vl[o][v] = o_infl_vl[o][v] + INFL_W'(r3_m1[i].pkt.credits);
+            at3 = at3 | r3_m1[i].pkt.credits;
           end
           if (r4_m1_hot[i][o] && (r4_m1[i].cls == CLASS_W'(v))) begin
-            o_infl_vl[o][v] = o_infl_vl[o][v] + INFL_W'(r4_m1[i].pkt.credits);
+            at4 = at4 | r4_m1[i].pkt.credits;
           end
           if (r4_grant[o][i] && (r4_cls[i][o] == CLASS_W'(v))) begin
-            o_infl_vl[o][v] = o_infl_vl[o][v] +
-                INFL_W'(r4_pkt[i][LANE_IDX_W'(r4_lane[i][o])].credits);
+            at4_grant = at4_grant | lane_credits(r4_pkt[i], r4_lane[i][o]);
           end
           if (r5_hot[i][o] && (r5_match[i].cls == CLASS_W'(v))) begin
-            o_infl_vl[o][v] = o_infl_vl[o][v] + INFL_W'(r5_match[i].pkt.credits);
+            at5 = at5 | r5_match[i].pkt.credits;
           end
         end
+        o_infl_vl[o][v] = INFL_W'(at2) + INFL_W'(at3) + INFL_W'(at4) + INFL_W'(at4_grant) +
+            INFL_W'(at5);
       end
     end
   end

@@ -82,10 +82,13 @@ module iw_alloc_starve
   logic [NUM_PORTS-1:0]                 force_nxt;
   logic [NUM_PORTS-1:0][ NUM_LANES-1:0] new_pick;
   logic [NUM_PORTS-1:0]                 claimed;
+  logic [NUM_PORTS-1:0]                 short_nxt;
+  logic [NUM_PORTS-1:0]                 short_r;
 
   // Claims, one reservation per output
   logic [ NUM_OUTS-1:0][      IN_W-1:0] claim_ptr_r;
   logic [ NUM_OUTS-1:0]                 held;
+  logic [ NUM_OUTS-1:0][ NUM_PORTS-1:0] holder;
   logic [ NUM_OUTS-1:0][ NUM_PORTS-1:0] claim_req;
   logic [ NUM_OUTS-1:0][ NUM_PORTS-1:0] claim_grant;
 
@@ -98,13 +101,12 @@ module iw_alloc_starve
     credit_ok = 1'b1;
     room_ok   = 1'b1;
     for (int o = 0; o < NUM_PORTS; o++) begin
-      if (out == PORT_W'(o)) begin
-        if (cls != MGMT_CLASS) begin
-          credit_ok = i_cred_lvl[o][cls[2:0]] >= LVL_W'(credits);
-        end
-        if (RETRY_EN) begin
-          room_ok = i_room_lvl[o] >= ROOM_LVL_W'(beats);
-        end
+      if ((out == PORT_W'(o)) && (cls != MGMT_CLASS) &&
+          (i_cred_lvl[o][cls[2:0]] < LVL_W'(credits))) begin
+        credit_ok = 1'b0;
+      end
+      if ((out == PORT_W'(o)) && RETRY_EN && (i_room_lvl[o] < ROOM_LVL_W'(beats))) begin
+        room_ok = 1'b0;
       end
     end
     return credit_ok && room_ok;
@@ -113,26 +115,43 @@ module iw_alloc_starve
   // Decide what ends each tracker
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      logic [LANE_IDX_W-1:0] lane;
       logic dead;
       logic done_hit;
       logic gone;
-      lane = LANE_IDX_W'(trk_lane_r[i]);
-      dead = !i_slot_live[i][lane][trk_pkt_r[i].slot] ||
-          (i_slot_gen[i][lane][trk_pkt_r[i].slot] != trk_pkt_r[i].gen);
+      dead = 1'b1;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (trk_lane_r[i] == LANE_W'(l)) begin
+          dead = !i_slot_live[i][l][trk_pkt_r[i].slot] ||
+              (i_slot_gen[i][l][trk_pkt_r[i].slot] != trk_pkt_r[i].gen);
+        end
+      end
       done_hit = i_done[i] && (i_evt_lane[i] == trk_lane_r[i]) &&
           (i_evt_slot[i] == trk_pkt_r[i].slot) && (i_evt_gen[i] == trk_pkt_r[i].gen);
       gone = 1'b0;
       for (int o = 0; o < NUM_OUTS; o++) begin
-        if (trk_out_r[i] == PORT_W'(o)) begin
-          gone = i_out_flush[o];
-        end
+        gone = gone | ((trk_out_r[i] == PORT_W'(o)) && i_out_flush[o]);
       end
       clear[i] = i_in_rst[i] || (trk_valid_r[i] && (dead || done_hit ||
           (trk_res_r[i] && (gone || (trk_age_r[i] == AGE_W'(RES_TIMEOUT))))));
       starving[i] = trk_valid_r[i] && !trk_res_r[i] && !clear[i] &&
           (trk_cnt_r[i] >= CNT_W'(STARVE_ROUNDS)) && !gone;
       covered[i] = covers(trk_out_r[i], trk_cls_r[i], trk_pkt_r[i].credits, trk_pkt_r[i].beats);
+    end
+  end
+
+  // Find the reservations that must hold every class at their output: the packet is covered
+  // and waits to be forced, or the replay room is short of a largest packet besides it
+  // The flag reaches the reservation a cycle late, which only delays the hold.
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      logic room_short;
+      room_short = 1'b0;
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        if (RETRY_EN && (trk_out_r[i] == PORT_W'(o))) begin
+          room_short = i_room_lvl[o] < ROOM_LVL_W'(trk_pkt_r[i].beats) + ROOM_LVL_W'(MAX_PKT_BEATS);
+        end
+      end
+      short_nxt[i] = covered[i] || room_short;
     end
   end
 
@@ -152,7 +171,8 @@ module iw_alloc_starve
     for (int o = 0; o < NUM_OUTS; o++) begin
       held[o] = 1'b0;
       for (int i = 0; i < NUM_PORTS; i++) begin
-        held[o] = held[o] || (trk_valid_r[i] && trk_res_r[i] && (trk_out_r[i] == PORT_W'(o)));
+        holder[o][i] = trk_valid_r[i] && trk_res_r[i] && (trk_out_r[i] == PORT_W'(o));
+        held[o] = held[o] || holder[o][i];
       end
       for (int i = 0; i < NUM_PORTS; i++) begin
         claim_req[o][i] = starving[i] && (trk_out_r[i] == PORT_W'(o)) && !held[o] &&
@@ -199,9 +219,7 @@ module iw_alloc_starve
       logic out_avail;
       out_avail = 1'b0;
       for (int o = 0; o < NUM_OUTS; o++) begin
-        if (trk_out_r[i] == PORT_W'(o)) begin
-          out_avail = i_avail[o];
-        end
+        out_avail = out_avail | ((trk_out_r[i] == PORT_W'(o)) && i_avail[o]);
       end
       force_nxt[i] = trk_valid_r[i] && trk_res_r[i] && !clear[i] && covered[i] && out_avail &&
           i_in_avail[i];
@@ -218,13 +236,16 @@ module iw_alloc_starve
       trk_ptr_r   <= '0;
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        logic [LANE_IDX_W-1:0] lane;
         logic refused_again;
-        lane = LANE_IDX_W'(trk_lane_r[i]);
-        refused_again = (i_ref[i][lane] && (i_ref_pkt[i][lane].slot == trk_pkt_r[i].slot) &&
-            (i_ref_pkt[i][lane].gen == trk_pkt_r[i].gen)) ||
-            (i_fail[i] && (i_evt_lane[i] == trk_lane_r[i]) &&
-             (i_evt_slot[i] == trk_pkt_r[i].slot) && (i_evt_gen[i] == trk_pkt_r[i].gen));
+        refused_again = i_fail[i] && (i_evt_lane[i] == trk_lane_r[i]) &&
+            (i_evt_slot[i] == trk_pkt_r[i].slot) && (i_evt_gen[i] == trk_pkt_r[i].gen);
+        for (int l = 0; l < NUM_LANES; l++) begin
+          if ((trk_lane_r[i] == LANE_W'(l)) && i_ref[i][l] &&
+              (i_ref_pkt[i][l].slot == trk_pkt_r[i].slot) &&
+              (i_ref_pkt[i][l].gen == trk_pkt_r[i].gen)) begin
+            refused_again = 1'b1;
+          end
+        end
         if (clear[i]) begin
           trk_valid_r[i] <= 1'b0;
           trk_res_r[i]   <= 1'b0;
@@ -275,18 +296,18 @@ module iw_alloc_starve
       o_res_all   <= '0;
       o_hold_in   <= '0;
       o_force     <= '0;
+      short_r     <= '0;
     end else begin
       for (int o = 0; o < NUM_OUTS; o++) begin
-        o_res_valid[o] <= held[o];
-        o_res_all[o]   <= 1'b0;
+        logic short_any;
+        short_any = 1'b0;
         for (int i = 0; i < NUM_PORTS; i++) begin
-          if (trk_valid_r[i] && trk_res_r[i] && (trk_out_r[i] == PORT_W'(o))) begin
-            o_res_all[o] <= covered[i] || (RETRY_EN && (o < NUM_PORTS) &&
-                (i_room_lvl[o%NUM_PORTS] < ROOM_LVL_W'(trk_pkt_r[i].beats) +
-                 ROOM_LVL_W'(MAX_PKT_BEATS)));
-          end
+          short_any = short_any | (holder[o][i] && short_r[i]);
         end
+        o_res_valid[o] <= held[o];
+        o_res_all[o]   <= short_any;
       end
+      short_r <= short_nxt;
       for (int i = 0; i < NUM_PORTS; i++) begin
         o_hold_in[i] <= trk_valid_r[i] && trk_res_r[i] && !clear[i] && covered[i];
       end
@@ -296,14 +317,29 @@ module iw_alloc_starve
 
   always_ff @(posedge i_clk) begin
     for (int o = 0; o < NUM_OUTS; o++) begin
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        if (trk_valid_r[i] && trk_res_r[i] && (trk_out_r[i] == PORT_W'(o))) begin
-          o_res_in[o]   <= PORT_W'(i);
-          o_res_lane[o] <= trk_lane_r[i];
-          o_res_slot[o] <= trk_pkt_r[i].slot;
-          o_res_gen[o]  <= trk_pkt_r[i].gen;
-          o_res_cls[o]  <= trk_cls_r[i];
+      if (held[o]) begin
+        logic [ PORT_W-1:0] res_in;
+        logic [ LANE_W-1:0] res_lane;
+        logic [ SLOT_W-1:0] res_slot;
+        logic [  GEN_W-1:0] res_gen;
+        logic [CLASS_W-1:0] res_cls;
+        res_in   = '0;
+        res_lane = '0;
+        res_slot = '0;
+        res_gen  = '0;
+        res_cls  = '0;
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          res_in   = res_in | ({PORT_W{holder[o][i]}} & PORT_W'(i));
+          res_lane = res_lane | ({LANE_W{holder[o][i]}} & trk_lane_r[i]);
+          res_slot = res_slot | ({SLOT_W{holder[o][i]}} & trk_pkt_r[i].slot);
+          res_gen  = res_gen | ({GEN_W{holder[o][i]}} & trk_pkt_r[i].gen);
+          res_cls  = res_cls | ({CLASS_W{holder[o][i]}} & trk_cls_r[i]);
         end
+        o_res_in[o]   <= res_in;
+        o_res_lane[o] <= res_lane;
+        o_res_slot[o] <= res_slot;
+        o_res_gen[o]  <= res_gen;
+        o_res_cls[o]  <= res_cls;
       end
     end
     o_force_out  <= trk_out_r;

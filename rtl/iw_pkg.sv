@@ -70,7 +70,7 @@ package iw_pkg;
   localparam int CRC_LAT = 3;
   localparam int VRD_LAT = 4;
   localparam int LKP_LAT = 6;
-  localparam int ROUND_LAT = 6;
+  localparam int ROUND_LAT = 7;
 
   // Packet kind
   typedef enum logic {

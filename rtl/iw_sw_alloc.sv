@@ -68,81 +68,87 @@ module iw_sw_alloc
   end
 
   // Registered port state
-  logic       [NUM_PORTS-1:0]                                       link_up_r;
-  logic       [NUM_PORTS-1:0]                                       port_rst_r;
-  logic       [NUM_PORTS-1:0]                                       out_ready_r;
-  logic       [ NUM_OUTS-1:0]                                       out_down;
-  logic       [ NUM_OUTS-1:0]                                       out_flush;
+  logic       [NUM_PORTS-1:0]                                                  link_up_r;
+  logic       [NUM_PORTS-1:0]                                                  port_rst_r;
+  logic       [NUM_PORTS-1:0]                                                  out_ready_r;
+  logic       [ NUM_OUTS-1:0]                                                  out_down;
+  logic       [ NUM_OUTS-1:0]                                                  out_flush;
+
+  // Registered window slots
+  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0][        SLOTS-1:0][GEN_W-1:0] slot_gen_r;
+  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0][        SLOTS-1:0]            slot_live_r;
 
   // Registered levels and availability for the request stage
-  logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0][        LVL_W-1:0] cred_lvl_r;
-  logic       [NUM_PORTS-1:0][   ROOM_LVL_W-1:0]                    room_lvl_r;
-  logic       [ NUM_OUTS-1:0]                                       avail_r;
-  logic       [NUM_PORTS-1:0]                                       in_avail_r;
+  logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0][        LVL_W-1:0]            cred_lvl_r;
+  logic       [NUM_PORTS-1:0][   ROOM_LVL_W-1:0]                               room_lvl_r;
+  logic       [ NUM_OUTS-1:0]                                                  avail_r;
+  logic       [NUM_PORTS-1:0]                                                  in_avail_r;
 
   // Round
-  match_t     [NUM_PORTS-1:0]                                       match;
-  logic       [ NUM_OUTS-1:0]                                       round_at_out;
-  logic       [NUM_PORTS-1:0][              1:0]                    infl_in;
-  logic       [ NUM_OUTS-1:0][              1:0]                    infl_out;
-  logic       [ NUM_OUTS-1:0][  NUM_CLASSES-1:0]                    has;
-  logic       [ NUM_OUTS-1:0][ NUM_DATA_VLS-1:0][PKT_CREDITS_W+1:0] infl_vl;
-  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0]                    ref_valid;
-  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0][       PORT_W-1:0] ref_out;
-  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0][       CAND_W-1:0] ref_cand;
-  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0][      CLASS_W-1:0] ref_cls;
-  pkt_t       [NUM_PORTS-1:0][    NUM_LANES-1:0]                    ref_pkt;
+  match_t     [NUM_PORTS-1:0]                                                  match;
+  logic       [ NUM_OUTS-1:0]                                                  round_at_out;
+  logic       [NUM_PORTS-1:0][              1:0]                               infl_in;
+  logic       [ NUM_OUTS-1:0][              1:0]                               infl_out;
+  logic       [ NUM_OUTS-1:0][  NUM_CLASSES-1:0]                               has;
+  logic       [ NUM_OUTS-1:0][ NUM_DATA_VLS-1:0][PKT_CREDITS_W+1:0]            infl_vl;
+  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0]                               ref_valid;
+  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0][       PORT_W-1:0]            ref_out;
+  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0][       CAND_W-1:0]            ref_cand;
+  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0][      CLASS_W-1:0]            ref_cls;
+  pkt_t       [NUM_PORTS-1:0][    NUM_LANES-1:0]                               ref_pkt;
 
   // VL arbiters
-  logic       [ NUM_OUTS-1:0][  NUM_CLASSES-1:0][  NUM_CLASSES-1:0] class_order;
-  logic       [ NUM_OUTS-1:0][  NUM_CLASSES-1:0]                    class_prefer;
-  arb_tag_t   [ NUM_OUTS-1:0][ NUM_DATA_VLS-1:0]                    tag;
-  logic       [NUM_PORTS-1:0][       PASS_W-1:0]                    pass_high;
-  logic       [NUM_PORTS-1:0][       PASS_W-1:0]                    pass_low;
-  logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                    fresh_high;
-  logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                    fresh_low;
-  logic       [NUM_PORTS-1:0][  NUM_CLASSES-1:0]                    exp_ok;
-  arb_tag_t   [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                    exp_tag;
+  logic       [ NUM_OUTS-1:0][  NUM_CLASSES-1:0][  NUM_CLASSES-1:0]            class_order;
+  logic       [ NUM_OUTS-1:0][  NUM_CLASSES-1:0]                               class_prefer;
+  arb_tag_t   [ NUM_OUTS-1:0][ NUM_DATA_VLS-1:0]                               tag;
+  logic       [NUM_PORTS-1:0][       PASS_W-1:0]                               pass_high;
+  logic       [NUM_PORTS-1:0][       PASS_W-1:0]                               pass_low;
+  logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                               fresh_high;
+  logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                               fresh_low;
+  logic       [NUM_PORTS-1:0]                                                  low_ok;
+  logic       [NUM_PORTS-1:0][  NUM_CLASSES-1:0]                               exp_ok;
+  arb_tag_t   [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                               exp_tag;
 
   // Commit
-  logic       [NUM_PORTS-1:0]                                       in_push;
-  in_entry_t  [NUM_PORTS-1:0]                                       in_entry;
-  logic       [ NUM_OUTS-1:0]                                       out_push;
-  out_entry_t [ NUM_OUTS-1:0]                                       out_entry;
-  logic       [NUM_PORTS-1:0]                                       upd_valid;
-  logic       [NUM_PORTS-1:0][      CLASS_W-1:0]                    upd_cls;
-  arb_tag_t   [NUM_PORTS-1:0]                                       upd_tag;
-  logic       [NUM_PORTS-1:0][PKT_CREDITS_W-1:0]                    upd_credits;
-  logic       [NUM_PORTS-1:0]                                       evt_done;
-  logic       [NUM_PORTS-1:0]                                       evt_fail;
-  logic       [NUM_PORTS-1:0][       LANE_W-1:0]                    evt_lane;
-  logic       [NUM_PORTS-1:0][       SLOT_W-1:0]                    evt_slot;
-  logic       [NUM_PORTS-1:0][        GEN_W-1:0]                    evt_gen;
+  logic       [NUM_PORTS-1:0]                                                  in_push;
+  in_entry_t  [NUM_PORTS-1:0]                                                  in_entry;
+  logic       [ NUM_OUTS-1:0]                                                  out_push;
+  out_entry_t [ NUM_OUTS-1:0]                                                  out_entry;
+  logic       [NUM_PORTS-1:0]                                                  upd_valid;
+  logic       [NUM_PORTS-1:0][      CLASS_W-1:0]                               upd_cls;
+  arb_tag_t   [NUM_PORTS-1:0]                                                  upd_tag;
+  logic       [NUM_PORTS-1:0][PKT_CREDITS_W-1:0]                               upd_credits;
+  logic       [NUM_PORTS-1:0]                                                  evt_done;
+  logic       [NUM_PORTS-1:0]                                                  evt_fail;
+  logic       [NUM_PORTS-1:0][       LANE_W-1:0]                               evt_lane;
+  logic       [NUM_PORTS-1:0][       SLOT_W-1:0]                               evt_slot;
+  logic       [NUM_PORTS-1:0][        GEN_W-1:0]                               evt_gen;
+  logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0][     CREDIT_W-1:0]            credit_left;
+  logic       [NUM_PORTS-1:0][       REPLAY_W:0]                               room_left;
 
   // Queues
-  logic       [NUM_PORTS-1:0][     IN_CNT_W-1:0]                    in_count;
-  logic       [ NUM_OUTS-1:0][    OUT_CNT_W-1:0]                    out_count;
-  logic       [NUM_PORTS-1:0]                                       in_room;
-  logic       [ NUM_OUTS-1:0]                                       out_room;
-  logic       [ NUM_OUTS-1:0]                                       out_exp_room;
+  logic       [NUM_PORTS-1:0][     IN_CNT_W-1:0]                               in_count;
+  logic       [ NUM_OUTS-1:0][    OUT_CNT_W-1:0]                               out_count;
+  logic       [ NUM_OUTS-1:0]                                                  out_usable;
+  logic       [NUM_PORTS-1:0]                                                  in_rst_now;
 
   // Reservations
-  logic       [ NUM_OUTS-1:0]                                       res_valid;
-  logic       [ NUM_OUTS-1:0][       PORT_W-1:0]                    res_in;
-  logic       [ NUM_OUTS-1:0][       LANE_W-1:0]                    res_lane;
-  logic       [ NUM_OUTS-1:0][       SLOT_W-1:0]                    res_slot;
-  logic       [ NUM_OUTS-1:0][        GEN_W-1:0]                    res_gen;
-  logic       [ NUM_OUTS-1:0][      CLASS_W-1:0]                    res_cls;
-  logic       [ NUM_OUTS-1:0]                                       res_all;
-  logic       [NUM_PORTS-1:0]                                       hold_in;
-  logic       [NUM_PORTS-1:0]                                       force_valid;
-  logic       [NUM_PORTS-1:0][       PORT_W-1:0]                    force_out;
-  logic       [NUM_PORTS-1:0][       LANE_W-1:0]                    force_lane;
-  logic       [NUM_PORTS-1:0][       CAND_W-1:0]                    force_cand;
-  logic       [NUM_PORTS-1:0][      CLASS_W-1:0]                    force_cls;
-  pkt_t       [NUM_PORTS-1:0]                                       force_pkt;
+  logic       [ NUM_OUTS-1:0]                                                  res_valid;
+  logic       [ NUM_OUTS-1:0][       PORT_W-1:0]                               res_in;
+  logic       [ NUM_OUTS-1:0][       LANE_W-1:0]                               res_lane;
+  logic       [ NUM_OUTS-1:0][       SLOT_W-1:0]                               res_slot;
+  logic       [ NUM_OUTS-1:0][        GEN_W-1:0]                               res_gen;
+  logic       [ NUM_OUTS-1:0][      CLASS_W-1:0]                               res_cls;
+  logic       [ NUM_OUTS-1:0]                                                  res_all;
+  logic       [NUM_PORTS-1:0]                                                  hold_in;
+  logic       [NUM_PORTS-1:0]                                                  force_valid;
+  logic       [NUM_PORTS-1:0][       PORT_W-1:0]                               force_out;
+  logic       [NUM_PORTS-1:0][       LANE_W-1:0]                               force_lane;
+  logic       [NUM_PORTS-1:0][       CAND_W-1:0]                               force_cand;
+  logic       [NUM_PORTS-1:0][      CLASS_W-1:0]                               force_cls;
+  pkt_t       [NUM_PORTS-1:0]                                                  force_pkt;
 
-  logic                                                             unused_cfg;
+  logic                                                                        unused_cfg;
 
   assign unused_cfg = ^{i_port_cfg, has[NUM_PORTS], infl_vl[NUM_PORTS]};
 
@@ -161,29 +167,30 @@ module iw_sw_alloc
 
   assign out_down = {1'b0, ~link_up_r | port_rst_r};
 
-  // Register the credit and room levels, less the charges not yet in them
+  // Register the window slots for the commit checks and the trackers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_live_r <= '0;
+    end else begin
+      slot_live_r <= i_slot_live;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    slot_gen_r <= i_slot_gen;
+  end
+
+  // Register the credit and room levels of the request stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cred_lvl_r <= '0;
       room_lvl_r <= '0;
     end else begin
       for (int o = 0; o < NUM_PORTS; o++) begin
-        logic [REPLAY_W:0] room;
         for (int v = 0; v < NUM_DATA_VLS; v++) begin
-          logic [CREDIT_W-1:0] credit;
-          credit = i_credit[o][v];
-          if (o_charge[o].valid && (o_charge[o].vl == VL_W'(v))) begin
-            credit = (credit > CREDIT_W'(o_charge[o].credits)) ?
-                credit - CREDIT_W'(o_charge[o].credits) : '0;
-          end
-          cred_lvl_r[o][v] <= credit_level(credit);
+          cred_lvl_r[o][v] <= credit_level(credit_left[o][v]);
         end
-        room = i_replay_room[o];
-        if (o_charge[o].valid) begin
-          room = (room > (REPLAY_W + 1)'(o_charge[o].beats)) ?
-              room - (REPLAY_W + 1)'(o_charge[o].beats) : '0;
-        end
-        room_lvl_r[o] <= room_level(room);
+        room_lvl_r[o] <= room_level(room_left[o]);
       end
     end
   end
@@ -196,29 +203,24 @@ module iw_sw_alloc
     end else begin
       for (int o = 0; o < NUM_OUTS; o++) begin
         avail_r[o] <= !out_flush[o] && ((o == NUM_PORTS) || out_ready_r[o%NUM_PORTS]) &&
-            ((OUT_CNT_W + 2)'(out_count[o]) + (OUT_CNT_W + 2)'(infl_out[o]) <
-             (OUT_CNT_W + 2)'(OUT_DEPTH));
+            ((OUT_CNT_W + 2)'(out_count[o]) + (OUT_CNT_W + 2)'(infl_out[o]) +
+             (OUT_CNT_W + 2)'(out_push[o]) < (OUT_CNT_W + 2)'(OUT_DEPTH));
       end
       for (int i = 0; i < NUM_PORTS; i++) begin
         in_avail_r[i] <= !port_rst_r[i] &&
-            ((IN_CNT_W + 2)'(in_count[i]) + (IN_CNT_W + 2)'(infl_in[i]) <
-             (IN_CNT_W + 2)'(IN_DEPTH));
+            ((IN_CNT_W + 2)'(in_count[i]) + (IN_CNT_W + 2)'(infl_in[i]) +
+             (IN_CNT_W + 2)'(in_push[i]) < (IN_CNT_W + 2)'(IN_DEPTH));
       end
     end
   end
 
   assign o_out_avail = avail_r;
 
-  // Exact room for the commit stage
-  always_comb begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      in_room[i] = in_count[i] < IN_CNT_W'(IN_DEPTH);
-    end
-    for (int o = 0; o < NUM_OUTS; o++) begin
-      out_room[o]     = out_count[o] < OUT_CNT_W'(OUT_DEPTH);
-      out_exp_room[o] = out_count[o] < OUT_CNT_W'(EXP_DEPTH);
-    end
-  end
+  // Outputs the commit stage may use: not flushing now, and not down in the next cycle
+  // The commit reaches the queues a cycle after its decision, so the link and reset inputs
+  // of the decision cycle are checked here to keep pushes off a flushing output.
+  assign out_usable  = ~out_flush & {1'b1, i_link_up & ~i_port_rst};
+  assign in_rst_now  = port_rst_r | i_port_rst;
 
   // Rounds
   iw_alloc_round #(
@@ -282,6 +284,7 @@ module iw_sw_alloc
         .o_pass_low   (pass_low[o]),
         .o_fresh_high (fresh_high[o]),
         .o_fresh_low  (fresh_low[o]),
+        .o_low_ok     (low_ok[o]),
         .o_exp_ok     (exp_ok[o]),
         .o_exp_tag    (exp_tag[o])
     );
@@ -304,7 +307,10 @@ module iw_sw_alloc
   iw_alloc_commit #(
       .NUM_PORTS  (NUM_PORTS),
       .ADAPTIVE_EN(ADAPTIVE_EN),
-      .RETRY_EN   (RETRY_EN)
+      .RETRY_EN   (RETRY_EN),
+      .IN_DEPTH   (IN_DEPTH),
+      .OUT_DEPTH  (OUT_DEPTH),
+      .EXP_DEPTH  (EXP_DEPTH)
   ) u_commit (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -312,19 +318,19 @@ module iw_sw_alloc
       .i_round_at_out(round_at_out),
       .i_exp         (i_exp),
       .i_exp_lane    (i_exp_lane),
-      .i_slot_gen    (i_slot_gen),
-      .i_slot_live   (i_slot_live),
+      .i_slot_gen    (slot_gen_r),
+      .i_slot_live   (slot_live_r),
       .i_credit      (i_credit),
       .i_replay_room (i_replay_room),
-      .i_in_rst      (port_rst_r),
-      .i_in_room     (in_room),
-      .i_out_room    (out_room),
-      .i_out_exp_room(out_exp_room),
-      .i_out_usable  (~out_flush),
+      .i_in_rst      (in_rst_now),
+      .i_in_count    (in_count),
+      .i_out_count   (out_count),
+      .i_out_usable  (out_usable),
       .i_pass_high   (pass_high),
       .i_pass_low    (pass_low),
       .i_fresh_high  (fresh_high),
       .i_fresh_low   (fresh_low),
+      .i_low_ok      (low_ok),
       .i_exp_ok      (exp_ok),
       .i_exp_tag     (exp_tag),
       .i_res_valid   (res_valid),
@@ -340,6 +346,8 @@ module iw_sw_alloc
       .o_out_push    (out_push),
       .o_out_entry   (out_entry),
       .o_charge      (o_charge),
+      .o_credit_left (credit_left),
+      .o_room_left   (room_left),
       .o_upd_valid   (upd_valid),
       .o_upd_cls     (upd_cls),
       .o_upd_tag     (upd_tag),
@@ -395,8 +403,8 @@ module iw_sw_alloc
       .i_evt_lane  (evt_lane),
       .i_evt_slot  (evt_slot),
       .i_evt_gen   (evt_gen),
-      .i_slot_gen  (i_slot_gen),
-      .i_slot_live (i_slot_live),
+      .i_slot_gen  (slot_gen_r),
+      .i_slot_live (slot_live_r),
       .i_in_rst    (port_rst_r),
       .i_in_avail  (in_avail_r),
       .i_out_flush (out_flush),

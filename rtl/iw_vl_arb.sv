@@ -30,11 +30,13 @@ module iw_vl_arb
     output logic     [ NUM_CLASSES-1:0]                  o_prefer,
     output arb_tag_t [NUM_DATA_VLS-1:0]                  o_tag,
 
-    // State for the commit checks
+    // State for the commit checks, with this cycle's update in: pass numbers, VLs with
+    // weight left, and whether a low-table packet may go
     output logic     [      PASS_W-1:0] o_pass_high,
     output logic     [      PASS_W-1:0] o_pass_low,
     output logic     [NUM_DATA_VLS-1:0] o_fresh_high,
     output logic     [NUM_DATA_VLS-1:0] o_fresh_low,
+    output logic                        o_low_ok,
     output logic     [ NUM_CLASSES-1:0] o_exp_ok,
     output arb_tag_t [NUM_DATA_VLS-1:0] o_exp_tag
 );
@@ -46,46 +48,67 @@ module iw_vl_arb
   localparam logic [7:0] NO_LIMIT = 8'hFF;
   localparam int REM_W = PKT_CREDITS_W + 2;
   localparam int BAL_W = ALLOW_W + 2;
+  localparam int ALLOW_GRP = 4;
+  localparam int GRP_ENTRIES = ARB_ENTRIES / ALLOW_GRP;
 
-  // Table sums
-  logic     [NUM_DATA_VLS-1:0][    ALLOW_W-1:0] allow_high_r;
-  logic     [NUM_DATA_VLS-1:0][    ALLOW_W-1:0] allow_low_r;
-  logic     [NUM_DATA_VLS-1:0][    ALLOW_W-1:0] allow_high_nxt;
-  logic     [NUM_DATA_VLS-1:0][    ALLOW_W-1:0] allow_low_nxt;
-  logic     [NUM_DATA_VLS-1:0]                  listed_high;
-  logic     [NUM_DATA_VLS-1:0]                  listed_low;
+  // Tables and their sums
+  arb_entry_t [ ARB_ENTRIES-1:0]                                high_r;
+  arb_entry_t [ ARB_ENTRIES-1:0]                                low_r;
+  logic       [             7:0]                                high_limit_r;
+  logic       [NUM_DATA_VLS-1:0][     ALLOW_W-1:0]              allow_high_r;
+  logic       [NUM_DATA_VLS-1:0][     ALLOW_W-1:0]              allow_low_r;
+  logic       [NUM_DATA_VLS-1:0][     ALLOW_W-1:0]              allow_high_nxt;
+  logic       [NUM_DATA_VLS-1:0][     ALLOW_W-1:0]              allow_low_nxt;
+  logic       [NUM_DATA_VLS-1:0]                                listed_high;
+  logic       [NUM_DATA_VLS-1:0]                                listed_low;
 
   // Pass state: weight left to each VL, carried over up to one pass
-  logic     [NUM_DATA_VLS-1:0][      BAL_W-1:0] bal_high_r;
-  logic     [NUM_DATA_VLS-1:0][      BAL_W-1:0] bal_low_r;
-  logic     [NUM_DATA_VLS-1:0][      BAL_W-1:0] bal_high_nxt;
-  logic     [NUM_DATA_VLS-1:0][      BAL_W-1:0] bal_low_nxt;
-  logic     [      PASS_W-1:0]                  pass_high_r;
-  logic     [      PASS_W-1:0]                  pass_low_r;
-  logic     [      PASS_W-1:0]                  pass_high_nxt;
-  logic     [      PASS_W-1:0]                  pass_low_nxt;
-  logic     [        HI_W-1:0]                  hi_count_r;
-  logic     [        HI_W-1:0]                  hi_count_nxt;
-  logic     [       ROT_W-1:0]                  rot_r;
-  logic     [        HIST-1:0][NUM_CLASSES-1:0] hist_r;
+  logic       [NUM_DATA_VLS-1:0][       BAL_W-1:0]              bal_high_r;
+  logic       [NUM_DATA_VLS-1:0][       BAL_W-1:0]              bal_low_r;
+  logic       [NUM_DATA_VLS-1:0][       BAL_W-1:0]              bal_high_nxt;
+  logic       [NUM_DATA_VLS-1:0][       BAL_W-1:0]              bal_low_nxt;
+  logic       [NUM_DATA_VLS-1:0][       BAL_W-1:0]              ref_high;
+  logic       [NUM_DATA_VLS-1:0][       BAL_W-1:0]              ref_low;
+  logic       [NUM_DATA_VLS-1:0]                                fresh_high_r;
+  logic       [NUM_DATA_VLS-1:0]                                fresh_low_r;
+  logic                                                         upd_high;
+  logic                                                         upd_low;
+  logic       [NUM_DATA_VLS-1:0]                                upd_hot;
+  logic                                                         renew_high;
+  logic                                                         renew_low;
+  logic       [NUM_DATA_VLS-1:0]                                others_high;
+  logic       [NUM_DATA_VLS-1:0]                                others_low;
+  logic                                                         high_wait;
+  logic                                                         low_turn_nxt;
+  logic       [          HI_W:0]                                hi_need;
+  logic       [   ALLOW_GRP-1:0][NUM_DATA_VLS-1:0][ALLOW_W-1:0] part_high_r;
+  logic       [   ALLOW_GRP-1:0][NUM_DATA_VLS-1:0][ALLOW_W-1:0] part_low_r;
+  logic       [      PASS_W-1:0]                                pass_high_r;
+  logic       [      PASS_W-1:0]                                pass_low_r;
+  logic       [      PASS_W-1:0]                                pass_high_nxt;
+  logic       [      PASS_W-1:0]                                pass_low_nxt;
+  logic       [        HI_W-1:0]                                hi_count_r;
+  logic       [        HI_W-1:0]                                hi_count_nxt;
+  logic       [       ROT_W-1:0]                                rot_r;
+  logic       [        HIST-1:0][ NUM_CLASSES-1:0]              hist_r;
 
   // Weight left in the pass, less what rounds in flight will take
-  logic     [NUM_DATA_VLS-1:0][      REM_W-1:0] rem_high_r;
-  logic     [NUM_DATA_VLS-1:0][      REM_W-1:0] rem_low_r;
-  logic     [NUM_DATA_VLS-1:0]                  proj_high;
-  logic     [NUM_DATA_VLS-1:0]                  proj_low;
+  logic       [NUM_DATA_VLS-1:0][       REM_W-1:0]              rem_high_r;
+  logic       [NUM_DATA_VLS-1:0][       REM_W-1:0]              rem_low_r;
+  logic       [NUM_DATA_VLS-1:0]                                proj_high;
+  logic       [NUM_DATA_VLS-1:0]                                proj_low;
 
   // Ranking
-  logic     [NUM_DATA_VLS-1:0]                  fresh_high;
-  logic     [NUM_DATA_VLS-1:0]                  fresh_low;
-  logic                                         low_turn;
-  logic     [ NUM_CLASSES-1:0]                  recent;
-  logic     [NUM_DATA_VLS-1:0][     TIER_W-1:0] tier;
-  arb_tag_t [NUM_DATA_VLS-1:0]                  tag_nxt;
-  logic     [ NUM_CLASSES-1:0][NUM_CLASSES-1:0] before_nxt;
-  logic     [ NUM_CLASSES-1:0]                  exp_ok_nxt;
-  arb_tag_t [NUM_DATA_VLS-1:0]                  exp_tag_nxt;
-  logic                                         order_bad;
+  logic       [NUM_DATA_VLS-1:0]                                fresh_high;
+  logic       [NUM_DATA_VLS-1:0]                                fresh_low;
+  logic                                                         low_turn;
+  logic       [ NUM_CLASSES-1:0]                                recent;
+  logic       [NUM_DATA_VLS-1:0][      TIER_W-1:0]              tier;
+  arb_tag_t   [NUM_DATA_VLS-1:0]                                tag_nxt;
+  logic       [ NUM_CLASSES-1:0][ NUM_CLASSES-1:0]              before_nxt;
+  logic       [ NUM_CLASSES-1:0]                                exp_ok_nxt;
+  arb_tag_t   [NUM_DATA_VLS-1:0]                                exp_tag_nxt;
+  logic                                                         order_bad;
 
   // Fixed order used out of reset: management, then VL number
   function automatic logic [NUM_CLASSES-1:0][NUM_CLASSES-1:0] fixed_order();
@@ -109,19 +132,51 @@ module iw_vl_arb
     return (sum > cap) ? BAL_W'(cap) : BAL_W'(sum);
   endfunction
 
-  // Sum the weights of each VL in each table
-  always_comb begin
-    allow_high_nxt = '0;
-    allow_low_nxt  = '0;
-    for (int e = 0; e < ARB_ENTRIES; e++) begin
+  // Balance above zero, and above a commit's credits
+  function automatic logic positive(input logic [BAL_W-1:0] bal);
+    return !bal[BAL_W-1] && (bal != '0);
+  endfunction
+
+  function automatic logic exceeds(input logic [BAL_W-1:0] bal,
+                                   input logic [PKT_CREDITS_W-1:0] credits);
+    return !bal[BAL_W-1] && (bal > BAL_W'(credits));
+  endfunction
+
+  // Register the tables, then sum the weights of each VL in groups of entries and then over
+  // the groups, a register stage apart
+  always_ff @(posedge i_clk) begin
+    high_r       <= i_high;
+    low_r        <= i_low;
+    high_limit_r <= i_high_limit;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < ALLOW_GRP; g++) begin
       for (int v = 0; v < NUM_DATA_VLS; v++) begin
-        if (i_high[e].vl == VL_W'(v)) begin
-          allow_high_nxt[v] = allow_high_nxt[v] + ALLOW_W'(i_high[e].weight);
+        logic [ALLOW_W-1:0] high_sum;
+        logic [ALLOW_W-1:0] low_sum;
+        high_sum = '0;
+        low_sum  = '0;
+        for (int e = g * GRP_ENTRIES; e < (g + 1) * GRP_ENTRIES; e++) begin
+          if (high_r[e].vl == VL_W'(v)) begin
+            high_sum = high_sum + ALLOW_W'(high_r[e].weight);
+          end
+          if (low_r[e].vl == VL_W'(v)) begin
+            low_sum = low_sum + ALLOW_W'(low_r[e].weight);
+          end
         end
-        if (i_low[e].vl == VL_W'(v)) begin
-          allow_low_nxt[v] = allow_low_nxt[v] + ALLOW_W'(i_low[e].weight);
-        end
+        part_high_r[g][v] <= high_sum;
+        part_low_r[g][v]  <= low_sum;
       end
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      allow_high_nxt[v] = (part_high_r[0][v] + part_high_r[1][v]) +
+          (part_high_r[2][v] + part_high_r[3][v]);
+      allow_low_nxt[v] = (part_low_r[0][v] + part_low_r[1][v]) +
+          (part_low_r[2][v] + part_low_r[3][v]);
     end
   end
 
@@ -130,42 +185,54 @@ module iw_vl_arb
     allow_low_r  <= allow_low_nxt;
   end
 
-  // Rank with the sums of the next cycle, so the registered state agrees with its own sums
   always_comb begin
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      listed_high[v] = allow_high_nxt[v] != '0;
-      listed_low[v]  = allow_low_nxt[v] != '0;
+      listed_high[v] = allow_high_r[v] != '0;
+      listed_low[v]  = allow_low_r[v] != '0;
     end
   end
 
-  // Charge a commit to its table, starting a new pass when its tag asks
+  // Refill every balance for a new pass, from registers ahead of the update
   always_comb begin
-    bal_high_nxt  = bal_high_r;
-    bal_low_nxt   = bal_low_r;
-    pass_high_nxt = pass_high_r;
-    pass_low_nxt  = pass_low_r;
-    hi_count_nxt  = hi_count_r;
-    if (i_upd_valid && (i_upd_cls != MGMT_CLASS)) begin
-      if (i_upd_tag.tbl == TBL_HIGH) begin
-        if (i_upd_tag.pass == pass_high_r + PASS_W'(1)) begin
-          pass_high_nxt = pass_high_r + PASS_W'(1);
-          for (int v = 0; v < NUM_DATA_VLS; v++) begin
-            bal_high_nxt[v] = refill(bal_high_r[v], allow_high_r[v]);
-          end
-        end
-        bal_high_nxt[i_upd_cls[2:0]] = bal_high_nxt[i_upd_cls[2:0]] - BAL_W'(i_upd_credits);
-        hi_count_nxt = (hi_count_r > ~HI_W'(i_upd_credits)) ? '1 :
-            hi_count_r + HI_W'(i_upd_credits);
-      end else if (i_upd_tag.tbl == TBL_LOW) begin
-        if (i_upd_tag.pass == pass_low_r + PASS_W'(1)) begin
-          pass_low_nxt = pass_low_r + PASS_W'(1);
-          for (int v = 0; v < NUM_DATA_VLS; v++) begin
-            bal_low_nxt[v] = refill(bal_low_r[v], allow_low_r[v]);
-          end
-        end
-        bal_low_nxt[i_upd_cls[2:0]] = bal_low_nxt[i_upd_cls[2:0]] - BAL_W'(i_upd_credits);
-        hi_count_nxt = '0;
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      ref_high[v] = refill(bal_high_r[v], allow_high_r[v]);
+      ref_low[v]  = refill(bal_low_r[v], allow_low_r[v]);
+    end
+  end
+
+  // Decode the commit: its table, its VL, and whether it opens a new pass
+  // A pass is renewed only by a commit whose VL has no weight left, and only once per tag.
+  always_comb begin
+    upd_high = i_upd_valid && (i_upd_cls != MGMT_CLASS) && (i_upd_tag.tbl == TBL_HIGH);
+    upd_low  = i_upd_valid && (i_upd_cls != MGMT_CLASS) && (i_upd_tag.tbl == TBL_LOW);
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      upd_hot[v] = i_upd_cls == CLASS_W'(v);
+    end
+    renew_high = upd_high && (i_upd_tag.pass == pass_high_r + PASS_W'(1)) &&
+        ((upd_hot & fresh_high_r) == '0);
+    renew_low = upd_low && (i_upd_tag.pass == pass_low_r + PASS_W'(1)) &&
+        ((upd_hot & fresh_low_r) == '0);
+  end
+
+  // Charge the commit to its table
+  always_comb begin
+    pass_high_nxt = pass_high_r + PASS_W'(renew_high);
+    pass_low_nxt  = pass_low_r + PASS_W'(renew_low);
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      bal_high_nxt[v] = renew_high ? ref_high[v] : bal_high_r[v];
+      bal_low_nxt[v]  = renew_low ? ref_low[v] : bal_low_r[v];
+      if (upd_high && upd_hot[v]) begin
+        bal_high_nxt[v] = bal_high_nxt[v] - BAL_W'(i_upd_credits);
       end
+      if (upd_low && upd_hot[v]) begin
+        bal_low_nxt[v] = bal_low_nxt[v] - BAL_W'(i_upd_credits);
+      end
+    end
+    hi_count_nxt = hi_count_r;
+    if (upd_high) begin
+      hi_count_nxt = (hi_count_r > ~HI_W'(i_upd_credits)) ? '1 : hi_count_r + HI_W'(i_upd_credits);
+    end else if (upd_low) begin
+      hi_count_nxt = '0;
     end
     if (i_clear) begin
       bal_high_nxt = '0;
@@ -174,45 +241,100 @@ module iw_vl_arb
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bal_high_r  <= '0;
-      bal_low_r   <= '0;
-      pass_high_r <= '0;
-      pass_low_r  <= '0;
-      hi_count_r  <= '0;
-      rot_r       <= '0;
-      hist_r      <= '0;
-    end else begin
-      bal_high_r  <= bal_high_nxt;
-      bal_low_r   <= bal_low_nxt;
-      pass_high_r <= pass_high_nxt;
-      pass_low_r  <= pass_low_nxt;
-      hi_count_r  <= hi_count_nxt;
-      rot_r       <= rot_r + ROT_W'(1);
-      hist_r      <= {hist_r[HIST-2:0], i_has};
-    end
-  end
-
-  // Find the VLs with weight left in this pass
+  // Find the VLs with weight left once the commit is charged
+  // Compares against the commit's credits stand in for the subtraction, to keep the commit
+  // checks of the next decision short.
   always_comb begin
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      fresh_high[v] = !bal_high_nxt[v][BAL_W-1] && (bal_high_nxt[v] != '0);
-      fresh_low[v]  = !bal_low_nxt[v][BAL_W-1] && (bal_low_nxt[v] != '0);
+      if (i_clear) begin
+        fresh_high[v] = 1'b0;
+        fresh_low[v]  = 1'b0;
+      end else begin
+        fresh_high[v] = renew_high ? positive(ref_high[v]) : fresh_high_r[v];
+        fresh_low[v]  = renew_low ? positive(ref_low[v]) : fresh_low_r[v];
+        if (upd_high && upd_hot[v]) begin
+          fresh_high[v] = exceeds(renew_high ? ref_high[v] : bal_high_r[v], i_upd_credits);
+        end
+        if (upd_low && upd_hot[v]) begin
+          fresh_low[v] = exceeds(renew_low ? ref_low[v] : bal_low_r[v], i_upd_credits);
+        end
+      end
     end
   end
 
-  // Keep the weight left, saturated, to project the rounds in flight a cycle later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bal_high_r   <= '0;
+      bal_low_r    <= '0;
+      fresh_high_r <= '0;
+      fresh_low_r  <= '0;
+      pass_high_r  <= '0;
+      pass_low_r   <= '0;
+      hi_count_r   <= '0;
+      rot_r        <= '0;
+      hist_r       <= '0;
+    end else begin
+      bal_high_r   <= bal_high_nxt;
+      bal_low_r    <= bal_low_nxt;
+      fresh_high_r <= fresh_high;
+      fresh_low_r  <= fresh_low;
+      pass_high_r  <= pass_high_nxt;
+      pass_low_r   <= pass_low_nxt;
+      hi_count_r   <= hi_count_nxt;
+      rot_r        <= rot_r + ROT_W'(1);
+      hist_r       <= {hist_r[HIST-2:0], i_has};
+    end
+  end
+
+  // Find the VLs with weight left that have been requested lately, which hold up an express
+  // commit that would start a new pass, and the high-table VLs that wait
+  always_comb begin
+    recent = '0;
+    for (int h = 0; h < HIST; h++) begin
+      recent = recent | hist_r[h];
+    end
+    high_wait = 1'b0;
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      others_high[v] = 1'b0;
+      others_low[v]  = 1'b0;
+      for (int u = 0; u < NUM_DATA_VLS; u++) begin
+        if ((u != v) && recent[u]) begin
+          others_high[v] = others_high[v] || fresh_high[u];
+          others_low[v]  = others_low[v] || fresh_low[u];
+        end
+      end
+      high_wait = high_wait || (listed_high[v] && recent[v]);
+    end
+  end
+
+  // Let a low-table packet go when no high-table VL waits, or once the high table has sent
+  // its limit, so exactly one goes per turn
+  always_comb begin
+    hi_need = (HI_W + 1)'({high_limit_r, 6'b0}) - (HI_W + 1)'(hi_count_r);
+    if (high_limit_r == NO_LIMIT) begin
+      low_turn_nxt = 1'b0;
+    end else if (upd_low || i_clear) begin
+      low_turn_nxt = 1'b0;
+    end else if (upd_high) begin
+      low_turn_nxt = hi_need[HI_W] || ((HI_W + 1)'(i_upd_credits) >= hi_need);
+    end else begin
+      low_turn_nxt = (hi_count_r != '0) && (hi_need[HI_W] || (hi_need == '0));
+    end
+  end
+
+  // Keep the weight left, saturated, to project the rounds in flight
+  // It is taken from the registered balances, a cycle behind the commits, so that no commit
+  // reaches these registers in the cycle it is charged.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rem_high_r <= '0;
       rem_low_r  <= '0;
     end else begin
       for (int v = 0; v < NUM_DATA_VLS; v++) begin
-        rem_high_r[v] <= !fresh_high[v] ? '0 :
-            (bal_high_nxt[v] > BAL_W'({REM_W{1'b1}})) ? '1 : REM_W'(bal_high_nxt[v]);
-        rem_low_r[v] <= !fresh_low[v] ? '0 :
-            (bal_low_nxt[v] > BAL_W'({REM_W{1'b1}})) ? '1 : REM_W'(bal_low_nxt[v]);
+        rem_high_r[v] <= !fresh_high_r[v] ? '0 :
+            (bal_high_r[v] > BAL_W'({REM_W{1'b1}})) ? '1 : REM_W'(bal_high_r[v]);
+        rem_low_r[v] <= !fresh_low_r[v] ? '0 :
+            (bal_low_r[v] > BAL_W'({REM_W{1'b1}})) ? '1 : REM_W'(bal_low_r[v]);
       end
     end
   end
@@ -226,30 +348,32 @@ module iw_vl_arb
   end
 
   // Give the low table a turn once the high table has sent its limit
-  assign low_turn = (i_high_limit != NO_LIMIT) && (hi_count_nxt != '0) &&
-      (hi_count_nxt >= {i_high_limit, 6'b0});
+  // The ranking works from registered state only, so that no commit reaches the ranking
+  // registers in the cycle it is charged.
+  assign low_turn = (high_limit_r != NO_LIMIT) && (hi_count_r != '0) &&
+      (hi_count_r >= {high_limit_r, 6'b0});
 
   // Tier of each data VL: high table first unless the low table has its turn
   always_comb begin
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
       if (!low_turn && proj_high[v]) begin
         tier[v]    = TIER_W'(1);
-        tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_nxt};
+        tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_r};
       end else if (!low_turn && listed_high[v]) begin
         tier[v]    = TIER_W'(2);
-        tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_nxt + PASS_W'(1)};
+        tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_r + PASS_W'(1)};
       end else if (proj_low[v]) begin
         tier[v]    = low_turn ? TIER_W'(1) : TIER_W'(3);
-        tag_nxt[v] = '{tbl: TBL_LOW, pass: pass_low_nxt};
+        tag_nxt[v] = '{tbl: TBL_LOW, pass: pass_low_r};
       end else if (listed_low[v]) begin
         tier[v]    = low_turn ? TIER_W'(2) : TIER_W'(4);
-        tag_nxt[v] = '{tbl: TBL_LOW, pass: pass_low_nxt + PASS_W'(1)};
+        tag_nxt[v] = '{tbl: TBL_LOW, pass: pass_low_r + PASS_W'(1)};
       end else if (proj_high[v]) begin
         tier[v]    = TIER_W'(3);
-        tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_nxt};
+        tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_r};
       end else if (listed_high[v]) begin
         tier[v]    = TIER_W'(4);
-        tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_nxt + PASS_W'(1)};
+        tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_r + PASS_W'(1)};
       end else begin
         tier[v]    = TIER_W'(5);
         tag_nxt[v] = '{tbl: TBL_NONE, pass: '0};
@@ -275,33 +399,22 @@ module iw_vl_arb
     end
   end
 
-  // Allow an express commit within the pass, or a new pass when no other VL waits
+  // Allow an express commit within the pass, or one that renews the pass
   always_comb begin
-    logic others_wait;
-    recent = '0;
-    for (int h = 0; h < HIST; h++) begin
-      recent = recent | hist_r[h];
-    end
     exp_ok_nxt = '0;
     exp_ok_nxt[MGMT_CLASS] = 1'b1;
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      others_wait = 1'b0;
-      for (int u = 0; u < NUM_DATA_VLS; u++) begin
-        if ((u != v) && (fresh_high[u] || fresh_low[u]) && recent[u]) begin
-          others_wait = 1'b1;
-        end
-      end
       if (fresh_high[v]) begin
         exp_ok_nxt[v]  = 1'b1;
         exp_tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_nxt};
       end else if (fresh_low[v]) begin
-        exp_ok_nxt[v]  = 1'b1;
+        exp_ok_nxt[v]  = o_low_ok;
         exp_tag_nxt[v] = '{tbl: TBL_LOW, pass: pass_low_nxt};
       end else if (listed_high[v]) begin
-        exp_ok_nxt[v]  = !others_wait;
+        exp_ok_nxt[v]  = !others_high[v];
         exp_tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_nxt + PASS_W'(1)};
       end else if (listed_low[v]) begin
-        exp_ok_nxt[v]  = !others_wait;
+        exp_ok_nxt[v]  = !others_low[v] && o_low_ok;
         exp_tag_nxt[v] = '{tbl: TBL_LOW, pass: pass_low_nxt + PASS_W'(1)};
       end else begin
         exp_ok_nxt[v]  = 1'b1;
@@ -310,29 +423,27 @@ module iw_vl_arb
     end
   end
 
-  // Register the ranking and the check state
+  // Register the ranking
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_before     <= fixed_order();
-      o_prefer     <= '1;
-      o_tag        <= '0;
-      o_fresh_high <= '0;
-      o_fresh_low  <= '0;
-      o_exp_ok     <= '0;
-      o_exp_tag    <= '0;
+      o_before <= fixed_order();
+      o_prefer <= '1;
+      o_tag    <= '0;
     end else begin
-      o_before     <= before_nxt;
-      o_prefer     <= {1'b1, proj_high | proj_low};
-      o_tag        <= tag_nxt;
-      o_fresh_high <= fresh_high;
-      o_fresh_low  <= fresh_low;
-      o_exp_ok     <= exp_ok_nxt;
-      o_exp_tag    <= exp_tag_nxt;
+      o_before <= before_nxt;
+      o_prefer <= {1'b1, proj_high | proj_low};
+      o_tag    <= tag_nxt;
     end
   end
 
-  assign o_pass_high = pass_high_r;
-  assign o_pass_low  = pass_low_r;
+  // Hand the commit checks the state with this cycle's update in
+  assign o_pass_high  = pass_high_nxt;
+  assign o_pass_low   = pass_low_nxt;
+  assign o_fresh_high = fresh_high;
+  assign o_fresh_low  = fresh_low;
+  assign o_low_ok     = low_turn_nxt || !high_wait;
+  assign o_exp_ok     = exp_ok_nxt;
+  assign o_exp_tag    = exp_tag_nxt;
 
   // Check that the ranking is total and antisymmetric
   always_comb begin

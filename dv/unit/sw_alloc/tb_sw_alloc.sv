@@ -19,6 +19,7 @@ module tb_sw_alloc;
       .RETRY_EN      (1),
       .CASE_ID       (0),
       .RANDOM_CYCLES (12_000),
+      .RUN_WEIGHTS   (0),
       .RUN_THROUGHPUT(1)
   ) full (
       .i_clk   (clk),
@@ -28,7 +29,8 @@ module tb_sw_alloc;
       .o_errors(errors[0])
   );
 
-  // Base build, eight ports
+  // Base build, eight ports, with the single-beat weight and high-limit checks
+  // The arbiter of an output does not depend on the number of ports, so these run here only.
   tb_sw_alloc_case #(
       .NUM_PORTS     (8),
       .ADAPTIVE_EN   (0),

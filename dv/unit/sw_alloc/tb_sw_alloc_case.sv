@@ -9,6 +9,9 @@ module tb_sw_alloc_case
     parameter int RANDOM_CYCLES  = 20_000,
     parameter bit RUN_RANDOM     = 1,
     parameter bit RUN_DIRECTED   = 1,
+    parameter bit RUN_WEIGHTS    = 1,
+    parameter bit RUN_FLOW       = 1,
+    parameter int FLOW_BYTES     = 256,
     parameter bit RUN_THROUGHPUT = 1,
     parameter int THRU_WARMUP    = 3_000,
     parameter int THRU_CYCLES    = 20_000
@@ -143,119 +146,127 @@ module tb_sw_alloc_case
   end
 
   // Model state
-  longint cyc;
+  longint      cyc;
   int unsigned errors;
-  phase_e phase;
-  string phase_name;
+  phase_e      phase;
+  string       phase_name;
 
   // Windows
-  bit w_live[P][NUM_LANES][SLOTS];
-  int w_gen[P][NUM_LANES][SLOTS];
-  int w_id[P][NUM_LANES][SLOTS];
-  longint w_seq[P][NUM_LANES][SLOTS];
-  int w_ncand[P][NUM_LANES][SLOTS];
-  int w_port[P][NUM_LANES][SLOTS][NUM_CAND];
-  int w_vl[P][NUM_LANES][SLOTS][NUM_CAND];
-  bit w_adapt[P][NUM_LANES][SLOTS];
-  int w_block[P][NUM_LANES][SLOTS];
-  int w_credits[P][NUM_LANES][SLOTS];
-  int w_beats[P][NUM_LANES][SLOTS];
-  int w_head[P][NUM_LANES][SLOTS];
-  longint w_born[P][NUM_LANES][SLOTS];
-  longint w_flight[P][NUM_LANES][SLOTS];
-  bit w_had_down[P][NUM_LANES][SLOTS];
-  bit w_watch[P][NUM_LANES][SLOTS];
-  backlog_t backlog[P][NUM_LANES][$];
-  longint next_seq;
-  int next_id;
-  int head_ctr[P];
-  bit head_used[P][1024];
+  bit          w_live             [           P] [   NUM_LANES] [    SLOTS];
+  int          w_gen              [           P] [   NUM_LANES] [    SLOTS];
+  int          w_id               [           P] [   NUM_LANES] [    SLOTS];
+  longint      w_seq              [           P] [   NUM_LANES] [    SLOTS];
+  int          w_ncand            [           P] [   NUM_LANES] [    SLOTS];
+  int          w_port             [           P] [   NUM_LANES] [    SLOTS] [NUM_CAND];
+  int          w_vl               [           P] [   NUM_LANES] [    SLOTS] [NUM_CAND];
+  bit          w_adapt            [           P] [   NUM_LANES] [    SLOTS];
+  int          w_block            [           P] [   NUM_LANES] [    SLOTS];
+  int          w_credits          [           P] [   NUM_LANES] [    SLOTS];
+  int          w_beats            [           P] [   NUM_LANES] [    SLOTS];
+  int          w_head             [           P] [   NUM_LANES] [    SLOTS];
+  longint      w_born             [           P] [   NUM_LANES] [    SLOTS];
+  longint      w_flight           [           P] [   NUM_LANES] [    SLOTS];
+  bit          w_had_down         [           P] [   NUM_LANES] [    SLOTS];
+  bit          w_watch            [           P] [   NUM_LANES] [    SLOTS];
+  backlog_t    backlog            [           P] [   NUM_LANES] [        $];
+  longint      next_seq;
+  int          next_id;
+  int          head_ctr           [           P];
+  bit          head_used          [           P] [        1024];
 
   // Offers and express requests, by cycle
-  bit off_valid[LOG][P][NUM_LANES];
-  int off_slot[LOG][P][NUM_LANES];
-  int off_gen[LOG][P][NUM_LANES];
-  bit off_mask[LOG][P][NUM_LANES][NUM_CAND];
-  bit exp_valid[LOG][P];
-  int exp_lane_m[LOG][P];
-  int exp_slot[LOG][P];
-  int exp_gen[LOG][P];
-  int exp_cand[LOG][P];
+  bit          off_valid          [         LOG] [           P] [NUM_LANES];
+  int          off_slot           [         LOG] [           P] [NUM_LANES];
+  int          off_gen            [         LOG] [           P] [NUM_LANES];
+  bit          off_mask           [         LOG] [           P] [NUM_LANES] [NUM_CAND];
+  bit          exp_valid          [         LOG] [           P];
+  int          exp_lane_m         [         LOG] [           P];
+  int          exp_slot           [         LOG] [           P];
+  int          exp_gen            [         LOG] [           P];
+  int          exp_cand           [         LOG] [           P];
 
   // Last commit of each input
-  bit last_valid[P];
-  int last_lane[P];
-  int last_out[P];
+  bit          last_valid         [           P];
+  int          last_lane          [           P];
+  int          last_out           [           P];
 
   // Ports
-  bit in_rst[P];
-  longint rst_since[P];
-  longint rst_until[P];
-  bit up[P];
-  longint down_since[P];
-  longint up_until[P];
-  longint down_until[P];
-  int epoch[P];
-  longint init_until[P];
+  bit          in_rst             [           P];
+  bit          rst_live           [           P] [   NUM_LANES] [    SLOTS];
+  longint      rst_since          [           P];
+  longint      rst_until          [           P];
+  bit          up                 [           P];
+  longint      down_since         [           P];
+  longint      up_until           [           P];
+  longint      down_until         [           P];
+  int          epoch              [           P];
+  longint      init_until         [           P];
 
   // Transmit links
-  int lim[P][NUM_DATA_VLS];
-  int chg[P][NUM_DATA_VLS];
-  int init_lim[P][NUM_DATA_VLS];
-  int room_used[P];
-  ret_t rets[P][$];
-  charge_t exp_charge[P];
-  longint charge_commit_cycle[P];
+  int          lim                [           P] [NUM_DATA_VLS];
+  int          chg                [           P] [NUM_DATA_VLS];
+  int          init_lim           [           P] [NUM_DATA_VLS];
+  int          room_used          [           P];
+  ret_t        rets               [           P] [           $];
+  charge_t     exp_charge         [           P];
+  longint      charge_commit_cycle[           P];
 
   // Commit queues and read engines
-  rec_t mq_in[P][$];
-  rec_t mq_out[NO][$];
-  bit eng_busy[P];
-  int eng_left[P];
-  int eng_out[P];
-  int eng_credits[P];
-  int eng_beats[P];
-  int eng_vl[P];
-  int eng_epoch[P];
-  int col_owner[NO];
-  bit stall[P];
+  rec_t        mq_in              [           P] [           $];
+  rec_t        mq_out             [          NO] [           $];
+  bit          eng_busy           [           P];
+  int          eng_left           [           P];
+  int          eng_out            [           P];
+  int          eng_credits        [           P];
+  int          eng_beats          [           P];
+  int          eng_vl             [           P];
+  int          eng_epoch          [           P];
+  int          col_owner          [          NO];
+  bit          stall              [           P];
 
   // Phase settings
-  int load_pct;
-  int adapt_pct;
-  int mgmt_pct;
-  int local_pct;
-  int big_pct;
-  int stall_pct;
-  int ready_pct;
-  int discard_pm;
-  int link_pm;
-  int reset_pm;
-  int ret_min;
-  int ret_max;
-  int credit_min;
-  int credit_max;
-  bit generating;
-  bit gen_lane[P][NUM_LANES];
-  int gen_out[P][NUM_LANES];
-  int gen_bytes[P][NUM_LANES];
-  real arrival_p;
+  int          load_pct;
+  int          adapt_pct;
+  int          mgmt_pct;
+  int          local_pct;
+  int          big_pct;
+  int          stall_pct;
+  int          ready_pct;
+  int          discard_pm;
+  int          link_pm;
+  int          reset_pm;
+  int          ret_min;
+  int          ret_max;
+  int          credit_min;
+  int          credit_max;
+  bit          spread_blocks;
+  bit          generating;
+  bit          gen_lane           [           P] [   NUM_LANES];
+  int          gen_out            [           P] [   NUM_LANES];
+  int          gen_bytes          [           P] [   NUM_LANES];
+  real         arrival_p;
 
   // Results
-  longint beats_out[NO];
-  longint meas_from;
-  longint meas_to;
-  longint committed;
-  longint started;
-  longint dropped;
-  longint refunded;
-  longint cancelled;
-  longint discarded;
-  longint expressed;
-  longint max_wait;
-  longint max_watch_wait;
-  longint watch_commits;
-  longint vl_credits[NUM_DATA_VLS];
+  longint      beats_out          [          NO];
+  longint      meas_from;
+  longint      meas_to;
+  longint      committed;
+  longint      started;
+  longint      dropped;
+  longint      refunded;
+  longint      cancelled;
+  longint      discarded;
+  longint      expressed;
+  longint      max_wait;
+  longint      max_watch_wait;
+  longint      watch_commits;
+  longint      vl_started         [NUM_DATA_VLS];
+  bit          vl_high            [NUM_DATA_VLS];
+  longint      high_run;
+  longint      high_run_max;
+  longint      low_turns;
+  longint      low_extra;
+  bit          last_low;
 
   // Report a failure
   task automatic fail(input string msg);
@@ -370,8 +381,14 @@ module tb_sw_alloc_case
       end
     end
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      vl_credits[v] = 0;
+      vl_started[v] = 0;
+      vl_high[v] = 1'b0;
     end
+    high_run = 0;
+    high_run_max = 0;
+    low_turns = 0;
+    low_extra = 0;
+    last_low = 1'b0;
     committed = 0;
     started = 0;
     dropped = 0;
@@ -487,6 +504,9 @@ module tb_sw_alloc_case
         w_port[i][l][s][k] = int'($urandom_range(P - 1));
         w_vl[i][l][s][k]   = chance_pct(80) ? l : int'($urandom_range(7));
       end
+    end else if (spread_blocks && l != MGMT_LANE) begin
+      // Many destinations behind one output, so a lane offers several packets at once
+      w_block[i][l][s] = 2000 + int'($urandom_range(999));
     end else if (l != MGMT_LANE && chance_pct(5) && phase == PH_RANDOM) begin
       w_vl[i][l][s][0] = int'($urandom_range(7));
     end
@@ -588,6 +608,10 @@ module tb_sw_alloc_case
         exp_gen[c][i] = w_gen[i][ex_lane][ex_slot];
         exp_req[i]  <= make_req(i, ex_lane, ex_slot, 1'b1, exp_cand[c][i], out_avail);
         exp_lane[i] <= LANE_W'(ex_lane);
+        // Hold the slot as the window does, until its commit can have come back
+        if (w_flight[i][ex_lane][ex_slot] < cyc + 2) begin
+          w_flight[i][ex_lane][ex_slot] = cyc + 2;
+        end
       end
 
       // Round requests: the oldest eligible packet of each lane with an available candidate
@@ -658,15 +682,30 @@ module tb_sw_alloc_case
         fail($sformatf("input %0d commit names lane %0d", i, l));
         continue;
       end
-      if (in_rst[i] || !w_live[i][l][s]) begin
+      // A commit decided before a port reset reaches the window in the reset's first cycle,
+      // where the window ignores it and the queues cancel it
+      if ((in_rst[i] || !w_live[i][l][s]) &&
+          !(in_rst[i] && (t == rst_since[i]) && rst_live[i][l][s])) begin
         fail($sformatf("input %0d commit of empty slot %0d lane %0d", i, s, l));
         continue;
       end
       if (commit[i].express) begin
-        c = int'(t % LOG);
+        c = int'((t - 1) % LOG);
         if (!exp_valid[c][i] || exp_lane_m[c][i] != l || exp_slot[c][i] != s ||
             exp_gen[c][i] != w_gen[i][l][s] || exp_cand[c][i] != k) begin
-          fail($sformatf("input %0d express commit of lane %0d slot %0d not presented", i, l, s));
+          fail($sformatf(
+               "input %0d express commit of lane %0d slot %0d gen %0d cand %0d not presented (presented %0b lane %0d slot %0d gen %0d cand %0d)",
+               i,
+               l,
+               s,
+               w_gen[i][l][s],
+               k,
+               exp_valid[c][i],
+               exp_lane_m[c][i],
+               exp_slot[c][i],
+               exp_gen[c][i],
+               exp_cand[c][i]
+               ));
         end
         expressed++;
       end else begin
@@ -723,9 +762,6 @@ module tb_sw_alloc_case
         };
         charge_commit_cycle[o] = t;
       end
-      if (o < P && l != MGMT_LANE) begin
-        vl_credits[r.vl] += r.credits;
-      end
 
       // Waits
       if (!w_had_down[i][l][s] && (t - w_born[i][l][s] > max_wait)) begin
@@ -777,6 +813,27 @@ module tb_sw_alloc_case
         end
       end
       exp_charge[o] = '0;
+    end
+  endtask
+
+  // Count a packet started at output 0, and the runs of high-table credits between
+  // low-table packets
+  task automatic count_start(input int vl, input int credits);
+    vl_started[vl] += credits;
+    if (vl_high[vl]) begin
+      high_run += credits;
+      last_low = 1'b0;
+    end else begin
+      if (high_run > high_run_max) begin
+        high_run_max = high_run;
+      end
+      if (last_low) begin
+        low_extra++;
+      end else begin
+        low_turns++;
+      end
+      high_run = 0;
+      last_low = 1'b1;
     end
   endtask
 
@@ -900,6 +957,9 @@ module tb_sw_alloc_case
       if (pair_older(o, m)) begin
         fail($sformatf(
              "input %0d started packet %0d ahead of an older one to output %0d", i, r.id, o));
+      end
+      if (o == 0 && r.vl != 4'hF && t >= meas_from && t < meas_to) begin
+        count_start(int'(r.vl), int'(r.credits));
       end
       mq_in[i].delete(n);
       mq_out[o].delete(m);
@@ -1030,6 +1090,7 @@ module tb_sw_alloc_case
         for (int l = 0; l < NUM_LANES; l++) begin
           backlog[p][l].delete();
           for (int s = 0; s < SLOTS; s++) begin
+            rst_live[p][l][s] = w_live[p][l][s];
             if (w_live[p][l][s]) begin
               discarded++;
               head_used[p][w_head[p][l][s]] = 1'b0;
@@ -1254,6 +1315,7 @@ module tb_sw_alloc_case
     ret_max = 40;
     credit_min = 1000;
     credit_max = 2000;
+    spread_blocks = 1'b0;
   endtask
 
   // Phase: random traffic with events
@@ -1323,7 +1385,7 @@ module tb_sw_alloc_case
     end
   endtask
 
-  // Phase: one flow of 128-byte packets
+  // Phase: one flow of packets of one size
   task automatic phase_flow();
     real rate;
     calm_settings();
@@ -1336,27 +1398,90 @@ module tb_sw_alloc_case
     end
     gen_lane[0][3] = 1'b1;
     gen_out[0][3] = 1;
-    gen_bytes[0][3] = 128;
+    gen_bytes[0][3] = FLOW_BYTES;
     meas_from = cyc + 500;
     meas_to = cyc + 4500;
     run_and_drain(5000);
     rate = real'(beats_out[1]) / real'(meas_to - meas_from);
     $display(
-        "case %0d flow: output 1 carried %0.3f of beat slots with 128-byte packets (line rate %0.3f), %0d express commits",
-        CASE_ID, rate, LINE_RATE, expressed);
+        "case %0d flow: output 1 carried %0.3f of beat slots with %0d-byte packets (line rate %0.3f), %0d express commits",
+        CASE_ID, rate, FLOW_BYTES, LINE_RATE, expressed);
     if (rate < LINE_RATE) begin
       fail($sformatf(
-           "single flow reached %0.3f of beat slots, below line rate %0.3f", rate, LINE_RATE));
+           "single flow of %0d-byte packets reached %0.3f of beat slots, below line rate %0.3f",
+           FLOW_BYTES,
+           rate,
+           LINE_RATE
+           ));
     end
   endtask
 
-  // Phase: weighted VL arbitration at one output
-  task automatic phase_weights();
+  // Load every input but 0 on the given lanes towards output 0, with one packet size
+  task automatic load_output0(input bit [NUM_DATA_VLS-1:0] lanes, input int bytes);
+    for (int i = 0; i < P; i++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        gen_out[i][l]  = -1;
+        gen_lane[i][l] = 1'b0;
+        if (l < NUM_DATA_VLS && lanes[l] && i > 0) begin
+          gen_lane[i][l]  = 1'b1;
+          gen_out[i][l]   = 0;
+          gen_bytes[i][l] = bytes;
+        end
+      end
+    end
+  endtask
+
+  // Check the credits each VL started at output 0 against one table's weights
+  // Over n passes of the table, a VL may be off its weights by one packet a pass, and by its
+  // own weight carried over at each end of the measurement.
+  task automatic check_weights(input string what, input int weight[NUM_DATA_VLS],
+                               input int pkt_credits);
     longint total;
-    real share[3];
-    real expect_share[3];
+    int     pass;
+    real    passes;
+    pass  = 0;
+    total = 0;
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      if (weight[v] > 0) begin
+        pass += weight[v];
+        total += vl_started[v];
+      end
+    end
+    passes = real'(total) / real'(pass);
+    $display("case %0d %s: %0d credits started over %0.1f passes of %0d credits", CASE_ID, what,
+             total, passes, pass);
+    if (total < 20 * pass) begin
+      fail($sformatf("%s: only %0d credits started, too few to judge the weights", what, total));
+    end
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      real expected;
+      real bound;
+      if (weight[v] == 0) begin
+        continue;
+      end
+      expected = real'(total) * real'(weight[v]) / real'(pass);
+      bound = passes * real'(pkt_credits) + 2.0 * real'(weight[v]);
+      $display("case %0d %s: VL %0d started %0d credits, weights give %0.1f, bound %0.1f", CASE_ID,
+               what, v, vl_started[v], expected, bound);
+      if (real'(vl_started[v]) < expected - bound || real'(vl_started[v]) > expected + bound) begin
+        fail($sformatf(
+             "%s: VL %0d started %0d credits, weights give %0.1f within %0.1f",
+             what,
+             v,
+             vl_started[v],
+             expected,
+             bound
+             ));
+      end
+    end
+  endtask
+
+  // Phase: weighted VL arbitration at one output, 256-byte packets on three VLs
+  task automatic phase_weights();
+    int weight[NUM_DATA_VLS];
     calm_settings();
     begin_phase(PH_WEIGHTS, "weights");
+    spread_blocks = 1'b1;
     default_tables();
     for (int e = 0; e < 16; e++) begin
       port_cfg[0].arb_low[e] = '0;
@@ -1364,27 +1489,80 @@ module tb_sw_alloc_case
     port_cfg[0].arb_low[0] = '{vl: 4'd0, weight: 8'd16};
     port_cfg[0].arb_low[1] = '{vl: 4'd1, weight: 8'd8};
     port_cfg[0].arb_low[2] = '{vl: 4'd2, weight: 8'd8};
-    expect_share = '{0.5, 0.25, 0.25};
-    for (int i = 0; i < P; i++) begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        gen_out[i][l] = -1;
-        if (l < 3 && i > 0) begin
-          gen_lane[i][l]  = 1'b1;
-          gen_out[i][l]   = 0;
-          gen_bytes[i][l] = 256;
-        end
-      end
-    end
+    weight = '{16, 8, 8, 0, 0, 0, 0, 0};
+    load_output0(8'b0000_0111, 256);
+    meas_from = cyc + 300;
+    meas_to   = cyc + 6000;
     run_and_drain(6000);
-    total = vl_credits[0] + vl_credits[1] + vl_credits[2];
-    for (int v = 0; v < 3; v++) begin
-      share[v] = real'(vl_credits[v]) / real'(total);
-      $display("case %0d weights: VL %0d took %0.3f of the credits, table gives %0.3f", CASE_ID, v,
-               share[v], expect_share[v]);
-      if (share[v] < expect_share[v] - 0.03 || share[v] > expect_share[v] + 0.03) begin
-        fail($sformatf(
-             "VL %0d took %0.3f of the output, weights give %0.3f", v, share[v], expect_share[v]));
-      end
+    check_weights("weights", weight, 4);
+  endtask
+
+  // Phase: single-beat packets on all eight VLs of one output, unequal low-table weights
+  // Two entries name VL 5, so a VL's weight is the sum of its entries.
+  task automatic phase_weights_beat();
+    int weight[NUM_DATA_VLS];
+    calm_settings();
+    begin_phase(PH_WEIGHTS, "single-beat weights");
+    spread_blocks = 1'b1;
+    default_tables();
+    for (int e = 0; e < 16; e++) begin
+      port_cfg[0].arb_low[e] = '0;
+    end
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      port_cfg[0].arb_low[v] = '{vl: VL_W'(v), weight: 8'(v + 1)};
+    end
+    port_cfg[0].arb_low[9] = '{vl: 4'd5, weight: 8'd3};
+    weight = '{1, 2, 3, 4, 5, 9, 7, 8};
+    load_output0(8'hFF, 64);
+    meas_from = cyc + 300;
+    meas_to   = cyc + 8000;
+    run_and_drain(8000);
+    check_weights("single-beat weights", weight, 1);
+  endtask
+
+  // Phase: high and low tables with the high-priority limit, single-beat packets
+  task automatic phase_high_limit();
+    int     weight     [NUM_DATA_VLS];
+    longint high_total;
+    longint low_total;
+    longint slack;
+    calm_settings();
+    begin_phase(PH_WEIGHTS, "high limit");
+    spread_blocks = 1'b1;
+    default_tables();
+    for (int e = 0; e < 16; e++) begin
+      port_cfg[0].arb_low[e]  = '0;
+      port_cfg[0].arb_high[e] = '0;
+    end
+    port_cfg[0].arb_high[0] = '{vl: 4'd0, weight: 8'd8};
+    port_cfg[0].arb_high[3] = '{vl: 4'd1, weight: 8'd4};
+    port_cfg[0].arb_low[0] = '{vl: 4'd2, weight: 8'd8};
+    port_cfg[0].arb_low[1] = '{vl: 4'd3, weight: 8'd8};
+    port_cfg[0].high_limit = 8'd1;
+    vl_high[0] = 1'b1;
+    vl_high[1] = 1'b1;
+    weight = '{8, 4, 0, 0, 0, 0, 0, 0};
+    load_output0(8'b0000_1111, 64);
+    meas_from = cyc + 300;
+    meas_to   = cyc + 8000;
+    run_and_drain(8000);
+    check_weights("high limit", weight, 1);
+    high_total = vl_started[0] + vl_started[1];
+    low_total = vl_started[2] + vl_started[3];
+    // The rounds in flight when the limit is reached still carry high-table packets
+    slack = ROUND_LAT + 2;
+    $display(
+        "case %0d high limit: %0d high and %0d low credits, %0d low turns, %0d extra low packets, longest high run %0d credits (limit 64)",
+        CASE_ID, high_total, low_total, low_turns, low_extra, high_run_max);
+    if (low_turns < high_total / (64 + slack)) begin
+      fail($sformatf("high limit: %0d low turns for %0d high credits", low_turns, high_total));
+    end
+    if (high_run_max > 64 + slack) begin
+      fail($sformatf("high limit: %0d high credits in a row, limit 64", high_run_max));
+    end
+    if (low_extra != 0) begin
+      fail($sformatf(
+           "high limit: %0d low packets beyond one a turn while the high table waited", low_extra));
     end
   endtask
 
@@ -1445,8 +1623,14 @@ module tb_sw_alloc_case
     end
     if (RUN_DIRECTED) begin
       phase_starve();
-      phase_flow();
       phase_weights();
+    end
+    if (RUN_WEIGHTS) begin
+      phase_weights_beat();
+      phase_high_limit();
+    end
+    if (RUN_FLOW) begin
+      phase_flow();
     end
     if (RUN_THROUGHPUT) begin
       phase_thru();
