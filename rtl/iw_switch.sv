@@ -123,9 +123,10 @@ module iw_switch
   logic        [           31:0]                                            mon_rdata;
   logic                                                                     mon_err;
 
-  // Hold a link down until the tables and free lists are ready, and after a fatal error
+  // Hold a link down until its own port's tables and free lists are ready, and after a fatal error
+  // Each port waits for its own lists only, so a port reset leaves the other links up.
   assign init_done = &port_init_done;
-  assign link_up   = i_link_up & {NUM_PORTS{init_done}} & ~fatal;
+  assign link_up   = i_link_up & port_init_done & ~fatal;
   assign out_up    = link_up & ~port_rst;
 
   // Ports

@@ -117,10 +117,10 @@ module tb_switch #(
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_backdoor
     always @(posedge clk) begin
       if (tb_backdoor::spy_on && tb_backdoor::spy_port == p) begin
-        if (dut.g_port[p].u_port.u_ibuf.g_bank[0].u_ram.i_en && dut.g_port[p].u_port.u_ibuf.g_bank[0].u_ram.i_we)
-          tb_backdoor::note_write(RAM_CELL0, int'(dut.g_port[p].u_port.u_ibuf.g_bank[0].u_ram.i_addr));
-        if (dut.g_port[p].u_port.u_ibuf.g_bank[1].u_ram.i_en && dut.g_port[p].u_port.u_ibuf.g_bank[1].u_ram.i_we)
-          tb_backdoor::note_write(RAM_CELL1, int'(dut.g_port[p].u_port.u_ibuf.g_bank[1].u_ram.i_addr));
+        if (dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[0].u_ram.i_en && dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[0].u_ram.i_we)
+          tb_backdoor::note_write(RAM_CELL0, int'(dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[0].u_ram.i_addr));
+        if (dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[1].u_ram.i_en && dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[1].u_ram.i_we)
+          tb_backdoor::note_write(RAM_CELL1, int'(dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[1].u_ram.i_addr));
         if (dut.g_port[p].u_port.u_ibuf.u_laneq.u_desc_ram.i_wr_en)
           tb_backdoor::note_write(RAM_DESC, int'(dut.g_port[p].u_port.u_ibuf.u_laneq.u_desc_ram.i_wr_addr));
         if (dut.g_port[p].u_port.u_ibuf.u_laneq.u_list_ram.i_wr_en)
@@ -143,8 +143,8 @@ module tb_switch #(
           automatic int a = tb_backdoor::flip_addr;
           automatic int b = tb_backdoor::flip_bits[i];
           case (tb_backdoor::flip_ram)
-            RAM_CELL0: dut.g_port[p].u_port.u_ibuf.g_bank[0].u_ram.flip_bit(a, b);
-            RAM_CELL1: dut.g_port[p].u_port.u_ibuf.g_bank[1].u_ram.flip_bit(a, b);
+            RAM_CELL0: dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[0].u_ram.flip_bit(a, b);
+            RAM_CELL1: dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[1].u_ram.flip_bit(a, b);
             RAM_DESC: dut.g_port[p].u_port.u_ibuf.u_laneq.u_desc_ram.flip_bit(a, b);
             RAM_LIST: dut.g_port[p].u_port.u_ibuf.u_laneq.u_list_ram.flip_bit(a, b);
             RAM_LINK: dut.g_port[p].u_port.u_ibuf.u_walk.u_link_ram.flip_bit(a, b);
