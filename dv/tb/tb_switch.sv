@@ -183,8 +183,8 @@ module tb_switch #(
             int'(dut.u_sw_alloc.u_queues.in_cnt_r[p]), |dut.slot_live[p], request,
             dut.u_sw_alloc.u_commit.i_match[p].valid === 1'b1, dut.commit[p].valid === 1'b1,
             dut.commit[p].express === 1'b1, dut.u_sw_alloc.u_commit.round_live[p] === 1'b1,
-            dut.u_sw_alloc.u_commit.i_in_room[p] === 1'b1,
-            (dut.u_sw_alloc.u_commit.i_out_room[out] & dut.u_sw_alloc.u_commit.i_out_usable[out]) === 1'b1,
+            dut.u_sw_alloc.u_commit.in_room[p] === 1'b1,
+            (dut.u_sw_alloc.u_commit.out_room[out] & dut.u_sw_alloc.u_commit.i_out_usable[out]) === 1'b1,
             dut.u_sw_alloc.u_commit.round_fit[p] === 1'b1,
             RETRY_EN && out < PORT_W'(NUM_PORTS) &&
                 dut.replay_room[out%NUM_PORTS] < dut.u_sw_alloc.u_commit.i_match[p].pkt.beats);
