@@ -42,7 +42,8 @@ TOP_RESULTS := $(foreach b,$(BUILDS),$(TOP_TESTS:%=$(TEST_DIR)/%.$(b).result))
 # The 32-port target tests run in the default simulator only, because a 32-port
 # Verilator build of the testbench does not fit the CI time.
 TOP32_RESULTS := $(if $(filter verilator,$(SIM)),,$(foreach b,$(BUILDS),$(TOP_TESTS_32:%=$(TEST_DIR)/%.$(b).result)))
-TEST_NAMES := $(patsubst $(TEST_DIR)/%.result,%,$(TOP32_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS))
+FABRIC_RESULTS := $(foreach b,$(BUILDS),$(FABRIC_TESTS:%=$(TEST_DIR)/%.$(b).result))
+TEST_NAMES := $(patsubst $(TEST_DIR)/%.result,%,$(TOP32_RESULTS) $(FABRIC_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS))
 test_of = $(basename $1)
 build_of = $(patsubst .%,%,$(suffix $1))
 
@@ -137,7 +138,7 @@ test-sim:
 	@rm -f $(TEST_DIR)/*.result $(TEST_DIR)/totals.txt
 	@$(if $(wildcard dv/tb/tests.mk),,echo "dv/tb/tests.mk not found")
 	@echo "running $(words $(UNIT_RESULTS)) unit and $(words $(TOP32_RESULTS) $(TOP_RESULTS)) top-level tests, $(JOBS) jobs, SIM=$(SIM)"
-	@$(if $(TEST_NAMES),$(MAKE) --no-print-directory -j$(JOBS) $(TOP32_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS),true)
+	@$(if $(TEST_NAMES),$(MAKE) --no-print-directory -j$(JOBS) $(TOP32_RESULTS) $(FABRIC_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS),true)
 	@$(SUMMARY) $(TEST_NAMES)
 
 unit-%:
@@ -168,6 +169,15 @@ $(UNIT_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/unit-%/build.status
 
 $(TOP_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/switch-$$(call build_of,$$*)/build.status
 	@$(RUN_TEST) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_switch,$(MODEL_FILES) $(FILES_$(call build_of,$*)) $(TOP_TB_FILES),$(PARAMS_$(call build_of,$*)),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
+
+# Two switches joined by four links, for the fabric tests
+$(SIM_DIR)/fabric-%/build.status: FORCE
+	@mkdir -p $(@D)
+	@echo "building tb_fabric ($* build)"
+	@$(call SIM_BUILD,$(@D),tb_fabric,$(MODEL_FILES) $(FILES_$*) $(FABRIC_TB_FILES),$(PARAMS_$*)) > $(@D)/build.log 2>&1; echo $$? > $@
+
+$(FABRIC_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/fabric-$$(call build_of,$$*)/build.status
+	@scripts/run_test $(TEST_DIR) $(TIMEOUT_32) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_fabric,$(MODEL_FILES) $(FILES_$(call build_of,$*)) $(FABRIC_TB_FILES),$(PARAMS_$(call build_of,$*)),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
 
 # Synthesize the switch unit by unit at full size
 # The flat 32-port switch does not fit in the build machine's memory.
