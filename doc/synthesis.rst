@@ -209,13 +209,14 @@ this release, under the make target in the first column. The worst slack is
 that of the timing report, with an ideal clock and nets not yet buffered, and
 the estimated slack adds the wires, clock tree and buffers of layout.
 
-=================================  ==========  ==========  ============  ==========  =====================
-Make target                        Worst       Estimated   Cells         Area        Run time, memory
-                                   slack (ps)  slack (ps)                (um2)
-=================================  ==========  ==========  ============  ==========  =====================
-``make synth-unit UNIT=iw_port``   -1,218.3    -219        179,406       95,769      1,028 s, 1.0 GB
-``make synth-unit UNIT=iw_regs``   -185.2      +12         191,104       30,451      49 s, 1.0 GB
-=================================  ==========  ==========  ============  ==========  =====================
+====================================  ==========  ==========  ============  ==========  =====================
+Make target                           Worst       Estimated   Cells         Area        Run time, memory
+                                      slack (ps)  slack (ps)                (um2)
+====================================  ==========  ==========  ============  ==========  =====================
+``make synth-unit UNIT=iw_port``      -1,218.3    -219        179,406       95,769      1,028 s, 1.0 GB
+``make synth-unit UNIT=iw_regs``      -185.2      +12         191,104       30,451      49 s, 1.0 GB
+``make synth-unit UNIT=iw_err_mon``   +258.9      +51         134,928       17,603      9 s, 0.4 GB
+====================================  ==========  ==========  ============  ==========  =====================
 
 The run times were taken on a shared machine with a load of 60 to 75 on 8
 cores, so only their size matters.
@@ -263,10 +264,11 @@ the write address of its macros (-155.8 ps). These paths are known issues.
 What was not run
 ----------------
 
-- ``make synth`` has not been run whole. Of its units, only the port and the
-  registers were synthesized on the sources of this release. The monitor, the
-  crossbar and the allocator waited for the shared build machine and did not
-  run, so their worst slack at 450 MHz is not known for this release. An
+- ``make synth`` has not been run whole. Of its units, the port, the
+  registers and the monitor were synthesized on the sources of this release,
+  and the monitor alone meets the clock. The crossbar and the allocator
+  waited for the shared build machine and did not run, so their worst slack
+  at 450 MHz is not known for this release. An
   earlier run of ``make synth-unit UNIT=iw_xbar``, on earlier sources, met the
   clock with a worst slack of +127.7 ps and an estimated slack of +7 ps.
 - The allocator (``iw_sw_alloc``) has not been timed at 32 ports on the
