@@ -49,9 +49,12 @@ build_of = $(patsubst .%,%,$(suffix $1))
 
 # Open simulator
 # Random start values stand in for the reset-free state of silicon.
+# Compile jobs of one Verilator build, because a testbench of the whole switch
+# is some hundred C++ files
+SIM_BUILD_JOBS ?= 4
 ifeq ($(SIM),verilator)
 SIM_BUILD = verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-	-LDFLAGS -lz -Mdir $1 --top-module $2 $(addprefix -f ,$3) $(addprefix -G,$4)
+	--build-jobs $(SIM_BUILD_JOBS) -LDFLAGS -lz -Mdir $1 --top-module $2 $(addprefix -f ,$3) $(addprefix -G,$4)
 SIM_RUN = $1/V$2 +verilator+rand+reset+2 +verilator+seed+$(SEED) $5
 endif
 ifndef SIM_RUN
