@@ -122,3 +122,84 @@ Cases of the second review
      - The input buffer keeps a count per candidate-output group of its queued packets and reports a whole group as stranded in one step when every output of the group is drained. More than eight distinct groups fall back to one discard a cycle.
      - recovery test (not written yet)
      - buffer test passes; recovery test not written
+
+Review of the commit-order start proposal
+-----------------------------------------
+
+The throughput test's cycle accounting showed that outputs spend most of their
+time between packets, waiting for the next packet to start. A change was
+proposed in which inputs start packets in commit order without waiting for
+their outputs, read ahead into the read engine, and pass each crossbar column
+from one input to the next on the last beat. It was reviewed from the
+specification and the proposed architecture text alone. The proposal with the
+fixes below is not in this release. A trial build of it failed the allocator's
+own test (a VL's share of one output exceeded its table weight, and the 32-port
+phase carried 0.28 beat a cycle against the 0.78 needed) and reached only
+180 Gb/s per output in the 8-port throughput run. The architecture document
+therefore still describes the elastic starts of the first review, and none of
+the rows below has a test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 20 10
+
+   * - Failing case
+     - Severity
+     - Fix taken into the proposal
+     - Covering test or run
+     - Status
+   * - A dropped packet for a downed output is freed while its input is still writing its tail, which corrupts the free list.
+     - high
+     - The buffer frees a dropped packet's cells only once its tail verdict is in.
+     - none
+     - proposal not built into this release
+   * - A started packet for an output that went down waits behind other packets, leaves after the output restarts and is sent without credit in the new session.
+     - high
+     - The crossbar takes the column's flush state with the start beat and discards the whole packet, however long the link has been back, and reports it to its input for DISC_FLUSH.
+     - none
+     - proposal not built into this release
+   * - An input reset closes started packets that never sent a beat without refunding their credit and replay room.
+     - high
+     - A close without a beat returns the entry to the cancelled ones, whose credit and replay room are refunded.
+     - none
+     - proposal not built into this release
+   * - A PCS stall with a not-full flag as column room lets up to four beats in flight reach a full staging FIFO.
+     - medium
+     - Column room counts the beats in the crossbar and in the 8-beat staging FIFO.
+     - none
+     - proposal not built into this release
+   * - The read engine's FIFO depth is not given, and a depth below the start-to-FIFO time limits a single-beat flow.
+     - medium
+     - A four-beat FIFO whose reads reserve a place when issued, two cycles before the beat arrives.
+     - none
+     - proposal not built into this release
+   * - A packet cut short on its link with no end beat holds the read engine and its column for ever.
+     - medium
+     - The receive link closes a cut packet with a last beat and a bad verdict, so it ends stomped.
+     - none
+     - proposal not built into this release
+   * - Packets started and discarded at a flushed column are counted nowhere.
+     - medium
+     - The crossbar reports each to its input, which counts it as DISC_FLUSH.
+     - none
+     - proposal not built into this release
+   * - The read engine's closes under a held port reset cannot drain a column toward the reset port.
+     - medium
+     - The close path runs under the port reset, the transmit link of a port in reset discards its staging FIFO, and PORT_RESET must be held for at least 8 cycles.
+     - none
+     - proposal not built into this release
+   * - A full management receive queue stalls the management column and every packet behind it at the input.
+     - medium
+     - The management column never holds its owner; the queue drops a packet it has no room for as DISC_LOCAL_FULL.
+     - none
+     - proposal not built into this release
+   * - The column handover runs from the centre to a port and back in one cycle.
+     - medium
+     - None yet. A last-beat flag a cycle ahead, or one bubble per change of source, was proposed.
+     - none
+     - open
+   * - Budgets: queue sizing rests on a model whose figures were not given, and the latency table was not updated.
+     - low
+     - The sizing table gives the model's minimum output per input queue depth, and the latency rows were updated.
+     - none
+     - proposal not built into this release
