@@ -837,16 +837,26 @@ module tb_link_retry;
       automatic int b0 = rand_range(0, WORD_CODE - 1);
       automatic int b1 = (b0 + rand_range(1, WORD_CODE - 1)) % WORD_CODE;
       if (ecc_double_on && rand_range(0, 3) == 0) begin
-        u_a_tx.g_replay.u_replay.u_ram.mem_r[addr][word*WORD_CODE+b0] ^= 1'b1;
-        u_a_tx.g_replay.u_replay.u_ram.mem_r[addr][word*WORD_CODE+b1] ^= 1'b1;
+        u_a_tx.g_replay.u_replay.u_ram.flip_bit(addr, word * WORD_CODE + b0);
+        u_a_tx.g_replay.u_replay.u_ram.flip_bit(addr, word * WORD_CODE + b1);
       end else if (ecc_single_on) begin
-        u_a_tx.g_replay.u_replay.u_ram.mem_r[addr][word*WORD_CODE+b0] ^= 1'b1;
+        u_a_tx.g_replay.u_replay.u_ram.flip_bit(addr, word * WORD_CODE + b0);
       end
     end
   end
 
   // Break the header word of an outstanding first beat, which must restart the link
+  // The start bit of each stored beat is taken from the RAM's write port, because the
+  // array sits in memory macro models.
   localparam int SIDE_START = RAM_WORDS * WORD_CODE + 7;
+  bit stored_start[REPLAY_BEATS];
+
+  always @(posedge i_clk) begin
+    if (u_a_tx.g_replay.u_replay.u_ram.i_en && u_a_tx.g_replay.u_replay.u_ram.i_we) begin
+      stored_start[int'(u_a_tx.g_replay.u_replay.u_ram.i_addr)] =
+          u_a_tx.g_replay.u_replay.u_ram.i_wdata[SIDE_START];
+    end
+  end
 
   always @(negedge i_clk) begin
     if (i_rst_n && ecc_header_on && rand_range(0, 99) == 0) begin
@@ -854,9 +864,9 @@ module tb_link_retry;
       automatic int held = int'(u_a_tx.g_replay.u_replay.head_r - u_a_tx.g_replay.u_replay.tail_r);
       if (held > 0) begin
         automatic int addr = (tail + rand_range(0, held - 1)) % REPLAY_BEATS;
-        if (u_a_tx.g_replay.u_replay.u_ram.mem_r[addr][SIDE_START]) begin
-          u_a_tx.g_replay.u_replay.u_ram.mem_r[addr][3] ^= 1'b1;
-          u_a_tx.g_replay.u_replay.u_ram.mem_r[addr][40] ^= 1'b1;
+        if (stored_start[addr]) begin
+          u_a_tx.g_replay.u_replay.u_ram.flip_bit(addr, 3);
+          u_a_tx.g_replay.u_replay.u_ram.flip_bit(addr, 40);
           header_hits++;
         end
       end
