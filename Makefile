@@ -37,13 +37,22 @@ TIMEOUT ?= 1500
 TIMEOUT_32 ?= 14400
 
 # A top-level test runs once per build, named <test>.<build>
+# Verilator runs the unit tests in make test. Its builds of the whole switch take
+# longer than CI allows, so its top-level runs are asked for with TOP_IN_VERILATOR=1,
+# and it never runs the 32-port tests.
+TOP_IN_VERILATOR ?= 0
+skip_top := $(and $(filter verilator,$(SIM)),$(filter 0,$(TOP_IN_VERILATOR)))
+per_build = $(foreach b,$(BUILDS),$(1:%=$(TEST_DIR)/%.$(b).result))
 UNIT_RESULTS := $(UNITS:%=$(TEST_DIR)/%.result)
-TOP_RESULTS := $(foreach b,$(BUILDS),$(TOP_TESTS:%=$(TEST_DIR)/%.$(b).result))
-# The 32-port target tests run in the default simulator only, because a 32-port
-# Verilator build of the testbench does not fit the CI time.
-TOP32_RESULTS := $(if $(filter verilator,$(SIM)),,$(foreach b,$(BUILDS),$(TOP_TESTS_32:%=$(TEST_DIR)/%.$(b).result)))
-FABRIC_RESULTS := $(foreach b,$(BUILDS),$(FABRIC_TESTS:%=$(TEST_DIR)/%.$(b).result))
+TOP_RESULTS := $(if $(skip_top),,$(call per_build,$(TOP_TESTS)))
+TOP32_RESULTS := $(if $(filter verilator,$(SIM)),,$(call per_build,$(TOP_TESTS_32)))
+FABRIC_RESULTS := $(if $(skip_top),,$(call per_build,$(FABRIC_TESTS)))
 TEST_NAMES := $(patsubst $(TEST_DIR)/%.result,%,$(TOP32_RESULTS) $(FABRIC_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS))
+
+# Target measurements that take over an hour each, run by make targets
+TARGET32_RESULTS := $(call per_build,$(TARGET_TESTS_32))
+TARGET_FABRIC_RESULTS := $(call per_build,$(TARGET_FABRIC_TESTS))
+TARGET_NAMES := $(patsubst $(TEST_DIR)/%.result,%,$(TARGET32_RESULTS) $(TARGET_FABRIC_RESULTS))
 test_of = $(basename $1)
 build_of = $(patsubst .%,%,$(suffix $1))
 
@@ -102,7 +111,7 @@ SYN_KEEP_iw_sw_alloc := iw_alloc_req iw_alloc_grant iw_alloc_accept iw_vl_arb
 RUN_TEST = scripts/run_test $(TEST_DIR) $(TIMEOUT)
 SUMMARY = scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING) $(SIM)
 
-.PHONY: all lint test test-sim elab synth synth-unit mutants model check-tools clean FORCE
+.PHONY: all lint test test-sim targets elab synth synth-unit mutants model check-tools clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab mutants
@@ -140,9 +149,15 @@ test:
 test-sim:
 	@rm -f $(TEST_DIR)/*.result $(TEST_DIR)/totals.txt
 	@$(if $(wildcard dv/tb/tests.mk),,echo "dv/tb/tests.mk not found")
-	@echo "running $(words $(UNIT_RESULTS)) unit and $(words $(TOP32_RESULTS) $(TOP_RESULTS)) top-level tests, $(JOBS) jobs, SIM=$(SIM)"
+	@echo "running $(words $(UNIT_RESULTS)) unit and $(words $(TOP32_RESULTS) $(FABRIC_RESULTS) $(TOP_RESULTS)) top-level tests, $(JOBS) jobs, SIM=$(SIM)"
 	@$(if $(TEST_NAMES),$(MAKE) --no-print-directory -j$(JOBS) $(TOP32_RESULTS) $(FABRIC_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS),true)
 	@$(SUMMARY) $(TEST_NAMES)
+
+# Run the long target measurements at 32 ports and on two switches, then the summary
+targets:
+	@rm -f $(TARGET32_RESULTS:%=%) $(TARGET_FABRIC_RESULTS:%=%)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(TARGET32_RESULTS) $(TARGET_FABRIC_RESULTS)
+	@$(SUMMARY) $(TARGET_NAMES)
 
 unit-%:
 	@rm -f $(TEST_DIR)/$*.result
@@ -179,7 +194,7 @@ $(SIM_DIR)/fabric-%/build.status: FORCE
 	@echo "building tb_fabric ($* build)"
 	@$(call SIM_BUILD,$(@D),tb_fabric,$(MODEL_FILES) $(FILES_$*) $(FABRIC_TB_FILES),$(PARAMS_$*)) > $(@D)/build.log 2>&1; echo $$? > $@
 
-$(FABRIC_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/fabric-$$(call build_of,$$*)/build.status
+$(FABRIC_RESULTS) $(TARGET_FABRIC_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/fabric-$$(call build_of,$$*)/build.status
 	@scripts/run_test $(TEST_DIR) $(TIMEOUT_32) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_fabric,$(MODEL_FILES) $(FILES_$(call build_of,$*)) $(FABRIC_TB_FILES),$(PARAMS_$(call build_of,$*)),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
 
 # Synthesize the switch unit by unit at full size
@@ -202,7 +217,7 @@ synth:
 	done; \
 	exit $$status
 
-$(TOP32_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/switch32-$$(call build_of,$$*)/build.status
+$(TOP32_RESULTS) $(TARGET32_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/switch32-$$(call build_of,$$*)/build.status
 	@scripts/run_test $(TEST_DIR) $(TIMEOUT_32) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_switch,$(MODEL_FILES) $(FILES_$(call build_of,$*)) $(TOP_TB_FILES),$(PARAMS_$(call build_of,$*)) $(TOP_PARAMS_32),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
 
 # Synthesize one unit alone, for example UNIT=iw_xbar UNIT_PARAMS=NUM_PORTS=8

@@ -40,13 +40,17 @@ TOP_TESTS := \
 	adaptive_no_credit \
 	adaptive_pass
 
-# Target measurements and stress at 32 ports, which need a build of tb_switch with these parameters
+# Target measurements at 32 ports, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
 	latency \
+	recovery
+
+# Target measurements at 32 ports that take over an hour each in the simulator,
+# run by make targets and not by make test
+TARGET_TESTS_32 := \
 	throughput \
 	throughput_saturated \
-	line_rate \
-	recovery
+	line_rate
 TOP_PARAMS_32 := NUM_PORTS=32
 
 # Plusargs per build
@@ -56,7 +60,10 @@ TOP_PLUSARGS_default :=
 # Tests of tb_fabric: two switches of 20 ports, each with 16 hosts and four
 # links to the other, run as tb_fabric +test=<name> on both builds
 FABRIC_TESTS := \
-	fabric_mixed \
+	fabric_mixed
+
+# Two-switch target measurements, run by make targets
+TARGET_FABRIC_TESTS := \
 	fabric_spread \
 	fabric_periodic
 FABRIC_TB_FILES := dv/tb/fabric.f
