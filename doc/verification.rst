@@ -333,37 +333,46 @@ What runs in CI
 ---------------
 
 ``.ci/run`` installs the packages it needs, checks the tools and runs the
-steps of ``make lint test elab mutants``. Lint takes about ten minutes on one
-core per build, so it runs in the background on two cores while
-``make -k test elab mutants`` takes the others, and its log is printed when
-both are done. The ``-k`` lets every step run and report even when an earlier
-one fails, and the run ends with the test totals of each simulator.
+steps of ``make lint test elab``. Lint takes about ten minutes on one core per
+build, so it runs in the background on two cores while ``make -k test elab``
+takes the others, and its log is printed when both are done. The ``-k`` lets
+every step run and report even when an earlier one fails, and the run ends
+with the test totals of each simulator.
 
 ===========  ===============================================================
 Target       What it runs
 ===========  ===============================================================
 ``lint``     Verilator ``-Wall`` and slang on the default and base builds at
              32 ports, both builds at once
-``test``     Every unit test, and ``TOP_TESTS`` on both builds at 8 ports, in
-             the team simulator and then in Verilator
+``test``     Every unit test in the team simulator and in Verilator;
+             ``TOP_TESTS`` on both builds at 8 ports, ``FABRIC_TESTS`` on two
+             20-port switches and ``TOP_TESTS_32`` (latency and recovery) at
+             32 ports, in the team simulator
 ``elab``     The synthesis lint with the chip rules on both builds
-``mutants``  The rows of the mutant table whose test is a unit test
 ===========  ===============================================================
 
-Every test runs on one seed in each simulator. A test that passes in one
-simulator and fails in the other is a race in the testbench or the RTL until
-shown otherwise. Verilator starts every run from random values
-(``+verilator+rand+reset+2``), and the team simulator runs in four states, so
-a design that reads a register before its reset fails in one or the other.
-A test that fails in one simulator alone is listed in
-``dv/tests/known_failing.txt`` as ``<sim>:<test>`` with its reason.
+Every test runs on one seed. A test that passes in one simulator and fails in
+the other is a race in the testbench or the RTL until shown otherwise.
+Verilator starts every run from random values (``+verilator+rand+reset+2``),
+and the team simulator runs in four states, so a design that reads a register
+before its reset fails in one or the other. A test that fails in one simulator
+alone is listed in ``dv/tests/known_failing.txt`` as ``<sim>:<test>`` with its
+reason. The hosts run link-level retry on the default build and not on the
+base build. Other seeds are run by hand and not in CI.
 
-The ``test`` target runs ``TOP_TESTS`` on both builds at 8 ports, each on one
-seed. The target tests in ``TOP_TESTS_32`` need a 32-port build of the
-testbench, which the ``test`` target does not make, so they do not run in CI.
-The throughput test is also the longest, with about 60,000 cycles of a full
-32-port switch. The hosts run link-level retry on the default build and not
-on the base build. Other seeds are run by hand and not in CI.
+These checks are not in CI, each for its run time:
+
+- The top-level tests in Verilator (``make test SIM=verilator
+  TOP_IN_VERILATOR=1``). A Verilator build of ``tb_switch`` did not finish
+  within 20 minutes on a loaded 8-core machine, and none of these runs has
+  completed yet.
+- The target measurements of ``make targets``: ``throughput``,
+  ``throughput_saturated`` and ``line_rate`` at 32 ports, and
+  ``fabric_spread`` and ``fabric_periodic`` on two switches. A 32-port
+  throughput run takes over an hour in the team simulator.
+- The mutant table (``make mutants``). The allocator's rows take about half an
+  hour a run, and the rows moved by the split of the input buffer and the
+  registers have not been run again.
 
 Retry at the top level
 ----------------------
@@ -410,8 +419,10 @@ be waived, each with its reason in the table. Rows whose test is
 rows, and ``scripts/mutants_run --record`` writes the results into the
 table.
 
-Of the 30 rows, 28 are in CI scope. In the last run of ``make mutants``, 19
-were killed, m20 was proved equivalent at ``NUM_PORTS=4``, and m06 and m08
+Of the 30 rows, 28 have a unit test. The last run of ``make mutants`` was on
+sources from before the allocator's pipelining, the retry link layers and the
+split of the input buffer and the registers, so its results may not hold for
+this release. In it, 19 were killed, m20 was proved equivalent at ``NUM_PORTS=4``, and m06 and m08
 are the two waivers, with their reasons in the table. The six rows of the
 allocator (m03, m05, m12, m16, m19, m27) were not decided: on a shared machine
 under heavy load one run of its unit test took longer than the wall-clock

@@ -2,16 +2,16 @@
 
 Iwate-SW is a 32-port, 12.8 Tb/s lossless cut-through fabric switch written in
 SystemVerilog. It has eight data virtual lanes and a management lane, adaptive
-routing from multi-option linear forwarding tables, and SECDED-protected
-buffers and tables on every port. Each port has a 1,024-bit beat interface to
-its PCS, and the whole block runs on one 450 MHz clock with a 32-bit APB3
-management port.
+routing from multi-option linear forwarding tables, link-level retry, and
+SECDED-protected buffers and tables on every port. Each port has a 1,024-bit
+beat interface to its PCS, and the whole block runs on one 450 MHz clock with a
+32-bit APB3 management port.
 
 ```
             +---------------------------- iw_port (x32) ----------------------------+
  PCS RX --->| iw_rx_link --+--> iw_ibuf (128 KB cells, lane queues, credit) --+     |
-            |              |        ^  descriptors          | read engine     |     |
-            |              +--> iw_lookup <-> iw_fwd_table   |                 |     |
+            |  (LSN, ACK,  |        ^  descriptors          | read engine     |     |
+            |   NAK)       +--> iw_lookup <-> iw_fwd_table   |                 |     |
             |                       |                        v                 |     |
             |                       +-------------> iw_order_window            |     |
             +-----------------------------------------|-----------------------|-----+
@@ -20,37 +20,44 @@ management port.
                               iw_sw_alloc (+ iw_vl_arb per output) ----> iw_xbar (33 columns)
                                                       | charges                | staging
             +-----------------------------------------|-----------------------|-----+
- PCS TX <---| iw_tx_link (VL/LSN rewrite, CRC, credit, control beats) <-------+     |
+ PCS TX <---| iw_tx_link (VL/LSN rewrite, CRC, credit, control beats,        <--+     |
+            |             iw_tx_replay: 64 KB replay buffer, go-back-N)               |
             +------------------------------------------------------------------------+
  APB   <--> iw_regs (configuration, tables, counters, management queues) <-> iw_err_mon --> o_irq
 ```
 
 ## Features
 
-What is built and runs at the top level today:
+What is built and runs at the top level:
 
 - The whole receive, lookup, buffer, allocate, crossbar and transmit path with
   cut-through, on eight data VLs and the management lane.
+- Link-level retry on the default build: LSNs, a 64 KB SECDED-protected replay
+  buffer, cumulative ACK, NAK and go-back-N replay on NAK or timeout, replay
+  room charged at commit, and the link init handshake, as model checked.
 - Receive checks: CRC-32, length, runt, giant and framing errors, stomped
-  CRCs, bad headers. Bad packets are dropped and counted, or forwarded with a
-  stomped CRC once committed.
-- The link init handshake (DOWN, INIT, CONFIRM, ACTIVE), model checked.
+  CRCs, bad headers and out-of-sequence packets.
 - Absolute per-VL credit limits in 64-byte blocks, control beats on interval
   and threshold, resynchronization of blocks received.
 - Forwarding tables of 16,384 entries in four interleaved banks per port with
-  SECDED and hitless writes broadcast from APB. Adaptive blocks of 2^A entries
+  SECDED and hitless writes from APB. Adaptive blocks of 2^A entries
   (A = 0, 1, 2), per-candidate SL-to-VL mapping and candidate removal.
 - The ordering window with slot generations, speculative requests and express
-  commits, and the separable two-iteration allocator with up to four candidates
-  per request, commit queues and elastic starts.
-- Input buffers of 1,024 cells with per-VL reserved and shared credit.
-- Output VL arbitration with high and low weighted tables.
-- Registers, per-port discard, error and lane counters, error logs,
-  interrupts, and the management receive and transmit queues.
+  commits, and the separable two-iteration allocator with up to four
+  candidates per request and a registered commit stage.
+- Input buffers of 1,024 cells with per-VL reserved and shared credit. A
+  double-bit error in a pointer or descriptor halts the port until it is
+  reset.
+- Output VL arbitration with high and low weighted tables and the high limit.
+- Link-down failover, HOQ and switch lifetime discards, stranded-packet
+  counting, per-port reset, registers, per-port discard, error and lane
+  counters, error logs, interrupts, and the management receive and transmit
+  queues (with a stomp flag and a cancel for software).
+- RAM wrappers that map every array over 4,096 bits to the PDK's memory
+  macros, with simulation models of their own.
 
-Both shipped builds are the default build (`ADAPTIVE_EN=1`, `RETRY_EN=1`) and
-the base build (`ADAPTIVE_EN=0`, `RETRY_EN=0`). Link-level retry is not built
-yet, so the default build behaves as `RETRY_EN=0` on the link.
+The shipped builds are the default build (`ADAPTIVE_EN=1`, `RETRY_EN=1`) and
+the base build (`ADAPTIVE_EN=0`, `RETRY_EN=0`).
 
 ## Documents
 
@@ -58,12 +65,12 @@ All documents are in `doc/`, and the register header is `sw/iw_regs.h`.
 
 | Document | Contents |
 |---|---|
-| Iwate-SW interface specification | Ports, wire format, link protocol, forwarding, order, discards, reset and registers |
-| Iwate-SW architecture | Units, data path, allocation and latency budget |
-| Iwate-SW verification | Test plan, what runs in CI and what does not |
+| Iwate-SW interface specification | Ports, wire format, link protocol and retry, forwarding, order, discards, reset and registers |
+| Iwate-SW architecture | Units, data path, allocation, output VL arbitration and latency budget |
+| Iwate-SW verification | Test plan, the testbenches, what runs in CI and what does not |
 | Design review | Review cases, their fixes and covering tests |
 | Link protocol models | Model checking of the link protocol |
-| Iwate-SW synthesis | Unit synthesis at the slow corner of ASAP7 |
+| Iwate-SW synthesis | Unit synthesis at the slow corner of ASAP7, memory macros |
 
 The tools that run each step, and their versions, are listed in
 `tools/README.rst`.
@@ -77,71 +84,35 @@ make lint test elab
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the default build and on the
-base build. `make test` runs every unit test and every top-level test on both
-builds in the simulator and ends with a line `N passed, N failed`. Tests
-listed in `dv/tests/known_failing.txt` are reported as known issues and do not
-fail the target. `make elab` runs the synthesis lint with chip rules on both
-builds. `.ci/run` installs what the run needs and calls the test command.
+base build. `make test` runs every unit test in the team simulator and in
+Verilator, and every top-level test on both builds in the team simulator: the
+8-port tests of `tb_switch`, the two-switch test of `tb_fabric`, and the
+32-port latency and recovery tests. It ends with a line
+`N passed, N failed` for each simulator. Tests listed in
+`dv/tests/known_failing.txt` are reported as known issues and do not fail the
+target. `make elab` runs the synthesis lint with chip rules on both builds.
+`.ci/run` installs what the run needs and calls the test command, with lint
+beside the rest.
 
-Other targets, outside CI: `make model` runs the link protocol models,
-`make synth-unit UNIT=<module>` synthesizes one unit, and `make mutants` runs
-the mutant table.
+Other targets, outside CI:
+
+| Target | What it runs |
+|---|---|
+| `make targets` | The 32-port throughput, saturated throughput and line-rate tests and the two-switch spreading and periodic-traffic tests, each over an hour in the simulator |
+| `make test SIM=verilator TOP_IN_VERILATOR=1` | The top-level tests in Verilator |
+| `make mutants` | The mutant table, each row on its own copy of `rtl/` against its unit test |
+| `make synth`, `make synth-unit UNIT=<module>` | Synthesis of the switch unit by unit, or of one unit |
+| `make model` | The link protocol models |
 
 ## Measured results
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Uncontended latency, first beat in to first beat out | at most 40 cycles | not measured yet | test written (`latency`), not run by `make test` |
-| Throughput, 32 ports, 256-byte packets, uniform, 8 VLs | every output at least 90% of 400 Gb/s | not measured yet | test written (`throughput`), not run by `make test` |
-| Crossbar alone at 450 MHz, slow corner, 32 ports | met | +127.7 ps worst slack, +7 ps with estimated layout wires | `make synth-unit UNIT=iw_xbar` |
-| Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
-| Link pipeline model | no error, no deadlock | 414,440 states, all properties hold | `make model` |
-
-Top-level tests at 8 ports pass on both builds, except the known issue below;
-unit tests of every unit pass. `make test` prints the table of every test.
+RESULTS_TABLE
 
 ## Known issues
 
 Each line is a missing feature, a missed or unmeasured target, a failing test
 or a weakness found by reasoning.
 
-- Link-level retry is not built: no replay buffer, LSN assignment, ACK, NAK or
-  go-back-N replay. The default build behaves as `RETRY_EN=0` on the link, and
-  its top-level tests run the hosts without retry (`+host_retry=0`). The
-  protocol is specified and model checked.
-- The latency and throughput targets are not measured: their tests need a
-  32-port build of the testbench, which `make test` does not make yet.
-- The throughput target is expected to be missed until the allocator gives an
-  input its next start while the previous packet is still issuing and hands
-  each crossbar column to the next input in commit order. The input buffer
-  already takes two starts and prefetches, but the allocator still starts a
-  packet only after both its input and its output have finished the previous
-  one, so an output that changes source idles a few cycles per packet.
-- One flow of 128-byte packets has no line-rate test yet. Express commits,
-  which let such a flow commit one packet a cycle, are built and unit tested.
-- The adaptive spreading target (two switches joined by four links) and the
-  recovery target (HOQ limit plus 64 cycles) have no tests yet. Stranded
-  packets are counted in one step by the input buffer, but more than eight
-  distinct candidate masks queued at once fall back to one discard a cycle.
-- `reset_traffic` fails on both builds: the host treats a packet cut short by
-  the global reset as a test failure, while the specification makes it a
-  framing error at the partner. It is listed in `dv/tests/known_failing.txt`.
-- Not tested at the top level yet: management packets and the management
-  queues, link drops and failover, HOQ and lifetime limits, per-port reset,
-  ECC errors, the output VL arbitration weights, and more than one switch.
-- The allocator is not timed on this release's sources, and an earlier
-  revision of the output VL arbiter missed 450 MHz by 117 ps. No unit but the
-  crossbar has been timed, the RAM wrappers are not mapped to the PDK's
-  macros, and nothing has been placed or routed.
-- Line and branch coverage, formal proofs and the mutant runs are not in CI
-  yet. The mutant table is drawn (`dv/mutants/table.tsv`) and its rows have not
-  all been run.
-- CI runs the tests in the team simulator only. The input buffer's unit test
-  fails in Verilator on a start-to-first-beat latency check (5 cycles where 4
-  are expected), which is not yet explained.
-- A double-bit error in a next pointer or descriptor stops admission and sets
-  `FATAL`, but the buffer's walkers are not stopped, and this path is untested.
-- A stomped management packet is delivered to the management receive queue
-  like a good one, with no flag for software. A management transmit to a port
-  that never becomes active cannot be cancelled.
-- Verilator lint of one 32-port build takes about ten minutes.
+KNOWN_ISSUES
