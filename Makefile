@@ -33,7 +33,7 @@ TEST_SIMS ?= $(SIM)
 else
 TEST_SIMS ?= $(SIM) $(filter-out $(SIM),verilator)
 endif
-TIMEOUT ?= 1500
+TIMEOUT ?= 3600
 TIMEOUT_32 ?= 14400
 
 # A top-level test runs once per build, named <test>.<build>

@@ -53,6 +53,11 @@ module iw_alloc_queues
   logic       [NUM_PORTS-1:0][ IN_CNT_W-1:0]                in_cnt_nxt;
   logic       [NUM_PORTS-1:0][ IN_IDX_W-1:0]                in_free_idx;
 
+  // Input resets and free slots widened to every source number, so that any
+  // source field indexes inside the array
+  logic       [2**PORT_W-1:0]                               in_rst_wide;
+  logic       [2**PORT_W-1:0][ IN_IDX_W-1:0]                in_free_wide;
+
   // Output entries: source, slot at the input, charge fields, and age order
   out_entry_t [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                out_mem_r;
   logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0][ IN_IDX_W-1:0] out_islot_r;
@@ -146,6 +151,9 @@ module iw_alloc_queues
   charge_t    [NUM_PORTS-1:0]                               refund_r;
 
   // Lowest free slot of each queue
+  assign in_rst_wide  = (2 ** PORT_W)'(i_in_rst);
+  assign in_free_wide = (2 ** PORT_W * IN_IDX_W)'(in_free_idx);
+
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       in_free_idx[i] = '0;
@@ -446,7 +454,7 @@ module iw_alloc_queues
       out_cnt_r   <= out_cnt_nxt;
       for (int o = 0; o < NUM_OUTS; o++) begin
         for (int e = 0; e < OUT_DEPTH; e++) begin
-          if (i_in_rst[int'(out_mem_r[o][e].src)%NUM_PORTS]) begin
+          if (in_rst_wide[out_mem_r[o][e].src]) begin
             out_cancel_r[o][e] <= 1'b1;
           end
         end
@@ -465,7 +473,7 @@ module iw_alloc_queues
     for (int o = 0; o < NUM_OUTS; o++) begin
       if (i_out_push[o]) begin
         out_mem_r[o][out_free_idx[o]]   <= i_out_entry[o];
-        out_islot_r[o][out_free_idx[o]] <= in_free_idx[int'(i_out_entry[o].src)%NUM_PORTS];
+        out_islot_r[o][out_free_idx[o]] <= in_free_wide[i_out_entry[o].src];
       end
     end
   end
