@@ -32,18 +32,18 @@ Findings of the first review
    * - Replay room checked against one largest packet lets two committed packets overrun the replay buffer.
      - high
      - Replay room is charged at commit with the packet's beats and returned on ACK.
-     - retry tests (retry not built yet)
-     - open: retry not built
+     - ``retry_room``; the link retry testbench's long-link phase and the replay-room assertion
+     - ``retry_room`` and ``link_retry`` pass
    * - One request per input matches only about 66% of output slots under uniform 256-byte traffic.
      - high
      - Every input requests the available candidates of all its lane heads. Two iterations, pointers move on first-iteration accepts.
-     - ``throughput``
-     - open: not measured
+     - ``throughput`` (``make targets``)
+     - open: not run at 32 ports on this release, and missed at 8 ports
    * - One allocator iteration does not fit a 2,222 ps cycle.
      - high
      - Each iteration takes up to two stages, six cycles from request to commit. Credit checks use registered counts and the commit re-checks.
-     - synthesis and timing of the allocator at the slow corner
-     - open: not timed on this release
+     - ``make synth-unit UNIT=iw_sw_alloc``
+     - open: misses by 853.6 ps at 8 ports, not run at 32 ports
    * - Bank-steered writes run one buffer bank out of cells while the other has hundreds free, and a credited packet is dropped.
      - high
      - A write takes the read's bank when the other bank is full, and the read waits a cycle. Writes prefer the emptier bank.
@@ -57,18 +57,18 @@ Findings of the first review
    * - Stranded packets discarded one a cycle miss the limit of HOQ plus 64 cycles.
      - high
      - Stranded packets are counted in one step when their port enters the drain state.
-     - recovery test (failover not built yet)
-     - open: recovery test not written
+     - ``recovery``; ``strand_four``
+     - ``recovery`` and ``strand_four`` pass
    * - A reset of one end restarts its LSNs while the partner continues, and the link hangs.
      - high
      - A link init handshake on link-up, on reset and on an init beat from a partner believed active.
-     - link protocol model (``make model``); ``reset_traffic``
-     - ``make model`` passes; ``reset_traffic`` is a known failing test
+     - link protocol model (``make model``); ``reset_traffic``; ``link_pair``
+     - ``make model`` passes; ``reset_traffic`` passes on the base build and is a known failure on the default build
    * - Management delivery over a private bus collides with a data packet committed for the same read port.
      - high
      - The local management port is an allocator output and a crossbar column of its own.
-     - management queue test (not written yet)
-     - open: test not written
+     - ``mgmt_local``; ``mgmt_output``
+     - both pass
    * - The shared pool is promised to every VL at once, and credited packets find no cell.
      - high
      - Shared cells leave the pool when they are promised upstream.
@@ -77,8 +77,8 @@ Findings of the first review
    * - VL arbiter state a round old lets a weight-1 entry take two single-beat packets per turn.
      - medium
      - The arbiter state is updated at commit and the commit keeps an entry within its weight.
-     - output arbitration test (not written yet)
-     - open: test not written
+     - ``vl_arb``; the allocator's single-beat weight phase
+     - allocator test passes; ``vl_arb`` is a known failure
 
 Cases of the second review
 --------------------------
@@ -95,8 +95,8 @@ Cases of the second review
    * - A truncated, stomped packet is also a length error, is NAKed and replayed for ever, and blocks the link.
      - high
      - A stomped CRC has priority over length, runt and framing errors. The packet is accepted in sequence as bad. Both ends charge credit from LEN.
-     - receive link test; link protocol model
-     - receive link test and ``make model`` pass; retry not built
+     - receive link test; link protocol model; ``link_pair``
+     - receive link test and ``make model`` pass
    * - A stale match from an earlier round sends a refilled slot's new packet to the old packet's output.
      - high
      - Slot generation numbers, checked at commit.
@@ -105,8 +105,8 @@ Cases of the second review
    * - One flow of short packets reaches a fraction of line rate because its next packet waits for the previous start.
      - high
      - Slots are freed at commit, and after a commit the window offers an express request for the lane's next packet to the same output, committed one a cycle.
-     - single-flow line-rate test (not written yet)
-     - open: express commits built, line-rate test not written
+     - ``sw_alloc_flow``; ``line_rate`` (``make targets``)
+     - open: a registered commit makes one flow commit every other cycle; ``line_rate`` not run
    * - Small packets keep a large packet's credit below its size until it is discarded at the HOQ limit.
      - high
      - A request refused for credit for long enough reserves its output and VL until credit covers it.
@@ -115,13 +115,13 @@ Cases of the second review
    * - A reset input port leaves its committed packets at the head of other outputs' queues.
      - high
      - An input reset cancels its matches, removes its unstarted commits from both queues and refunds their credit.
-     - allocator test; per-port reset test (not written yet)
-     - allocator test passes; top-level per-port reset test not written
+     - allocator test; ``port_reset_input``, ``port_reset_output``, ``port_reset_both``
+     - allocator test passes; the per-port reset tests are known failures
    * - Adaptive packets whose candidates all go down together are discarded one at a time and miss HOQ plus 64 cycles.
      - high
      - The input buffer keeps a count per candidate-output group of its queued packets and reports a whole group as stranded in one step when every output of the group is drained. More than eight distinct groups fall back to one discard a cycle.
-     - recovery test (not written yet)
-     - buffer test passes; recovery test not written
+     - ``strand_four``; ``strand_masks``
+     - ``strand_four`` passes; ``strand_masks`` (more than eight groups) is a known failure
 
 Review of the commit-order start proposal
 -----------------------------------------

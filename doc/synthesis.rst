@@ -204,22 +204,41 @@ The file holds no timing exception. One that is added must carry its reason.
 Results
 -------
 
-Each unit was synthesized at its full size of 32 ports from the sources of
-this release, under the make target in the first column. The worst slack is
-that of the timing report, with an ideal clock and nets not yet buffered, and
-the estimated slack adds the wires, clock tree and buffers of layout.
+Each unit was synthesized under the make target in the first column. The
+worst slack is that of the timing report, with an ideal clock and nets not yet
+buffered, and the estimated slack adds the wires, clock tree and buffers of
+layout. The column "Sources" says whether the run read the sources of this
+release or earlier ones.
 
-====================================  ==========  ==========  ============  ==========  =====================
-Make target                           Worst       Estimated   Cells         Area        Run time, memory
-                                      slack (ps)  slack (ps)                (um2)
-====================================  ==========  ==========  ============  ==========  =====================
-``make synth-unit UNIT=iw_port``      -1,218.3    -219        179,406       95,769      1,028 s, 1.0 GB
-``make synth-unit UNIT=iw_regs``      -185.2      +12         191,104       30,451      49 s, 1.0 GB
-``make synth-unit UNIT=iw_err_mon``   +258.9      +51         134,928       17,603      9 s, 0.4 GB
-====================================  ==========  ==========  ============  ==========  =====================
+==============================================================  ==========  ==========  ============  ===========
+Make target                                                     Worst       Estimated   Cells         Sources
+                                                                slack (ps)  slack (ps)
+==============================================================  ==========  ==========  ============  ===========
+``make synth-unit UNIT=iw_err_mon``                             +258.9      +51         134,928       this release
+``make synth-unit UNIT=iw_regs``                                -328.6      +16         191,376       this release
+``make synth-unit UNIT=iw_sw_alloc UNIT_PARAMS=NUM_PORTS=8``    -853.6      -672        376,208       this release
+``make synth-unit UNIT=iw_rx_link``                             +138.0      +7          21,806        this release
+``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``      -129.3      -86                       this release
+``make synth-unit UNIT=iw_port``                                -1,218.3    -219        179,406       before the retry link layers and the buffer split
+==============================================================  ==========  ==========  ============  ===========
 
-The run times were taken on a shared machine with a load of 60 to 75 on 8
-cores, so only their size matters.
+The runs were made on a shared machine with a load of 40 to 75 on 8 cores.
+``make synth`` was started on the sources of this release and ran the
+registers and the monitor. Its crossbar run was stopped by the machine's lack
+of memory after 2,495 s, after its layout estimate had reported the clock met
+with 7 ps to spare, and the port and the 32-port allocator were then not run.
+
+Allocator
+~~~~~~~~~
+
+At 8 ports the worst paths start at the port reset input (``i_port_rst``)
+and end in the start pairing of the commit queues (``u_queues.now_*_r`` and
+``u_queues.soon_*_r``), -853.6 ps, because the reset reaches both pairing
+iterations without a register. Inside the allocator the request stage misses
+by up to 367 ps (``u_starve.o_res_cls`` and ``room_lvl_r`` to
+``u_round.r1_*``), the commit stage by 284 ps (``i_exp_lane`` to
+``u_commit.out_take_r``) and the starvation tracker by 138 ps. The previous
+release missed by 1,767.5 ps at 8 ports and by 6,775 ps at 32 ports.
 
 One port
 ~~~~~~~~
@@ -264,17 +283,11 @@ the write address of its macros (-155.8 ps). These paths are known issues.
 What was not run
 ----------------
 
-- ``make synth`` has not been run whole. Of its units, the port, the
-  registers and the monitor were synthesized on the sources of this release,
-  and the monitor alone meets the clock. The crossbar and the allocator
-  waited for the shared build machine and did not run, so their worst slack
-  at 450 MHz is not known for this release. An
+- ``make synth`` has not been run whole on the sources of this release. The
+  crossbar, the port and the 32-port allocator have no figure for them. An
   earlier run of ``make synth-unit UNIT=iw_xbar``, on earlier sources, met the
   clock with a worst slack of +127.7 ps and an estimated slack of +7 ps.
-- The allocator (``iw_sw_alloc``) has not been timed at 32 ports on the
-  sources of this release. An earlier revision of ``iw_vl_arb``, synthesized
-  alone, missed the clock by 117 ps on the paths from its low-priority table
-  to its ordering outputs.
+- The transmit link layer with retry has not been synthesized.
 - The top level (``iw_switch``) has not been synthesized, so the link-up
   gating between the units is not timed.
 - Nothing has been placed or routed, and no equivalence check has been run.

@@ -108,11 +108,103 @@ Other targets, outside CI:
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-RESULTS_TABLE
+| Uncontended latency, first beat in to first beat out, 32 ports | at most 40 cycles | 33 cycles, default build with retry | `make test` (`latency.default`) |
+| Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | 223 stranded packets of 245 counted between 933 and 1,068 cycles, base build; RECOVERY_DEFAULT | `make test` (`recovery`) |
+| Allocation to a downed port | stops within 4 cycles | not measured: the test sees only that the port's transmit side offers nothing | `make test` (`recovery`) |
+| Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | not measured on this release; the last 32-port run, on the previous release, gave 105.2 Gb/s | `make targets` (`throughput`) |
+| Line rate, 128-byte packets, 32 ports | every output within 1% of the offered load | not measured | `make targets` (`line_rate`) |
+| Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | not measured | `make targets` (`fabric_spread`, `fabric_periodic`) |
+| Allocator at 450 MHz, slow corner, 8 ports | met | -853.6 ps worst slack, -672 ps with estimated layout wires | `make synth-unit UNIT=iw_sw_alloc UNIT_PARAMS=NUM_PORTS=8` |
+| Error monitor at 450 MHz, slow corner, 32 ports | met | +258.9 ps, +51 ps estimated | `make synth-unit UNIT=iw_err_mon` |
+| Registers at 450 MHz, slow corner, 32 ports | met | -328.6 ps, +16 ps estimated | `make synth-unit UNIT=iw_regs` |
+| Receive link layer at 450 MHz, slow corner | met | +138.0 ps, +7 ps estimated | `make synth-unit UNIT=iw_rx_link` |
+| Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
+| Link pipeline model | no error, no deadlock | 414,440 states, all properties hold | `make model` |
 
 ## Known issues
 
 Each line is a missing feature, a missed or unmeasured target, a failing test
 or a weakness found by reasoning.
 
-KNOWN_ISSUES
+- Throughput is far below the target and was not measured at 32 ports on
+  this release, because a 32-port run takes over an hour in the simulator and
+  is left to `make targets`. At 8 ports (`+test=throughput`, which does not
+  count for the target) outputs carry about 114 Gb/s. The test's cycle
+  accounting shows why: an output sends a beat in 25% of its cycles and waits
+  with its next packet started but not yet out in 48%, because a packet
+  starts only after its input and its output have both issued the previous
+  one. A proposal that starts packets in commit order and passes each column
+  on the last beat was reviewed (see the design review), but a trial build
+  reached only 180 Gb/s at 8 ports and failed the allocator's own test, so it
+  is not in this release.
+- One flow of 128-byte packets commits every other cycle, so it reaches half
+  the beat rate (`sw_alloc_flow`). The line-rate test is in `make targets` and
+  has not been run.
+- The allocator misses 450 MHz: -853.6 ps at 8 ports, worst in the start
+  pairing of the commit queues, fed by the port reset without a register of
+  its own, and -367 ps in its request stage. It has not been synthesized at
+  32 ports on this release (the previous release missed by 6,775 ps).
+- One port misses 450 MHz by 1,218 ps (-219 ps estimated), measured on
+  sources before the retry link layers and the split of the input buffer
+  were merged, on paths from the descriptor arrival time to the descriptor
+  macros' write data and from the port reset. The registers miss by 328.6 ps
+  by the timing report. The transmit link layer without retry misses by
+  129 ps, and with retry it has not been synthesized. The crossbar was not
+  timed on this release: its run was stopped for lack of memory after its
+  layout estimate had reported 7 ps to spare. The whole switch has not been
+  synthesized, and nothing has been placed or routed.
+- Retry loses or duplicates data under errors. With CRC errors on every link
+  (`retry_errors.default`) some packets are delivered twice with a good CRC
+  and others are lost after a stomped copy. The input buffer returns a
+  packet's credit only when its cells are freed, so a packet dropped at its
+  verdict steps the advertised limit back (`rx_errors.default`,
+  `retry_wrap.default`, `irq_causes.default`). After a link drop one packet is
+  dropped as a bad header when the link returns (`retry_link_drop`). A port
+  reset in mid-traffic leaves one credit too many and the replay room 26 beats
+  short in the link-pair testbench (`link_pair`).
+- Found by reasoning and not yet tested: a packet that the input buffer drops
+  at admission is still acknowledged by the receive link, so with retry it is
+  lost; packets dropped for sequence at their verdict are counted as
+  DISC_BAD_PKT instead of DISC_SEQ; after a restart a port may send data
+  within four cycles of ACTIVE, before its first control beat.
+- After a global reset in mid-traffic, every port of the default build counts
+  three framing errors that the reference model does not predict
+  (`reset_traffic.default`).
+- After PORT_RESET of one port, packets from other inputs leave on the reset
+  port where the specification discards them as for a link down, and the
+  port's control beats can be spaced past their limit (`port_reset_*`,
+  `ecc_pointer`).
+- After a link drop longer than the HOQ limit, nothing is sent to the port
+  when it returns, and the input buffer's credit-limit assertion fires
+  (`link_flap`).
+- More than eight distinct candidate sets among the stranded packets of one
+  input fall back to one discard a cycle: 300 packets of 56 sets are counted
+  1,351 cycles after the drop, past the limit of 1,088 (`strand_masks`).
+- Output VL arbitration does not follow the low table's weights when every
+  VL of an output is backlogged with single-beat packets, and the output then
+  carries about 15% of its line rate (`vl_arb`).
+- A double-bit error in a cell after the packet has started does not stomp
+  the packet on the default build (`ecc_buffer.default`). A corrected error in
+  a next pointer is logged with the wrong source (`ecc_pointer`).
+- A management transmit can be cancelled only until its port has been active
+  once since GO.
+- The two-switch test fails: packets leave switch 1 on its link ports where
+  the reference model predicts no legal output (`fabric_mixed`). The
+  spreading and periodic-traffic targets have tests in `make targets` that
+  have not been run.
+- The top-level tests have not been run in Verilator, and the allocator's
+  unit test has not completed a Verilator build. CI runs the unit tests in
+  both simulators and the top-level tests in the team simulator only.
+- The mutant table is not in CI. The allocator's six rows are undecided,
+  and the rows moved by the split of the input buffer and the registers have
+  not been run again.
+- Coverage and formal proofs are not started.
+- The synthesis lint still warns of a read past the end of a three-entry
+  FIFO (`iw_fifo`).
+- CI takes far longer than its ten-minute aim, mostly in the top-level tests
+  and the 32-port recovery test, and Verilator lint of one 32-port build
+  takes about ten minutes (the unrolled loops of `iw_alloc_round`). On a
+  two-core machine CI may not finish within two hours.
+- The memory macros' simulation models assume that a read output holds until
+  the next read and that a read of the word being written returns the old
+  word.
