@@ -243,8 +243,8 @@ release missed by 1,767.5 ps at 8 ports and by 6,775 ps at 32 ports.
 One port
 ~~~~~~~~
 
-One port misses the clock. Its 6,722 failing endpoints fall into 61 groups
-by start and end, and the worst are these:
+On the earlier sources, one port misses the clock. Its 6,722 failing endpoints
+fall into 61 groups by start and end, and the worst are these:
 
 =============================================  ============================  ==========
 Start                                          End                           Slack (ps)
@@ -274,11 +274,10 @@ as the table of macros above gives.
 Registers
 ~~~~~~~~~
 
-The registers miss the clock by the timing report, on 185 endpoints, and meet
-it by the estimate with 12 ps to spare. Every failing path starts at the
-registered APB address (``addr_r``) and ends in the management receive queue
-(``u_mrx``): at its length and source registers (-185.2 ps, 18 cells) and at
-the write address of its macros (-155.8 ps). These paths are known issues.
+The registers miss the clock by the timing report and meet it by the
+estimate with 16 ps to spare. Every failing path starts at the registered APB
+address (``addr_r``) and ends in the management receive queue (``u_mrx``): at
+its stomp flag, source and length registers (-328.6 ps to -315.0 ps). These paths are known issues.
 
 What was not run
 ----------------
