@@ -109,7 +109,7 @@ Other targets, outside CI:
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
 | Uncontended latency, first beat in to first beat out, 32 ports | at most 40 cycles | 33 cycles, default build with retry | `make test` (`latency.default`) |
-| Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | 223 stranded packets of 245 counted between 933 and 1,068 cycles, base build; RECOVERY_DEFAULT | `make test` (`recovery`) |
+| Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | 223 stranded packets of 245 counted between 933 and 1,068 cycles, base build; the default build's run has not finished | `make test` (`recovery`) |
 | Allocation to a downed port | stops within 4 cycles | not measured: the test sees only that the port's transmit side offers nothing | `make test` (`recovery`) |
 | Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | not measured on this release; the last 32-port run, on the previous release, gave 105.2 Gb/s | `make targets` (`throughput`) |
 | Line rate, 128-byte packets, 32 ports | every output within 1% of the offered load | not measured | `make targets` (`line_rate`) |
