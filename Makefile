@@ -34,7 +34,7 @@ else
 TEST_SIMS ?= $(SIM) $(filter-out $(SIM),verilator)
 endif
 TIMEOUT ?= 3600
-TIMEOUT_32 ?= 14400
+TIMEOUT_32 ?= 2400
 
 # A top-level test runs once per build, named <test>.<build>
 # Verilator runs the unit tests in make test. Its builds of the whole switch take

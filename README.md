@@ -109,7 +109,7 @@ Other targets, outside CI:
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
 | Uncontended latency, first beat in to first beat out, 32 ports | at most 40 cycles | 33 cycles, default build with retry | `make test` (`latency.default`) |
-| Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | 223 stranded packets of 245 counted between 933 and 1,068 cycles, base build; the default build's run has not finished | `make test` (`recovery`) |
+| Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | base build: all 223 of 245 stranded packets counted between 933 and 1,068 cycles; default build: missed, 169 of 193 counted as DISC_STRANDED at the deadline | `make test` (`recovery`) |
 | Allocation to a downed port | stops within 4 cycles | not measured: the test sees only that the port's transmit side offers nothing | `make test` (`recovery`) |
 | Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | not measured on this release; the last 32-port run, on the previous release, gave 105.2 Gb/s | `make targets` (`throughput`) |
 | Line rate, 128-byte packets, 32 ports | every output within 1% of the offered load | not measured | `make targets` (`line_rate`) |
@@ -177,6 +177,10 @@ or a weakness found by reasoning.
 - After a link drop longer than the HOQ limit, nothing is sent to the port
   when it returns, and the input buffer's credit-limit assertion fires
   (`link_flap`).
+- The recovery target is missed on the default build: at the deadline only
+  169 of 193 stranded packets are counted, one failover discard is missing at
+  the end, and the run then slows until the 32-port time limit stops it
+  (`recovery.default`). The base build meets the target.
 - More than eight distinct candidate sets among the stranded packets of one
   input fall back to one discard a cycle: 300 packets of 56 sets are counted
   1,351 cycles after the drop, past the limit of 1,088 (`strand_masks`).
