@@ -43,7 +43,12 @@ TIMEOUT_32 ?= 2400
 TOP_IN_VERILATOR ?= 0
 skip_top := $(and $(filter verilator,$(SIM)),$(filter 0,$(TOP_IN_VERILATOR)))
 per_build = $(foreach b,$(BUILDS),$(1:%=$(TEST_DIR)/%.$(b).result))
-UNIT_RESULTS := $(UNITS:%=$(TEST_DIR)/%.result)
+# Verilator leaves out the allocator's testbenches, which build a whole 32-port
+# allocator, because no Verilator build of them has been completed on the build
+# machine within CI's time.
+VERILATOR_SKIP_UNITS := sw_alloc sw_alloc_flow
+sim_units := $(if $(filter verilator,$(SIM)),$(filter-out $(VERILATOR_SKIP_UNITS),$(UNITS)),$(UNITS))
+UNIT_RESULTS := $(sim_units:%=$(TEST_DIR)/%.result)
 TOP_RESULTS := $(if $(skip_top),,$(call per_build,$(TOP_TESTS)))
 TOP32_RESULTS := $(if $(filter verilator,$(SIM)),,$(call per_build,$(TOP_TESTS_32)))
 FABRIC_RESULTS := $(if $(skip_top),,$(call per_build,$(FABRIC_TESTS)))

@@ -344,7 +344,8 @@ Target       What it runs
 ===========  ===============================================================
 ``lint``     Verilator ``-Wall`` and slang on the default and base builds at
              32 ports, both builds at once
-``test``     Every unit test in the team simulator and in Verilator;
+``test``     Every unit test in the team simulator, and all but the two
+             allocator testbenches in Verilator;
              ``TOP_TESTS`` on both builds at 8 ports, ``FABRIC_TESTS`` on two
              20-port switches and ``TOP_TESTS_32`` (latency and recovery) at
              32 ports, in the team simulator

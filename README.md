@@ -197,8 +197,9 @@ or a weakness found by reasoning.
   spreading and periodic-traffic targets have tests in `make targets` that
   have not been run.
 - The top-level tests have not been run in Verilator, and the allocator's
-  unit test has not completed a Verilator build. CI runs the unit tests in
-  both simulators and the top-level tests in the team simulator only.
+  two unit testbenches are left out of Verilator because no Verilator build
+  of them has completed. CI runs the other unit tests in both simulators and
+  the top-level tests in the team simulator only.
 - The mutant table is not in CI. The allocator's six rows are undecided,
   and the rows moved by the split of the input buffer and the registers have
   not been run again.
