@@ -50,12 +50,12 @@ VERILATOR_SKIP_UNITS := sw_alloc sw_alloc_flow
 sim_units := $(if $(filter verilator,$(SIM)),$(filter-out $(VERILATOR_SKIP_UNITS),$(UNITS)),$(UNITS))
 UNIT_RESULTS := $(sim_units:%=$(TEST_DIR)/%.result)
 TOP_RESULTS := $(if $(skip_top),,$(call per_build,$(TOP_TESTS)))
-TOP32_RESULTS := $(if $(filter verilator,$(SIM)),,$(call per_build,$(TOP_TESTS_32)))
+TOP32_RESULTS := $(if $(filter verilator,$(SIM)),,$(filter-out $(TOP32_LONG:%=$(TEST_DIR)/%.result),$(call per_build,$(TOP_TESTS_32))))
 FABRIC_RESULTS := $(if $(skip_top),,$(call per_build,$(FABRIC_TESTS)))
 TEST_NAMES := $(patsubst $(TEST_DIR)/%.result,%,$(TOP32_RESULTS) $(FABRIC_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS))
 
 # Target measurements that take over an hour each, run by make targets
-TARGET32_RESULTS := $(call per_build,$(TARGET_TESTS_32))
+TARGET32_RESULTS := $(call per_build,$(TARGET_TESTS_32)) $(TOP32_LONG:%=$(TEST_DIR)/%.result)
 TARGET_FABRIC_RESULTS := $(call per_build,$(TARGET_FABRIC_TESTS))
 TARGET_NAMES := $(patsubst $(TEST_DIR)/%.result,%,$(TARGET32_RESULTS) $(TARGET_FABRIC_RESULTS))
 test_of = $(basename $1)

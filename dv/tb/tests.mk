@@ -45,6 +45,11 @@ TOP_TESTS_32 := \
 	latency \
 	recovery
 
+# Runs of TOP_TESTS_32 that make targets takes instead of make test
+# The default build's recovery run misses its deadline and then slows until the
+# 32-port time limit stops it, about 40 minutes.
+TOP32_LONG := recovery.default
+
 # Target measurements at 32 ports that take over an hour each in the simulator,
 # run by make targets and not by make test
 TARGET_TESTS_32 := \

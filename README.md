@@ -86,8 +86,8 @@ make lint test elab
 `make lint` runs Verilator `-Wall` and slang on the default build and on the
 base build. `make test` runs every unit test in the team simulator and in
 Verilator, and every top-level test on both builds in the team simulator: the
-8-port tests of `tb_switch`, the two-switch test of `tb_fabric`, and the
-32-port latency and recovery tests. It ends with a line
+8-port tests of `tb_switch`, the two-switch test of `tb_fabric`, the 32-port
+latency test on both builds and the 32-port recovery test on the base build. It ends with a line
 `N passed, N failed` for each simulator. Tests listed in
 `dv/tests/known_failing.txt` are reported as known issues and do not fail the
 target. `make elab` runs the synthesis lint with chip rules on both builds.
@@ -98,7 +98,7 @@ Other targets, outside CI:
 
 | Target | What it runs |
 |---|---|
-| `make targets` | The 32-port throughput, saturated throughput and line-rate tests and the two-switch spreading and periodic-traffic tests, each over an hour in the simulator |
+| `make targets` | The 32-port throughput, saturated throughput and line-rate tests and the two-switch spreading and periodic-traffic tests, each over an hour in the simulator, and the default build's 32-port recovery test, which ends at its 40-minute time limit |
 | `make test SIM=verilator TOP_IN_VERILATOR=1` | The top-level tests in Verilator |
 | `make mutants` | The mutant table, each row on its own copy of `rtl/` against its unit test |
 | `make synth`, `make synth-unit UNIT=<module>` | Synthesis of the switch unit by unit, or of one unit |
@@ -109,7 +109,7 @@ Other targets, outside CI:
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
 | Uncontended latency, first beat in to first beat out, 32 ports | at most 40 cycles | 33 cycles, default build with retry | `make test` (`latency.default`) |
-| Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | base build: all 223 of 245 stranded packets counted between 933 and 1,068 cycles; default build: missed, 169 of 193 counted as DISC_STRANDED at the deadline | `make test` (`recovery`) |
+| Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | base build: all 223 of 245 stranded packets counted between 933 and 1,068 cycles; default build: missed, 169 of 193 counted as DISC_STRANDED at the deadline | `make test` (`recovery.base`), `make targets` (`recovery.default`) |
 | Allocation to a downed port | stops within 4 cycles | not measured: the test sees only that the port's transmit side offers nothing | `make test` (`recovery`) |
 | Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | not measured on this release; the last 32-port run, on the previous release, gave 105.2 Gb/s | `make targets` (`throughput`) |
 | Line rate, 128-byte packets, 32 ports | every output within 1% of the offered load | not measured | `make targets` (`line_rate`) |
@@ -180,7 +180,8 @@ or a weakness found by reasoning.
 - The recovery target is missed on the default build: at the deadline only
   169 of 193 stranded packets are counted, one failover discard is missing at
   the end, and the run then slows until the 32-port time limit stops it
-  (`recovery.default`). The base build meets the target.
+  (`recovery.default`), so that run is left to `make targets`. The base build
+  meets the target.
 - More than eight distinct candidate sets among the stranded packets of one
   input fall back to one discard a cycle: 300 packets of 56 sets are counted
   1,351 cycles after the drop, past the limit of 1,088 (`strand_masks`).
