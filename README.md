@@ -84,8 +84,9 @@ make lint test elab
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the default build and on the
-base build. `make test` runs every unit test in the team simulator and in
-Verilator, and every top-level test on both builds in the team simulator: the
+base build. `make test` runs every unit test in the team simulator, all but
+the two allocator testbenches in Verilator, and every top-level test on both
+builds in the team simulator: the
 8-port tests of `tb_switch`, the two-switch test of `tb_fabric`, the 32-port
 latency test on both builds and the 32-port recovery test on the base build. It ends with a line
 `N passed, N failed` for each simulator. Tests listed in
@@ -110,11 +111,11 @@ Other targets, outside CI:
 |---|---|---|---|
 | Uncontended latency, first beat in to first beat out, 32 ports | at most 40 cycles | 33 cycles, default build with retry | `make test` (`latency.default`) |
 | Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | base build: all 223 of 245 stranded packets counted between 933 and 1,068 cycles; default build: missed, 169 of 193 counted as DISC_STRANDED at the deadline | `make test` (`recovery.base`), `make targets` (`recovery.default`) |
-| Allocation to a downed port | stops within 4 cycles | not measured: the test sees only that the port's transmit side offers nothing | `make test` (`recovery`) |
+| Allocation to a downed port | stops within 4 cycles | not measured: the test sees only that the port's transmit side offers nothing | `make test` (`recovery.base`) |
 | Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | not measured on this release; the last 32-port run, on the previous release, gave 105.2 Gb/s | `make targets` (`throughput`) |
 | Line rate, 128-byte packets, 32 ports | every output within 1% of the offered load | not measured | `make targets` (`line_rate`) |
 | Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | not measured | `make targets` (`fabric_spread`, `fabric_periodic`) |
-| Allocator at 450 MHz, slow corner, 8 ports | met | -853.6 ps worst slack, -672 ps with estimated layout wires | `make synth-unit UNIT=iw_sw_alloc UNIT_PARAMS=NUM_PORTS=8` |
+| Allocator at 450 MHz, slow corner | met at 32 ports | 32 ports not run on this release; at 8 ports -853.6 ps worst slack, -672 ps with estimated layout wires | `make synth-unit UNIT=iw_sw_alloc UNIT_PARAMS=NUM_PORTS=8` |
 | Error monitor at 450 MHz, slow corner, 32 ports | met | +258.9 ps, +51 ps estimated | `make synth-unit UNIT=iw_err_mon` |
 | Registers at 450 MHz, slow corner, 32 ports | met | -328.6 ps, +16 ps estimated | `make synth-unit UNIT=iw_regs` |
 | Receive link layer at 450 MHz, slow corner | met | +138.0 ps, +7 ps estimated | `make synth-unit UNIT=iw_rx_link` |
