@@ -1,3 +1,6 @@
+rtl/macros/fakeram7_256x256.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_64x64.sv
 rtl/iw_pkg.sv
 rtl/iw_crc32.sv
 rtl/iw_fifo.sv
