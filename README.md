@@ -208,10 +208,11 @@ or a weakness found by reasoning.
 - Coverage and formal proofs are not started.
 - The synthesis lint still warns of a read past the end of a three-entry
   FIFO (`iw_fifo`).
-- CI takes far longer than its ten-minute aim, mostly in the top-level tests
-  and the 32-port recovery test, and Verilator lint of one 32-port build
-  takes about ten minutes (the unrolled loops of `iw_alloc_round`). On a
-  two-core machine CI may not finish within two hours.
+- CI takes far longer than its ten-minute aim: `.ci/run` on a fresh clone
+  took 48 minutes on 8 cores, mostly in the top-level tests and in Verilator
+  lint, which spends about 16 minutes of one core on each 32-port build (the
+  unrolled loops of `iw_alloc_round`). On a two-core machine CI may not
+  finish within two hours.
 - The memory macros' simulation models assume that a read output holds until
   the next read and that a read of the word being written returns the old
   word.
