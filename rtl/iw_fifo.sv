@@ -64,14 +64,25 @@ module iw_fifo #(
     end
   end
 
-  // Store
+  // Store and read by entry
+  // The pointers never pass LAST_PTR, but a depth that is not a power of two
+  // leaves pointer codes with no entry, so every entry is selected by compare.
   always_ff @(posedge i_clk) begin
-    if (push) begin
-      mem_r[wr_ptr_r] <= i_wdata;
+    for (int e = 0; e < DEPTH; e++) begin
+      if (push && (wr_ptr_r == PTR_W'(e))) begin
+        mem_r[e] <= i_wdata;
+      end
     end
   end
 
-  assign o_rdata = mem_r[rd_ptr_r];
+  always_comb begin
+    o_rdata = mem_r[0];
+    for (int e = 1; e < DEPTH; e++) begin
+      if (rd_ptr_r == PTR_W'(e)) begin
+        o_rdata = mem_r[e];
+      end
+    end
+  end
   assign o_empty = (count_r == '0);
   assign o_full  = (count_r == COUNT_W'(DEPTH));
   assign o_count = count_r;
