@@ -72,6 +72,31 @@ Data path
 7. ``iw_tx_link`` rewrites VL and LSN, recomputes the CRC, stomps it if the
    sideband says the packet is bad, and drives the PCS.
 
+Input buffer credit
+-------------------
+
+The buffer promises credit per data VL from its reserved cells and from the
+shared pool, one cell for every 64-byte credit, and advertises blocks received
+plus the credit promised and not yet seen used. A stored packet occupies one
+cell per two credits, so the rest of its promise comes back as spare cells.
+Without retry they are promised again at once. With retry they stay set aside
+until the packet's verdict.
+
+With retry the receive link takes a packet that it drops at the verdict (bad,
+or out of sequence) back out of blocks received. In the same cycle the buffer
+promises that packet's credit again, so the advertised limit never moves back,
+and the replay is stored in the spare cells. A packet that the buffer refused
+at admission has no spare cells. Its credit is owed instead, and the next
+grants of its VL pay it off before they raise the limit. A link restart clears
+blocks received, and a drop at the verdict of a packet caught in the restart
+promises nothing.
+
+Note that until a dropped packet's own cells are freed, the credit promised on
+its VL can exceed the cells that are free by those cells. A sender that fills
+that window with one-cell packets can then find the buffer full, and the packet
+is dropped as ``DISC_NO_CREDIT``. No such drop was seen in
+``make unit-ibuf_retry``, which replays every bad packet.
+
 Allocation
 ----------
 

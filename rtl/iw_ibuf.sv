@@ -3,7 +3,8 @@ module iw_ibuf
   import iw_pkg::*;
 #(
     parameter int PORT = 0,
-    parameter int NUM_PORTS = 32
+    parameter int NUM_PORTS = 32,
+    parameter bit RETRY_EN = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -24,7 +25,8 @@ module iw_ibuf
     input logic [       LANE_W-1:0] i_wr_lane,
     input logic [PKT_CREDITS_W-1:0] i_wr_credits,
 
-    // Tail verdicts and blocks received
+    // Tail verdicts and blocks received, which a link restart clears
+    input logic                                      i_link_restart,
     input logic                                      i_vrd_valid,
     input verdict_e                                  i_vrd,
     input logic     [NUM_DATA_VLS-1:0][CREDIT_W-1:0] i_blocks_rcvd,
@@ -140,39 +142,51 @@ module iw_ibuf
   );
 
   // Credit
-  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] promised;
-  logic [     COUNT_W-1:0]              mgmt_held;
-  logic                                 adm_valid;
-  logic                                 accept;
-  logic [      CELL_W-1:0]              accept_head;
-  logic [     BEATS_W-1:0]              adm_cells;
-  logic                                 ret_valid;
-  logic [      LANE_W-1:0]              ret_lane;
-  logic [     BEATS_W-1:0]              ret_cells;
+  logic [ NUM_DATA_VLS-1:0][COUNT_W-1:0] promised;
+  logic [      COUNT_W-1:0]              mgmt_held;
+  logic                                  adm_valid;
+  logic                                  accept;
+  logic [       CELL_W-1:0]              accept_head;
+  logic [      BEATS_W-1:0]              adm_cells;
+  logic                                  ret_valid;
+  logic [       LANE_W-1:0]              ret_lane;
+  logic [      BEATS_W-1:0]              ret_cells;
+  logic                                  tail_valid;
+  logic                                  tail_stored;
+  logic                                  tail_drop;
+  logic [       LANE_W-1:0]              tail_lane;
+  logic [PKT_CREDITS_W-1:0]              tail_credits;
 
   iw_ibuf_credit #(
-      .NUM_FREES(NUM_FREES)
+      .NUM_FREES(NUM_FREES),
+      .RETRY_EN (RETRY_EN)
   ) u_credit (
-      .i_clk        (i_clk),
-      .i_rst_n      (run_rst_n),
-      .i_reserved   (reserved_r),
-      .i_shared_max (shared_max_r),
-      .i_mgmt_cells (mgmt_cells_r),
-      .i_grant_en   (init_done_r && !halt_r),
-      .i_adm_valid  (adm_valid),
-      .i_adm_store  (accept),
-      .i_adm_lane   (i_wr_lane),
-      .i_adm_credits(i_wr_credits),
-      .i_adm_cells  (adm_cells),
-      .i_ret_valid  (ret_valid),
-      .i_ret_lane   (ret_lane),
-      .i_ret_cells  (ret_cells),
-      .i_free       (free),
-      .i_free_lane  (free_lane),
-      .i_blocks_rcvd(i_blocks_rcvd),
-      .o_limit      (o_limit),
-      .o_promised   (promised),
-      .o_mgmt_held  (mgmt_held)
+      .i_clk         (i_clk),
+      .i_rst_n       (run_rst_n),
+      .i_reserved    (reserved_r),
+      .i_shared_max  (shared_max_r),
+      .i_mgmt_cells  (mgmt_cells_r),
+      .i_grant_en    (init_done_r && !halt_r),
+      .i_link_restart(i_link_restart),
+      .i_adm_valid   (adm_valid),
+      .i_adm_store   (accept),
+      .i_adm_lane    (i_wr_lane),
+      .i_adm_credits (i_wr_credits),
+      .i_adm_cells   (adm_cells),
+      .i_tail_valid  (tail_valid),
+      .i_tail_stored (tail_stored),
+      .i_tail_drop   (tail_drop),
+      .i_tail_lane   (tail_lane),
+      .i_tail_credits(tail_credits),
+      .i_ret_valid   (ret_valid),
+      .i_ret_lane    (ret_lane),
+      .i_ret_cells   (ret_cells),
+      .i_free        (free),
+      .i_free_lane   (free_lane),
+      .i_blocks_rcvd (i_blocks_rcvd),
+      .o_limit       (o_limit),
+      .o_promised    (promised),
+      .o_mgmt_held   (mgmt_held)
   );
 
   // Writer
@@ -209,64 +223,70 @@ module iw_ibuf
   iw_ibuf_wr #(
       .PORT(PORT)
   ) u_wr (
-      .i_clk        (i_clk),
-      .i_rst_n      (run_rst_n),
-      .i_init_done  (init_done_r),
-      .i_halt       (halt_r),
-      .i_mgmt_cells (mgmt_cells_r),
-      .i_promised   (promised),
-      .i_mgmt_held  (mgmt_held),
-      .i_time       (i_time),
-      .i_wr_valid   (i_wr_valid),
-      .i_wr_start   (i_wr_start),
-      .i_wr_last    (i_wr_last),
-      .i_wr_bytes   (i_wr_bytes),
-      .i_wr_data    (i_wr_data),
-      .i_wr_lane    (i_wr_lane),
-      .i_wr_credits (i_wr_credits),
-      .i_vrd_valid  (i_vrd_valid),
-      .i_vrd        (i_vrd),
-      .i_lkp_valid  (i_lkp_valid),
-      .i_cand_valid (cand_valid),
-      .i_cand       (cand),
-      .i_count_vis  (count_vis),
-      .o_alloc      (alloc),
-      .o_free_vis   (free_vis),
-      .o_adm_valid  (adm_valid),
-      .o_accept     (accept),
-      .o_accept_head(accept_head),
-      .o_adm_cells  (adm_cells),
-      .o_ret_valid  (ret_valid),
-      .o_ret_lane   (ret_lane),
-      .o_ret_cells  (ret_cells),
-      .i_rd_req     (rd_req),
-      .i_rd_cell    (rd_cell),
-      .o_rd_go      (rd_go),
-      .o_rdata      (bank_rdata),
-      .o_link_we    (link_we),
-      .o_link_addr  (link_addr),
-      .o_link_next  (link_next),
-      .o_link_last  (link_last),
-      .o_link_bytes (link_bytes),
-      .o_link_lane  (link_lane),
-      .o_open_valid (open_valid),
-      .o_open_head  (open_head),
-      .o_open_count (open_count),
-      .o_open_need  (open_need),
-      .o_arr_valid  (arr_valid),
-      .o_arr_stored (arr_stored),
-      .o_arr_reason (arr_reason),
-      .o_arr_head   (arr_head),
-      .o_arr_lane   (arr_lane),
-      .o_arr_credits(arr_credits),
-      .o_arr_beats  (arr_beats),
-      .o_arr_time   (arr_time),
-      .o_arr_bad    (arr_bad),
-      .o_vrd_bad    (vrd_bad),
-      .o_vrd_head   (vrd_head),
-      .o_bad        (bad),
-      .i_query_head (query_head),
-      .o_query_pend (query_pend)
+      .i_clk         (i_clk),
+      .i_rst_n       (run_rst_n),
+      .i_init_done   (init_done_r),
+      .i_halt        (halt_r),
+      .i_mgmt_cells  (mgmt_cells_r),
+      .i_promised    (promised),
+      .i_mgmt_held   (mgmt_held),
+      .i_time        (i_time),
+      .i_wr_valid    (i_wr_valid),
+      .i_wr_start    (i_wr_start),
+      .i_wr_last     (i_wr_last),
+      .i_wr_bytes    (i_wr_bytes),
+      .i_wr_data     (i_wr_data),
+      .i_wr_lane     (i_wr_lane),
+      .i_wr_credits  (i_wr_credits),
+      .i_link_restart(i_link_restart),
+      .i_vrd_valid   (i_vrd_valid),
+      .i_vrd         (i_vrd),
+      .i_lkp_valid   (i_lkp_valid),
+      .i_cand_valid  (cand_valid),
+      .i_cand        (cand),
+      .i_count_vis   (count_vis),
+      .o_alloc       (alloc),
+      .o_free_vis    (free_vis),
+      .o_adm_valid   (adm_valid),
+      .o_accept      (accept),
+      .o_accept_head (accept_head),
+      .o_adm_cells   (adm_cells),
+      .o_ret_valid   (ret_valid),
+      .o_ret_lane    (ret_lane),
+      .o_ret_cells   (ret_cells),
+      .o_tail_valid  (tail_valid),
+      .o_tail_stored (tail_stored),
+      .o_tail_drop   (tail_drop),
+      .o_tail_lane   (tail_lane),
+      .o_tail_credits(tail_credits),
+      .i_rd_req      (rd_req),
+      .i_rd_cell     (rd_cell),
+      .o_rd_go       (rd_go),
+      .o_rdata       (bank_rdata),
+      .o_link_we     (link_we),
+      .o_link_addr   (link_addr),
+      .o_link_next   (link_next),
+      .o_link_last   (link_last),
+      .o_link_bytes  (link_bytes),
+      .o_link_lane   (link_lane),
+      .o_open_valid  (open_valid),
+      .o_open_head   (open_head),
+      .o_open_count  (open_count),
+      .o_open_need   (open_need),
+      .o_arr_valid   (arr_valid),
+      .o_arr_stored  (arr_stored),
+      .o_arr_reason  (arr_reason),
+      .o_arr_head    (arr_head),
+      .o_arr_lane    (arr_lane),
+      .o_arr_credits (arr_credits),
+      .o_arr_beats   (arr_beats),
+      .o_arr_time    (arr_time),
+      .o_arr_bad     (arr_bad),
+      .o_vrd_bad     (vrd_bad),
+      .o_vrd_head    (vrd_head),
+      .o_bad         (bad),
+      .i_query_head  (query_head),
+      .o_query_pend  (query_pend)
   );
 
   // Act on the lookup result
@@ -677,9 +697,12 @@ module iw_ibuf
         + (COUNT_W + 4)'(open_need);
   end
 
+  // With retry a replay's credit is promised again while the dropped packet
+  // still holds its cells, so the bound holds only without retry. The writer's
+  // own check that every admitted beat finds a cell still runs.
   a_promise_backed :
   assert property (@(posedge i_clk) disable iff (clear)
-    init_done_r && (config_all <= (COUNT_W + 4)'(NUM_CELLS)) && (mgmt_held <= COUNT_W'(mgmt_cells_r))
+    !RETRY_EN && init_done_r && (config_all <= (COUNT_W + 4)'(NUM_CELLS)) && (mgmt_held <= COUNT_W'(mgmt_cells_r))
     |-> (COUNT_W + 4)'(free_vis) >= needed_all)
   else $error("port %0d: %0d cells free, %0d promised or set aside", PORT, free_vis, needed_all);
 

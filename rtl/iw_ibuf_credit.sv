@@ -4,6 +4,7 @@ module iw_ibuf_credit
 #(
     parameter  int NUM_FREES  = 4,
     parameter  int BLOCKS_LAG = CRC_LAT + 1,
+    parameter  bit RETRY_EN   = 1,
     localparam int COUNT_W    = CELL_W + 1
 ) (
     input logic i_clk,
@@ -21,6 +22,16 @@ module iw_ibuf_credit
     input logic [       LANE_W-1:0] i_adm_lane,
     input logic [PKT_CREDITS_W-1:0] i_adm_credits,
     input logic [      BEATS_W-1:0] i_adm_cells,
+
+    // Link restart, which clears blocks received
+    input logic i_link_restart,
+
+    // Verdict of a data packet, and whether it leaves blocks received
+    input logic                     i_tail_valid,
+    input logic                     i_tail_stored,
+    input logic                     i_tail_drop,
+    input logic [       LANE_W-1:0] i_tail_lane,
+    input logic [PKT_CREDITS_W-1:0] i_tail_credits,
 
     // Cells set aside for a packet and never written
     input logic               i_ret_valid,
@@ -40,7 +51,7 @@ module iw_ibuf_credit
     output logic [     COUNT_W-1:0]              o_mgmt_held
 );
 
-  localparam int USE_W = COUNT_W + 1;
+  localparam int USE_W = COUNT_W + 2;
   localparam int SUM_W = COUNT_W + 4;
   localparam int PHASE_W = 2;
   localparam int VL_IDX_W = $clog2(NUM_DATA_VLS);
@@ -74,13 +85,59 @@ module iw_ibuf_credit
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] grant;
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit_r;
 
+  // Keep a packet's spare cells until its verdict, with retry
+  // A packet takes one credit per block but one cell per two blocks. The spare
+  // cells of a stored packet stay set aside until its verdict. When the receive
+  // link drops the packet at its verdict, it takes the blocks back out of blocks
+  // received, and the replay will need the credit again. The credit is promised
+  // again at once, so the limit never moves back. The replay finds its cells
+  // among the spare ones, while the dropped packet's own cells come back later.
+  // A packet that was not stored has no spare cells, and its credit is owed: the
+  // next grants of the VL pay it off before they raise the limit.
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] spare_r;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] spare_nxt;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] owed_r;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] owed_nxt;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] pay;
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] rej_add;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] rej_promise;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] rej_owed;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] spare_add;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] spare_free;
+
+  always_comb begin
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      rej_add[v]     = '0;
+      rej_promise[v] = '0;
+      rej_owed[v]    = '0;
+      spare_add[v]   = '0;
+      spare_free[v]  = '0;
+      if (RETRY_EN && i_tail_valid && (i_tail_lane == LANE_W'(v))) begin
+        if (i_tail_stored) begin
+          spare_free[v] = COUNT_W'(i_tail_credits >> 1);
+        end
+        if (i_tail_drop) begin
+          rej_add[v] = CREDIT_W'(i_tail_credits);
+          if (i_tail_stored) begin
+            rej_promise[v] = COUNT_W'(i_tail_credits);
+          end else begin
+            rej_owed[v] = COUNT_W'(i_tail_credits);
+          end
+        end
+      end
+      if (RETRY_EN && i_adm_valid && i_adm_store && (i_adm_lane == LANE_W'(v))) begin
+        spare_add[v] = COUNT_W'(i_adm_credits >> 1);
+      end
+    end
+  end
+
   // Credit used by the admitted or dropped packet
   // A dropped packet still counts in blocks received, so it uses what credit there is.
-  logic [    VL_IDX_W-1:0]               adm_vl;
-  logic                                  adm_data;
-  logic [     COUNT_W-1:0]               adm_use;
-  use_t                                  use_now;
-  use_t [       DELAY-1:0]               use_r;
+  logic [VL_IDX_W-1:0] adm_vl;
+  logic                adm_data;
+  logic [ COUNT_W-1:0] adm_use;
+  use_t                use_now;
+  use_t [   DELAY-1:0] use_r;
 
   assign adm_vl   = i_adm_lane[VL_IDX_W-1:0];
   assign adm_data = i_adm_valid && (i_adm_lane < LANE_W'(NUM_DATA_VLS));
@@ -139,8 +196,11 @@ module iw_ibuf_credit
       end
     end
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      promised_nxt[v]   = promised_r[v] + grant[v];
-      limit_part_nxt[v] = limit_part_r[v] + grant[v];
+      pay[v]            = (grant[v] < owed_r[v]) ? grant[v] : owed_r[v];
+      owed_nxt[v]       = owed_r[v] - pay[v] + rej_owed[v];
+      spare_nxt[v]      = spare_r[v] + spare_add[v] - spare_free[v];
+      promised_nxt[v]   = promised_r[v] + grant[v] + rej_promise[v];
+      limit_part_nxt[v] = limit_part_r[v] + grant[v] - pay[v] + COUNT_W'(rej_add[v]);
       if (use_now.valid && (use_now.vl == VL_IDX_W'(v))) begin
         promised_nxt[v] = promised_nxt[v] - COUNT_W'(use_now.credits);
       end
@@ -155,10 +215,14 @@ module iw_ibuf_credit
       held_r       <= '0;
       promised_r   <= '0;
       limit_part_r <= '0;
+      owed_r       <= '0;
+      spare_r      <= '0;
     end else begin
       held_r       <= held_nxt;
       promised_r   <= promised_nxt;
       limit_part_r <= limit_part_nxt;
+      owed_r       <= owed_nxt;
+      spare_r      <= spare_nxt;
     end
   end
 
@@ -217,7 +281,8 @@ module iw_ibuf_credit
   always_ff @(posedge i_clk) begin
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
       if (phase_r == PHASE_SAMPLE) begin
-        use_sample_r[v] <= USE_W'(held_r[v]) + USE_W'(promised_r[v]);
+        use_sample_r[v] <= USE_W'(held_r[v]) + USE_W'(promised_r[v]) + USE_W'(owed_r[v])
+            + USE_W'(spare_r[v]);
       end
       if (phase_r == PHASE_SPLIT) begin
         room_reserved_r[v] <= (use_sample_r[v] < USE_W'(i_reserved[v]))
@@ -275,12 +340,14 @@ module iw_ibuf_credit
   end
 
   // Advertise blocks received plus credit promised and not seen used
+  // A drop at the verdict is added in its own cycle, because blocks received
+  // already fell in that cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       limit_r <= '0;
     end else begin
       for (int v = 0; v < NUM_DATA_VLS; v++) begin
-        limit_r[v] <= i_blocks_rcvd[v] + CREDIT_W'(limit_part_r[v]);
+        limit_r[v] <= i_blocks_rcvd[v] + CREDIT_W'(limit_part_r[v]) + rej_add[v];
       end
     end
   end
@@ -291,14 +358,19 @@ module iw_ibuf_credit
 
   // Assertions
 `ifndef SYNTHESIS
+  // A link restart clears blocks received a cycle later, and the limit follows
+  // a cycle after that, so the forward check rests for three cycles.
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] blocks_past_r;
   logic                                  past_valid_r;
+  logic [             2:0]               restart_past_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      past_valid_r <= 1'b0;
+      past_valid_r   <= 1'b0;
+      restart_past_r <= '0;
     end else begin
-      past_valid_r <= 1'b1;
+      past_valid_r   <= 1'b1;
+      restart_past_r <= {restart_past_r[1:0], i_link_restart};
     end
     blocks_past_r <= i_blocks_rcvd;
   end
@@ -309,9 +381,11 @@ module iw_ibuf_credit
       use_now.valid && (use_now.vl == VL_IDX_W'(v)) |-> COUNT_W'(use_now.credits) <= promised_r[v])
     else $error("VL %0d: credit used beyond the promise", v);
 
+    // With retry a replay's credit is promised again while the dropped packet
+    // still holds its cells, so the bound holds only without retry.
     a_within_vl_maximum :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      USE_W'(held_r[v]) + USE_W'(promised_r[v])
+      !RETRY_EN |-> USE_W'(held_r[v]) + USE_W'(promised_r[v])
       <= USE_W'(i_reserved[v]) + USE_W'(i_shared_max[v]))
     else
       $error(
@@ -323,11 +397,22 @@ module iw_ibuf_credit
 
     a_limit_forward :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      past_valid_r && ((i_blocks_rcvd[v] - blocks_past_r[v]) < CREDIT_W'(NUM_CELLS))
+      past_valid_r && !i_link_restart && (restart_past_r == '0)
+      && ((i_blocks_rcvd[v] + rej_add[v] - blocks_past_r[v]) < CREDIT_W'(NUM_CELLS))
       |=> ((limit_r[v] - $past(
         limit_r[v]
     )) < CREDIT_W'(2 * NUM_CELLS)))
     else $error("VL %0d: limit moved back from %0d to %0d", v, $past(limit_r[v]), limit_r[v]);
+
+    a_owed_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      USE_W'(owed_r[v]) + USE_W'(rej_owed[v]) < USE_W'(2 * NUM_CELLS))
+    else $error("VL %0d: %0d credits owed", v, owed_r[v]);
+
+    a_spare_no_wrap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      USE_W'(spare_r[v]) + USE_W'(spare_add[v]) >= USE_W'(spare_free[v]))
+    else $error("VL %0d: %0d spare cells, fewer than a verdict frees", v, spare_r[v]);
   end
 
   a_pool_kept :

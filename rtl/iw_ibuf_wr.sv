@@ -27,6 +27,9 @@ module iw_ibuf_wr
     input logic [       LANE_W-1:0] i_wr_lane,
     input logic [PKT_CREDITS_W-1:0] i_wr_credits,
 
+    // Link restart, which clears blocks received
+    input logic i_link_restart,
+
     // Tail verdicts and lookup results, in step with the last and start beats
     input logic     i_vrd_valid,
     input verdict_e i_vrd,
@@ -47,6 +50,13 @@ module iw_ibuf_wr
     output logic               o_ret_valid,
     output logic [ LANE_W-1:0] o_ret_lane,
     output logic [BEATS_W-1:0] o_ret_cells,
+
+    // Verdict of a data packet, and whether it leaves blocks received
+    output logic                     o_tail_valid,
+    output logic                     o_tail_stored,
+    output logic                     o_tail_drop,
+    output logic [       LANE_W-1:0] o_tail_lane,
+    output logic [PKT_CREDITS_W-1:0] o_tail_credits,
 
     // Data read, refused in a cycle the write needs the bank
     input  logic                                  i_rd_req,
@@ -108,9 +118,12 @@ module iw_ibuf_wr
 
   // Last beat, waiting for the verdict
   typedef struct packed {
-    logic              valid;
-    logic              stored;
-    logic [CELL_W-1:0] head;
+    logic                     valid;
+    logic                     stored;
+    logic [CELL_W-1:0]        head;
+    logic [LANE_W-1:0]        lane;
+    logic [PKT_CREDITS_W-1:0] credits;
+    logic                     counted;
   } tail_t;
 
   // Verdict still to come: the packet is open or its tail is in the verdict pipe
@@ -130,32 +143,34 @@ module iw_ibuf_wr
   assign clear = !i_rst_n;
 
   // Writer state
-  logic                wr_open_r;
-  logic                wr_store_r;
-  logic  [ CELL_W-1:0] wr_head_r;
-  logic  [ CELL_W-1:0] wr_prev_r;
-  logic  [BYTES_W-1:0] wr_prev_bytes_r;
-  logic  [BEATS_W-1:0] wr_count_r;
-  logic  [BEATS_W-1:0] wr_max_r;
-  logic  [ LANE_W-1:0] wr_lane_r;
-  logic                tail_pend_r;
-  logic  [ CELL_W-1:0] tail_cell_r;
-  logic  [BYTES_W-1:0] tail_bytes_r;
-  logic  [ LANE_W-1:0] tail_lane_r;
+  logic                      wr_open_r;
+  logic                      wr_store_r;
+  logic  [       CELL_W-1:0] wr_head_r;
+  logic  [       CELL_W-1:0] wr_prev_r;
+  logic  [      BYTES_W-1:0] wr_prev_bytes_r;
+  logic  [      BEATS_W-1:0] wr_count_r;
+  logic  [      BEATS_W-1:0] wr_max_r;
+  logic  [       LANE_W-1:0] wr_lane_r;
+  logic  [PKT_CREDITS_W-1:0] wr_credits_r;
+  logic                      wr_counted_r;
+  logic                      tail_pend_r;
+  logic  [       CELL_W-1:0] tail_cell_r;
+  logic  [      BYTES_W-1:0] tail_bytes_r;
+  logic  [       LANE_W-1:0] tail_lane_r;
 
   // Admit a packet on its start beat
   // With correct credit upstream the cell check never fails; it guards the buffer
   // against a sender that ignores its limit.
-  logic                beat;
-  logic                start_beat;
-  logic                lane_data;
-  logic                lane_mgmt;
-  logic                credit_ok;
-  logic                cells_ok;
-  logic                accept;
-  logic  [BEATS_W-1:0] cells_needed;
-  disc_e               drop_reason;
-  logic  [COUNT_W-1:0] free_vis;
+  logic                      beat;
+  logic                      start_beat;
+  logic                      lane_data;
+  logic                      lane_mgmt;
+  logic                      credit_ok;
+  logic                      cells_ok;
+  logic                      accept;
+  logic  [      BEATS_W-1:0] cells_needed;
+  disc_e                     drop_reason;
+  logic  [      COUNT_W-1:0] free_vis;
 
   assign free_vis     = COUNT_W'(i_count_vis[0]) + COUNT_W'(i_count_vis[1]);
   assign beat         = i_wr_valid && i_rst_n;
@@ -280,9 +295,13 @@ module iw_ibuf_wr
 
   always_ff @(posedge i_clk) begin
     if (start_beat) begin
-      wr_head_r <= wr_cell;
-      wr_max_r  <= cells_needed;
-      wr_lane_r <= i_wr_lane;
+      wr_head_r    <= wr_cell;
+      wr_max_r     <= cells_needed;
+      wr_lane_r    <= i_wr_lane;
+      wr_credits_r <= i_wr_credits;
+    end
+    if (start_beat || i_link_restart) begin
+      wr_counted_r <= !i_link_restart;
     end
     if (beat && (i_wr_start || wr_open_r)) begin
       wr_count_r <= count_after;
@@ -346,6 +365,9 @@ module iw_ibuf_wr
     tail_in.valid      = last_beat;
     tail_in.stored     = pkt_stored;
     tail_in.head       = i_wr_start ? wr_cell : wr_head_r;
+    tail_in.lane       = pkt_lane;
+    tail_in.credits    = i_wr_start ? i_wr_credits : wr_credits_r;
+    tail_in.counted    = (i_wr_start || wr_counted_r) && !i_link_restart;
   end
 
   always_ff @(posedge i_clk) begin
@@ -360,6 +382,7 @@ module iw_ibuf_wr
       tail_r[0] <= tail_in;
       for (int s = 1; s < VRD_LAT; s++) begin
         tail_r[s] <= tail_r[s-1];
+        tail_r[s].counted <= tail_r[s-1].counted && !i_link_restart;
       end
     end
   end
@@ -407,6 +430,11 @@ module iw_ibuf_wr
   assign o_arr_time = arrival_out.arrival;
   assign o_arr_bad = bad_r[arrival_out.head] || (vrd_bad && (tail_out.head == arrival_out.head));
   assign o_vrd_bad = vrd_bad;
+  assign o_tail_valid = tail_out.valid && (tail_out.lane < LANE_W'(NUM_DATA_VLS));
+  assign o_tail_stored = tail_out.stored;
+  assign o_tail_drop = tail_out.counted && ((i_vrd == VRD_BAD) || (i_vrd == VRD_SEQ));
+  assign o_tail_lane = tail_out.lane;
+  assign o_tail_credits = tail_out.credits;
   assign o_vrd_head = tail_out.head;
   assign o_bad = bad_r;
 

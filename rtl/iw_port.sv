@@ -247,7 +247,8 @@ module iw_port
   // Input buffer
   iw_ibuf #(
       .PORT     (PORT),
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS(NUM_PORTS),
+      .RETRY_EN (RETRY_EN)
   ) u_ibuf (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -261,6 +262,7 @@ module iw_port
       .i_wr_data     (wr_data),
       .i_wr_lane     (wr_lane),
       .i_wr_credits  (wr_credits),
+      .i_link_restart(link_restart),
       .i_vrd_valid   (vrd_valid),
       .i_vrd         (vrd),
       .i_blocks_rcvd (blocks_rcvd),

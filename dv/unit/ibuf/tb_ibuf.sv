@@ -1,5 +1,8 @@
 // Input buffer unit testbench
-module tb_ibuf;
+module tb_ibuf #(
+    parameter bit    RETRY_EN = 0,
+    parameter string NAME     = "ibuf"
+);
   import iw_pkg::*;
 
   localparam int NUM_PORTS = 8;
@@ -68,7 +71,8 @@ module tb_ibuf;
 
   iw_ibuf #(
       .PORT     (PORT),
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS(NUM_PORTS),
+      .RETRY_EN (RETRY_EN)
   ) u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
@@ -83,6 +87,7 @@ module tb_ibuf;
       .i_wr_data     (wr_data),
       .i_wr_lane     (wr_lane),
       .i_wr_credits  (wr_credits),
+      .i_link_restart(1'b0),
       .i_vrd_valid   (vrd_valid),
       .i_vrd         (vrd),
       .i_blocks_rcvd (blocks),
@@ -131,6 +136,7 @@ module tb_ibuf;
     disc_e    drop_reason;
     int       ecc_kind;
     int       ecc_word;
+    bit       replay;
   endclass
 
   Packet pkts[int];
@@ -186,6 +192,8 @@ module tb_ibuf;
   bit                                    port_rst_req;
   int                                    win_delay;
   Packet                                 force_q        [$];
+  Packet                                 replay_q       [$];
+  longint                                replay_due     [$];
 
   // Configuration
   logic   [NUM_DATA_VLS-1:0][CELL_W-1:0] cfg_reserved;
@@ -265,7 +273,7 @@ module tb_ibuf;
     bit     vrd_known;
   endclass
 
-  Started rd_q               [$];
+  Started rd_q               [           $];
   bit     expect_close;
   int     max_started;
   bit     own_mode;
@@ -278,6 +286,13 @@ module tb_ibuf;
   int     quiet_dones;
   int     close_beats;
   int     waiting_starts;
+
+  // Packets taken out of blocks received at their verdict, and the credit of
+  // their replays not yet counted again
+  int     rejected;
+  int     admission_misses;
+  int     replay_owed        [NUM_DATA_VLS];
+  int     replay_owed_prev   [NUM_DATA_VLS];
 
   // Stranding
   bit     strand_check;
@@ -384,6 +399,11 @@ module tb_ibuf;
   // Pick the next packet: a forced one, or a random one that fits the credit seen
   task automatic pick_packet(output Packet p);
     p = null;
+    if ((replay_q.size() != 0) && (replay_due[0] <= cyc)) begin
+      p = replay_q.pop_front();
+      void'(replay_due.pop_front());
+      return;
+    end
     if (force_q.size() != 0) begin
       if ((force_q[0].lane == MGMT_LANE) || ignore_credit || (credit_seen(
               force_q[0].lane
@@ -466,7 +486,7 @@ module tb_ibuf;
 
       // Count blocks as the receive link does
       if (cur.lane != MGMT_LANE) begin
-        charged[cur.lane] += CREDIT_W'(cur.credits);
+        if (!cur.replay) charged[cur.lane] += CREDIT_W'(cur.credits);
         e.due = cyc + BLOCKS_LAG;
         blk_q.push_back(e);
       end
@@ -496,6 +516,28 @@ module tb_ibuf;
       event_t e;
       e = lkp_q.pop_front();
       p = pkts[e.id];
+
+      // Report a data packet whose admission differs from the limit seen
+      // With retry the limit holds the credit of replays still to come, so a
+      // packet can find less credit than advertised. The model then follows the
+      // buffer, to keep checking the rest.
+      if (RETRY_EN && (p.lane != MGMT_LANE) && !fatal_mode && (p.drop_reason != DISC_RESET)
+          && (u_dut.u_wr.arrival_out.stored != p.stored)) begin
+        check(1'b0, $sformatf(
+              "%s packet %0d on VL %0d of %0d credits: stored %0b, expected %0b",
+              p.replay ? "replayed" : "new",
+              p.id,
+              p.lane,
+              p.credits,
+              u_dut.u_wr.arrival_out.stored,
+              p.stored
+              ));
+        admission_misses++;
+        p.stored = u_dut.u_wr.arrival_out.stored;
+        p.drop_reason = p.stored ? DISC_NONE : DISC_NO_CREDIT;
+        if (p.stored) live[p.id] = 1;
+        else live.delete(p.id);
+      end
       lkp_valid = 1'b1;
       lkp = p.result;
       if (p.stored) begin
@@ -520,6 +562,23 @@ module tb_ibuf;
       vrd = p.verdict;
       p.vrd_cycle = cyc;
       p.vrd_seen = 1'b1;
+
+      // Take a bad packet out of blocks received and replay it, as the retry link does
+      // The replay goes ahead of other packets with no new charge.
+      if (RETRY_EN && (p.lane != MGMT_LANE) && (p.verdict == VRD_BAD)) begin
+        Packet r;
+        blocks[p.lane] = blocks[p.lane] - CREDIT_W'(p.credits);
+        replay_owed[p.lane] += p.credits;
+        r = make_packet(p.lane, p.words);
+        r.verdict = VRD_GOOD;
+        r.written = r.beats;
+        r.last_bytes = r.words * 4 - 128 * (r.beats - 1);
+        r.result = p.result;
+        r.replay = 1'b1;
+        replay_q.push_back(r);
+        replay_due.push_back(cyc + LINK_DELAY);
+        rejected++;
+      end
     end
 
     // Blocks received
@@ -529,6 +588,7 @@ module tb_ibuf;
       e = blk_q.pop_front();
       p = pkts[e.id];
       blocks[p.lane] = blocks[p.lane] + CREDIT_W'(p.credits);
+      if (p.replay) replay_owed[p.lane] -= p.credits;
     end
 
     // Management region
@@ -847,7 +907,7 @@ module tb_ibuf;
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
       logic [CREDIT_W-1:0] outstanding;
       logic [CREDIT_W-1:0] step;
-      outstanding = limit[v] - blocks_prev[v];
+      outstanding = limit[v] - blocks_prev[v] - CREDIT_W'(replay_owed_prev[v]);
       step = limit[v] - limit_prev[v];
       check(step < CREDIT_W'(2048), $sformatf(
             "VL %0d: limit moved back from %0d to %0d", v, limit_prev[v], limit[v]));
@@ -899,6 +959,7 @@ module tb_ibuf;
       limit_hist[cyc%HISTORY] = limit;
       limit_prev = limit;
       blocks_prev = blocks;
+      replay_owed_prev = replay_owed;
       if (init_done) link_cycles++;
     end
     cyc++;
@@ -909,7 +970,7 @@ module tb_ibuf;
   function automatic int outstanding_work();
     int n;
     n = int'(sending) + lkp_q.size() + vrd_q.size() + blk_q.size() + win_ids.size() + alloc_ids.size()
-        + rd_q.size() + force_q.size();
+        + rd_q.size() + force_q.size() + replay_q.size();
     for (int l = 0; l < NUM_LANES; l++) n += exp_q[l].size();
     return n;
   endfunction
@@ -1034,6 +1095,8 @@ module tb_ibuf;
     live.delete();
     head_id.delete();
     force_q.delete();
+    replay_q.delete();
+    replay_due.delete();
     mgmt_used = 0;
     mgmt_release_at.delete();
     mgmt_release_cells.delete();
@@ -1051,8 +1114,9 @@ module tb_ibuf;
     fatal_mode = 1'b0;
     check(!expect_close && (rd_q.size() == 0), "started packets not closed during the port reset");
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      blocks[v]  = '0;
-      charged[v] = '0;
+      blocks[v]      = '0;
+      charged[v]     = '0;
+      replay_owed[v] = 0;
     end
     link_cycles = 0;
   endtask
@@ -1231,7 +1295,7 @@ module tb_ibuf;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
-    $display("tb_ibuf: seed %0d", seed);
+    $display("tb_ibuf: seed %0d, retry %0d", seed, RETRY_EN);
 
     clk = 1'b0;
     rst_n = 1'b0;
@@ -1255,6 +1319,8 @@ module tb_ibuf;
     close_beats = 0;
     waiting_starts = 0;
     strand_check = 1'b0;
+    rejected = 0;
+    admission_misses = 0;
     latency_max = 0;
     read_waits = 0;
     win_delay = 12;
@@ -1281,6 +1347,8 @@ module tb_ibuf;
     set_consumer(80, 10, 20, 80, 80);
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
       charged[v] = '0;
+      replay_owed[v] = 0;
+      replay_owed_prev[v] = 0;
       cfg_reserved[v] = CELL_W'(80);
       cfg_shared_max[v] = CELL_W'(128);
     end
@@ -1714,8 +1782,14 @@ module tb_ibuf;
     end
 
     check_counts("end");
+    if (RETRY_EN) begin
+      $display(
+          "tb_ibuf: %0d packets taken out of blocks received at a bad verdict, %0d admissions differ from the limit seen",
+          rejected, admission_misses);
+      check(rejected > 100, "retry: few packets dropped at their verdict");
+    end
     if (errors == 0) begin
-      $display("TEST ibuf PASSED");
+      $display("TEST %s PASSED", NAME);
     end else begin
       $display("tb_ibuf: %0d errors", errors);
     end
