@@ -264,7 +264,7 @@ module iw_err_mon
     irq_set = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       irq_set[IRQ_ECC_SINGLE] |= ecc_r[p].table_single | ecc_r[p].buf_single
-          | ecc_r[p].replay_single;
+          | ecc_r[p].replay_single | ecc_r[p].ptr_single;
       irq_set[IRQ_ECC_DOUBLE] |= ecc_r[p].table_double | ecc_r[p].buf_double
           | ecc_r[p].replay_double | ecc_r[p].fatal;
       irq_set[IRQ_FATAL] |= ecc_r[p].fatal;
@@ -303,7 +303,7 @@ module iw_err_mon
     for (int p = 0; p < NUM_PORTS; p++) begin
       ecc_double[p] = ecc_r[p].fatal | ecc_r[p].table_double | ecc_r[p].buf_double
           | ecc_r[p].replay_double;
-      if (ecc_r[p].fatal) begin
+      if (ecc_r[p].fatal || (!ecc_double[p] && ecc_r[p].ptr_single)) begin
         ecc_source[p] = SOURCE_POINTER;
       end else if (ecc_r[p].table_double || (!ecc_double[p] && ecc_r[p].table_single)) begin
         ecc_source[p] = SOURCE_TABLE;

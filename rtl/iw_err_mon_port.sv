@@ -45,7 +45,7 @@ module iw_err_mon_port
       inc[ERR_BASE+e] = INC_W'(rx_bits[e]);
     end
     inc[ERR_BASE+ERR_ECC_SINGLE] = INC_W'(i_ecc.table_single) + INC_W'(i_ecc.buf_single)
-        + INC_W'(i_ecc.replay_single);
+        + INC_W'(i_ecc.replay_single) + INC_W'(i_ecc.ptr_single);
     inc[ERR_BASE+ERR_ECC_DOUBLE] = INC_W'(i_ecc.table_double) + INC_W'(i_ecc.buf_double)
         + INC_W'(i_ecc.replay_double) + INC_W'(i_ecc.fatal);
   end

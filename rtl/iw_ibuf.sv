@@ -643,8 +643,8 @@ module iw_ibuf
       disc_r[DISC_MGMT_FULL] <= lkp_drop_count && (arr_reason == DISC_MGMT_FULL);
       disc_r[DISC_RESET] <= reset_pend_r != '0;
       ecc_r <= '0;
-      ecc_r.buf_single <= run_rst_n
-          && (rd_ecc_single || walk_ecc_single || q_ecc_single || cmd_ecc_single);
+      ecc_r.buf_single <= run_rst_n && rd_ecc_single;
+      ecc_r.ptr_single <= run_rst_n && (walk_ecc_single || q_ecc_single || cmd_ecc_single);
       ecc_r.buf_double <= run_rst_n && rd_ecc_double;
       ecc_r.fatal <= run_rst_n && meta_double;
     end

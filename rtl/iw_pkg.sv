@@ -250,7 +250,10 @@ package iw_pkg;
   } rx_err_t;
 
   // ECC events of one port
+  // A corrected pointer or descriptor is logged apart from buffer data, so
+  // ptr_single sits above the older fields and leaves their bit positions.
   typedef struct packed {
+    logic ptr_single;
     logic fatal;
     logic replay_double;
     logic replay_single;

@@ -236,6 +236,8 @@ module tb_ibuf #(
   bit                                      log_cells;
   int                                      cells_of          [int]          [$];
   int                                      exp_ecc_single;
+  int                                      ecc_pointer_count;
+  int                                      exp_ecc_pointer;
   int                                      exp_ecc_double;
   int                                      mgmt_used;
   longint                                  mgmt_release_at   [           $];
@@ -949,6 +951,7 @@ module tb_ibuf #(
         strand_last_report = cyc;
       end
       if (ecc.buf_single) ecc_single_count++;
+      if (ecc.ptr_single) ecc_pointer_count++;
       if (ecc.buf_double) ecc_double_count++;
       if (ecc.fatal) fatal_count++;
       check_credit();
@@ -1052,7 +1055,14 @@ module tb_ibuf #(
             "%s: %0d discards of reason %0d, expected %0d", name, disc_count[r], r, exp_disc[r]));
     end
     check(ecc_single_count == exp_ecc_single, $sformatf(
-          "%s: %0d single-bit events, expected %0d", name, ecc_single_count, exp_ecc_single));
+          "%s: %0d single-bit events in data, expected %0d", name, ecc_single_count, exp_ecc_single
+          ));
+    check(ecc_pointer_count == exp_ecc_pointer, $sformatf(
+          "%s: %0d single-bit events in pointers, expected %0d",
+          name,
+          ecc_pointer_count,
+          exp_ecc_pointer
+          ));
     check(ecc_double_count == exp_ecc_double, $sformatf(
           "%s: %0d double-bit events, expected %0d", name, ecc_double_count, exp_ecc_double));
     check(fatal_count == exp_fatal, $sformatf(
@@ -1463,7 +1473,7 @@ module tb_ibuf #(
       wait_cycles(200);
       send_held(2, 96, 0, p);
       flip_link(head_of(p.id), 7, -1);
-      exp_ecc_single++;
+      exp_ecc_pointer++;
       hold_lane = -1;
       wait_cycles(200);
       send_held(2, 96, 2, p);
