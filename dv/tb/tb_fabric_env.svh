@@ -128,11 +128,11 @@ class tb_fabric_env;
     foreach (chan[h]) begin
       chan[h].set_link(1'b1);
       host[h].link_change(1'b1, cycle);
-      model[h/hosts_per_switch].out_up[h%hosts_per_switch] = 1'b1;
+      model[h/hosts_per_switch].note_link(h % hosts_per_switch, 1'b1, cycle);
     end
     foreach (link[i]) begin
       link[i].set_link(1'b1);
-      foreach (model[s]) model[s].out_up[hosts_per_switch+i] = 1'b1;
+      foreach (model[s]) model[s].note_link(hosts_per_switch + i, 1'b1, cycle);
     end
     forever begin
       int n = 0;
