@@ -56,14 +56,22 @@ class tb_test_ecc extends tb_failure_test;
     if (data[31]) tb_report::fail($sformatf("ECC_LOG reads %08h after a write of 1 to VALID", data));
   endtask
 
+  // The cause is set, held off o_irq while masked, drives it once enabled, and clears on a write of 1
   task check_irq(int cause);
     bit [31:0] data;
+    env.apb.write(REG_IRQ_ENABLE, 32'h0);
     env.apb.read(REG_IRQ_STATUS, data);
     if (!data[cause]) tb_report::fail($sformatf("IRQ_STATUS reads %02h, cause %0d not raised", data[7:0], cause));
+    env.wait_cycles(2);
+    if (env.apb_vif.irq !== 1'b0) tb_report::fail($sformatf("o_irq high with cause %0d raised and every cause masked", cause));
     env.apb.write(REG_IRQ_ENABLE, 32'(1 << cause));
     env.wait_cycles(2);
     if (env.apb_vif.irq !== 1'b1) tb_report::fail($sformatf("o_irq low with cause %0d raised and enabled", cause));
     env.apb.write(REG_IRQ_STATUS, 32'(1 << cause));
+    env.apb.read(REG_IRQ_STATUS, data);
+    if (data[cause]) tb_report::fail($sformatf("IRQ_STATUS bit %0d still set after a write of 1", cause));
+    env.wait_cycles(2);
+    if (env.apb_vif.irq !== 1'b0) tb_report::fail($sformatf("o_irq high after cause %0d was cleared", cause));
     env.apb.write(REG_IRQ_ENABLE, 32'h0);
   endtask
 
