@@ -226,11 +226,15 @@ mgmt_output       8     Management packets pass an output without data credit,  
                         stall data from the same input.
 irq_causes        8     Causes 3 to 7 of IRQ_STATUS: raised by their event,      Causes checked
                         masked by IRQ_ENABLE, cleared by a write of 1, driving
-                        ``o_irq``. CRC_LOG and its clear.
+                        ``o_irq``. CRC_LOG and its clear. The counters of a
+                        port held in PORT_RESET keep their values, and a global
+                        reset returns every counter, the logs and the
+                        registers the test changed to their reset values.
 ecc_buffer        8     Bits flipped in the input buffer's RAM array: a single   How the packet with a bad
                         error corrected and counted, a double error in the last  first cell left
                         cell stomps the packet, in the first cell the packet
-                        does not leave as good. ECC_LOG and causes 0 and 1.
+                        does not leave as good. ECC_LOG and causes 0 and 1,
+                        each masked, enabled and cleared as in irq_causes.
 ecc_table         8     A single error in a table entry corrected (FT_DATA       ECC_SINGLE count of an APB
                         CORRECTED), a double one makes the entry invalid in      read and a lookup
                         that copy only until it is rewritten.
@@ -238,10 +242,15 @@ ecc_pointer       8     A single error in a descriptor corrected, a double one  
                         in a next pointer sets FATAL and cause 2, and a port
                         reset recovers the port while the others run.
 vl_arb            8     Every VL of one output backlogged from five inputs:      Bytes per VL in each phase
-                        byte shares follow the low table's weights within two
-                        packets, single-beat and 4,160-byte packets; one low
-                        packet per 4 KB of the high table under HIGH_LIMIT 1;
-                        new weights take effect in mid-traffic.
+                        byte shares follow the low table's weights within one
+                        packet per table pass, single-beat packets and then
+                        4,160-byte packets under weights of one to four such
+                        packets; one low packet per 4 KB of the high table
+                        under HIGH_LIMIT 1, a turn overrunning by at most one
+                        packet; new weights take effect in mid-traffic. A pass
+                        carries at least the table's weight, so the window
+                        holds at most its bytes over that weight plus two
+                        passes.
 recovery          32    Three inputs flood one output on four VLs with           Cycles from the drop to the
                         deterministic and adaptive packets, then its link        last count
                         drops. Its transmit side offers nothing, every packet
@@ -440,7 +449,8 @@ The tests leave these parts of the specification out:
 - A packet that a port in reset was receiving. The tests hold the port's host
   before the reset, so no packet is cut short on its way in.
 - Counter wrap at 2^32, which no test reaches. Counters are read-only and have
-  no clear, so only the error logs are cleared.
+  no clear of their own. Only their return to 0 at a global reset is checked
+  (``irq_causes``).
 - ECC in the management queues, which the specification does not protect, and
   in the commit queues of the input buffer.
 - The cycle of the last commit to a downed output. The ports show only that

@@ -3,6 +3,7 @@ class tb_test_vl_arb extends tb_test;
   localparam int OUT = 1;
   localparam int WINDOW = 8000;
   localparam int SETTLE = 1500;
+  localparam int DRAIN_LIMIT = 80000;
 
   tb_random_traffic sources[$];
 
@@ -20,10 +21,20 @@ class tb_test_vl_arb extends tb_test;
   endtask
 
   // Drain the switch, then restart every source with new packet sizes
+  // The backlog of single-beat packets is some thousands of packets at a
+  // fraction of the line rate, so the drain may take tens of thousands of cycles.
   task set_sizes(int min_bytes, int max_bytes);
+    int waited = 0;
     foreach (sources[i]) sources[i].running = 1'b0;
-    for (int waited = 0; waited < 20000 && (env.hosts_busy() != 0 || env.sb.pending.num() != 0); waited += 100)
+    while (waited < DRAIN_LIMIT && (env.hosts_busy() != 0 || env.sb.pending.num() != 0)) begin
       env.wait_cycles(100);
+      waited += 100;
+    end
+    tb_report::note($sformatf("%s: drained in %0d cycles before packets of %0d to %0d bytes", name, waited, min_bytes,
+                              max_bytes));
+    if (env.hosts_busy() != 0 || env.sb.pending.num() != 0)
+      tb_report::fail($sformatf("%0d packets still in the switch %0d cycles after the sources stopped",
+                                env.sb.pending.num(), DRAIN_LIMIT));
     foreach (sources[i]) begin
       sources[i].min_bytes = min_bytes;
       sources[i].max_bytes = max_bytes;
@@ -47,44 +58,59 @@ class tb_test_vl_arb extends tb_test;
     end
   endtask
 
-  // Shares follow the weights within two packets of the largest size
+  // Shares follow the weights within one packet per table pass
+  // A pass carries at least the table's weight in bytes, so the passes in the
+  // window are at most its bytes over that weight, plus one for the pass cut
+  // at each end.
   task check_shares(string phase, int weights[NUM_DATA_VLS], int max_bytes);
     longint bytes[NUM_DATA_VLS];
     int packets[NUM_DATA_VLS];
     longint total = 0;
     int weight_sum = 0;
+    int passes;
+    longint margin;
     measure(bytes, packets);
     foreach (bytes[v]) begin
       total += bytes[v];
       weight_sum += weights[v];
     end
+    passes = int'((total + 64 * weight_sum - 1) / (64 * weight_sum)) + 2;
+    margin = longint'(passes) * max_bytes;
+    tb_report::note($sformatf("%s: %s, %0d bytes in at most %0d table passes, %0d bytes allowed per VL", name,
+                              phase, total, passes, margin));
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
       real expected = real'(total) * weights[v] / weight_sum;
       tb_report::note($sformatf("%s: %s, VL %0d weight %0d sent %0d bytes in %0d packets, %0.0f expected", name, phase,
                                 v, weights[v], bytes[v], packets[v], expected));
-      if (real'(bytes[v]) < expected - 2.0 * max_bytes || real'(bytes[v]) > expected + 2.0 * max_bytes) begin
+      if (real'(bytes[v]) < expected - real'(margin) || real'(bytes[v]) > expected + real'(margin)) begin
         tb_report::fail($sformatf("%s: VL %0d sent %0d bytes, expected %0.0f within %0d", phase, v, bytes[v],
-                                  expected, 2 * max_bytes));
+                                  expected, margin));
       end
     end
+    if (total == 0) tb_report::fail($sformatf("%s: output %0d sent nothing", phase, OUT));
     tb_report::note($sformatf("%s: %s, output %0d carried %0.1f%% of its line rate", name, phase, OUT,
                               100.0 * real'(total) / (real'(WINDOW) * BEAT_BYTES)));
   endtask
 
   // With the high table's limit, one low packet follows each HIGH_LIMIT times 4 KB of high traffic
-  task check_high_limit(int limit_units);
+  // The high table may pass the limit by part of a packet, so a turn carries
+  // up to one packet more than the limit.
+  task check_high_limit(int limit_units, int max_bytes);
     longint bytes[NUM_DATA_VLS];
     int packets[NUM_DATA_VLS];
     int low_packets = 0;
-    real turns;
+    real most;
+    real least;
     measure(bytes, packets);
     for (int v = 1; v < NUM_DATA_VLS; v++) low_packets += packets[v];
-    turns = real'(bytes[0]) / (4096.0 * limit_units);
-    tb_report::note($sformatf("%s: high table sent %0d bytes on VL 0, low table %0d packets (%0.1f turns due)", name,
-                              bytes[0], low_packets, turns));
-    if (real'(low_packets) < turns - 2.0 || real'(low_packets) > turns + 2.0)
-      tb_report::fail($sformatf("low table sent %0d packets beside %0.1f turns of the high-priority limit", low_packets,
-                                turns));
+    most = real'(bytes[0]) / (4096.0 * limit_units) + 1.0;
+    least = real'(bytes[0]) / (4096.0 * limit_units + max_bytes) - 1.0;
+    tb_report::note($sformatf("%s: high table sent %0d bytes on VL 0, low table %0d packets (%0.1f to %0.1f turns due)",
+                              name, bytes[0], low_packets, least, most));
+    if (bytes[0] == 0) tb_report::fail("high table sent nothing");
+    if (real'(low_packets) < least || real'(low_packets) > most)
+      tb_report::fail($sformatf("low table sent %0d packets beside %0.1f to %0.1f turns of the high-priority limit",
+                                low_packets, least, most));
   endtask
 
   virtual task run();
@@ -93,9 +119,10 @@ class tb_test_vl_arb extends tb_test;
     int vls[$] = '{0, 1, 2, 3, 4, 5, 6, 7};
     int weights[NUM_DATA_VLS] = '{16, 32, 48, 64, 16, 32, 48, 64};
     int swapped[NUM_DATA_VLS] = '{64, 56, 48, 40, 32, 24, 16, 8};
+    int long_weights[NUM_DATA_VLS] = '{64, 128, 192, 255, 64, 128, 192, 255};
     int low_weights[$];
     int none[$];
-    tb_report::cycle_limit = 300000;
+    tb_report::cycle_limit = 500000;
     start(0);
 
     // Every input keeps every VL of the output backlogged
@@ -114,15 +141,20 @@ class tb_test_vl_arb extends tb_test;
     program_table(PREG_ARB_LOW, vls, low_weights);
     set_sizes(MIN_PKT_BYTES, BEAT_BYTES);
     check_shares("low table, single-beat packets", weights, BEAT_BYTES);
+
+    // Give long packets weights of one to four of them, or a pass would hold one of each VL
+    low_weights.delete();
+    foreach (long_weights[v]) low_weights.push_back(long_weights[v]);
+    program_table(PREG_ARB_LOW, vls, low_weights);
     set_sizes(MAX_PKT_BYTES, MAX_PKT_BYTES);
-    check_shares("low table, 4,160-byte packets", weights, MAX_PKT_BYTES);
+    check_shares("low table, 4,160-byte packets", long_weights, MAX_PKT_BYTES);
 
     // High table with a limit of 4 KB
     set_sizes(MIN_PKT_BYTES, BEAT_BYTES);
     program_table(PREG_ARB_LOW, '{1, 2, 3, 4, 5, 6, 7}, '{16, 16, 16, 16, 16, 16, 16});
     program_table(PREG_ARB_HIGH, '{0}, '{255});
     env.apb.write(port_reg(OUT, PREG_HIGH_LIMIT), 32'd1);
-    check_high_limit(1);
+    check_high_limit(1, BEAT_BYTES);
 
     // Reprogram both tables in mid-traffic
     program_table(PREG_ARB_HIGH, none, none);
