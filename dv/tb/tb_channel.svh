@@ -38,6 +38,17 @@ class tb_channel;
   longint            tx_beats;
   longint            tx_first_beat_cycle;
 
+  // ACK_LSN of the host's control beats as the switch took them, and the LSN of
+  // the last data packet the switch sent
+  longint            ack_cycle           [$];
+  bit         [11:0] ack_lsn             [$];
+  int                last_tx_lsn;
+
+  // Beats taken by the switch while a test logs them, with the cycle and start flag
+  bit                log_beats;
+  longint            logged_cycle        [$];
+  bit                logged_start        [$];
+
   function new(int port, virtual tb_port_if vif, tb_scoreboard sb);
     this.port = port;
     this.vif = vif;
@@ -61,6 +72,49 @@ class tb_channel;
     drop_ctl_in = 1'b0;
     tx_beats = 0;
     tx_first_beat_cycle = -1;
+    log_beats = 1'b0;
+    last_tx_lsn = -1;
+  endfunction
+
+  // Most packets the switch can hold unacknowledged at cycle t: those from the
+  // ACK it had surely taken, ack_slack cycles earlier, to the last LSN it sent
+  function int unacked_bound(longint t, int ack_slack);
+    int found = -1;
+    bit [11:0] span;
+    foreach (ack_cycle[i]) if (ack_cycle[i] <= t - ack_slack) found = i;
+    if (last_tx_lsn < 0) return 0;
+    if (found < 0) return REPLAY_BEATS;
+    span = 12'(last_tx_lsn + 1) - ack_lsn[found];
+    return int'(span);
+  endfunction
+
+  // Start a fresh log of the beats the switch takes
+  function void start_log();
+    logged_cycle.delete();
+    logged_start.delete();
+    log_beats = 1'b1;
+  endfunction
+
+  // Most beats outside a packet that the switch can see if its port leaves DOWN
+  // at some cycle from t_lo to t_hi, ignoring the start of the packet then on the
+  // wire. Only one packet can straddle the real cycle, so the worst one is taken.
+  function int orphan_bound(longint t_lo, longint t_hi);
+    int best = 0;
+    int i = 0;
+    while (i < logged_cycle.size()) begin
+      longint first = logged_start[i] ? logged_cycle[i] + 1 : -1;
+      longint exit_at;
+      int n = 0;
+      int j = logged_start[i] ? i + 1 : i;
+      while (j < logged_cycle.size() && !logged_start[j]) j++;
+      exit_at = (first > t_lo) ? first : t_lo;
+      if (exit_at <= t_hi) begin
+        for (int k = i; k < j; k++) if (!logged_start[k] && logged_cycle[k] >= exit_at) n++;
+      end
+      if (n > best) best = n;
+      i = j;
+    end
+    return best;
   endfunction
 
   // Data packets whose beats are still on their way in, the one the switch is
@@ -188,6 +242,21 @@ class tb_channel;
       if (beat.start && beat.data[0] == KIND_DATA) sb.note_arrival(beat.data[95:64], cycle + 1);
       if (beat.start && beat.data[0] == KIND_DATA) driving_id = beat.data[95:64];
       if (beat.last) driving_id = -1;
+      if (beat.start && beat.last && beat.data[0] == KIND_CTL) begin
+        ctl_t c = beat.data[CTL_OFFSET+:$bits(ctl_t)];
+        if (c.flags.ack_vld) begin
+          ack_cycle.push_back(cycle + 1);
+          ack_lsn.push_back(c.ack_lsn);
+          if (ack_cycle.size() > 64) begin
+            void'(ack_cycle.pop_front());
+            void'(ack_lsn.pop_front());
+          end
+        end
+      end
+      if (log_beats && beat.valid) begin
+        logged_cycle.push_back(cycle + 1);
+        logged_start.push_back(beat.start);
+      end
     end
     vif.rx_valid <= beat.valid;
     vif.rx_start <= beat.start;
@@ -216,6 +285,7 @@ class tb_channel;
       end
       if (beat.start && beat.data[0] == KIND_DATA) begin
         hdr_t h = beat.data[HDR_W-1:0];
+        last_tx_lsn = int'(h.lsn);
         out_bad = (out_corrupt_pm > 0 && $urandom_range(999, 0) < out_corrupt_pm)
             || (out_corrupt_lsn >= 0 && int'(h.lsn) == out_corrupt_lsn);
         if (out_corrupt_lsn >= 0 && int'(h.lsn) == out_corrupt_lsn) out_corrupt_lsn = -1;

@@ -13,6 +13,7 @@ class tb_env;
   tb_subnet_manager sm;
   tb_endpoint       host_ep       [];
   longint           cycle;
+  longint           init_low_cycle;
 
   // Final checks that a test may turn off, with the reason printed
   bit               check_rx_pkts;
@@ -28,6 +29,7 @@ class tb_env;
     this.retry_en = retry_en;
     this.apb_vif = apb_vif;
     cycle = 0;
+    init_low_cycle = -1;
     check_rx_pkts = 1'b1;
     check_tx_pkts = 1'b1;
     check_credit = 1'b1;
@@ -92,6 +94,7 @@ class tb_env;
     model.reset(apb_vif.cycle);
     foreach (chan[p]) model.note_link(p, chan[p].up, apb_vif.cycle);
     apb_vif.rst_n <= 1'b1;
+    init_low_cycle = apb_vif.cycle;
     if (first_access) begin
       bit [31:0] data;
       bit err;
@@ -137,6 +140,7 @@ class tb_env;
         tb_report::note("switch initialized");
         return;
       end
+      init_low_cycle = apb.last_cycle;
       wait_cycles(32);
     end
     tb_report::fail("STATUS.INIT_DONE did not rise");
@@ -343,6 +347,7 @@ class tb_env;
       end
       may[ERR_FRAMING] += sb.stray_beats[p];
       must[ERR_FRAMING] += sb.stray_beats[p];
+      may[ERR_FRAMING] += sb.orphan_max[p];
       foreach (may[c]) if (c <= ERR_FRAMING) may[c] += sb.truncated[p];
       for (int k = 0; k < FAULT_CTL_CRC + 1; k++) begin
         fault_e kind = fault_e'(k);
@@ -376,7 +381,7 @@ class tb_env;
                                     data, sb.ecc_expect[p][c-ERR_ECC_SINGLE]));
         end
       end
-      if (errs_total < faults_total || errs_total > faults_total + sb.truncated[p]) begin
+      if (errs_total < faults_total || errs_total > faults_total + sb.truncated[p] + sb.orphan_max[p]) begin
         tb_report::fail($sformatf(
                         "port %0d counts %0d receive errors for %0d faults put on its link",
                         p,

@@ -26,6 +26,7 @@ class tb_host;
   bit                  nak_due;
   longint              last_nak;
   int                  restarts;
+  longint              restart_cycle;
   longint              active_cycle;
 
   // Transmit queues per lane and the packet on the wire
@@ -100,6 +101,7 @@ class tb_host;
     state = HOST_DOWN;
     quiet_until = -1;
     restarts = 0;
+    restart_cycle = -1;
     active_cycle = -1;
     rr = 0;
     gap_pct = 0;
@@ -445,8 +447,10 @@ class tb_host;
                                      counts(c.limit), counts(c.sent), c.resync_tag, c.ack_lsn, c.nak_lsn));
 
     // Check the spacing of the partner's control beats
-    // A beat that waited for a packet under way is due at that packet's end, idle cycles included
+    // A beat that waited for a packet under way is due at that packet's end, idle cycles included.
+    // An INIT beat without INIT_ACK ends a DOWN state, in which the partner sends nothing.
     if (state == HOST_ACTIVE && last_ctl_rx >= 0 && cycle - last_ctl_rx > max_ctl_gap &&
+        !(c.flags.init && !c.flags.init_ack) &&
         !(cycle - last_data_end <= 4 && last_data_start <= last_ctl_rx + CTL_INTERVAL_RESET)) begin
       max_ctl_gap = cycle - last_ctl_rx;
     end
@@ -487,6 +491,7 @@ class tb_host;
         end else begin
           tb_report::note($sformatf("host %0d: partner restarted its link", port));
           restarts++;
+          restart_cycle = cycle;
           restart_state(cycle);
           sb.allow_loss_from(port);
           if (hold_after_restart) hold_tx = 1'b1;

@@ -18,6 +18,7 @@ class tb_scoreboard;
   int          faults                 [MAX_PORTS] [  fault_e];
   int          stray_beats            [MAX_PORTS];
   int          truncated              [MAX_PORTS];
+  int          orphan_max             [MAX_PORTS];
 
   // Packets that a link drop or port reset may abort at an output, counted
   // there, and packets whose discard may be counted at their output instead
@@ -70,6 +71,7 @@ class tb_scoreboard;
       bytes_out[p] = 0;
       stray_beats[p] = 0;
       truncated[p] = 0;
+      orphan_max[p] = 0;
       aborted_max[p] = 0;
       ecc_expect[p][0] = 0;
       ecc_expect[p][1] = 0;
@@ -155,7 +157,8 @@ class tb_scoreboard;
 
     // Output and VL
     if (!x.legal[port]) begin
-      fail($sformatf("%s left on port %0d; expected %s", pkt.describe(), port, x.describe()));
+      fail($sformatf("%s, taken at cycle %0d, left on port %0d; expected %s", pkt.describe(), pkt.arrival_cycle,
+                     port, x.describe()));
     end else if (int'(rx.hdr.vl) != x.out_vl[port]) begin
       fail($sformatf(
            "%s left port %0d on vl %0d; expected vl %0d",

@@ -1,5 +1,7 @@
 // Global reset in mid-traffic
 class tb_test_reset_traffic extends tb_test;
+  localparam int RX_SLACK = 8;
+
   function new(string name, tb_env env);
     super.new(name, env);
   endfunction
@@ -40,6 +42,7 @@ class tb_test_reset_traffic extends tb_test;
     // Reset the switch; the hosts keep sending and restart when the switch does
     // A packet the switch was sending is cut short, which its host takes as a framing error.
     foreach (env.host[p]) env.host[p].allow_cut = 1'b1;
+    foreach (env.chan[p]) env.chan[p].start_log();
     env.sb.allow_loss_all();
     env.reset(8, 1'b1);
     env.check_ids();
@@ -56,6 +59,18 @@ class tb_test_reset_traffic extends tb_test;
       env.host[p].allow_cut = 1'b0;
     end
     env.wait_active();
+
+    // Bound the beats each port may count as outside a packet
+    // A port ignores beats in DOWN. When it leaves DOWN in the middle of a host
+    // packet, the rest of that packet are beats outside a packet, each a
+    // framing error. It leaves DOWN after the last read of STATUS with
+    // INIT_DONE low and before the first INIT beat, which restarts the host.
+    foreach (env.chan[p]) begin
+      env.sb.orphan_max[p] = env.chan[p].orphan_bound(env.init_low_cycle, env.host[p].restart_cycle + RX_SLACK);
+      env.chan[p].log_beats = 1'b0;
+      tb_report::note($sformatf("%s: port %0d may count up to %0d beats outside a packet", name, p,
+                                env.sb.orphan_max[p]));
+    end
     begin
       int cut = 0;
       foreach (env.host[p]) cut += env.host[p].cut_packets;
@@ -74,7 +89,6 @@ class tb_test_reset_traffic extends tb_test;
     env.check_rx_pkts = 1'b0;
     tb_report::note($sformatf(
                     "%s: TX_PKTS and RX_PKTS are not compared, the reset cleared them", name));
-    env.ctl_gap_limit = 0;
     finish();
   endtask
 endclass
