@@ -5,9 +5,48 @@ class tb_test_port_reset extends tb_failure_test;
   localparam int RESET_CYCLES = 200;
   localparam bit [7:0] HIGH_LIMIT_MARK = 8'd7;
 
+  localparam int BLACKOUT = 3000;
+  localparam int ACK_SLACK = 32;
+  localparam int FILL_PACKETS = 120;
+
   function new(string name, tb_env env);
     super.new(name, env);
   endfunction
+
+  // Fill the port's replay buffer with single-beat packets while its host's
+  // control beats are lost, and with them every ACK
+  // REPLAY_TIMEOUT is 4,096 cycles, so no replay starts within the blackout.
+  task check_replay_room(int port);
+    longint beats_before, ctl_before;
+    int data_beats;
+    if (!env.retry_en) begin
+      tb_report::note($sformatf("%s: replay room not checked, the build has no retry", name));
+      return;
+    end
+    for (int p = 0; p < env.num_ports; p++) begin
+      tb_random_traffic source;
+      if (p == port) continue;
+      source = small_source('{lid_of(port)}, '{0, 1, 2, 3, 4, 5, 6, 7});
+      source.sizes.push_back(MIN_PKT_BYTES);
+      source.budget = FILL_PACKETS;
+      env.host[p].source = source;
+    end
+    beats_before = env.chan[port].tx_beats;
+    ctl_before = env.host[port].ctl_rcvd;
+    env.chan[port].drop_ctl_in = 1'b1;
+    env.wait_cycles(BLACKOUT);
+    data_beats = int'(env.chan[port].tx_beats - beats_before - (env.host[port].ctl_rcvd - ctl_before));
+    env.chan[port].drop_ctl_in = 1'b0;
+
+    // Fewer than 512 packets are ever outstanding, so 511 single-beat packets also fill it
+    tb_report::note($sformatf("%s: port %0d sent %0d data beats without an ACK, replay buffer of %0d beats",
+                              name, port, data_beats, REPLAY_BEATS));
+    if (data_beats < REPLAY_BEATS - 1 || data_beats > REPLAY_BEATS) begin
+      tb_report::fail($sformatf("port %0d sent %0d single-beat packets without an ACK after its reset, expected %0d or %0d",
+                                port, data_beats, REPLAY_BEATS - 1, REPLAY_BEATS));
+    end
+    env.drain();
+  endtask
 
   virtual task run();
     bit as_input = (name != "port_reset_output");
@@ -70,13 +109,25 @@ class tb_test_port_reset extends tb_failure_test;
     env.apb.write(REG_PORT_RESET, 32'(1 << PORT));
     env.model.note_link(PORT, 1'b0, env.apb.last_cycle);
     env.sb.aborted_max[PORT] += 2;
+
+    // The reset flushes the port's replay buffer, and each packet in it counts
+    // as DISC_FLUSH even when its host had taken it
+    if (env.retry_en) begin
+      int unacked = env.chan[PORT].unacked_bound(env.apb.last_cycle, ACK_SLACK);
+      env.flush_slack[PORT] += unacked;
+      tb_report::note($sformatf("%s: port %0d may flush up to %0d packets from its replay buffer", name, PORT,
+                                unacked));
+    end
     tb_report::note($sformatf("%s: port %0d reset at cycle %0d with %0d of its packets in the switch", name, PORT,
                               env.apb.last_cycle, queued_ids.size()));
     env.wait_cycles(RESET_CYCLES);
 
     // Release it; a register access in the next cycle completes at once
+    // The lookup takes the port again from the cycle its bit clears, while the
+    // link still runs its init handshake.
     env.apb.write(REG_PORT_RESET, 32'h0);
     start_cycle = env.apb_vif.cycle;
+    env.model.note_link(PORT, 1'b1, env.apb.last_cycle);
     env.apb.access(1'b0, port_reg(PORT, PREG_HIGH_LIMIT), 32'h0, data, err, 1'b1);
     if (err || data[7:0] != HIGH_LIMIT_MARK) begin
       tb_report::fail($sformatf("HIGH_LIMIT of port %0d reads %0d after its reset, error %0d, written %0d", PORT,
@@ -94,7 +145,6 @@ class tb_test_port_reset extends tb_failure_test;
     if (env.host[PORT].restarts != 1) tb_report::fail($sformatf("host %0d restarted %0d times", PORT,
                                                                 env.host[PORT].restarts));
     for (int waited = 0; waited < 20000 && env.host[PORT].state != HOST_ACTIVE; waited += 8) env.wait_cycles(8);
-    env.model.note_link(PORT, 1'b1, env.cycle);
     env.host[PORT].hold_tx = 1'b0;
     env.host[PORT].allow_cut = 1'b0;
     tb_report::note($sformatf("%s: port %0d active again, %0d packets cut short at its output", name, PORT,
@@ -127,6 +177,7 @@ class tb_test_port_reset extends tb_failure_test;
       tb_report::fail($sformatf("port %0d DISC_RESET counts %0d for %0d packets lost to its reset", PORT,
                                 value - base_reset, left));
     end
+    check_replay_room(PORT);
     env.final_check();
     env.print_hosts();
   endtask
