@@ -342,7 +342,7 @@ class tb_scoreboard;
       end
       x = model.predict(pkt, pkt.arrival_cycle, now);
       if (x.must_deliver()) begin
-        fail($sformatf("%s lost; expected %s", pkt.describe(), x.describe()));
+        fail($sformatf("%s, taken at cycle %0d, lost; expected %s", pkt.describe(), pkt.arrival_cycle, x.describe()));
         continue;
       end
       if (x.disc[DISC_FLUSH]) flex[pkt.src]++;

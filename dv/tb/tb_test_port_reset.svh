@@ -38,12 +38,12 @@ class tb_test_port_reset extends tb_failure_test;
     data_beats = int'(env.chan[port].tx_beats - beats_before - (env.host[port].ctl_rcvd - ctl_before));
     env.chan[port].drop_ctl_in = 1'b0;
 
-    // Fewer than 512 packets are ever outstanding, so 511 single-beat packets also fill it
+    // Fewer than 512 packets are ever outstanding, so 511 single-beat packets fill it
     tb_report::note($sformatf("%s: port %0d sent %0d data beats without an ACK, replay buffer of %0d beats",
                               name, port, data_beats, REPLAY_BEATS));
-    if (data_beats < REPLAY_BEATS - 1 || data_beats > REPLAY_BEATS) begin
-      tb_report::fail($sformatf("port %0d sent %0d single-beat packets without an ACK after its reset, expected %0d or %0d",
-                                port, data_beats, REPLAY_BEATS - 1, REPLAY_BEATS));
+    if (data_beats != REPLAY_BEATS - 1) begin
+      tb_report::fail($sformatf("port %0d sent %0d single-beat packets without an ACK after its reset, expected %0d",
+                                port, data_beats, REPLAY_BEATS - 1));
     end
     env.drain();
   endtask
@@ -63,6 +63,7 @@ class tb_test_port_reset extends tb_failure_test;
     bit [31:0] data;
     bit err;
     longint start_cycle;
+    longint clear_cycle;
     tb_report::cycle_limit = 300000;
     start(env.adaptive_en ? 2 : 0);
 
@@ -123,11 +124,10 @@ class tb_test_port_reset extends tb_failure_test;
     env.wait_cycles(RESET_CYCLES);
 
     // Release it; a register access in the next cycle completes at once
-    // The lookup takes the port again from the cycle its bit clears, while the
-    // link still runs its init handshake.
     env.apb.write(REG_PORT_RESET, 32'h0);
     start_cycle = env.apb_vif.cycle;
-    env.model.note_link(PORT, 1'b1, env.apb.last_cycle);
+    clear_cycle = env.apb.last_cycle;
+    env.model.note_link(PORT, 1'b1, clear_cycle);
     env.apb.access(1'b0, port_reg(PORT, PREG_HIGH_LIMIT), 32'h0, data, err, 1'b1);
     if (err || data[7:0] != HIGH_LIMIT_MARK) begin
       tb_report::fail($sformatf("HIGH_LIMIT of port %0d reads %0d after its reset, error %0d, written %0d", PORT,
@@ -145,6 +145,10 @@ class tb_test_port_reset extends tb_failure_test;
     if (env.host[PORT].restarts != 1) tb_report::fail($sformatf("host %0d restarted %0d times", PORT,
                                                                 env.host[PORT].restarts));
     for (int waited = 0; waited < 20000 && env.host[PORT].state != HOST_ACTIVE; waited += 8) env.wait_cycles(8);
+
+    // Lookups from the clear until the link is active may take the port or
+    // remove it, because no bound is given for when it is usable again.
+    env.model.note_either(PORT, clear_cycle, env.cycle);
     env.host[PORT].hold_tx = 1'b0;
     env.host[PORT].allow_cut = 1'b0;
     tb_report::note($sformatf("%s: port %0d active again, %0d packets cut short at its output", name, PORT,
@@ -176,6 +180,13 @@ class tb_test_port_reset extends tb_failure_test;
     if (value - base_reset != left) begin
       tb_report::fail($sformatf("port %0d DISC_RESET counts %0d for %0d packets lost to its reset", PORT,
                                 value - base_reset, left));
+      foreach (queued_ids[i]) begin
+        if (env.sb.pending.exists(queued_ids[i])) begin
+          tb_packet pkt = env.sb.pending[queued_ids[i]];
+          tb_report::note($sformatf("%s: lost %s, taken at cycle %0d", name, pkt.describe(), pkt.arrival_cycle));
+        end
+      end
+      print_discards();
     end
     check_replay_room(PORT);
     env.final_check();
