@@ -78,6 +78,11 @@ specification's. The second is the testbench's own: the specification does
 not say how late a write can still reach a lookup, and 8 cycles is well past
 the lookup of the latency budget.
 
+A port whose ``PORT_RESET`` bit is set is down for the model from the write
+that sets it. From the write that clears it until its host sees the link
+ACTIVE, a lookup may take the port or remove it, because the specification
+gives no bound for when the port is a candidate again.
+
 Checks
 ------
 
@@ -113,7 +118,8 @@ APB timing                         A register access other than ``FT_DATA`` comp
                                    access over the limit fails the test, later ones are counted.
 Control beat spacing               Where ``i_tx_ready`` stays high, no more than
                                    ``CTL_INTERVAL`` + 33 + 8 cycles between control beats of an
-                                   active port.
+                                   active port. A gap that ends with the INIT beat of a restart
+                                   is not timed, because a port in DOWN sends nothing.
 Transmit hold                      While ``o_tx_valid`` is high and ``i_tx_ready`` low, every
                                    ``o_tx_*`` output holds.
 Receive errors                     ``ERR_COUNT`` must count each fault once, under one of the
@@ -125,6 +131,13 @@ Lane counters                      ``TX_PKTS`` of every output and lane equals w
                                    packets delivered from it and the packets it sent.
 Watchdog                           A test that passes its cycle budget stops with ``$fatal``.
 ================================== ==============================================================
+
+A port in DOWN ignores every beat, so a port that leaves DOWN inside a host
+packet sees the rest of that packet as beats outside a packet, each a framing
+error. After a global reset the testbench logs the beats each port takes and
+allows FRAMING up to the most such beats that one packet could leave, for an
+exit from DOWN between the last read of ``STATUS`` with INIT_DONE low and 8
+cycles after the port's first INIT beat.
 
 The specification does not say which counter takes a packet with more than one
 receive error. The testbench therefore accepts, for each fault, any of the
@@ -216,6 +229,11 @@ port_reset_input  8     PORT_RESET of an input whose packets wait in a busy     
 port_reset_output 8     As above for an output carrying long cut-through         As above
                         packets.
 port_reset_both   8     As above for a port that is input and output.            As above
+                        On the default build each then fills the port's replay
+                        room with single-beat packets while its host's ACKs are
+                        lost for 3,000 cycles: exactly 511 must leave, and the
+                        reset may count as DISC_FLUSH at most the packets sent
+                        since the last ACK the port took 32 cycles before it.
 mgmt_local        8     Twelve management packets for the local port: eight in   None
                         order through MRX_STATUS, MRX_DATA and MRX_POP, four
                         counted as DISC_LOCAL_FULL.
