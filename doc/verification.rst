@@ -78,10 +78,10 @@ specification's. The second is the testbench's own: the specification does
 not say how late a write can still reach a lookup, and 8 cycles is well past
 the lookup of the latency budget.
 
-A port whose ``PORT_RESET`` bit is set is down for the model from the write
-that sets it. From the write that clears it until its host sees the link
-ACTIVE, a lookup may take the port or remove it, because the specification
-gives no bound for when the port is a candidate again.
+A port reset is logged as a link change 8 cycles after the access phase of
+the write that sets its ``PORT_RESET`` bit, and again 8 cycles after the write
+that clears it, so a packet that arrives within 8 cycles of either write may
+see the port in either state.
 
 Checks
 ------

@@ -7,6 +7,7 @@ class tb_test_port_reset extends tb_failure_test;
 
   localparam int BLACKOUT = 3000;
   localparam int ACK_SLACK = 32;
+  localparam int LOOKUP_SETTLE = 8;
   localparam int FILL_PACKETS = 120;
 
   function new(string name, tb_env env);
@@ -63,7 +64,6 @@ class tb_test_port_reset extends tb_failure_test;
     bit [31:0] data;
     bit err;
     longint start_cycle;
-    longint clear_cycle;
     tb_report::cycle_limit = 300000;
     start(env.adaptive_en ? 2 : 0);
 
@@ -107,8 +107,9 @@ class tb_test_port_reset extends tb_failure_test;
     took_before = env.sb.injected[PORT];
     for (int p = 0; p < env.num_ports; p++) restarts_before[p] = env.host[p].restarts;
     env.host[PORT].allow_cut = 1'b1;
+    // Lookups 8 or more cycles after either write see the new state
     env.apb.write(REG_PORT_RESET, 32'(1 << PORT));
-    env.model.note_link(PORT, 1'b0, env.apb.last_cycle);
+    env.model.note_link(PORT, 1'b0, env.apb.last_cycle + LOOKUP_SETTLE);
     env.sb.aborted_max[PORT] += 2;
 
     // The reset flushes the port's replay buffer, and each packet in it counts
@@ -126,8 +127,7 @@ class tb_test_port_reset extends tb_failure_test;
     // Release it; a register access in the next cycle completes at once
     env.apb.write(REG_PORT_RESET, 32'h0);
     start_cycle = env.apb_vif.cycle;
-    clear_cycle = env.apb.last_cycle;
-    env.model.note_link(PORT, 1'b1, clear_cycle);
+    env.model.note_link(PORT, 1'b1, env.apb.last_cycle + LOOKUP_SETTLE);
     env.apb.access(1'b0, port_reg(PORT, PREG_HIGH_LIMIT), 32'h0, data, err, 1'b1);
     if (err || data[7:0] != HIGH_LIMIT_MARK) begin
       tb_report::fail($sformatf("HIGH_LIMIT of port %0d reads %0d after its reset, error %0d, written %0d", PORT,
@@ -145,10 +145,6 @@ class tb_test_port_reset extends tb_failure_test;
     if (env.host[PORT].restarts != 1) tb_report::fail($sformatf("host %0d restarted %0d times", PORT,
                                                                 env.host[PORT].restarts));
     for (int waited = 0; waited < 20000 && env.host[PORT].state != HOST_ACTIVE; waited += 8) env.wait_cycles(8);
-
-    // Lookups from the clear until the link is active may take the port or
-    // remove it, because no bound is given for when it is usable again.
-    env.model.note_either(PORT, clear_cycle, env.cycle);
     env.host[PORT].hold_tx = 1'b0;
     env.host[PORT].allow_cut = 1'b0;
     tb_report::note($sformatf("%s: port %0d active again, %0d packets cut short at its output", name, PORT,

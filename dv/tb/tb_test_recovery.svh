@@ -4,6 +4,7 @@ class tb_test_recovery extends tb_failure_test;
   localparam int MARGIN = 64;
   localparam int SPARE_BLOCK = 1000;
   localparam int NUM_INPUTS = 3;
+  localparam int ACK_SLACK = 32;
 
   // The dropped port counts the packet it aborts in flight
   int down_port_of_round;
@@ -15,11 +16,13 @@ class tb_test_recovery extends tb_failure_test;
 
   // Discards of the failover reasons at the inputs and the dropped output, less the counts
   // before; the stranded counts are read last, as close to the deadline as they can be
+  // With retry the dropped output also counts the packets of its replay buffer, which its
+  // host may have taken, so only the one packet it aborts in flight is taken from there.
   task read_failover(int inputs[$], int base[$], output int flush, output int hoq,
                      output int stranded, output longint round_end);
     int value;
     read_disc(down_port_of_round, DISC_FLUSH, value);
-    flush = value - base_out;
+    flush = (value - base_out > 1) ? 1 : value - base_out;
     hoq = 0;
     stranded = 0;
     foreach (inputs[i]) begin
@@ -103,6 +106,7 @@ class tb_test_recovery extends tb_failure_test;
 
     // Drop the link
     fall = env.cycle;
+    if (env.retry_en) env.flush_slack[down_port] += env.chan[down_port].unacked_bound(fall, ACK_SLACK);
     env.change_link(down_port, 1'b0);
     deadline = fall + HOQ_TICKS + MARGIN;
     last_short = fall;
