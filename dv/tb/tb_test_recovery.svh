@@ -22,7 +22,8 @@ class tb_test_recovery extends tb_failure_test;
                      output int stranded, output longint round_end);
     int value;
     read_disc(down_port_of_round, DISC_FLUSH, value);
-    flush = (value - base_out > 1) ? 1 : value - base_out;
+    flush = value - base_out;
+    if (env.retry_en && flush > 1) flush = 1;
     hoq = 0;
     stranded = 0;
     foreach (inputs[i]) begin
