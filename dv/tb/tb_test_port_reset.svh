@@ -149,6 +149,8 @@ class tb_test_port_reset extends tb_failure_test;
     env.host[PORT].allow_cut = 1'b0;
     tb_report::note($sformatf("%s: port %0d active again, %0d packets cut short at its output", name, PORT,
                               env.host[PORT].cut_packets));
+    if (as_output && env.host[PORT].cut_packets == 0)
+      tb_report::note($sformatf("%s: cover point missed: no packet was leaving port %0d at its reset", name, PORT));
     env.wait_cycles(3000);
     for (int p = 0; p < env.num_ports; p++) begin
       if (p != PORT && env.host[p].restarts != restarts_before[p])
