@@ -14,6 +14,14 @@ class tb_test_port_reset extends tb_failure_test;
     super.new(name, env);
   endfunction
 
+  // The host of p has just taken the first beats of a packet of 16 beats or more
+  function bit long_packet_starting(int p);
+    hdr_t h;
+    if (env.host[p].rx_beats.size() == 0 || env.host[p].rx_beats.size() > 2) return 1'b0;
+    h = env.host[p].rx_beats[0].data[HDR_W-1:0];
+    return h.kind == KIND_DATA && len_beats(h.len) >= 16;
+  endfunction
+
   // Fill the port's replay buffer with single-beat packets while its host's
   // control beats are lost, and with them every ACK
   // REPLAY_TIMEOUT is 4,096 cycles, so no replay starts within the blackout.
@@ -96,6 +104,11 @@ class tb_test_port_reset extends tb_failure_test;
     end
     read_disc(PORT, DISC_RESET, base_reset);
 
+    // Time the reset into the first beats of a long packet leaving the port
+    if (as_output) begin
+      for (int waited = 0; waited < 4000 && !long_packet_starting(PORT); waited++) env.wait_cycles(1);
+    end
+
     // Hold the port in reset; its packets in the switch are discarded or finish
     foreach (env.sb.pending[id]) begin
       if (env.sb.pending[id].src == PORT && env.sb.pending[id].arrival_cycle >= 0) begin
@@ -107,6 +120,7 @@ class tb_test_port_reset extends tb_failure_test;
     took_before = env.sb.injected[PORT];
     for (int p = 0; p < env.num_ports; p++) restarts_before[p] = env.host[p].restarts;
     env.host[PORT].allow_cut = 1'b1;
+
     // Lookups 8 or more cycles after either write see the new state
     env.apb.write(REG_PORT_RESET, 32'(1 << PORT));
     env.model.note_link(PORT, 1'b0, env.apb.last_cycle + LOOKUP_SETTLE);
