@@ -173,7 +173,8 @@ class tb_scoreboard;
     // With retry a damaged packet comes again intact, after any stomped copy
     // that was cut through before its verdict.
     // The same holds for a packet dropped out of sequence behind a bad one.
-    if (retry && pkt.fault != FAULT_STOMP && stomped) begin
+    // A packet that a test lets be lost gets no replay, so its stomped copy is final.
+    if (retry && pkt.fault != FAULT_STOMP && stomped && !may_lose.exists(pkt.id)) begin
       stomped_rx[pkt.src]++;
       return;
     end
