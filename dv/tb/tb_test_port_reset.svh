@@ -5,9 +5,57 @@ class tb_test_port_reset extends tb_failure_test;
   localparam int RESET_CYCLES = 200;
   localparam bit [7:0] HIGH_LIMIT_MARK = 8'd7;
 
+  localparam int BLACKOUT = 3000;
+  localparam int ACK_SLACK = 32;
+  localparam int LOOKUP_SETTLE = 8;
+  localparam int FILL_PACKETS = 120;
+
   function new(string name, tb_env env);
     super.new(name, env);
   endfunction
+
+  // The host of p has just taken the first beats of a packet of 16 beats or more
+  function bit long_packet_starting(int p);
+    hdr_t h;
+    if (env.host[p].rx_beats.size() == 0 || env.host[p].rx_beats.size() > 2) return 1'b0;
+    h = env.host[p].rx_beats[0].data[HDR_W-1:0];
+    return h.kind == KIND_DATA && len_beats(h.len) >= 16;
+  endfunction
+
+  // Fill the port's replay buffer with single-beat packets while its host's
+  // control beats are lost, and with them every ACK
+  // REPLAY_TIMEOUT is 4,096 cycles, so no replay starts within the blackout.
+  task check_replay_room(int port);
+    longint beats_before, ctl_before;
+    int data_beats;
+    if (!env.retry_en) begin
+      tb_report::note($sformatf("%s: replay room not checked, the build has no retry", name));
+      return;
+    end
+    for (int p = 0; p < env.num_ports; p++) begin
+      tb_random_traffic source;
+      if (p == port) continue;
+      source = small_source('{lid_of(port)}, '{0, 1, 2, 3, 4, 5, 6, 7});
+      source.sizes.push_back(MIN_PKT_BYTES);
+      source.budget = FILL_PACKETS;
+      env.host[p].source = source;
+    end
+    beats_before = env.chan[port].tx_beats;
+    ctl_before = env.host[port].ctl_rcvd;
+    env.chan[port].drop_ctl_in = 1'b1;
+    env.wait_cycles(BLACKOUT);
+    data_beats = int'(env.chan[port].tx_beats - beats_before - (env.host[port].ctl_rcvd - ctl_before));
+    env.chan[port].drop_ctl_in = 1'b0;
+
+    // Fewer than 512 packets are ever outstanding, so 511 single-beat packets fill it
+    tb_report::note($sformatf("%s: port %0d sent %0d data beats without an ACK, replay buffer of %0d beats",
+                              name, port, data_beats, REPLAY_BEATS));
+    if (data_beats != REPLAY_BEATS - 1) begin
+      tb_report::fail($sformatf("port %0d sent %0d single-beat packets without an ACK after its reset, expected %0d",
+                                port, data_beats, REPLAY_BEATS - 1));
+    end
+    env.drain();
+  endtask
 
   virtual task run();
     bit as_input = (name != "port_reset_output");
@@ -56,6 +104,11 @@ class tb_test_port_reset extends tb_failure_test;
     end
     read_disc(PORT, DISC_RESET, base_reset);
 
+    // Time the reset into the first beats of a long packet leaving the port
+    if (as_output) begin
+      for (int waited = 0; waited < 4000 && !long_packet_starting(PORT); waited++) env.wait_cycles(1);
+    end
+
     // Hold the port in reset; its packets in the switch are discarded or finish
     foreach (env.sb.pending[id]) begin
       if (env.sb.pending[id].src == PORT && env.sb.pending[id].arrival_cycle >= 0) begin
@@ -67,9 +120,20 @@ class tb_test_port_reset extends tb_failure_test;
     took_before = env.sb.injected[PORT];
     for (int p = 0; p < env.num_ports; p++) restarts_before[p] = env.host[p].restarts;
     env.host[PORT].allow_cut = 1'b1;
+
+    // Lookups 8 or more cycles after either write see the new state
     env.apb.write(REG_PORT_RESET, 32'(1 << PORT));
-    env.model.note_link(PORT, 1'b0, env.apb.last_cycle);
+    env.model.note_link(PORT, 1'b0, env.apb.last_cycle + LOOKUP_SETTLE);
     env.sb.aborted_max[PORT] += 2;
+
+    // The reset flushes the port's replay buffer, and each packet in it counts
+    // as DISC_FLUSH even when its host had taken it
+    if (env.retry_en) begin
+      int unacked = env.chan[PORT].unacked_bound(env.apb.last_cycle, ACK_SLACK);
+      env.flush_slack[PORT] += unacked;
+      tb_report::note($sformatf("%s: port %0d may flush up to %0d packets from its replay buffer", name, PORT,
+                                unacked));
+    end
     tb_report::note($sformatf("%s: port %0d reset at cycle %0d with %0d of its packets in the switch", name, PORT,
                               env.apb.last_cycle, queued_ids.size()));
     env.wait_cycles(RESET_CYCLES);
@@ -77,6 +141,7 @@ class tb_test_port_reset extends tb_failure_test;
     // Release it; a register access in the next cycle completes at once
     env.apb.write(REG_PORT_RESET, 32'h0);
     start_cycle = env.apb_vif.cycle;
+    env.model.note_link(PORT, 1'b1, env.apb.last_cycle + LOOKUP_SETTLE);
     env.apb.access(1'b0, port_reg(PORT, PREG_HIGH_LIMIT), 32'h0, data, err, 1'b1);
     if (err || data[7:0] != HIGH_LIMIT_MARK) begin
       tb_report::fail($sformatf("HIGH_LIMIT of port %0d reads %0d after its reset, error %0d, written %0d", PORT,
@@ -94,11 +159,12 @@ class tb_test_port_reset extends tb_failure_test;
     if (env.host[PORT].restarts != 1) tb_report::fail($sformatf("host %0d restarted %0d times", PORT,
                                                                 env.host[PORT].restarts));
     for (int waited = 0; waited < 20000 && env.host[PORT].state != HOST_ACTIVE; waited += 8) env.wait_cycles(8);
-    env.model.note_link(PORT, 1'b1, env.cycle);
     env.host[PORT].hold_tx = 1'b0;
     env.host[PORT].allow_cut = 1'b0;
     tb_report::note($sformatf("%s: port %0d active again, %0d packets cut short at its output", name, PORT,
                               env.host[PORT].cut_packets));
+    if (as_output && env.host[PORT].cut_packets == 0)
+      tb_report::note($sformatf("%s: cover point missed: no packet was leaving port %0d at its reset", name, PORT));
     env.wait_cycles(3000);
     for (int p = 0; p < env.num_ports; p++) begin
       if (p != PORT && env.host[p].restarts != restarts_before[p])
@@ -126,7 +192,15 @@ class tb_test_port_reset extends tb_failure_test;
     if (value - base_reset != left) begin
       tb_report::fail($sformatf("port %0d DISC_RESET counts %0d for %0d packets lost to its reset", PORT,
                                 value - base_reset, left));
+      foreach (queued_ids[i]) begin
+        if (env.sb.pending.exists(queued_ids[i])) begin
+          tb_packet pkt = env.sb.pending[queued_ids[i]];
+          tb_report::note($sformatf("%s: lost %s, taken at cycle %0d", name, pkt.describe(), pkt.arrival_cycle));
+        end
+      end
+      print_discards();
     end
+    check_replay_room(PORT);
     env.final_check();
     env.print_hosts();
   endtask
