@@ -215,7 +215,7 @@ Make target                                                     Worst       Esti
                                                                 slack (ps)  slack (ps)
 ==============================================================  ==========  ==========  ============  ===========
 ``make synth-unit UNIT=iw_err_mon``                             +258.9      +51         134,928       this release
-``make synth-unit UNIT=iw_regs``                                -328.6      +16         191,376       this release
+``make synth-unit UNIT=iw_regs``                                +235.4      +31         191,370       this release
 ``make synth-unit UNIT=iw_sw_alloc UNIT_PARAMS=NUM_PORTS=8``    -853.6      -672        376,208       this release
 ``make synth-unit UNIT=iw_rx_link``                             +138.0      +7          21,806        this release
 ``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``      -129.3      -86                       this release
@@ -274,10 +274,12 @@ as the table of macros above gives.
 Registers
 ~~~~~~~~~
 
-The registers miss the clock by the timing report and meet it by the
-estimate with 16 ps to spare. Every failing path starts at the registered APB
-address (``addr_r``) and ends in the management receive queue (``u_mrx``): at
-its stomp flag, source and length registers (-328.6 ps to -315.0 ps). These paths are known issues.
+The registers meet the clock, with 235.4 ps to spare by the timing report and
+31 ps by the estimate. The worst path now runs from ``i_mtx_done`` to the
+valid flags of the management transmit queue (``u_mtx.valid_r``), 12 cells
+deep. The paths from the registered APB address (``addr_r``) into the
+management receive queue's slot registers and macros are gone, because the
+queue applies ``MRX_POP`` in the cycle after its write.
 
 What was not run
 ----------------

@@ -55,6 +55,7 @@ module iw_regs_mrx
   logic                                       commit_stomp;
   logic     [ MRX_SLOT_W-1:0]                 tail;
   logic                                       full;
+  logic                                       pop_req_r;
   logic                                       pop;
   logic                                       accept;
   logic                                       store;
@@ -103,11 +104,22 @@ module iw_regs_mrx
   end
 
   // The mapped VL is not kept
-  assign unused_sb  = ^beat_sb_r.vl;
+  assign unused_sb = ^beat_sb_r.vl;
+
+  // Apply a pop in the cycle after its write
+  // The register keeps the address decode off the paths into the slot registers and the
+  // storage macros. The next access is decoded two cycles later at the earliest.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pop_req_r <= 1'b0;
+    end else begin
+      pop_req_r <= i_pop;
+    end
+  end
 
   // Decide at a start beat whether the packet fits
   // A pop in the same cycle frees the slot, and the tail slot stays head plus count.
-  assign pop        = i_pop && (count_r != '0);
+  assign pop        = pop_req_r && (count_r != '0);
   assign full       = (count_r == MRX_COUNT_W'(MRX_SLOTS)) && !pop;
   assign tail       = head_r + MRX_SLOT_W'(count_r);
   assign beat_bytes = MGMT_LEN_W'(beat_sb_r.bytes);
