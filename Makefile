@@ -235,9 +235,10 @@ synth-unit:
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_TIMEOUT ?= 2400
 MUTANT_IDS ?=
+MUTANT_OUT ?= build/mutants
 
 mutants:
-	@scripts/mutants_run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) $(MUTANT_IDS) \
+	@scripts/mutants_run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --out $(MUTANT_OUT) $(MUTANT_IDS) \
 	  --build '$(call SIM_BUILD,@WORK@,@TOP@,@FILES@)' \
 	  --run '$(call SIM_RUN,@WORK@,@TOP@,@FILES@,,+seed=$(SEED) $(SIM_FIRST_ERROR))'
 
