@@ -23,10 +23,12 @@ TOP_TB_FILES ?= dv/tb/files.f
 KNOWN_FAILING := dv/tests/known_failing.txt
 SEED ?= 1
 JOBS ?= $(shell nproc)
-TEST_DIR := build/test/$(SIM)
-SIM_DIR := build/sim/$(SIM)
+COVERAGE ?= 0
+sim_folder := $(SIM)$(if $(filter 1,$(COVERAGE)),-coverage)
+TEST_DIR := build/test/$(sim_folder)
+SIM_DIR := build/sim/$(sim_folder)
 
-# Simulators that make test runs, one after the other: the default and Verilator
+# Simulators that make test runs: the default and Verilator
 # SIM on the command line narrows the run to that one simulator.
 ifeq ($(origin SIM),command line)
 TEST_SIMS ?= $(SIM)
@@ -37,9 +39,10 @@ TIMEOUT ?= 3600
 TIMEOUT_32 ?= 2400
 
 # A top-level test runs once per build, named <test>.<build>
-# Verilator runs the unit tests in make test. Its builds of the whole switch take
-# longer than CI allows, so its top-level runs are asked for with TOP_IN_VERILATOR=1,
-# and it never runs the 32-port tests.
+# Verilator runs the 8-port top-level tests on both builds only with
+# TOP_IN_VERILATOR=1, until a run of them has been seen to finish on the build
+# machine. It leaves out the 32-port and two-switch tests, which the team
+# simulator runs.
 TOP_IN_VERILATOR ?= 0
 skip_top := $(and $(filter verilator,$(SIM)),$(filter 0,$(TOP_IN_VERILATOR)))
 per_build = $(foreach b,$(BUILDS),$(1:%=$(TEST_DIR)/%.$(b).result))
@@ -51,7 +54,7 @@ sim_units := $(if $(filter verilator,$(SIM)),$(filter-out $(VERILATOR_SKIP_UNITS
 UNIT_RESULTS := $(sim_units:%=$(TEST_DIR)/%.result)
 TOP_RESULTS := $(if $(skip_top),,$(call per_build,$(TOP_TESTS)))
 TOP32_RESULTS := $(if $(filter verilator,$(SIM)),,$(filter-out $(TOP32_LONG:%=$(TEST_DIR)/%.result),$(call per_build,$(TOP_TESTS_32))))
-FABRIC_RESULTS := $(if $(skip_top),,$(call per_build,$(FABRIC_TESTS)))
+FABRIC_RESULTS := $(if $(filter verilator,$(SIM)),,$(call per_build,$(FABRIC_TESTS)))
 TEST_NAMES := $(patsubst $(TEST_DIR)/%.result,%,$(TOP32_RESULTS) $(FABRIC_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS))
 
 # Target measurements that take over an hour each, run by make targets
@@ -63,13 +66,24 @@ build_of = $(patsubst .%,%,$(suffix $1))
 
 # Open simulator
 # Random start values stand in for the reset-free state of silicon.
-# Compile jobs of one Verilator build, because a testbench of the whole switch
-# is some hundred C++ files
-SIM_BUILD_JOBS ?= 4
+# Modules are not inlined, so a module placed many times (the memory macros, the
+# SECDED decoders) is compiled once, which nearly halves the C++ of tb_switch.
+# The C++ compile runs after Verilator has exited, because Verilator would hold
+# its 2 GB while it waits, and it compiles the start-up code unoptimized.
+SIM_BUILD_JOBS ?= 2
+VERILATOR_FLAGS := --cc --exe --main --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+	-fno-inline --output-groups $(SIM_BUILD_JOBS) -LDFLAGS -lz
+VERILATOR_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# Coverage builds count lines and branches, and each run writes its counts
+# beside its result.
+ifeq ($(COVERAGE),1)
+VERILATOR_FLAGS += --coverage-line
+cov_file = +verilator+coverage+file+$(@:.result=.dat)
+endif
 ifeq ($(SIM),verilator)
-SIM_BUILD = verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-	--build-jobs $(SIM_BUILD_JOBS) -LDFLAGS -lz -Mdir $1 --top-module $2 $(addprefix -f ,$3) $(addprefix -G,$4)
-SIM_RUN = $1/V$2 +verilator+rand+reset+2 +verilator+seed+$(SEED) $5
+SIM_BUILD = { verilator $(VERILATOR_FLAGS) -Mdir $1 --top-module $2 $(addprefix -f ,$3) $(addprefix -G,$4) && \
+	make -C $1 -f V$2.mk -j $(SIM_BUILD_JOBS) $(VERILATOR_OPT); }
+SIM_RUN = $1/V$2 +verilator+rand+reset+2 +verilator+seed+$(SEED) $(cov_file) $5
 endif
 ifndef SIM_RUN
 $(error SIM=$(SIM) names no simulator known to this Makefile or tools/tools.mk)
@@ -116,7 +130,7 @@ SYN_KEEP_iw_sw_alloc := iw_alloc_req iw_alloc_grant iw_alloc_accept iw_vl_arb
 RUN_TEST = scripts/run_test $(TEST_DIR) $(TIMEOUT)
 SUMMARY = scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING) $(SIM)
 
-.PHONY: all lint test test-sim targets elab synth synth-unit mutants model check-tools clean FORCE
+.PHONY: all lint test test-sim targets elab synth synth-unit mutants coverage model check-tools clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab mutants
@@ -137,25 +151,35 @@ elab:
 elab-%:
 	$(call ELAB_CMD,$(TOP),$(FILES_$*),$(PARAMS_$*),$(MODEL_SOURCES))
 
-# Run every test in each simulator, then the totals of both
-# The long 32-port tests come first, so that they overlap the rest.
+# Run every test in both simulators at once, then the totals of each
+# The two runs share one pool of JOBS slots, so Verilator's builds overlap the
+# team simulator's long tests.
 test:
+	@rm -f $(TEST_SIMS:%=build/test/%/totals.txt)
 	@status=0; \
-	for sim in $(TEST_SIMS); do \
-	  $(MAKE) --no-print-directory test-sim SIM=$$sim || status=1; \
-	done; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_SIMS:%=test-in-%) || status=1; \
 	echo; \
 	for sim in $(TEST_SIMS); do \
 	  echo "SIM=$$sim: $$(tail -n 1 build/test/$$sim/totals.txt 2> /dev/null || echo 'no totals')"; \
 	done; \
 	exit $$status
 
+test-in-%:
+	@$(MAKE) --no-print-directory test-sim SIM=$* TEST_JOBS_FLAG=
+
 # Run every test in one simulator, then the summary
+# The 32-port tests and the allocator's unit tests take longest, so they start
+# first, then the top-level tests, whose builds are the longest in Verilator.
+TEST_JOBS_FLAG ?= -j$(JOBS)
+LONG_UNITS := sw_alloc sw_alloc_flow
+LONG_RESULTS := $(filter $(LONG_UNITS:%=$(TEST_DIR)/%.result),$(UNIT_RESULTS))
+TEST_ORDER := $(TOP32_RESULTS) $(LONG_RESULTS) $(FABRIC_RESULTS) $(TOP_RESULTS) $(filter-out $(LONG_RESULTS),$(UNIT_RESULTS))
+
 test-sim:
 	@rm -f $(TEST_DIR)/*.result $(TEST_DIR)/totals.txt
 	@$(if $(wildcard dv/tb/tests.mk),,echo "dv/tb/tests.mk not found")
-	@echo "running $(words $(UNIT_RESULTS)) unit and $(words $(TOP32_RESULTS) $(FABRIC_RESULTS) $(TOP_RESULTS)) top-level tests, $(JOBS) jobs, SIM=$(SIM)"
-	@$(if $(TEST_NAMES),$(MAKE) --no-print-directory -j$(JOBS) $(TOP32_RESULTS) $(FABRIC_RESULTS) $(UNIT_RESULTS) $(TOP_RESULTS),true)
+	@echo "running $(words $(UNIT_RESULTS)) unit and $(words $(TOP32_RESULTS) $(FABRIC_RESULTS) $(TOP_RESULTS)) top-level tests, SIM=$(SIM)"
+	@$(if $(TEST_NAMES),$(MAKE) --no-print-directory $(TEST_JOBS_FLAG) $(TEST_ORDER),true)
 	@$(SUMMARY) $(TEST_NAMES)
 
 # Run the long target measurements at 32 ports and on two switches, then the summary
@@ -241,6 +265,20 @@ mutants:
 	@scripts/mutants_run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --out $(MUTANT_OUT) $(MUTANT_IDS) \
 	  --build '$(call SIM_BUILD,@WORK@,@TOP@,@FILES@)' \
 	  --run '$(call SIM_RUN,@WORK@,@TOP@,@FILES@,,+seed=$(SEED) $(SIM_FIRST_ERROR))'
+
+# Measure line and branch coverage in Verilator over the unit tests and the
+# 8-port top-level tests, then report it per RTL file
+COVERAGE_INFO := build/coverage/coverage.info
+COVERAGE_MIN ?= 90
+
+coverage:
+	@rm -rf build/coverage build/test/verilator-coverage
+	@mkdir -p build/coverage
+	@status=0; \
+	$(MAKE) --no-print-directory test-sim SIM=verilator COVERAGE=1 TOP_IN_VERILATOR=1 || status=1; \
+	verilator_coverage --write-info $(COVERAGE_INFO) build/test/verilator-coverage/*.dat || status=1; \
+	scripts/coverage_report --min $(COVERAGE_MIN) --exclude rtl/macros/ $(COVERAGE_INFO) || status=1; \
+	exit $$status
 
 model:
 	bash model/run.sh

@@ -333,24 +333,32 @@ What runs in CI
 ---------------
 
 ``.ci/run`` installs the packages it needs, checks the tools and runs the
-steps of ``make lint test elab``. Lint takes about ten minutes on one core per
-build, so it runs in the background on two cores while ``make -k test elab``
-takes the others, and its log is printed when both are done. The ``-k`` lets
-every step run and report even when an earlier one fails, and the run ends
-with the test totals of each simulator.
+steps of ``make lint test elab mutants``. Lint takes about ten minutes on one
+core per build, and the mutant table runs one or two unit tests at a time, so
+both run in the background while ``make -k test elab`` takes the other cores.
+Their logs are printed when all are done. The ``-k`` lets every step run and report even
+when an earlier one fails, and the run ends with the test totals of each
+simulator.
 
-===========  ===============================================================
-Target       What it runs
-===========  ===============================================================
-``lint``     Verilator ``-Wall`` and slang on the default and base builds at
-             32 ports, both builds at once
-``test``     Every unit test in the team simulator, and all but the two
-             allocator testbenches in Verilator;
-             ``TOP_TESTS`` on both builds at 8 ports, ``FABRIC_TESTS`` on two
-             20-port switches and ``TOP_TESTS_32`` at 32 ports (latency on both
-             builds, recovery on the base build), in the team simulator
-``elab``     The synthesis lint with the chip rules on both builds
-===========  ===============================================================
+=============  =============================================================
+Target         What it runs
+=============  =============================================================
+``lint``       Verilator ``-Wall`` and slang on the default and base builds
+               at 32 ports, both builds at once
+``test``       The team simulator and Verilator at once, sharing ``JOBS``
+               slots. The team simulator runs every unit test,
+               ``TOP_TESTS`` on both builds at 8 ports, ``FABRIC_TESTS`` on
+               two 20-port switches and ``TOP_TESTS_32`` at 32 ports (latency
+               on both builds, recovery on the base build). Verilator runs
+               every unit test but the two allocator testbenches.
+``elab``       The synthesis lint with the chip rules on both builds
+``mutants``    Every row of the mutant table whose test is a unit test
+=============  =============================================================
+
+Within each simulator the 32-port tests and the allocator's unit tests start
+first and the top-level tests next, because they take longest, so the other
+unit tests fill the slots that are left. Each testbench is built once per
+simulator and build, and every test of that build shares it.
 
 Every test runs on one seed. A test that passes in one simulator and fails in
 the other is a race in the testbench or the RTL until shown otherwise.
@@ -361,21 +369,46 @@ alone is listed in ``dv/tests/known_failing.txt`` as ``<sim>:<test>`` with its
 reason. The hosts run link-level retry on the default build and not on the
 base build. Other seeds are run by hand and not in CI.
 
+Verilator builds
+~~~~~~~~~~~~~~~~
+
+Verilator does not inline modules in these builds (``-fno-inline``), so a
+module that is placed many times, such as a memory macro model or a SECDED
+decoder, is compiled once. For the 8-port ``tb_switch`` this cuts the
+generated C++ from 390 MB to 224 MB. Verilator's own step takes 6 to 8 minutes
+and 2.2 GB for that testbench, and the C++ compile runs after Verilator has
+exited, so that its memory is free by then. The compile uses ``-O1`` and
+leaves the start-up code unoptimized. ``SIM_BUILD_JOBS`` (2) sets the compile
+jobs of one build.
+
 These checks are not in CI, each for its run time:
 
-- The top-level tests in Verilator (``make test SIM=verilator
-  TOP_IN_VERILATOR=1``). A Verilator build of ``tb_switch`` did not finish
-  within 20 minutes on a loaded 8-core machine, and none of these runs has
-  completed yet.
+- The 8-port top-level tests in Verilator (``make test
+  TOP_IN_VERILATOR=1``). No build of ``tb_switch`` in Verilator has finished
+  on the shared build machine yet, so none of these tests has run, and their
+  failures in Verilator alone are not known.
+- The 32-port and two-switch tests in Verilator. Its build of ``tb_switch`` at
+  8 ports already takes over 20 minutes, and a 32-port or two-switch build
+  holds four to five times the port logic.
+- The allocator's two unit testbenches in Verilator, which build a 32-port
+  allocator, because no Verilator build of them has been completed.
 - The target measurements of ``make targets``: ``throughput``,
   ``throughput_saturated`` and ``line_rate`` at 32 ports, and
   ``fabric_spread`` and ``fabric_periodic`` on two switches, and the default
   build's ``recovery`` (``TOP32_LONG``). A 32-port throughput run takes over
   an hour in the team simulator, and the default build's recovery run misses
   its deadline and then slows until its 40-minute limit stops it.
-- The mutant table (``make mutants``). The allocator's rows take about half an
-  hour a run, and the rows moved by the split of the input buffer and the
-  registers have not been run again.
+- Line and branch coverage (``make coverage``), described below.
+
+Coverage
+~~~~~~~~
+
+``make coverage`` builds every Verilator testbench of ``make test`` again with
+line and branch counting, runs the unit tests and the 8-port top-level tests,
+merges the counts and prints the lines and branches hit in each file of
+``rtl/``. The memory macro models are left out, because they stand for the
+PDK's macros. The target fails when a test fails or when either total is
+below 90%. The report is written to ``build/coverage/coverage.info``.
 
 Retry at the top level
 ----------------------
@@ -422,15 +455,17 @@ be waived, each with its reason in the table. Rows whose test is
 rows, and ``scripts/mutants_run --record`` writes the results into the
 table.
 
-Of the 30 rows, 28 have a unit test. The last run of ``make mutants`` was on
-sources from before the allocator's pipelining, the retry link layers and the
-split of the input buffer and the registers, so its results may not hold for
-this release. In it, 19 were killed, m20 was proved equivalent at ``NUM_PORTS=4``, and m06 and m08
-are the two waivers, with their reasons in the table. The six rows of the
-allocator (m03, m05, m12, m16, m19, m27) were not decided: on a shared machine
-under heavy load one run of its unit test took longer than the wall-clock
-limit, and the unmutated run did not finish either. The rows of
-``top-level`` (m01, m07) do not run.
+The rows m05, m12 and m16 left the table because their lines in the allocator
+are gone, and a third draw added m32, m33 and m34 in their place, so the table
+still holds 15 rows of each class. Of the 30 rows, 28 have a unit test. On the
+sources of this release ``make mutants`` killed the 21 rows of the units other
+than the allocator, proved m20 equivalent at ``NUM_PORTS=4``, and m06 and m08
+survived as the two waivers, with their reasons in the table. These 24 rows
+took under five minutes on one job. The four rows of the allocator (m03, m19,
+m27, m33) have not been run on this release, because one run of its unit test
+takes about half an hour in the team simulator. The rows of ``top-level``
+(m01, m07) do not run. Note that m20 is proved by ABC's sequential
+equivalence (``dsec``), not by eqy or mcy.
 
 Limits
 ------

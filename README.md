@@ -80,7 +80,7 @@ The tools that run each step, and their versions, are listed in
 The test command is:
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the default build and on the
@@ -92,8 +92,9 @@ latency test on both builds and the 32-port recovery test on the base build. It 
 `N passed, N failed` for each simulator. Tests listed in
 `dv/tests/known_failing.txt` are reported as known issues and do not fail the
 target. `make elab` runs the synthesis lint with chip rules on both builds.
-`.ci/run` installs what the run needs and calls the test command, with lint
-beside the rest.
+`make mutants` runs the mutant table, each row on its own copy of `rtl/`
+against its unit test. `.ci/run` installs what the run needs and calls the
+test command, with lint and mutants beside the rest.
 
 Other targets, outside CI:
 
@@ -101,7 +102,7 @@ Other targets, outside CI:
 |---|---|
 | `make targets` | The 32-port throughput, saturated throughput and line-rate tests and the two-switch spreading and periodic-traffic tests, each over an hour in the simulator, and the default build's 32-port recovery test, which ends at its 40-minute time limit |
 | `make test SIM=verilator TOP_IN_VERILATOR=1` | The top-level tests in Verilator |
-| `make mutants` | The mutant table, each row on its own copy of `rtl/` against its unit test |
+| `make coverage` | Line and branch coverage in Verilator over the unit tests and the 8-port top-level tests, per RTL file |
 | `make synth`, `make synth-unit UNIT=<module>` | Synthesis of the switch unit by unit, or of one unit |
 | `make model` | The link protocol models |
 
@@ -202,10 +203,12 @@ or a weakness found by reasoning.
   two unit testbenches are left out of Verilator because no Verilator build
   of them has completed. CI runs the other unit tests in both simulators and
   the top-level tests in the team simulator only.
-- The mutant table is not in CI. The allocator's six rows are undecided,
-  and the rows moved by the split of the input buffer and the registers have
-  not been run again.
-- Coverage and formal proofs are not started.
+- The allocator's four mutant rows (m03, m19, m27, m33) are undecided,
+  because one run of its unit test takes over half an hour in the team
+  simulator and no run of these rows has finished on this release. They are
+  listed as known issues. The other 24 rows with a unit test pass.
+- Coverage has a target (`make coverage`) that is not in CI and has not been
+  run over the top-level tests. Formal proofs are not started.
 - The synthesis lint still warns of a read past the end of a three-entry
   FIFO (`iw_fifo`).
 - CI takes far longer than its ten-minute aim: `.ci/run` on a fresh clone
