@@ -216,6 +216,7 @@ Make target                                                     Worst       Esti
 ==============================================================  ==========  ==========  ============  ===========
 ``make synth-unit UNIT=iw_err_mon``                             +258.9      +51         134,928       this release
 ``make synth-unit UNIT=iw_regs``                                -328.6      +16         191,376       this release
+``make synth-unit UNIT=iw_xbar``                                +127.7      +7          1,891,762     this release
 ``make synth-unit UNIT=iw_sw_alloc UNIT_PARAMS=NUM_PORTS=8``    -853.6      -672        376,208       this release
 ``make synth-unit UNIT=iw_rx_link``                             +138.0      +7          21,806        this release
 ``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``      -129.3      -86                       this release
@@ -225,8 +226,12 @@ Make target                                                     Worst       Esti
 The runs were made on a shared machine with a load of 40 to 75 on 8 cores.
 ``make synth`` was started on the sources of this release and ran the
 registers and the monitor. Its crossbar run was stopped by the machine's lack
-of memory after 2,495 s, after its layout estimate had reported the clock met
-with 7 ps to spare, and the port and the 32-port allocator were then not run.
+of memory, and the port and the 32-port allocator were then not run. The
+crossbar was then synthesized alone, with a peak of 4.6 GB and 410 s of CPU
+time. In that run the make target was stopped after synthesis had written
+every report but before the summary, so its figures are read from the
+reports (``results.rpt`` and the estimate). Its latest path by the estimate
+runs from a staging FIFO's read pointer to a column's output data.
 
 Allocator
 ~~~~~~~~~
@@ -283,9 +288,8 @@ What was not run
 ----------------
 
 - ``make synth`` has not been run whole on the sources of this release. The
-  crossbar, the port and the 32-port allocator have no figure for them. An
-  earlier run of ``make synth-unit UNIT=iw_xbar``, on earlier sources, met the
-  clock with a worst slack of +127.7 ps and an estimated slack of +7 ps.
+  port and the 32-port allocator have no figure for them, because the shared
+  build machine had no memory to spare for their runs.
 - The transmit link layer with retry has not been synthesized.
 - The top level (``iw_switch``) has not been synthesized, so the link-up
   gating between the units is not timed.
