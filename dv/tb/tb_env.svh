@@ -329,6 +329,7 @@ class tb_env;
                               " to %0d", exact[p][r] + slack[p][r]
                           ) : ""
                           ));
+          print_pending(p);
         end
       end
       low = sum_exact + vague[p] - sb.flex[p];
@@ -468,6 +469,18 @@ class tb_env;
                                 sb.adaptive_delivered, sb.adaptive_moved));
     end
   endtask
+
+  // Show a few packets of an input that never left, with their predictions
+  function void print_pending(int src);
+    int shown = 0;
+    foreach (sb.pending[id]) begin
+      tb_packet pkt = sb.pending[id];
+      if (pkt.src != src || shown >= 6) continue;
+      tb_report::note($sformatf("pending %s, taken at cycle %0d: %s", pkt.describe(), pkt.arrival_cycle,
+                                model.predict(pkt, pkt.arrival_cycle, cycle).describe()));
+      shown++;
+    end
+  endfunction
 
   function void print_hosts();
     foreach (host[p]) begin

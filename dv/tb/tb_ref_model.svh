@@ -14,6 +14,10 @@ class tb_link_log;
   longint cycle[$];
   bit     up   [$];
 
+  // Spans in which a lookup may see the output up or down
+  longint either_from[$];
+  longint either_to  [$];
+
   function new();
     cycle.push_back(-1);
     up.push_back(1'b0);
@@ -81,6 +85,18 @@ class tb_ref_model;
     out_up[p] = up;
     link_log[p].cycle.push_back(cycle);
     link_log[p].up.push_back(up);
+  endfunction
+
+  // Let lookups from t0 to t1 see the output up or down
+  function void note_either(int p, longint t0, longint t1);
+    link_log[p].either_from.push_back(t0);
+    link_log[p].either_to.push_back(t1);
+  endfunction
+
+  function bit either_in(int p, longint t0, longint t1);
+    tb_link_log log = link_log[p];
+    foreach (log.either_from[i]) if (log.either_from[i] <= t1 && log.either_to[i] >= t0) return 1'b1;
+    return 1'b0;
   endfunction
 
   function bit up_at(int p, longint t);
@@ -218,8 +234,9 @@ class tb_ref_model;
       link_up[k].delete();
       foreach (values[i]) begin
         int q = int'(values[i].port);
-        bit may_up = (q < num_ports) ? seen(q, 1'b1, t, t + TABLE_SETTLE) : 1'b1;
-        bit may_down = (q < num_ports) ? seen(q, 1'b0, t, t + TABLE_SETTLE) : 1'b0;
+        bit either = (q < num_ports) && either_in(q, t, t);
+        bit may_up = (q < num_ports) ? either || seen(q, 1'b1, t, t + TABLE_SETTLE) : 1'b1;
+        bit may_down = (q < num_ports) ? either || seen(q, 1'b0, t, t + TABLE_SETTLE) : 1'b0;
         if (may_up) begin
           choices[k].push_back(values[i]);
           link_up[k].push_back(1'b1);

@@ -122,8 +122,11 @@ class tb_test_port_reset extends tb_failure_test;
     env.host[PORT].allow_cut = 1'b1;
 
     // Lookups 8 or more cycles after either write see the new state
+    // A lookup may come up to 8 cycles after the first beat, so a packet that
+    // arrives within 8 cycles of the write on either side may see either state.
     env.apb.write(REG_PORT_RESET, 32'(1 << PORT));
     env.model.note_link(PORT, 1'b0, env.apb.last_cycle + LOOKUP_SETTLE);
+    env.model.note_either(PORT, env.apb.last_cycle - LOOKUP_SETTLE, env.apb.last_cycle);
     env.sb.aborted_max[PORT] += 2;
 
     // The reset flushes the port's replay buffer, and each packet in it counts
@@ -142,6 +145,7 @@ class tb_test_port_reset extends tb_failure_test;
     env.apb.write(REG_PORT_RESET, 32'h0);
     start_cycle = env.apb_vif.cycle;
     env.model.note_link(PORT, 1'b1, env.apb.last_cycle + LOOKUP_SETTLE);
+    env.model.note_either(PORT, env.apb.last_cycle - LOOKUP_SETTLE, env.apb.last_cycle);
     env.apb.access(1'b0, port_reg(PORT, PREG_HIGH_LIMIT), 32'h0, data, err, 1'b1);
     if (err || data[7:0] != HIGH_LIMIT_MARK) begin
       tb_report::fail($sformatf("HIGH_LIMIT of port %0d reads %0d after its reset, error %0d, written %0d", PORT,
