@@ -464,6 +464,10 @@ class tb_env;
                                 apb.accesses));
     end
     tb_report::note($sformatf("counters reconciled on %0d ports", num_ports));
+    if (sb.late_stomped != 0) begin
+      tb_report::note($sformatf("%0d stale stomped copies left after their adaptive packet's good copy",
+                                sb.late_stomped));
+    end
     if (sb.adaptive_delivered != 0) begin
       tb_report::note($sformatf("%0d adaptive packets delivered, %0d on another entry than their block's first",
                                 sb.adaptive_delivered, sb.adaptive_moved));

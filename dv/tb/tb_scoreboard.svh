@@ -35,6 +35,11 @@ class tb_scoreboard;
   longint      bytes_out              [MAX_PORTS];
   longint      bytes_vl               [MAX_PORTS] [NUM_LANES];
 
+  // Inputs of adaptive packets delivered with retry, whose stale stomped copy may
+  // still leave after them on another candidate
+  int          adaptive_done[int unsigned];
+  int          late_stomped;
+
   // Management packets that software sent, by identifier, with their output
   tb_packet    mtx_pending[int unsigned];
   int          mtx_port[int unsigned];
@@ -87,6 +92,7 @@ class tb_scoreboard;
     adaptive_delivered = 0;
     adaptive_moved = 0;
     adaptive_passed = 0;
+    late_stomped = 0;
     total_injected  = 0;
     local_delivered = 0;
   endfunction
@@ -140,6 +146,11 @@ class tb_scoreboard;
     longint   key;
     if (mtx_pending.exists(rx.id)) begin
       note_mtx(port, rx, stomped);
+      return;
+    end
+    if (!pending.exists(rx.id) && retry && stomped && adaptive_done.exists(rx.id)) begin
+      stomped_rx[adaptive_done[rx.id]]++;
+      late_stomped++;
       return;
     end
     if (!pending.exists(rx.id)) begin
@@ -216,6 +227,7 @@ class tb_scoreboard;
 
     pkt.rx_port  = port;
     pkt.rx_cycle = cycle;
+    if (retry && x.adaptive) adaptive_done[pkt.id] = pkt.src;
     pending.delete(pkt.id);
     if (may_lose.exists(pkt.id)) may_lose.delete(pkt.id);
     delivered[port]++;
