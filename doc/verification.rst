@@ -227,7 +227,8 @@ port_reset_input  8     PORT_RESET of an input whose packets wait in a busy     
                         counters survive, an APB access in the first cycle
                         after the reset completes at once, and traffic resumes.
 port_reset_output 8     As above for an output carrying long cut-through         As above
-                        packets.
+                        packets, reset in the first beats of a packet of 16
+                        beats or more leaving it.
 port_reset_both   8     As above for a port that is input and output.            As above
                         On the default build each then fills the port's replay
                         room with single-beat packets while its host's ACKs are

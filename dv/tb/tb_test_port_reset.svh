@@ -105,7 +105,9 @@ class tb_test_port_reset extends tb_failure_test;
     read_disc(PORT, DISC_RESET, base_reset);
 
     // Time the reset into the first beats of a long packet leaving the port
-    if (as_output) begin
+    // The port that is both is reset at its fixed point instead, which finds
+    // packets of the port committed to other outputs and not started.
+    if (as_output && !as_input) begin
       for (int waited = 0; waited < 4000 && !long_packet_starting(PORT); waited++) env.wait_cycles(1);
     end
 
