@@ -515,6 +515,7 @@ module iw_ibuf
   logic rd_ecc_single;
   logic rd_ecc_double;
   logic rd_done;
+  logic rd_quiet;
   logic rd_busy;
 
   iw_ibuf_rd #(
@@ -550,6 +551,7 @@ module iw_ibuf
       .o_xb_dest    (o_xb_dest),
       .i_xb_ready   (i_xb_ready),
       .o_rd_done    (rd_done),
+      .o_rd_quiet   (rd_quiet),
       .o_busy       (rd_busy),
       .o_ecc_single (rd_ecc_single),
       .o_ecc_double (rd_ecc_double)
@@ -591,8 +593,9 @@ module iw_ibuf
   end
 
   // Count packets held, to discard them on a port reset
-  // Each packet is counted once: at its lookup if dropped on arrival, or when a
-  // port reset finds it queued or started while halted.
+  // Each packet is counted once: at its lookup if dropped on arrival, when a
+  // port reset finds it queued or started while halted, or when the read engine
+  // closes a started packet that sent no beat.
   logic [  COUNT_W-1:0] live_r;
   logic [  COUNT_W-1:0] live_nxt;
   logic [PENDING_W-1:0] reset_pend_r;
@@ -615,7 +618,7 @@ module iw_ibuf
 
   assign reset_entry = i_rst_n && i_port_rst && !port_rst_r;
   assign reset_add   = (reset_entry ? PENDING_W'(live_r) : '0)
-      + PENDING_W'(lkp_drop_count && (arr_reason == DISC_RESET));
+      + PENDING_W'(lkp_drop_count && (arr_reason == DISC_RESET)) + PENDING_W'(rd_quiet);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -50,6 +50,7 @@ module iw_ibuf_rd
 
     // Status and events
     output logic o_rd_done,
+    output logic o_rd_quiet,
     output logic o_busy,
     output logic o_ecc_single,
     output logic o_ecc_double
@@ -285,6 +286,7 @@ module iw_ibuf_rd
   end
 
   assign o_rd_done = (beat_out && out_head.sb.last) || close_out || close_quiet;
+  assign o_rd_quiet = close_quiet;
   assign o_busy    = pend_r != '0;
 
   // Assertions

@@ -270,6 +270,7 @@ module tb_ibuf #(
     int     vl;
     int     k;
     longint start_cycle;
+    bit     in_halt;
     longint own_at;
     bit     idle_start;
     bit     vrd_known;
@@ -703,6 +704,7 @@ module tb_ibuf #(
       e.vl          = int'(start.vl);
       e.k           = 0;
       e.start_cycle = cyc;
+      e.in_halt     = fatal_mode;
       e.own_at      = cyc + ((own_wait > 0) ? $urandom_range(own_wait) : 0);
       e.idle_start  = rd_q.size() == 0;
       e.vrd_known   = p.vrd_seen && (p.vrd_cycle < cyc);
@@ -930,6 +932,9 @@ module tb_ibuf #(
         take_beat();
       end else begin
         if (rd_done && (port_rst || fatal_mode) && (rd_q.size() != 0) && (rd_q[0].k == 0) && !expect_close) begin
+          // A packet started before the halt or reset and closed with no beat is
+          // discarded there. One started while halted stays held to the port reset.
+          if (!rd_q[0].in_halt) exp_disc[DISC_RESET]++;
           void'(rd_q.pop_front());
           quiet_dones++;
         end else begin
