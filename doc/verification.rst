@@ -294,9 +294,13 @@ up*/down* routes for the pair and programs each switch through its own APB
 port. Each switch has its own reference model, and the scoreboard checks every
 packet at each hop: the legal output set and VL of that switch, the
 deterministic order per input, VL, block and output of that switch, and the
-payload. At the end, the discard, error and ``TX_PKTS`` counters of every port
-of both switches are reconciled. Credit and ``RX_PKTS`` are reconciled only by
-the single-switch tests.
+payload. At the end, the discard, error, ``TX_PKTS`` and ``RX_PKTS`` counters
+of every port of both switches are reconciled. Credit is reconciled only by the
+single-switch tests.
+
+The reference model of each switch must be told when each of its outputs goes
+up, through its link log, because a lookup takes an output as up only from
+that log.
 
 The routes place the first entry of every block, the deterministic one, on
 link 0, so deterministic traffic between the switches overloads that link.
@@ -380,8 +384,9 @@ These checks are not in CI, each for its run time:
   ``throughput_saturated`` and ``line_rate`` at 32 ports, and
   ``fabric_spread`` and ``fabric_periodic`` on two switches, and the default
   build's ``recovery`` (``TOP32_LONG``). A 32-port throughput run takes over
-  an hour in the team simulator, and the default build's recovery run misses
-  its deadline and then slows until its 40-minute limit stops it.
+  an hour in the team simulator, ``fabric_spread`` on the default build about
+  45 minutes, and the default build's recovery run misses its deadline and then
+  slows until its 40-minute limit stops it.
 - The mutant table (``make mutants``). The allocator's rows take about half an
   hour a run, and the rows moved by the split of the input buffer and the
   registers have not been run again.

@@ -187,8 +187,9 @@ class tb_fabric_env;
                               sb.crossed[1]));
   endtask
 
-  // Reconcile discard, error and transmit counters of both switches
-  // Credit and RX_PKTS are not reconciled here; the single-switch tests do that.
+  // Reconcile discard, error and packet counters of both switches
+  // Credit is not reconciled here, the single-switch tests do that. The runs
+  // put no fault on any link, so every packet sent on a lane is accepted.
   task final_check();
     int exact[2][MAX_PORTS][NUM_DISC];
     int slack[2][MAX_PORTS][NUM_DISC];
@@ -220,13 +221,19 @@ class tb_fabric_env;
         for (int l = 0; l < NUM_LANES; l++) begin
           int sent = (p < hosts_per_switch) ? sb.delivered_vl[s*hosts_per_switch+p][l] :
               link[p-hosts_per_switch].pkts_vl[s][l];
+          int taken = (p < hosts_per_switch) ? sb.injected_vl[s*hosts_per_switch+p][l] :
+              link[p-hosts_per_switch].pkts_vl[1-s][l];
           apb[s].read(port_reg(p, PREG_TX_PKTS + 20'(4 * l)), data);
           if (int'(data) != sent)
             tb_report::fail($sformatf("switch %0d port %0d TX_PKTS[%0d] reads %0d, %0d seen on its link",
                                       s, p, l, data, sent));
+          apb[s].read(port_reg(p, PREG_RX_PKTS + 20'(4 * l)), data);
+          if (int'(data) != taken)
+            tb_report::fail($sformatf("switch %0d port %0d RX_PKTS[%0d] reads %0d, %0d sent to it on its link",
+                                      s, p, l, data, taken));
         end
       end
     end
-    tb_report::note("discard, error and TX_PKTS counters reconciled on both switches");
+    tb_report::note("discard, error, TX_PKTS and RX_PKTS counters reconciled on both switches");
   endtask
 endclass
