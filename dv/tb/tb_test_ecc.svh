@@ -125,7 +125,9 @@ class tb_test_ecc extends tb_failure_test;
     stomped_before = env.sb.stomped_rx[INPUT];
     give_credit(3);
     env.wait_cycles(400);
-    if (env.sb.pending.exists(b.id) || env.sb.stomped_rx[INPUT] != stomped_before + 1)
+    // With retry the scoreboard keeps a stomped packet pending for a replay that
+    // never comes here, because the stomp is the switch's own
+    if (env.sb.stomped_rx[INPUT] != stomped_before + 1 || (!env.sb.retry && env.sb.pending.exists(b.id)))
       tb_report::fail("packet with a double-bit error after its start did not leave with a stomped CRC");
     else tb_report::note($sformatf("%s: packet with a double-bit error in its last cell left stomped", name));
     env.sb.ecc_expect[INPUT][1]++;
@@ -144,10 +146,10 @@ class tb_test_ecc extends tb_failure_test;
     stomped_before = env.sb.stomped_rx[INPUT];
     give_credit(4);
     env.wait_cycles(400);
-    if (env.sb.pending.exists(c.id)) begin
-      tb_report::note($sformatf("%s: packet with a double-bit error in its first cell was discarded", name));
-    end else if (env.sb.stomped_rx[INPUT] == stomped_before + 1) begin
+    if (env.sb.stomped_rx[INPUT] == stomped_before + 1) begin
       tb_report::note($sformatf("%s: packet with a double-bit error in its first cell left stomped", name));
+    end else if (env.sb.pending.exists(c.id)) begin
+      tb_report::note($sformatf("%s: packet with a double-bit error in its first cell was discarded", name));
     end else begin
       tb_report::fail("packet with a double-bit error in its first cell left as good");
     end
@@ -160,6 +162,10 @@ class tb_test_ecc extends tb_failure_test;
     hold_packet(5, 512, a);
     env.wait_cycles(200);
     if (env.sb.pending.exists(a.id)) tb_report::fail("input stopped after the double-bit errors");
+
+    // Check that no good copy followed the stomped ones
+    if (env.sb.retry && !(env.sb.pending.exists(b.id) && env.sb.pending.exists(c.id)))
+      tb_report::fail("a packet with a double-bit error in a cell left as good after its stomped copy");
   endtask
 
   // Read an entry of one port's copy of the table
