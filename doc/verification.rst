@@ -250,7 +250,8 @@ vl_arb            8     Every VL of one output backlogged from five inputs:     
                         packet; new weights take effect in mid-traffic. A pass
                         carries at least the table's weight, so the window
                         holds at most its bytes over that weight plus two
-                        passes.
+                        passes, and each cut pass at its ends may leave a VL
+                        off by its own weight.
 recovery          32    Three inputs flood one output on four VLs with           Cycles from the drop to the
                         deterministic and adaptive packets, then its link        last count
                         drops. Its transmit side offers nothing, every packet

@@ -61,7 +61,9 @@ class tb_test_vl_arb extends tb_test;
   // Shares follow the weights within one packet per table pass
   // A pass carries at least the table's weight in bytes, so the passes in the
   // window are at most its bytes over that weight, plus one for the pass cut
-  // at each end.
+  // at each end. A cut pass can leave a VL short or ahead by up to its own
+  // weight whatever order the arbiter serves the entries in, so each end adds
+  // the VL's weight to its margin.
   task check_shares(string phase, int weights[NUM_DATA_VLS], int max_bytes);
     longint bytes[NUM_DATA_VLS];
     int packets[NUM_DATA_VLS];
@@ -76,15 +78,16 @@ class tb_test_vl_arb extends tb_test;
     end
     passes = int'((total + 64 * weight_sum - 1) / (64 * weight_sum)) + 2;
     margin = longint'(passes) * max_bytes;
-    tb_report::note($sformatf("%s: %s, %0d bytes in at most %0d table passes, %0d bytes allowed per VL", name,
-                              phase, total, passes, margin));
+    tb_report::note($sformatf("%s: %s, %0d bytes in at most %0d table passes, %0d bytes plus twice its weight allowed per VL",
+                              name, phase, total, passes, margin));
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
       real expected = real'(total) * weights[v] / weight_sum;
+      longint allowed = margin + 2 * 64 * weights[v];
       tb_report::note($sformatf("%s: %s, VL %0d weight %0d sent %0d bytes in %0d packets, %0.0f expected", name, phase,
                                 v, weights[v], bytes[v], packets[v], expected));
-      if (real'(bytes[v]) < expected - real'(margin) || real'(bytes[v]) > expected + real'(margin)) begin
+      if (real'(bytes[v]) < expected - real'(allowed) || real'(bytes[v]) > expected + real'(allowed)) begin
         tb_report::fail($sformatf("%s: VL %0d sent %0d bytes, expected %0.0f within %0d", phase, v, bytes[v],
-                                  expected, margin));
+                                  expected, allowed));
       end
     end
     if (total == 0) tb_report::fail($sformatf("%s: output %0d sent nothing", phase, OUT));
