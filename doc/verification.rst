@@ -269,7 +269,8 @@ vl_arb            8     Every VL of one output backlogged from five inputs:     
                         packet; new weights take effect in mid-traffic. A pass
                         carries at least the table's weight, so the window
                         holds at most its bytes over that weight plus two
-                        passes.
+                        passes, and each cut pass at its ends may leave a VL
+                        off by its own weight.
 recovery          32    Three inputs flood one output on four VLs with           Cycles from the drop to the
                         deterministic and adaptive packets, then its link        last count
                         drops. Its transmit side offers nothing, every packet
@@ -313,9 +314,13 @@ up*/down* routes for the pair and programs each switch through its own APB
 port. Each switch has its own reference model, and the scoreboard checks every
 packet at each hop: the legal output set and VL of that switch, the
 deterministic order per input, VL, block and output of that switch, and the
-payload. At the end, the discard, error and ``TX_PKTS`` counters of every port
-of both switches are reconciled. Credit and ``RX_PKTS`` are reconciled only by
-the single-switch tests.
+payload. At the end, the discard, error, ``TX_PKTS`` and ``RX_PKTS`` counters
+of every port of both switches are reconciled. Credit is reconciled only by the
+single-switch tests.
+
+The reference model of each switch must be told when each of its outputs goes
+up, through its link log, because a lookup takes an output as up only from
+that log.
 
 The routes place the first entry of every block, the deterministic one, on
 link 0, so deterministic traffic between the switches overloads that link.
@@ -424,8 +429,9 @@ These checks are not in CI, each for its run time:
   ``throughput_saturated`` and ``line_rate`` at 32 ports, and
   ``fabric_spread`` and ``fabric_periodic`` on two switches, and the default
   build's ``recovery`` (``TOP32_LONG``). A 32-port throughput run takes over
-  an hour in the team simulator, and the default build's recovery run misses
-  its deadline and then slows until its 40-minute limit stops it.
+  an hour in the team simulator, ``fabric_spread`` on the default build about
+  45 minutes, and the default build's recovery run misses its deadline and then
+  slows until its 40-minute limit stops it.
 - Line and branch coverage (``make coverage``), described below.
 
 Coverage
