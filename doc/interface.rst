@@ -680,6 +680,17 @@ not reset. While the bit is set, the port accepts nothing from its PCS and
 sends nothing. When the bit is cleared, the free lists are rebuilt and the port
 runs the link init handshake with its partner.
 
+Other ports see the reset port as down from the write that sets its bit until
+its free lists are rebuilt after the write that clears it. A packet whose
+first beat arrives 8 or more cycles after the access phase of the setting
+write has the port removed as a candidate, and one that arrives 8 or more
+cycles after the clearing write keeps it. From then on the port is handled as
+a link that has just come up. Packets for it wait in their queues while the
+handshake runs and leave once it is ACTIVE. With retry, the packets held in
+its replay buffer are flushed and counted as DISC_FLUSH at the port, as at any
+link init, so a packet that the partner had already taken may be both
+delivered and counted.
+
 Concurrent requests
 -------------------
 

@@ -263,12 +263,13 @@ Start                                          End                           Sla
 
 The worst path runs from ``arrival_r`` through an inverter with a fan-out
 of 32, three full adders and the SECDED encoder to the write data of the
-eight rows of descriptor macros, in one cycle. The port reset ``i_port_rst`` reaches most
-registers of the port without a register of its own, and it and
-``i_xb_ready`` reach outputs without a register, for which the budget leaves
-no time. The estimate, which buffers the large fan-outs, misses the clock by
-219 ps, on the path from ``i_cfg`` to ``o_st_pop``. These paths are known
-issues. The port holds 20 ``fakeram7_256x256`` and 56 ``fakeregfile_128x64``,
+eight rows of descriptor macros, in one cycle. On those sources the port reset
+``i_port_rst`` reached most registers of the port without a register of its
+own, and it and ``i_xb_ready`` reached outputs without a register, for which
+the budget leaves no time. The port now registers the reset before any of its
+units uses it, which no synthesis run has measured yet. The estimate, which
+buffers the large fan-outs, misses the clock by 219 ps, on the path from
+``i_cfg`` to ``o_st_pop``. These paths are known issues. The port holds 20 ``fakeram7_256x256`` and 56 ``fakeregfile_128x64``,
 as the table of macros above gives.
 
 Registers

@@ -7,9 +7,10 @@ module iw_port
     parameter bit ADAPTIVE_EN = 1,
     parameter bit RETRY_EN = 1
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_port_rst,
+    input  logic i_clk,
+    input  logic i_rst_n,
+    input  logic i_port_rst,
+    output logic o_port_rst,
 
     // PCS receive
     input logic               i_rx_valid,
@@ -157,6 +158,21 @@ module iw_port
   logic                                          buf_init_done;
   logic                                          tbl_init_done;
 
+  // Register the port reset beside the port
+  // The allocator and the error monitor take this copy, so every unit of the port and
+  // the allocator see the reset in the same cycle.
+  logic                                          port_rst_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_rst_r <= 1'b0;
+    end else begin
+      port_rst_r <= i_port_rst;
+    end
+  end
+
+  assign o_port_rst = port_rst_r;
+
   // Receive link layer
   iw_rx_link #(
       .PORT    (PORT),
@@ -164,7 +180,7 @@ module iw_port
   ) u_rx_link (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_port_rst    (i_port_rst),
+      .i_port_rst    (port_rst_r),
       .i_link_up     (i_link_up),
       .i_rx_valid    (i_rx_valid),
       .i_rx_start    (i_rx_start),
@@ -205,7 +221,7 @@ module iw_port
   ) u_lookup (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_port_rst  (i_port_rst),
+      .i_port_rst  (port_rst_r),
       .i_hdr_valid (hdr_valid),
       .i_hdr       (hdr),
       .i_cfg       (i_cfg),
@@ -251,7 +267,7 @@ module iw_port
   ) u_ibuf (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_port_rst    (i_port_rst),
+      .i_port_rst    (port_rst_r),
       .i_port_cfg    (i_port_cfg[PORT]),
       .i_time        (i_time),
       .i_wr_valid    (wr_valid),
@@ -299,7 +315,7 @@ module iw_port
   ) u_order_window (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_port_rst  (i_port_rst),
+      .i_port_rst  (port_rst_r),
       .i_cfg       (i_cfg),
       .i_time      (i_time),
       .i_q_valid   (q_valid),
@@ -326,7 +342,7 @@ module iw_port
   ) u_tx_link (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_port_rst    (i_port_rst),
+      .i_port_rst    (port_rst_r),
       .i_link_up     (i_link_up),
       .i_cfg         (i_cfg),
       .i_st_valid    (i_st_valid),

@@ -43,6 +43,7 @@ module iw_switch
   cfg_t                                                                     cfg;
   port_cfg_t   [  NUM_PORTS-1:0]                                            port_cfg;
   logic        [  NUM_PORTS-1:0]                                            port_rst;
+  logic        [  NUM_PORTS-1:0]                                            port_in_rst;
   logic        [  NUM_PORTS-1:0]                                            port_init_done;
   logic                                                                     init_done;
   logic        [  NUM_PORTS-1:0]                                            link_up;
@@ -127,7 +128,7 @@ module iw_switch
   // Each port waits for its own lists only, so a port reset leaves the other links up.
   assign init_done = &port_init_done;
   assign link_up   = i_link_up & port_init_done & ~fatal;
-  assign out_up    = link_up & ~port_rst;
+  assign out_up    = link_up & ~port_in_rst;
 
   // Ports
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
@@ -140,6 +141,7 @@ module iw_switch
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
         .i_port_rst    (port_rst[p]),
+        .o_port_rst    (port_in_rst[p]),
         .i_rx_valid    (i_rx_valid[p]),
         .i_rx_start    (i_rx_start[p]),
         .i_rx_end      (i_rx_end[p]),
@@ -226,7 +228,7 @@ module iw_switch
       .i_replay_room(replay_room),
       .i_out_ready  (out_ready),
       .i_link_up    (link_up),
-      .i_port_rst   (port_rst),
+      .i_port_rst   (port_in_rst),
       .i_rd_done    (rd_done),
       .i_port_cfg   (port_cfg),
       .o_commit     (commit),
@@ -320,7 +322,7 @@ module iw_switch
       .i_rst_n        (i_rst_n),
       .i_cfg          (cfg),
       .i_link_up      (link_up),
-      .i_port_rst     (port_rst),
+      .i_port_rst     (port_in_rst),
       .i_disc_evt     (disc_evt),
       .i_alloc_flush  (disc_flush),
       .i_strand_valid (strand_valid),
@@ -348,7 +350,7 @@ module iw_switch
 `ifndef SYNTHESIS
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
     a_tx_hold :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || port_rst[p] || !link_up[p])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || port_in_rst[p] || !link_up[p])
       o_tx_valid[p] && !i_tx_ready[p] |=> o_tx_valid[p] && $stable(
         o_tx_data[p]
     ) && $stable(
