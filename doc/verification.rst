@@ -379,7 +379,11 @@ generated C++ from 390 MB to 224 MB. Verilator's own step takes 6 to 8 minutes
 and 2.2 GB for that testbench, and the C++ compile runs after Verilator has
 exited, so that its memory is free by then. The compile uses ``-O1`` and
 leaves the start-up code unoptimized. ``SIM_BUILD_JOBS`` (2) sets the compile
-jobs of one build.
+jobs of one build. On the loaded build machine the 32-port ``tb_regs`` took
+about 10 minutes to build this way (``make unit-regs SIM=verilator``), where
+a build with inlining, ``-Os`` and four jobs took 32 minutes at the same time.
+With these settings every unit test that Verilator runs passes, except
+``link_pair``, which fails in both simulators.
 
 These checks are not in CI, each for its run time:
 
