@@ -465,9 +465,11 @@ still holds 15 rows of each class. Of the 30 rows, 28 have a unit test. On the
 sources of this release ``make mutants`` killed the 21 rows of the units other
 than the allocator, proved m20 equivalent at ``NUM_PORTS=4``, and m06 and m08
 survived as the two waivers, with their reasons in the table. These 24 rows
-took under five minutes on one job. The four rows of the allocator (m03, m19,
-m27, m33) have not been run on this release, because one run of its unit test
-takes about half an hour in the team simulator. The rows of ``top-level``
+took under five minutes on one job. Of the four rows of the allocator, m03 was
+killed by the accept stage's assertion after 18 s. No run of m19, m27 or m33
+has finished on this release, because one run of the allocator's unit test
+takes over half an hour in the team simulator, so they are listed as known
+issues. The rows of ``top-level``
 (m01, m07) do not run. Note that m20 is proved by ABC's sequential
 equivalence (``dsec``), not by eqy or mcy.
 
