@@ -169,137 +169,137 @@ its progress, and ends with ``TEST <name> PASSED`` only when no check failed.
 The first failure stops the run unless the simulator is told to go on (in
 Verilator, ``+verilator+error+limit+N``). Tests run at 8 ports unless marked.
 
-================= ===== ======================================================== ===========================
-Test              Ports What it checks                                           Cover points printed
-================= ===== ======================================================== ===========================
-single_packet     8     One packet of every size from 64 to 4,160 bytes in       All 1,025 sizes delivered
-                        steps of 4, each alone from its input, to rotating
-                        outputs.
-random_mixed      8     Random sizes (70% up to 512 bytes), all 16 SLs on all    Adaptive blocks spread over
-                        eight VLs, a different SL-to-VL map on every output,     2 and 4 ports
-                        adaptive blocks over several ports (A = 2 where built),
-                        ``i_tx_ready`` high 75% of cycles, idle cycles in 15% of
-                        beat slots inside received packets.
-single_beat       8     A lone 64-byte packet on the idle switch, a burst of     Each packet once
-                        256 back to back from one input to one output, and 256
-                        to rotating outputs on every VL.
-rx_errors         8     Every fault of the table above on every input, short     Faulted packets forwarded
-                        and long packets, between good ones: dropped and         stomped
-                        counted, or forwarded stomped once cut-through began.
-no_route          8     DLIDs of 16,384 and above, invalid and unwritten         Each discard reason of the
-                        entries, a disabled VL, the local port for data, and     lookup
-                        adaptive blocks mixing usable and unusable candidates.
-vl_blocked        8     VL 1 of an output without credit while VL 0 streams to   VL 0 bytes a cycle while
-                        it, the input using all its VL 1 credit: no discard,     VL 1 is blocked
-                        VL 0 keeps flowing, VL 1 drains once released.
-vl_burst          8     Two inputs each using all their credit on all eight VLs  Packets held at full credit
-                        toward outputs that return none: no discard, then a
-                        full drain.
-table_rewrite     8     Continuous table writes over APB during single-beat      Packets at each of the two
-                        line-rate traffic from four inputs: every packet on the  ports of the moving block
-                        old or the new entry, none lost.
-reset_traffic     8     Global reset in mid-traffic, an APB read in the first    Packets delivered after the
-                        cycle after it (two-cycle access, reset values), the     reset
-                        hosts restarting exactly once through the init
-                        handshake, traffic resuming.
-strand_four       8     About 300 single-beat adaptive packets on one VL of one  Cycles from the drop to the
-                        input whose candidates are exactly four outputs without  last count
-                        credit; the four links drop together. Every packet is
-                        counted (DISC_STRANDED, at most one DISC_HOQ) within
-                        HOQ_LIMIT plus 64 cycles.
-strand_masks      8     As ``strand_four`` with all 56 candidate sets of one to  Cycles from the drop to the
-                        four of six outputs, past the eight that are counted in  last count
-                        one step.
-hoq_discard       8     Three packets at the head of a VL for an output without  Cycles from arrival to each
-                        credit are counted as DISC_HOQ, none before HOQ_LIMIT,   discard
-                        and the eight packets behind them leave.
-lifetime          8     Packets for an output without credit from two inputs     Cycles from arrival to each
-                        are counted as DISC_LIFETIME after LIFETIME, and the     discard
-                        packets behind them leave.
-link_flap         8     One link drops five times during all-to-all traffic,     Packets sent to the port
-                        for 40 to 1,500 cycles against a HOQ_LIMIT of 1,024:     after each return
-                        the port returns through the init handshake, traffic
-                        to it resumes, and no credit leaks.
-link_rejoin       8     One drop past HOQ_LIMIT and the return.                  As ``link_flap``
-port_reset_input  8     PORT_RESET of an input whose packets wait in a busy      Packets cut short at the
-                        output's queue, others at full load: the port's lost     port's output
-                        packets are counted as DISC_RESET, its registers and
-                        counters survive, an APB access in the first cycle
-                        after the reset completes at once, and traffic resumes.
-port_reset_output 8     As above for an output carrying long cut-through         As above
-                        packets, reset in the first beats of a packet of 16
-                        beats or more leaving it.
-port_reset_both   8     As above for a port that is input and output.            As above
-                        On the default build each then fills the port's replay
-                        room with single-beat packets while its host's ACKs are
-                        lost for 3,000 cycles: exactly 511 must leave, and the
-                        reset may count as DISC_FLUSH at most the packets sent
-                        since the last ACK the port took 32 cycles before it.
-mgmt_local        8     Twelve management packets for the local port: eight in   None
-                        order through MRX_STATUS, MRX_DATA and MRX_POP, four
-                        counted as DISC_LOCAL_FULL.
-mgmt_send         8     Management packets from MTX_DATA and MTX_CTRL reach      None
-                        their ports with a good CRC, and GO clears.
-mgmt_output       8     Management packets pass an output without data credit,   Data packets beside a
-                        are dropped and counted at a stalled output, and do not  management flood
-                        stall data from the same input.
-irq_causes        8     Causes 3 to 7 of IRQ_STATUS: raised by their event,      Causes checked
-                        masked by IRQ_ENABLE, cleared by a write of 1, driving
-                        ``o_irq``. CRC_LOG and its clear. The counters of a
-                        port held in PORT_RESET keep their values, and a global
-                        reset returns every counter, the logs and the
-                        registers the test changed to their reset values.
-ecc_buffer        8     Bits flipped in the input buffer's RAM array: a single   How the packet with a bad
-                        error corrected and counted, a double error in the last  first cell left
-                        cell stomps the packet, in the first cell the packet
-                        does not leave as good. ECC_LOG and causes 0 and 1,
-                        each masked, enabled and cleared as in irq_causes.
-ecc_table         8     A single error in a table entry corrected (FT_DATA       ECC_SINGLE count of an APB
-                        CORRECTED), a double one makes the entry invalid in      read and a lookup
-                        that copy only until it is rewritten.
-ecc_pointer       8     A single error in a descriptor corrected, a double one   None
-                        in a next pointer sets FATAL and cause 2, and a port
-                        reset recovers the port while the others run.
-vl_arb            8     Every VL of one output backlogged from five inputs:      Bytes per VL in each phase
-                        byte shares follow the low table's weights within one
-                        packet per table pass, single-beat packets and then
-                        4,160-byte packets under weights of one to four such
-                        packets; one low packet per 4 KB of the high table
-                        under HIGH_LIMIT 1, a turn overrunning by at most one
-                        packet; new weights take effect in mid-traffic. A pass
-                        carries at least the table's weight, so the window
-                        holds at most its bytes over that weight plus two
-                        passes, and each cut pass at its ends may leave a VL
-                        off by its own weight.
-recovery          32    Three inputs flood one output on four VLs with           Cycles from the drop to the
-                        deterministic and adaptive packets, then its link        last count
-                        drops. Its transmit side offers nothing, every packet
-                        for it alone is counted (DISC_STRANDED, DISC_HOQ or
-                        DISC_FLUSH) within HOQ_LIMIT plus 64 cycles, read at
-                        that deadline, and adaptive packets leave on their live
-                        candidates. ``make test-recovery``.
-random_mixed_a0   8     The traffic of random_mixed with A = 0.                  As random_mixed
-random_mixed_a1   8     The traffic of random_mixed with A = 1.                  As random_mixed
-adaptive_rewrite  8     An adaptive block rewritten over APB while its packets   Adaptive packets of the new
-                        wait for credit: the waiting packets leave only on the   block that passed the old
-                        old options, new ones on the new options, and no
-                        deterministic packet of the new block passes them.
-adaptive_no_credit 8    Every adaptive candidate without credit and the          Cycles to leave after the
-                        deterministic port's link down: no discard while         credit returns, DISC_HOQ at
-                        ``HOQ_LIMIT`` is off, all leave when credit returns;     each input
-                        with the limit on, none discarded before it and each
-                        counted once as DISC_HOQ.
-adaptive_pass     8     A 4,160-byte adaptive packet that fits no candidate's    Cycles at which each packet
-                        credit, then 64-byte deterministic packets of its        left
-                        block: they wait until it has left. Then a 64-byte
-                        adaptive packet passes a waiting deterministic one.
-latency           32    First beat in to first beat out of an uncontended        Each figure and the worst
-                        packet, five port pairs, 64 to 4,160 bytes: at most 40
-                        cycles.
-throughput        32    256-byte packets to uniform random other ports on eight  Every output and the
-                        VLs at full offered load: every output at least 90% of   minimum
-                        400 Gb/s over 50,000 cycles after a 5,000-cycle warm-up.
-================= ===== ======================================================== ===========================
+================== ===== ======================================================== ===========================
+Test               Ports What it checks                                           Cover points printed
+================== ===== ======================================================== ===========================
+single_packet      8     One packet of every size from 64 to 4,160 bytes in       All 1,025 sizes delivered
+                         steps of 4, each alone from its input, to rotating
+                         outputs.
+random_mixed       8     Random sizes (70% up to 512 bytes), all 16 SLs on all    Adaptive blocks spread over
+                         eight VLs, a different SL-to-VL map on every output,     2 and 4 ports
+                         adaptive blocks over several ports (A = 2 where built),
+                         ``i_tx_ready`` high 75% of cycles, idle cycles in 15% of
+                         beat slots inside received packets.
+single_beat        8     A lone 64-byte packet on the idle switch, a burst of     Each packet once
+                         256 back to back from one input to one output, and 256
+                         to rotating outputs on every VL.
+rx_errors          8     Every fault of the table above on every input, short     Faulted packets forwarded
+                         and long packets, between good ones: dropped and         stomped
+                         counted, or forwarded stomped once cut-through began.
+no_route           8     DLIDs of 16,384 and above, invalid and unwritten         Each discard reason of the
+                         entries, a disabled VL, the local port for data, and     lookup
+                         adaptive blocks mixing usable and unusable candidates.
+vl_blocked         8     VL 1 of an output without credit while VL 0 streams to   VL 0 bytes a cycle while
+                         it, the input using all its VL 1 credit: no discard,     VL 1 is blocked
+                         VL 0 keeps flowing, VL 1 drains once released.
+vl_burst           8     Two inputs each using all their credit on all eight VLs  Packets held at full credit
+                         toward outputs that return none: no discard, then a
+                         full drain.
+table_rewrite      8     Continuous table writes over APB during single-beat      Packets at each of the two
+                         line-rate traffic from four inputs: every packet on the  ports of the moving block
+                         old or the new entry, none lost.
+reset_traffic      8     Global reset in mid-traffic, an APB read in the first    Packets delivered after the
+                         cycle after it (two-cycle access, reset values), the     reset
+                         hosts restarting exactly once through the init
+                         handshake, traffic resuming.
+strand_four        8     About 300 single-beat adaptive packets on one VL of one  Cycles from the drop to the
+                         input whose candidates are exactly four outputs without  last count
+                         credit; the four links drop together. Every packet is
+                         counted (DISC_STRANDED, at most one DISC_HOQ) within
+                         HOQ_LIMIT plus 64 cycles.
+strand_masks       8     As ``strand_four`` with all 56 candidate sets of one to  Cycles from the drop to the
+                         four of six outputs, past the eight that are counted in  last count
+                         one step.
+hoq_discard        8     Three packets at the head of a VL for an output without  Cycles from arrival to each
+                         credit are counted as DISC_HOQ, none before HOQ_LIMIT,   discard
+                         and the eight packets behind them leave.
+lifetime           8     Packets for an output without credit from two inputs     Cycles from arrival to each
+                         are counted as DISC_LIFETIME after LIFETIME, and the     discard
+                         packets behind them leave.
+link_flap          8     One link drops five times during all-to-all traffic,     Packets sent to the port
+                         for 40 to 1,500 cycles against a HOQ_LIMIT of 1,024:     after each return
+                         the port returns through the init handshake, traffic
+                         to it resumes, and no credit leaks.
+link_rejoin        8     One drop past HOQ_LIMIT and the return.                  As ``link_flap``
+port_reset_input   8     PORT_RESET of an input whose packets wait in a busy      Packets cut short at the
+                         output's queue, others at full load: the port's lost     port's output
+                         packets are counted as DISC_RESET, its registers and
+                         counters survive, an APB access in the first cycle
+                         after the reset completes at once, and traffic resumes.
+port_reset_output  8     As above for an output carrying long cut-through         As above
+                         packets, reset in the first beats of a packet of 16
+                         beats or more leaving it.
+port_reset_both    8     As above for a port that is input and output.            As above
+                         On the default build each then fills the port's replay
+                         room with single-beat packets while its host's ACKs are
+                         lost for 3,000 cycles: exactly 511 must leave, and the
+                         reset may count as DISC_FLUSH at most the packets sent
+                         since the last ACK the port took 32 cycles before it.
+mgmt_local         8     Twelve management packets for the local port: eight in   None
+                         order through MRX_STATUS, MRX_DATA and MRX_POP, four
+                         counted as DISC_LOCAL_FULL.
+mgmt_send          8     Management packets from MTX_DATA and MTX_CTRL reach      None
+                         their ports with a good CRC, and GO clears.
+mgmt_output        8     Management packets pass an output without data credit,   Data packets beside a
+                         are dropped and counted at a stalled output, and do not  management flood
+                         stall data from the same input.
+irq_causes         8     Causes 3 to 7 of IRQ_STATUS: raised by their event,      Causes checked
+                         masked by IRQ_ENABLE, cleared by a write of 1, driving
+                         ``o_irq``. CRC_LOG and its clear. The counters of a
+                         port held in PORT_RESET keep their values, and a global
+                         reset returns every counter, the logs and the
+                         registers the test changed to their reset values.
+ecc_buffer         8     Bits flipped in the input buffer's RAM array: a single   How the packet with a bad
+                         error corrected and counted, a double error in the last  first cell left
+                         cell stomps the packet, in the first cell the packet
+                         does not leave as good. ECC_LOG and causes 0 and 1,
+                         each masked, enabled and cleared as in irq_causes.
+ecc_table          8     A single error in a table entry corrected (FT_DATA       ECC_SINGLE count of an APB
+                         CORRECTED), a double one makes the entry invalid in      read and a lookup
+                         that copy only until it is rewritten.
+ecc_pointer        8     A single error in a descriptor corrected, a double one   None
+                         in a next pointer sets FATAL and cause 2, and a port
+                         reset recovers the port while the others run.
+vl_arb             8     Every VL of one output backlogged from five inputs:      Bytes per VL in each phase
+                         byte shares follow the low table's weights within one
+                         packet per table pass, single-beat packets and then
+                         4,160-byte packets under weights of one to four such
+                         packets; one low packet per 4 KB of the high table
+                         under HIGH_LIMIT 1, a turn overrunning by at most one
+                         packet; new weights take effect in mid-traffic. A pass
+                         carries at least the table's weight, so the window
+                         holds at most its bytes over that weight plus two
+                         passes, and each cut pass at its ends may leave a VL
+                         off by its own weight.
+recovery           32    Three inputs flood one output on four VLs with           Cycles from the drop to the
+                         deterministic and adaptive packets, then its link        last count
+                         drops. Its transmit side offers nothing, every packet
+                         for it alone is counted (DISC_STRANDED, DISC_HOQ or
+                         DISC_FLUSH) within HOQ_LIMIT plus 64 cycles, read at
+                         that deadline, and adaptive packets leave on their live
+                         candidates. ``make test-recovery``.
+random_mixed_a0    8     The traffic of random_mixed with A = 0.                  As random_mixed
+random_mixed_a1    8     The traffic of random_mixed with A = 1.                  As random_mixed
+adaptive_rewrite   8     An adaptive block rewritten over APB while its packets   Adaptive packets of the new
+                         wait for credit: the waiting packets leave only on the   block that passed the old
+                         old options, new ones on the new options, and no
+                         deterministic packet of the new block passes them.
+adaptive_no_credit 8     Every adaptive candidate without credit and the          Cycles to leave after the
+                         deterministic port's link down: no discard while         credit returns, DISC_HOQ at
+                         ``HOQ_LIMIT`` is off, all leave when credit returns;     each input
+                         with the limit on, none discarded before it and each
+                         counted once as DISC_HOQ.
+adaptive_pass      8     A 4,160-byte adaptive packet that fits no candidate's    Cycles at which each packet
+                         credit, then 64-byte deterministic packets of its        left
+                         block: they wait until it has left. Then a 64-byte
+                         adaptive packet passes a waiting deterministic one.
+latency            32    First beat in to first beat out of an uncontended        Each figure and the worst
+                         packet, five port pairs, 64 to 4,160 bytes: at most 40
+                         cycles.
+throughput         32    256-byte packets to uniform random other ports on eight  Every output and the
+                         VLs at full offered load: every output at least 90% of   minimum
+                         400 Gb/s over 50,000 cycles after a 5,000-cycle warm-up.
+================== ===== ======================================================== ===========================
 
 The target tests fail when their figure misses the requirement and when they
 run at any other port count than 32.
