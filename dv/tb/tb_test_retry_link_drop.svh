@@ -24,6 +24,7 @@ class tb_test_retry_link_drop extends tb_test;
     int lost_to = 0;
     int lost_from = 0;
     int flushed = 0;
+    int refused = 0;
     bit [31:0] data;
     tb_random_traffic sources[];
     tb_report::cycle_limit = 600000;
@@ -67,7 +68,8 @@ class tb_test_retry_link_drop extends tb_test;
     wait_traffic(2000, 400000);
     finish();
 
-    // Every packet lost at the drop is counted as DISC_FLUSH
+    // Every packet lost at the drop is counted as DISC_FLUSH, or as DISC_DOWN
+    // when host 0 had already queued it and it reached the lookup during the drop
     foreach (env.sb.pending[id]) begin
       if (env.sb.pending[id].src == DROPPED) lost_from++;
       else lost_to++;
@@ -75,11 +77,21 @@ class tb_test_retry_link_drop extends tb_test;
     for (int p = 0; p < n; p++) begin
       env.apb.read(port_reg(p, PREG_DISC_COUNT + 20'(4 * DISC_FLUSH)), data);
       flushed += data;
+      env.apb.read(port_reg(p, PREG_DISC_COUNT + 20'(4 * DISC_DOWN)), data);
+      refused += data;
     end
-    tb_report::note($sformatf("%s: %0d packets to port %0d lost, %0d from it, %0d counted as DISC_FLUSH", name,
-                              lost_to, DROPPED, lost_from, flushed));
-    if (lost_to > flushed)
-      tb_report::fail($sformatf("%0d packets to port %0d lost and only %0d counted as DISC_FLUSH", lost_to,
-                                DROPPED, flushed));
+
+    // Print where the discards were counted
+    for (int p = 0; p < n; p++) begin
+      for (int r = 1; r < NUM_DISC; r++) begin
+        env.apb.read(port_reg(p, PREG_DISC_COUNT + 20'(4 * r)), data);
+        if (data != 0) tb_report::note($sformatf("%s: port %0d counts %0d as %s", name, p, data, disc_e'(r).name()));
+      end
+    end
+    tb_report::note($sformatf("%s: %0d packets to port %0d lost, %0d from it, %0d counted as DISC_FLUSH and %0d as DISC_DOWN",
+                              name, lost_to, DROPPED, lost_from, flushed, refused));
+    if (lost_to > flushed + refused)
+      tb_report::fail($sformatf("%0d packets to port %0d lost and only %0d counted as DISC_FLUSH or DISC_DOWN", lost_to,
+                                DROPPED, flushed + refused));
   endtask
 endclass
