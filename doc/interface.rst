@@ -248,7 +248,8 @@ software must be able to raise for long links.
 
 Control beats are sent in INIT and CONFIRM at least every ``CTL_INTERVAL``
 cycles, and in ACTIVE as described under Flow control. A port that enters
-ACTIVE sends a control beat before its first data packet. An ACTIVE port that
+ACTIVE sends a control beat before its first data packet, and it starts no
+data packet, management packet or replay until that beat has been sent. An ACTIVE port that
 receives INIT with INIT_ACK sends a control beat at the next packet boundary,
 so that a partner in CONFIRM becomes ACTIVE without waiting for the interval.
 
@@ -278,6 +279,15 @@ Data packets received in any state but ACTIVE are dropped and counted as
 DISC_BAD_HDR. This drops every packet of the partner's previous session,
 because the partner sends its new INIT beats before its new data on the same
 in-order link.
+
+A control beat reaches the link state only after its verdict, so the data
+packet right behind the beat that makes a port ACTIVE would otherwise be
+judged in the old state. A data packet whose first beat arrives outside
+ACTIVE while a control beat ahead of it, with INIT and INIT_ACK or with
+INIT_ACK in CONFIRM, still waits to take effect is therefore written into the
+input buffer and judged at its own verdict. It is kept if the port is ACTIVE
+after the control beats ahead of it. Otherwise it is dropped as a bad packet
+and counted as DISC_BAD_PKT.
 
 The handshake needs no epoch. A port sends INIT without INIT_ACK only before
 it has received the partner's INIT, and the link keeps beats in order, so
@@ -377,10 +387,21 @@ still waiting for its verdict is good.
    state with a NAK if the receiver is not in it, and otherwise repeats the
    NAK, at most once every ``CTL_INTERVAL`` cycles. A behind packet is a
    duplicate of an accepted one and causes no NAK.
+#. The input buffer can refuse a data packet at its first beat, when the
+   packet's VL has no credit for it or the buffer is being reset, and it then
+   counts the packet as DISC_NO_CREDIT or DISC_RESET. A refused packet that is
+   still in sequence at its verdict is not accepted, and it is handled as a bad
+   packet for the sequence: every packet still waiting for its verdict becomes
+   out of sequence, S is set to E, and a NAK is sent at once. It is not
+   counted again. A management packet dropped because the management region is
+   full (DISC_MGMT_FULL) is accepted in sequence and lost, because the
+   management lane has no credit and a replay would meet the same full region.
 #. The receiver leaves the NAK state when it accepts a packet.
 #. Every control beat of an ACTIVE port has ACK_VLD set, with ACK_LSN equal to
    E at the start of the cycle in which the beat is assembled. A NAK is the
-   same beat with NAK_VLD set and NAK_LSN equal to ACK_LSN.
+   same beat with NAK_VLD set and NAK_LSN equal to ACK_LSN. A NAK requested in
+   the cycle a beat is assembled is carried by that beat, so one bad packet
+   never causes two NAK beats.
 #. At the verdict of a control beat with RESYNC_VLD, blocks received on VL v
    is set to SENT[v] if E equals RESYNC_TAG. No other condition applies.
    Packets still waiting for their verdict arrived after the control beat,
@@ -431,7 +452,8 @@ Each test runs two ports back to back through link channels that can delay,
 drop and corrupt single beats. Each test checks that the packets accepted at
 the receiving port are, per sender session, in order without gaps or
 duplicates, that every packet not delivered was counted, that no packet finds
-its input without credit, and that both ports end ACTIVE.
+its input without credit, that a port sends no data after its INIT beats until
+it has sent a control beat of ACTIVE, and that both ports end ACTIVE.
 
 =========================== ================================================================
 Test                        Stimulus and expected result
@@ -472,6 +494,9 @@ Test                        Stimulus and expected result
 ``replay_mid_packet``       Deliver a NAK, and separately let the replay timeout expire,
                             while a 2-beat packet is on the wire. The replay must start
                             after its last beat.
+``refused_at_admission``    Let the receiving port's input buffer refuse about one start
+                            beat in 25. No refused packet may be accepted, and every packet
+                            must be accepted once and in order after its replay.
 ``room_at_commit``          Commit two 2-beat packets in consecutive cycles with 3 beats of
                             room free. The second commit must wait for an ACK, and the
                             replay buffer must never overflow.

@@ -24,6 +24,9 @@ module iw_ibuf
     input logic [       LANE_W-1:0] i_wr_lane,
     input logic [PKT_CREDITS_W-1:0] i_wr_credits,
 
+    // Start beat not stored
+    output logic o_wr_refused,
+
     // Tail verdicts and blocks received
     input logic                                      i_vrd_valid,
     input verdict_e                                  i_vrd,
@@ -268,6 +271,9 @@ module iw_ibuf
       .i_query_head (query_head),
       .o_query_pend (query_pend)
   );
+
+  // Tell the receive link of a start beat that was not stored
+  assign o_wr_refused = adm_valid && !accept;
 
   // Act on the lookup result
   logic  lkp_drop_count;

@@ -20,6 +20,8 @@ module iw_rx_link
     // Configuration and link state
     input cfg_t        i_cfg,
     input link_state_e i_link_state,
+    input logic        i_link_confirm,
+    input logic        i_link_active_nxt,
     input logic        i_link_restart,
 
     // Buffer write
@@ -30,6 +32,7 @@ module iw_rx_link
     output logic [       BEAT_W-1:0] o_wr_data,
     output logic [       LANE_W-1:0] o_wr_lane,
     output logic [PKT_CREDITS_W-1:0] o_wr_credits,
+    input  logic                     i_wr_refused,
 
     // Header to lookup
     output logic o_hdr_valid,
@@ -104,6 +107,8 @@ module iw_rx_link
     logic [LANE_W-1:0]        lane;
     logic                     stray;
     logic                     ctl_bad;
+    logic                     refused;
+    logic                     prov;
     logic                     inc;
     logic [VL_IDX_W-1:0]      inc_vl;
     logic [PKT_CREDITS_W-1:0] inc_credits;
@@ -171,6 +176,7 @@ module iw_rx_link
   logic                      ctx_framing_r;
   logic                      ctx_wr_r;
   logic                      ctx_inseq_r;
+  logic                      ctx_prov_r;
   logic                      ctx_cnt_r;
   logic  [        LSN_W-1:0] ctx_lsn_r;
   logic  [PKT_CREDITS_W-1:0] ctx_credits_r;
@@ -191,6 +197,8 @@ module iw_rx_link
   logic                      is_ctl;
   logic                      ctl_ok;
   logic                      hdr_ok;
+  logic                      state_ok;
+  logic                      activating;
 
   assign hdr = hdr_t'(hold_data_r[HDR_W-1:0]);
   assign is_ctl = hdr.kind == KIND_CTL;
@@ -200,7 +208,7 @@ module iw_rx_link
         && (hdr.len == CTL_LEN) && (hdr.lsn == '0) && (hdr.dlid == '0) && (hdr.slid == '0);
     hdr_ok = ((hdr.vl < VL_W'(NUM_DATA_VLS)) || (hdr.vl == MGMT_VL)) && (hdr.len >= MIN_LEN)
         && (hdr.len <= MAX_LEN) && ((hdr.vl != MGMT_VL) || (hdr.len <= MGMT_MAX_LEN))
-        && (i_link_state == LINK_ACTIVE);
+        && state_ok;
   end
 
   // Released beat classification
@@ -289,6 +297,7 @@ module iw_rx_link
         ctx_lane_r    <= rel_lane;
         ctx_wr_r      <= rel_wr;
         ctx_lsn_r     <= hdr.lsn;
+        ctx_prov_r    <= i_link_state != LINK_ACTIVE;
         ctx_credits_r <= len_credits(hdr.len);
       end
     end
@@ -333,6 +342,7 @@ module iw_rx_link
     rel_item.wr          = rel_wr;
     rel_item.cnt         = hold_start_r ? first_cnt : (ctx_cnt_r && !i_link_restart);
     rel_item.inseq       = hold_start_r ? first_inseq : (ctx_inseq_r && !seq_cut);
+    rel_item.prov        = hold_start_r ? (i_link_state != LINK_ACTIVE) : ctx_prov_r;
     rel_item.lsn         = hold_start_r ? hdr.lsn : ctx_lsn_r;
     rel_item.credits     = hold_start_r ? len_credits(hdr.len) : ctx_credits_r;
     rel_item.ctl         = rel_beat && rel_ctl;
@@ -409,6 +419,25 @@ module iw_rx_link
       .o_crc  (crc_value)
   );
 
+  // Note a packet that the input buffer refused at its start beat
+  // A refused data packet is not acknowledged, so the sender replays it, and
+  // its blocks are never counted, because the buffer took no credit for it. A
+  // management packet refused for a full region is dropped and still accepted,
+  // because that lane has no credit and a replay would only meet the full region.
+  logic pkt_refused_r;
+  logic wr_refused;
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      pkt_refused_r <= 1'b0;
+    end else if (r_wr_valid && r_start) begin
+      pkt_refused_r <= i_wr_refused && (r_lane != LANE_W'(MGMT_LANE));
+    end
+  end
+
+  assign wr_refused = RETRY_EN && r_wr_valid &&
+      (r_start ? (i_wr_refused && (r_lane != LANE_W'(MGMT_LANE))) : pkt_refused_r);
+
   // Delay the items to meet their CRC
   // A link restart cancels the counts in flight, because they belong to the
   // blocks received before the restart.
@@ -421,10 +450,11 @@ module iw_rx_link
     if (clear) begin
       pipe_r <= '0;
     end else begin
-      pipe_r[0]       <= r_item;
-      pipe_r[0].inc   <= r_item.inc && !i_link_restart;
-      pipe_r[0].cnt   <= r_item.cnt && !i_link_restart;
-      pipe_r[0].inseq <= r_item.inseq && !seq_cut;
+      pipe_r[0]         <= r_item;
+      pipe_r[0].refused <= r_item.tail && wr_refused;
+      pipe_r[0].inc     <= r_item.inc && !i_link_restart && !wr_refused;
+      pipe_r[0].cnt     <= r_item.cnt && !i_link_restart && !wr_refused;
+      pipe_r[0].inseq   <= r_item.inseq && !seq_cut;
       for (int s = 1; s < CRC_LAT; s++) begin
         pipe_r[s]       <= pipe_r[s-1];
         pipe_r[s].inc   <= pipe_r[s-1].inc && !i_link_restart;
@@ -489,23 +519,49 @@ module iw_rx_link
   logic                  rx_pkt_r;
   logic     [LANE_W-1:0] rx_pkt_lane_r;
 
+  // Take data behind a control beat that can make the port ACTIVE
+  // Such a beat takes effect only at its verdict, and the state reaches this
+  // link a cycle later, so a packet right behind it is written on trust and
+  // judged against the state at its own verdict.
+  function automatic logic makes_active(input ctl_t body);
+    return body.flags.init_ack && (body.flags.init || i_link_confirm);
+  endfunction
+
+  always_comb begin
+    activating = (ctl_valid_r && makes_active(ctl_r)) ||
+        (r_ctl && makes_active(ctl_t'(r_data[CTL_OFFSET+:CTL_W])));
+    for (int s = 0; s < CRC_LAT; s++) begin
+      activating = activating || (pipe_r[s].ctl && makes_active(body_r[s]));
+    end
+    state_ok = (i_link_state == LINK_ACTIVE) || ((i_link_state != LINK_DOWN) && activating);
+  end
+
   // Judge the packet's sequence at its verdict
   // A packet out of sequence at its first beat was not written, so it is
   // counted here as DISC_SEQ, bad or not.
-  logic                  vrd_bad;
-  logic                  accept;
-  logic                  seq_drop;
-  logic                  ahead;
-  logic     [ LSN_W-1:0] ahead_by;
-  logic                  seq_evt_r;
+  logic             vrd_bad;
+  logic             late_drop;
+  logic             drop_bad;
+  logic             refused_cut;
+  logic             accept;
+  logic             seq_drop;
+  logic             ahead;
+  logic [LSN_W-1:0] ahead_by;
+  logic             seq_evt_r;
 
-  assign vrd_bad  = !stomp && (forced_bad || !crc_good);
-  assign bad_now  = RETRY_EN && last_item.tail && vrd_bad;
-  assign seq_cut  = bad_now || i_link_restart;
-  assign accept   = last_item.tail && !vrd_bad && (!RETRY_EN || last_item.inseq);
-  assign seq_drop = RETRY_EN && last_item.tail && !vrd_bad && !last_item.inseq;
+  assign vrd_bad = !stomp && (forced_bad || !crc_good);
+  assign late_drop = last_item.prov && !i_link_active_nxt;
+  assign drop_bad = vrd_bad || late_drop;
+  assign bad_now = RETRY_EN && last_item.tail && drop_bad;
+  assign refused_cut = RETRY_EN && last_item.tail && !drop_bad && last_item.inseq
+      && last_item.refused;
+  assign seq_cut = bad_now || refused_cut || i_link_restart;
+  assign accept      = last_item.tail && !drop_bad
+      && (!RETRY_EN || (last_item.inseq && !last_item.refused));
+  assign seq_drop    = RETRY_EN && last_item.tail && !drop_bad
+      && (!last_item.inseq || last_item.refused);
   assign ahead_by = last_item.lsn - e_r;
-  assign ahead    = (ahead_by != '0) && !ahead_by[LSN_W-1];
+  assign ahead = (ahead_by != '0) && !ahead_by[LSN_W-1];
 
   always_ff @(posedge i_clk) begin
     if (clear) begin
@@ -526,7 +582,7 @@ module iw_rx_link
   always_ff @(posedge i_clk) begin
     if (last_item.tail) begin
       rx_pkt_lane_r <= last_item.lane;
-      if (vrd_bad) begin
+      if (drop_bad) begin
         vrd_r <= VRD_BAD;
       end else if (seq_drop) begin
         vrd_r <= VRD_SEQ;
@@ -550,7 +606,7 @@ module iw_rx_link
       if (RETRY_EN && accept) begin
         e_r <= e_r + LSN_W'(1);
       end
-      if (bad_now) begin
+      if (bad_now || refused_cut) begin
         s_r <= e_r;
       end else if (RETRY_EN && rel_first && rel_fwd && first_inseq) begin
         s_r <= s_r + LSN_W'(1);
@@ -558,7 +614,7 @@ module iw_rx_link
     end
   end
 
-  // Send a NAK for a bad packet at once, and for an ahead packet at most once an interval
+  // Send a NAK for a bad or refused packet at once, and for an ahead packet at most once an interval
   // A behind packet is a duplicate of one accepted and causes no NAK.
   localparam int NAK_TIMER_W = 16;
 
@@ -567,7 +623,7 @@ module iw_rx_link
   logic                   nak_nxt;
   logic                   nak_r;
 
-  assign nak_nxt = (i_link_state == LINK_ACTIVE) && !i_link_restart && (bad_now ||
+  assign nak_nxt = (i_link_state == LINK_ACTIVE) && !i_link_restart && (bad_now || refused_cut ||
       (seq_drop && ahead && (!nak_state_r || (nak_timer_r >= i_cfg.ctl_interval))));
 
   always_ff @(posedge i_clk) begin
@@ -723,6 +779,10 @@ module iw_rx_link
     a_accept_in_order :
     assert property (@(posedge i_clk) disable iff (clear) accept |-> last_item.lsn == e_r)
     else $error("port %0d: accepted LSN %0d while expecting %0d", PORT, last_item.lsn, e_r);
+
+    a_refused_not_accepted :
+    assert property (@(posedge i_clk) disable iff (clear) last_item.refused |-> !accept)
+    else $error("port %0d: accepted LSN %0d that the input buffer refused", PORT, last_item.lsn);
 
     a_pending_few :
     assert property (@(posedge i_clk) disable iff (clear) (s_r - e_r) <= LSN_W'(8))

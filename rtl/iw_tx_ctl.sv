@@ -26,6 +26,8 @@ module iw_tx_ctl
 
     // Link state
     output link_state_e o_state,
+    output logic        o_confirm,
+    output logic        o_active_nxt,
     output logic        o_restart,
     output logic        o_restart_now,
 
@@ -41,7 +43,10 @@ module iw_tx_ctl
     // Control beat request, taken by the sender between packets
     output logic o_ctl_req,
     input  logic i_ctl_issue,
-    output ctl_t o_ctl_body
+    output ctl_t o_ctl_body,
+
+    // New packets wait for the first control beat of ACTIVE
+    output logic o_hold_new
 );
 
   // Handshake states; CONFIRM shows as INIT outside this module
@@ -140,6 +145,8 @@ module iw_tx_ctl
     endcase
   end
 
+  assign o_confirm     = state_r == HS_CONFIRM;
+  assign o_active_nxt  = state_nxt == HS_ACTIVE;
   assign o_restart     = restart_r;
   assign o_restart_now = restart_nxt;
   assign o_limit_valid = take_limit && i_ctl.flags.limit_vld;
@@ -215,13 +222,13 @@ module iw_tx_ctl
       end else if (i_ctl_issue) begin
         init_req_r <= 1'b0;
       end
-      // A NAK asked for in the cycle a beat leaves goes on the next beat
+      // Keep a NAK request until a beat carries it
       if (state_r != HS_ACTIVE) begin
+        nak_pend_r <= 1'b0;
+      end else if (i_ctl_issue) begin
         nak_pend_r <= 1'b0;
       end else if (RETRY_EN && i_nak_req) begin
         nak_pend_r <= 1'b1;
-      end else if (i_ctl_issue) begin
-        nak_pend_r <= 1'b0;
       end
     end
   end
@@ -240,11 +247,23 @@ module iw_tx_ctl
     end
   end
 
+  // Hold new packets in ACTIVE until the beat that announces the state has left
+  // The beat waits out the settle time after a restart, and a partner in CONFIRM
+  // must see it before any data of the new session.
+  assign o_hold_new = (state_r == HS_ACTIVE) && init_req_r;
+
   // The move flag lags its compare by a cycle, so it is ignored just after an issue.
   assign o_ctl_req = (state_r != HS_DOWN) && (settle_r == '0) && (init_req_r || due_r
       || (moved_r && !issued_r) || nak_pend_r);
 
   // Build the control beat body
+  // A NAK asked for in the cycle a beat leaves rides on that beat. The request
+  // lags its verdict by a cycle, so the beat's ACK_LSN already follows it, and
+  // a second NAK beat would only restart the partner's replay.
+  logic nak_now;
+
+  assign nak_now = nak_pend_r || i_nak_req;
+
   always_comb begin
     o_ctl_body                  = '0;
     o_ctl_body.flags.init       = state_r != HS_ACTIVE;
@@ -255,9 +274,9 @@ module iw_tx_ctl
     o_ctl_body.sent             = i_sent;
     if (RETRY_EN && (state_r == HS_ACTIVE)) begin
       o_ctl_body.flags.ack_vld = 1'b1;
-      o_ctl_body.flags.nak_vld = nak_pend_r;
+      o_ctl_body.flags.nak_vld = nak_now;
       o_ctl_body.ack_lsn       = i_ack_lsn;
-      o_ctl_body.nak_lsn       = nak_pend_r ? i_ack_lsn : '0;
+      o_ctl_body.nak_lsn       = nak_now ? i_ack_lsn : '0;
       o_ctl_body.resync_tag    = i_resync_tag;
     end
   end
@@ -283,7 +302,7 @@ module iw_tx_ctl
   if (RETRY_EN) begin : g_nak_check
     a_nak_kept :
     assert property (@(posedge i_clk) disable iff (!check_on)
-      i_nak_req && (state_r == HS_ACTIVE) && (state_nxt == HS_ACTIVE) |=> nak_pend_r)
+      i_nak_req && !i_ctl_issue && (state_r == HS_ACTIVE) && (state_nxt == HS_ACTIVE) |=> nak_pend_r)
     else $error("port %0d: NAK request lost", PORT);
   end
 

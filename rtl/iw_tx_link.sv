@@ -44,6 +44,8 @@ module iw_tx_link
 
     // Link state
     output link_state_e o_link_state,
+    output logic        o_link_confirm,
+    output logic        o_link_active_nxt,
     output logic        o_link_restart,
 
     // Management transmit
@@ -128,6 +130,7 @@ module iw_tx_link
 
   // Choose the source between packets: control beat, management, data
   logic               ctl_req;
+  logic               ctl_hold;
   logic               ctl_issue;
   ctl_t               ctl_body;
   logic               mgmt_issue;
@@ -176,6 +179,8 @@ module iw_tx_link
       data_drop = i_st_valid;
     end else if (ctl_req && !down) begin
       ctl_issue = room;
+    end else if (ctl_hold) begin
+      // Wait for the first control beat of ACTIVE
     end else if (rp_block && active) begin
       rp_issue = rp_valid && room;
     end else if (mgmt_ok) begin
@@ -570,6 +575,8 @@ module iw_tx_link
       .i_nak_req    (i_nak_req),
       .i_resync_tag (next_lsn),
       .o_state      (state),
+      .o_confirm    (o_link_confirm),
+      .o_active_nxt (o_link_active_nxt),
       .o_restart    (restart),
       .o_restart_now(restart_now),
       .o_limit_valid(limit_valid),
@@ -579,7 +586,8 @@ module iw_tx_link
       .o_seq_lsn    (seq_lsn),
       .o_ctl_req    (ctl_req),
       .i_ctl_issue  (ctl_issue),
-      .o_ctl_body   (ctl_body)
+      .o_ctl_body   (ctl_body),
+      .o_hold_new   (ctl_hold)
   );
 
   // Credit counters
@@ -765,6 +773,11 @@ module iw_tx_link
   assert property (@(posedge i_clk) disable iff (!check_on)
     i_mtx_valid |-> i_mtx_bytes >= 9'(MIN_PKT_BYTES) && i_mtx_bytes <= 9'(MGMT_MAX_BYTES))
   else $error("port %0d: management packet of %0d bytes", PORT, i_mtx_bytes);
+
+  a_no_new_before_ctl :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    (data_issue && i_st_sb.start) || mgmt_issue || (rp_issue && rp_start) |-> !ctl_hold)
+  else $error("port %0d: packet started before the first control beat of ACTIVE", PORT);
 
   a_no_data_unless_active :
   assert property (@(posedge i_clk) disable iff (!check_on) data_issue && i_st_sb.start |-> active)

@@ -72,6 +72,7 @@ module tb_link_pair #(
     int              n;
     int              lane;
     int              credits;
+    bit              refused;
   } wpkt_t;
 
   // Commit asked for by a directed test
@@ -101,6 +102,7 @@ module tb_link_pair #(
   logic [BEAT_W-1:0] wr_data[SIDES];
   logic [LANE_W-1:0] wr_lane[SIDES];
   logic [PKT_CREDITS_W-1:0] wr_credits[SIDES];
+  logic wr_refused[SIDES];
   logic hdr_valid[SIDES];
   hdr_t hdr[SIDES];
   logic vrd_valid[SIDES];
@@ -133,6 +135,8 @@ module tb_link_pair #(
   logic [REPLAY_W:0] replay_room[SIDES];
   logic out_ready[SIDES];
   link_state_e link_state[SIDES];
+  logic link_confirm[SIDES];
+  logic link_active_nxt[SIDES];
   logic link_restart[SIDES];
   logic mtx_done[SIDES];
   logic [NUM_DISC-1:0] tx_disc[SIDES];
@@ -147,86 +151,98 @@ module tb_link_pair #(
         .PORT    (s),
         .RETRY_EN(RETRY_EN)
     ) u_rx_link (
-        .i_clk         (clk),
-        .i_rst_n       (rst_n),
-        .i_port_rst    (port_rst[s]),
-        .i_link_up     (link_up[s]),
-        .i_rx_valid    (rx_valid[s]),
-        .i_rx_start    (rx_start[s]),
-        .i_rx_end      (rx_end[s]),
-        .i_rx_bytes    (rx_bytes[s]),
-        .i_rx_data     (rx_data[s]),
-        .i_cfg         (cfg),
-        .i_link_state  (link_state[s]),
-        .i_link_restart(link_restart[s]),
-        .o_wr_valid    (wr_valid[s]),
-        .o_wr_start    (wr_start[s]),
-        .o_wr_last     (wr_last[s]),
-        .o_wr_bytes    (wr_bytes[s]),
-        .o_wr_data     (wr_data[s]),
-        .o_wr_lane     (wr_lane[s]),
-        .o_wr_credits  (wr_credits[s]),
-        .o_hdr_valid   (hdr_valid[s]),
-        .o_hdr         (hdr[s]),
-        .o_vrd_valid   (vrd_valid[s]),
-        .o_vrd         (vrd[s]),
-        .o_blocks_rcvd (blocks_rcvd[s]),
-        .o_ctl_valid   (ctl_valid[s]),
-        .o_ctl         (ctl[s]),
-        .o_ack_lsn     (ack_lsn[s]),
-        .o_nak_req     (nak_req[s]),
-        .o_nak_lsn     (nak_lsn[s]),
-        .o_rx_err      (rx_err[s]),
-        .o_disc_evt    (rx_disc[s]),
-        .o_rx_pkt      (rx_pkt[s]),
-        .o_rx_pkt_lane (rx_pkt_lane[s])
+        .i_clk            (clk),
+        .i_rst_n          (rst_n),
+        .i_port_rst       (port_rst[s]),
+        .i_link_up        (link_up[s]),
+        .i_rx_valid       (rx_valid[s]),
+        .i_rx_start       (rx_start[s]),
+        .i_rx_end         (rx_end[s]),
+        .i_rx_bytes       (rx_bytes[s]),
+        .i_rx_data        (rx_data[s]),
+        .i_cfg            (cfg),
+        .i_link_state     (link_state[s]),
+        .i_link_confirm   (link_confirm[s]),
+        .i_link_active_nxt(link_active_nxt[s]),
+        .i_link_restart   (link_restart[s]),
+        .o_wr_valid       (wr_valid[s]),
+        .o_wr_start       (wr_start[s]),
+        .o_wr_last        (wr_last[s]),
+        .o_wr_bytes       (wr_bytes[s]),
+        .o_wr_data        (wr_data[s]),
+        .o_wr_lane        (wr_lane[s]),
+        .o_wr_credits     (wr_credits[s]),
+        .i_wr_refused     (wr_refused[s]),
+        .o_hdr_valid      (hdr_valid[s]),
+        .o_hdr            (hdr[s]),
+        .o_vrd_valid      (vrd_valid[s]),
+        .o_vrd            (vrd[s]),
+        .o_blocks_rcvd    (blocks_rcvd[s]),
+        .o_ctl_valid      (ctl_valid[s]),
+        .o_ctl            (ctl[s]),
+        .o_ack_lsn        (ack_lsn[s]),
+        .o_nak_req        (nak_req[s]),
+        .o_nak_lsn        (nak_lsn[s]),
+        .o_rx_err         (rx_err[s]),
+        .o_disc_evt       (rx_disc[s]),
+        .o_rx_pkt         (rx_pkt[s]),
+        .o_rx_pkt_lane    (rx_pkt_lane[s])
     );
 
     iw_tx_link #(
         .PORT    (s),
         .RETRY_EN(RETRY_EN)
     ) u_tx_link (
-        .i_clk         (clk),
-        .i_rst_n       (rst_n),
-        .i_port_rst    (port_rst[s]),
-        .i_link_up     (link_up[s]),
-        .i_cfg         (cfg),
-        .i_st_valid    (st_valid[s]),
-        .i_st_data     (st_data[s]),
-        .i_st_sb       (st_sb[s]),
-        .o_st_pop      (st_pop[s]),
-        .o_tx_valid    (tx_valid[s]),
-        .o_tx_start    (tx_start[s]),
-        .o_tx_end      (tx_end[s]),
-        .o_tx_bytes    (tx_bytes[s]),
-        .o_tx_data     (tx_data[s]),
-        .i_tx_ready    (tx_ready[s]),
-        .i_ctl_valid   (ctl_valid[s]),
-        .i_ctl         (ctl[s]),
-        .i_ack_lsn     (ack_lsn[s]),
-        .i_nak_req     (nak_req[s]),
-        .i_nak_lsn     (nak_lsn[s]),
-        .i_limit       (limit[s]),
-        .i_charge      (charge[s]),
-        .i_refund      ('0),
-        .o_credit      (credit[s]),
-        .o_replay_room (replay_room[s]),
-        .o_ready       (out_ready[s]),
-        .o_link_state  (link_state[s]),
-        .o_link_restart(link_restart[s]),
-        .i_mtx_valid   (1'b0),
-        .i_mtx_data    ('0),
-        .i_mtx_bytes   (9'd64),
-        .o_mtx_done    (mtx_done[s]),
-        .o_disc_evt    (tx_disc[s]),
-        .o_ecc         (tx_ecc[s]),
-        .o_ctl_bad     (tx_ctl_bad[s]),
-        .o_tx_pkt      (tx_pkt[s]),
-        .o_tx_pkt_lane (tx_pkt_lane[s])
+        .i_clk            (clk),
+        .i_rst_n          (rst_n),
+        .i_port_rst       (port_rst[s]),
+        .i_link_up        (link_up[s]),
+        .i_cfg            (cfg),
+        .i_st_valid       (st_valid[s]),
+        .i_st_data        (st_data[s]),
+        .i_st_sb          (st_sb[s]),
+        .o_st_pop         (st_pop[s]),
+        .o_tx_valid       (tx_valid[s]),
+        .o_tx_start       (tx_start[s]),
+        .o_tx_end         (tx_end[s]),
+        .o_tx_bytes       (tx_bytes[s]),
+        .o_tx_data        (tx_data[s]),
+        .i_tx_ready       (tx_ready[s]),
+        .i_ctl_valid      (ctl_valid[s]),
+        .i_ctl            (ctl[s]),
+        .i_ack_lsn        (ack_lsn[s]),
+        .i_nak_req        (nak_req[s]),
+        .i_nak_lsn        (nak_lsn[s]),
+        .i_limit          (limit[s]),
+        .i_charge         (charge[s]),
+        .i_refund         ('0),
+        .o_credit         (credit[s]),
+        .o_replay_room    (replay_room[s]),
+        .o_ready          (out_ready[s]),
+        .o_link_state     (link_state[s]),
+        .o_link_confirm   (link_confirm[s]),
+        .o_link_active_nxt(link_active_nxt[s]),
+        .o_link_restart   (link_restart[s]),
+        .i_mtx_valid      (1'b0),
+        .i_mtx_data       ('0),
+        .i_mtx_bytes      (9'd64),
+        .o_mtx_done       (mtx_done[s]),
+        .o_disc_evt       (tx_disc[s]),
+        .o_ecc            (tx_ecc[s]),
+        .o_ctl_bad        (tx_ctl_bad[s]),
+        .o_tx_pkt         (tx_pkt[s]),
+        .o_tx_pkt_lane    (tx_pkt_lane[s])
     );
   end
 
   always #5 clk = !clk;
+
+  // Input buffer refusal of a start beat, drawn each cycle
+  bit refuse_now[SIDES];
+
+  for (genvar s = 0; s < SIDES; s++) begin : g_refuse
+    assign wr_refused[s] = wr_valid[s] && wr_start[s] && refuse_now[s];
+  end
 
   // Run state
   longint cycle = 0;
@@ -252,6 +268,7 @@ module tb_link_pair #(
   bit [NUM_DATA_VLS-1:0] vl_mask[SIDES];
   int drain_pct[SIDES];
   int stomp_pct[SIDES];
+  int refuse_pm[SIDES];
   order_t orders[SIDES][$];
 
   // Channel knobs, indexed by the sending side
@@ -347,6 +364,7 @@ module tb_link_pair #(
   longint flag_chk_cycle[SIDES][$];
 
   // Wire assembly at each transmit output
+  bit need_active_beat[SIDES];
   bit [BEAT_W-1:0] tx_beats[SIDES][$];
   int tx_nbytes[SIDES][$];
   longint tx_first[SIDES];
@@ -369,6 +387,7 @@ module tb_link_pair #(
   int naks_sent[SIDES];
   int ctl_sent[SIDES];
   int bad_verdicts[SIDES];
+  int refused_pkts[SIDES];
   int seq_verdicts[SIDES];
   int disc_seq[SIDES];
   int disc_hdr[SIDES];
@@ -397,6 +416,8 @@ module tb_link_pair #(
       vl_mask[s] = '1;
       drain_pct[s] = 30;
       stomp_pct[s] = 0;
+      refuse_pm[s] = 0;
+      refuse_now[s] = 1'b0;
       orders[s].delete();
       delay[s] = 6;
       drop_pm[s] = 0;
@@ -465,6 +486,7 @@ module tb_link_pair #(
       flag_chk_cycle[s].delete();
       tx_beats[s].delete();
       tx_nbytes[s].delete();
+      need_active_beat[s] = 1'b0;
       ls_since[s] = 0;
       room_event[s] = cycle;
       blocks_since[s] = 0;
@@ -480,6 +502,7 @@ module tb_link_pair #(
       naks_sent[s] = 0;
       ctl_sent[s] = 0;
       bad_verdicts[s] = 0;
+      refused_pkts[s] = 0;
       seq_verdicts[s] = 0;
       disc_seq[s] = 0;
       disc_hdr[s] = 0;
@@ -660,6 +683,10 @@ module tb_link_pair #(
       automatic int x;
       x = 1 - s;
 
+      // Draw the buffer's refusal for the next start beat
+      refuse_now[s] = 1'b0;
+      if (RETRY_EN && refuse_pm[s] > 0) refuse_now[s] = ($urandom_range(999, 0) < refuse_pm[s]);
+
       // Channel from the partner into this receive link
       rx_valid[s] = 1'b0;
       rx_start[s] = 1'b0;
@@ -837,7 +864,8 @@ module tb_link_pair #(
           wr_cur[s].n = 0;
           wr_cur[s].lane = int'(wr_lane[s]);
           wr_cur[s].credits = int'(wr_credits[s]);
-          if (wr_cur[s].lane < NUM_DATA_VLS) pend[s][wr_cur[s].lane] += wr_cur[s].credits;
+          wr_cur[s].refused = (wr_refused[s] === 1'b1);
+          if (wr_cur[s].lane < NUM_DATA_VLS && !wr_cur[s].refused) pend[s][wr_cur[s].lane] += wr_cur[s].credits;
           wr_open[s] = 1'b1;
         end
         if (wr_open[s] && wr_cur[s].n < MAX_PKT_BEATS) begin
@@ -856,7 +884,7 @@ module tb_link_pair #(
         end else begin
           automatic wpkt_t p;
           p = written[s].pop_front();
-          if (p.lane < NUM_DATA_VLS) pend[s][p.lane] -= p.credits;
+          if (p.lane < NUM_DATA_VLS && !p.refused) pend[s][p.lane] -= p.credits;
           verdict(s, p, vrd[s]);
         end
       end
@@ -1242,6 +1270,19 @@ module tb_link_pair #(
     end_test();
   endtask
 
+  task automatic t_refused_at_admission();
+    begin_test("refused_at_admission", 200000);
+    bring_up();
+    traffic[0] = 1'b1;
+    budget[0] = 800;
+    load_pct[0] = 70;
+    refuse_pm[1] = 40;
+    wait_cycles(6000);
+    refuse_pm[1] = 0;
+    if (RETRY_EN && refused_pkts[1] == 0) fail("the buffer refused no packet");
+    end_test(150000);
+  endtask
+
   task automatic t_replay_mid_packet();
     begin_test("replay_mid_packet", 200000);
     cfg.replay_timeout = 16'd250;
@@ -1399,6 +1440,7 @@ module tb_link_pair #(
     if (only == "" || only == "ack_before_verdict") t_ack_before_verdict();
     if (only == "" || only == "resync_after_bad") t_resync_after_bad();
     if (only == "" || only == "replay_mid_packet") t_replay_mid_packet();
+    if (only == "" || only == "refused_at_admission") t_refused_at_admission();
     if (only == "" || only == "room_at_commit") t_room_at_commit();
     if (only == "" || only == "nak_lost_wrap") t_nak_lost_wrap();
     if (only == "" || only == "random") t_random(packets);

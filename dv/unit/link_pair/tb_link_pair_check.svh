@@ -153,6 +153,17 @@ function automatic bit e_held(int r, int value, int window);
   return 1'b0;
 endfunction
 
+// A control beat already received and not yet applied by the model makes the port ACTIVE
+function automatic bit active_queued(int r);
+  hs_e st = hs[r];
+  foreach (ctl_q[r][i]) begin
+    if (st == HS_INIT && ctl_q[r][i].flags.init) st = ctl_q[r][i].flags.init_ack ? HS_ACTIVE : HS_CONFIRM;
+    else if (st == HS_CONFIRM && ctl_q[r][i].flags.init_ack) st = HS_ACTIVE;
+    if (st == HS_ACTIVE) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
 // Restart of a port seen at its restart pulse
 function automatic void port_restarted(int s);
   if (trace) $display("[%0d] port %0d restart pulse", cycle, s);
@@ -291,6 +302,9 @@ function automatic void wire_data(int s, bit [BEAT_W-1:0] beats[$], int bytes[$]
     return;
   end
   info = pkts[key];
+
+  // Data of a new session follows the first control beat of ACTIVE
+  if (need_active_beat[s]) fail($sformatf("port %0d sent packet %0d after INIT beats and before an ACTIVE beat", s, id));
 
   // Header, length and payload as staged
   if (h[0] != 1'b0 || int'(h[4:1]) != info.vl || int'(h[19:9]) != info.len || int'(h[8:5]) != id % 16
@@ -440,6 +454,7 @@ function automatic void wire_ctl(int s, bit [BEAT_W-1:0] d, int nbytes);
   bit lim_ok = 1'b0;
   int window = LAG + ctl_lag;
   ctl_sent[s]++;
+  need_active_beat[s] = c.flags.init;
   one.push_back(d);
   nb.push_back(nbytes);
   if (nbytes != CTL_BYTES) fail($sformatf("port %0d sent a control beat of %0d bytes", s, nbytes));
@@ -500,6 +515,16 @@ function automatic void verdict(int r, wpkt_t p, verdict_e v);
   pkt_info_t info;
   bit [63:0] h;
   if (trace) $display("[%0d] port %0d verdict %s, %0d beats, header %h", cycle, r, v.name(), p.n, p.beat[0][63:0]);
+  // A packet the buffer refused is never acknowledged, and it starts the NAK state
+  if (p.refused && v != VRD_BAD) begin
+    refused_pkts[r]++;
+    if (v != VRD_SEQ) fail($sformatf("port %0d took a packet that its buffer refused, verdict %s", r, v.name()));
+    if (RETRY_EN && hs[r] == HS_ACTIVE) begin
+      nak_on[r] = 1'b1;
+      bad_since_nak[r] = 1'b1;
+    end
+    return;
+  end
   if (v == VRD_SEQ) begin
     seq_verdicts[r]++;
     return;
@@ -525,7 +550,8 @@ function automatic void verdict(int r, wpkt_t p, verdict_e v);
     return;
   end
   info = pkts[key];
-  if (!hs_held(r, HS_ACTIVE, LAG + ctl_lag)) fail($sformatf("port %0d accepted packet %0d while not ACTIVE", r, id));
+  if (!hs_held(r, HS_ACTIVE, LAG + ctl_lag) && !active_queued(r))
+    fail($sformatf("port %0d accepted packet %0d while not ACTIVE", r, id));
 
   // Verdict and content against the staged packet
   if (v == VRD_STOMP && !info.stomp) fail($sformatf("port %0d took packet %0d as stomped", r, id));

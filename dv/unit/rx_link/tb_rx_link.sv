@@ -11,6 +11,10 @@ module tb_rx_link;
   localparam int CHECK_IDLE = 12;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int RANDOM_PACKETS = 4000;
+  // A data packet that follows a control beat this closely outside ACTIVE is
+  // judged at its verdict, which the link-pair testbench checks. Here the
+  // state is driven directly, so the traffic leaves this gap.
+  localparam int CTL_SETTLE_IDLE = VRD_LAT + 4;
 
   // Wire beat and test operations
   typedef struct {
@@ -106,39 +110,42 @@ module tb_rx_link;
       .PORT    (3),
       .RETRY_EN(1'b0)
   ) dut (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_port_rst    (i_port_rst),
-      .i_link_up     (i_link_up),
-      .i_rx_valid    (i_rx_valid),
-      .i_rx_start    (i_rx_start),
-      .i_rx_end      (i_rx_end),
-      .i_rx_bytes    (i_rx_bytes),
-      .i_rx_data     (i_rx_data),
-      .i_cfg         (i_cfg),
-      .i_link_state  (i_link_state),
-      .i_link_restart(i_link_restart),
-      .o_wr_valid    (o_wr_valid),
-      .o_wr_start    (o_wr_start),
-      .o_wr_last     (o_wr_last),
-      .o_wr_bytes    (o_wr_bytes),
-      .o_wr_data     (o_wr_data),
-      .o_wr_lane     (o_wr_lane),
-      .o_wr_credits  (o_wr_credits),
-      .o_hdr_valid   (o_hdr_valid),
-      .o_hdr         (o_hdr),
-      .o_vrd_valid   (o_vrd_valid),
-      .o_vrd         (o_vrd),
-      .o_blocks_rcvd (o_blocks_rcvd),
-      .o_ctl_valid   (o_ctl_valid),
-      .o_ctl         (o_ctl),
-      .o_ack_lsn     (o_ack_lsn),
-      .o_nak_req     (o_nak_req),
-      .o_nak_lsn     (o_nak_lsn),
-      .o_rx_err      (o_rx_err),
-      .o_disc_evt    (o_disc_evt),
-      .o_rx_pkt      (o_rx_pkt),
-      .o_rx_pkt_lane (o_rx_pkt_lane)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_port_rst       (i_port_rst),
+      .i_link_up        (i_link_up),
+      .i_rx_valid       (i_rx_valid),
+      .i_rx_start       (i_rx_start),
+      .i_rx_end         (i_rx_end),
+      .i_rx_bytes       (i_rx_bytes),
+      .i_rx_data        (i_rx_data),
+      .i_cfg            (i_cfg),
+      .i_link_state     (i_link_state),
+      .i_link_confirm   (1'b0),
+      .i_link_active_nxt(i_link_state == LINK_ACTIVE),
+      .i_link_restart   (i_link_restart),
+      .o_wr_valid       (o_wr_valid),
+      .o_wr_start       (o_wr_start),
+      .o_wr_last        (o_wr_last),
+      .o_wr_bytes       (o_wr_bytes),
+      .o_wr_data        (o_wr_data),
+      .o_wr_lane        (o_wr_lane),
+      .o_wr_credits     (o_wr_credits),
+      .i_wr_refused     (1'b0),
+      .o_hdr_valid      (o_hdr_valid),
+      .o_hdr            (o_hdr),
+      .o_vrd_valid      (o_vrd_valid),
+      .o_vrd            (o_vrd),
+      .o_blocks_rcvd    (o_blocks_rcvd),
+      .o_ctl_valid      (o_ctl_valid),
+      .o_ctl            (o_ctl),
+      .o_ack_lsn        (o_ack_lsn),
+      .o_nak_req        (o_nak_req),
+      .o_nak_lsn        (o_nak_lsn),
+      .o_rx_err         (o_rx_err),
+      .o_disc_evt       (o_disc_evt),
+      .o_rx_pkt         (o_rx_pkt),
+      .o_rx_pkt_lane    (o_rx_pkt_lane)
   );
 
   always #5 i_clk = !i_clk;
@@ -397,6 +404,7 @@ module tb_rx_link;
     ops.push_back(op);
     model_state = s;
     if (restart) model.blocks = '0;
+    if (s != LINK_ACTIVE) add_idle(CTL_SETTLE_IDLE);
   endfunction
 
   function automatic void add_port_reset(int n);
@@ -500,6 +508,7 @@ module tb_rx_link;
       default: ;
     endcase
     send_beats(pkt, pkt.size());
+    if (model_state != LINK_ACTIVE) add_idle(CTL_SETTLE_IDLE);
   endfunction
 
   // One random packet or event of the error mix
