@@ -420,10 +420,12 @@ module iw_rx_link
   );
 
   // Note a packet that the input buffer refused at its start beat
-  // A refused data packet is not acknowledged, so the sender replays it, and
-  // its blocks are never counted, because the buffer took no credit for it. A
-  // management packet refused for a full region is dropped and still accepted,
-  // because that lane has no credit and a replay would only meet the full region.
+  // A refused data packet is not acknowledged, so the sender replays it. Its
+  // blocks are counted at its first beat and taken out at its verdict, as for
+  // any packet dropped there, because the input buffer settles its credit at
+  // that verdict. A management packet refused for a full region is dropped and
+  // still accepted, because that lane has no credit and a replay would only
+  // meet the full region.
   logic pkt_refused_r;
   logic wr_refused;
 
@@ -452,8 +454,8 @@ module iw_rx_link
     end else begin
       pipe_r[0]         <= r_item;
       pipe_r[0].refused <= r_item.tail && wr_refused;
-      pipe_r[0].inc     <= r_item.inc && !i_link_restart && !wr_refused;
-      pipe_r[0].cnt     <= r_item.cnt && !i_link_restart && !wr_refused;
+      pipe_r[0].inc     <= r_item.inc && !i_link_restart;
+      pipe_r[0].cnt     <= r_item.cnt && !i_link_restart;
       pipe_r[0].inseq   <= r_item.inseq && !seq_cut;
       for (int s = 1; s < CRC_LAT; s++) begin
         pipe_r[s]       <= pipe_r[s-1];
