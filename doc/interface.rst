@@ -314,7 +314,9 @@ Sender
    by an ACK in a cycle can be charged from the next cycle. A packet is
    charged for the beats of its LEN even when it is cut short. A management
    packet from ``MTX_DATA`` is charged for the beats of its ``MTX_CTRL``
-   length while it waits to be sent.
+   length while it waits to be sent. The room offered to the allocator is
+   zero while 511 packets are charged or outstanding, because the start of
+   each outstanding packet is kept in a table of 512 entries indexed by LSN.
 #. A data packet gets the next LSN at its first transmission, when its first
    beat is written into the replay buffer. A replayed packet keeps its LSN.
 #. A beat with ACK_VLD acknowledges every outstanding packet before ACK_LSN.
@@ -497,6 +499,8 @@ Test                        Stimulus and expected result
 ``refused_at_admission``    Let the receiving port's input buffer refuse about one start
                             beat in 25. No refused packet may be accepted, and every packet
                             must be accepted once and in order after its replay.
+``small_no_ack``            Commit one-beat packets while every ACK is dropped. The sender
+                            must stop at 511 packets outstanding, with no replay room shown.
 ``room_at_commit``          Commit two 2-beat packets in consecutive cycles with 3 beats of
                             room free. The second commit must wait for an ACK, and the
                             replay buffer must never overflow.

@@ -484,6 +484,7 @@ module iw_tx_replay
   logic              hide_r;
   logic              hide_nxt;
   logic [ROOM_W-1:0] room_r;
+  logic              slot_free;
 
   assign charge_in    = i_charge.valid ? ROOM_W'(i_charge.beats) : '0;
   assign refund_in    = i_refund.valid ? ROOM_W'(i_refund.beats) : '0;
@@ -492,7 +493,7 @@ module iw_tx_replay
   assign held         = cum_r - cum_tail_r;
   assign room_now     = FULL_ROOM - pend_r - ROOM_W'(held);
 
-  assign o_mgmt_grant = i_mgmt_wait && hide_r && (room_now >= charge_in + mgmt_in);
+  assign o_mgmt_grant = i_mgmt_wait && hide_r && (room_now >= charge_in + mgmt_in) && slot_free;
   assign hide_nxt     = i_mgmt_wait && !o_mgmt_grant;
 
   always_comb begin
@@ -520,21 +521,61 @@ module iw_tx_replay
     room_nxt = FULL_ROOM - pend_nxt - ROOM_W'(held_nxt);
   end
 
+  // Count the packets charged and not yet sent
+  // The start table has one entry per LSN modulo REPLAY_BEATS, so the room
+  // shown also stops at REPLAY_BEATS - 1 packets charged or outstanding, or a
+  // run of one-beat packets would overwrite the oldest packet's entry. An ACK
+  // frees entries from the next cycle, as it does beats.
+  localparam logic [LSN_W-1:0] MAX_PKTS = LSN_W'(REPLAY_BEATS - 1);
+
+  logic [ROOM_W-1:0] pend_pkts_r;
+  logic [ROOM_W-1:0] pend_pkts_up;
+  logic [ROOM_W-1:0] pend_pkts_down;
+  logic [ROOM_W-1:0] pend_pkts_nxt;
+  logic [ LSN_W-1:0] pkts_used_nxt;
+  logic              slot_free_nxt;
+  logic [ROOM_W-1:0] beats_nxt;
+  logic [ LSN_W-1:0] pkts_used;
+
+  // A management packet also needs an entry beside a commit in its cycle
+  assign pkts_used = LSN_W'(pend_pkts_r) + (next_lsn_r - old_lsn_r) + LSN_W'(i_charge.valid);
+  assign slot_free = pkts_used < MAX_PKTS;
+
+  always_comb begin
+    pend_pkts_up   = pend_pkts_r + ROOM_W'(i_charge.valid) + ROOM_W'(o_mgmt_grant);
+    pend_pkts_down = ROOM_W'(i_refund.valid) + ROOM_W'(i_pend_dec);
+    pend_pkts_nxt  = (pend_pkts_up > pend_pkts_down) ? pend_pkts_up - pend_pkts_down : '0;
+    if (!i_link_ok || i_down) begin
+      pend_pkts_nxt = '0;
+    end
+    pkts_used_nxt = LSN_W'(pend_pkts_nxt) + (next_lsn_r - old_lsn_r)
+        + LSN_W'(i_issue && i_issue_first);
+    slot_free_nxt = pkts_used_nxt < MAX_PKTS;
+  end
+
+  // Show the free beats while an entry is free
+  // One commit a cycle takes one entry, so a single free entry is enough.
+  always_comb begin
+    if (!hide_nxt) begin
+      beats_nxt = room_nxt;
+    end else if (room_nxt > mgmt_in) begin
+      beats_nxt = room_nxt - mgmt_in;
+    end else begin
+      beats_nxt = '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (clear) begin
-      pend_r <= '0;
-      hide_r <= 1'b0;
-      room_r <= '0;
+      pend_r      <= '0;
+      pend_pkts_r <= '0;
+      hide_r      <= 1'b0;
+      room_r      <= '0;
     end else begin
-      pend_r <= pend_nxt;
-      hide_r <= hide_nxt;
-      if (!hide_nxt) begin
-        room_r <= room_nxt;
-      end else if (room_nxt > mgmt_in) begin
-        room_r <= room_nxt - mgmt_in;
-      end else begin
-        room_r <= '0;
-      end
+      pend_r      <= pend_nxt;
+      pend_pkts_r <= pend_pkts_nxt;
+      hide_r      <= hide_nxt;
+      room_r      <= slot_free_nxt ? beats_nxt : '0;
     end
   end
 

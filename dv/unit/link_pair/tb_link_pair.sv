@@ -319,6 +319,7 @@ module tb_link_pair #(
   int sent_blocks[SIDES][NUM_DATA_VLS];
   int unacc[SIDES][NUM_DATA_VLS];
   int outstanding_beats[SIDES];
+  int outstanding_pkts[SIDES];
   longint restart_cycle[SIDES];
 
   // Receiver model
@@ -455,6 +456,7 @@ module tb_link_pair #(
       last_pass_start[s] = cycle;
       late_reported[s] = 1'b0;
       outstanding_beats[s] = 0;
+      outstanding_pkts[s] = 0;
       restart_cycle[s] = cycle;
       e_hist_cycle[s].delete();
       e_hist_val[s].delete();
@@ -577,6 +579,10 @@ module tb_link_pair #(
     // Replay room and credit in flight
     if (RETRY_EN) begin
       outstanding_beats[s] += beats;
+      outstanding_pkts[s]++;
+      if (outstanding_pkts[s] >= REPLAY_BEATS) begin
+        fail($sformatf("port %0d committed packet %0d with %0d packets outstanding", s, id, outstanding_pkts[s]));
+      end
       room_event[s] = cycle;
       if (outstanding_beats[s] > REPLAY_BEATS) begin
         fail($sformatf("port %0d committed packet %0d past its replay room: %0d beats outstanding",
@@ -1283,6 +1289,22 @@ module tb_link_pair #(
     end_test(150000);
   endtask
 
+  task automatic t_small_no_ack();
+    begin_test("small_no_ack", 200000);
+    cfg.replay_timeout = 16'd5000;
+    bring_up();
+    traffic[0] = 1'b1;
+    budget[0] = 700;
+    small_pct[0] = 100;
+    load_pct[0] = 90;
+    drop_active_ctl[1] = 1'b1;
+    wait_cycles(3000);
+    if (RETRY_EN && replay_room[0] != 0) fail($sformatf("port 0 shows %0d beats of replay room with every ACK dropped", replay_room[0]));
+    note($sformatf("%0d packets outstanding with every ACK dropped", outstanding_pkts[0]));
+    drop_active_ctl[1] = 1'b0;
+    end_test(150000);
+  endtask
+
   task automatic t_replay_mid_packet();
     begin_test("replay_mid_packet", 200000);
     cfg.replay_timeout = 16'd250;
@@ -1441,6 +1463,7 @@ module tb_link_pair #(
     if (only == "" || only == "resync_after_bad") t_resync_after_bad();
     if (only == "" || only == "replay_mid_packet") t_replay_mid_packet();
     if (only == "" || only == "refused_at_admission") t_refused_at_admission();
+    if (only == "" || only == "small_no_ack") t_small_no_ack();
     if (only == "" || only == "room_at_commit") t_room_at_commit();
     if (only == "" || only == "nak_lost_wrap") t_nak_lost_wrap();
     if (only == "" || only == "random") t_random(packets);

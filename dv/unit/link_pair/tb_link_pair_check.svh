@@ -153,6 +153,12 @@ function automatic bit e_held(int r, int value, int window);
   return 1'b0;
 endfunction
 
+// Replay room: free beats, or none once no start-table entry is free
+function automatic int room_expected(int s);
+  if (outstanding_pkts[s] >= REPLAY_BEATS - 1) return 0;
+  return REPLAY_BEATS - outstanding_beats[s];
+endfunction
+
 // A control beat already received and not yet applied by the model makes the port ACTIVE
 function automatic bit active_queued(int r);
   hs_e st = hs[r];
@@ -181,6 +187,7 @@ function automatic void port_restarted(int s);
     r_model[s][v] = 0;
   end
   outstanding_beats[s] = 0;
+  outstanding_pkts[s] = 0;
   room_event[s] = cycle;
   restart_cycle[s] = cycle;
   absorb_until[s] = cycle + 4;
@@ -225,6 +232,7 @@ function automatic void take_ack(int s, int lsn, bit nak);
   for (int i = u; i < u + span; i++) begin
     win[s][i].released = cycle;
     outstanding_beats[s] -= win[s][i].beats;
+    outstanding_pkts[s]--;
   end
   if (span > 0) begin
     room_event[s] = cycle;
@@ -671,9 +679,9 @@ function automatic void cycle_checks(int s);
   if (!RETRY_EN || hs[s] == HS_DOWN) return;
 
   // Replay room against the packets committed and not acknowledged, once quiet
-  if (cycle - room_event[s] > LAG + ctl_lag && int'(replay_room[s]) != REPLAY_BEATS - outstanding_beats[s]) begin
+  if (cycle - room_event[s] > LAG + ctl_lag && int'(replay_room[s]) != room_expected(s)) begin
     fail($sformatf("port %0d shows %0d beats of replay room, %0d expected", s, replay_room[s],
-                   REPLAY_BEATS - outstanding_beats[s]));
+                   room_expected(s)));
     room_event[s] = cycle;
   end
 
