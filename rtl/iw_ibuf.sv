@@ -25,6 +25,9 @@ module iw_ibuf
     input logic [       LANE_W-1:0] i_wr_lane,
     input logic [PKT_CREDITS_W-1:0] i_wr_credits,
 
+    // Start beat not stored
+    output logic o_wr_refused,
+
     // Tail verdicts and blocks received, which a link restart clears
     input logic                                      i_link_restart,
     input logic                                      i_vrd_valid,
@@ -288,6 +291,9 @@ module iw_ibuf
       .i_query_head  (query_head),
       .o_query_pend  (query_pend)
   );
+
+  // Tell the receive link of a start beat that was not stored
+  assign o_wr_refused = adm_valid && !accept;
 
   // Act on the lookup result
   logic  lkp_drop_count;

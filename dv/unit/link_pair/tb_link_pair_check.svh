@@ -153,6 +153,23 @@ function automatic bit e_held(int r, int value, int window);
   return 1'b0;
 endfunction
 
+// Replay room: free beats, or none once no start-table entry is free
+function automatic int room_expected(int s);
+  if (outstanding_pkts[s] >= REPLAY_BEATS - 1) return 0;
+  return REPLAY_BEATS - outstanding_beats[s];
+endfunction
+
+// A control beat already received and not yet applied by the model makes the port ACTIVE
+function automatic bit active_queued(int r);
+  hs_e st = hs[r];
+  foreach (ctl_q[r][i]) begin
+    if (st == HS_INIT && ctl_q[r][i].flags.init) st = ctl_q[r][i].flags.init_ack ? HS_ACTIVE : HS_CONFIRM;
+    else if (st == HS_CONFIRM && ctl_q[r][i].flags.init_ack) st = HS_ACTIVE;
+    if (st == HS_ACTIVE) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
 // Restart of a port seen at its restart pulse
 function automatic void port_restarted(int s);
   if (trace) $display("[%0d] port %0d restart pulse", cycle, s);
@@ -170,6 +187,7 @@ function automatic void port_restarted(int s);
     r_model[s][v] = 0;
   end
   outstanding_beats[s] = 0;
+  outstanding_pkts[s] = 0;
   room_event[s] = cycle;
   restart_cycle[s] = cycle;
   absorb_until[s] = cycle + 4;
@@ -214,6 +232,7 @@ function automatic void take_ack(int s, int lsn, bit nak);
   for (int i = u; i < u + span; i++) begin
     win[s][i].released = cycle;
     outstanding_beats[s] -= win[s][i].beats;
+    outstanding_pkts[s]--;
   end
   if (span > 0) begin
     room_event[s] = cycle;
@@ -291,6 +310,9 @@ function automatic void wire_data(int s, bit [BEAT_W-1:0] beats[$], int bytes[$]
     return;
   end
   info = pkts[key];
+
+  // Data of a new session follows the first control beat of ACTIVE
+  if (need_active_beat[s]) fail($sformatf("port %0d sent packet %0d after INIT beats and before an ACTIVE beat", s, id));
 
   // Header, length and payload as staged
   if (h[0] != 1'b0 || int'(h[4:1]) != info.vl || int'(h[19:9]) != info.len || int'(h[8:5]) != id % 16
@@ -440,6 +462,7 @@ function automatic void wire_ctl(int s, bit [BEAT_W-1:0] d, int nbytes);
   bit lim_ok = 1'b0;
   int window = LAG + ctl_lag;
   ctl_sent[s]++;
+  need_active_beat[s] = c.flags.init;
   one.push_back(d);
   nb.push_back(nbytes);
   if (nbytes != CTL_BYTES) fail($sformatf("port %0d sent a control beat of %0d bytes", s, nbytes));
@@ -500,6 +523,16 @@ function automatic void verdict(int r, wpkt_t p, verdict_e v);
   pkt_info_t info;
   bit [63:0] h;
   if (trace) $display("[%0d] port %0d verdict %s, %0d beats, header %h", cycle, r, v.name(), p.n, p.beat[0][63:0]);
+  // A packet the buffer refused is never acknowledged, and it starts the NAK state
+  if (p.refused && v != VRD_BAD) begin
+    refused_pkts[r]++;
+    if (v != VRD_SEQ) fail($sformatf("port %0d took a packet that its buffer refused, verdict %s", r, v.name()));
+    if (RETRY_EN && hs[r] == HS_ACTIVE) begin
+      nak_on[r] = 1'b1;
+      bad_since_nak[r] = 1'b1;
+    end
+    return;
+  end
   if (v == VRD_SEQ) begin
     seq_verdicts[r]++;
     return;
@@ -525,7 +558,8 @@ function automatic void verdict(int r, wpkt_t p, verdict_e v);
     return;
   end
   info = pkts[key];
-  if (!hs_held(r, HS_ACTIVE, LAG + ctl_lag)) fail($sformatf("port %0d accepted packet %0d while not ACTIVE", r, id));
+  if (!hs_held(r, HS_ACTIVE, LAG + ctl_lag) && !active_queued(r))
+    fail($sformatf("port %0d accepted packet %0d while not ACTIVE", r, id));
 
   // Verdict and content against the staged packet
   if (v == VRD_STOMP && !info.stomp) fail($sformatf("port %0d took packet %0d as stomped", r, id));
@@ -645,9 +679,9 @@ function automatic void cycle_checks(int s);
   if (!RETRY_EN || hs[s] == HS_DOWN) return;
 
   // Replay room against the packets committed and not acknowledged, once quiet
-  if (cycle - room_event[s] > LAG + ctl_lag && int'(replay_room[s]) != REPLAY_BEATS - outstanding_beats[s]) begin
+  if (cycle - room_event[s] > LAG + ctl_lag && int'(replay_room[s]) != room_expected(s)) begin
     fail($sformatf("port %0d shows %0d beats of replay room, %0d expected", s, replay_room[s],
-                   REPLAY_BEATS - outstanding_beats[s]));
+                   room_expected(s)));
     room_event[s] = cycle;
   end
 
