@@ -65,10 +65,10 @@ Data path
    the descriptor on its lane.
 5. The window takes descriptors in arrival order and offers one request per
    lane to the allocator every cycle.
-6. A commit names the window slot and the output. The packet waits in the
-   commit queues of its input and output until it heads both, then the read
-   engine streams its cells through the crossbar, one a cycle, behind the
-   writer.
+6. A commit names the window slot and the output and queues the packet at
+   both. The packet starts when it heads its input's queue, and the read
+   engine reads its cells ahead, one a cycle, behind the writer. Its beats
+   enter the crossbar once its input owns the output's column.
 7. ``iw_tx_link`` rewrites VL and LSN, recomputes the CRC, stomps it if the
    sideband says the packet is bad, and drives the PCS.
 
@@ -98,10 +98,130 @@ Because the commit is registered and the window answers it in the next cycle,
 one flow commits a packet every other cycle, which is line rate for packets of
 two beats and more. A flow of single-beat packets reaches half the beat rate.
 
-Starts are elastic. A packet starts when it heads the commit queue of its input
-and of its output and both have issued the last beat of their previous packet.
-A stall, a wait for an unwritten cell or a wait for a tail verdict delays the
-packets behind it instead of colliding with them.
+Commit queues
+-------------
+
+Every input has a commit queue for packets that are committed and not yet
+started, and every output, the local port included, one for packets that are
+committed and not yet fully issued into the crossbar. A commit appends the
+packet to both. The commit stage takes at most one packet per input and one
+per output in a cycle, so each queue is in commit order and any two queues
+agree on the order of the packets they share. This keeps the start path free
+of deadlock, because the oldest unfinished packet of the whole switch heads
+the queues of its input and of its output and can always go.
+
+An input entry leaves its queue when the packet starts. An output entry stays
+until the last beat of its packet has been issued, so the oldest entry of an
+output queue always names the packet that owns the column.
+
+Starts
+------
+
+An input starts its packets in commit order without waiting for their
+outputs. Its read engine may hold up to ``RD_STARTS`` packets that have
+started and not issued their last beat. The allocator starts the oldest entry
+of the input queue whenever the engine holds fewer, counting a packet whose
+last beat issues in the same cycle as gone. The start is registered and goes to
+the buffer, whose walker and read engine read the packet's cells, correct them
+and queue the beats in the engine's output FIFO, one a cycle, as far ahead as
+that FIFO has room. An input therefore sends packets to different outputs back
+to back, because the first beat of the next packet is already in its FIFO when
+the last beat of the previous one leaves.
+
+The start of a packet whose output is being flushed is held back, and the
+input starts its next entry instead while the drop is pending (see below).
+
+It takes five cycles from a start to the first beat in the engine's FIFO
+(register, link read, cell read, correction, FIFO). ``RD_STARTS`` is 6, so a
+flow of single-beat packets keeps one packet a cycle in the read engine: the
+start freed by one packet's last beat reaches the FIFO before the five started
+ahead of it have gone.
+
+The head beat of an engine's FIFO always belongs to the engine's oldest
+unfinished packet. If that packet goes to output ``o``, it is also the oldest
+entry of its input in the queue of ``o``, because the two queues agree on
+commit order.
+
+Column turns
+------------
+
+Each crossbar column carries one packet at a time. The column belongs to the
+input named by the oldest entry of its output queue. The allocator registers
+this owner for every column as a one-hot vector over the inputs, and a read
+engine issues a beat to a column only while it owns the column and the column
+has room. When the owner issues the last beat of its packet, the entry leaves
+the output queue and the owner register takes the source of the next entry at
+the same clock edge. That input issues its first beat in the next cycle if the
+beat is already in its FIFO. A column thus passes from one input to the next in
+commit order with no cycle lost and no round through the allocator.
+
+The owner changes only on a last beat, so a stall inside a packet cannot
+collide with the next packet. A PCS that is not ready fills the staging FIFO,
+and the column reports no room. A cell not yet written by the receive side, or
+a last beat waiting for its tail verdict, holds the read engine. In each case
+the column stays with its owner, and the next input keeps its beats until the
+last one has gone. These cases must hold:
+
+* Two 2-beat packets to one output, the first from input A and the second from
+  input B, leave the output in four consecutive cycles when B's packet started
+  at least five cycles before A's last beat.
+* An input that owns two columns sends single-beat packets to them
+  alternately in consecutive cycles.
+* A column is fed by one input from the first beat of a packet to its last.
+
+Downed outputs and input resets
+-------------------------------
+
+While an output is down, and until its queue is empty, the allocator flushes
+it. Entries that no input has started are dropped, the oldest first, and each
+input takes one drop a cycle, which frees the packet's cells. Packets already
+started leave through the column as usual, and the transmit link discards
+their beats while the port is down.
+
+When an input is reset, its queue is cleared and its entries in the output
+queues are marked cancelled. A cancelled entry that was never started is
+removed, one per output a cycle, and its credit and replay room are refunded.
+The read engine closes every packet it has started: the packet whose first
+beat has gone out ends with a short stomped beat, and each other started
+packet reports done without a beat, one a cycle and in start order. The
+allocator keeps the output and queue slot of every started packet in start
+order, removes the entry on its done, and passes the column on if that input
+owned it. A start registered in the cycle before the reset is ignored by the
+buffer, so the allocator counts a start as taken only in the cycle the buffer
+receives it without a reset.
+
+Sizing
+------
+
+The throughput test prints where every output and input spends its cycles.
+Before starts were decoupled from the outputs, each 2-beat packet took eight
+output cycles at 8 ports: two sending, two inside the packet while the
+transmit link waited for the CRC of the last beat, and four with the next
+packet started but its first beat not yet out. The read engines were busy
+three quarters of the time and issued a beat in one third of it. Starting
+packets ahead of their turn and passing the column on the last beat removes
+the four cycles between packets. The two cycles inside each packet must be
+removed in the transmit link, by holding every beat until the CRC of its
+packet can be ready when the last beat reaches the head.
+
+Queues in commit order make a packet wait for the slower of its input and its
+output, and a long queue lets these waits add up along chains of packets. A
+packet-level model of the queues and the start path (``model/start/queues.py``)
+gives the highest minimum output under uniform 2-beat traffic when an input
+holds at most two committed packets that have not started, and the minimum
+falls steadily as that queue deepens. The output queue must hold the packets
+started toward it and those committed during the allocator's round trip, and a
+single flow of single-beat packets needs about seven of them, so express
+commits continue until eight entries are used.
+
+================ ====== ========================================================
+Constant         Value  Sets
+================ ====== ========================================================
+``IN_DEPTH``     2      Packets committed at an input and not started.
+``OUT_DEPTH``    10     Packets committed to an output and not fully issued.
+``EXP_DEPTH``    8      Output queue fill at which express commits stop.
+``RD_STARTS``    6      Packets started at an input and not fully issued.
+================ ====== ========================================================
 
 Output VL arbitration
 ---------------------
