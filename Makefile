@@ -116,7 +116,7 @@ SYN_KEEP_iw_sw_alloc := iw_alloc_req iw_alloc_grant iw_alloc_accept iw_vl_arb
 RUN_TEST = scripts/run_test $(TEST_DIR) $(TIMEOUT)
 SUMMARY = scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING) $(SIM)
 
-.PHONY: all lint test test-sim targets elab synth synth-unit mutants model check-tools clean FORCE
+.PHONY: all lint test test-sim targets elab synth synth-unit mutants model model-start check-tools clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab mutants
@@ -243,6 +243,10 @@ mutants:
 
 model:
 	bash model/run.sh
+
+# Sweep the input queue depth in the start path queue model
+model-start:
+	python3 model/start/queues.py
 
 check-tools:
 	@for tool in verilator slang yosys yosys-abc $(TEAM_TOOLS); do \

@@ -135,7 +135,10 @@ It takes five cycles from a start to the first beat in the engine's FIFO
 (register, link read, cell read, correction, FIFO). ``RD_STARTS`` is 6, so a
 flow of single-beat packets keeps one packet a cycle in the read engine: the
 start freed by one packet's last beat reaches the FIFO before the five started
-ahead of it have gone.
+ahead of it have gone. The engine's FIFO holds four beats, and a cell read
+reserves its place when it is issued. A read reaches the FIFO two cycles later,
+so the FIFO sustains one beat a cycle and holds the next packet's first beat
+while the previous packet is still issuing.
 
 The head beat of an engine's FIFO always belongs to the engine's oldest
 unfinished packet. If that packet goes to output ``o``, it is also the oldest
@@ -156,11 +159,17 @@ beat is already in its FIFO. A column thus passes from one input to the next in
 commit order with no cycle lost and no round through the allocator.
 
 The owner changes only on a last beat, so a stall inside a packet cannot
-collide with the next packet. A PCS that is not ready fills the staging FIFO,
-and the column reports no room. A cell not yet written by the receive side, or
-a last beat waiting for its tail verdict, holds the read engine. In each case
-the column stays with its owner, and the next input keeps its beats until the
-last one has gone. These cases must hold:
+collide with the next packet. Column room is a count of the beats in the
+crossbar pipeline and in the 8-beat staging FIFO, so a PCS that is not ready
+stops the column before any beat can find the FIFO full, and a column runs at
+one beat a cycle while the PCS takes them. A cell not yet written by the
+receive side, or a last beat waiting for its tail verdict, holds the read
+engine. A packet cut short on its link is closed by the receive link with a
+last beat and a bad verdict, so it ends with a stomped CRC and releases the
+column. In each case the column stays with its owner, and the next input keeps
+its beats until the last one has gone. The management column never holds its
+owner: the management receive queue pops every beat and drops a packet it has
+no room for, counting it as DISC_LOCAL_FULL. These cases must hold:
 
 * Two 2-beat packets to one output, the first from input A and the second from
   input B, leave the output in four consecutive cycles when B's packet started
@@ -173,22 +182,35 @@ Downed outputs and input resets
 -------------------------------
 
 While an output is down, and until its queue is empty, the allocator flushes
-it. Entries that no input has started are dropped, the oldest first, and each
-input takes one drop a cycle, which frees the packet's cells. Packets already
-started leave through the column as usual, and the transmit link discards
-their beats while the port is down.
+it and commits nothing new to it, so every entry of a flushing output is from
+before the fall. Entries that no input has started are dropped, the oldest
+first, and each input takes one drop a cycle. The buffer frees a dropped
+packet's cells once its tail verdict is in, so a packet still being received
+is not freed under the writer. Packets already started still pass through
+the column in turn, because they may wait behind other packets of their input
+for any time. The crossbar takes the flush state of the column in the cycle a
+start beat is issued and carries it with the beat, and the column discards a
+whole packet whose start beat was issued while the column was flushed, however
+long the link has been back up. The crossbar reports each discarded packet to
+its input, where it is counted as DISC_FLUSH with the drops. Only a packet
+whose first beat went out before the fall reaches the transmit link, which
+aborts it as a packet in flight.
 
 When an input is reset, its queue is cleared and its entries in the output
-queues are marked cancelled. A cancelled entry that was never started is
-removed, one per output a cycle, and its credit and replay room are refunded.
-The read engine closes every packet it has started: the packet whose first
-beat has gone out ends with a short stomped beat, and each other started
-packet reports done without a beat, one a cycle and in start order. The
-allocator keeps the output and queue slot of every started packet in start
-order, removes the entry on its done, and passes the column on if that input
-owned it. A start registered in the cycle before the reset is ignored by the
-buffer, so the allocator counts a start as taken only in the cycle the buffer
-receives it without a reset.
+queues are marked cancelled. The read engine, whose close path runs under the
+port reset, closes every packet it has started: the packet whose first beat
+has gone out ends with a short stomped beat, and each other started packet
+reports done without a beat, one a cycle and in start order. The transmit
+link of a port in reset discards what its staging FIFO holds, so a column
+toward a reset port keeps draining. The allocator keeps the output and queue
+slot of every started packet in start order. A done with a beat removes the
+entry and passes the column on. A done without a beat returns the entry to the
+cancelled ones that never started. A cancelled entry that never started is
+removed, one per output a cycle, and its credit and replay room are refunded
+to its output. A start registered in the cycle before the reset is ignored by
+the buffer, so the allocator counts a start as taken only in the cycle the
+buffer receives it without a reset. The closes take one cycle per started
+packet, so ``PORT_RESET`` must be held for at least ``RD_STARTS`` + 2 cycles.
 
 Sizing
 ------
@@ -205,21 +227,36 @@ removed in the transmit link, by holding every beat until the CRC of its
 packet can be ready when the last beat reaches the head.
 
 Queues in commit order make a packet wait for the slower of its input and its
-output, and a long queue lets these waits add up along chains of packets. A
-packet-level model of the queues and the start path (``model/start/queues.py``)
-gives the highest minimum output under uniform 2-beat traffic when an input
-holds at most two committed packets that have not started, and the minimum
-falls steadily as that queue deepens. The output queue must hold the packets
-started toward it and those committed during the allocator's round trip, and a
-single flow of single-beat packets needs about seven of them, so express
-commits continue until eight entries are used.
+output, and a long queue lets these waits add up along chains of packets. The
+start path queue model (``make model-start``) plays 2-beat packets to uniform
+random outputs at 400 Gb/s on 32 ports through the allocator's rounds, the
+commit queues, the starts and the column turns. It ignores credit and the
+transmit link. Its minimum output, in beats a cycle, peaks with two or three
+committed packets per input waiting to start, and ``IN_DEPTH`` is 2:
+
+============ ==============
+``IN_DEPTH`` Minimum output
+============ ==============
+1            0.25
+2            0.54
+3            0.55
+4            0.46
+6            0.36
+8            0.36
+============ ==============
+
+An output queue holds the packets started toward it and those committed
+during the allocator's round trip. A single flow of single-beat packets keeps
+seven or eight of them, because the commit stage sees the queue fill a cycle
+late, so express commits continue until nine entries are used and two more
+are kept for round commits.
 
 ================ ====== ========================================================
 Constant         Value  Sets
 ================ ====== ========================================================
 ``IN_DEPTH``     2      Packets committed at an input and not started.
-``OUT_DEPTH``    10     Packets committed to an output and not fully issued.
-``EXP_DEPTH``    8      Output queue fill at which express commits stop.
+``OUT_DEPTH``    12     Packets committed to an output and not fully issued.
+``EXP_DEPTH``    9      Output queue fill at which express commits stop.
 ``RD_STARTS``    6      Packets started at an input and not fully issued.
 ================ ====== ========================================================
 
@@ -265,11 +302,11 @@ RX register and header extract             2
 Lookup                                     6
 Descriptor to window and request           3
 Allocation and commit                      7
-Buffer read and ECC                        4
+Start, buffer read and ECC                 6
 Crossbar                                   3
 Staging                                    1
 TX rewrite, CRC and output register        4
-Total                                      30
+Total                                      32
 ========================================== ======
 
 The requirement is 40 cycles from first beat in to first beat out for an

@@ -107,7 +107,7 @@ def main():
     parser = argparse.ArgumentParser(description="Beats a cycle per output with commit-order starts")
     parser.add_argument("--ports", type=int, default=32)
     parser.add_argument("--in-depth", type=int, nargs="+", default=[1, 2, 3, 4, 6, 8])
-    parser.add_argument("--out-depth", type=int, default=10)
+    parser.add_argument("--out-depth", type=int, default=12)
     parser.add_argument("--rd-starts", type=int, default=6)
     parser.add_argument("--start-lat", type=int, default=5)
     parser.add_argument("--round-lat", type=int, default=6)
