@@ -1,11 +1,11 @@
-// Commit queues and elastic starts
+// Commit queues, starts and column turns
 module iw_alloc_queues
   import iw_pkg::*;
   import iw_alloc_pkg::*;
 #(
     parameter  int NUM_PORTS = 32,
-    parameter  int IN_DEPTH  = 6,
-    parameter  int OUT_DEPTH = 6,
+    parameter  int IN_DEPTH  = 2,
+    parameter  int OUT_DEPTH = 12,
     localparam int NUM_OUTS  = NUM_PORTS + 1,
     localparam int IN_CNT_W  = $clog2(IN_DEPTH + 1),
     localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1)
@@ -24,13 +24,22 @@ module iw_alloc_queues
     // ignores a start from then on.
     input logic [NUM_PORTS-1:0] i_rd_done,
     input logic [NUM_PORTS-1:0] i_in_rst,
+    input logic [NUM_PORTS-1:0] i_in_rst_r,
     input logic [ NUM_OUTS-1:0] i_out_down,
+
+    // Beats entering the crossbar, and packets its flushed columns discarded
+    input logic [NUM_PORTS-1:0]             i_row_valid,
+    input logic [NUM_PORTS-1:0][PORT_W-1:0] i_row_dest,
+    input logic [NUM_PORTS-1:0]             i_col_discard,
 
     // Starts and flushes to the input buffers
     output start_t [NUM_PORTS-1:0]             o_start,
     output logic   [NUM_PORTS-1:0]             o_drop_valid,
     output logic   [NUM_PORTS-1:0][CELL_W-1:0] o_drop_head,
     output logic   [NUM_PORTS-1:0]             o_disc_flush,
+
+    // Column owners, seen from each input
+    output logic [NUM_PORTS-1:0][NUM_OUTS-1:0] o_col_turn,
 
     // Returns of cancelled commits to the transmit links
     output charge_t [NUM_PORTS-1:0] o_refund,
@@ -44,92 +53,69 @@ module iw_alloc_queues
   localparam int IN_IDX_W = (IN_DEPTH > 1) ? $clog2(IN_DEPTH) : 1;
   localparam int OUT_IDX_W = (OUT_DEPTH > 1) ? $clog2(OUT_DEPTH) : 1;
   localparam int OUT_W = $clog2(NUM_OUTS);
+  localparam int ST_IDX_W = $clog2(RD_STARTS);
+  localparam int ST_CNT_W = $clog2(RD_STARTS + 1);
 
-  // Input entries: the packet fields, and where the packet sits in its output queue
+  // Input entries in commit order, and where each sits in its output queue
   in_entry_t  [NUM_PORTS-1:0][ IN_DEPTH-1:0]                in_mem_r;
+  logic       [NUM_PORTS-1:0][ IN_DEPTH-1:0][OUT_IDX_W-1:0] in_oslot_r;
   logic       [NUM_PORTS-1:0][ IN_DEPTH-1:0]                in_valid_r;
   logic       [NUM_PORTS-1:0][ IN_DEPTH-1:0]                in_valid_nxt;
+  logic       [NUM_PORTS-1:0][ IN_DEPTH-1:0][ IN_DEPTH-1:0] in_older_r;
   logic       [NUM_PORTS-1:0][ IN_CNT_W-1:0]                in_cnt_r;
   logic       [NUM_PORTS-1:0][ IN_CNT_W-1:0]                in_cnt_nxt;
   logic       [NUM_PORTS-1:0][ IN_IDX_W-1:0]                in_free_idx;
 
-  // Input resets and free slots widened to every source number, so that any
-  // source field indexes inside the array
-  logic       [2**PORT_W-1:0]                               in_rst_wide;
-  logic       [2**PORT_W-1:0][ IN_IDX_W-1:0]                in_free_wide;
-
-  // Output entries: source, slot at the input, charge fields, and age order
+  // Output entries in commit order: fields, input slot, cancel, started and sent marks
   out_entry_t [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                out_mem_r;
   logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0][ IN_IDX_W-1:0] out_islot_r;
   logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                out_valid_r;
   logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                out_valid_nxt;
   logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                out_cancel_r;
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                out_started_r;
   logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0][OUT_DEPTH-1:0] older_r;
   logic       [ NUM_OUTS-1:0][OUT_CNT_W-1:0]                out_cnt_r;
   logic       [ NUM_OUTS-1:0][OUT_CNT_W-1:0]                out_cnt_nxt;
   logic       [ NUM_OUTS-1:0][OUT_IDX_W-1:0]                out_free_idx;
 
-  // Read engines and their expected cycles to the last beat
-  logic       [NUM_PORTS-1:0]                               busy_in_r;
-  logic       [NUM_PORTS-1:0][   PORT_W-1:0]                cur_out_r;
-  logic       [ NUM_OUTS-1:0]                               busy_out_r;
-  logic       [NUM_PORTS-1:0][  BEATS_W-1:0]                exp_in_r;
-  logic       [ NUM_OUTS-1:0][  BEATS_W-1:0]                exp_out_r;
-  logic       [NUM_PORTS-1:0]                               in_free;
-  logic       [ NUM_OUTS-1:0]                               out_done;
-  logic       [ NUM_OUTS-1:0]                               out_freed;
+  // Started packets of each input in start order
+  logic       [NUM_PORTS-1:0][RD_STARTS-1:0][   PORT_W-1:0] st_out_r;
+  logic       [NUM_PORTS-1:0][RD_STARTS-1:0][OUT_IDX_W-1:0] st_slot_r;
+  logic       [NUM_PORTS-1:0][ ST_IDX_W-1:0]                st_rd_r;
+  logic       [NUM_PORTS-1:0][ ST_IDX_W-1:0]                st_wr_r;
+  logic       [NUM_PORTS-1:0][ ST_CNT_W-1:0]                st_cnt_r;
+
+  // Oldest entry of each output and its input, which owns the column
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                head_r;
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                head_nxt;
+  logic       [ NUM_OUTS-1:0][NUM_PORTS-1:0]                owner_r;
+  logic       [ NUM_OUTS-1:0][NUM_PORTS-1:0]                owner_nxt;
 
   // Flush of downed outputs
   logic       [ NUM_OUTS-1:0]                               hold_r;
   logic       [ NUM_OUTS-1:0]                               flush;
 
-  // Pairs to start in this cycle (now) and in the next (soon), per input
-  logic       [NUM_PORTS-1:0]                               now_valid_r;
-  logic       [NUM_PORTS-1:0][   PORT_W-1:0]                now_out_r;
-  logic       [NUM_PORTS-1:0][OUT_IDX_W-1:0]                now_oslot_r;
-  logic       [NUM_PORTS-1:0][ IN_IDX_W-1:0]                now_islot_r;
-  logic       [NUM_PORTS-1:0]                               now_one_r;
-  logic       [NUM_PORTS-1:0]                               now_two_r;
-  logic       [NUM_PORTS-1:0]                               soon_valid_r;
-  logic       [NUM_PORTS-1:0][   PORT_W-1:0]                soon_out_r;
-  logic       [NUM_PORTS-1:0][OUT_IDX_W-1:0]                soon_oslot_r;
-  logic       [NUM_PORTS-1:0][ IN_IDX_W-1:0]                soon_islot_r;
-  logic       [NUM_PORTS-1:0]                               soon_one_r;
-  logic       [NUM_PORTS-1:0]                               soon_two_r;
-  logic       [NUM_PORTS-1:0][    OUT_W-1:0]                late_ptr_r;
-  logic       [NUM_PORTS-1:0][    OUT_W-1:0]                early_ptr_r;
-
-  // Pairing state seen from the outputs
-  logic       [ NUM_OUTS-1:0]                               now_at_out;
-  logic       [ NUM_OUTS-1:0]                               now_one_out;
-  logic       [ NUM_OUTS-1:0]                               now_two_out;
-  logic       [ NUM_OUTS-1:0]                               soon_at_out;
-  logic       [ NUM_OUTS-1:0]                               soon_one_out;
-  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                locked;
-  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                first_of_src;
-  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                next_of_src;
-  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0][   PORT_W-1:0] entry_src;
-
-  // Predictions: free in the next cycle, and in the one after
-  logic       [NUM_PORTS-1:0]                               in_free1;
-  logic       [ NUM_OUTS-1:0]                               out_free1;
-  logic       [NUM_PORTS-1:0]                               in_free2;
-  logic       [ NUM_OUTS-1:0]                               out_free2;
-
-  // Late pairing: second chance for the next cycle; early pairing: first chance for the one after
-  logic       [NUM_PORTS-1:0][ NUM_OUTS-1:0]                late_take;
-  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                late_entry;
-  logic       [ NUM_OUTS-1:0]                               late_out;
-  logic       [NUM_PORTS-1:0][ NUM_OUTS-1:0]                early_take;
-  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                early_entry;
-  logic       [ NUM_OUTS-1:0]                               unused_early_out;
-  logic       [NUM_PORTS-1:0]                               late_in;
-  logic       [NUM_PORTS-1:0]                               early_keep;
-
-  // Starts from the pairs of this cycle
+  // Starts, acceptance by the buffer and dones
   logic       [NUM_PORTS-1:0]                               start;
-  logic       [ NUM_OUTS-1:0]                               out_started;
-  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                start_entry;
+  logic       [NUM_PORTS-1:0][ IN_IDX_W-1:0]                start_islot;
+  logic       [NUM_PORTS-1:0]                               accept;
+  logic       [NUM_PORTS-1:0]                               done;
+  logic       [NUM_PORTS-1:0][   PORT_W-1:0]                done_out;
+  logic       [NUM_PORTS-1:0][OUT_IDX_W-1:0]                done_slot;
+  logic       [NUM_PORTS-1:0]                               done_quiet;
+  logic       [NUM_PORTS-1:0]                               start_valid_r;
+  logic       [NUM_PORTS-1:0][   CELL_W-1:0]                start_head_r;
+  logic       [NUM_PORTS-1:0][  BEATS_W-1:0]                start_beats_r;
+  logic       [NUM_PORTS-1:0][   PORT_W-1:0]                start_port_r;
+  logic       [NUM_PORTS-1:0][     VL_W-1:0]                start_vl_r;
+  logic       [NUM_PORTS-1:0][OUT_IDX_W-1:0]                start_oslot_r;
+
+  // Entry events at the outputs
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                starting;
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                mark_started;
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                retire;
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                unstart;
+  logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                src_rst;
 
   // Drops of flushing outputs, and cancelled entries
   logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                drop_pick;
@@ -144,16 +130,15 @@ module iw_alloc_queues
   logic       [ NUM_OUTS-1:0]                               out_dropped;
   logic       [ NUM_OUTS-1:0][OUT_DEPTH-1:0]                cancel_pick;
 
-  // Registered outputs
-  start_t     [NUM_PORTS-1:0]                               start_r;
-  logic       [NUM_PORTS-1:0]                               drop_r;
-  logic       [NUM_PORTS-1:0][   CELL_W-1:0]                drop_head_r;
-  charge_t    [NUM_PORTS-1:0]                               refund_r;
+  // Registered outputs, and flushed packets still to count per input
+  localparam int FLUSH_W = 4;
+  logic    [NUM_PORTS-1:0][FLUSH_W-1:0] flush_cnt_r;
+  logic    [NUM_PORTS-1:0]              flush_evt_r;
+  logic    [NUM_PORTS-1:0]              drop_r;
+  logic    [NUM_PORTS-1:0][ CELL_W-1:0] drop_head_r;
+  charge_t [NUM_PORTS-1:0]              refund_r;
 
   // Lowest free slot of each queue
-  assign in_rst_wide  = (2 ** PORT_W)'(i_in_rst);
-  assign in_free_wide = (2 ** PORT_W * IN_IDX_W)'(in_free_idx);
-
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       in_free_idx[i] = '0;
@@ -176,87 +161,102 @@ module iw_alloc_queues
   // Flush an output while it is down and until its queue is empty
   assign flush = i_out_down | hold_r;
 
-  // Find the engines and columns that finish issuing now
-  always_comb begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      in_free[i] = (!busy_in_r[i] || i_rd_done[i]) && !i_in_rst[i];
-    end
-    for (int o = 0; o < NUM_OUTS; o++) begin
-      out_done[o]  = 1'b0;
-      out_freed[o] = 1'b0;
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        if (busy_in_r[i] && (cur_out_r[i] == PORT_W'(o))) begin
-          out_done[o]  = out_done[o] || i_rd_done[i];
-          out_freed[o] = out_freed[o] || i_in_rst[i];
-        end
-      end
-    end
-  end
-
-  // Start the pairs of this cycle whose input and output are both free
-  // The pairs were chosen from predicted free times, so this check is all that waits on
-  // the read engines in the cycle. A pair also waits while an older packet of its input to
-  // its output remains, because an earlier pair of the two may not have started.
-  always_comb begin
-    out_started = '0;
-    start_entry = '0;
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      logic out_ok;
-      out_ok = 1'b0;
-      for (int o = 0; o < NUM_OUTS; o++) begin
-        if (now_out_r[i] == PORT_W'(o)) begin
-          out_ok = (!busy_out_r[o] || out_done[o]) && !flush[o] && first_of_src[o][now_oslot_r[i]];
-        end
-      end
-      start[i] = now_valid_r[i] && in_free[i] && out_ok;
-      for (int o = 0; o < NUM_OUTS; o++) begin
-        if (start[i] && (now_out_r[i] == PORT_W'(o))) begin
-          out_started[o] = 1'b1;
-          start_entry[o][now_oslot_r[i]] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // See the pairs from the outputs, and lock their entries
-  always_comb begin
-    now_at_out   = '0;
-    now_one_out  = '0;
-    now_two_out  = '0;
-    soon_at_out  = '0;
-    soon_one_out = '0;
-    locked       = '0;
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      for (int o = 0; o < NUM_OUTS; o++) begin
-        if (now_valid_r[i] && (now_out_r[i] == PORT_W'(o))) begin
-          now_at_out[o] = 1'b1;
-          now_one_out[o] = now_one_r[i];
-          now_two_out[o] = now_two_r[i];
-          locked[o][now_oslot_r[i]] = 1'b1;
-        end
-        if (soon_valid_r[i] && (soon_out_r[i] == PORT_W'(o))) begin
-          soon_at_out[o] = 1'b1;
-          soon_one_out[o] = soon_one_r[i];
-          locked[o][soon_oslot_r[i]] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // Find the entries that head their input's packets at each output, and those that come
-  // next once the paired ones have started
+  // Find the inputs in reset that own each output entry
   always_comb begin
     for (int o = 0; o < NUM_OUTS; o++) begin
       for (int e = 0; e < OUT_DEPTH; e++) begin
-        entry_src[o][e]    = out_mem_r[o][e].src;
-        first_of_src[o][e] = out_valid_r[o][e] && !out_cancel_r[o][e];
-        next_of_src[o][e]  = out_valid_r[o][e] && !out_cancel_r[o][e] && !locked[o][e];
-        for (int f = 0; f < OUT_DEPTH; f++) begin
-          if (out_valid_r[o][f] && !out_cancel_r[o][f] && older_r[o][f][e] &&
-              (out_mem_r[o][f].src == out_mem_r[o][e].src)) begin
-            first_of_src[o][e] = 1'b0;
-            if (!locked[o][f]) begin
-              next_of_src[o][e] = 1'b0;
+        src_rst[o][e] = 1'b0;
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          if (out_mem_r[o][e].src == PORT_W'(i)) begin
+            src_rst[o][e] = i_in_rst[i];
+          end
+        end
+      end
+    end
+  end
+
+  // Start the oldest entry of each input whose output is not flushing
+  // The buffer takes a start while fewer than RD_STARTS of the input's packets are
+  // unfinished, counting the start registered last cycle and a done in this one.
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      logic [IN_DEPTH-1:0] can;
+      logic [IN_DEPTH-1:0] pick;
+      logic [  ST_CNT_W:0] open;
+      for (int e = 0; e < IN_DEPTH; e++) begin
+        can[e] = in_valid_r[i][e];
+        for (int o = 0; o < NUM_OUTS; o++) begin
+          if (in_mem_r[i][e].out == PORT_W'(o)) begin
+            can[e] = in_valid_r[i][e] && !flush[o];
+          end
+        end
+      end
+      for (int e = 0; e < IN_DEPTH; e++) begin
+        pick[e] = can[e];
+        for (int f = 0; f < IN_DEPTH; f++) begin
+          if (can[f] && in_older_r[i][f][e]) begin
+            pick[e] = 1'b0;
+          end
+        end
+      end
+      start_islot[i] = '0;
+      for (int e = 0; e < IN_DEPTH; e++) begin
+        if (pick[e]) begin
+          start_islot[i] = IN_IDX_W'(e);
+        end
+      end
+      open = (ST_CNT_W + 1)'(st_cnt_r[i]) + (ST_CNT_W + 1)'(start_valid_r[i]) -
+          (ST_CNT_W + 1)'(done[i]);
+      start[i] = (can != '0) && !i_in_rst[i] && (open < (ST_CNT_W + 1)'(RD_STARTS));
+    end
+  end
+
+  // Take a registered start as accepted unless the input went into reset as it arrived
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      accept[i] = start_valid_r[i] && !i_in_rst[i];
+    end
+  end
+
+  // Match each done with the input's oldest started packet
+  // A done without a beat closes a packet that never fed its column, so the entry goes
+  // back to the cancelled ones and its credit is refunded.
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      done[i]       = i_rd_done[i] && (st_cnt_r[i] != '0);
+      done_quiet[i] = !i_row_valid[i];
+      done_out[i]   = '0;
+      done_slot[i]  = '0;
+      for (int k = 0; k < RD_STARTS; k++) begin
+        if (st_rd_r[i] == ST_IDX_W'(k)) begin
+          done_out[i]  = st_out_r[i][k];
+          done_slot[i] = st_slot_r[i][k];
+        end
+      end
+    end
+  end
+
+  // Turn starts and dones into marks on the output entries
+  // Drops and cancels pass over an entry whose start is on its way to the buffer, even
+  // one the buffer ignores, to keep the reset off this path.
+  always_comb begin
+    starting     = '0;
+    mark_started = '0;
+    retire       = '0;
+    unstart      = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int o = 0; o < NUM_OUTS; o++) begin
+        for (int e = 0; e < OUT_DEPTH; e++) begin
+          if (start_valid_r[i] && (start_port_r[i] == PORT_W'(o)) &&
+              (start_oslot_r[i] == OUT_IDX_W'(e))) begin
+            starting[o][e]     = 1'b1;
+            mark_started[o][e] = accept[i];
+          end
+          if (done[i] && (done_out[i] == PORT_W'(o)) && (done_slot[i] == OUT_IDX_W'(e))) begin
+            if (done_quiet[i]) begin
+              unstart[o][e] = 1'b1;
+            end else begin
+              retire[o][e] = 1'b1;
             end
           end
         end
@@ -264,67 +264,12 @@ module iw_alloc_queues
     end
   end
 
-  // Predict which ports are free in the next cycle and in the one after, taking the
-  // pairs already chosen for those cycles as started
-  always_comb begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      in_free1[i] = !i_in_rst[i] && !soon_valid_r[i] &&
-          (now_valid_r[i] ? now_one_r[i] : (!busy_in_r[i] || (exp_in_r[i] <= BEATS_W'(1))));
-      in_free2[i] = !i_in_rst[i] && (soon_valid_r[i] ? soon_one_r[i] :
-          now_valid_r[i] ? now_two_r[i] : (!busy_in_r[i] || (exp_in_r[i] <= BEATS_W'(2))));
-    end
-    for (int o = 0; o < NUM_OUTS; o++) begin
-      out_free1[o] = !flush[o] && !soon_at_out[o] &&
-          (now_at_out[o] ? now_one_out[o] : (!busy_out_r[o] || (exp_out_r[o] <= BEATS_W'(1))));
-      out_free2[o] = !flush[o] && (soon_at_out[o] ? soon_one_out[o] :
-          now_at_out[o] ? now_two_out[o] : (!busy_out_r[o] || (exp_out_r[o] <= BEATS_W'(2))));
-    end
-  end
-
-  // Pair for the next cycle those left out of the pairs already chosen for it
-  iw_alloc_pair #(
-      .NUM_PORTS(NUM_PORTS),
-      .OUT_DEPTH(OUT_DEPTH)
-  ) u_late (
-      .i_out_ok   (out_free1),
-      .i_in_ok    (in_free1),
-      .i_entry_ok (next_of_src),
-      .i_entry_src(entry_src),
-      .i_older    (older_r),
-      .i_in_ptr   (late_ptr_r),
-      .o_take     (late_take),
-      .o_entry    (late_entry),
-      .o_out_taken(late_out)
-  );
-
-  // Pair for the cycle after, then drop what the late pairs took
-  iw_alloc_pair #(
-      .NUM_PORTS(NUM_PORTS),
-      .OUT_DEPTH(OUT_DEPTH)
-  ) u_early (
-      .i_out_ok   (out_free2),
-      .i_in_ok    (in_free2),
-      .i_entry_ok (next_of_src),
-      .i_entry_src(entry_src),
-      .i_older    (older_r),
-      .i_in_ptr   (early_ptr_r),
-      .o_take     (early_take),
-      .o_entry    (early_entry),
-      .o_out_taken(unused_early_out)
-  );
-
-  always_comb begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      late_in[i]    = late_take[i] != '0;
-      early_keep[i] = (early_take[i] != '0) && !late_in[i] && ((early_take[i] & late_out) == '0);
-    end
-  end
-
-  // Drop the oldest free entry of a flushing output; each input takes one drop a cycle
+  // Drop the oldest unstarted entry of a flushing output; each input takes one drop a cycle
   always_comb begin
     for (int o = 0; o < NUM_OUTS; o++) begin
       logic [OUT_DEPTH-1:0] can;
-      can = out_valid_r[o] & ~out_cancel_r[o] & ~locked[o] & {OUT_DEPTH{flush[o]}};
+      can = out_valid_r[o] & ~out_cancel_r[o] & ~out_started_r[o] & ~starting[o] &
+          {OUT_DEPTH{flush[o]}};
       for (int e = 0; e < OUT_DEPTH; e++) begin
         drop_pick[o][e] = can[e];
         for (int f = 0; f < OUT_DEPTH; f++) begin
@@ -345,7 +290,7 @@ module iw_alloc_queues
     end
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int o = 0; o < NUM_OUTS; o++) begin
-        drop_offer[i][o] = drop_any[o] && (drop_src[o] == PORT_W'(i)) && !i_in_rst[i];
+        drop_offer[i][o] = drop_any[o] && (drop_src[o] == PORT_W'(i)) && !i_in_rst_r[i];
       end
     end
   end
@@ -374,12 +319,14 @@ module iw_alloc_queues
     end
   end
 
-  // Remove one cancelled entry of each output a cycle
+  // Remove one cancelled entry of each output a cycle, if no read engine holds it
   always_comb begin
     for (int o = 0; o < NUM_OUTS; o++) begin
+      logic [OUT_DEPTH-1:0] can;
+      can = out_valid_r[o] & out_cancel_r[o] & ~out_started_r[o] & ~starting[o];
       cancel_pick[o] = '0;
       for (int e = OUT_DEPTH - 1; e >= 0; e--) begin
-        if (out_valid_r[o][e] && out_cancel_r[o][e]) begin
+        if (can[e]) begin
           cancel_pick[o]    = '0;
           cancel_pick[o][e] = 1'b1;
         end
@@ -392,7 +339,7 @@ module iw_alloc_queues
     for (int i = 0; i < NUM_PORTS; i++) begin
       in_valid_nxt[i] = in_valid_r[i];
       if (start[i]) begin
-        in_valid_nxt[i][now_islot_r[i]] = 1'b0;
+        in_valid_nxt[i][start_islot[i]] = 1'b0;
       end
       if (drop[i]) begin
         in_valid_nxt[i][drop_islot[i]] = 1'b0;
@@ -409,7 +356,7 @@ module iw_alloc_queues
       end
     end
     for (int o = 0; o < NUM_OUTS; o++) begin
-      out_valid_nxt[o] = out_valid_r[o] & ~start_entry[o] & ~cancel_pick[o];
+      out_valid_nxt[o] = out_valid_r[o] & ~retire[o] & ~cancel_pick[o];
       if (out_dropped[o]) begin
         out_valid_nxt[o] = out_valid_nxt[o] & ~drop_pick[o];
       end
@@ -423,14 +370,57 @@ module iw_alloc_queues
     end
   end
 
+  // Pass each column to the source of its oldest entry after this cycle
+  // A new entry is younger than every other, so it heads the queue only if the queue
+  // is otherwise empty.
+  always_comb begin
+    for (int o = 0; o < NUM_OUTS; o++) begin
+      logic [OUT_DEPTH-1:0] stay;
+      stay = out_valid_r[o] & out_valid_nxt[o];
+      for (int e = 0; e < OUT_DEPTH; e++) begin
+        head_nxt[o][e] = stay[e];
+        for (int f = 0; f < OUT_DEPTH; f++) begin
+          if (stay[f] && older_r[o][f][e]) begin
+            head_nxt[o][e] = 1'b0;
+          end
+        end
+      end
+      owner_nxt[o] = '0;
+      for (int e = 0; e < OUT_DEPTH; e++) begin
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          if (head_nxt[o][e] && (out_mem_r[o][e].src == PORT_W'(i))) begin
+            owner_nxt[o][i] = 1'b1;
+          end
+        end
+      end
+      if ((stay == '0) && i_out_push[o]) begin
+        for (int e = 0; e < OUT_DEPTH; e++) begin
+          head_nxt[o][e] = out_free_idx[o] == OUT_IDX_W'(e);
+        end
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          owner_nxt[o][i] = i_out_entry[o].src == PORT_W'(i);
+        end
+      end
+    end
+  end
+
   // Update the input queues
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_valid_r <= '0;
       in_cnt_r   <= '0;
+      in_older_r <= '0;
     end else begin
       in_valid_r <= in_valid_nxt;
       in_cnt_r   <= in_cnt_nxt;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (i_in_push[i]) begin
+          for (int f = 0; f < IN_DEPTH; f++) begin
+            in_older_r[i][f][in_free_idx[i]] <= in_valid_r[i][f] && (f != int'(in_free_idx[i]));
+            in_older_r[i][in_free_idx[i]][f] <= 1'b0;
+          end
+        end
+      end
     end
   end
 
@@ -438,6 +428,11 @@ module iw_alloc_queues
     for (int i = 0; i < NUM_PORTS; i++) begin
       if (i_in_push[i]) begin
         in_mem_r[i][in_free_idx[i]] <= i_in_entry[i];
+        for (int o = 0; o < NUM_OUTS; o++) begin
+          if (i_in_entry[i].out == PORT_W'(o)) begin
+            in_oslot_r[i][in_free_idx[i]] <= out_free_idx[o];
+          end
+        end
       end
     end
   end
@@ -445,21 +440,33 @@ module iw_alloc_queues
   // Update the output queues, marking the entries of inputs in reset
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r  <= '0;
-      out_cancel_r <= '0;
-      out_cnt_r    <= '0;
-      older_r      <= '0;
+      out_valid_r   <= '0;
+      out_cancel_r  <= '0;
+      out_started_r <= '0;
+      out_cnt_r     <= '0;
+      older_r       <= '0;
+      head_r        <= '0;
+      owner_r       <= '0;
     end else begin
       out_valid_r <= out_valid_nxt;
       out_cnt_r   <= out_cnt_nxt;
+      head_r      <= head_nxt;
+      owner_r     <= owner_nxt;
       for (int o = 0; o < NUM_OUTS; o++) begin
         for (int e = 0; e < OUT_DEPTH; e++) begin
-          if (in_rst_wide[out_mem_r[o][e].src]) begin
+          if (src_rst[o][e]) begin
             out_cancel_r[o][e] <= 1'b1;
+          end
+          if (mark_started[o][e]) begin
+            out_started_r[o][e] <= 1'b1;
+          end
+          if (unstart[o][e]) begin
+            out_started_r[o][e] <= 1'b0;
           end
         end
         if (i_out_push[o]) begin
-          out_cancel_r[o][out_free_idx[o]] <= 1'b0;
+          out_cancel_r[o][out_free_idx[o]]  <= 1'b0;
+          out_started_r[o][out_free_idx[o]] <= 1'b0;
           for (int f = 0; f < OUT_DEPTH; f++) begin
             older_r[o][f][out_free_idx[o]] <= out_valid_r[o][f] && (f != int'(out_free_idx[o]));
             older_r[o][out_free_idx[o]][f] <= 1'b0;
@@ -472,31 +479,54 @@ module iw_alloc_queues
   always_ff @(posedge i_clk) begin
     for (int o = 0; o < NUM_OUTS; o++) begin
       if (i_out_push[o]) begin
-        out_mem_r[o][out_free_idx[o]]   <= i_out_entry[o];
-        out_islot_r[o][out_free_idx[o]] <= in_free_wide[i_out_entry[o].src];
+        out_mem_r[o][out_free_idx[o]] <= i_out_entry[o];
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          if (i_out_entry[o].src == PORT_W'(i)) begin
+            out_islot_r[o][out_free_idx[o]] <= in_free_idx[i];
+          end
+        end
       end
     end
   end
 
-  // Track the packet each read engine and each output is busy with
-  // The expected count assumes a beat a cycle from the start; once it runs out, the port
-  // counts as about to finish until its last beat really issues.
+  // Keep the started packets of each input in start order
+  // A reset does not clear them, because the buffer reports a done for every start it took.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_in_r  <= '0;
-      busy_out_r <= '0;
-      exp_in_r   <= '0;
-      exp_out_r  <= '0;
+      st_rd_r  <= '0;
+      st_wr_r  <= '0;
+      st_cnt_r <= '0;
+    end else begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (accept[i]) begin
+          st_wr_r[i] <= (st_wr_r[i] == ST_IDX_W'(RD_STARTS - 1)) ? '0 : st_wr_r[i] + ST_IDX_W'(1);
+        end
+        if (done[i]) begin
+          st_rd_r[i] <= (st_rd_r[i] == ST_IDX_W'(RD_STARTS - 1)) ? '0 : st_rd_r[i] + ST_IDX_W'(1);
+        end
+        st_cnt_r[i] <= st_cnt_r[i] + ST_CNT_W'(accept[i]) - ST_CNT_W'(done[i]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int k = 0; k < RD_STARTS; k++) begin
+        if (accept[i] && (st_wr_r[i] == ST_IDX_W'(k))) begin
+          st_out_r[i][k]  <= start_port_r[i];
+          st_slot_r[i][k] <= start_oslot_r[i];
+        end
+      end
+    end
+  end
+
+  // Flush state and drop pointers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       hold_r     <= '0;
       drop_ptr_r <= '0;
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        busy_in_r[i] <= !i_in_rst[i] && (start[i] || (busy_in_r[i] && !i_rd_done[i]));
-        if (start[i]) begin
-          exp_in_r[i] <= in_mem_r[i][now_islot_r[i]].beats - BEATS_W'(1);
-        end else if (exp_in_r[i] != '0) begin
-          exp_in_r[i] <= exp_in_r[i] - BEATS_W'(1);
-        end
         for (int o = 0; o < NUM_OUTS; o++) begin
           if (drop_take[i][o]) begin
             drop_ptr_r[i] <= (o == NUM_OUTS - 1) ? '0 : OUT_W'(o + 1);
@@ -504,79 +534,7 @@ module iw_alloc_queues
         end
       end
       for (int o = 0; o < NUM_OUTS; o++) begin
-        busy_out_r[o] <= out_started[o] || (busy_out_r[o] && !out_done[o] && !out_freed[o]);
-        if (out_started[o]) begin
-          exp_out_r[o] <= '0;
-          for (int e = 0; e < OUT_DEPTH; e++) begin
-            if (start_entry[o][e]) begin
-              exp_out_r[o] <= out_mem_r[o][e].beats - BEATS_W'(1);
-            end
-          end
-        end else if (exp_out_r[o] != '0) begin
-          exp_out_r[o] <= exp_out_r[o] - BEATS_W'(1);
-        end
         hold_r[o] <= flush[o] && (out_cnt_nxt[o] != '0);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      if (start[i]) begin
-        cur_out_r[i] <= now_out_r[i];
-      end
-    end
-  end
-
-  // Register the pairs: the late ones and those chosen early last cycle start next cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      now_valid_r  <= '0;
-      soon_valid_r <= '0;
-      late_ptr_r   <= '0;
-      early_ptr_r  <= '0;
-    end else begin
-      now_valid_r  <= soon_valid_r | late_in;
-      soon_valid_r <= early_keep;
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        for (int o = 0; o < NUM_OUTS; o++) begin
-          if (late_take[i][o]) begin
-            late_ptr_r[i] <= (o == NUM_OUTS - 1) ? '0 : OUT_W'(o + 1);
-          end
-          if (early_keep[i] && early_take[i][o]) begin
-            early_ptr_r[i] <= (o == NUM_OUTS - 1) ? '0 : OUT_W'(o + 1);
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      if (soon_valid_r[i]) begin
-        now_out_r[i]   <= soon_out_r[i];
-        now_oslot_r[i] <= soon_oslot_r[i];
-        now_islot_r[i] <= soon_islot_r[i];
-        now_one_r[i]   <= soon_one_r[i];
-        now_two_r[i]   <= soon_two_r[i];
-      end
-      for (int o = 0; o < NUM_OUTS; o++) begin
-        for (int e = 0; e < OUT_DEPTH; e++) begin
-          if (late_take[i][o] && late_entry[o][e]) begin
-            now_out_r[i]   <= PORT_W'(o);
-            now_oslot_r[i] <= OUT_IDX_W'(e);
-            now_islot_r[i] <= out_islot_r[o][e];
-            now_one_r[i]   <= out_mem_r[o][e].beats <= BEATS_W'(1);
-            now_two_r[i]   <= out_mem_r[o][e].beats <= BEATS_W'(2);
-          end
-          if (early_take[i][o] && early_entry[o][e]) begin
-            soon_out_r[i]   <= PORT_W'(o);
-            soon_oslot_r[i] <= OUT_IDX_W'(e);
-            soon_islot_r[i] <= out_islot_r[o][e];
-            soon_one_r[i]   <= out_mem_r[o][e].beats <= BEATS_W'(1);
-            soon_two_r[i]   <= out_mem_r[o][e].beats <= BEATS_W'(2);
-          end
-        end
       end
     end
   end
@@ -584,19 +542,13 @@ module iw_alloc_queues
   // Register the starts, drops and refunds
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      start_r  <= '0;
-      drop_r   <= '0;
-      refund_r <= '0;
+      start_valid_r <= '0;
+      drop_r        <= '0;
+      refund_r      <= '0;
     end else begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        start_r[i] <= '{
-            valid: start[i],
-            head: in_mem_r[i][now_islot_r[i]].head,
-            beats: in_mem_r[i][now_islot_r[i]].beats,
-            port: now_out_r[i],
-            vl: in_mem_r[i][now_islot_r[i]].vl
-        };
-        drop_r[i] <= drop[i];
+        start_valid_r[i] <= start[i];
+        drop_r[i]        <= drop[i];
       end
       for (int o = 0; o < NUM_PORTS; o++) begin
         refund_r[o] <= '0;
@@ -616,16 +568,60 @@ module iw_alloc_queues
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      if (drop[i]) begin
-        drop_head_r[i] <= in_mem_r[i][drop_islot[i]].head;
+      for (int e = 0; e < IN_DEPTH; e++) begin
+        if (start[i] && (start_islot[i] == IN_IDX_W'(e))) begin
+          start_head_r[i]  <= in_mem_r[i][e].head;
+          start_beats_r[i] <= in_mem_r[i][e].beats;
+          start_port_r[i]  <= in_mem_r[i][e].out;
+          start_vl_r[i]    <= in_mem_r[i][e].vl;
+          start_oslot_r[i] <= in_oslot_r[i][e];
+        end
+        if (drop[i] && (drop_islot[i] == IN_IDX_W'(e))) begin
+          drop_head_r[i] <= in_mem_r[i][e].head;
+        end
       end
     end
   end
 
-  assign o_start      = start_r;
+  // Count drops and discards at their inputs, one event a cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_cnt_r <= '0;
+      flush_evt_r <= '0;
+    end else begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        logic [FLUSH_W-1:0] sum;
+        sum = flush_cnt_r[i] + FLUSH_W'(drop[i]) + FLUSH_W'(i_col_discard[i]);
+        flush_evt_r[i] <= sum != '0;
+        flush_cnt_r[i] <= (sum != '0) ? sum - FLUSH_W'(1) : '0;
+      end
+    end
+  end
+
+  // Give each input the columns it owns
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int o = 0; o < NUM_OUTS; o++) begin
+        o_col_turn[i][o] = owner_r[o][i];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      o_start[i] = '{
+          valid: start_valid_r[i],
+          head: start_head_r[i],
+          beats: start_beats_r[i],
+          port: start_port_r[i],
+          vl: start_vl_r[i]
+      };
+    end
+  end
+
   assign o_drop_valid = drop_r;
   assign o_drop_head  = drop_head_r;
-  assign o_disc_flush = drop_r;
+  assign o_disc_flush = flush_evt_r;
   assign o_refund     = refund_r;
   assign o_in_count   = in_cnt_r;
   assign o_out_count  = out_cnt_r;
@@ -633,49 +629,49 @@ module iw_alloc_queues
 
   // Assertions
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in_checks
-    logic [IN_DEPTH-1:0] start_slot_hot;
-    logic [IN_DEPTH-1:0] drop_slot_hot;
-    always_comb begin
-      for (int e = 0; e < IN_DEPTH; e++) begin
-        start_slot_hot[e] = start[i] && (now_islot_r[i] == IN_IDX_W'(e));
-        drop_slot_hot[e]  = drop[i] && (drop_islot[i] == IN_IDX_W'(e));
-      end
-    end
-
     a_in_push_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_rst_n && i_in_push[i] |-> in_cnt_r[i] < IN_CNT_W'(IN_DEPTH))
     else $error("input %0d: commit into a full queue", i);
 
-    a_rd_done_busy :
+    a_done_started :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n && i_rd_done[i] && !i_in_rst[i] |-> busy_in_r[i])
+        i_rst_n && i_rd_done[i] |-> st_cnt_r[i] != '0)
     else $error("input %0d: read done without a started packet", i);
 
-    a_one_read :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && start[i] |-> in_free[i])
-    else $error("input %0d: start while its read engine is busy", i);
-
-    a_start_entry :
+    a_started_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n |-> ((start_slot_hot | drop_slot_hot) & ~in_valid_r[i]) == '0 &&
-        !(start[i] && drop[i] && (now_islot_r[i] == drop_islot[i])))
-    else $error("input %0d: start or drop of an empty queue entry", i);
+        i_rst_n |-> st_cnt_r[i] <= ST_CNT_W'(RD_STARTS))
+    else $error("input %0d: %0d packets started", i, st_cnt_r[i]);
 
-    a_start_route :
+    a_flush_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> flush_cnt_r[i] != '1)
+    else $error("input %0d: flush count saturated", i);
+
+    a_start_drop_apart :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n && start[i] |-> in_mem_r[i][now_islot_r[i]].out == now_out_r[i])
-    else $error("input %0d: queue entries of input and output disagree", i);
+        i_rst_n && start[i] && drop[i] |-> start_islot[i] != drop_islot[i])
+    else $error("input %0d: start and drop of one entry", i);
+
+    logic owns;
+    always_comb begin
+      owns = 1'b0;
+      for (int o = 0; o < NUM_OUTS; o++) begin
+        if (i_row_dest[i] == PORT_W'(o)) begin
+          owns = owner_r[o][i];
+        end
+      end
+    end
+
+    a_beat_owner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_row_valid[i] |-> owns)
+    else $error("input %0d: beat to column %0d it does not own", i, i_row_dest[i]);
   end
 
   for (genvar o = 0; o < NUM_OUTS; o++) begin : g_out_checks
-    logic [NUM_PORTS-1:0] feeders;
-    logic [NUM_PORTS-1:0] takers;
+    logic [OUT_DEPTH-1:0] done_marks;
     always_comb begin
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        feeders[i] = busy_in_r[i] && (cur_out_r[i] == PORT_W'(o));
-        takers[i]  = (start[i] && (now_out_r[i] == PORT_W'(o))) || drop_take[i][o];
-      end
+      done_marks = retire[o] | unstart[o];
     end
 
     a_out_push_room :
@@ -683,38 +679,33 @@ module iw_alloc_queues
         i_rst_n && i_out_push[o] |-> out_cnt_r[o] < OUT_CNT_W'(OUT_DEPTH))
     else $error("output %0d: commit into a full queue", o);
 
-    a_one_source :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n && out_started[o] |-> !busy_out_r[o] || out_done[o] || out_freed[o])
-    else $error("output %0d: start while another input feeds its column", o);
-
-    a_one_pop :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> $onehot0(takers))
-    else $error("output %0d: taken by inputs %b in one cycle", o, takers);
-
-    a_column_one_input :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> $onehot0(feeders))
-    else $error("output %0d: column fed by inputs %b at once", o, feeders);
-
-    a_column_busy :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n |-> (feeders == '0) || busy_out_r[o])
-    else $error("output %0d: fed while not marked busy", o);
-
-    a_pairs_onehot :
+    a_one_owner :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> $onehot0(
-        late_entry[o]
-    ) && $onehot0(
-        early_entry[o]
-    ) && $onehot0(
-        drop_pick[o]
-    ))
-    else $error("output %0d: pairs take several entries", o);
+        owner_r[o]
+    ) && ((owner_r[o] == '0) == (out_valid_r[o] == '0)))
+    else $error("output %0d: owners %b for entries %b", o, owner_r[o], out_valid_r[o]);
 
-    a_pair_locked :
+    a_head_oldest :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> $onehot0(
+        head_r[o]
+    ) && ((head_r[o] & ~out_valid_r[o]) == '0))
+    else $error("output %0d: head %b of entries %b", o, head_r[o], out_valid_r[o]);
+
+    a_done_started_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n |-> ((late_entry[o] | early_entry[o]) & locked[o]) == '0)
-    else $error("output %0d: an entry paired twice", o);
+        i_rst_n |-> (done_marks & ~(out_valid_r[o] & out_started_r[o])) == '0)
+    else $error("output %0d: done of entries %b not started", o, done_marks);
+
+    a_retire_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rst_n |-> (retire[o] & ~head_r[o]) == '0)
+    else $error("output %0d: packet %b finished ahead of its turn", o, retire[o]);
+
+    a_marks_apart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rst_n |-> (mark_started[o] & ~(out_valid_r[o] & ~out_started_r[o])) == '0 &&
+        (cancel_pick[o] & done_marks) == '0 && (drop_pick[o] & {OUT_DEPTH{out_dropped[o]}} & done_marks) == '0)
+    else $error("output %0d: entry marked twice in one cycle", o);
 
     a_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -76,8 +76,8 @@ module iw_ibuf
   localparam int INIT_CYCLES = 4;
   localparam int INIT_W = $clog2(INIT_CYCLES + 1);
   localparam int PENDING_W = COUNT_W + 1;
-  localparam int START_DEPTH = 2;
-  localparam int HALT_STARTS_W = 3;
+  localparam int START_DEPTH = RD_STARTS;
+  localparam int HALT_STARTS_W = $clog2(RD_STARTS + 1);
   localparam int SHARED_GROUPS = 8;
   localparam int NUM_GROUPS = NUM_PORTS + SHARED_GROUPS;
   localparam int TAG_W = $clog2(NUM_GROUPS) + 2;

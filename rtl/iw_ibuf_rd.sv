@@ -59,7 +59,7 @@ module iw_ibuf_rd
   localparam int WORD_CODE_W = ECC_WORD_W + ECC_PAR_W;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam logic [BYTES_W-1:0] CLOSE_BYTES = BYTES_W'(4);
-  localparam int MAX_STARTED = 2;
+  localparam int MAX_STARTED = RD_STARTS;
   localparam int PEND_W = $clog2(MAX_STARTED + 1);
 
   typedef struct packed {
@@ -294,7 +294,7 @@ module iw_ibuf_rd
   else $error("port %0d: beat finds the output FIFO full", PORT);
 
   a_issue_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_xb_valid |-> i_xb_ready[o_xb_dest])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_xb_valid |-> (i_flush ? cur_ready : dest_ready))
   else $error("port %0d: beat issued to column %0d without room", PORT, o_xb_dest);
 
   a_dest_range :

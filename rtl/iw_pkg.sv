@@ -60,6 +60,9 @@ package iw_pkg;
   localparam int NUM_CAND = 4;
   localparam int CAND_W = 2;
   localparam int SLOTS = 4;
+
+  // Packets a read engine holds started and not fully issued
+  localparam int RD_STARTS = 6;
   localparam int SLOT_W = 2;
   localparam int GEN_W = 4;
 

@@ -26,8 +26,11 @@ module iw_sw_alloc
     input logic [NUM_PORTS-1:0] i_link_up,
     input logic [NUM_PORTS-1:0] i_port_rst,
 
-    // Read engines
-    input logic [NUM_PORTS-1:0] i_rd_done,
+    // Read engines, the beats they issue, and packets the crossbar discarded
+    input logic [NUM_PORTS-1:0]             i_rd_done,
+    input logic [NUM_PORTS-1:0]             i_row_valid,
+    input logic [NUM_PORTS-1:0][PORT_W-1:0] i_row_dest,
+    input logic [NUM_PORTS-1:0]             i_col_discard,
 
     // Arbitration tables
     input port_cfg_t [NUM_PORTS-1:0] i_port_cfg,
@@ -44,7 +47,11 @@ module iw_sw_alloc
     output start_t [NUM_PORTS-1:0]             o_start,
     output logic   [NUM_PORTS-1:0]             o_drop_valid,
     output logic   [NUM_PORTS-1:0][CELL_W-1:0] o_drop_head,
-    output logic   [NUM_PORTS-1:0]             o_disc_flush
+    output logic   [NUM_PORTS-1:0]             o_disc_flush,
+
+    // Columns each input owns, and columns being flushed
+    output logic [NUM_PORTS-1:0][NUM_PORTS:0] o_col_turn,
+    output logic [  NUM_PORTS:0]              o_col_flush
 );
 
   localparam int NUM_OUTS = NUM_PORTS + 1;
@@ -52,10 +59,10 @@ module iw_sw_alloc
   // Queue depths
   // A round predicts room with the matches it already knows of, so an output queue
   // holds the packets of the rounds in flight as well as the next few to start.
-  localparam int IN_DEPTH = 8;
-  localparam int OUT_DEPTH = 8;
+  localparam int IN_DEPTH = 2;
+  localparam int OUT_DEPTH = 12;
   // Express commits stop short of a full output queue to leave room for rounds
-  localparam int EXP_DEPTH = 4;
+  localparam int EXP_DEPTH = 9;
   // Refusals for credit before an output and VL are reserved, and the reservation limit
   localparam int STARVE_ROUNDS = 8;
   localparam int RES_TIMEOUT = 4096;
@@ -215,6 +222,7 @@ module iw_sw_alloc
   end
 
   assign o_out_avail = avail_r;
+  assign o_col_flush = out_flush;
 
   // Outputs the commit stage may use: not flushing now, and not down in the next cycle
   // The commit reaches the queues a cycle after its decision, so the link and reset inputs
@@ -365,23 +373,28 @@ module iw_sw_alloc
       .IN_DEPTH (IN_DEPTH),
       .OUT_DEPTH(OUT_DEPTH)
   ) u_queues (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_in_push   (in_push),
-      .i_in_entry  (in_entry),
-      .i_out_push  (out_push),
-      .i_out_entry (out_entry),
-      .i_rd_done   (i_rd_done),
-      .i_in_rst    (port_rst_r | i_port_rst),
-      .i_out_down  (out_down),
-      .o_start     (o_start),
-      .o_drop_valid(o_drop_valid),
-      .o_drop_head (o_drop_head),
-      .o_disc_flush(o_disc_flush),
-      .o_refund    (o_refund),
-      .o_in_count  (in_count),
-      .o_out_count (out_count),
-      .o_out_flush (out_flush)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_in_push    (in_push),
+      .i_in_entry   (in_entry),
+      .i_out_push   (out_push),
+      .i_out_entry  (out_entry),
+      .i_rd_done    (i_rd_done),
+      .i_in_rst     (port_rst_r | i_port_rst),
+      .i_in_rst_r   (port_rst_r),
+      .i_out_down   (out_down),
+      .i_row_valid  (i_row_valid),
+      .i_row_dest   (i_row_dest),
+      .i_col_discard(i_col_discard),
+      .o_start      (o_start),
+      .o_drop_valid (o_drop_valid),
+      .o_drop_head  (o_drop_head),
+      .o_disc_flush (o_disc_flush),
+      .o_col_turn   (o_col_turn),
+      .o_refund     (o_refund),
+      .o_in_count   (in_count),
+      .o_out_count  (out_count),
+      .o_out_flush  (out_flush)
   );
 
   // Starvation trackers and reservations

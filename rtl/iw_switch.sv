@@ -80,6 +80,9 @@ module iw_switch
   logic        [  NUM_PORTS-1:0][      CELL_W-1:0]                          drop_head;
   logic        [  NUM_PORTS-1:0]                                            disc_flush;
   logic        [  NUM_PORTS-1:0]                                            rd_done;
+  logic        [  NUM_PORTS-1:0][     NUM_PORTS:0]                          col_turn;
+  logic        [    NUM_PORTS:0]                                            col_flush;
+  logic        [  NUM_PORTS-1:0]                                            col_discard;
 
   // Crossbar rows and columns
   logic        [  NUM_PORTS-1:0]                                            row_valid;
@@ -188,7 +191,7 @@ module iw_switch
         .o_xb_data     (row_data[p]),
         .o_xb_sb       (row_sb[p]),
         .o_xb_dest     (row_dest[p]),
-        .i_xb_ready    (col_ready),
+        .i_xb_ready    (col_ready & col_turn[p]),
         .i_st_valid    (col_valid[p]),
         .i_st_data     (col_data[p]),
         .i_st_sb       (col_sb[p]),
@@ -228,6 +231,9 @@ module iw_switch
       .i_link_up    (link_up),
       .i_port_rst   (port_rst),
       .i_rd_done    (rd_done),
+      .i_row_valid  (row_valid),
+      .i_row_dest   (row_dest),
+      .i_col_discard(col_discard),
       .i_port_cfg   (port_cfg),
       .o_commit     (commit),
       .o_out_avail  (out_avail),
@@ -236,7 +242,9 @@ module iw_switch
       .o_start      (start),
       .o_drop_valid (drop_valid),
       .o_drop_head  (drop_head),
-      .o_disc_flush (disc_flush)
+      .o_disc_flush (disc_flush),
+      .o_col_turn   (col_turn),
+      .o_col_flush  (col_flush)
   );
 
   // Crossbar and staging
@@ -249,7 +257,9 @@ module iw_switch
       .i_row_data (row_data),
       .i_row_sb   (row_sb),
       .i_row_dest (row_dest),
+      .i_col_flush(col_flush),
       .o_col_ready(col_ready),
+      .o_discard  (col_discard),
       .o_col_valid(col_valid),
       .o_col_data (col_data),
       .o_col_sb   (col_sb),

@@ -4,7 +4,6 @@ rtl/iw_regs_pkg.sv
 rtl/iw_alloc_accept.sv
 rtl/iw_alloc_commit.sv
 rtl/iw_alloc_grant.sv
-rtl/iw_alloc_pair.sv
 rtl/iw_alloc_pick.sv
 rtl/iw_alloc_queues.sv
 rtl/iw_alloc_req.sv

@@ -14,8 +14,14 @@ module iw_xbar
     input beat_sb_t [NUM_PORTS-1:0]             i_row_sb,
     input logic     [NUM_PORTS-1:0][PORT_W-1:0] i_row_dest,
 
+    // Columns whose output is being flushed
+    input logic [NUM_PORTS:0] i_col_flush,
+
     // Room in each column for a beat issued in this cycle
     output logic [NUM_PORTS:0] o_col_ready,
+
+    // Inputs whose packet a flushed column discarded
+    output logic [NUM_PORTS-1:0] o_discard,
 
     // Staging FIFO heads, one per column
     output logic     [NUM_PORTS:0]             o_col_valid,
@@ -37,13 +43,16 @@ module iw_xbar
   logic  [NUM_PORTS-1:0]                row_valid_r;
   lane_t [NUM_PORTS-1:0]                row_bits_r;
   logic  [ NUM_COLS-1:0][NUM_PORTS-1:0] row_sel_r;
+  logic  [ NUM_COLS-1:0]                row_flush_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       row_valid_r <= '0;
       row_sel_r   <= '0;
+      row_flush_r <= '0;
     end else begin
       row_valid_r <= i_row_valid;
+      row_flush_r <= i_col_flush;
       for (int c = 0; c < NUM_COLS; c++) begin
         for (int r = 0; r < NUM_PORTS; r++) begin
           row_sel_r[c][r] <= i_row_valid[r] && (i_row_dest[r] == PORT_W'(c));
@@ -65,6 +74,7 @@ module iw_xbar
   lane_t [NUM_COLS-1:0][NUM_GROUPS-1:0] group_bits_nxt;
   logic  [NUM_COLS-1:0][NUM_GROUPS-1:0] group_valid_r;
   lane_t [NUM_COLS-1:0][NUM_GROUPS-1:0] group_bits_r;
+  logic  [NUM_COLS-1:0]                 group_flush_r;
 
   always_comb begin
     for (int c = 0; c < NUM_COLS; c++) begin
@@ -82,8 +92,10 @@ module iw_xbar
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       group_valid_r <= '0;
+      group_flush_r <= '0;
     end else begin
       group_valid_r <= group_valid_nxt;
+      group_flush_r <= row_flush_r;
     end
   end
 
@@ -94,6 +106,8 @@ module iw_xbar
   // Final mux into each staging FIFO
   logic  [NUM_COLS-1:0] push;
   lane_t [NUM_COLS-1:0] push_bits;
+  logic  [NUM_COLS-1:0] discard;
+  logic  [NUM_COLS-1:0] stage_push;
 
   always_comb begin
     for (int c = 0; c < NUM_COLS; c++) begin
@@ -101,6 +115,47 @@ module iw_xbar
       push_bits[c] = '0;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         push_bits[c] = push_bits[c] | (group_bits_r[c][g] & {LANE_BITS{group_valid_r[c][g]}});
+      end
+    end
+  end
+
+  // Discard whole packets whose start beat was issued to a flushed column
+  // The flush state travels with the beat, so a packet from before a link fall is
+  // discarded even after the link is back up.
+  logic [NUM_COLS-1:0]             discarding_r;
+  logic [NUM_COLS-1:0]             col_start;
+  logic [NUM_COLS-1:0]             col_last;
+  logic [NUM_COLS-1:0][PORT_W-1:0] col_src;
+
+  always_comb begin
+    o_discard = '0;
+    for (int c = 0; c < NUM_COLS; c++) begin
+      // Only start, last and src steer the discard; the rest is carried
+      /* verilator lint_off UNUSEDSIGNAL */
+      beat_sb_t sb;
+      /* verilator lint_on UNUSEDSIGNAL */
+      sb            = beat_sb_t'(push_bits[c][LANE_BITS-1:BEAT_W]);
+      col_start[c]  = sb.start;
+      col_last[c]   = sb.last;
+      col_src[c]    = sb.src;
+      discard[c]    = push[c] && (col_start[c] ? group_flush_r[c] : discarding_r[c]);
+      stage_push[c] = push[c] && !discard[c];
+      for (int r = 0; r < NUM_PORTS; r++) begin
+        if (discard[c] && col_start[c] && (col_src[c] == PORT_W'(r))) begin
+          o_discard[r] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discarding_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_COLS; c++) begin
+        if (push[c]) begin
+          discarding_r[c] <= discard[c] && !col_last[c];
+        end
       end
     end
   end
@@ -124,7 +179,8 @@ module iw_xbar
       occ_r <= '0;
     end else begin
       for (int c = 0; c < NUM_COLS; c++) begin
-        occ_r[c] <= occ_r[c] + OCC_W'(issue[c]) - OCC_W'(i_col_pop[c] && o_col_valid[c]);
+        occ_r[c] <= occ_r[c] + OCC_W'(issue[c]) - OCC_W'(i_col_pop[c] && o_col_valid[c])
+            - OCC_W'(discard[c]);
       end
     end
   end
@@ -142,7 +198,7 @@ module iw_xbar
     ) u_stage (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_push (push[c]),
+        .i_push (stage_push[c]),
         .i_wdata(push_bits[c]),
         .i_pop  (i_col_pop[c] && !empty),
         .o_rdata(head_bits),
@@ -188,7 +244,7 @@ module iw_xbar
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(row_sel_r[c]));
 
     a_no_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) push[c] |-> !full || i_col_pop[c]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_push[c] |-> !full || i_col_pop[c]);
 
     a_occupancy :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -174,12 +174,12 @@ module tb_switch #(
             p, tx_valid[p] === 1'b1, tx_ready[p] === 1'b1,
             dut.g_port[p].u_port.u_tx_link.out_r.packet === 1'b1,
             dut.g_port[p].u_port.u_tx_link.out_r.last === 1'b1,
-            dut.u_sw_alloc.u_queues.busy_out_r[p] === 1'b1,
+            dut.u_sw_alloc.u_queues.owner_r[p] != '0,
             dut.u_xbar.occ_r[p] != 0 || dut.g_port[p].u_port.u_tx_link.p_valid_r === 1'b1 ||
                 dut.g_port[p].u_port.u_tx_link.fifo_empty !== 1'b1,
             int'(dut.u_sw_alloc.u_queues.out_cnt_r[p]));
         tb_cycle_stats::sample_in(
-            p, dut.row_valid[p] === 1'b1, dut.u_sw_alloc.u_queues.busy_in_r[p] === 1'b1,
+            p, dut.row_valid[p] === 1'b1, dut.u_sw_alloc.u_queues.st_cnt_r[p] != '0,
             int'(dut.u_sw_alloc.u_queues.in_cnt_r[p]), |dut.slot_live[p], request,
             dut.u_sw_alloc.u_commit.i_match[p].valid === 1'b1, dut.commit[p].valid === 1'b1,
             dut.commit[p].express === 1'b1, dut.u_sw_alloc.u_commit.round_live[p] === 1'b1,

@@ -47,8 +47,10 @@ module tb_sw_alloc_case
     logic [7:0]  credits;
     logic [3:0]  vl;
     logic        cancelled;
+    logic        started;
     logic [63:0] flush_cycle;
     logic [63:0] commit_cycle;
+    logic [31:0] epoch;
   } rec_t;
 
   // Credit or room return at a transmit link
@@ -59,6 +61,15 @@ module tb_sw_alloc_case
     logic [7:0]  credits;
     logic [7:0]  beats;
   } ret_t;
+
+  // Started packet in a read engine
+  typedef struct packed {
+    rec_t        r;
+    logic [7:0]  left;
+    logic [63:0] ready;
+    logic        fed;
+    logic [31:0] epoch;
+  } eng_t;
 
   // Packet waiting for a window slot
   typedef struct packed {
@@ -97,10 +108,17 @@ module tb_sw_alloc_case
   logic      [P-1:0]                                            drop_valid;
   logic      [P-1:0][      CELL_W-1:0]                          drop_head;
   logic      [P-1:0]                                            disc_flush;
+  logic      [P-1:0]                                            row_valid;
+  logic      [P-1:0][      PORT_W-1:0]                          row_dest;
+  logic      [P-1:0][           P:0]                            col_turn;
+  logic      [  P:0]                                            col_flush;
 
-  // Read engines, driven through non-blocking updates
-  logic      [P-1:0]                                            eng_busy_q;
+  // Head packet of each read engine, driven through non-blocking updates
+  logic      [P-1:0]                                            eng_has_q;
+  int                                                           eng_out_q   [P];
   int                                                           eng_left_q  [P];
+  logic      [P-1:0]                                            eng_ready_q;
+  logic      [P-1:0]                                            eng_fed_q;
   logic      [P-1:0]                                            stall_q;
 
   iw_sw_alloc #(
@@ -121,6 +139,9 @@ module tb_sw_alloc_case
       .i_link_up    (link_up),
       .i_port_rst   (port_rst),
       .i_rd_done    (rd_done),
+      .i_row_valid  (row_valid),
+      .i_row_dest   (row_dest),
+      .i_col_discard('0),
       .i_port_cfg   (port_cfg),
       .o_commit     (commit),
       .o_out_avail  (out_avail),
@@ -129,18 +150,30 @@ module tb_sw_alloc_case
       .o_start      (start),
       .o_drop_valid (drop_valid),
       .o_drop_head  (drop_head),
-      .o_disc_flush (disc_flush)
+      .o_disc_flush (disc_flush),
+      .o_col_turn   (col_turn),
+      .o_col_flush  (col_flush)
   );
 
-  // Read done in the cycle the last beat issues, including a single beat started now
+  // Read engines: the head packet issues a beat once its data is in and its input owns
+  // the column. In reset a packet that fed its column closes with one beat, and any
+  // other reports done without a beat.
   always_comb begin
     for (int i = 0; i < P; i++) begin
+      logic turn;
+      turn = 1'b0;
+      for (int o = 0; o <= P; o++) begin
+        if (eng_out_q[i] == o) begin
+          turn = col_turn[i][o];
+        end
+      end
+      row_dest[i] = PORT_W'(eng_out_q[i]);
       if (port_rst[i]) begin
-        rd_done[i] = 1'b0;
-      end else if (eng_busy_q[i]) begin
-        rd_done[i] = (eng_left_q[i] == 1) && !stall_q[i];
+        row_valid[i] = eng_has_q[i] && eng_fed_q[i] && turn;
+        rd_done[i]   = eng_has_q[i] && (!eng_fed_q[i] || turn);
       end else begin
-        rd_done[i] = start[i].valid && (start[i].beats == BEATS_W'(1)) && !stall_q[i];
+        row_valid[i] = eng_has_q[i] && eng_ready_q[i] && !stall_q[i] && turn;
+        rd_done[i]   = row_valid[i] && (eng_left_q[i] == 1);
       end
     end
   end
@@ -214,14 +247,7 @@ module tb_sw_alloc_case
   // Commit queues and read engines
   rec_t        mq_in              [           P] [           $];
   rec_t        mq_out             [          NO] [           $];
-  bit          eng_busy           [           P];
-  int          eng_left           [           P];
-  int          eng_out            [           P];
-  int          eng_credits        [           P];
-  int          eng_beats          [           P];
-  int          eng_vl             [           P];
-  int          eng_epoch          [           P];
-  int          col_owner          [          NO];
+  eng_t        eng_q              [           P] [           $];
   bit          stall              [           P];
 
   // Phase settings
@@ -358,8 +384,7 @@ module tb_sw_alloc_case
       rets[i].delete();
       exp_charge[i] = '0;
       mq_in[i].delete();
-      eng_busy[i] = 1'b0;
-      eng_left[i] = 0;
+      eng_q[i].delete();
       stall[i] = 1'b0;
       for (int v = 0; v < NUM_DATA_VLS; v++) begin
         init_lim[i][v] = range(credit_min, credit_max);
@@ -369,7 +394,6 @@ module tb_sw_alloc_case
     end
     for (int o = 0; o < NO; o++) begin
       mq_out[o].delete();
-      col_owner[o] = -1;
       beats_out[o] = 0;
     end
     for (int c = 0; c < LOG; c++) begin
@@ -421,8 +445,18 @@ module tb_sw_alloc_case
         credit[i][v] <= CREDIT_W'((c < 0) ? 0 : (c > 4095) ? 4095 : c);
       end
       replay_room[i] <= (REPLAY_W + 1)'(REPLAY_BEATS - room_used[i]);
-      eng_busy_q[i] <= eng_busy[i];
-      eng_left_q[i] <= eng_left[i];
+      eng_has_q[i] <= eng_q[i].size() > 0;
+      if (eng_q[i].size() > 0) begin
+        eng_out_q[i]   <= int'(eng_q[i][0].r.out);
+        eng_left_q[i]  <= int'(eng_q[i][0].left);
+        eng_ready_q[i] <= cyc >= longint'(eng_q[i][0].ready);
+        eng_fed_q[i]   <= eng_q[i][0].fed;
+      end else begin
+        eng_out_q[i]   <= 0;
+        eng_left_q[i]  <= 0;
+        eng_ready_q[i] <= 1'b0;
+        eng_fed_q[i]   <= 1'b0;
+      end
       stall_q[i] <= stall[i];
     end
   endtask
@@ -748,6 +782,7 @@ module tb_sw_alloc_case
       r.vl = 4'(w_vl[i][l][s][k]);
       r.flush_cycle = (o < P && (!up[o] || in_rst[o])) ? 64'(t + 1) : 64'(NEVER);
       r.commit_cycle = 64'(t);
+      r.epoch = 32'((o < P) ? epoch[o] : 0);
       mq_in[i].push_back(r);
       mq_out[o].push_back(r);
       if (o < P) begin
@@ -857,30 +892,40 @@ module tb_sw_alloc_case
     return -1;
   endfunction
 
-  // True if an older packet of the same input waits for the same output
-  function automatic bit pair_older(input int o, input int n);
+  // True if an older packet of the input, whose output was not being flushed, waits
+  function automatic bit input_older(input int i, input int n, input longint t);
     for (int m = 0; m < n; m++) begin
-      if (!mq_out[o][m].cancelled && mq_out[o][m].src == mq_out[o][n].src) begin
+      int k;
+      k = find_out(int'(mq_in[i][m].out), int'(mq_in[i][m].id));
+      if (k >= 0 && t - 1 < longint'(mq_out[mq_in[i][m].out][k].flush_cycle)) begin
         return 1'b1;
       end
     end
     return 1'b0;
   endfunction
 
+  // Oldest packet of an output that is started or not cancelled, or -1
+  function automatic int column_head(input int o);
+    for (int n = 0; n < mq_out[o].size(); n++) begin
+      if (mq_out[o][n].started || !mq_out[o][n].cancelled) begin
+        return n;
+      end
+    end
+    return -1;
+  endfunction
+
   // End the packet of a read engine; the receiver returns its credit and the ACK its room
   // A packet cut short by an input reset ends with a stomped beat and counts the same way.
-  task automatic end_packet(input int i, input longint t);
+  task automatic end_packet(input eng_t e, input longint t);
     int o;
-    o = eng_out[i];
-    eng_busy[i] = 1'b0;
-    col_owner[o] = -1;
+    o = int'(e.r.out);
     if (o < P) begin
       ret_t ret;
       ret.due = 64'(t + range(ret_min, ret_max));
-      ret.epoch = 32'(eng_epoch[i]);
-      ret.vl = 4'(eng_vl[i]);
-      ret.credits = (eng_vl[i] == 15) ? 8'd0 : 8'(eng_credits[i]);
-      ret.beats = 8'(eng_beats[i]);
+      ret.epoch = e.epoch;
+      ret.vl = e.r.vl;
+      ret.credits = (e.r.vl == 15) ? 8'd0 : e.r.credits;
+      ret.beats = e.r.beats;
       rets[o].push_back(ret);
     end
   endtask
@@ -917,9 +962,10 @@ module tb_sw_alloc_case
       refunded++;
     end
 
-    // Starts
+    // Starts, which the buffer ignores in the first cycle of a reset
     for (int i = 0; i < P; i++) begin
       rec_t r;
+      eng_t e;
       int   n;
       int   m;
       int   o;
@@ -928,6 +974,9 @@ module tb_sw_alloc_case
       end
       if (in_rst[i] && t >= rst_since[i] + 1) begin
         fail($sformatf("input %0d started a packet while in reset", i));
+        continue;
+      end
+      if (in_rst[i]) begin
         continue;
       end
       n = find_in(i, int'(start[i].head));
@@ -954,46 +1003,26 @@ module tb_sw_alloc_case
         fail($sformatf("input %0d started packet %0d to output %0d after it went down", i, r.id, o
              ));
       end
-      if (pair_older(o, m)) begin
-        fail($sformatf(
-             "input %0d started packet %0d ahead of an older one to output %0d", i, r.id, o));
+      if (input_older(i, n, t)) begin
+        fail($sformatf("input %0d started packet %0d ahead of an older one", i, r.id));
+      end
+      if (eng_q[i].size() >= RD_STARTS) begin
+        fail($sformatf("input %0d started packet %0d with %0d started", i, r.id, eng_q[i].size()));
       end
       if (o == 0 && r.vl != 4'hF && t >= meas_from && t < meas_to) begin
         count_start(int'(r.vl), int'(r.credits));
       end
       mq_in[i].delete(n);
-      mq_out[o].delete(m);
+      mq_out[o][m].started = 1'b1;
       head_used[i][r.head] = 1'b0;
       started++;
-      if (eng_busy[i]) begin
-        fail($sformatf("input %0d started packet %0d while reading another", i, r.id));
-      end
-      if (col_owner[o] >= 0 && col_owner[o] != i) begin
-        fail($sformatf(
-             "output %0d column taken by input %0d while input %0d feeds it", o, i, col_owner[o]));
-      end
-      eng_busy[i] = 1'b1;
-      eng_left[i] = int'(r.beats);
-      eng_out[i] = o;
-      eng_credits[i] = int'(r.credits);
-      eng_beats[i] = int'(r.beats);
-      eng_vl[i] = int'(r.vl);
-      eng_epoch[i] = (o < P) ? epoch[o] : 0;
-      col_owner[o] = i;
-    end
-
-    // Beats issued in the last cycle
-    for (int i = 0; i < P; i++) begin
-      if (!eng_busy[i] || stall[i] || in_rst[i]) begin
-        continue;
-      end
-      eng_left[i]--;
-      if (t >= meas_from && t < meas_to) begin
-        beats_out[eng_out[i]]++;
-      end
-      if (eng_left[i] == 0) begin
-        end_packet(i, t);
-      end
+      e.r     = r;
+      e.left  = r.beats;
+      e.ready = 64'(t + 4);
+      e.fed   = 1'b0;
+      // Credit comes back in the link session it was charged in
+      e.epoch = r.epoch;
+      eng_q[i].push_back(e);
     end
 
     // Drops
@@ -1037,6 +1066,55 @@ module tb_sw_alloc_case
         end
       end
     end
+
+    // Beats and dones of the last cycle, checked against commit order at each column
+    // They come after the drops, which the queues made a cycle before reporting them.
+    for (int i = 0; i < P; i++) begin
+      eng_t e;
+      int   o;
+      int   m;
+      if (!row_valid[i] && !rd_done[i]) begin
+        continue;
+      end
+      if (eng_q[i].size() == 0) begin
+        fail($sformatf("input %0d beat or done with no started packet", i));
+        continue;
+      end
+      e = eng_q[i][0];
+      o = int'(e.r.out);
+      m = find_out(o, int'(e.r.id));
+      if (m < 0) begin
+        fail($sformatf("input %0d packet %0d not queued at output %0d", i, e.r.id, o));
+        void'(eng_q[i].pop_front());
+        continue;
+      end
+      if (row_valid[i]) begin
+        if (column_head(o) != m) begin
+          fail($sformatf("input %0d fed output %0d with packet %0d out of commit order", i, o,
+                         e.r.id));
+        end
+        e.left = e.left - 8'd1;
+        e.fed  = 1'b1;
+        if (t >= meas_from && t < meas_to) begin
+          beats_out[o]++;
+        end
+      end
+      if (rd_done[i]) begin
+        void'(eng_q[i].pop_front());
+        if (row_valid[i]) begin
+          if (!in_rst[i] && e.left != 0) begin
+            fail($sformatf("input %0d done with %0d beats of packet %0d left", i, e.left, e.r.id));
+          end
+          mq_out[o].delete(m);
+          end_packet(e, t);
+        end else begin
+          mq_out[o][m].started   = 1'b0;
+          mq_out[o][m].cancelled = 1'b1;
+        end
+      end else begin
+        eng_q[i][0] = e;
+      end
+    end
   endtask
 
   // Cancel the queued commits of an input in reset
@@ -1051,9 +1129,6 @@ module tb_sw_alloc_case
         end
       end
       cancelled++;
-    end
-    if (eng_busy[i]) begin
-      end_packet(i, cyc);
     end
   endtask
 
@@ -1079,7 +1154,7 @@ module tb_sw_alloc_case
       if (!in_rst[p] && up[p] && chance_pm(reset_pm)) begin
         in_rst[p] = 1'b1;
         rst_since[p] = cyc;
-        rst_until[p] = cyc + range(3, 100);
+        rst_until[p] = cyc + range(RD_STARTS + 2, 100);
         down_since[p] = cyc;
         epoch[p]++;
         for (int n = 0; n < mq_out[p].size(); n++) begin
@@ -1194,7 +1269,7 @@ module tb_sw_alloc_case
   // True when every packet has left
   function automatic bit drained();
     for (int i = 0; i < P; i++) begin
-      if (mq_in[i].size() > 0 || eng_busy[i] || in_rst[i] || !up[i]) begin
+      if (mq_in[i].size() > 0 || eng_q[i].size() > 0 || in_rst[i] || !up[i]) begin
         return 1'b0;
       end
       for (int l = 0; l < NUM_LANES; l++) begin
