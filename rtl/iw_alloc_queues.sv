@@ -288,9 +288,12 @@ module iw_alloc_queues
         end
       end
     end
+    // Skip an input in reset, including the first cycle before its entries are marked
+    // cancelled, because the reset discards them and a drop would count them twice.
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int o = 0; o < NUM_OUTS; o++) begin
-        drop_offer[i][o] = drop_any[o] && (drop_src[o] == PORT_W'(i)) && !i_in_rst_r[i];
+        drop_offer[i][o] = drop_any[o] && (drop_src[o] == PORT_W'(i)) && !i_in_rst[i] &&
+            !i_in_rst_r[i];
       end
     end
   end
