@@ -6,7 +6,6 @@ rtl/iw_alloc_grant.sv
 rtl/iw_alloc_accept.sv
 rtl/iw_alloc_round.sv
 rtl/iw_alloc_commit.sv
-rtl/iw_alloc_pair.sv
 rtl/iw_alloc_queues.sv
 rtl/iw_alloc_starve.sv
 rtl/iw_vl_arb.sv
