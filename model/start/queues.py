@@ -6,7 +6,7 @@ from collections import deque
 
 
 def run(ports, in_depth, out_depth, rd_starts, start_lat, round_lat, beats, load, cycles,
-        lanes=8, slots=4, iterations=2, seed=1):
+        lanes=8, slots=4, iterations=2, seed=1, any_issue=False):
     rnd = random.Random(seed)
     window = [[deque() for _ in range(lanes)] for _ in range(ports)]
     tokens = [0.0] * ports
@@ -83,16 +83,19 @@ def run(ports, in_depth, out_depth, rd_starts, start_lat, round_lat, beats, load
             lane_in_flight[i][lane] += 1
 
         # Issue the head packet of each read engine when it owns its column
+        # With any_issue the engine takes its oldest started packet that owns a column.
         for i in range(ports):
-            if started[i]:
-                packet = started[i][0]
+            for packet in list(started[i]):
                 dest, ident, ready = packet[0], packet[1], packet[2]
                 if ready <= cycle and out_queue[dest][0] == ident:
                     packet[3] -= 1
                     sent[dest] += 1
                     if packet[3] == 0:
-                        started[i].popleft()
+                        started[i].remove(packet)
                         out_queue[dest].popleft()
+                    break
+                if not any_issue:
+                    break
 
         # Start the oldest waiting packet of each input with room in its engine
         for i in range(ports):
@@ -114,13 +117,16 @@ def main():
     parser.add_argument("--beats", type=int, default=2)
     parser.add_argument("--load", type=float, default=400.0 / 460.8)
     parser.add_argument("--cycles", type=int, default=3000)
+    parser.add_argument("--any-issue", action="store_true",
+                        help="let a read engine issue any started packet that owns its column")
     args = parser.parse_args()
 
     # Sweep the input queue depth
-    print(f"{args.ports} ports, {args.beats}-beat packets, load {args.load:.3f} beat a cycle")
+    print(f"{args.ports} ports, {args.beats}-beat packets, load {args.load:.3f} beat a cycle"
+          f"{', any started packet issues' if args.any_issue else ''}")
     for depth in args.in_depth:
         rates = run(args.ports, depth, args.out_depth, args.rd_starts, args.start_lat,
-                    args.round_lat, args.beats, args.load, args.cycles)
+                    args.round_lat, args.beats, args.load, args.cycles, any_issue=args.any_issue)
         print(f"IN_DEPTH {depth}: minimum output {min(rates):.3f}, mean {sum(rates) / len(rates):.3f} beat a cycle",
               flush=True)
 
