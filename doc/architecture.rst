@@ -65,10 +65,10 @@ Data path
    the descriptor on its lane.
 5. The window takes descriptors in arrival order and offers one request per
    lane to the allocator every cycle.
-6. A commit names the window slot and the output. The packet waits in the
-   commit queues of its input and output until it heads both, then the read
-   engine streams its cells through the crossbar, one a cycle, behind the
-   writer.
+6. A commit names the window slot and the output and queues the packet at
+   both. The packet starts when it heads its input's queue, and the read
+   engine reads its cells ahead, one a cycle, behind the writer. Its beats
+   enter the crossbar once its input owns the output's column.
 7. ``iw_tx_link`` rewrites VL and LSN, recomputes the CRC, stomps it if the
    sideband says the packet is bad, and drives the PCS.
 
@@ -119,14 +119,186 @@ Short packets of one flow would leave only one per round if every packet went
 through a full round. After a commit, the window therefore presents an express
 request for the next packet of the same lane to the same output. The commit
 stage takes it when no round match uses that input or output in the cycle.
-Because the commit is registered and the window answers it in the next cycle,
-one flow commits a packet every other cycle, which is line rate for packets of
-two beats and more. A flow of single-beat packets reaches half the beat rate.
 
-Starts are elastic. A packet starts when it heads the commit queue of its input
-and of its output and both have issued the last beat of their previous packet.
-A stall, a wait for an unwritten cell or a wait for a tail verdict delays the
-packets behind it instead of colliding with them.
+The commit is registered, so the window sees a commit one cycle after the
+decision and its next express request arrives one cycle later again. To let
+one flow commit every cycle, the window presents two express requests for two
+cycles after each commit of a lane: the head of the lane and the packet behind
+it, whose order rule is checked as if the head were gone. The commit stage
+takes the second request only when its own decision of the previous cycle took
+the first, and checks it against that decision's output, credit and room. It
+takes the first request, as before, against the decision of two cycles back.
+A flow of single-beat packets thus commits one packet a cycle.
+
+Commit queues
+-------------
+
+Every input has a commit queue for packets that are committed and not yet
+started, and every output, the local port included, one for packets that are
+committed and not yet fully issued into the crossbar. A commit appends the
+packet to both. The commit stage takes at most one packet per input and one
+per output in a cycle, so each queue is in commit order and any two queues
+agree on the order of the packets they share. This keeps the start path free
+of deadlock, because the oldest unfinished packet of the whole switch heads
+the queues of its input and of its output and can always go.
+
+An input entry leaves its queue when the packet starts. An output entry stays
+until the last beat of its packet has been issued, so the oldest entry of an
+output queue always names the packet that owns the column.
+
+Starts
+------
+
+An input starts its packets in commit order without waiting for their
+outputs. Its read engine may hold up to ``RD_STARTS`` packets that have
+started and not issued their last beat. The allocator starts the oldest entry
+of the input queue whenever the engine holds fewer, counting a packet whose
+last beat issues in the same cycle as gone. The start is registered and goes to
+the buffer, whose walker and read engine read the packet's cells, correct them
+and queue the beats in the engine's output FIFO, one a cycle, as far ahead as
+that FIFO has room. An input therefore sends packets to different outputs back
+to back, because the first beat of the next packet is already in its FIFO when
+the last beat of the previous one leaves.
+
+The start of a packet whose output is being flushed is held back, and the
+input starts its next entry instead while the drop is pending (see below).
+
+It takes five cycles from a start to the first beat in the engine's FIFO
+(register, link read, cell read, correction, FIFO). ``RD_STARTS`` is 6, so a
+flow of single-beat packets keeps one packet a cycle in the read engine: the
+start freed by one packet's last beat reaches the FIFO before the five started
+ahead of it have gone. The engine's FIFO holds four beats, and a cell read
+reserves its place when it is issued. A read reaches the FIFO two cycles later,
+so the FIFO sustains one beat a cycle and holds the next packet's first beat
+while the previous packet is still issuing.
+
+The head beat of an engine's FIFO always belongs to the engine's oldest
+unfinished packet. If that packet goes to output ``o``, it is also the oldest
+entry of its input in the queue of ``o``, because the two queues agree on
+commit order.
+
+Column turns
+------------
+
+Each crossbar column carries one packet at a time. The column belongs to the
+input named by the oldest entry of its output queue. The allocator registers
+this owner for every column as a one-hot vector over the inputs, and a read
+engine issues a beat to a column only while it owns the column and the column
+has room. When the owner issues the last beat of its packet, the entry leaves
+the output queue and the owner register takes the source of the next entry at
+the same clock edge. That input issues its first beat in the next cycle if the
+beat is already in its FIFO. A column thus passes from one input to the next in
+commit order with no cycle lost and no round through the allocator.
+
+The owner changes only on a last beat, so a stall inside a packet cannot
+collide with the next packet. Column room is a count of the beats in the
+crossbar pipeline and in the 8-beat staging FIFO, so a PCS that is not ready
+stops the column before any beat can find the FIFO full, and a column runs at
+one beat a cycle while the PCS takes them. A cell not yet written by the
+receive side, or a last beat waiting for its tail verdict, holds the read
+engine. A packet cut short on its link is closed by the receive link with a
+last beat and a bad verdict, so it ends with a stomped CRC and releases the
+column. In each case the column stays with its owner, and the next input keeps
+its beats until the last one has gone. The management column never holds its
+owner: the management receive queue pops every beat and drops a packet it has
+no room for, counting it as DISC_LOCAL_FULL. These cases must hold:
+
+* Two 2-beat packets to one output, the first from input A and the second from
+  input B, leave the output in four consecutive cycles when B's packet started
+  at least five cycles before A's last beat.
+* An input that owns two columns sends single-beat packets to them
+  alternately in consecutive cycles.
+* A column is fed by one input from the first beat of a packet to its last.
+
+Downed outputs and input resets
+-------------------------------
+
+While an output is down, and until its queue is empty, the allocator flushes
+it and commits nothing new to it, so every entry of a flushing output is from
+before the fall. Entries that no input has started are dropped, the oldest
+first, and each input takes one drop a cycle. The buffer frees a dropped
+packet's cells once its tail verdict is in, so a packet still being received
+is not freed under the writer. Packets already started still pass through
+the column in turn, because they may wait behind other packets of their input
+for any time. The crossbar takes the flush state of the column in the cycle a
+start beat is issued and carries it with the beat, and the column discards a
+whole packet whose start beat was issued while the column was flushed, however
+long the link has been back up. The crossbar reports each discarded packet to
+its input, where it is counted as DISC_FLUSH with the drops. Only a packet
+whose first beat went out before the fall reaches the transmit link, which
+aborts it as a packet in flight.
+
+When an input is reset, its queue is cleared and its entries in the output
+queues are marked cancelled. The read engine, whose close path runs under the
+port reset, closes every packet it has started: the packet whose first beat
+has gone out ends with a short stomped beat, and each other started packet
+reports done without a beat, one a cycle and in start order. The transmit
+link of a port in reset discards what its staging FIFO holds, so a column
+toward a reset port keeps draining. The allocator keeps the output and queue
+slot of every started packet in start order. A done with a beat removes the
+entry and passes the column on. A done without a beat returns the entry to the
+cancelled ones that never started. A cancelled entry that never started is
+removed, one per output a cycle, and its credit and replay room are refunded
+to its output. A start registered in the cycle before the reset is ignored by
+the buffer, so the allocator counts a start as taken only in the cycle the
+buffer receives it without a reset. The closes take one cycle per started
+packet, so ``PORT_RESET`` must be held for at least ``RD_STARTS`` + 2 cycles.
+
+Sizing
+------
+
+The throughput test prints where every output and input spends its cycles.
+Before starts were decoupled from the outputs, each 2-beat packet took eight
+output cycles at 8 ports: two sending, two inside the packet while the
+transmit link waited for the CRC of the last beat, and four with the next
+packet started but its first beat not yet out. The read engines were busy
+three quarters of the time and issued a beat in one third of it. Starting
+packets ahead of their turn and passing the column on the last beat removes
+the four cycles between packets. The two cycles inside each packet must be
+removed in the transmit link, by holding every beat until the CRC of its
+packet can be ready when the last beat reaches the head.
+
+Queues in commit order make a packet wait for the slower of its input and its
+output, and a long queue lets these waits add up along chains of packets. The
+start path queue model (``make model-start``) plays 2-beat packets to uniform
+random outputs at 400 Gb/s on 32 ports through the allocator's rounds, the
+commit queues, the starts and the column turns. It ignores credit and the
+transmit link. Its minimum output, in beats a cycle, peaks with two or three
+committed packets per input waiting to start:
+
+============ ==============
+``IN_DEPTH`` Minimum output
+============ ==============
+1            0.25
+2            0.54
+3            0.55
+4            0.46
+6            0.36
+8            0.36
+============ ==============
+
+The input queue holds three entries, but rounds may fill only two of them
+(``RND_DEPTH``), because the model gives two and three the same figure and a
+deeper queue lengthens the chains. The third entry serves single flows. An entry pushed into an input queue can start only in the next
+cycle, and the commit stage counts the push of its previous decision against
+the room, so a flow that commits every cycle holds two entries when the third
+is checked.
+
+An output queue holds the packets started toward it and those committed
+during the allocator's round trip. A single flow of single-beat packets keeps
+seven or eight of them, because the commit stage sees the queue fill a cycle
+late, so express commits continue until nine entries are used and two more
+are kept for round commits.
+
+================ ====== ========================================================
+Constant         Value  Sets
+================ ====== ========================================================
+``IN_DEPTH``     3      Packets committed at an input and not started.
+``RND_DEPTH``    2      Input queue fill at which round commits stop.
+``OUT_DEPTH``    12     Packets committed to an output and not fully issued.
+``EXP_DEPTH``    9      Output queue fill at which express commits stop.
+``RD_STARTS``    6      Packets started at an input and not fully issued.
+================ ====== ========================================================
 
 Output VL arbitration
 ---------------------
@@ -170,11 +342,11 @@ RX register and header extract             2
 Lookup                                     6
 Descriptor to window and request           3
 Allocation and commit                      7
-Buffer read and ECC                        4
+Start, buffer read and ECC                 6
 Crossbar                                   3
 Staging                                    1
 TX rewrite, CRC and output register        4
-Total                                      30
+Total                                      32
 ========================================== ======
 
 The requirement is 40 cycles from first beat in to first beat out for an

@@ -47,8 +47,10 @@ module tb_sw_alloc_case
     logic [7:0]  credits;
     logic [3:0]  vl;
     logic        cancelled;
+    logic        started;
     logic [63:0] flush_cycle;
     logic [63:0] commit_cycle;
+    logic [31:0] epoch;
   } rec_t;
 
   // Credit or room return at a transmit link
@@ -59,6 +61,15 @@ module tb_sw_alloc_case
     logic [7:0]  credits;
     logic [7:0]  beats;
   } ret_t;
+
+  // Started packet in a read engine
+  typedef struct packed {
+    rec_t        r;
+    logic [7:0]  left;
+    logic [63:0] ready;
+    logic        fed;
+    logic [31:0] epoch;
+  } eng_t;
 
   // Packet waiting for a window slot
   typedef struct packed {
@@ -79,6 +90,7 @@ module tb_sw_alloc_case
   logic                                                         rst_n;
   req_t      [P-1:0][   NUM_LANES-1:0]                          req;
   req_t      [P-1:0]                                            exp_req;
+  req_t      [P-1:0]                                            exp_next;
   logic      [P-1:0][      LANE_W-1:0]                          exp_lane;
   logic      [P-1:0][   NUM_LANES-1:0][   SLOTS-1:0][GEN_W-1:0] slot_gen;
   logic      [P-1:0][   NUM_LANES-1:0][   SLOTS-1:0]            slot_live;
@@ -97,10 +109,17 @@ module tb_sw_alloc_case
   logic      [P-1:0]                                            drop_valid;
   logic      [P-1:0][      CELL_W-1:0]                          drop_head;
   logic      [P-1:0]                                            disc_flush;
+  logic      [P-1:0]                                            row_valid;
+  logic      [P-1:0][      PORT_W-1:0]                          row_dest;
+  logic      [P-1:0][           P:0]                            col_turn;
+  logic      [  P:0]                                            col_flush;
 
-  // Read engines, driven through non-blocking updates
-  logic      [P-1:0]                                            eng_busy_q;
+  // Head packet of each read engine, driven through non-blocking updates
+  logic      [P-1:0]                                            eng_has_q;
+  int                                                           eng_out_q   [P];
   int                                                           eng_left_q  [P];
+  logic      [P-1:0]                                            eng_ready_q;
+  logic      [P-1:0]                                            eng_fed_q;
   logic      [P-1:0]                                            stall_q;
 
   iw_sw_alloc #(
@@ -112,6 +131,7 @@ module tb_sw_alloc_case
       .i_rst_n      (rst_n),
       .i_req        (req),
       .i_exp        (exp_req),
+      .i_exp_next   (exp_next),
       .i_exp_lane   (exp_lane),
       .i_slot_gen   (slot_gen),
       .i_slot_live  (slot_live),
@@ -121,6 +141,9 @@ module tb_sw_alloc_case
       .i_link_up    (link_up),
       .i_port_rst   (port_rst),
       .i_rd_done    (rd_done),
+      .i_row_valid  (row_valid),
+      .i_row_dest   (row_dest),
+      .i_col_discard('0),
       .i_port_cfg   (port_cfg),
       .o_commit     (commit),
       .o_out_avail  (out_avail),
@@ -129,18 +152,30 @@ module tb_sw_alloc_case
       .o_start      (start),
       .o_drop_valid (drop_valid),
       .o_drop_head  (drop_head),
-      .o_disc_flush (disc_flush)
+      .o_disc_flush (disc_flush),
+      .o_col_turn   (col_turn),
+      .o_col_flush  (col_flush)
   );
 
-  // Read done in the cycle the last beat issues, including a single beat started now
+  // Read engines: the head packet issues a beat once its data is in and its input owns
+  // the column. In reset a packet that fed its column closes with one beat, and any
+  // other reports done without a beat.
   always_comb begin
     for (int i = 0; i < P; i++) begin
+      logic turn;
+      turn = 1'b0;
+      for (int o = 0; o <= P; o++) begin
+        if (eng_out_q[i] == o) begin
+          turn = col_turn[i][o];
+        end
+      end
+      row_dest[i] = PORT_W'(eng_out_q[i]);
       if (port_rst[i]) begin
-        rd_done[i] = 1'b0;
-      end else if (eng_busy_q[i]) begin
-        rd_done[i] = (eng_left_q[i] == 1) && !stall_q[i];
+        row_valid[i] = eng_has_q[i] && eng_fed_q[i] && turn;
+        rd_done[i]   = eng_has_q[i] && (!eng_fed_q[i] || turn);
       end else begin
-        rd_done[i] = start[i].valid && (start[i].beats == BEATS_W'(1)) && !stall_q[i];
+        row_valid[i] = eng_has_q[i] && eng_ready_q[i] && !stall_q[i] && turn;
+        rd_done[i]   = row_valid[i] && (eng_left_q[i] == 1);
       end
     end
   end
@@ -184,11 +219,19 @@ module tb_sw_alloc_case
   int          exp_slot           [         LOG] [           P];
   int          exp_gen            [         LOG] [           P];
   int          exp_cand           [         LOG] [           P];
+  bit          next_valid         [         LOG] [           P];
+  int          next_slot          [         LOG] [           P];
+  int          next_gen           [         LOG] [           P];
+  int          next_cand          [         LOG] [           P];
 
   // Last commit of each input
   bit          last_valid         [           P];
+  bit          again_valid        [           P];
+  bit          chain_seen         [           P];
   int          last_lane          [           P];
   int          last_out           [           P];
+  int          last_slot          [           P];
+  int          last_gen           [           P];
 
   // Ports
   bit          in_rst             [           P];
@@ -214,14 +257,7 @@ module tb_sw_alloc_case
   // Commit queues and read engines
   rec_t        mq_in              [           P] [           $];
   rec_t        mq_out             [          NO] [           $];
-  bit          eng_busy           [           P];
-  int          eng_left           [           P];
-  int          eng_out            [           P];
-  int          eng_credits        [           P];
-  int          eng_beats          [           P];
-  int          eng_vl             [           P];
-  int          eng_epoch          [           P];
-  int          col_owner          [          NO];
+  eng_t        eng_q              [           P] [           $];
   bit          stall              [           P];
 
   // Phase settings
@@ -342,6 +378,7 @@ module tb_sw_alloc_case
         gen_lane[i][l] = 1'b0;
       end
       last_valid[i] = 1'b0;
+      again_valid[i] = 1'b0;
       head_ctr[i]   = 0;
       for (int h = 0; h < 1024; h++) begin
         head_used[i][h] = 1'b0;
@@ -358,8 +395,7 @@ module tb_sw_alloc_case
       rets[i].delete();
       exp_charge[i] = '0;
       mq_in[i].delete();
-      eng_busy[i] = 1'b0;
-      eng_left[i] = 0;
+      eng_q[i].delete();
       stall[i] = 1'b0;
       for (int v = 0; v < NUM_DATA_VLS; v++) begin
         init_lim[i][v] = range(credit_min, credit_max);
@@ -369,12 +405,12 @@ module tb_sw_alloc_case
     end
     for (int o = 0; o < NO; o++) begin
       mq_out[o].delete();
-      col_owner[o] = -1;
       beats_out[o] = 0;
     end
     for (int c = 0; c < LOG; c++) begin
       for (int i = 0; i < P; i++) begin
         exp_valid[c][i] = 1'b0;
+        next_valid[c][i] = 1'b0;
         for (int l = 0; l < NUM_LANES; l++) begin
           off_valid[c][i][l] = 1'b0;
         end
@@ -421,8 +457,18 @@ module tb_sw_alloc_case
         credit[i][v] <= CREDIT_W'((c < 0) ? 0 : (c > 4095) ? 4095 : c);
       end
       replay_room[i] <= (REPLAY_W + 1)'(REPLAY_BEATS - room_used[i]);
-      eng_busy_q[i] <= eng_busy[i];
-      eng_left_q[i] <= eng_left[i];
+      eng_has_q[i] <= eng_q[i].size() > 0;
+      if (eng_q[i].size() > 0) begin
+        eng_out_q[i]   <= int'(eng_q[i][0].r.out);
+        eng_left_q[i]  <= int'(eng_q[i][0].left);
+        eng_ready_q[i] <= cyc >= longint'(eng_q[i][0].ready);
+        eng_fed_q[i]   <= eng_q[i][0].fed;
+      end else begin
+        eng_out_q[i]   <= 0;
+        eng_left_q[i]  <= 0;
+        eng_ready_q[i] <= 1'b0;
+        eng_fed_q[i]   <= 1'b0;
+      end
       stall_q[i] <= stall[i];
     end
   endtask
@@ -459,6 +505,32 @@ module tb_sw_alloc_case
       end
     end
     return 1'b1;
+  endfunction
+
+  // True if a slot may bid once the head of its lane is gone
+  function automatic bit eligible_past(input int i, input int l, input int s, input int h);
+    if (w_adapt[i][l][s]) begin
+      return 1'b1;
+    end
+    for (int j = 0; j < SLOTS; j++) begin
+      if (j != s && j != h && w_live[i][l][j] && (w_seq[i][l][j] < w_seq[i][l][s]) &&
+          (w_block[i][l][j] == w_block[i][l][s])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Oldest live slot of a lane other than one slot, or -1
+  function automatic int lane_next(input int i, input int l, input int h);
+    int best;
+    best = -1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (s != h && w_live[i][l][s] && (best < 0 || w_seq[i][l][s] < w_seq[i][l][best])) begin
+        best = s;
+      end
+    end
+    return best;
   endfunction
 
   // Oldest live slot of a lane, or -1
@@ -582,13 +654,15 @@ module tb_sw_alloc_case
       int ex_slot;
       int ex_lane;
       exp_valid[c][i] = 1'b0;
+      next_valid[c][i] = 1'b0;
       ex_slot = -1;
       ex_lane = -1;
       exp_req[i]  <= '0;
+      exp_next[i] <= '0;
       exp_lane[i] <= '0;
 
-      // Express request for the head of the lane just committed
-      if (!in_rst[i] && last_valid[i]) begin
+      // Express request for the head of the lane committed in the last two cycles
+      if (!in_rst[i] && (last_valid[i] || again_valid[i])) begin
         int h;
         h = lane_head(i, last_lane[i]);
         if (h >= 0) begin
@@ -611,6 +685,28 @@ module tb_sw_alloc_case
         // Hold the slot as the window does, until its commit can have come back
         if (w_flight[i][ex_lane][ex_slot] < cyc + 2) begin
           w_flight[i][ex_lane][ex_slot] = cyc + 2;
+        end
+
+        // Second express request for the slot behind the head
+        begin
+          int n;
+          n = lane_next(i, ex_lane, ex_slot);
+          if (n >= 0 && eligible_past(i, ex_lane, n, ex_slot)) begin
+            for (int k = w_ncand[i][ex_lane][n] - 1; k >= 0; k--) begin
+              if (k < NC && w_port[i][ex_lane][n][k] == last_out[i]) begin
+                next_valid[c][i] = 1'b1;
+                next_cand[c][i]  = k;
+              end
+            end
+          end
+          if (next_valid[c][i]) begin
+            next_slot[c][i] = n;
+            next_gen[c][i]  = w_gen[i][ex_lane][n];
+            exp_next[i] <= make_req(i, ex_lane, n, 1'b1, next_cand[c][i], out_avail);
+            if (w_flight[i][ex_lane][n] < cyc + 2) begin
+              w_flight[i][ex_lane][n] = cyc + 2;
+            end
+          end
         end
       end
 
@@ -663,7 +759,9 @@ module tb_sw_alloc_case
       per_out[o] = 0;
     end
     for (int i = 0; i < P; i++) begin
-      last_valid[i] = 1'b0;
+      chain_seen[i]  = last_valid[i];
+      again_valid[i] = last_valid[i] && !commit[i].valid;
+      last_valid[i]  = 1'b0;
     end
     for (int i = 0; i < P; i++) begin
       int   l;
@@ -691,7 +789,19 @@ module tb_sw_alloc_case
       end
       if (commit[i].express) begin
         c = int'((t - 1) % LOG);
-        if (!exp_valid[c][i] || exp_lane_m[c][i] != l || exp_slot[c][i] != s ||
+        // The second request may be taken only right after the first
+        if (next_valid[c][i] && exp_lane_m[c][i] == l && next_slot[c][i] == s &&
+            next_gen[c][i] == w_gen[i][l][s] && next_cand[c][i] == k) begin
+          if (!(chain_seen[i] && last_lane[i] == l && last_slot[i] == exp_slot[c][i] &&
+                last_gen[i] == exp_gen[c][i])) begin
+            fail($sformatf(
+                 "input %0d second express commit of lane %0d slot %0d without the first before it",
+                 i,
+                 l,
+                 s
+                 ));
+          end
+        end else if (!exp_valid[c][i] || exp_lane_m[c][i] != l || exp_slot[c][i] != s ||
             exp_gen[c][i] != w_gen[i][l][s] || exp_cand[c][i] != k) begin
           fail($sformatf(
                "input %0d express commit of lane %0d slot %0d gen %0d cand %0d not presented (presented %0b lane %0d slot %0d gen %0d cand %0d)",
@@ -748,6 +858,7 @@ module tb_sw_alloc_case
       r.vl = 4'(w_vl[i][l][s][k]);
       r.flush_cycle = (o < P && (!up[o] || in_rst[o])) ? 64'(t + 1) : 64'(NEVER);
       r.commit_cycle = 64'(t);
+      r.epoch = 32'((o < P) ? epoch[o] : 0);
       mq_in[i].push_back(r);
       mq_out[o].push_back(r);
       if (o < P) begin
@@ -777,6 +888,8 @@ module tb_sw_alloc_case
       last_valid[i] = 1'b1;
       last_lane[i] = l;
       last_out[i] = o;
+      last_slot[i] = s;
+      last_gen[i] = w_gen[i][l][s];
       committed++;
     end
   endtask
@@ -857,30 +970,40 @@ module tb_sw_alloc_case
     return -1;
   endfunction
 
-  // True if an older packet of the same input waits for the same output
-  function automatic bit pair_older(input int o, input int n);
+  // True if an older packet of the input, whose output was not being flushed, waits
+  function automatic bit input_older(input int i, input int n, input longint t);
     for (int m = 0; m < n; m++) begin
-      if (!mq_out[o][m].cancelled && mq_out[o][m].src == mq_out[o][n].src) begin
+      int k;
+      k = find_out(int'(mq_in[i][m].out), int'(mq_in[i][m].id));
+      if (k >= 0 && t - 1 < longint'(mq_out[mq_in[i][m].out][k].flush_cycle)) begin
         return 1'b1;
       end
     end
     return 1'b0;
   endfunction
 
+  // Oldest packet of an output that is started or not cancelled, or -1
+  function automatic int column_head(input int o);
+    for (int n = 0; n < mq_out[o].size(); n++) begin
+      if (mq_out[o][n].started || !mq_out[o][n].cancelled) begin
+        return n;
+      end
+    end
+    return -1;
+  endfunction
+
   // End the packet of a read engine; the receiver returns its credit and the ACK its room
   // A packet cut short by an input reset ends with a stomped beat and counts the same way.
-  task automatic end_packet(input int i, input longint t);
+  task automatic end_packet(input eng_t e, input longint t);
     int o;
-    o = eng_out[i];
-    eng_busy[i] = 1'b0;
-    col_owner[o] = -1;
+    o = int'(e.r.out);
     if (o < P) begin
       ret_t ret;
       ret.due = 64'(t + range(ret_min, ret_max));
-      ret.epoch = 32'(eng_epoch[i]);
-      ret.vl = 4'(eng_vl[i]);
-      ret.credits = (eng_vl[i] == 15) ? 8'd0 : 8'(eng_credits[i]);
-      ret.beats = 8'(eng_beats[i]);
+      ret.epoch = e.epoch;
+      ret.vl = e.r.vl;
+      ret.credits = (e.r.vl == 15) ? 8'd0 : e.r.credits;
+      ret.beats = e.r.beats;
       rets[o].push_back(ret);
     end
   endtask
@@ -917,9 +1040,10 @@ module tb_sw_alloc_case
       refunded++;
     end
 
-    // Starts
+    // Starts, which the buffer ignores in the first cycle of a reset
     for (int i = 0; i < P; i++) begin
       rec_t r;
+      eng_t e;
       int   n;
       int   m;
       int   o;
@@ -928,6 +1052,9 @@ module tb_sw_alloc_case
       end
       if (in_rst[i] && t >= rst_since[i] + 1) begin
         fail($sformatf("input %0d started a packet while in reset", i));
+        continue;
+      end
+      if (in_rst[i]) begin
         continue;
       end
       n = find_in(i, int'(start[i].head));
@@ -954,46 +1081,26 @@ module tb_sw_alloc_case
         fail($sformatf("input %0d started packet %0d to output %0d after it went down", i, r.id, o
              ));
       end
-      if (pair_older(o, m)) begin
-        fail($sformatf(
-             "input %0d started packet %0d ahead of an older one to output %0d", i, r.id, o));
+      if (input_older(i, n, t)) begin
+        fail($sformatf("input %0d started packet %0d ahead of an older one", i, r.id));
+      end
+      if (eng_q[i].size() >= RD_STARTS) begin
+        fail($sformatf("input %0d started packet %0d with %0d started", i, r.id, eng_q[i].size()));
       end
       if (o == 0 && r.vl != 4'hF && t >= meas_from && t < meas_to) begin
         count_start(int'(r.vl), int'(r.credits));
       end
       mq_in[i].delete(n);
-      mq_out[o].delete(m);
+      mq_out[o][m].started = 1'b1;
       head_used[i][r.head] = 1'b0;
       started++;
-      if (eng_busy[i]) begin
-        fail($sformatf("input %0d started packet %0d while reading another", i, r.id));
-      end
-      if (col_owner[o] >= 0 && col_owner[o] != i) begin
-        fail($sformatf(
-             "output %0d column taken by input %0d while input %0d feeds it", o, i, col_owner[o]));
-      end
-      eng_busy[i] = 1'b1;
-      eng_left[i] = int'(r.beats);
-      eng_out[i] = o;
-      eng_credits[i] = int'(r.credits);
-      eng_beats[i] = int'(r.beats);
-      eng_vl[i] = int'(r.vl);
-      eng_epoch[i] = (o < P) ? epoch[o] : 0;
-      col_owner[o] = i;
-    end
-
-    // Beats issued in the last cycle
-    for (int i = 0; i < P; i++) begin
-      if (!eng_busy[i] || stall[i] || in_rst[i]) begin
-        continue;
-      end
-      eng_left[i]--;
-      if (t >= meas_from && t < meas_to) begin
-        beats_out[eng_out[i]]++;
-      end
-      if (eng_left[i] == 0) begin
-        end_packet(i, t);
-      end
+      e.r     = r;
+      e.left  = r.beats;
+      e.ready = 64'(t + 4);
+      e.fed   = 1'b0;
+      // Credit comes back in the link session it was charged in
+      e.epoch = r.epoch;
+      eng_q[i].push_back(e);
     end
 
     // Drops
@@ -1037,6 +1144,55 @@ module tb_sw_alloc_case
         end
       end
     end
+
+    // Beats and dones of the last cycle, checked against commit order at each column
+    // They come after the drops, which the queues made a cycle before reporting them.
+    for (int i = 0; i < P; i++) begin
+      eng_t e;
+      int   o;
+      int   m;
+      if (!row_valid[i] && !rd_done[i]) begin
+        continue;
+      end
+      if (eng_q[i].size() == 0) begin
+        fail($sformatf("input %0d beat or done with no started packet", i));
+        continue;
+      end
+      e = eng_q[i][0];
+      o = int'(e.r.out);
+      m = find_out(o, int'(e.r.id));
+      if (m < 0) begin
+        fail($sformatf("input %0d packet %0d not queued at output %0d", i, e.r.id, o));
+        void'(eng_q[i].pop_front());
+        continue;
+      end
+      if (row_valid[i]) begin
+        if (column_head(o) != m) begin
+          fail($sformatf("input %0d fed output %0d with packet %0d out of commit order", i, o,
+                         e.r.id));
+        end
+        e.left = e.left - 8'd1;
+        e.fed  = 1'b1;
+        if (t >= meas_from && t < meas_to) begin
+          beats_out[o]++;
+        end
+      end
+      if (rd_done[i]) begin
+        void'(eng_q[i].pop_front());
+        if (row_valid[i]) begin
+          if (!in_rst[i] && e.left != 0) begin
+            fail($sformatf("input %0d done with %0d beats of packet %0d left", i, e.left, e.r.id));
+          end
+          mq_out[o].delete(m);
+          end_packet(e, t);
+        end else begin
+          mq_out[o][m].started   = 1'b0;
+          mq_out[o][m].cancelled = 1'b1;
+        end
+      end else begin
+        eng_q[i][0] = e;
+      end
+    end
   endtask
 
   // Cancel the queued commits of an input in reset
@@ -1051,9 +1207,6 @@ module tb_sw_alloc_case
         end
       end
       cancelled++;
-    end
-    if (eng_busy[i]) begin
-      end_packet(i, cyc);
     end
   endtask
 
@@ -1079,7 +1232,7 @@ module tb_sw_alloc_case
       if (!in_rst[p] && up[p] && chance_pm(reset_pm)) begin
         in_rst[p] = 1'b1;
         rst_since[p] = cyc;
-        rst_until[p] = cyc + range(3, 100);
+        rst_until[p] = cyc + range(RD_STARTS + 2, 100);
         down_since[p] = cyc;
         epoch[p]++;
         for (int n = 0; n < mq_out[p].size(); n++) begin
@@ -1099,6 +1252,7 @@ module tb_sw_alloc_case
           end
         end
         last_valid[p] = 1'b0;
+        again_valid[p] = 1'b0;
       end else if (in_rst[p] && cyc == rst_since[p] + 1) begin
         cancel_input(p);
       end else if (in_rst[p] && cyc >= rst_until[p]) begin
@@ -1145,7 +1299,7 @@ module tb_sw_alloc_case
         for (int s = 0; s < SLOTS; s++) begin
           if (w_live[i][l][s] && w_flight[i][l][s] < cyc && chance_pm(
                   discard_pm
-              ) && !(last_valid[i] && last_lane[i] == l)) begin
+              ) && !((last_valid[i] || again_valid[i]) && last_lane[i] == l)) begin
             w_live[i][l][s] = 1'b0;
             head_used[i][w_head[i][l][s]] = 1'b0;
             discarded++;
@@ -1194,7 +1348,7 @@ module tb_sw_alloc_case
   // True when every packet has left
   function automatic bit drained();
     for (int i = 0; i < P; i++) begin
-      if (mq_in[i].size() > 0 || eng_busy[i] || in_rst[i] || !up[i]) begin
+      if (mq_in[i].size() > 0 || eng_q[i].size() > 0 || in_rst[i] || !up[i]) begin
         return 1'b0;
       end
       for (int l = 0; l < NUM_LANES; l++) begin
@@ -1226,6 +1380,7 @@ module tb_sw_alloc_case
     for (int i = 0; i < P; i++) begin
       req[i] <= '0;
       exp_req[i] <= '0;
+      exp_next[i] <= '0;
       exp_lane[i] <= '0;
     end
     repeat (3) @(posedge i_clk);
