@@ -703,11 +703,13 @@ module iw_ibuf
   // With retry a replay's credit is promised again while the dropped packet
   // still holds its cells, so the bound holds only without retry. The writer's
   // own check that every admitted beat finds a cell still runs.
-  a_promise_backed :
-  assert property (@(posedge i_clk) disable iff (clear)
-    !RETRY_EN && init_done_r && (config_all <= (COUNT_W + 4)'(NUM_CELLS)) && (mgmt_held <= COUNT_W'(mgmt_cells_r))
-    |-> (COUNT_W + 4)'(free_vis) >= needed_all)
-  else $error("port %0d: %0d cells free, %0d promised or set aside", PORT, free_vis, needed_all);
+  if (!RETRY_EN) begin : g_promise_check
+    a_promise_backed :
+    assert property (@(posedge i_clk) disable iff (clear)
+      init_done_r && (config_all <= (COUNT_W + 4)'(NUM_CELLS)) && (mgmt_held <= COUNT_W'(mgmt_cells_r))
+      |-> (COUNT_W + 4)'(free_vis) >= needed_all)
+    else $error("port %0d: %0d cells free, %0d promised or set aside", PORT, free_vis, needed_all);
+  end
 
   // Every head freed, dropped or started names a packet held once
   logic [NUM_CELLS-1:0] live_head_r;

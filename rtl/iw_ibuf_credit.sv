@@ -383,17 +383,18 @@ module iw_ibuf_credit
 
     // With retry a replay's credit is promised again while the dropped packet
     // still holds its cells, so the bound holds only without retry.
-    a_within_vl_maximum :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !RETRY_EN |-> USE_W'(held_r[v]) + USE_W'(promised_r[v])
-      <= USE_W'(i_reserved[v]) + USE_W'(i_shared_max[v]))
-    else
-      $error(
-          "VL %0d: %0d cells held and %0d promised, past reserved plus shared maximum",
-          v,
-          held_r[v],
-          promised_r[v]
-      );
+    if (!RETRY_EN) begin : g_max_check
+      a_within_vl_maximum :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        USE_W'(held_r[v]) + USE_W'(promised_r[v]) <= USE_W'(i_reserved[v]) + USE_W'(i_shared_max[v]))
+      else
+        $error(
+            "VL %0d: %0d cells held and %0d promised, past reserved plus shared maximum",
+            v,
+            held_r[v],
+            promised_r[v]
+        );
+    end
 
     a_limit_forward :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
