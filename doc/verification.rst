@@ -466,10 +466,10 @@ sources of this release ``make mutants`` killed the 21 rows of the units other
 than the allocator, proved m20 equivalent at ``NUM_PORTS=4``, and m06 and m08
 survived as the two waivers, with their reasons in the table. These 24 rows
 took under five minutes on one job. Of the four rows of the allocator, m03 was
-killed by the accept stage's assertion after 18 s. No run of m19, m27 or m33
-has finished on this release, because one run of the allocator's unit test
-takes over half an hour in the team simulator, so they are listed as known
-issues. The rows of ``top-level``
+killed by the accept stage's assertion after 18 s, and m19 survived, so it
+needs a new test and is listed as a known issue. The unmutated allocator test
+passed in about 20 minutes. No run of m27 or m33 has finished on this release,
+and they are listed as known issues too. The rows of ``top-level``
 (m01, m07) do not run. Note that m20 is proved by ABC's sequential
 equivalence (``dsec``), not by eqy or mcy.
 

@@ -203,10 +203,10 @@ or a weakness found by reasoning.
   two unit testbenches are left out of Verilator because no Verilator build
   of them has completed. CI runs the other unit tests in both simulators and
   the top-level tests in the team simulator only.
-- Three of the allocator's mutant rows (m19, m27, m33) are undecided,
-  because one run of its unit test takes over half an hour in the team
-  simulator and no run of them has finished on this release. They are listed
-  as known issues. The other 25 rows with a unit test pass.
+- The allocator's mutant m19 survives its unit test, and m27 and m33 are
+  undecided because one run of that test takes about 20 minutes in the team
+  simulator. The three are listed as known issues. The other 25 rows with a
+  unit test pass.
 - Coverage has a target (`make coverage`) that is not in CI and has not been
   run over the top-level tests. Formal proofs are not started.
 - The synthesis lint still warns of a read past the end of a three-entry
