@@ -465,13 +465,12 @@ still holds 15 rows of each class. Of the 30 rows, 28 have a unit test. On the
 sources of this release ``make mutants`` killed the 21 rows of the units other
 than the allocator, proved m20 equivalent at ``NUM_PORTS=4``, and m06 and m08
 survived as the two waivers, with their reasons in the table. These 24 rows
-took under five minutes on one job. Of the four rows of the allocator, m03 was
-killed by the accept stage's assertion after 18 s, and m19 survived, so it
-needs a new test and is listed as a known issue. The unmutated allocator test
-passed in about 20 minutes. No run of m27 or m33 has finished on this release,
-and they are listed as known issues too. The rows of ``top-level``
-(m01, m07) do not run. Note that m20 is proved by ABC's sequential
-equivalence (``dsec``), not by eqy or mcy.
+took under five minutes on one job. Of the allocator's four rows, m03, m27
+and m33 were killed and m19 survived. m19 needs a new test and is listed as a
+known issue. The unmutated allocator test passed in about 20 minutes, and the
+four rows took 24 minutes on two jobs. The rows of ``top-level`` (m01, m07) do
+not run. Note that m20 is proved by ABC's sequential equivalence (``dsec``),
+not by eqy or mcy.
 
 Limits
 ------

@@ -203,10 +203,8 @@ or a weakness found by reasoning.
   two unit testbenches are left out of Verilator because no Verilator build
   of them has completed. CI runs the other unit tests in both simulators and
   the top-level tests in the team simulator only.
-- The allocator's mutant m19 survives its unit test, and m27 and m33 are
-  undecided because one run of that test takes about 20 minutes in the team
-  simulator. The three are listed as known issues. The other 25 rows with a
-  unit test pass.
+- The allocator's mutant m19 survives its unit test and is listed as a known
+  issue. The other 27 rows with a unit test pass.
 - Coverage has a target (`make coverage`) that is not in CI and has not been
   run over the top-level tests. Formal proofs are not started.
 - The synthesis lint still warns of a read past the end of a three-entry
