@@ -119,16 +119,9 @@ Short packets of one flow would leave only one per round if every packet went
 through a full round. After a commit, the window therefore presents an express
 request for the next packet of the same lane to the same output. The commit
 stage takes it when no round match uses that input or output in the cycle.
-
-The commit is registered, so the window sees a commit one cycle after the
-decision and its next express request arrives one cycle later again. To let
-one flow commit every cycle, the window presents two express requests for two
-cycles after each commit of a lane: the head of the lane and the packet behind
-it, whose order rule is checked as if the head were gone. The commit stage
-takes the second request only when its own decision of the previous cycle took
-the first, and checks it against that decision's output, credit and room. It
-takes the first request, as before, against the decision of two cycles back.
-A flow of single-beat packets thus commits one packet a cycle.
+Because the commit is registered and the window answers it in the next cycle,
+one flow commits a packet every other cycle, which is line rate for packets of
+two beats and more. A flow of single-beat packets reaches half the beat rate.
 
 Commit queues
 -------------
@@ -264,7 +257,7 @@ start path queue model (``make model-start``) plays 2-beat packets to uniform
 random outputs at 400 Gb/s on 32 ports through the allocator's rounds, the
 commit queues, the starts and the column turns. It ignores credit and the
 transmit link. Its minimum output, in beats a cycle, peaks with two or three
-committed packets per input waiting to start:
+committed packets per input waiting to start, and ``IN_DEPTH`` is 2:
 
 ============ ==============
 ``IN_DEPTH`` Minimum output
@@ -277,13 +270,6 @@ committed packets per input waiting to start:
 8            0.36
 ============ ==============
 
-The input queue holds three entries, but rounds may fill only two of them
-(``RND_DEPTH``), because the model gives two and three the same figure and a
-deeper queue lengthens the chains. The third entry serves single flows. An entry pushed into an input queue can start only in the next
-cycle, and the commit stage counts the push of its previous decision against
-the room, so a flow that commits every cycle holds two entries when the third
-is checked.
-
 An output queue holds the packets started toward it and those committed
 during the allocator's round trip. A single flow of single-beat packets keeps
 seven or eight of them, because the commit stage sees the queue fill a cycle
@@ -293,8 +279,7 @@ are kept for round commits.
 ================ ====== ========================================================
 Constant         Value  Sets
 ================ ====== ========================================================
-``IN_DEPTH``     3      Packets committed at an input and not started.
-``RND_DEPTH``    2      Input queue fill at which round commits stop.
+``IN_DEPTH``     2      Packets committed at an input and not started.
 ``OUT_DEPTH``    12     Packets committed to an output and not fully issued.
 ``EXP_DEPTH``    9      Output queue fill at which express commits stop.
 ``RD_STARTS``    6      Packets started at an input and not fully issued.

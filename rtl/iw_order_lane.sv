@@ -33,7 +33,6 @@ module iw_order_lane
     input  logic              i_exp_valid,
     input  logic [PORT_W-1:0] i_exp_port,
     output req_t              o_exp,
-    output req_t              o_exp_next,
 
     // Request
     output req_t o_req,
@@ -112,11 +111,6 @@ module iw_order_lane
   logic  [  NUM_CAND-1:0]                    exp_match;
   logic  [     SLOTS-1:0]                    exp_pick;
   req_t                                      exp_req;
-  logic  [     SLOTS-1:0]                    is_next;
-  logic  [     SLOTS-1:0]                    next_eligible;
-  logic  [  NUM_CAND-1:0]                    next_match;
-  logic  [     SLOTS-1:0]                    next_pick;
-  req_t                                      next_req;
 
   // Commit and discard targets
   logic  [     SLOTS-1:0]                    commit_at;
@@ -312,57 +306,6 @@ module iw_order_lane
 
   assign o_exp = exp_req;
 
-  // Find the slot behind the head and its order rule without the head
-  always_comb begin
-    for (int j = 0; j < SLOTS; j++) begin
-      is_next[j] = live_r[j] && !is_head[j];
-      next_eligible[j] = live_r[j];
-      for (int i = 0; i < SLOTS; i++) begin
-        if (i != j && live_r[i] && older_r[i][j] && !is_head[i]) begin
-          is_next[j] = 1'b0;
-          if (same_r[i][j] && !adaptive_r[j]) begin
-            next_eligible[j] = 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // Offer the slot behind the head as well
-  // The commit stage takes it in the cycle after it took the head, before this lane
-  // has seen that commit, so one flow can commit a packet every cycle.
-  always_comb begin
-    next_match = '0;
-    next_pick  = '0;
-    next_req   = '0;
-    for (int j = 0; j < SLOTS; j++) begin
-      if (is_next[j]) begin
-        for (int k = NUM_CAND - 1; k >= 0; k--) begin
-          if (cand_r[j][k].valid && (cand_r[j][k].port == i_exp_port)) begin
-            next_match    = '0;
-            next_match[k] = 1'b1;
-          end
-        end
-        if (exp_req.valid && next_eligible[j] && !doomed[j] && (next_match != '0)) begin
-          next_pick[j]      = 1'b1;
-          next_req.valid    = 1'b1;
-          next_req.slot     = SLOT_W'(j);
-          next_req.gen      = gen_r[j];
-          next_req.adaptive = adaptive_r[j];
-          next_req.head     = head_r[j];
-          next_req.beats    = beats_r[j];
-          next_req.credits  = credits_r[j];
-          for (int k = 0; k < NUM_CAND; k++) begin
-            next_req.cand[k]       = cand_r[j][k];
-            next_req.cand[k].valid = next_match[k];
-          end
-        end
-      end
-    end
-  end
-
-  assign o_exp_next = next_req;
-
   // Mark the candidates whose output is available
   always_comb begin
     avail_port = PORT_SLOTS'(i_out_avail);
@@ -376,8 +319,7 @@ module iw_order_lane
   // Pick the oldest packet that can bid
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
-      offer_ok[j] = eligible[j] && !doomed[j] && !in_flight[j] && (avail[j] != '0) &&
-          !exp_pick[j] && !next_pick[j];
+      offer_ok[j] = eligible[j] && !doomed[j] && !in_flight[j] && (avail[j] != '0) && !exp_pick[j];
     end
     for (int j = 0; j < SLOTS; j++) begin
       pick[j] = offer_ok[j];
@@ -414,7 +356,7 @@ module iw_order_lane
       flight_nxt[j] = in_flight[j] ? flight_r[j] - FLIGHT_W'(1) : '0;
       if (pick[j]) begin
         flight_nxt[j] = ROUND_HOLD;
-      end else if ((exp_pick[j] || next_pick[j]) && flight_nxt[j] < EXPRESS_HOLD) begin
+      end else if (exp_pick[j] && flight_nxt[j] < EXPRESS_HOLD) begin
         flight_nxt[j] = EXPRESS_HOLD;
       end
       if (!live_nxt[j] || fill_at[j]) begin
@@ -480,7 +422,7 @@ module iw_order_lane
   for (genvar j = 0; j < SLOTS; j++) begin : g_slot_check
     a_commit_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-        commit_at[j] |-> live_r[j] && (in_flight[j] || exp_pick[j] || next_pick[j]))
+        commit_at[j] |-> live_r[j] && (in_flight[j] || exp_pick[j]))
     else
       $error(
           "port %0d lane %0d: commit of slot %0d that is empty or was not offered", PORT, LANE, j
@@ -573,13 +515,6 @@ module iw_order_lane
       {exp_req.cand[3].valid, exp_req.cand[2].valid, exp_req.cand[1].valid, exp_req.cand[0].valid}
   ))
   else $error("port %0d lane %0d: express request without exactly one candidate", PORT, LANE);
-
-  a_express_next_one_cand :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-      next_req.valid |-> exp_req.valid && $onehot(
-      {next_req.cand[3].valid, next_req.cand[2].valid, next_req.cand[1].valid, next_req.cand[0].valid}
-  ))
-  else $error("port %0d lane %0d: second express request without the first or one candidate", PORT, LANE);
 
   a_fill_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)

@@ -13,7 +13,6 @@ module iw_sw_alloc
     // Windows
     input req_t [NUM_PORTS-1:0][NUM_LANES-1:0]                       i_req,
     input req_t [NUM_PORTS-1:0]                                      i_exp,
-    input req_t [NUM_PORTS-1:0]                                      i_exp_next,
     input logic [NUM_PORTS-1:0][   LANE_W-1:0]                       i_exp_lane,
     input logic [NUM_PORTS-1:0][NUM_LANES-1:0][SLOTS-1:0][GEN_W-1:0] i_slot_gen,
     input logic [NUM_PORTS-1:0][NUM_LANES-1:0][SLOTS-1:0]            i_slot_live,
@@ -60,9 +59,7 @@ module iw_sw_alloc
   // Queue depths
   // A round predicts room with the matches it already knows of, so an output queue
   // holds the packets of the rounds in flight as well as the next few to start.
-  // Rounds leave an input entry free for the express commits of a single-beat flow
-  localparam int IN_DEPTH = 3;
-  localparam int RND_DEPTH = 2;
+  localparam int IN_DEPTH = 2;
   localparam int OUT_DEPTH = 12;
   // Express commits stop short of a full output queue to leave room for rounds
   localparam int EXP_DEPTH = 9;
@@ -219,7 +216,7 @@ module iw_sw_alloc
       for (int i = 0; i < NUM_PORTS; i++) begin
         in_avail_r[i] <= !port_rst_r[i] &&
             ((IN_CNT_W + 2)'(in_count[i]) + (IN_CNT_W + 2)'(infl_in[i]) +
-             (IN_CNT_W + 2)'(in_push[i]) < (IN_CNT_W + 2)'(RND_DEPTH));
+             (IN_CNT_W + 2)'(in_push[i]) < (IN_CNT_W + 2)'(IN_DEPTH));
       end
     end
   end
@@ -320,7 +317,6 @@ module iw_sw_alloc
       .ADAPTIVE_EN(ADAPTIVE_EN),
       .RETRY_EN   (RETRY_EN),
       .IN_DEPTH   (IN_DEPTH),
-      .RND_DEPTH  (RND_DEPTH),
       .OUT_DEPTH  (OUT_DEPTH),
       .EXP_DEPTH  (EXP_DEPTH)
   ) u_commit (
@@ -329,7 +325,6 @@ module iw_sw_alloc
       .i_match       (match),
       .i_round_at_out(round_at_out),
       .i_exp         (i_exp),
-      .i_exp_next    (i_exp_next),
       .i_exp_lane    (i_exp_lane),
       .i_slot_gen    (slot_gen_r),
       .i_slot_live   (slot_live_r),

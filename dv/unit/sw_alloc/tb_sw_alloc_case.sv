@@ -90,7 +90,6 @@ module tb_sw_alloc_case
   logic                                                         rst_n;
   req_t      [P-1:0][   NUM_LANES-1:0]                          req;
   req_t      [P-1:0]                                            exp_req;
-  req_t      [P-1:0]                                            exp_next;
   logic      [P-1:0][      LANE_W-1:0]                          exp_lane;
   logic      [P-1:0][   NUM_LANES-1:0][   SLOTS-1:0][GEN_W-1:0] slot_gen;
   logic      [P-1:0][   NUM_LANES-1:0][   SLOTS-1:0]            slot_live;
@@ -131,7 +130,6 @@ module tb_sw_alloc_case
       .i_rst_n      (rst_n),
       .i_req        (req),
       .i_exp        (exp_req),
-      .i_exp_next   (exp_next),
       .i_exp_lane   (exp_lane),
       .i_slot_gen   (slot_gen),
       .i_slot_live  (slot_live),
@@ -219,19 +217,11 @@ module tb_sw_alloc_case
   int          exp_slot           [         LOG] [           P];
   int          exp_gen            [         LOG] [           P];
   int          exp_cand           [         LOG] [           P];
-  bit          next_valid         [         LOG] [           P];
-  int          next_slot          [         LOG] [           P];
-  int          next_gen           [         LOG] [           P];
-  int          next_cand          [         LOG] [           P];
 
   // Last commit of each input
   bit          last_valid         [           P];
-  bit          again_valid        [           P];
-  bit          chain_seen         [           P];
   int          last_lane          [           P];
   int          last_out           [           P];
-  int          last_slot          [           P];
-  int          last_gen           [           P];
 
   // Ports
   bit          in_rst             [           P];
@@ -378,7 +368,6 @@ module tb_sw_alloc_case
         gen_lane[i][l] = 1'b0;
       end
       last_valid[i] = 1'b0;
-      again_valid[i] = 1'b0;
       head_ctr[i]   = 0;
       for (int h = 0; h < 1024; h++) begin
         head_used[i][h] = 1'b0;
@@ -410,7 +399,6 @@ module tb_sw_alloc_case
     for (int c = 0; c < LOG; c++) begin
       for (int i = 0; i < P; i++) begin
         exp_valid[c][i] = 1'b0;
-        next_valid[c][i] = 1'b0;
         for (int l = 0; l < NUM_LANES; l++) begin
           off_valid[c][i][l] = 1'b0;
         end
@@ -505,32 +493,6 @@ module tb_sw_alloc_case
       end
     end
     return 1'b1;
-  endfunction
-
-  // True if a slot may bid once the head of its lane is gone
-  function automatic bit eligible_past(input int i, input int l, input int s, input int h);
-    if (w_adapt[i][l][s]) begin
-      return 1'b1;
-    end
-    for (int j = 0; j < SLOTS; j++) begin
-      if (j != s && j != h && w_live[i][l][j] && (w_seq[i][l][j] < w_seq[i][l][s]) &&
-          (w_block[i][l][j] == w_block[i][l][s])) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  // Oldest live slot of a lane other than one slot, or -1
-  function automatic int lane_next(input int i, input int l, input int h);
-    int best;
-    best = -1;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (s != h && w_live[i][l][s] && (best < 0 || w_seq[i][l][s] < w_seq[i][l][best])) begin
-        best = s;
-      end
-    end
-    return best;
   endfunction
 
   // Oldest live slot of a lane, or -1
@@ -654,15 +616,13 @@ module tb_sw_alloc_case
       int ex_slot;
       int ex_lane;
       exp_valid[c][i] = 1'b0;
-      next_valid[c][i] = 1'b0;
       ex_slot = -1;
       ex_lane = -1;
       exp_req[i]  <= '0;
-      exp_next[i] <= '0;
       exp_lane[i] <= '0;
 
-      // Express request for the head of the lane committed in the last two cycles
-      if (!in_rst[i] && (last_valid[i] || again_valid[i])) begin
+      // Express request for the head of the lane just committed
+      if (!in_rst[i] && last_valid[i]) begin
         int h;
         h = lane_head(i, last_lane[i]);
         if (h >= 0) begin
@@ -685,28 +645,6 @@ module tb_sw_alloc_case
         // Hold the slot as the window does, until its commit can have come back
         if (w_flight[i][ex_lane][ex_slot] < cyc + 2) begin
           w_flight[i][ex_lane][ex_slot] = cyc + 2;
-        end
-
-        // Second express request for the slot behind the head
-        begin
-          int n;
-          n = lane_next(i, ex_lane, ex_slot);
-          if (n >= 0 && eligible_past(i, ex_lane, n, ex_slot)) begin
-            for (int k = w_ncand[i][ex_lane][n] - 1; k >= 0; k--) begin
-              if (k < NC && w_port[i][ex_lane][n][k] == last_out[i]) begin
-                next_valid[c][i] = 1'b1;
-                next_cand[c][i]  = k;
-              end
-            end
-          end
-          if (next_valid[c][i]) begin
-            next_slot[c][i] = n;
-            next_gen[c][i]  = w_gen[i][ex_lane][n];
-            exp_next[i] <= make_req(i, ex_lane, n, 1'b1, next_cand[c][i], out_avail);
-            if (w_flight[i][ex_lane][n] < cyc + 2) begin
-              w_flight[i][ex_lane][n] = cyc + 2;
-            end
-          end
         end
       end
 
@@ -759,9 +697,7 @@ module tb_sw_alloc_case
       per_out[o] = 0;
     end
     for (int i = 0; i < P; i++) begin
-      chain_seen[i]  = last_valid[i];
-      again_valid[i] = last_valid[i] && !commit[i].valid;
-      last_valid[i]  = 1'b0;
+      last_valid[i] = 1'b0;
     end
     for (int i = 0; i < P; i++) begin
       int   l;
@@ -789,19 +725,7 @@ module tb_sw_alloc_case
       end
       if (commit[i].express) begin
         c = int'((t - 1) % LOG);
-        // The second request may be taken only right after the first
-        if (next_valid[c][i] && exp_lane_m[c][i] == l && next_slot[c][i] == s &&
-            next_gen[c][i] == w_gen[i][l][s] && next_cand[c][i] == k) begin
-          if (!(chain_seen[i] && last_lane[i] == l && last_slot[i] == exp_slot[c][i] &&
-                last_gen[i] == exp_gen[c][i])) begin
-            fail($sformatf(
-                 "input %0d second express commit of lane %0d slot %0d without the first before it",
-                 i,
-                 l,
-                 s
-                 ));
-          end
-        end else if (!exp_valid[c][i] || exp_lane_m[c][i] != l || exp_slot[c][i] != s ||
+        if (!exp_valid[c][i] || exp_lane_m[c][i] != l || exp_slot[c][i] != s ||
             exp_gen[c][i] != w_gen[i][l][s] || exp_cand[c][i] != k) begin
           fail($sformatf(
                "input %0d express commit of lane %0d slot %0d gen %0d cand %0d not presented (presented %0b lane %0d slot %0d gen %0d cand %0d)",
@@ -888,8 +812,6 @@ module tb_sw_alloc_case
       last_valid[i] = 1'b1;
       last_lane[i] = l;
       last_out[i] = o;
-      last_slot[i] = s;
-      last_gen[i] = w_gen[i][l][s];
       committed++;
     end
   endtask
@@ -1252,7 +1174,6 @@ module tb_sw_alloc_case
           end
         end
         last_valid[p] = 1'b0;
-        again_valid[p] = 1'b0;
       end else if (in_rst[p] && cyc == rst_since[p] + 1) begin
         cancel_input(p);
       end else if (in_rst[p] && cyc >= rst_until[p]) begin
@@ -1299,7 +1220,7 @@ module tb_sw_alloc_case
         for (int s = 0; s < SLOTS; s++) begin
           if (w_live[i][l][s] && w_flight[i][l][s] < cyc && chance_pm(
                   discard_pm
-              ) && !((last_valid[i] || again_valid[i]) && last_lane[i] == l)) begin
+              ) && !(last_valid[i] && last_lane[i] == l)) begin
             w_live[i][l][s] = 1'b0;
             head_used[i][w_head[i][l][s]] = 1'b0;
             discarded++;
@@ -1380,7 +1301,6 @@ module tb_sw_alloc_case
     for (int i = 0; i < P; i++) begin
       req[i] <= '0;
       exp_req[i] <= '0;
-      exp_next[i] <= '0;
       exp_lane[i] <= '0;
     end
     repeat (3) @(posedge i_clk);
