@@ -132,12 +132,12 @@ proposed in which inputs start packets in commit order without waiting for
 their outputs, read ahead into the read engine, and pass each crossbar column
 from one input to the next on the last beat. It was reviewed from the
 specification and the proposed architecture text alone. The proposal with the
-fixes below is not in this release. A trial build of it failed the allocator's
-own test (a VL's share of one output exceeded its table weight, and the 32-port
-phase carried 0.28 beat a cycle against the 0.78 needed) and reached only
-180 Gb/s per output in the 8-port throughput run. The architecture document
-therefore still describes the elastic starts of the first review, and none of
-the rows below has a test.
+fixes below is built into this release (Iwate-SW architecture, Commit queues,
+Starts and Column turns). The 8-port throughput run rose from 114 to 210 Gb/s
+at the weakest output and the 32-port run from 105.2 to 160.1 Gb/s, still
+short of the target. The allocator's own test checks every
+refund, quiet closes included, against its model and drops packets for
+downed outputs. No row below has a test written for it alone.
 
 .. list-table::
    :header-rows: 1
@@ -152,47 +152,47 @@ the rows below has a test.
      - high
      - The buffer frees a dropped packet's cells only once its tail verdict is in.
      - none
-     - proposal not built into this release
+     - fixed, built
    * - A started packet for an output that went down waits behind other packets, leaves after the output restarts and is sent without credit in the new session.
      - high
      - The crossbar takes the column's flush state with the start beat and discards the whole packet, however long the link has been back, and reports it to its input for DISC_FLUSH.
      - none
-     - proposal not built into this release
+     - fixed, built
    * - An input reset closes started packets that never sent a beat without refunding their credit and replay room.
      - high
      - A close without a beat returns the entry to the cancelled ones, whose credit and replay room are refunded.
      - none
-     - proposal not built into this release
+     - fixed, built
    * - A PCS stall with a not-full flag as column room lets up to four beats in flight reach a full staging FIFO.
      - medium
      - Column room counts the beats in the crossbar and in the 8-beat staging FIFO.
      - none
-     - proposal not built into this release
+     - fixed, built
    * - The read engine's FIFO depth is not given, and a depth below the start-to-FIFO time limits a single-beat flow.
      - medium
      - A four-beat FIFO whose reads reserve a place when issued, two cycles before the beat arrives.
      - none
-     - proposal not built into this release
+     - fixed, built
    * - A packet cut short on its link with no end beat holds the read engine and its column for ever.
      - medium
      - The receive link closes a cut packet with a last beat and a bad verdict, so it ends stomped.
      - none
-     - proposal not built into this release
+     - fixed, built
    * - Packets started and discarded at a flushed column are counted nowhere.
      - medium
      - The crossbar reports each to its input, which counts it as DISC_FLUSH.
      - none
-     - proposal not built into this release
+     - fixed, built
    * - The read engine's closes under a held port reset cannot drain a column toward the reset port.
      - medium
      - The close path runs under the port reset, the transmit link of a port in reset discards its staging FIFO, and PORT_RESET must be held for at least 8 cycles.
      - none
-     - proposal not built into this release
+     - fixed, built
    * - A full management receive queue stalls the management column and every packet behind it at the input.
      - medium
      - The management column never holds its owner; the queue drops a packet it has no room for as DISC_LOCAL_FULL.
      - none
-     - proposal not built into this release
+     - fixed, built
    * - The column handover runs from the centre to a port and back in one cycle.
      - medium
      - None yet. A last-beat flag a cycle ahead, or one bubble per change of source, was proposed.
@@ -202,4 +202,58 @@ the rows below has a test.
      - low
      - The sizing table gives the model's minimum output per input queue depth, and the latency rows were updated.
      - none
-     - proposal not built into this release
+     - fixed, built
+
+Review of express chaining
+--------------------------
+
+A change was proposed to let one flow of single-beat packets commit every
+cycle. The window would present two express requests for two cycles after each
+commit of a lane, the head and the packet behind it, and the commit stage would
+take the second only when its previous decision took the first. The input queue
+would hold three entries, of which rounds may fill two. It was reviewed from the
+specification and the architecture text alone, by hand, with the cases below.
+A trial build made one flow commit every cycle and left the 8-port throughput
+unchanged (210.1 Gb/s), but because of case 14 the change is not in this
+release, and one flow of single-beat packets still commits every other cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - Case
+     - Severity
+     - Proposed fix
+     - Status
+   * - While one lane of an input chains single-beat packets at full rate, every round match of the input's other lanes and of its management lane is refused for input queue room, so a packet of another VL for an idle output waits until the chain pauses or is discarded as DISC_HOQ.
+     - medium
+     - Count the entry that starts in the same cycle as gone, or let a round match use the third entry, so a round match of another lane takes the cycle and the chain resumes behind it.
+     - open, change not built
+   * - Stale round matches for packets already committed by the chain block its express requests if a match that fails its re-check still counts as using the input, so the flow commits 7 packets in 15 cycles.
+     - medium
+     - Only a round match that passes its re-check blocks an express request, and a lane's head is not offered to rounds while the lane has express requests.
+     - open, change not built
+   * - The rule for taking the second request, read as "the previous decision took the previous cycle's first request", halves the chain's rate.
+     - low
+     - Take the second when the previous decision committed the slot and generation now offered as the first.
+     - open, change not built
+   * - An adaptive flow chains to one candidate while another with more credit sits idle, against the selection rule.
+     - low
+     - Offer an adaptive packet as express only while the chained output has the most credit of its candidates.
+     - open, change not built
+   * - The credit check of the second request, read literally, uses the head's VL, and the first request's check uses state two cycles old.
+     - low
+     - Check every express request against the exact credit of its own VL, the replay room and the arbiter state; only the output queue fill lags.
+     - open, change not built
+   * - A commit taken from an input in the first cycle of its reset is pushed after the queue clear and never starts, so its column hangs.
+     - low
+     - Refuse commits from an input in reset and cancel entries pushed during the reset.
+     - open; the same race for round matches is in this release and untested
+   * - A window discard (HOQ or lifetime) of a slot in the cycle the commit stage takes it counts the packet as discarded and sends it.
+     - low
+     - Hold back a window discard for a slot offered in that cycle, or feed the discard to the commit stage in the same cycle.
+     - open; not specific to chaining, in this release and untested
+   * - A single flow at full rate, alternating outputs, the head committed by a round in the same cycle, credit for the head only, the output queue at EXP_DEPTH, an output going down, a generation change between the two cycles, two lanes chaining, VL weights and HIGH_LIMIT during a chain: no double commit, no passing, no grant beyond credit, replay room or queue room.
+     - none
+     - none
+     - holds
