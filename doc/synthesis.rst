@@ -210,18 +210,19 @@ buffered, and the estimated slack adds the wires, clock tree and buffers of
 layout. The column "Sources" says whether the run read the sources of this
 release or earlier ones.
 
-==============================================================  ==========  ==========  ============  ===========
-Make target                                                     Worst       Estimated   Cells         Sources
-                                                                slack (ps)  slack (ps)
-==============================================================  ==========  ==========  ============  ===========
-``make synth-unit UNIT=iw_err_mon``                             +258.9      +51         134,928       this release
-``make synth-unit UNIT=iw_regs``                                +235.4      +31         191,370       this release
-``make synth-unit UNIT=iw_xbar``                                +127.7      +7          1,891,762     this release
-``make synth-unit UNIT=iw_sw_alloc UNIT_PARAMS=NUM_PORTS=8``    -853.6      -672        376,208       this release
-``make synth-unit UNIT=iw_rx_link``                             +138.0      +7          21,806        this release
-``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``      -129.3      -86                       this release
-``make synth-unit UNIT=iw_port``                                -1,218.3    -219        179,406       before the retry link layers and the buffer split
-==============================================================  ==========  ==========  ============  ===========
+==================================================================  ==========  ==========  ============  ===========
+Make target                                                         Worst       Estimated   Cells         Sources
+                                                                    slack (ps)  slack (ps)
+==================================================================  ==========  ==========  ============  ===========
+``make synth-unit UNIT=iw_regs``                                    +235.4      +31         191,370       this release
+``make synth-unit UNIT=iw_alloc_queues UNIT_PARAMS=NUM_PORTS=8``    -165.9      -53                       this release
+``make synth-unit UNIT=iw_port``                                    -4,010.4    -205                      before the last link, reset and start changes
+``make synth-unit UNIT=iw_xbar``                                    +127.7      +7          1,891,762     before the commit-order starts
+``make synth-unit UNIT=iw_err_mon``                                 +258.9      +51         134,928       previous release
+``make synth-unit UNIT=iw_sw_alloc UNIT_PARAMS=NUM_PORTS=8``        -853.6      -672        376,208       previous release
+``make synth-unit UNIT=iw_rx_link``                                 +138.0      +7          21,806        previous release
+``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``          -129.3      -86                       previous release
+==================================================================  ==========  ==========  ============  ===========
 
 The runs were made on a shared machine with a load of 40 to 75 on 8 cores.
 ``make synth`` was started on the sources of this release and ran the
@@ -235,6 +236,14 @@ runs from a staging FIFO's read pointer to a column's output data.
 
 Allocator
 ~~~~~~~~~
+
+On the sources of this release only the commit queues and starts
+(``iw_alloc_queues``) were synthesized, at 8 ports. Every failing endpoint
+starts at the downed-output input (``i_out_down``) and runs through the flush
+logic into the queue counts, the column owners and the drop registers, so
+registering the flush decision is the next step. The paragraphs below
+describe the previous release's allocator, whose start pairing this release
+replaces.
 
 At 8 ports the worst paths start at the port reset input (``i_port_rst``)
 and end in the start pairing of the commit queues (``u_queues.now_*_r`` and
