@@ -691,25 +691,25 @@ module iw_ibuf
 `ifndef SYNTHESIS
   // Cells seen free cover the cells still to write, every promise and the
   // management region. The buffer configuration must leave a pool of 0 or more.
-  logic [COUNT_W+3:0] promised_all;
-  logic [COUNT_W+3:0] needed_all;
-  logic [COUNT_W+3:0] config_all;
-
-  always_comb begin
-    promised_all = '0;
-    config_all   = (COUNT_W + 4)'(mgmt_cells_r);
-    for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      promised_all = promised_all + (COUNT_W + 4)'(promised[v]);
-      config_all   = config_all + (COUNT_W + 4)'(reserved_r[v]);
-    end
-    needed_all = promised_all + (COUNT_W + 4)'(mgmt_cells_r) - (COUNT_W + 4)'(mgmt_held)
-        + (COUNT_W + 4)'(open_need);
-  end
-
   // With retry a replay's credit is promised again while the dropped packet
   // still holds its cells, so the bound holds only without retry. The writer's
   // own check that every admitted beat finds a cell still runs.
   if (!RETRY_EN) begin : g_promise_check
+    logic [COUNT_W+3:0] promised_all;
+    logic [COUNT_W+3:0] needed_all;
+    logic [COUNT_W+3:0] config_all;
+
+    always_comb begin
+      promised_all = '0;
+      config_all   = (COUNT_W + 4)'(mgmt_cells_r);
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        promised_all = promised_all + (COUNT_W + 4)'(promised[v]);
+        config_all   = config_all + (COUNT_W + 4)'(reserved_r[v]);
+      end
+      needed_all = promised_all + (COUNT_W + 4)'(mgmt_cells_r) - (COUNT_W + 4)'(mgmt_held)
+          + (COUNT_W + 4)'(open_need);
+    end
+
     a_promise_backed :
     assert property (@(posedge i_clk) disable iff (clear)
       init_done_r && (config_all <= (COUNT_W + 4)'(NUM_CELLS)) && (mgmt_held <= COUNT_W'(mgmt_cells_r))

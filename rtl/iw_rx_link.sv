@@ -524,16 +524,18 @@ module iw_rx_link
   // Take data behind a control beat that can make the port ACTIVE
   // Such a beat takes effect only at its verdict, and the state reaches this
   // link a cycle later, so a packet right behind it is written on trust and
-  // judged against the state at its own verdict.
-  function automatic logic makes_active(input ctl_t body);
-    return body.flags.init_ack && (body.flags.init || i_link_confirm);
+  // judged against the state at its own verdict. The flags fill the low byte
+  // of a control body, INIT in bit 0 and INIT_ACK in bit 1.
+  function automatic logic makes_active(input logic init_ack, input logic init);
+    return init_ack && (init || i_link_confirm);
   endfunction
 
   always_comb begin
-    activating = (ctl_valid_r && makes_active(ctl_r)) ||
-        (r_ctl && makes_active(ctl_t'(r_data[CTL_OFFSET+:CTL_W])));
+    activating = (ctl_valid_r && makes_active(ctl_r.flags.init_ack, ctl_r.flags.init)) ||
+        (r_ctl && makes_active(r_data[CTL_OFFSET+1], r_data[CTL_OFFSET]));
     for (int s = 0; s < CRC_LAT; s++) begin
-      activating = activating || (pipe_r[s].ctl && makes_active(body_r[s]));
+      activating = activating ||
+          (pipe_r[s].ctl && makes_active(body_r[s].flags.init_ack, body_r[s].flags.init));
     end
     state_ok = (i_link_state == LINK_ACTIVE) || ((i_link_state != LINK_DOWN) && activating);
   end
