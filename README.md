@@ -34,25 +34,34 @@ What is built and runs at the top level:
   cut-through, on eight data VLs and the management lane.
 - Link-level retry on the default build: LSNs, a 64 KB SECDED-protected replay
   buffer, cumulative ACK, NAK and go-back-N replay on NAK or timeout, replay
-  room charged at commit, and the link init handshake, as model checked.
+  room charged at commit, and the link init handshake, as model checked. A
+  packet that the input buffer refuses is not acknowledged, so the sender
+  replays it.
 - Receive checks: CRC-32, length, runt, giant and framing errors, stomped
   CRCs, bad headers and out-of-sequence packets.
 - Absolute per-VL credit limits in 64-byte blocks, control beats on interval
-  and threshold, resynchronization of blocks received.
+  and threshold, resynchronization of blocks received. With retry, a packet
+  dropped at its verdict gives its credit back at once, so the advertised
+  limit never moves back.
 - Forwarding tables of 16,384 entries in four interleaved banks per port with
   SECDED and hitless writes from APB. Adaptive blocks of 2^A entries
   (A = 0, 1, 2), per-candidate SL-to-VL mapping and candidate removal.
 - The ordering window with slot generations, speculative requests and express
   commits, and the separable two-iteration allocator with up to four
   candidates per request and a registered commit stage.
+- Commit-order starts: every input starts its committed packets in commit
+  order as soon as its read engine has room, and each crossbar column passes
+  from one input to the next on the last beat of a packet, without a round
+  through the allocator.
 - Input buffers of 1,024 cells with per-VL reserved and shared credit. A
   double-bit error in a pointer or descriptor halts the port until it is
   reset.
 - Output VL arbitration with high and low weighted tables and the high limit.
 - Link-down failover, HOQ and switch lifetime discards, stranded-packet
-  counting, per-port reset, registers, per-port discard, error and lane
-  counters, error logs, interrupts, and the management receive and transmit
-  queues (with a stomp flag and a cancel for software).
+  counting, per-port reset (registered once in each port), registers,
+  per-port discard, error and lane counters, error logs, interrupts, and the
+  management receive and transmit queues (with a stomp flag and a cancel for
+  software).
 - RAM wrappers that map every array over 4,096 bits to the PDK's memory
   macros, with simulation models of their own.
 
@@ -66,7 +75,7 @@ All documents are in `doc/`, and the register header is `sw/iw_regs.h`.
 | Document | Contents |
 |---|---|
 | Iwate-SW interface specification | Ports, wire format, link protocol and retry, forwarding, order, discards, reset and registers |
-| Iwate-SW architecture | Units, data path, allocation, output VL arbitration and latency budget |
+| Iwate-SW architecture | Units, data path, allocation, commit queues and starts, output VL arbitration, input buffer credit and latency budget |
 | Iwate-SW verification | Test plan, the testbenches, what runs in CI and what does not |
 | Design review | Review cases, their fixes and covering tests |
 | Link protocol models | Model checking of the link protocol |
@@ -84,136 +93,136 @@ make lint test elab mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the default build and on the
-base build. `make test` runs every unit test in the team simulator, all but
-the two allocator testbenches in Verilator, and every top-level test on both
-builds in the team simulator: the
-8-port tests of `tb_switch`, the two-switch test of `tb_fabric`, the 32-port
-latency test on both builds and the 32-port recovery test on the base build. It ends with a line
-`N passed, N failed` for each simulator. Tests listed in
-`dv/tests/known_failing.txt` are reported as known issues and do not fail the
-target. `make elab` runs the synthesis lint with chip rules on both builds.
-`make mutants` runs the mutant table, each row on its own copy of `rtl/`
-against its unit test. `.ci/run` installs what the run needs and calls the
-test command, with lint and mutants beside the rest.
+base build. `make test` runs both simulators at once from one pool of jobs.
+The team simulator runs every unit test and every top-level test on both
+builds: the 8-port tests of `tb_switch`, the two-switch test of `tb_fabric`,
+the 32-port latency test on both builds and the 32-port recovery test on the
+base build. Verilator runs every unit test except the two allocator
+testbenches. Each simulator ends with a line `N passed, N failed`. Tests
+listed in `dv/tests/known_failing.txt` are reported as known issues and do not
+fail the target. `make elab` runs the synthesis lint with chip rules on both
+builds. `make mutants` runs the mutant table, each row on its own copy of
+`rtl/` against its unit test. `.ci/run` installs what the run needs and calls
+the test command, with lint and mutants beside the rest.
 
 Other targets, outside CI:
 
 | Target | What it runs |
 |---|---|
-| `make targets` | The 32-port throughput, saturated throughput and line-rate tests and the two-switch spreading and periodic-traffic tests, each over an hour in the simulator, and the default build's 32-port recovery test, which ends at its 40-minute time limit |
-| `make test SIM=verilator TOP_IN_VERILATOR=1` | The top-level tests in Verilator |
+| `make targets` | The 32-port throughput, saturated throughput and line-rate tests, the two-switch spreading and periodic-traffic tests (each 45 minutes to over an hour in the team simulator), and the default build's 32-port recovery test |
+| `make test TOP_IN_VERILATOR=1` | Also the 8-port top-level tests in Verilator |
 | `make coverage` | Line and branch coverage in Verilator over the unit tests and the 8-port top-level tests, per RTL file |
 | `make synth`, `make synth-unit UNIT=<module>` | Synthesis of the switch unit by unit, or of one unit |
-| `make model` | The link protocol models |
+| `make model`, `make model-start` | The link protocol models, and the packet-level model of the commit queues and starts |
 
 ## Measured results
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Uncontended latency, first beat in to first beat out, 32 ports | at most 40 cycles | 33 cycles, default build with retry | `make test` (`latency.default`) |
-| Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | base build: all 223 of 245 stranded packets counted between 933 and 1,068 cycles; default build: missed, 169 of 193 counted as DISC_STRANDED at the deadline | `make test` (`recovery.base`), `make targets` (`recovery.default`) |
+| Uncontended latency, first beat in to first beat out, 32 ports | at most 40 cycles | 32 cycles on both builds, the default build with retry | `make test` (`latency.default`, `latency.base`) |
+| Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | base build: all 213 stranded packets counted between 933 and 1,068 cycles, but the run fails its end-of-test flush count (listed); default build: missed, one of 193 stranded packets never counted | `make test` (`recovery.base`), `make targets` (`recovery.default`) |
 | Allocation to a downed port | stops within 4 cycles | not measured: the test sees only that the port's transmit side offers nothing | `make test` (`recovery.base`) |
-| Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | not measured on this release; the last 32-port run, on the previous release, gave 105.2 Gb/s | `make targets` (`throughput`) |
-| Line rate, 128-byte packets, 32 ports | every output within 1% of the offered load | not measured | `make targets` (`line_rate`) |
-| Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | not measured | `make targets` (`fabric_spread`, `fabric_periodic`) |
-| Allocator at 450 MHz, slow corner | met at 32 ports | 32 ports not run on this release; at 8 ports -853.6 ps worst slack, -672 ps with estimated layout wires | `make synth-unit UNIT=iw_sw_alloc UNIT_PARAMS=NUM_PORTS=8` |
-| Error monitor at 450 MHz, slow corner, 32 ports | met | +258.9 ps, +51 ps estimated | `make synth-unit UNIT=iw_err_mon` |
-| Registers at 450 MHz, slow corner, 32 ports | met | -328.6 ps, +16 ps estimated | `make synth-unit UNIT=iw_regs` |
-| Receive link layer at 450 MHz, slow corner | met | +138.0 ps, +7 ps estimated | `make synth-unit UNIT=iw_rx_link` |
+| Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | missed: 160.1 Gb/s at the weakest output, default build, on the commit-order start path with express chaining (taken out after its review; it left the 8-port figure unchanged); 105.2 Gb/s on the previous start path | `make targets` (`throughput.default`) |
+| Line rate, 128-byte packets, 32 ports | every output within 1% of the offered load | not measured on this release | `make targets` (`line_rate`) |
+| Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build, measured on the previous start path; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
+| Allocator at 450 MHz, slow corner | met at 32 ports | not synthesized whole on this release; its commit queues and starts alone miss by 165.9 ps at 8 ports (-53 ps estimated) | `make synth-unit UNIT=iw_alloc_queues UNIT_PARAMS=NUM_PORTS=8` |
+| Registers at 450 MHz, slow corner, 32 ports | met | +235.4 ps, +31 ps estimated | `make synth-unit UNIT=iw_regs` |
+| One port at 450 MHz, slow corner, 32 ports | met | missed by 4,010.4 ps (-205 ps estimated), on sources before the last link-layer, reset and start-path changes | `make synth-unit UNIT=iw_port` |
+| Crossbar at 450 MHz, slow corner, 32 ports | met | +127.7 ps, +7 ps estimated, on sources before the commit-order starts | `make synth-unit UNIT=iw_xbar` |
+| Error monitor at 450 MHz, slow corner, 32 ports | met | +258.9 ps, +51 ps estimated, previous release's sources | `make synth-unit UNIT=iw_err_mon` |
+| Receive link layer at 450 MHz, slow corner | met | +138.0 ps, +7 ps estimated, previous release's sources | `make synth-unit UNIT=iw_rx_link` |
+| Mutants of the units with their own tests | every row killed, proved equivalent or one of at most two waivers | MUTANT_FIGURE | `make mutants` |
 | Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
 | Link pipeline model | no error, no deadlock | 414,440 states, all properties hold | `make model` |
 
 ## Known issues
 
 Each line is a missing feature, a missed or unmeasured target, a failing test
-or a weakness found by reasoning.
+or a weakness found by reasoning. The tests named here are listed in
+`dv/tests/known_failing.txt` with their reasons.
 
-- Throughput is far below the target and was not measured at 32 ports on
-  this release, because a 32-port run takes over an hour in the simulator and
-  is left to `make targets`. At 8 ports (`+test=throughput`, which does not
-  count for the target) outputs carry about 114 Gb/s. The test's cycle
-  accounting shows why: an output sends a beat in 25% of its cycles and waits
-  with its next packet started but not yet out in 48%, because a packet
-  starts only after its input and its output have both issued the previous
-  one. A proposal that starts packets in commit order and passes each column
-  on the last beat was reviewed (see the design review), but a trial build
-  reached only 180 Gb/s at 8 ports and failed the allocator's own test, so it
-  is not in this release.
+- Throughput misses its target: 160.1 Gb/s at the weakest of 32 outputs
+  against 360 Gb/s (see the results). The test's cycle accounting at 32 ports
+  shows outputs sending in 35% of their cycles and waiting 63% with their next
+  packet started but not yet at the output, because a packet waits in commit
+  order for the slower of its input and its output. The allocator's own
+  32-port throughput phase carries 0.34 of beat slots where 0.78 is needed
+  (`sw_alloc`). The start path's queue model gives 0.73 if an input may issue
+  any started packet whose column it owns; that change is not designed or
+  reviewed.
 - One flow of 128-byte packets commits every other cycle, so it reaches half
-  the beat rate (`sw_alloc_flow`). The line-rate test is in `make targets` and
-  has not been run.
-- The allocator misses 450 MHz: -853.6 ps at 8 ports, worst in the start
-  pairing of the commit queues, fed by the port reset without a register of
-  its own, and -367 ps in its request stage. It has not been synthesized at
-  32 ports on this release (the previous release missed by 6,775 ps).
-- One port misses 450 MHz by 1,218 ps (-219 ps estimated), measured on
-  sources before the retry link layers and the split of the input buffer
-  were merged, on paths from the descriptor arrival time to the descriptor
-  macros' write data and from the port reset. The registers miss by 328.6 ps
-  by the timing report. The transmit link layer without retry misses by
-  129 ps, and with retry it has not been synthesized. The crossbar was not
-  timed on this release: its run was stopped for lack of memory after its
-  layout estimate had reported 7 ps to spare. The whole switch has not been
-  synthesized, and nothing has been placed or routed.
-- Retry loses or duplicates data under errors. With CRC errors on every link
-  (`retry_errors.default`) some packets are delivered twice with a good CRC
-  and others are lost after a stomped copy. The input buffer returns a
-  packet's credit only when its cells are freed, so a packet dropped at its
-  verdict steps the advertised limit back (`rx_errors.default`,
-  `retry_wrap.default`, `irq_causes.default`). After a link drop one packet is
-  dropped as a bad header when the link returns (`retry_link_drop`). A port
-  reset in mid-traffic leaves one credit too many and the replay room 26 beats
-  short in the link-pair testbench (`link_pair`).
-- Found by reasoning and not yet tested: a packet that the input buffer drops
-  at admission is still acknowledged by the receive link, so with retry it is
-  lost; packets dropped for sequence at their verdict are counted as
-  DISC_BAD_PKT instead of DISC_SEQ; after a restart a port may send data
-  within four cycles of ACTIVE, before its first control beat.
-- After a global reset in mid-traffic, every port of the default build counts
-  three framing errors that the reference model does not predict
-  (`reset_traffic.default`).
-- After PORT_RESET of one port, packets from other inputs leave on the reset
-  port where the specification discards them as for a link down, and the
-  port's control beats can be spaced past their limit (`port_reset_*`,
-  `ecc_pointer`).
-- After a link drop longer than the HOQ limit, nothing is sent to the port
-  when it returns, and the input buffer's credit-limit assertion fires
-  (`link_flap`).
-- The recovery target is missed on the default build: at the deadline only
-  169 of 193 stranded packets are counted, one failover discard is missing at
-  the end, and the run then slows until the 32-port time limit stops it
-  (`recovery.default`), so that run is left to `make targets`. The base build
-  meets the target.
+  the beat rate (`sw_alloc_flow`). Express chaining fixed this in a trial
+  build, but its review found that a chaining lane locks the input's other
+  lanes out of round commits, so it is not in this release (see the design
+  review). The 32-port line-rate test has not been run on this release; in
+  the trial build with chaining each output carried what its host offered,
+  and the test failed because the hosts offered 384 Gb/s instead of 400.
+- Adaptive spreading over two switches misses its target (see the results),
+  because each output carries about 150 Gb/s; the periodic-traffic test has
+  not been run.
+- Timing at 450 MHz: one port misses by 4,010.4 ps, worst on paths from the
+  replay buffer's next LSN, then in the input buffer (port reset to the link
+  RAM write data -1,390.8 ps, lookup result to the descriptor RAM write data
+  -1,340.2 ps). The allocator has not been synthesized whole on this
+  release's sources; its commit queues miss by 165.9 ps at 8 ports from the
+  downed-output input through the flush logic, and an earlier build of the
+  whole allocator at 8 ports missed by 853.6 ps. The transmit link layer with
+  retry has not been synthesized: its six-entry beat FIFO is 6 bits over the
+  synthesis memory limit. The whole switch has not been synthesized, and
+  nothing has been placed or routed.
+- Retry: a packet dropped for sequence behind a bad one can leave a stomped
+  copy after its good replay (`retry_errors.default`). After a port reset in
+  mid-traffic the link-pair testbench sees more credit than the partner's free
+  cells and less replay room than the packets outstanding (`link_pair`), and
+  in Verilator its random run sees a port's credit go below zero. Packets
+  dropped for sequence at their verdict are counted as DISC_BAD_PKT instead of
+  DISC_SEQ.
+- Found by reasoning: with retry, until a dropped packet's own cells are
+  freed, the credit promised on its VL can exceed the free cells by those
+  cells, so a sender filling the gap with one-cell packets could be refused
+  (and then replayed). The buffer's checks that credit is backed by free cells
+  are therefore built only without retry, and the forward check on the
+  advertised limit pauses for three cycles after a link restart.
+- PORT_RESET of a port with a packet started just before the reset, whose
+  first beat had not left, loses that packet without a DISC_RESET count and
+  leaves its output 7 blocks of credit short (`port_reset_both.default`).
+  Found by reasoning: the allocator still uses the port reset without a
+  register of its own.
+- After a link drop longer than the HOQ limit, nothing is sent to the port in
+  the 600 cycles after it returns: packets for it wait in other inputs' lane
+  queues without reaching a lane head (`link_flap`).
+- The recovery target is met on the base build, but that run then fails its
+  end-of-test check because port 31 counts 3 DISC_FLUSH where the testbench
+  allows at most 2 since the commit-order starts (`recovery.base`). On the
+  default build one of 193 stranded packets is never counted
+  (`recovery.default`, in `make targets`).
 - More than eight distinct candidate sets among the stranded packets of one
   input fall back to one discard a cycle: 300 packets of 56 sets are counted
   1,351 cycles after the drop, past the limit of 1,088 (`strand_masks`).
 - Output VL arbitration does not follow the low table's weights when every
-  VL of an output is backlogged with single-beat packets, and the output then
-  carries about 15% of its line rate (`vl_arb`).
-- A double-bit error in a cell after the packet has started does not stomp
-  the packet on the default build (`ecc_buffer.default`). A corrected error in
-  a next pointer is logged with the wrong source (`ecc_pointer`).
+  VL of an output is backlogged with single-beat packets, and the high
+  table's VL is not served beside the low table (`vl_arb`). A fix that holds a
+  new pass for VLs seen waiting exists, but it cost the allocator's 32-port
+  throughput phase (0.71 against 0.78), so it is not in this release.
+- Found by reasoning in the express chaining review, and present in this
+  release: a round commit taken from an input in the first cycle of its reset
+  may be pushed after the queue clear and never start, and a window discard
+  of a slot in the cycle the commit stage takes it would count the packet and
+  send it. Neither has a test.
 - A management transmit can be cancelled only until its port has been active
   once since GO.
-- The two-switch test fails: packets leave switch 1 on its link ports where
-  the reference model predicts no legal output (`fabric_mixed`). The
-  spreading and periodic-traffic targets have tests in `make targets` that
-  have not been run.
-- The top-level tests have not been run in Verilator, and the allocator's
-  two unit testbenches are left out of Verilator because no Verilator build
-  of them has completed. CI runs the other unit tests in both simulators and
-  the top-level tests in the team simulator only.
-- The allocator's mutant m19 survives its unit test and is listed as a known
-  issue. The other 27 rows with a unit test pass.
+- The top-level tests have not been run in Verilator: no Verilator build of
+  the 8-port switch testbench finished on the build machine, whose C++ is over
+  200 MB. The allocator's two unit testbenches are left out of Verilator for
+  the same reason. CI runs the other unit tests in both simulators and the
+  top-level tests in the team simulator only.
+- The allocator's mutant m19 survives its unit test.
 - Coverage has a target (`make coverage`) that is not in CI and has not been
-  run over the top-level tests. Formal proofs are not started.
-- The synthesis lint still warns of a read past the end of a three-entry
-  FIFO (`iw_fifo`).
-- CI takes far longer than its ten-minute aim: `.ci/run` on a fresh clone
-  took 48 minutes on 8 cores, mostly in the top-level tests and in Verilator
-  lint, which spends about 16 minutes of one core on each 32-port build (the
-  unrolled loops of `iw_alloc_round`). On a two-core machine CI may not
-  finish within two hours.
+  run over the top-level tests; over the first six units it gave 83.1% of
+  lines and 81.1% of branches. Formal proofs are not started.
+- CI takes far longer than its ten-minute aim (CI_TIME). The mutants of the
+  allocator take about 24 minutes beside the tests, and Verilator lint of each
+  32-port build about 12 minutes.
 - The memory macros' simulation models assume that a read output holds until
   the next read and that a read of the word being written returns the old
   word.
