@@ -41,8 +41,9 @@ What is built and runs at the top level:
   CRCs, bad headers and out-of-sequence packets.
 - Absolute per-VL credit limits in 64-byte blocks, control beats on interval
   and threshold, resynchronization of blocks received. With retry, a packet
-  dropped at its verdict gives its credit back at once, so the advertised
-  limit never moves back.
+  dropped at its verdict gives its credit back at once, so that the advertised
+  limit does not move back (see the known issues for the case where it still
+  does).
 - Forwarding tables of 16,384 entries in four interleaved banks per port with
   SECDED and hitless writes from APB. Adaptive blocks of 2^A entries
   (A = 0, 1, 2), per-candidate SL-to-VL mapping and candidate removal.
@@ -131,7 +132,7 @@ Other targets, outside CI:
 | Crossbar at 450 MHz, slow corner, 32 ports | met | +127.7 ps, +7 ps estimated, on sources before the commit-order starts | `make synth-unit UNIT=iw_xbar` |
 | Error monitor at 450 MHz, slow corner, 32 ports | met | +258.9 ps, +51 ps estimated, previous release's sources | `make synth-unit UNIT=iw_err_mon` |
 | Receive link layer at 450 MHz, slow corner | met | +138.0 ps, +7 ps estimated, previous release's sources | `make synth-unit UNIT=iw_rx_link` |
-| Mutants of the units with their own tests | every row killed, proved equivalent or one of at most two waivers | MUTANT_FIGURE | `make mutants` |
+| Mutants of the units with their own tests | every row killed, proved equivalent or one of at most two waivers | 21 of 28 rows killed, m20 proved equivalent by a sequential equivalence check, m06 and m08 waived; the allocator's four rows (m03, m19, m27, m33) undecided, because its unit test fails without a mutant | `make mutants` |
 | Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
 | Link pipeline model | no error, no deadlock | 414,440 states, all properties hold | `make model` |
 
@@ -170,13 +171,15 @@ or a weakness found by reasoning. The tests named here are listed in
   retry has not been synthesized: its six-entry beat FIFO is 6 bits over the
   synthesis memory limit. The whole switch has not been synthesized, and
   nothing has been placed or routed.
-- Retry: a packet dropped for sequence behind a bad one can leave a stomped
-  copy after its good replay (`retry_errors.default`). After a port reset in
-  mid-traffic the link-pair testbench sees more credit than the partner's free
-  cells and less replay room than the packets outstanding (`link_pair`), and
-  in Verilator its random run sees a port's credit go below zero. Packets
-  dropped for sequence at their verdict are counted as DISC_BAD_PKT instead of
-  DISC_SEQ.
+- Retry under CRC errors on every link (`retry_errors.default`): the input
+  buffer's credit check fires and an advertised limit moves back, which the
+  hosts flag. With the retry and buffer credit fixes alone the test passed;
+  with the commit-order starts merged it fails, for a cause not yet found.
+  After a port reset in mid-traffic the link-pair testbench sees more credit
+  than the partner's free cells and less replay room than the packets
+  outstanding (`link_pair`), and in Verilator its random run sees a port's
+  credit go below zero. Packets dropped for sequence at their verdict are
+  counted as DISC_BAD_PKT instead of DISC_SEQ.
 - Found by reasoning: with retry, until a dropped packet's own cells are
   freed, the credit promised on its VL can exceed the free cells by those
   cells, so a sender filling the gap with one-cell packets could be refused
@@ -185,12 +188,24 @@ or a weakness found by reasoning. The tests named here are listed in
   advertised limit pauses for three cycles after a link restart.
 - PORT_RESET of a port with a packet started just before the reset, whose
   first beat had not left, loses that packet without a DISC_RESET count and
-  leaves its output 7 blocks of credit short (`port_reset_both.default`).
-  Found by reasoning: the allocator still uses the port reset without a
-  register of its own.
+  leaves its output 7 blocks of credit short (`port_reset_both.default`). With
+  every ACK of the reset port's host lost after the reset, the allocator
+  commits beyond the port's replay room and the port reaches 512 packets
+  outstanding, where fewer may be (`port_reset_input.default`,
+  `port_reset_output.default`, `port_reset_both.default`). Found by
+  reasoning: the allocator still uses the port reset without a register of
+  its own.
 - After a link drop longer than the HOQ limit, nothing is sent to the port in
   the 600 cycles after it returns: packets for it wait in other inputs' lane
-  queues without reaching a lane head (`link_flap`).
+  queues without reaching a lane head (`link_flap`). After a drop and return,
+  the port counts 9 DISC_FLUSH where the testbench allows 3
+  (`link_rejoin.default`); with commit-order starts more packets can be
+  started toward a port when its link drops, and whether the bound or the
+  design is wrong is not yet analysed.
+- A double-bit error in a cell of a started packet makes the packet leave
+  stomped, and on the default build a second copy then leaves with a good CRC
+  (`ecc_buffer.default`); the test passed before the start path, retry and
+  buffer credit changes were merged together.
 - The recovery target is met on the base build, but that run then fails its
   end-of-test check because port 31 counts 3 DISC_FLUSH where the testbench
   allows at most 2 since the commit-order starts (`recovery.base`). On the
@@ -220,9 +235,10 @@ or a weakness found by reasoning. The tests named here are listed in
 - Coverage has a target (`make coverage`) that is not in CI and has not been
   run over the top-level tests; over the first six units it gave 83.1% of
   lines and 81.1% of branches. Formal proofs are not started.
-- CI takes far longer than its ten-minute aim (CI_TIME). The mutants of the
-  allocator take about 24 minutes beside the tests, and Verilator lint of each
-  32-port build about 12 minutes.
+- CI takes far longer than its ten-minute aim: `.ci/run` on a fresh clone
+  took 51 minutes on 8 cores, of which the mutants took about 30 minutes
+  beside the tests, and Verilator lint of the two 32-port builds runs for over
+  half an hour on a loaded machine.
 - The memory macros' simulation models assume that a read output holds until
   the next read and that a read of the word being written returns the old
   word.
