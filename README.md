@@ -121,7 +121,7 @@ Other targets, outside CI:
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
 | Uncontended latency, first beat in to first beat out, 32 ports | at most 40 cycles | 32 cycles on both builds, the default build with retry | `make test` (`latency.default`, `latency.base`) |
-| Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | base build: all 213 stranded packets counted between 933 and 1,068 cycles, but the run fails its end-of-test flush count (listed); default build: missed, one of 193 stranded packets never counted | `make test` (`recovery.base`), `make targets` (`recovery.default`) |
+| Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | base build: all 213 stranded packets counted between 933 and 1,068 cycles, but the run fails its end-of-test flush count (listed); default build: missed on the previous start path, one of 193 stranded packets never counted | `make test` (`recovery.base`), `make targets` (`recovery.default`) |
 | Allocation to a downed port | stops within 4 cycles | not measured: the test sees only that the port's transmit side offers nothing | `make test` (`recovery.base`) |
 | Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | missed: 160.1 Gb/s at the weakest output, default build, on the commit-order start path with express chaining (taken out after its review; it left the 8-port figure unchanged); 105.2 Gb/s on the previous start path | `make targets` (`throughput.default`) |
 | Line rate, 128-byte packets, 32 ports | every output within 1% of the offered load | not measured on this release | `make targets` (`line_rate`) |
