@@ -134,8 +134,9 @@ from one input to the next on the last beat. It was reviewed from the
 specification and the proposed architecture text alone. The proposal with the
 fixes below is built into this release (Iwate-SW architecture, Commit queues,
 Starts and Column turns). The 8-port throughput run rose from 114 to 210 Gb/s
-at the weakest output and the 32-port run from 105.2 to 160.1 Gb/s, still
-short of the target. The allocator's own test checks every
+at the weakest output and the 32-port run from 105.2 to 160.1 Gb/s (the
+latter measured with express chaining, below, which left the 8-port figure
+unchanged), still short of the target. The allocator's own test checks every
 refund, quiet closes included, against its model and drops packets for
 downed outputs. No row below has a test written for it alone.
 
