@@ -72,7 +72,8 @@ module iw_tx_replay
   localparam int SIDE_W = 3 + CODE_BYTES_W;
   localparam int SIDE_CODE_W = SIDE_W + secded_par_w(SIDE_W);
   localparam int RAM_W = DATA_CODE_W + SIDE_CODE_W;
-  localparam int ENTRY_W = POS_W + CUM_W;
+  localparam int START_W = POS_W + CUM_W;
+  localparam int ENTRY_W = 33;
   localparam int PREFETCH = 3;
   localparam int FILL_W = $clog2(PREFETCH + 1);
   localparam int TIMER_W = 16;
@@ -102,9 +103,12 @@ module iw_tx_replay
     logic [CUM_W-1:0] cum;
   } slot_t;
 
-  // Check the code layout
+  // Check the code layout and the start table entry
   if (NUM_WORDS * ECC_WORD_W != BEAT_W) begin : g_code_check
     $error("iw_tx_replay: %0d words of %0d bits do not fill a beat", NUM_WORDS, ECC_WORD_W);
+  end
+  if (START_W > ENTRY_W) begin : g_entry_check
+    $error("iw_tx_replay: start table entry of %0d bits is wider than %0d", START_W, ENTRY_W);
   end
 
   // A port reset flushes the buffer as a restart does, so its packets are counted
@@ -156,9 +160,23 @@ module iw_tx_replay
   assign o_lsn = next_lsn_r;
 
   // Record where each packet starts, at its first beat
-  logic               slot_rd;
-  logic  [ADDR_W-1:0] slot_rd_addr;
-  slot_t              slot_rd_data;
+  // The table keeps its own copy of the LSN's low bits, which keeps next_lsn_r's
+  // load small. Entries are padded past half a macro word so that the RAM
+  // writes whole words. Packed entries would put the LSN's low bit on every
+  // write mask pin, more load than a register drives in a cycle.
+  logic                slot_rd;
+  logic  [ ADDR_W-1:0] slot_rd_addr;
+  slot_t               slot_rd_data;
+  logic  [ENTRY_W-1:0] slot_rd_entry;
+  logic  [ ADDR_W-1:0] slot_wr_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (clear || flush) begin
+      slot_wr_addr_r <= '0;
+    end else if (i_issue && i_issue_first) begin
+      slot_wr_addr_r <= slot_wr_addr_r + ADDR_W'(1);
+    end
+  end
 
   iw_ram_1r1w #(
       .DEPTH(REPLAY_BEATS),
@@ -166,37 +184,71 @@ module iw_tx_replay
   ) u_slots (
       .i_clk    (i_clk),
       .i_wr_en  (i_issue && i_issue_first),
-      .i_wr_addr(next_lsn_r[ADDR_W-1:0]),
-      .i_wr_data({head_r, cum_r}),
+      .i_wr_addr(slot_wr_addr_r),
+      .i_wr_data(ENTRY_W'({head_r, cum_r})),
       .i_rd_en  (slot_rd),
       .i_rd_addr(slot_rd_addr),
-      .o_rd_data(slot_rd_data)
+      .o_rd_data(slot_rd_entry)
   );
 
+  assign slot_rd_data = slot_t'(slot_rd_entry[START_W-1:0]);
+
   // Check an ACK or NAK against the window
-  // The update of the previous beat is bypassed, so back-to-back beats see
-  // the window that the earlier one left.
+  // The window starts at front_lsn_r, the oldest LSN left once the ACK taken
+  // in the previous cycle is released, so back-to-back beats see the window
+  // that the earlier one left. Counts of packets kept beside the LSNs stand in
+  // for differences from next_lsn_r, which would load it past the clock.
   logic             ack_b_r;
   logic             ack_all_r;
   logic             ack_nak_r;
   logic             ack_rel_r;
   logic [LSN_W-1:0] ack_lsn_r;
+  logic [LSN_W-1:0] ack_dist_r;
   logic [POS_W-1:0] all_pos_r;
   logic [CUM_W-1:0] all_cum_r;
-  logic [LSN_W-1:0] old_eff;
+  logic [LSN_W-1:0] front_lsn_r;
+  logic [LSN_W-1:0] win_count_r;
+  logic [LSN_W-1:0] out_count_r;
   logic [LSN_W-1:0] distance;
-  logic [LSN_W-1:0] count;
+  logic             issue_new;
   logic             in_window;
   logic             seq_ok;
+  logic             ctl_bad_r;
 
-  assign old_eff      = ack_b_r ? ack_lsn_r : old_lsn_r;
-  assign distance     = i_seq_lsn - old_eff;
-  assign count        = next_lsn_r - old_eff;
-  assign in_window    = distance <= count;
+  assign issue_new    = i_issue && i_issue_first;
+  assign distance     = i_seq_lsn - front_lsn_r;
+  assign in_window    = distance <= win_count_r;
   assign seq_ok       = i_seq_valid && in_window && !flush;
-  assign o_ctl_bad    = i_seq_valid && !in_window;
   assign slot_rd      = seq_ok;
   assign slot_rd_addr = i_seq_lsn[ADDR_W-1:0];
+
+  // Count the packets past the window front and past the oldest kept
+  always_ff @(posedge i_clk) begin
+    if (clear || flush) begin
+      front_lsn_r <= '0;
+      win_count_r <= '0;
+      out_count_r <= '0;
+    end else begin
+      if (seq_ok) begin
+        front_lsn_r <= i_seq_lsn;
+        win_count_r <= win_count_r - distance + LSN_W'(issue_new);
+      end else begin
+        win_count_r <= win_count_r + LSN_W'(issue_new);
+      end
+      out_count_r <= out_count_r + LSN_W'(issue_new) - (ack_b_r ? ack_dist_r : '0);
+    end
+  end
+
+  // Flag a control beat outside the window
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      ctl_bad_r <= 1'b0;
+    end else begin
+      ctl_bad_r <= i_seq_valid && !in_window;
+    end
+  end
+
+  assign o_ctl_bad = ctl_bad_r;
 
   always_ff @(posedge i_clk) begin
     if (clear || flush) begin
@@ -208,12 +260,13 @@ module iw_tx_replay
 
   always_ff @(posedge i_clk) begin
     if (seq_ok) begin
-      ack_all_r <= distance == count;
-      ack_nak_r <= i_seq_nak;
-      ack_rel_r <= distance != '0;
-      ack_lsn_r <= i_seq_lsn;
-      all_pos_r <= head_r;
-      all_cum_r <= cum_r;
+      ack_all_r  <= distance == win_count_r;
+      ack_nak_r  <= i_seq_nak;
+      ack_rel_r  <= distance != '0;
+      ack_lsn_r  <= i_seq_lsn;
+      ack_dist_r <= distance;
+      all_pos_r  <= head_r;
+      all_cum_r  <= cum_r;
     end
   end
 
@@ -242,7 +295,7 @@ module iw_tx_replay
   logic               rp_req_r;
   logic               rp_take;
 
-  assign outstanding = next_lsn_r != old_lsn_r;
+  assign outstanding = out_count_r != '0;
   assign timeout = outstanding && (i_cfg.replay_timeout != '0) && (timer_r >= i_cfg.replay_timeout);
 
   always_ff @(posedge i_clk) begin
@@ -538,7 +591,7 @@ module iw_tx_replay
   logic [ LSN_W-1:0] pkts_used;
 
   // A management packet also needs an entry beside a commit in its cycle
-  assign pkts_used = LSN_W'(pend_pkts_r) + (next_lsn_r - old_lsn_r) + LSN_W'(i_charge.valid);
+  assign pkts_used = LSN_W'(pend_pkts_r) + out_count_r + LSN_W'(i_charge.valid);
   assign slot_free = pkts_used < MAX_PKTS;
 
   always_comb begin
@@ -548,8 +601,7 @@ module iw_tx_replay
     if (!i_link_ok || i_down) begin
       pend_pkts_nxt = '0;
     end
-    pkts_used_nxt = LSN_W'(pend_pkts_nxt) + (next_lsn_r - old_lsn_r)
-        + LSN_W'(i_issue && i_issue_first);
+    pkts_used_nxt = LSN_W'(pend_pkts_nxt) + out_count_r + LSN_W'(issue_new);
     slot_free_nxt = pkts_used_nxt < MAX_PKTS;
   end
 
@@ -582,11 +634,14 @@ module iw_tx_replay
   assign o_room = room_r;
 
   // Count the packets flushed at a restart
-  assign o_flush_valid = flush && (count != '0);
-  assign o_flush_count = REPLAY_W'(count);
+  assign o_flush_valid = flush && (win_count_r != '0);
+  assign o_flush_count = REPLAY_W'(win_count_r);
 
   logic unused_bits;
-  assign unused_bits = ^{fifo_full, i_cfg, i_charge.vl, i_charge.credits, i_refund.vl, i_refund.credits};
+  assign unused_bits = ^{
+    fifo_full, slot_rd_entry[ENTRY_W-1:START_W], i_cfg, i_charge.vl, i_charge.credits, i_refund.vl,
+    i_refund.credits
+  };
 
   // Assertions
 `ifndef SYNTHESIS
@@ -602,6 +657,37 @@ module iw_tx_replay
   assert property (@(posedge i_clk) disable iff (!check_on)
     (next_lsn_r - old_lsn_r) < LSN_W'(REPLAY_BEATS))
   else $error("port %0d: %0d packets outstanding", PORT, next_lsn_r - old_lsn_r);
+
+  a_window_front :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    front_lsn_r == (ack_b_r ? ack_lsn_r : old_lsn_r))
+  else $error("port %0d: window front %0d, oldest LSN %0d", PORT, front_lsn_r, old_lsn_r);
+
+  a_window_count :
+  assert property (@(posedge i_clk) disable iff (!check_on) win_count_r == next_lsn_r - front_lsn_r)
+  else
+    $error(
+        "port %0d: window of %0d packets from LSN %0d, next LSN %0d",
+        PORT,
+        win_count_r,
+        front_lsn_r,
+        next_lsn_r
+    );
+
+  a_table_address :
+  assert property (@(posedge i_clk) disable iff (!check_on) slot_wr_addr_r == next_lsn_r[ADDR_W-1:0])
+  else $error("port %0d: start table written at %0d for LSN %0d", PORT, slot_wr_addr_r, next_lsn_r);
+
+  a_outstanding_count :
+  assert property (@(posedge i_clk) disable iff (!check_on) out_count_r == next_lsn_r - old_lsn_r)
+  else
+    $error(
+        "port %0d: %0d packets counted outstanding, next LSN %0d, oldest %0d",
+        PORT,
+        out_count_r,
+        next_lsn_r,
+        old_lsn_r
+    );
 
   a_positions_in_buffer :
   assert property (@(posedge i_clk) disable iff (!check_on)
