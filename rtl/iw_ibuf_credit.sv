@@ -92,16 +92,14 @@ module iw_ibuf_credit
   // received, and the replay will need the credit again. The credit is promised
   // again at once, so the limit never moves back. The replay finds its cells
   // among the spare ones, while the dropped packet's own cells come back later.
-  // A packet that was not stored has no spare cells, and its credit is owed: the
-  // next grants of the VL pay it off before they raise the limit.
+  // A refused packet is left out of blocks received, so it uses no credit and
+  // gives none back. Counting it would raise the limit by its blocks with no
+  // cell behind them, and a replay refused again and again would run the limit
+  // away from the cells.
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] spare_r;
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] spare_nxt;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] owed_r;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] owed_nxt;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] pay;
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] rej_add;
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] rej_promise;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] rej_owed;
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] spare_add;
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] spare_free;
 
@@ -109,20 +107,13 @@ module iw_ibuf_credit
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
       rej_add[v]     = '0;
       rej_promise[v] = '0;
-      rej_owed[v]    = '0;
       spare_add[v]   = '0;
       spare_free[v]  = '0;
-      if (RETRY_EN && i_tail_valid && (i_tail_lane == LANE_W'(v))) begin
-        if (i_tail_stored) begin
-          spare_free[v] = COUNT_W'(i_tail_credits >> 1);
-        end
+      if (RETRY_EN && i_tail_valid && i_tail_stored && (i_tail_lane == LANE_W'(v))) begin
+        spare_free[v] = COUNT_W'(i_tail_credits >> 1);
         if (i_tail_drop) begin
-          rej_add[v] = CREDIT_W'(i_tail_credits);
-          if (i_tail_stored) begin
-            rej_promise[v] = COUNT_W'(i_tail_credits);
-          end else begin
-            rej_owed[v] = COUNT_W'(i_tail_credits);
-          end
+          rej_add[v]     = CREDIT_W'(i_tail_credits);
+          rej_promise[v] = COUNT_W'(i_tail_credits);
         end
       end
       if (RETRY_EN && i_adm_valid && i_adm_store && (i_adm_lane == LANE_W'(v))) begin
@@ -131,8 +122,9 @@ module iw_ibuf_credit
     end
   end
 
-  // Credit used by the admitted or dropped packet
-  // A dropped packet still counts in blocks received, so it uses what credit there is.
+  // Credit used by the admitted or refused packet
+  // Without retry a refused packet still counts in blocks received, so it uses
+  // what credit there is.
   logic [VL_IDX_W-1:0] adm_vl;
   logic                adm_data;
   logic [ COUNT_W-1:0] adm_use;
@@ -144,8 +136,8 @@ module iw_ibuf_credit
 
   always_comb begin
     adm_use = COUNT_W'(i_adm_credits);
-    if (!i_adm_store && (promised_r[adm_vl] < adm_use)) begin
-      adm_use = promised_r[adm_vl];
+    if (!i_adm_store && (RETRY_EN || (promised_r[adm_vl] < adm_use))) begin
+      adm_use = RETRY_EN ? '0 : promised_r[adm_vl];
     end
     use_now.valid   = adm_data;
     use_now.vl      = adm_vl;
@@ -196,11 +188,9 @@ module iw_ibuf_credit
       end
     end
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      pay[v]            = (grant[v] < owed_r[v]) ? grant[v] : owed_r[v];
-      owed_nxt[v]       = owed_r[v] - pay[v] + rej_owed[v];
       spare_nxt[v]      = spare_r[v] + spare_add[v] - spare_free[v];
       promised_nxt[v]   = promised_r[v] + grant[v] + rej_promise[v];
-      limit_part_nxt[v] = limit_part_r[v] + grant[v] - pay[v] + COUNT_W'(rej_add[v]);
+      limit_part_nxt[v] = limit_part_r[v] + grant[v] + COUNT_W'(rej_add[v]);
       if (use_now.valid && (use_now.vl == VL_IDX_W'(v))) begin
         promised_nxt[v] = promised_nxt[v] - COUNT_W'(use_now.credits);
       end
@@ -215,13 +205,11 @@ module iw_ibuf_credit
       held_r       <= '0;
       promised_r   <= '0;
       limit_part_r <= '0;
-      owed_r       <= '0;
       spare_r      <= '0;
     end else begin
       held_r       <= held_nxt;
       promised_r   <= promised_nxt;
       limit_part_r <= limit_part_nxt;
-      owed_r       <= owed_nxt;
       spare_r      <= spare_nxt;
     end
   end
@@ -281,8 +269,7 @@ module iw_ibuf_credit
   always_ff @(posedge i_clk) begin
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
       if (phase_r == PHASE_SAMPLE) begin
-        use_sample_r[v] <= USE_W'(held_r[v]) + USE_W'(promised_r[v]) + USE_W'(owed_r[v])
-            + USE_W'(spare_r[v]);
+        use_sample_r[v] <= USE_W'(held_r[v]) + USE_W'(promised_r[v]) + USE_W'(spare_r[v]);
       end
       if (phase_r == PHASE_SPLIT) begin
         room_reserved_r[v] <= (use_sample_r[v] < USE_W'(i_reserved[v]))
@@ -404,11 +391,6 @@ module iw_ibuf_credit
         limit_r[v]
     )) < CREDIT_W'(2 * NUM_CELLS)))
     else $error("VL %0d: limit moved back from %0d to %0d", v, $past(limit_r[v]), limit_r[v]);
-
-    a_owed_no_wrap :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      USE_W'(owed_r[v]) + USE_W'(rej_owed[v]) < USE_W'(2 * NUM_CELLS))
-    else $error("VL %0d: %0d credits owed", v, owed_r[v]);
 
     a_spare_no_wrap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -454,7 +454,7 @@ module iw_rx_link
     end else begin
       pipe_r[0]         <= r_item;
       pipe_r[0].refused <= r_item.tail && wr_refused;
-      pipe_r[0].inc     <= r_item.inc && !i_link_restart;
+      pipe_r[0].inc     <= r_item.inc && !i_link_restart && !wr_refused;
       pipe_r[0].cnt     <= r_item.cnt && !i_link_restart;
       pipe_r[0].inseq   <= r_item.inseq && !seq_cut;
       for (int s = 1; s < CRC_LAT; s++) begin
@@ -664,6 +664,7 @@ module iw_rx_link
   // it writes the packet, so the count given to it also holds the packets
   // written and still waiting for their verdict. Otherwise the advertised
   // limit would step back for each packet between its first beat and verdict.
+  // A packet that the buffer refuses used no credit there, so it is left out.
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] blocks_r;
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] blocks_nxt;
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] pend_r;
@@ -671,7 +672,7 @@ module iw_rx_link
   logic                                  judged;
   logic [    VL_IDX_W-1:0]               judged_vl;
 
-  assign judged    = last_item.tail && last_item.cnt;
+  assign judged    = last_item.tail && last_item.cnt && !last_item.refused;
   assign judged_vl = last_item.lane[VL_IDX_W-1:0];
 
   always_comb begin
