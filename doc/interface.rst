@@ -314,9 +314,11 @@ Sender
    by an ACK in a cycle can be charged from the next cycle. A packet is
    charged for the beats of its LEN even when it is cut short. A management
    packet from ``MTX_DATA`` is charged for the beats of its ``MTX_CTRL``
-   length while it waits to be sent. The room offered to the allocator is
-   zero while 511 packets are charged or outstanding, because the start of
-   each outstanding packet is kept in a table of 512 entries indexed by LSN.
+   length while it waits to be sent. The start of each outstanding packet is
+   kept in a table of 512 entries indexed by LSN, so the room offered to the
+   allocator is never more than 511 minus the packets charged or outstanding,
+   and it is zero while 511 are. The allocator can make several commits
+   against one value of the room, and each takes at least one beat of it.
 #. A data packet gets the next LSN at its first transmission, when its first
    beat is written into the replay buffer. A replayed packet keeps its LSN.
 #. A beat with ACK_VLD acknowledges every outstanding packet before ACK_LSN.

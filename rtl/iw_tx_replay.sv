@@ -587,6 +587,8 @@ module iw_tx_replay
   logic [ROOM_W-1:0] pend_pkts_nxt;
   logic [ LSN_W-1:0] pkts_used_nxt;
   logic              slot_free_nxt;
+  logic [ROOM_W-1:0] entries_nxt;
+  logic [ROOM_W-1:0] shown_nxt;
   logic [ROOM_W-1:0] beats_nxt;
   logic [ LSN_W-1:0] pkts_used;
 
@@ -605,13 +607,17 @@ module iw_tx_replay
     slot_free_nxt = pkts_used_nxt < MAX_PKTS;
   end
 
-  // Show the free beats while an entry is free
-  // One commit a cycle takes one entry, so a single free entry is enough.
+  // Show no more beats than free entries
+  // The allocator makes up to three commits against one value of the room and
+  // takes each commit's beats off it. A packet has at least one beat, so a room
+  // of at most the free entries keeps those commits within the table.
   always_comb begin
+    entries_nxt = slot_free_nxt ? ROOM_W'(MAX_PKTS - pkts_used_nxt) : '0;
+    shown_nxt   = (room_nxt < entries_nxt) ? room_nxt : entries_nxt;
     if (!hide_nxt) begin
-      beats_nxt = room_nxt;
-    end else if (room_nxt > mgmt_in) begin
-      beats_nxt = room_nxt - mgmt_in;
+      beats_nxt = shown_nxt;
+    end else if (shown_nxt > mgmt_in) begin
+      beats_nxt = shown_nxt - mgmt_in;
     end else begin
       beats_nxt = '0;
     end
@@ -627,7 +633,7 @@ module iw_tx_replay
       pend_r      <= pend_nxt;
       pend_pkts_r <= pend_pkts_nxt;
       hide_r      <= hide_nxt;
-      room_r      <= slot_free_nxt ? beats_nxt : '0;
+      room_r      <= beats_nxt;
     end
   end
 
@@ -687,6 +693,18 @@ module iw_tx_replay
         out_count_r,
         next_lsn_r,
         old_lsn_r
+    );
+
+  a_room_within_entries :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    LSN_W'(room_r) + LSN_W'(pend_pkts_r) + out_count_r <= MAX_PKTS)
+  else
+    $error(
+        "port %0d: room of %0d beats with %0d packets charged and %0d outstanding",
+        PORT,
+        room_r,
+        pend_pkts_r,
+        out_count_r
     );
 
   a_positions_in_buffer :

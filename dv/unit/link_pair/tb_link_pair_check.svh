@@ -153,10 +153,12 @@ function automatic bit e_held(int r, int value, int window);
   return 1'b0;
 endfunction
 
-// Replay room: free beats, or none once no start-table entry is free
+// Replay room: free beats, but no more than the free start-table entries
 function automatic int room_expected(int s);
-  if (outstanding_pkts[s] >= REPLAY_BEATS - 1) return 0;
-  return REPLAY_BEATS - outstanding_beats[s];
+  int entries = REPLAY_BEATS - 1 - outstanding_pkts[s];
+  int beats = REPLAY_BEATS - outstanding_beats[s];
+  if (entries <= 0) return 0;
+  return (beats < entries) ? beats : entries;
 endfunction
 
 // A control beat already received and not yet applied by the model makes the port ACTIVE

@@ -47,6 +47,9 @@ module tb_link_retry;
   int cycle = 0;
   int errors = 0;
 
+  // Room of an empty replay buffer: the start table's free entries, one fewer than its beats
+  localparam int EMPTY_ROOM = REPLAY_BEATS - 1;
+
   function automatic void fail(string msg);
     errors++;
     $error("[%0d] %s", cycle, msg);
@@ -826,9 +829,9 @@ module tb_link_retry;
         max_held = int'(REPLAY_BEATS) - int'(a_room);
       if (b_tx_disc != '0) fail("port B discarded at its sender");
       if (b_tx_valid && !b_tx_data[0]) fail("port B sent a data packet");
-      if (a_room > (REPLAY_W + 1)'(REPLAY_BEATS)) begin
+      if (a_room > (REPLAY_W + 1)'(EMPTY_ROOM)) begin
         fail($sformatf(
-             "replay room %0d above the buffer size: pend %0d cum %0d tail %0d next %0d old %0d",
+             "replay room %0d above the free start table entries: pend %0d cum %0d tail %0d next %0d old %0d",
              a_room,
              u_a_tx.g_replay.u_replay.pend_r,
              u_a_tx.g_replay.u_replay.cum_r,
@@ -902,12 +905,12 @@ module tb_link_retry;
     int waited = 0;
     traffic_on = 1'b0;
     while ((stq.size() > 0 || commit_q.size() > 0 || a_mtx_valid ||
-            a_room != (REPLAY_W + 1)'(REPLAY_BEATS)) && waited < DRAIN_LIMIT) begin
+            a_room != (REPLAY_W + 1)'(EMPTY_ROOM)) && waited < DRAIN_LIMIT) begin
       @(negedge i_clk);
       waited++;
     end
     repeat (200) @(negedge i_clk);
-    if (a_room != (REPLAY_W + 1)'(REPLAY_BEATS)) begin
+    if (a_room != (REPLAY_W + 1)'(EMPTY_ROOM)) begin
       fail($sformatf(
            "%s: replay room %0d after draining: pend %0d cum %0d tail %0d next %0d old %0d",
            phase,
