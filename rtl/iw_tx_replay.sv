@@ -197,7 +197,9 @@ module iw_tx_replay
   // The window starts at front_lsn_r, the oldest LSN left once the ACK taken
   // in the previous cycle is released, so back-to-back beats see the window
   // that the earlier one left. Counts of packets kept beside the LSNs stand in
-  // for differences from next_lsn_r, which would load it past the clock.
+  // for differences from next_lsn_r, which would load it past the clock. The
+  // details of every ACK or NAK are taken, in the window or not, to keep the
+  // window check off their enables, and ack_b_r says whether they apply.
   logic             ack_b_r;
   logic             ack_all_r;
   logic             ack_nak_r;
@@ -219,7 +221,7 @@ module iw_tx_replay
   assign distance     = i_seq_lsn - front_lsn_r;
   assign in_window    = distance <= win_count_r;
   assign seq_ok       = i_seq_valid && in_window && !flush;
-  assign slot_rd      = seq_ok;
+  assign slot_rd      = i_seq_valid;
   assign slot_rd_addr = i_seq_lsn[ADDR_W-1:0];
 
   // Count the packets past the window front and past the oldest kept
@@ -231,7 +233,7 @@ module iw_tx_replay
     end else begin
       if (seq_ok) begin
         front_lsn_r <= i_seq_lsn;
-        win_count_r <= win_count_r - distance + LSN_W'(issue_new);
+        win_count_r <= next_lsn_r + LSN_W'(issue_new) - i_seq_lsn;
       end else begin
         win_count_r <= win_count_r + LSN_W'(issue_new);
       end
@@ -259,7 +261,7 @@ module iw_tx_replay
   end
 
   always_ff @(posedge i_clk) begin
-    if (seq_ok) begin
+    if (i_seq_valid) begin
       ack_all_r  <= distance == win_count_r;
       ack_nak_r  <= i_seq_nak;
       ack_rel_r  <= distance != '0;
