@@ -92,6 +92,15 @@ module iw_ibuf_laneq
   logic    [                CELL_W-1:0]                  fill_head_r;
   logic                                                  fill_more_r;
 
+  // Write to the lists, registered ahead of the RAMs
+  logic                                                  desc_wr_r;
+  logic    [                CELL_W-1:0]                  desc_addr_r;
+  logic                                                  link_wr_r;
+  logic    [                CELL_W-1:0]                  link_addr_r;
+  logic    [                CELL_W-1:0]                  link_next_r;
+  logic                                                  hold_r;
+  logic    [            LANE_IDX_W-1:0]                  hold_lane_r;
+
   // RAM ports
   logic                                                  desc_wr_en;
   logic    [         STORED_CODE_W-1:0]                  desc_wr_code;
@@ -178,7 +187,8 @@ module iw_ibuf_laneq
       logic [FRONT_W:0] taken;
       taken = (FRONT_W + 1)'(front_count_r[l])
           + (FRONT_W + 1)'(fill_valid_r && (fill_lane_r == LANE_IDX_W'(l)));
-      fill_req[l] = (count_r[l] != '0) && (taken < (FRONT_W + 1)'(FRONT_DEPTH)) && !i_halt;
+      fill_req[l] = (count_r[l] != '0) && (taken < (FRONT_W + 1)'(FRONT_DEPTH)) && !i_halt
+          && !(hold_r && (hold_lane_r == LANE_IDX_W'(l)));
     end
   end
 
@@ -289,7 +299,9 @@ module iw_ibuf_laneq
   logic                     push_front;
   logic                     push_list;
   logic                     push_list_empty;
+  logic                     push_list_short;
   stored_t                  push_stored;
+  stored_t                  desc_stored_r;
 
   logic    [   COUNT_W-1:0] push_count;
   logic    [   FRONT_W-1:0] push_front_count;
@@ -317,6 +329,7 @@ module iw_ibuf_laneq
       && ((push_front_count - FRONT_W'(push_pop)) < FRONT_W'(FRONT_DEPTH));
   assign push_list = i_push && !push_front;
   assign push_list_empty = (push_count - COUNT_W'(fill && (fill_idx == push_lane))) == '0;
+  assign push_list_short = (push_count - COUNT_W'(fill && (fill_idx == push_lane))) <= COUNT_W'(1);
 
   always_comb begin
     push_stored.cand     = i_push_desc.cand;
@@ -328,23 +341,49 @@ module iw_ibuf_laneq
     push_stored.tag      = tag_t'(i_push_tag);
   end
 
+  // Register the list writes, and encode them in the next cycle
+  // A list that held at most one packet before the push has its first descriptor
+  // or link in that write, so its refill waits a cycle, because a read of the
+  // word being written returns the old word.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      desc_wr_r <= 1'b0;
+      link_wr_r <= 1'b0;
+      hold_r    <= 1'b0;
+    end else begin
+      desc_wr_r <= push_list;
+      link_wr_r <= push_list && !push_list_empty;
+      hold_r    <= push_list && push_list_short;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push_list) begin
+      desc_addr_r   <= i_push_desc.head;
+      desc_stored_r <= push_stored;
+      link_addr_r   <= push_last;
+      link_next_r   <= i_push_desc.head;
+      hold_lane_r   <= push_lane;
+    end
+  end
+
   iw_secded_enc #(
       .DATA_W(STORED_W)
   ) u_desc_enc (
-      .i_data(push_stored),
+      .i_data(desc_stored_r),
       .o_code(desc_wr_code)
   );
 
   iw_secded_enc #(
       .DATA_W(CELL_W)
   ) u_link_enc (
-      .i_data(i_push_desc.head),
+      .i_data(link_next_r),
       .o_code(link_wr_code)
   );
 
-  assign desc_wr_en   = push_list;
-  assign link_wr_en   = push_list && !push_list_empty;
-  assign link_wr_addr = push_last;
+  assign desc_wr_en   = desc_wr_r;
+  assign link_wr_en   = link_wr_r;
+  assign link_wr_addr = link_addr_r;
 
   // Update the lists
   always_comb begin
@@ -444,7 +483,7 @@ module iw_ibuf_laneq
   ) u_desc_ram (
       .i_clk    (i_clk),
       .i_wr_en  (desc_wr_en),
-      .i_wr_addr(i_push_desc.head),
+      .i_wr_addr(desc_addr_r),
       .i_wr_data(desc_wr_code),
       .i_rd_en  (rd_en),
       .i_rd_addr(rd_addr),
@@ -497,6 +536,16 @@ module iw_ibuf_laneq
     assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r[l] <= COUNT_W'(NUM_CELLS))
     else $error("lane %0d: list holds %0d", l, count_r[l]);
   end
+
+  a_fill_after_desc_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_en && desc_wr_en |-> rd_addr != desc_addr_r)
+  else $error("refill reads descriptor %0d in the cycle it is written", rd_addr);
+
+  a_fill_after_link_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_en && link_wr_en |-> rd_addr != link_wr_addr)
+  else $error("refill reads list link %0d in the cycle it is written", rd_addr);
 
   a_fill_lands_in_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

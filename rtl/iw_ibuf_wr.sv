@@ -318,24 +318,25 @@ module iw_ibuf_wr
   end
 
   // Link each cell to the next, and the tail one cycle after its beat
+  // The registered tail flag picks the link fields, because a beat link and a
+  // tail link never share a cycle. Admission and the port reset then reach
+  // only the write enable, and not the check bits of the link RAM.
   logic open_valid;
 
   always_comb begin
-    o_link_we    = 1'b0;
-    o_link_addr  = tail_cell_r;
-    o_link_next  = '0;
-    o_link_last  = 1'b1;
-    o_link_bytes = tail_bytes_r;
-    o_link_lane  = tail_lane_r;
-    if (store && !i_wr_start) begin
-      o_link_we    = 1'b1;
+    o_link_we = tail_pend_r || (store && !i_wr_start);
+    if (tail_pend_r) begin
+      o_link_addr  = tail_cell_r;
+      o_link_next  = '0;
+      o_link_last  = 1'b1;
+      o_link_bytes = tail_bytes_r;
+      o_link_lane  = tail_lane_r;
+    end else begin
       o_link_addr  = wr_prev_r;
       o_link_next  = wr_cell;
       o_link_last  = 1'b0;
       o_link_bytes = wr_prev_bytes_r;
       o_link_lane  = wr_lane_r;
-    end else if (tail_pend_r) begin
-      o_link_we = 1'b1;
     end
   end
 

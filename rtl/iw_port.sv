@@ -161,20 +161,28 @@ module iw_port
   logic                                          buf_init_done;
   logic                                          tbl_init_done;
 
-  // Register the port reset beside the port
-  // The allocator and the error monitor take this copy, so every unit of the port and
-  // the allocator see the reset in the same cycle.
-  logic                                          port_rst_r;
+  // Register the port reset beside the port, one copy per unit
+  // The allocator and the error monitor take the first copy, so every unit of the
+  // port and the allocator see the reset in the same cycle. The copies split the
+  // fan-out of the reset, and must not be merged.
+  localparam int RST_RX = 0;
+  localparam int RST_LOOKUP = 1;
+  localparam int RST_BUF = 2;
+  localparam int RST_WINDOW = 3;
+  localparam int RST_TX = 4;
+  localparam int NUM_RST_COPIES = 5;
+
+  logic [NUM_RST_COPIES-1:0] port_rst_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      port_rst_r <= 1'b0;
+      port_rst_r <= '0;
     end else begin
-      port_rst_r <= i_port_rst;
+      port_rst_r <= {NUM_RST_COPIES{i_port_rst}};
     end
   end
 
-  assign o_port_rst = port_rst_r;
+  assign o_port_rst = port_rst_r[RST_RX];
 
   // Receive link layer
   iw_rx_link #(
@@ -183,7 +191,7 @@ module iw_port
   ) u_rx_link (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_port_rst       (port_rst_r),
+      .i_port_rst       (port_rst_r[RST_RX]),
       .i_link_up        (i_link_up),
       .i_rx_valid       (i_rx_valid),
       .i_rx_start       (i_rx_start),
@@ -227,7 +235,7 @@ module iw_port
   ) u_lookup (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_port_rst  (port_rst_r),
+      .i_port_rst  (port_rst_r[RST_LOOKUP]),
       .i_hdr_valid (hdr_valid),
       .i_hdr       (hdr),
       .i_cfg       (i_cfg),
@@ -274,7 +282,7 @@ module iw_port
   ) u_ibuf (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_port_rst    (port_rst_r),
+      .i_port_rst    (port_rst_r[RST_BUF]),
       .i_port_cfg    (i_port_cfg[PORT]),
       .i_time        (i_time),
       .i_wr_valid    (wr_valid),
@@ -324,7 +332,7 @@ module iw_port
   ) u_order_window (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_port_rst  (port_rst_r),
+      .i_port_rst  (port_rst_r[RST_WINDOW]),
       .i_cfg       (i_cfg),
       .i_time      (i_time),
       .i_q_valid   (q_valid),
@@ -351,7 +359,7 @@ module iw_port
   ) u_tx_link (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_port_rst       (port_rst_r),
+      .i_port_rst       (port_rst_r[RST_TX]),
       .i_link_up        (i_link_up),
       .i_cfg            (i_cfg),
       .i_st_valid       (i_st_valid),
