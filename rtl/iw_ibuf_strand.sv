@@ -35,7 +35,7 @@ module iw_ibuf_strand
 );
 
   // Groups 0 to NUM_PORTS-1 hold packets for one output; the rest are shared by
-  // packets with one set of candidate outputs
+  // packets whose candidate outputs all lie in the group's mask
   typedef struct packed {
     logic               valid;
     logic               epoch;
@@ -89,22 +89,30 @@ module iw_ibuf_strand
     end
   end
 
-  // Find the shared group of the mask, or a free one
+  // Find the shared group of the mask, a free one, or one whose mask covers it
+  // With every group in use, a mask that no group covers widens the last group.
+  // A group retires only when every output of its mask drains, so a packet is
+  // never counted before its own outputs drain, though it may be counted later.
+  localparam int MERGE_IDX = SHARED_GROUPS - 1;
+
   logic [SHARED_GROUPS-1:0] match;
-  logic [     SHARED_W-1:0] match_idx;
+  logic [SHARED_GROUPS-1:0] covers;
+  logic [SHARED_GROUPS-1:0] covers_first;
   logic [     SHARED_W-1:0] free_idx;
   logic                     free_found;
 
   always_comb begin
-    match_idx  = '0;
-    free_idx   = '0;
-    free_found = 1'b0;
+    free_idx    = '0;
+    free_found  = 1'b0;
+    covers_first = '0;
     for (int s = 0; s < SHARED_GROUPS; s++) begin
-      match[s] = used_r[s] && (mask_r[s] == push_mask);
+      match[s]  = used_r[s] && (mask_r[s] == push_mask);
+      covers[s] = used_r[s] && ((mask_r[s] & push_mask) == push_mask);
     end
     for (int s = SHARED_GROUPS - 1; s >= 0; s--) begin
-      if (match[s]) begin
-        match_idx = SHARED_W'(s);
+      if (covers[s]) begin
+        covers_first    = '0;
+        covers_first[s] = 1'b1;
       end
       if (!used_r[s]) begin
         free_idx   = SHARED_W'(s);
@@ -141,55 +149,91 @@ module iw_ibuf_strand
   end
 
   // Tag the pushed packet; one pushed into a retiring group takes the new epoch
-  // The epochs are read through a copy padded to every value of a group field.
+  // The group is chosen as a one-hot vector and its epoch is read in parallel
+  // from the single output and the shared groups, so that the late candidate
+  // fields pass no encoder and no wide multiplexer on their way to the counts and
+  // the lane queue tags. A free group never retires.
   logic [   2**GROUP_W-1:0] epoch_all;
-  logic                     alloc;
+  logic [   NUM_GROUPS-1:0] retire_at;
+  logic [    2**PORT_W-1:0] single_at;
+  logic                     push_tagged;
+  logic                     push_shared;
+  logic                     push_alloc;
+  logic                     push_cover;
+  logic                     push_widen;
+  logic [SHARED_GROUPS-1:0] shared_at;
+  logic [     SHARED_W-1:0] shared_idx;
+  logic [   NUM_GROUPS-1:0] push_at;
+  logic                     flip_single;
+  logic                     epoch_single;
+  logic                     epoch_shared;
   logic [SHARED_GROUPS-1:0] alloc_at;
 
   assign epoch_all = (2 ** GROUP_W)'(epoch_r);
 
   always_comb begin
-    push_tag = '0;
-    alloc    = 1'b0;
-    alloc_at = '0;
-    if (i_push && (push_mask != '0) && !push_local) begin
-      if (push_single) begin
-        push_tag.valid = 1'b1;
-        push_tag.group = GROUP_W'(first_port);
-      end else if (match != '0) begin
-        push_tag.valid = 1'b1;
-        push_tag.group = GROUP_W'(NUM_PORTS) + GROUP_W'(match_idx);
-      end else if (free_found) begin
-        push_tag.valid = 1'b1;
-        push_tag.group = GROUP_W'(NUM_PORTS) + GROUP_W'(free_idx);
-        alloc = 1'b1;
-        alloc_at[free_idx] = 1'b1;
-      end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      retire_at[g] = retire && (retire_group == GROUP_W'(g));
     end
-    push_tag.epoch = epoch_all[push_tag.group] ^ (retire && (retire_group == push_tag.group));
+    single_at = '0;
+    single_at[first_port] = 1'b1;
+    push_tagged = i_push && (push_mask != '0) && !push_local;
+    push_shared = push_tagged && !push_single;
+    push_alloc = push_shared && (match == '0) && free_found;
+    push_cover = push_shared && (match == '0) && !free_found && (covers != '0);
+    push_widen = push_shared && (match == '0) && !free_found && (covers == '0);
+    alloc_at = '0;
+    alloc_at[free_idx] = push_alloc;
+    shared_at = ({SHARED_GROUPS{push_shared}} & match) | alloc_at
+        | ({SHARED_GROUPS{push_cover}} & covers_first);
+    shared_at[MERGE_IDX] = shared_at[MERGE_IDX] || push_widen;
+    shared_idx = '0;
+    for (int k = 0; k < SHARED_GROUPS; k++) begin
+      shared_idx = shared_idx | (shared_at[k] ? SHARED_W'(k) : '0);
+    end
+    for (int g = 0; g < NUM_PORTS; g++) begin
+      push_at[g] = push_tagged && push_single && single_at[g];
+    end
+    for (int k = 0; k < SHARED_GROUPS; k++) begin
+      push_at[NUM_PORTS+k] = shared_at[k];
+    end
+    flip_single = ((2 ** PORT_W)'(retire_at[NUM_PORTS-1:0]) & single_at) != '0;
+    epoch_single = epoch_all[first_port[GROUP_W-1:0]] ^ flip_single;
+    epoch_shared = (shared_at & (epoch_r[NUM_GROUPS-1:NUM_PORTS]
+        ^ retire_at[NUM_GROUPS-1:NUM_PORTS])) != '0;
+  end
+
+  always_comb begin
+    push_tag = '0;
+    if (push_tagged && push_single) begin
+      push_tag.valid = 1'b1;
+      push_tag.group = GROUP_W'(first_port);
+      push_tag.epoch = epoch_single;
+    end else if (push_shared) begin
+      push_tag.valid = 1'b1;
+      push_tag.group = GROUP_W'(NUM_PORTS) + GROUP_W'(shared_idx);
+      push_tag.epoch = epoch_shared;
+    end
   end
 
   assign o_push_tag = push_tag;
 
   // Count queued and retired packets of each group
+  // The push is added last, because it arrives last.
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      logic push_here;
-      logic pop_here;
-      logic dead_here;
-      push_here = push_tag.valid && (push_tag.group == GROUP_W'(g));
+      logic               pop_here;
+      logic               dead_here;
+      logic [COUNT_W-1:0] count_kept;
       pop_here = i_pop && pop_tag.valid && (pop_tag.group == GROUP_W'(g));
       dead_here = i_dead && dead_tag.valid && (dead_tag.group == GROUP_W'(g));
-      count_nxt[g] = count_r[g] + COUNT_W'(push_here) - COUNT_W'(pop_here);
-      dead_nxt[g] = dead_r[g] - COUNT_W'(dead_here);
-      if (retire && (retire_group == GROUP_W'(g))) begin
-        count_nxt[g] = COUNT_W'(push_here);
-        dead_nxt[g]  = retire_count;
+      count_kept = retire_at[g] ? '0 : count_r[g] - COUNT_W'(pop_here);
+      count_nxt[g] = push_at[g] ? count_kept + COUNT_W'(1) : count_kept;
+      dead_nxt[g] = retire_at[g] ? retire_count : dead_r[g] - COUNT_W'(dead_here);
+      if (g >= NUM_PORTS) begin
+        used_nxt[g-NUM_PORTS] = alloc_at[g-NUM_PORTS] || (used_r[g-NUM_PORTS]
+            && (push_at[g] || (count_kept != '0) || (dead_nxt[g] != '0)));
       end
-    end
-    for (int s = 0; s < SHARED_GROUPS; s++) begin
-      used_nxt[s] = alloc_at[s]
-          || (used_r[s] && ((count_nxt[NUM_PORTS+s] != '0) || (dead_nxt[NUM_PORTS+s] != '0)));
     end
   end
 
@@ -203,17 +247,16 @@ module iw_ibuf_strand
       count_r <= count_nxt;
       dead_r  <= dead_nxt;
       used_r  <= used_nxt;
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        if (retire && (retire_group == GROUP_W'(g))) begin
-          epoch_r[g] <= !epoch_r[g];
-        end
-      end
+      epoch_r <= epoch_r ^ retire_at;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (alloc) begin
+    if (push_alloc) begin
       mask_r[free_idx] <= push_mask;
+    end
+    if (push_widen) begin
+      mask_r[MERGE_IDX] <= mask_r[MERGE_IDX] | push_mask;
     end
   end
 
@@ -232,6 +275,17 @@ module iw_ibuf_strand
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dead |-> dead_tag.valid && (dead_tag.epoch != epoch_r[dead_tag.group]) && (dead_r[dead_tag.group] != '0))
   else $error("retired head of group %0d that holds none", dead_tag.group);
+
+  a_match_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(match))
+  else $error("candidate mask held by more than one group");
+
+  a_push_grouped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_push && (push_mask != '0) && !push_local |-> push_tag.valid && $onehot(
+      push_at
+  ))
+  else $error("queued packet with candidates has no group");
 
   a_group_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
