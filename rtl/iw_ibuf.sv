@@ -318,6 +318,19 @@ module iw_ibuf
     push_desc.bad      = arr_bad;
   end
 
+  // Register the drain state ahead of the groups
+  // A group then retires a cycle later, well inside the time allowed after the
+  // drain begins, and the drain input reaches no counter of the buffer.
+  logic [NUM_PORTS-1:0] drain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_r <= '0;
+    end else begin
+      drain_r <= i_drain;
+    end
+  end
+
   // Group packets by their candidate outputs, to retire them when all drain
   logic                  q_pop;
   logic [     TAG_W-1:0] push_tag;
@@ -346,7 +359,7 @@ module iw_ibuf
       .i_dead        (dead_take),
       .i_dead_tag    (dead_tag),
       .o_epoch       (epoch),
-      .i_drain       (i_drain),
+      .i_drain       (drain_r),
       .o_retire_valid(retire_valid),
       .o_retire_count(retire_count)
   );
@@ -598,6 +611,10 @@ module iw_ibuf
     end
   end
 
+  // Retired group reports
+  logic                 strand_valid_r;
+  logic [     CELL_W:0] strand_count_r;
+
   // Count packets held, to discard them on a port reset
   // Each packet is counted once: at its lookup if dropped on arrival, when a
   // port reset finds it queued or started while halted, or when the read engine
@@ -609,9 +626,15 @@ module iw_ibuf
   logic                 port_rst_r;
   logic                 reset_entry;
 
+  // A retired group leaves the count in the cycle after it retires, from the
+  // registered report, and a port reset in that cycle leaves it out.
+  logic [  COUNT_W-1:0] retired_now;
+
+  assign retired_now = strand_valid_r ? strand_count_r[COUNT_W-1:0] : '0;
+
   always_comb begin
     live_nxt = live_r + COUNT_W'(accept) - COUNT_W'(lkp_discard) - COUNT_W'(window_free)
-        - COUNT_W'(drop_in) - COUNT_W'(start_run) - (retire_valid ? retire_count : '0);
+        - COUNT_W'(drop_in) - COUNT_W'(start_run) - retired_now;
   end
 
   always_ff @(posedge i_clk) begin
@@ -623,7 +646,7 @@ module iw_ibuf
   end
 
   assign reset_entry = i_rst_n && i_port_rst && !port_rst_r;
-  assign reset_add   = (reset_entry ? PENDING_W'(live_r) : '0)
+  assign reset_add   = (reset_entry ? PENDING_W'(live_r - retired_now) : '0)
       + PENDING_W'(lkp_drop_count && (arr_reason == DISC_RESET)) + PENDING_W'(rd_quiet);
 
   always_ff @(posedge i_clk) begin
@@ -662,9 +685,6 @@ module iw_ibuf
   // Report a retired group with its count
   // The report survives a port reset that starts in the next cycle, because the
   // packets it counts no longer count as held.
-  logic            strand_valid_r;
-  logic [CELL_W:0] strand_count_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       strand_valid_r <= 1'b0;
@@ -777,7 +797,7 @@ module iw_ibuf
     if (clear) begin
       retired_r <= '0;
     end else begin
-      retired_r <= retired_r + (retire_valid ? retire_count : '0) - COUNT_W'(dead_take);
+      retired_r <= retired_r + retired_now - COUNT_W'(dead_take);
     end
   end
 
