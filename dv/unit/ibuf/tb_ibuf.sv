@@ -1630,6 +1630,25 @@ module tb_ibuf #(
       strand_event("stranded", 400, sets, NUM_PORTS'(8'b0010_0110), 1'b0);
       sets = '{'{3}, '{4}, '{0}, '{3, 4}, '{0, 3, 4}, '{4, 0}, '{0, 3}, '{7}, '{0, 7}, '{3, 4, 7}};
       strand_event("stranded while popping", 400, sets, NUM_PORTS'(8'b0001_1001), 1'b1);
+
+      // Use every set of two to four of six outputs, more sets than shared groups
+      // Sets past the shared groups join a group that covers them or widen the
+      // last one, and every group still lies inside the drained outputs. The two
+      // single outputs outside them must never be reported.
+      sets = '{};
+      for (int m = 1; m < 64; m++) begin
+        if (($countones(m) >= 2) && ($countones(m) <= NUM_CAND)) begin
+          port_list_t set;
+          set = '{};
+          for (int b = 0; b < 6; b++) begin
+            if (m[b]) set.push_back(b);
+          end
+          sets.push_back(set);
+        end
+      end
+      sets.push_back('{6});
+      sets.push_back('{7});
+      strand_event("stranded past the shared groups", 400, sets, NUM_PORTS'(8'b0011_1111), 1'b0);
     end
 
     // Halt on a double-bit error in a next pointer met by the reader
