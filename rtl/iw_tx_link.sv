@@ -554,7 +554,10 @@ module iw_tx_link
   logic [       LSN_W-1:0]               seq_lsn;
   logic                                  rp_fault;
 
-  assign drained = !p_valid_r && fifo_empty && !out_valid_r && boundary;
+  // DOWN also waits for the staging FIFO to run dry. Its packets were committed
+  // in the session before, and their charges are gone, so none may be sent in
+  // the next one.
+  assign drained = !p_valid_r && fifo_empty && !out_valid_r && boundary && !i_st_valid;
 
   iw_tx_ctl #(
       .PORT    (PORT),

@@ -732,6 +732,8 @@ function automatic void cycle_checks(int s);
     end else begin
       credit_since[s] = 0;
     end
+  end else begin
+    credit_since[s] = 0;
   end
 
   // A NAK follows a bad verdict at once
