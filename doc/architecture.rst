@@ -85,9 +85,10 @@ until the packet's verdict.
 With retry the receive link takes a packet that it drops at the verdict (bad,
 or out of sequence) back out of blocks received. In the same cycle the buffer
 promises that packet's credit again, so the advertised limit never moves back,
-and the replay is stored in the spare cells. A packet that the buffer refused
-at admission has no spare cells. Its credit is owed instead, and the next
-grants of its VL pay it off before they raise the limit. A link restart clears
+and the replay is stored in the spare cells. A packet that the buffer refuses
+at admission is left out of blocks received, so it uses no credit and gives
+none back, and the sender replays it. Counting it would raise the limit by
+blocks that no cell backs. A link restart clears
 blocks received, and a drop at the verdict of a packet caught in the restart
 promises nothing.
 
@@ -227,7 +228,8 @@ port reset, closes every packet it has started: the packet whose first beat
 has gone out ends with a short stomped beat, and each other started packet
 reports done without a beat, one a cycle and in start order. The transmit
 link of a port in reset discards what its staging FIFO holds, so a column
-toward a reset port keeps draining. The allocator keeps the output and queue
+toward a reset port keeps draining, and it leaves DOWN only once that FIFO is
+empty, so that no packet committed before the reset is sent after it. The allocator keeps the output and queue
 slot of every started packet in start order. A done with a beat removes the
 entry and passes the column on. A done without a beat returns the entry to the
 cancelled ones that never started. A cancelled entry that never started is
