@@ -304,6 +304,20 @@ throughput         32    256-byte packets to uniform random other ports on eight
 The target tests fail when their figure misses the requirement and when they
 run at any other port count than 32.
 
+The hosts of the throughput and line-rate tests are paced to 400 Gb/s of
+packet bytes, header and CRC included, and each prints the share of its beat
+slots taken by data and by control beats. Both tests set ``CTL_THRESHOLD`` to
+32 blocks in the switch and in every host. At the reset value of 8 blocks,
+128-byte packets at 400 Gb/s need a control beat every fifth packet in each
+direction, so data and control beats would need 104% of the beat slots and a
+link could carry only 384 Gb/s. A host fails the test when it offers more than
+400 Gb/s, or less without having waited for credit, by more than its pacing
+allows (the largest packet and one of its own packets over the window).
+``+line_bytes=N`` and ``+line_vls=N`` run ``line_rate`` with other packet
+sizes and with each flow spread over VLs 0 to N-1, to check the pacing where
+the switch can carry it, and such a run then fails its size check.
+The saturated throughput run lets the hosts send at the full beat rate.
+
 Two switches
 ~~~~~~~~~~~~
 

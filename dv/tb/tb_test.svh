@@ -1,5 +1,7 @@
 // Test base
 class tb_test;
+  localparam real CLOCK_HZ = 450.0e6;
+
   string name;
   tb_env env;
 
@@ -41,6 +43,20 @@ class tb_test;
                       ));
     end
   endtask
+
+  // Set the control beat threshold of the switch and of every host
+  task set_ctl_threshold(int blocks);
+    env.apb.write(REG_CTL_THRESHOLD, 32'(blocks));
+    foreach (env.host[p]) env.host[p].ctl_threshold = blocks;
+    tb_report::note($sformatf("%s: control beats at a limit move of more than %0d blocks", name, blocks));
+  endtask
+
+  // Pace a host to an average rate of packet bytes, header and CRC included
+  function void pace(int p, real gbps);
+    env.host[p].pace_bytes = gbps * 1.0e9 / 8.0 / CLOCK_HZ;
+    env.host[p].pace_tokens = 0.0;
+    env.host[p].pace_cycle = env.cycle;
+  endfunction
 
   // Another port than p, chosen at random
   function int other_port(int p);

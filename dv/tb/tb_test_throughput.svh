@@ -4,9 +4,15 @@
 class tb_test_throughput extends tb_test;
   localparam int WARMUP = 5000;
   localparam int WINDOW = 50000;
-  localparam real CLOCK_HZ = 450.0e6;
   localparam real LINE_GBPS = 400.0;
   localparam real TARGET_GBPS = 0.9 * LINE_GBPS;
+  localparam int PKT_BYTES = 256;
+
+  // At 400 Gb/s a 256-byte packet fills two beat slots in 2.3 cycles and brings
+  // 4 blocks, and at the reset threshold of 8 blocks each end would send a
+  // control beat every third packet of a VL, up to 101% of the slots with the
+  // data. The switch and the hosts therefore run with a threshold of 32 blocks.
+  localparam int CTL_THRESHOLD = 32;
 
   bit saturate;
 
@@ -20,7 +26,13 @@ class tb_test_throughput extends tb_test;
     tb_random_traffic sources[];
     longint start_bytes[];
     longint start_stalls[];
+    longint start_sent[];
+    longint start_ctl[];
     longint stalls = 0;
+    real offered_low = 1.0e9;
+    real offered_high = 0.0;
+    real ctl_share = 0.0;
+    real pace_slack;
     real worst = 1.0e9;
     real best = 0.0;
     string line = "";
@@ -29,15 +41,16 @@ class tb_test_throughput extends tb_test;
       tb_report::fail($sformatf(
                       "%s is measured at %0d ports, this build has %0d", name, MAX_PORTS, n));
     start();
+    set_ctl_threshold(CTL_THRESHOLD);
 
     // Offer 256-byte packets on eight VLs to uniform random other hosts
     sources = new[n];
     foreach (sources[p]) begin
       sources[p] = new();
-      sources[p].sizes.push_back(256);
+      sources[p].sizes.push_back(PKT_BYTES);
       for (int q = 0; q < n; q++) if (q != p) sources[p].dlids.push_back(lid_of(q));
       env.host[p].source = sources[p];
-      if (!saturate) env.host[p].pace_bytes = LINE_GBPS * 1.0e9 / 8.0 / CLOCK_HZ;
+      if (!saturate) pace(p, LINE_GBPS);
     end
     tb_report::note($sformatf("%s: hosts offer %s", name,
                               saturate ? "the full beat rate" : $sformatf("%.0f Gb/s", LINE_GBPS)));
@@ -49,9 +62,13 @@ class tb_test_throughput extends tb_test;
     // Measure every output over the window
     start_bytes  = new[n];
     start_stalls = new[n];
+    start_sent = new[n];
+    start_ctl = new[n];
     foreach (start_bytes[p]) begin
       start_bytes[p]  = env.sb.bytes_out[p];
       start_stalls[p] = env.host[p].credit_stalls;
+      start_sent[p]   = env.host[p].data_sent;
+      start_ctl[p]    = env.host[p].ctl_sent;
     end
     tb_cycle_stats::clear();
     tb_cycle_stats::on = 1'b1;
@@ -66,6 +83,23 @@ class tb_test_throughput extends tb_test;
                       ));
     end
     tb_cycle_stats::on = 1'b0;
+
+    // Check what each host offered: the pacing may run ahead or behind by its
+    // burst allowance and one packet, and only waits for the switch's credit
+    // may hold it below that
+    pace_slack = (real'(MAX_PKT_BYTES) + real'(PKT_BYTES)) / (LINE_GBPS * 1.0e9 / 8.0 / CLOCK_HZ * real'(WINDOW));
+    foreach (start_sent[p]) begin
+      real gbps = real'(env.host[p].data_sent - start_sent[p]) * PKT_BYTES * 8.0 * CLOCK_HZ / real'(WINDOW) / 1.0e9;
+      longint waits = env.host[p].credit_stalls - start_stalls[p];
+      if (gbps < offered_low) offered_low = gbps;
+      if (gbps > offered_high) offered_high = gbps;
+      ctl_share += real'(env.host[p].ctl_sent - start_ctl[p]) / real'(WINDOW) / real'(n);
+      if (!saturate && (gbps > LINE_GBPS * (1.0 + pace_slack) || (waits == 0 && gbps < LINE_GBPS * (1.0 - pace_slack))))
+        tb_report::fail($sformatf("host %0d offered %.1f Gb/s with %0d credit waits, not %.0f Gb/s", p, gbps, waits,
+                                  LINE_GBPS));
+    end
+    tb_report::note($sformatf("%s: hosts offered %.1f to %.1f Gb/s, with control beats in %.1f%% of their beat slots",
+                              name, offered_low, offered_high, 100.0 * ctl_share));
     foreach (start_bytes[p]) begin
       real gbps = real'(env.sb.bytes_out[p] - start_bytes[p]) * 8.0 * CLOCK_HZ / real'(WINDOW) / 1.0e9;
       line = {line, $sformatf(" %0d:%.1f", p, gbps)};
