@@ -83,6 +83,26 @@ the write that sets its ``PORT_RESET`` bit, and again 8 cycles after the write
 that clears it, so a packet that arrives within 8 cycles of either write may
 see the port in either state.
 
+At a link drop, every packet that can no longer leave is counted once, as
+DISC_FLUSH, DISC_HOQ or DISC_STRANDED at its input, or as DISC_FLUSH at the
+dropped port. The specification counts the packet in flight at the port and
+the packets not started at their inputs, but it does not say where a packet
+that had started toward the port and not yet reached the wire is counted. The
+testbench therefore lets the port count any packet that could still have gone
+to it, and the discards summed over all ports must still match the lost
+packets. With retry, the port's restart at link init then flushes its replay
+buffer and counts each packet sent and not acknowledged at the drop once more
+as DISC_FLUSH. That count must be at least the packets sent after the last ACK
+that reached the port before the drop, less the packet cut short on the wire,
+and at most the packets sent after the last ACK that reached it 32 cycles
+before the drop.
+
+The beat on a host's pins when its link drops is for the next edge, at which
+the switch already sees the link down and must ignore it. The packet that the
+port was receiving is cut short if that beat continues it or the pins idle
+inside it, and it may be counted as a receive error. A packet that would have
+started on that beat never arrives.
+
 Checks
 ------
 

@@ -88,6 +88,17 @@ class tb_channel;
     return int'(span);
   endfunction
 
+  // Fewest packets the switch can hold unacknowledged at cycle t: those from the
+  // last ACK it could have taken by then to the last LSN it sent
+  function int unacked_low(longint t);
+    int found = -1;
+    bit [11:0] span;
+    foreach (ack_cycle[i]) if (ack_cycle[i] <= t) found = i;
+    if (last_tx_lsn < 0 || found < 0) return 0;
+    span = 12'(last_tx_lsn + 1) - ack_lsn[found];
+    return int'(span);
+  endfunction
+
   // Start a fresh log of the beats the switch takes
   function void start_log();
     logged_cycle.delete();
@@ -126,10 +137,14 @@ class tb_channel;
   endfunction
 
   // Raise or drop the link; a drop loses every beat in flight
+  // The LSNs and ACKs of the session end with it, because both ends restart.
   function void set_link(bit value);
     up = value;
     vif.link_up <= value;
     if (!value) begin
+      ack_cycle.delete();
+      ack_lsn.delete();
+      last_tx_lsn = -1;
       in_q.delete();
       in_due.delete();
       out_q.delete();

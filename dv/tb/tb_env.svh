@@ -1,5 +1,8 @@
 // Testbench environment around one switch
 class tb_env;
+  // Cycles after which an ACK that the switch took has surely taken effect
+  localparam int ACK_SLACK = 32;
+
   int               num_ports;
   bit               adaptive_en;
   bit               retry_en;
@@ -22,6 +25,7 @@ class tb_env;
   int               drain_quiet;
   int               ctl_gap_limit;
   int               flush_slack   [MAX_PORTS];
+  int               flush_low     [MAX_PORTS];
 
   function new(int num_ports, bit adaptive_en, bit retry_en, virtual tb_apb_if apb_vif);
     this.num_ports = num_ports;
@@ -34,7 +38,10 @@ class tb_env;
     check_tx_pkts = 1'b1;
     check_credit = 1'b1;
     drain_quiet = 3000;
-    foreach (flush_slack[p]) flush_slack[p] = 0;
+    foreach (flush_slack[p]) begin
+      flush_slack[p] = 0;
+      flush_low[p] = 0;
+    end
     ctl_gap_limit = CTL_INTERVAL_RESET + MAX_PKT_BEATS + 8;
     model = new(num_ports, adaptive_en, retry_en);
     sb = new(model, num_ports);
@@ -162,15 +169,69 @@ class tb_env;
       tb_beat_t beat;
       longint sent_cycle;
       int unsigned ids[$];
+      bit cut;
+      int unacked_high;
+      int unacked_low;
       while (chan[p].pull_out(64'h3FFF_FFFF_FFFF_FFFF, beat, sent_cycle)) host[p].rx_beat(beat, sent_cycle);
       chan[p].inbound_ids(ids);
-      if (chan[p].driving_id >= 0) sb.truncated[p]++;
-      sb.aborted_max[p] += 2;
+      if (host[p].rx_beats.size() != 0) begin
+        int unsigned cut_id = host[p].rx_beats[0].data[95:64];
+        tb_report::note($sformatf("link %0d drops with packet %0d cut short after %0d beats toward its host%s", p,
+                                  cut_id, host[p].rx_beats.size(),
+                                  sb.pending.exists(cut_id) ? {": ", sb.pending[cut_id].describe()} : ""));
+      end
+
+      // The beat on the pins is for the next edge, where the switch already sees
+      // the link down and ignores it. The packet in progress is cut short if that
+      // beat continues it, or if the pins idle inside it. A packet that would
+      // start on that beat never arrives.
+      if (chan[p].vif.rx_valid === 1'b1) begin
+        cut = chan[p].vif.rx_start !== 1'b1;
+        if (chan[p].vif.rx_start === 1'b1 && chan[p].vif.rx_data[0] == KIND_DATA) ids.push_back(chan[p].vif.rx_data[95:64]);
+      end else begin
+        cut = chan[p].driving_id >= 0;
+      end
+      if (cut) begin
+        sb.truncated[p]++;
+        tb_report::note($sformatf("link %0d drops inside a packet toward the switch, which it may count as a receive error",
+                                  p));
+      end
       foreach (ids[i]) sb.may_lose[ids[i]] = 1'b1;
+
+      // Every packet lost toward p is counted once as DISC_FLUSH: at its input if
+      // it had not started, at p if it was in flight. The specification does not
+      // say where a started packet that had not reached the wire is counted, so
+      // every packet that may still go to p may be counted at p instead.
+      sb.aborted_max[p] += pending_toward(p);
+
+      // With retry the restart at link init flushes the replay buffer, and every
+      // packet sent and not acknowledged at the drop counts again as DISC_FLUSH,
+      // also one the host took. The packet cut short on the wire may be counted
+      // once for both.
+      if (retry_en) begin
+        unacked_high = chan[p].unacked_bound(cycle, ACK_SLACK);
+        unacked_low = chan[p].unacked_low(cycle);
+        if (host[p].rx_beats.size() != 0 && unacked_low > 0) unacked_low--;
+        flush_low[p] += unacked_low;
+        flush_slack[p] += unacked_high - unacked_low;
+        tb_report::note($sformatf("link %0d drops with %0d to %0d packets unacknowledged", p, unacked_low,
+                                  unacked_high));
+      end
     end
     chan[p].set_link(up);
     host[p].link_change(up, cycle);
     model.note_link(p, up, cycle);
+  endfunction
+
+  // Packets taken by the switch and not yet delivered that may still leave on p
+  function int pending_toward(int p);
+    int n = 0;
+    foreach (sb.pending[id]) begin
+      tb_packet pkt = sb.pending[id];
+      if (pkt.arrival_cycle < 0) continue;
+      if (model.predict(pkt, pkt.arrival_cycle, cycle).legal[p]) n++;
+    end
+    return n;
   endfunction
 
   // Drop or raise a link from a test, after the hosts have taken this edge's beats
@@ -273,8 +334,9 @@ class tb_env;
     int total_lossy = 0;
     sb.expected_discards(cycle, exact, slack, vague, lossy);
 
-    // A restart may flush packets that the partner had already taken
+    // A restart flushes packets that the partner may already have taken
     for (int p = 0; p < num_ports; p++) begin
+      exact[p][DISC_FLUSH] += flush_low[p];
       slack[p][DISC_FLUSH] += flush_slack[p];
       lossy[p] += flush_slack[p];
     end

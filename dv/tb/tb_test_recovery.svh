@@ -4,11 +4,11 @@ class tb_test_recovery extends tb_failure_test;
   localparam int MARGIN = 64;
   localparam int SPARE_BLOCK = 1000;
   localparam int NUM_INPUTS = 3;
-  localparam int ACK_SLACK = 32;
 
-  // The dropped port counts the packet it aborts in flight
+  // The dropped port counts the packets it aborts in flight
   int down_port_of_round;
   int base_out;
+  int out_flush;
 
   function new(string name, tb_env env);
     super.new(name, env);
@@ -16,14 +16,14 @@ class tb_test_recovery extends tb_failure_test;
 
   // Discards of the failover reasons at the inputs and the dropped output, less the counts
   // before; the stranded counts are read last, as close to the deadline as they can be
-  // With retry the dropped output also counts the packets of its replay buffer, which its
-  // host may have taken, so only the one packet it aborts in flight is taken from there.
+  // With retry the dropped output flushes its replay buffer only at link init, so
+  // while the link is down its count holds the packets it aborted at the drop alone.
   task read_failover(int inputs[$], int base[$], output int flush, output int hoq,
                      output int stranded, output longint round_end);
     int value;
     read_disc(down_port_of_round, DISC_FLUSH, value);
-    flush = value - base_out;
-    if (env.retry_en && flush > 1) flush = 1;
+    out_flush = value - base_out;
+    flush = out_flush;
     hoq = 0;
     stranded = 0;
     foreach (inputs[i]) begin
@@ -39,6 +39,49 @@ class tb_test_recovery extends tb_failure_test;
       stranded += value - base[3*i+2];
     end
     round_end = env.apb.last_cycle;
+  endtask
+
+  // Print the oldest packets of an input that can no longer be delivered, which
+  // are the ones it may have started toward the dropped port
+  function void print_oldest_lost(int src, int count);
+    tb_packet lost[$];
+    foreach (env.sb.pending[id]) begin
+      tb_packet pkt = env.sb.pending[id];
+      if (pkt.src != src || pkt.arrival_cycle < 0) continue;
+      if (env.model.predict(pkt, pkt.arrival_cycle, env.cycle).legal == '0) lost.push_back(pkt);
+    end
+    lost.sort(pkt) with (pkt.tx_cycle);
+    foreach (lost[k]) begin
+      if (k >= count) break;
+      tb_report::note($sformatf("%s: input %0d oldest lost %s, arrived at %0d", name, src, lost[k].describe(),
+                                lost[k].arrival_cycle));
+    end
+  endfunction
+
+  // Print each input's failover counts beside the packets it lost
+  // A packet still pending now was either counted at its input or aborted at the dropped port
+  task print_failover(int inputs[$], int base[$], int lost_at[$]);
+    foreach (inputs[i]) begin
+      int f, h, st;
+      int waiting = 0;
+      int live_left = 0;
+      read_disc(inputs[i], DISC_FLUSH, f);
+      read_disc(inputs[i], DISC_HOQ, h);
+      read_disc(inputs[i], DISC_STRANDED, st);
+      foreach (env.sb.pending[id]) begin
+        tb_packet pkt = env.sb.pending[id];
+        if (pkt.src != inputs[i] || pkt.arrival_cycle < 0) continue;
+        waiting++;
+        if (env.model.predict(pkt, pkt.arrival_cycle, env.cycle).legal != '0) begin
+          if (live_left++ < 4)
+            tb_report::note($sformatf("%s: input %0d still holds %s, arrived at %0d", name, inputs[i], pkt.describe(),
+                                      pkt.arrival_cycle));
+        end
+      end
+      tb_report::note($sformatf("%s: input %0d lost %0d at the drop and %0d are still pending (%0d with a live candidate), counts DISC_FLUSH %0d, DISC_HOQ %0d, DISC_STRANDED %0d",
+                                name, inputs[i], lost_at[i], waiting, live_left, f - base[3*i], h - base[3*i+1],
+                                st - base[3*i+2]));
+    end
   endtask
 
   virtual task run();
@@ -107,7 +150,6 @@ class tb_test_recovery extends tb_failure_test;
 
     // Drop the link
     fall = env.cycle;
-    if (env.retry_en) env.flush_slack[down_port] += env.chan[down_port].unacked_bound(fall, ACK_SLACK);
     env.change_link(down_port, 1'b0);
     deadline = fall + HOQ_TICKS + MARGIN;
     last_short = fall;
@@ -122,6 +164,7 @@ class tb_test_recovery extends tb_failure_test;
     tb_report::note($sformatf(
                     "%s: link %0d dropped at cycle %0d with %0d packets for it alone and %0d with a live candidate queued",
                     name, down_port, fall, lost, live));
+    foreach (inputs[i]) print_oldest_lost(inputs[i], 4);
     if (lost < 50) tb_report::fail($sformatf("only %0d packets were queued for port %0d at the drop", lost, down_port));
 
     // Follow the counts until the read round that ends at the deadline
@@ -166,8 +209,9 @@ class tb_test_recovery extends tb_failure_test;
                       "%s: every stranded packet counted between %0d and %0d cycles after the drop (limit %0d)",
                       name, last_short - fall, done_cycle - fall, HOQ_TICKS + MARGIN));
     end
-    tb_report::note($sformatf("%s: at the deadline, DISC_STRANDED %0d, DISC_HOQ %0d (%0d before the drop), DISC_FLUSH %0d",
-                              name, stranded, hoq, hoq_before, flush));
+    tb_report::note($sformatf("%s: at the deadline, DISC_STRANDED %0d, DISC_HOQ %0d (%0d before the drop), DISC_FLUSH %0d (%0d at port %0d)",
+                              name, stranded, hoq, hoq_before, flush, out_flush, down_port));
+    print_failover(inputs, base, lost_at);
     if (flush + hoq + stranded < lost || flush + hoq + stranded > lost + live) begin
       int shown = 0;
       tb_report::fail($sformatf("%s: %0d failover discards counted, expected %0d to %0d", name,
@@ -186,6 +230,15 @@ class tb_test_recovery extends tb_failure_test;
                                 hoq - hoq_before, NUM_INPUTS * sls.size()));
     end
     if (stranded == 0) tb_report::fail("no packet counted as DISC_STRANDED");
+
+    // Follow the counts once more after the deadline
+    if (done_cycle < 0) begin
+      read_failover(inputs, base, flush, hoq, stranded, round_end);
+      tb_report::note($sformatf("%s: %0d cycles after the drop, DISC_STRANDED %0d, DISC_HOQ %0d, DISC_FLUSH %0d (%0d at port %0d)",
+                                name, round_end - fall, stranded, hoq, flush, out_flush, down_port));
+      print_failover(inputs, base, lost_at);
+      print_discards();
+    end
 
     // Adaptive packets leave on their live candidates
     foreach (inputs[i]) env.host[inputs[i]].hold_tx = 1'b0;
