@@ -186,7 +186,8 @@ class tb_channel;
     case (fault)
       FAULT_CRC: begin
         int k = $urandom_range(pkt.num_bytes - 1, 16);
-        beats[k/BEAT_BYTES].data[8*(k%BEAT_BYTES)+$urandom_range(7, 0)] ^= 1'b1;
+        int flip = 8 * (k % BEAT_BYTES) + $urandom_range(7, 0);
+        beats[k/BEAT_BYTES].data[flip] ^= 1'b1;
       end
       FAULT_STOMP: begin
         int k = pkt.num_bytes - 4;
@@ -207,9 +208,11 @@ class tb_channel;
 
   // Damage a control beat's CRC when one is pending
   function void wire_ctl(ref tb_beat_t beat);
+    int flip;
     if (ctl_faults == 0) return;
     ctl_faults--;
-    beat.data[8*(CTL_BYTES-4)+$urandom_range(31, 0)] ^= 1'b1;
+    flip = 8 * (CTL_BYTES - 4) + $urandom_range(31, 0);
+    beat.data[flip] ^= 1'b1;
     sb.note_fault(port, FAULT_CTL_CRC);
   endfunction
 
@@ -306,7 +309,9 @@ class tb_channel;
         if (out_corrupt_lsn >= 0 && int'(h.lsn) == out_corrupt_lsn) out_corrupt_lsn = -1;
       end
       if (beat.last && out_bad && up) begin
-        beat.data[8*$urandom_range(int'(beat.bytes) - 1, beat.start ? HDR_W / 8 : 0)+$urandom_range(7, 0)] ^= 1'b1;
+        int flip = 8 * $urandom_range(int'(beat.bytes) - 1, beat.start ? HDR_W / 8 : 0);
+        flip += $urandom_range(7, 0);
+        beat.data[flip] ^= 1'b1;
         out_bad = 1'b0;
         out_damaged++;
         out_faults++;
