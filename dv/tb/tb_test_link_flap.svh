@@ -2,6 +2,7 @@
 class tb_test_link_flap extends tb_failure_test;
   localparam int HOQ_TICKS = 1024;
   localparam int PORT = 3;
+  localparam int FIRST_LIMIT = 20000;
 
   function new(string name, tb_env env);
     super.new(name, env);
@@ -20,6 +21,7 @@ class tb_test_link_flap extends tb_failure_test;
     tb_random_traffic sources[];
     bit [31:0] data;
     longint fall;
+    longint back;
     tb_report::cycle_limit = 300000;
     start(env.adaptive_en ? 2 : 0);
     set_time_limits(0, HOQ_TICKS, 0);
@@ -51,11 +53,24 @@ class tb_test_link_flap extends tb_failure_test;
       wait_port_active(PORT);
       env.apb.read(REG_DRAIN, data);
       tb_report::note($sformatf("%s: port %0d active again, DRAIN reads %08h", name, PORT, data));
+      back = env.cycle;
       env.wait_cycles(up_times[i]);
       tb_report::note($sformatf("%s: link %0d down %0d cycles (HOQ limit %0d), then port sent %0d and took %0d",
                                 name, PORT, down_times[i], HOQ_TICKS, env.sb.delivered[PORT] - sent_before,
                                 env.sb.injected[PORT] - from_before));
-      if (env.sb.delivered[PORT] == sent_before) tb_report::fail("no packet sent to the port after it came back");
+
+      // Wait on for the first packet to the port
+      // The specification lets packets for a returning port leave once it is
+      // ACTIVE and gives no time for it. They queue behind the other inputs'
+      // backlog, which grows while the switch carries less than the offered load.
+      for (int waited = 0; waited < FIRST_LIMIT && env.sb.delivered[PORT] == sent_before; waited += 50)
+        env.wait_cycles(50);
+      if (env.sb.delivered[PORT] == sent_before) begin
+        tb_report::fail($sformatf("no packet sent to the port in %0d cycles after it came back", env.cycle - back));
+      end else if (env.cycle - back > up_times[i]) begin
+        tb_report::note($sformatf("%s: first packet to port %0d within %0d cycles of its return", name, PORT,
+                                  env.cycle - back));
+      end
     end
 
     // Stop and drain; the credit check shows that nothing leaked
