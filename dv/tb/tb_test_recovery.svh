@@ -97,6 +97,8 @@ class tb_test_recovery extends tb_failure_test;
     int live = 0;
     int flush, hoq, stranded;
     int hoq_before;
+    int unacked_low, unacked_high;
+    int flush_before_init;
     int lost_at[$];
     longint round_cycles = 80;
     longint last_short;
@@ -150,6 +152,16 @@ class tb_test_recovery extends tb_failure_test;
 
     // Drop the link
     fall = env.cycle;
+    unacked_low = env.chan[down_port].unacked_low(fall);
+    unacked_high = env.chan[down_port].unacked_bound(fall, tb_env::ACK_SLACK);
+    if (env.retry_en) begin
+      string acks = "";
+      int k = env.chan[down_port].ack_cycle.size();
+      for (int i = (k > 6) ? k - 6 : 0; i < k; i++)
+        acks = {acks, $sformatf(" %0d@%0d", env.chan[down_port].ack_lsn[i], env.chan[down_port].ack_cycle[i] - fall)};
+      tb_report::note($sformatf("%s: port %0d sent LSN %0d last, ACKs taken before the drop (LSN@cycle):%s", name,
+                                down_port, env.chan[down_port].last_tx_lsn, acks));
+    end
     env.change_link(down_port, 1'b0);
     deadline = fall + HOQ_TICKS + MARGIN;
     last_short = fall;
@@ -249,8 +261,17 @@ class tb_test_recovery extends tb_failure_test;
       tb_report::fail("no adaptive packet left on a live candidate after the drop");
 
     // Bring the link back and drain
+    // With retry the restart flushes the replay buffer, and the rise of the port's
+    // count shows how many packets had an LSN at the drop
+    read_disc(down_port, DISC_FLUSH, flush_before_init);
     env.change_link(down_port, 1'b1);
     env.wait_active();
+    if (env.retry_en) begin
+      int value;
+      read_disc(down_port, DISC_FLUSH, value);
+      tb_report::note($sformatf("%s: port %0d counts %0d DISC_FLUSH at link init, its host saw %0d to %0d packets unacknowledged at the drop",
+                                name, down_port, value - flush_before_init, unacked_low, unacked_high));
+    end
     finish();
   endtask
 endclass
