@@ -83,6 +83,26 @@ the write that sets its ``PORT_RESET`` bit, and again 8 cycles after the write
 that clears it, so a packet that arrives within 8 cycles of either write may
 see the port in either state.
 
+At a link drop, every packet that can no longer leave is counted once, as
+DISC_FLUSH, DISC_HOQ or DISC_STRANDED at its input, or as DISC_FLUSH at the
+dropped port. The specification counts the packet in flight at the port and
+the packets not started at their inputs, but it does not say where a packet
+that had started toward the port and not yet reached the wire is counted. The
+testbench therefore lets the port count any packet that could still have gone
+to it, and the discards summed over all ports must still match the lost
+packets. With retry, the port's restart at link init then flushes its replay
+buffer and counts each packet sent and not acknowledged at the drop once more
+as DISC_FLUSH. That count must be at least the packets sent after the last ACK
+that reached the port before the drop, less the packet cut short on the wire,
+and at most the packets sent after the last ACK that reached it 32 cycles
+before the drop.
+
+The beat on a host's pins when its link drops is for the next edge, at which
+the switch already sees the link down and must ignore it. The packet that the
+port was receiving is cut short if that beat continues it or the pins idle
+inside it, and it may be counted as a receive error. A packet that would have
+started on that beat never arrives.
+
 Checks
 ------
 
@@ -303,6 +323,20 @@ throughput         32    256-byte packets to uniform random other ports on eight
 
 The target tests fail when their figure misses the requirement and when they
 run at any other port count than 32.
+
+The hosts of the throughput and line-rate tests are paced to 400 Gb/s of
+packet bytes, header and CRC included, and each prints the share of its beat
+slots taken by data and by control beats. Both tests set ``CTL_THRESHOLD`` to
+32 blocks in the switch and in every host. At the reset value of 8 blocks,
+128-byte packets at 400 Gb/s need a control beat every fifth packet in each
+direction, so data and control beats would need 104% of the beat slots and a
+link could carry only 384 Gb/s. A host fails the test when it offers more than
+400 Gb/s, or less without having waited for credit, by more than its pacing
+allows (the largest packet and one of its own packets over the window).
+``+line_bytes=N`` and ``+line_vls=N`` run ``line_rate`` with other packet
+sizes and with each flow spread over VLs 0 to N-1, to check the pacing where
+the switch can carry it, and such a run then fails its size check.
+The saturated throughput run lets the hosts send at the full beat rate.
 
 Two switches
 ~~~~~~~~~~~~
