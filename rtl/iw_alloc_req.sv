@@ -6,7 +6,6 @@ module iw_alloc_req
     parameter  int NUM_PORTS   = 32,
     parameter  bit ADAPTIVE_EN = 1,
     parameter  bit RETRY_EN    = 1,
-    parameter  int INPUT       = 0,
     localparam int NUM_OUTS    = NUM_PORTS + 1,
     localparam int OUT_W       = $clog2(NUM_OUTS)
 ) (
@@ -26,7 +25,7 @@ module iw_alloc_req
     input logic [NUM_OUTS-1:0]              i_res_valid,
     input logic [NUM_OUTS-1:0][CLASS_W-1:0] i_res_cls,
     input logic [NUM_OUTS-1:0]              i_res_short,
-    input logic [NUM_OUTS-1:0][ PORT_W-1:0] i_res_in,
+    input logic [NUM_OUTS-1:0]              i_res_mine,
     input logic [NUM_OUTS-1:0][ LANE_W-1:0] i_res_lane,
 
     // Rotating lane pointer of this input, and each candidate's distance from its output
@@ -131,7 +130,7 @@ module iw_alloc_req
           room_fit = i_room_lvl[o%NUM_PORTS] >= ROOM_LVL_W'(i_req[l].beats);
         end
         blocked = i_res_valid[o] && ((i_res_cls[o] == want_cls[o][l]) || i_res_short[o]) &&
-            !((i_res_in[o] == PORT_W'(INPUT)) && (i_res_lane[o] == LANE_W'(l)));
+            !(i_res_mine[o] && (i_res_lane[o] == LANE_W'(l)));
         base[o][l] = want[o][l] && i_avail[o] && i_in_ok && !blocked;
         fits[o][l] = credit_fit && room_fit;
         ok[o][l] = base[o][l] && fits[o][l];

@@ -273,12 +273,20 @@ module iw_alloc_round
   end
 
   // Request stage of every input
+  // The reservations are matched to the input here, so every request stage is alike.
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_req
+    logic [NUM_OUTS-1:0] res_mine;
+
+    always_comb begin
+      for (int o = 0; o < NUM_OUTS; o++) begin
+        res_mine[o] = i_res_in[o] == PORT_W'(i);
+      end
+    end
+
     iw_alloc_req #(
         .NUM_PORTS  (NUM_PORTS),
         .ADAPTIVE_EN(ADAPTIVE_EN),
-        .RETRY_EN   (RETRY_EN),
-        .INPUT      (i)
+        .RETRY_EN   (RETRY_EN)
     ) u_req (
         .i_req      (req_view[i]),
         .i_in_ok    (i_in_ok[i] && !force_r[i]),
@@ -289,7 +297,7 @@ module iw_alloc_round
         .i_res_valid(i_res_valid),
         .i_res_cls  (i_res_cls),
         .i_res_short(i_res_short),
-        .i_res_in   (i_res_in),
+        .i_res_mine (res_mine),
         .i_res_lane (i_res_lane),
         .i_lane_ptr (lane_ptr_r[i]),
         .i_cand_dist(dist_r[i]),

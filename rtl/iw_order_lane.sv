@@ -2,14 +2,16 @@
 module iw_order_lane
   import iw_pkg::*;
 #(
-    parameter int PORT = 0,
-    parameter int LANE = 0,
-    parameter int NUM_PORTS = 32,
+    parameter int NUM_PORTS   = 32,
     parameter bit ADAPTIVE_EN = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_port_rst,
+
+    // Port and lane of this instance, for the checks
+    input logic [PORT_W-1:0] i_port,
+    input logic [LANE_W-1:0] i_lane,
 
     // Limits and state
     input logic [   TIME_W-1:0] i_hoq_limit,
@@ -425,33 +427,37 @@ module iw_order_lane
         commit_at[j] |-> live_r[j] && (in_flight[j] || exp_pick[j]))
     else
       $error(
-          "port %0d lane %0d: commit of slot %0d that is empty or was not offered", PORT, LANE, j
+          "port %0d lane %0d: commit of slot %0d that is empty or was not offered",
+          i_port,
+          i_lane,
+          j
       );
 
     a_commit_cand :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
         commit_at[j] |-> cand_r[j][i_commit_cand].valid)
-    else $error("port %0d lane %0d: commit of slot %0d names an empty candidate", PORT, LANE, j);
+    else
+      $error("port %0d lane %0d: commit of slot %0d names an empty candidate", i_port, i_lane, j);
 
     a_commit_not_discarded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
         !(commit_at[j] && disc_at[j]))
-    else $error("port %0d lane %0d: slot %0d committed and discarded together", PORT, LANE, j);
+    else $error("port %0d lane %0d: slot %0d committed and discarded together", i_port, i_lane, j);
 
     a_discard_doomed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
         disc_at[j] |-> o_disc_req[j])
-    else $error("port %0d lane %0d: discard of slot %0d without a reason", PORT, LANE, j);
+    else $error("port %0d lane %0d: discard of slot %0d without a reason", i_port, i_lane, j);
 
     a_fill_empty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
         fill_at[j] |-> !live_r[j])
-    else $error("port %0d lane %0d: refill of live slot %0d", PORT, LANE, j);
+    else $error("port %0d lane %0d: refill of live slot %0d", i_port, i_lane, j);
 
     a_committed_slot_freed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
         commit_at[j] |=> !live_r[j])
-    else $error("port %0d lane %0d: slot %0d still live after its commit", PORT, LANE, j);
+    else $error("port %0d lane %0d: slot %0d still live after its commit", i_port, i_lane, j);
 
     // Check the order rule on commits with the blocks themselves
     for (genvar i = 0; i < SLOTS; i++) begin : g_pair
@@ -462,7 +468,11 @@ module iw_order_lane
             block_r[i] != block_r[j])
         else
           $error(
-              "port %0d lane %0d: deterministic slot %0d committed past slot %0d", PORT, LANE, j, i
+              "port %0d lane %0d: deterministic slot %0d committed past slot %0d",
+              i_port,
+              i_lane,
+              j,
+              i
           );
 
         a_order_request :
@@ -472,8 +482,8 @@ module iw_order_lane
         else
           $error(
               "port %0d lane %0d: deterministic request for slot %0d past slot %0d",
-              PORT,
-              LANE,
+              i_port,
+              i_lane,
               j,
               i
           );
@@ -485,8 +495,8 @@ module iw_order_lane
         else
           $error(
               "port %0d lane %0d: deterministic express for slot %0d past slot %0d",
-              PORT,
-              LANE,
+              i_port,
+              i_lane,
               j,
               i
           );
@@ -494,7 +504,7 @@ module iw_order_lane
         a_order_total :
         assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
             live_r[i] && live_r[j] |-> older_r[i][j] != older_r[j][i])
-        else $error("port %0d lane %0d: slots %0d and %0d unordered", PORT, LANE, i, j);
+        else $error("port %0d lane %0d: slots %0d and %0d unordered", i_port, i_lane, i, j);
       end
     end
   end
@@ -502,27 +512,27 @@ module iw_order_lane
   a_request_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
       req_r.valid |-> live_r[req_r.slot] && (gen_r[req_r.slot] == req_r.gen))
-  else $error("port %0d lane %0d: request for a slot it does not hold", PORT, LANE);
+  else $error("port %0d lane %0d: request for a slot it does not hold", i_port, i_lane);
 
   a_request_has_cand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
       req_r.valid |-> req_r.cand[0].valid || req_r.cand[1].valid || req_r.cand[2].valid ||
       req_r.cand[3].valid)
-  else $error("port %0d lane %0d: request without a candidate", PORT, LANE);
+  else $error("port %0d lane %0d: request without a candidate", i_port, i_lane);
 
   a_express_one_cand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst) exp_req.valid |-> $onehot(
       {exp_req.cand[3].valid, exp_req.cand[2].valid, exp_req.cand[1].valid, exp_req.cand[0].valid}
   ))
-  else $error("port %0d lane %0d: express request without exactly one candidate", PORT, LANE);
+  else $error("port %0d lane %0d: express request without exactly one candidate", i_port, i_lane);
 
   a_fill_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-      i_fill |-> fill_desc.lane == LANE_W'(LANE))
-  else $error("port %0d lane %0d: descriptor of lane %0d", PORT, LANE, fill_desc.lane);
+      i_fill |-> fill_desc.lane == i_lane)
+  else $error("port %0d lane %0d: descriptor of lane %0d", i_port, i_lane, fill_desc.lane);
 
   a_fill_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst) i_fill |-> o_has_free)
-  else $error("port %0d lane %0d: refill with every slot live", PORT, LANE);
+  else $error("port %0d lane %0d: refill with every slot live", i_port, i_lane);
 
 endmodule

@@ -123,14 +123,14 @@ module iw_order_window
   // Lanes
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     iw_order_lane #(
-        .PORT       (PORT),
-        .LANE       (l),
         .NUM_PORTS  (NUM_PORTS),
         .ADAPTIVE_EN(ADAPTIVE_EN)
     ) u_lane (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_port_rst   (i_port_rst),
+        .i_port       (PORT_W'(PORT)),
+        .i_lane       (LANE_W'(l)),
         .i_hoq_limit  (i_cfg.hoq_limit),
         .i_lifetime   (i_cfg.lifetime),
         .i_time       (i_time),
