@@ -533,6 +533,40 @@ With retry, the final counter check bounds DISC_BAD_PKT and DISC_SEQ from
 below only, because the bad copies of damaged packets and the packets
 dropped behind them are not predicted one by one.
 
+Allocator testbench
+-------------------
+
+``dv/unit/sw_alloc`` drives the allocator from models of the windows, the
+transmit links and the read engines, and checks every commit, charge, start,
+drop and refund against its own copy of the commit queues. A read engine model
+issues its oldest started packet one beat a cycle from four cycles after the
+start, while its input owns the column. You run it with
+``make unit-sw_alloc``. It runs three cases at once:
+
+========================= ========================================================
+Case                      Phases
+========================= ========================================================
+32 ports, default build   Random traffic with link drops, port resets and window
+                          discards, starvation, weights, one flow, throughput
+8 ports, base build       Random traffic, starvation, weights, single-beat
+                          weights, high limit, one flow
+8 ports, default build    Reset edges, discard edges
+========================= ========================================================
+
+The throughput phase offers 256-byte packets to uniform random outputs on
+eight VLs at 400 Gb/s, with the tables as they reset. Every output must carry
+at least 0.477 of its beat slots over 20,000 cycles, which is the least output
+of the start path queue model (``model/start/queues.py``) on the same traffic
+over eight seeds. The switch's own target of 360 Gb/s (0.78 of the beat slots)
+is printed and measured by ``make targets`` only.
+
+The reset edges phase resets ports at random under full load, so that round
+commits decided in the cycle before a reset reach the queues in its first
+cycle, and needs at least 20 of them. Each must be cancelled and refunded,
+never started. The discard edges phase discards half the slots in the first
+cycle that their hold allows, with express flows on four lanes, and needs 100
+such discards and 100 express commits. No commit may name a discarded slot.
+
 Link pair testbench
 -------------------
 

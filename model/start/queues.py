@@ -6,7 +6,7 @@ from collections import deque
 
 
 def run(ports, in_depth, out_depth, rd_starts, start_lat, round_lat, beats, load, cycles,
-        lanes=8, slots=4, iterations=2, seed=1, any_issue=False):
+        lanes=8, slots=4, iterations=2, seed=1, any_issue=False, warmup=0):
     rnd = random.Random(seed)
     window = [[deque() for _ in range(lanes)] for _ in range(ports)]
     tokens = [0.0] * ports
@@ -89,7 +89,8 @@ def run(ports, in_depth, out_depth, rd_starts, start_lat, round_lat, beats, load
                 dest, ident, ready = packet[0], packet[1], packet[2]
                 if ready <= cycle and out_queue[dest][0] == ident:
                     packet[3] -= 1
-                    sent[dest] += 1
+                    if cycle >= warmup:
+                        sent[dest] += 1
                     if packet[3] == 0:
                         started[i].remove(packet)
                         out_queue[dest].popleft()
@@ -103,7 +104,7 @@ def run(ports, in_depth, out_depth, rd_starts, start_lat, round_lat, beats, load
                 dest, ident = in_queue[i].popleft()
                 started[i].append([dest, ident, cycle + start_lat, beats])
 
-    return [count / cycles for count in sent]
+    return [count / (cycles - warmup) for count in sent]
 
 
 def main():
@@ -117,6 +118,8 @@ def main():
     parser.add_argument("--beats", type=int, default=2)
     parser.add_argument("--load", type=float, default=400.0 / 460.8)
     parser.add_argument("--cycles", type=int, default=3000)
+    parser.add_argument("--warmup", type=int, default=0, help="cycles before the count starts")
+    parser.add_argument("--seeds", type=int, nargs="+", default=[1])
     parser.add_argument("--any-issue", action="store_true",
                         help="let a read engine issue any started packet that owns its column")
     args = parser.parse_args()
@@ -125,10 +128,12 @@ def main():
     print(f"{args.ports} ports, {args.beats}-beat packets, load {args.load:.3f} beat a cycle"
           f"{', any started packet issues' if args.any_issue else ''}")
     for depth in args.in_depth:
-        rates = run(args.ports, depth, args.out_depth, args.rd_starts, args.start_lat,
-                    args.round_lat, args.beats, args.load, args.cycles, any_issue=args.any_issue)
-        print(f"IN_DEPTH {depth}: minimum output {min(rates):.3f}, mean {sum(rates) / len(rates):.3f} beat a cycle",
-              flush=True)
+        for seed in args.seeds:
+            rates = run(args.ports, depth, args.out_depth, args.rd_starts, args.start_lat,
+                        args.round_lat, args.beats, args.load, args.cycles, seed=seed,
+                        any_issue=args.any_issue, warmup=args.warmup)
+            print(f"IN_DEPTH {depth}, seed {seed}: minimum output {min(rates):.3f}, "
+                  f"mean {sum(rates) / len(rates):.3f} beat a cycle", flush=True)
 
 
 if __name__ == "__main__":

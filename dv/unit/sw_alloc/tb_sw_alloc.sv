@@ -3,7 +3,7 @@ module tb_sw_alloc;
 
   localparam int CLOCK_HALF = 5;
   localparam longint unsigned WATCHDOG_CYCLES = 400_000;
-  localparam int CASES = 2;
+  localparam int CASES = 3;
 
   logic clk;
   logic start;
@@ -20,6 +20,7 @@ module tb_sw_alloc;
       .CASE_ID       (0),
       .RANDOM_CYCLES (12_000),
       .RUN_WEIGHTS   (0),
+      .RUN_EDGES     (0),
       .RUN_THROUGHPUT(1)
   ) full (
       .i_clk   (clk),
@@ -37,6 +38,7 @@ module tb_sw_alloc;
       .RETRY_EN      (0),
       .CASE_ID       (1),
       .RANDOM_CYCLES (30_000),
+      .RUN_EDGES     (0),
       .RUN_THROUGHPUT(0)
   ) base (
       .i_clk   (clk),
@@ -44,6 +46,26 @@ module tb_sw_alloc;
       .i_seed  (seed),
       .o_done  (done[1]),
       .o_errors(errors[1])
+  );
+
+  // Default build, eight ports, with port resets and window discards at their edges
+  tb_sw_alloc_case #(
+      .NUM_PORTS     (8),
+      .ADAPTIVE_EN   (1),
+      .RETRY_EN      (1),
+      .CASE_ID       (2),
+      .RUN_RANDOM    (0),
+      .RUN_DIRECTED  (0),
+      .RUN_WEIGHTS   (0),
+      .RUN_FLOW      (0),
+      .RUN_EDGES     (1),
+      .RUN_THROUGHPUT(0)
+  ) edges (
+      .i_clk   (clk),
+      .i_start (start),
+      .i_seed  (seed),
+      .o_done  (done[2]),
+      .o_errors(errors[2])
   );
 
   // Clock
