@@ -219,7 +219,7 @@ Make target                                                         Worst       
 ``make synth-unit UNIT=iw_port``                                    -4,010.4    -205                      before the last link, reset and start changes
 ``make synth-unit UNIT=iw_xbar``                                    +127.7      +7          1,891,762     before the commit-order starts
 ``make synth-unit UNIT=iw_err_mon``                                 +258.9      +51         134,928       previous release
-``make synth-unit UNIT=iw_sw_alloc UNIT_PARAMS=NUM_PORTS=8``        -853.6      -672        376,208       previous release
+``make synth-unit UNIT=iw_sw_alloc``                                -747.3      -554        3,330,511     this release
 ``make synth-unit UNIT=iw_rx_link``                                 +138.0      +7          21,806        previous release
 ``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``          -129.3      -86                       previous release
 ==================================================================  ==========  ==========  ============  ===========
@@ -237,22 +237,28 @@ runs from a staging FIFO's read pointer to a column's output data.
 Allocator
 ~~~~~~~~~
 
-On the sources of this release only the commit queues and starts
-(``iw_alloc_queues``) were synthesized, at 8 ports. Every failing endpoint
-starts at the downed-output input (``i_out_down``) and runs through the flush
-logic into the queue counts, the column owners and the drop registers, so
-registering the flush decision is the next step. The paragraphs below
-describe the previous release's allocator, whose start pairing this release
-replaces.
+The whole allocator was synthesized at 32 ports with its repeated modules
+kept. It
+took 3,355 s and 5.4 GB at its peak, so it fits the build machine. Its 18,500
+failing endpoints fall into 95 groups, and the worst are these:
 
-At 8 ports the worst paths start at the port reset input (``i_port_rst``)
-and end in the start pairing of the commit queues (``u_queues.now_*_r`` and
-``u_queues.soon_*_r``), -853.6 ps, because the reset reaches both pairing
-iterations without a register. Inside the allocator the request stage misses
-by up to 367 ps (``u_starve.o_res_cls`` and ``room_lvl_r`` to
-``u_round.r1_*``), the commit stage by 284 ps (``i_exp_lane`` to
-``u_commit.out_take_r``) and the starvation tracker by 138 ps. The previous
-release missed by 1,767.5 ps at 8 ports and by 6,775 ps at 32 ports.
+=========================================  ===============================  ==========
+Start                                      End                              Slack (ps)
+=========================================  ===============================  ==========
+``i_port_rst``                             ``u_queues.owner_r``             -747.3
+``i_port_rst``                             ``u_queues.hold_r``              -725.5
+``u_round.force_out_r``                    ``u_round.r1_rank``              -704.5
+``i_port_rst``                             ``u_queues.in_cnt_r``            -697.9
+``in_avail_r``                             ``u_round.r1_rank``              -619.4
+``u_round.lane_ptr_r``                     ``u_round.r5_match``             -602.5
+``i_exp_lane``                             ``u_commit.out_take_r``          -558.3
+=========================================  ===============================  ==========
+
+The port reset reaches the start and drop logic of the commit queues as it
+arrives, and the forced matches decode their outputs in front of the request
+stage. Driving the queues from the registered reset and registering the
+forced outputs is the next step. The request stage and the two accept stages,
+which miss by about 600 ps, have not been split.
 
 One port
 ~~~~~~~~
