@@ -5,6 +5,7 @@ module iw_alloc_grant
     parameter  int NUM_PORTS = 32,
     localparam int IN_W      = $clog2(NUM_PORTS)
 ) (
+    input logic                                    i_rst_n,
     input logic [  NUM_PORTS-1:0]                  i_req,
     input logic [  NUM_PORTS-1:0][    CLASS_W-1:0] i_cls,
     input logic [NUM_CLASSES-1:0][NUM_CLASSES-1:0] i_before,
@@ -57,9 +58,11 @@ module iw_alloc_grant
   );
 
   // Output checks
+  // The class order holds random values until the first reset edge, and an
+  // order with a cycle can leave no class to win, so the checks wait for reset.
   always_comb begin
     a_grant_requested :
-    assert final ($isunknown(
+    assert final (!i_rst_n || $isunknown(
         {i_req, i_cls, i_before, i_ptr}
     ) || ($onehot0(
         o_grant
@@ -69,7 +72,9 @@ module iw_alloc_grant
     else $error("grant %b or class %b is not a single request", o_grant, o_win);
 
     a_grant_when_requested :
-    assert final ($isunknown({i_req, i_cls, i_before, i_ptr}) || (i_req == '0) || (o_grant != '0))
+    assert final (!i_rst_n || $isunknown(
+        {i_req, i_cls, i_before, i_ptr}
+    ) || (i_req == '0) || (o_grant != '0))
     else $error("requests %b but no grant", i_req);
   end
 

@@ -389,6 +389,7 @@ module iw_alloc_round
     iw_alloc_grant #(
         .NUM_PORTS(NUM_PORTS)
     ) u_grant (
+        .i_rst_n (i_rst_n),
         .i_req   (col_req),
         .i_cls   (col_cls),
         .i_before(i_before[o]),
@@ -567,6 +568,7 @@ module iw_alloc_round
     iw_alloc_grant #(
         .NUM_PORTS(NUM_PORTS)
     ) u_grant (
+        .i_rst_n (i_rst_n),
         .i_req   (req2[o]),
         .i_cls   (col_cls),
         .i_before(i_before[o]),
