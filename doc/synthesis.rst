@@ -217,6 +217,7 @@ Make target                                                         Worst       
 ``make synth-unit UNIT=iw_regs``                                    +235.4      +31         191,370       this release
 ``make synth-unit UNIT=iw_alloc_queues UNIT_PARAMS=NUM_PORTS=8``    -165.9      -53                       this release
 ``make synth-unit UNIT=iw_port``                                    -4,010.4    -205                      before the last link, reset and start changes
+``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        this release, before the last lane queue change
 ``make synth-unit UNIT=iw_xbar``                                    +127.7      +7          1,891,762     before the commit-order starts
 ``make synth-unit UNIT=iw_err_mon``                                 +258.9      +51         134,928       previous release
 ``make synth-unit UNIT=iw_sw_alloc UNIT_PARAMS=NUM_PORTS=8``        -853.6      -672        376,208       previous release
@@ -285,6 +286,43 @@ units uses it, which no synthesis run has measured yet. The estimate, which
 buffers the large fan-outs, misses the clock by 219 ps, on the path from
 ``i_cfg`` to ``o_st_pop``. These paths are known issues. The port holds 20 ``fakeram7_256x256`` and 56 ``fakeregfile_128x64``,
 as the table of macros above gives.
+
+Input buffer
+~~~~~~~~~~~~
+
+The input buffer (``make synth-unit UNIT=iw_ibuf``) was synthesized alone on
+the sources of this release, before the last change to its lane queues. It misses the clock by 2,244.9 ps by the timing
+report and by 402 ps by the estimate. Since the earlier port run, its lane
+list writes are registered and encoded in the next cycle, its link RAM takes
+its fields from a registered flag, the port reset reaches it from a register
+of its own in the port, and the drain state is registered before the
+stranded-packet groups.
+
+The worst path of the timing report now runs from the registered descriptor
+(``u_laneq.desc_stored_r``) through the SECDED encoder to the eight rows of
+descriptor macros. Its cells are full adders that each drive eight macro pins
+before any buffer is placed, and the estimate, which buffers them, does not
+list it. The estimate's worst paths are these:
+
+==========================================  ==============================  ==========
+Start                                       End                             Slack (ps)
+==========================================  ==============================  ==========
+``i_wr_credits``                            ``o_wr_refused``                -401.8
+``i_port_rst``                              ``o_xb_data``                   -276.8
+``i_port_rst``                              ``reset_pend_r``                -242.4
+``i_lkp``                                   ``u_strand.used_r``             -238.1
+``halt_r``                                  ``u_credit.limit_part_r``       -219.8
+``u_credit.pool_used_r``                    ``u_credit.limit_part_r``       -208.2
+``u_laneq.front_tag_r``                     ``o_q_desc``                    -207.0
+==========================================  ==============================  ==========
+
+The paths from inputs are timed from half the cycle. In the port they start
+at registers of the receive link, the lookup and the port's own reset, so the
+unit figure is pessimistic for them. After the run the retire check was taken
+off the descriptor output, which leaves it out of the path from
+``front_tag_r`` to ``o_q_desc``. No run has measured that change. The paths
+into the credit limits are not changed. The port has not been synthesized
+again on these sources.
 
 Registers
 ~~~~~~~~~
