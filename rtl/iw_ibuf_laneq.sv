@@ -465,11 +465,14 @@ module iw_ibuf_laneq
     front_tag_r <= front_tag_nxt;
   end
 
+  // Show a head's descriptor while its FIFO holds one, even a retired head
+  // The window reads it only with the valid flag, so the retire check, which
+  // reads the group epochs, stays off the descriptor's wide output.
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
       o_q_valid[l] = (front_count_r[l] != '0) && !head_dead[l] && !i_halt;
       o_q_desc[l]  = '0;
-      if (o_q_valid[l]) begin
+      if (front_count_r[l] != '0) begin
         o_q_desc[l]      = front_r[l][0];
         o_q_desc[l].lane = LANE_W'(l);
       end
