@@ -216,7 +216,7 @@ Make target                                                         Worst       
 ==================================================================  ==========  ==========  ============  ===========
 ``make synth-unit UNIT=iw_regs``                                    +235.4      +31         191,370       this release
 ``make synth-unit UNIT=iw_alloc_queues UNIT_PARAMS=NUM_PORTS=8``    -165.9      -53                       this release
-``make synth-unit UNIT=iw_port``                                    -4,010.4    -205                      before the last link, reset and start changes
+``make synth-unit UNIT=iw_port``                                    -2,709.2    -287        210,327       this release
 ``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        this release, before the last lane queue change
 ``make synth-unit UNIT=iw_xbar``                                    +127.7      +7          1,891,762     before the commit-order starts
 ``make synth-unit UNIT=iw_err_mon``                                 +258.9      +51         134,928       previous release
@@ -257,6 +257,18 @@ release missed by 1,767.5 ps at 8 ports and by 6,775 ps at 32 ports.
 
 One port
 ~~~~~~~~
+
+On the sources of this release, one port misses the clock by 2,709.2 ps by the
+timing report and by 287 ps by the estimate, with 2,852 failing endpoints. The
+worst path of the timing report runs from the writer's registered tail flag
+(``u_ibuf.u_wr.tail_pend_r``), which now selects every field of a link write,
+to the write data of the walk link macros, and its delay comes from that
+flag's fan-out before buffering. The next groups start at the replay buffer's
+next LSN (``u_tx_link.g_replay.u_replay.next_lsn_r``, -2,213.7 ps and less).
+The estimate's worst paths run from inputs to outputs without a register:
+``i_xb_ready`` to ``o_xb_valid`` and ``o_rd_done`` (-287.2 ps), then
+``i_mtx_bytes`` to ``o_mtx_done`` and ``i_st_sb`` to ``o_st_pop``. The
+earlier run, described below, missed by 4,010.4 ps (205 ps estimated).
 
 On the earlier sources, one port misses the clock. Its 6,722 failing endpoints
 fall into 61 groups by start and end, and the worst are these:
@@ -321,8 +333,7 @@ at registers of the receive link, the lookup and the port's own reset, so the
 unit figure is pessimistic for them. After the run the retire check was taken
 off the descriptor output, which leaves it out of the path from
 ``front_tag_r`` to ``o_q_desc``. No run has measured that change. The paths
-into the credit limits are not changed. The port has not been synthesized
-again on these sources.
+into the credit limits are not changed.
 
 Registers
 ~~~~~~~~~
@@ -338,8 +349,8 @@ What was not run
 ----------------
 
 - ``make synth`` has not been run whole on the sources of this release. The
-  port and the 32-port allocator have no figure for them, because the shared
-  build machine had no memory to spare for their runs.
+  32-port allocator has no figure, because the shared build machine had no
+  memory to spare for its run.
 - The transmit link layer with retry has not been synthesized.
 - The top level (``iw_switch``) has not been synthesized, so the link-up
   gating between the units is not timed.
