@@ -216,7 +216,8 @@ Make target                                                         Worst       
 ==================================================================  ==========  ==========  ============  ===========
 ``make synth-unit UNIT=iw_regs``                                    +235.4      +31         191,370       this release
 ``make synth-unit UNIT=iw_alloc_queues UNIT_PARAMS=NUM_PORTS=8``    -165.9      -53                       this release
-``make synth-unit UNIT=iw_port``                                    -4,010.4    -205                      before the last link, reset and start changes
+``make synth-unit UNIT=iw_port``                                    -2,709.2    -287        210,327       this release
+``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        this release, before the last lane queue change
 ``make synth-unit UNIT=iw_xbar``                                    +127.7      +7          1,891,762     before the commit-order starts
 ``make synth-unit UNIT=iw_err_mon``                                 +258.9      +51         134,928       previous release
 ``make synth-unit UNIT=iw_sw_alloc``                                -747.3      -554        3,330,511     this release
@@ -263,6 +264,18 @@ which miss by about 600 ps, have not been split.
 One port
 ~~~~~~~~
 
+On the sources of this release, one port misses the clock by 2,709.2 ps by the
+timing report and by 287 ps by the estimate, with 2,852 failing endpoints. The
+worst path of the timing report runs from the writer's registered tail flag
+(``u_ibuf.u_wr.tail_pend_r``), which now selects every field of a link write,
+to the write data of the walk link macros, and its delay comes from that
+flag's fan-out before buffering. The next groups start at the replay buffer's
+next LSN (``u_tx_link.g_replay.u_replay.next_lsn_r``, -2,213.7 ps and less).
+The estimate's worst paths run from inputs to outputs without a register:
+``i_xb_ready`` to ``o_xb_valid`` and ``o_rd_done`` (-287.2 ps), then
+``i_mtx_bytes`` to ``o_mtx_done`` and ``i_st_sb`` to ``o_st_pop``. The
+earlier run, described below, missed by 4,010.4 ps (205 ps estimated).
+
 On the earlier sources, one port misses the clock. Its 6,722 failing endpoints
 fall into 61 groups by start and end, and the worst are these:
 
@@ -292,6 +305,42 @@ buffers the large fan-outs, misses the clock by 219 ps, on the path from
 ``i_cfg`` to ``o_st_pop``. These paths are known issues. The port holds 20 ``fakeram7_256x256`` and 56 ``fakeregfile_128x64``,
 as the table of macros above gives.
 
+Input buffer
+~~~~~~~~~~~~
+
+The input buffer (``make synth-unit UNIT=iw_ibuf``) was synthesized alone on
+the sources of this release, before the last change to its lane queues. It misses the clock by 2,244.9 ps by the timing
+report and by 402 ps by the estimate. Since the earlier port run, its lane
+list writes are registered and encoded in the next cycle, its link RAM takes
+its fields from a registered flag, the port reset reaches it from a register
+of its own in the port, and the drain state is registered before the
+stranded-packet groups.
+
+The worst path of the timing report now runs from the registered descriptor
+(``u_laneq.desc_stored_r``) through the SECDED encoder to the eight rows of
+descriptor macros. Its cells are full adders that each drive eight macro pins
+before any buffer is placed, and the estimate, which buffers them, does not
+list it. The estimate's worst paths are these:
+
+==========================================  ==============================  ==========
+Start                                       End                             Slack (ps)
+==========================================  ==============================  ==========
+``i_wr_credits``                            ``o_wr_refused``                -401.8
+``i_port_rst``                              ``o_xb_data``                   -276.8
+``i_port_rst``                              ``reset_pend_r``                -242.4
+``i_lkp``                                   ``u_strand.used_r``             -238.1
+``halt_r``                                  ``u_credit.limit_part_r``       -219.8
+``u_credit.pool_used_r``                    ``u_credit.limit_part_r``       -208.2
+``u_laneq.front_tag_r``                     ``o_q_desc``                    -207.0
+==========================================  ==============================  ==========
+
+The paths from inputs are timed from half the cycle. In the port they start
+at registers of the receive link, the lookup and the port's own reset, so the
+unit figure is pessimistic for them. After the run the retire check was taken
+off the descriptor output, which leaves it out of the path from
+``front_tag_r`` to ``o_q_desc``. No run has measured that change. The paths
+into the credit limits are not changed.
+
 Registers
 ~~~~~~~~~
 
@@ -306,8 +355,8 @@ What was not run
 ----------------
 
 - ``make synth`` has not been run whole on the sources of this release. The
-  port and the 32-port allocator have no figure for them, because the shared
-  build machine had no memory to spare for their runs.
+  32-port allocator has no figure, because the shared build machine had no
+  memory to spare for its run.
 - The transmit link layer with retry has not been synthesized.
 - The top level (``iw_switch``) has not been synthesized, so the link-up
   gating between the units is not timed.
