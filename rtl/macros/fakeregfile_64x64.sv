@@ -14,15 +14,9 @@ module fakeregfile_64x64 (
   logic [63:0] mem_r[64];
 
   // Write only the bits of the mask
-  // Each bit is written alone, so the bits outside the mask are never written
-  // back, and a testbench flip of one of them in the same time step is kept.
   always_ff @(posedge wclk) begin
     if (wen_in) begin
-      for (int b = 0; b < 64; b++) begin
-        if (wmask_in[b]) begin
-          mem_r[waddr_in][b] <= wdata_in[b];
-        end
-      end
+      mem_r[waddr_in] <= (mem_r[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
 
@@ -36,7 +30,11 @@ module fakeregfile_64x64 (
   end
 
   // Flip one stored bit, for fault injection by the testbenches
+  // A flip while the clock is high waits for the falling edge, because a
+  // masked write at the rising edge reads back the whole word and would undo a
+  // flip made beside it.
   task automatic flip(input logic [5:0] addr, input logic [5:0] index);
+    if (wclk) @(negedge wclk);
     mem_r[addr][index] = ~mem_r[addr][index];
   endtask
 
