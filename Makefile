@@ -66,13 +66,18 @@ build_of = $(patsubst .%,%,$(suffix $1))
 
 # Open simulator
 # Random start values stand in for the reset-free state of silicon.
-# Modules are not inlined, so a module placed many times (the memory macros, the
-# SECDED decoders) is compiled once, which nearly halves the C++ of tb_switch.
+# Verilator writes the code of every process once per instance, so the C++ of
+# tb_switch grows with the number of ports (about 190 MB at 8 ports, and
+# near twice that with modules inlined, so they are not). It is
+# joined into SIM_BUILD_GROUPS files of a few MB each, because the compile of
+# two files of about 100 MB each never finished on the build machine, and many
+# small files each pay again for the large precompiled header.
 # The C++ compile runs after Verilator has exited, because Verilator would hold
 # its 2 GB while it waits, and it compiles the start-up code unoptimized.
-SIM_BUILD_JOBS ?= 2
+SIM_BUILD_JOBS ?= 4
+SIM_BUILD_GROUPS ?= 32
 VERILATOR_FLAGS := --cc --exe --main --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
-	-fno-inline --output-groups $(SIM_BUILD_JOBS) -LDFLAGS -lz
+	-fno-inline --output-groups $(SIM_BUILD_GROUPS) -LDFLAGS -lz
 VERILATOR_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # Coverage builds count lines and branches, and each run writes its counts
 # beside its result.

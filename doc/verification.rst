@@ -405,30 +405,62 @@ base build. Other seeds are run by hand and not in CI.
 Verilator builds
 ~~~~~~~~~~~~~~~~
 
-Verilator does not inline modules in these builds (``-fno-inline``), so a
-module that is placed many times, such as a memory macro model or a SECDED
-decoder, is compiled once. For the 8-port ``tb_switch`` this cuts the
-generated C++ from 390 MB to 224 MB. Verilator's own step takes 6 to 8 minutes
-and 2.2 GB for that testbench, and the C++ compile runs after Verilator has
-exited, so that its memory is free by then. The compile uses ``-O1`` and
-leaves the start-up code unoptimized. ``SIM_BUILD_JOBS`` (2) sets the compile
-jobs of one build. On the loaded build machine the 32-port ``tb_regs`` took
-about 10 minutes to build this way (``make unit-regs SIM=verilator``), where
-a build with inlining, ``-Os`` and four jobs took 32 minutes at the same time.
-With these settings every unit test that Verilator runs passes, except
-``link_pair``, which fails in both simulators.
+Verilator writes the code of every process once per instance, even with
+``-fno-inline``, so the C++ of a testbench grows with the number of instances
+and not with the number of modules. The 8-port ``tb_switch`` of the default
+build gives 190 MB of C++. The largest parts are these:
 
-These checks are not in CI, each for its run time:
+=====================  ===========  ================================================
+Module                 C++ (MB)     Instances at 8 ports
+=====================  ===========  ================================================
+``iw_order_lane``      31           72 (9 lanes in each port)
+``iw_secded_dec``      29           41 per port (buffer, lane queues, table, replay)
+``iw_alloc_req``       24           8 (one per input, 33 outputs each at 32 ports)
+``iw_alloc_round``     22           1
+``iw_crc32``           9            2 per port
+``iw_vl_arb``          6            8 (one per output)
+=====================  ===========  ================================================
+
+The models of the register-file macros write a masked word whole, because a
+write bit by bit gave another 26 MB. A testbench flip made while the clock is
+high waits for the falling edge, so a masked write beside it cannot undo it.
+
+Verilator joins the C++ into ``SIM_BUILD_GROUPS`` (32) files of about 6 MB,
+which ``SIM_BUILD_JOBS`` (4) compile jobs take at ``-O1``, each in about
+400 MB. A compile of two files of about 100 MB each never finished on the
+build machine, and a compile of every small file alone pays again for the precompiled
+header of the whole design, which costs about 11 s of CPU time where the code
+of a 1 MB file costs 3 s at ``-O0``. Verilator's own step takes 3 to 6
+minutes and 1.7 GB for the 8-port ``tb_switch``.
+
+A module placed many times could be compiled once as a Verilator hierarchical
+block, but two things prevent it today. First, the port, its lanes and the
+allocator's request stages take their position as a parameter (``PORT``,
+``LANE``, ``INPUT``), so no two instances are alike. These parameters also
+make Verilator copy and check the port once for each port, in lint and in
+every build. On a copy that left them at their defaults, Verilator's own step
+for the 8-port ``tb_switch`` spent 193 s in its stages, where the design as it
+is took 362 s on the same loaded machine. The 32-port lint of ``make lint``
+takes about 17 CPU-minutes and 5.4 GB for each build.
+Second, Verilator 5.052 refuses a hierarchical block (``Unsupported: --lib-create
+with --timing and delays``) when any package in the file list has a delay,
+which the testbench package has.
+
+These checks are not in CI:
 
 - The 8-port top-level tests in Verilator (``make test
-  TOP_IN_VERILATOR=1``). No build of ``tb_switch`` in Verilator has finished
-  on the shared build machine yet, so none of these tests has run, and their
-  failures in Verilator alone are not known.
-- The 32-port and two-switch tests in Verilator. Its build of ``tb_switch`` at
-  8 ports already takes over 20 minutes, and a 32-port or two-switch build
-  holds four to five times the port logic.
+  TOP_IN_VERILATOR=1``). Verilator 5.052 cannot parse the testbench of this
+  release, because two test files call a method on a cast
+  (``disc_e'(r).name()``), so none of these tests has run in Verilator and
+  their failures in Verilator alone are not known. With those two calls
+  replaced in a copy, Verilator's own step for the default build took 6
+  minutes and 1.7 GB on the loaded build machine.
+- The 32-port and two-switch tests in Verilator. A 32-port build holds four
+  times the port logic of the 8-port one and sixteen times the allocator's
+  request stages, so its C++ would be several times the 190 MB above.
 - The allocator's two unit testbenches in Verilator, which build a 32-port
-  allocator, because no Verilator build of them has been completed.
+  allocator. Verilator's own step for ``tb_sw_alloc`` passed 5.7 GB after 3
+  CPU-minutes and was stopped.
 - The target measurements of ``make targets``: ``throughput``,
   ``throughput_saturated`` and ``line_rate`` at 32 ports, and
   ``fabric_spread`` and ``fabric_periodic`` on two switches, and the default
