@@ -451,10 +451,15 @@ These checks are not in CI:
 - The 8-port top-level tests in Verilator (``make test
   TOP_IN_VERILATOR=1``). Verilator 5.052 cannot parse the testbench of this
   release, because two test files call a method on a cast
-  (``disc_e'(r).name()``), so none of these tests has run in Verilator and
-  their failures in Verilator alone are not known. With those two calls
-  replaced in a copy, Verilator's own step for the default build took 6
-  minutes and 1.7 GB on the loaded build machine.
+  (``disc_e'(r).name()``). With those two calls replaced in a copy, the
+  default build's ``tb_switch`` was built in 37 minutes on the loaded build
+  machine (Verilator's own step about 10 minutes and 1.5 GB, then the compile
+  with four jobs). Every one of its 36 tests then stops at time 0, because the
+  allocator's grant assertion (``a_grant_when_requested``) fires on the random
+  start values before reset. These runs are listed as ``verilator:<test>`` in
+  ``dv/tests/known_failing.txt``. Started from zeros instead
+  (``+verilator+rand+reset+0``), ``single_packet`` passed, 15,207 cycles in
+  49 s of CPU time. The base build has not been built in Verilator.
 - The 32-port and two-switch tests in Verilator. A 32-port build holds four
   times the port logic of the 8-port one and sixteen times the allocator's
   request stages, so its C++ would be several times the 190 MB above.
