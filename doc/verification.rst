@@ -452,9 +452,9 @@ These checks are not in CI:
   TOP_IN_VERILATOR=1``). Verilator 5.052 cannot parse the testbench of this
   release, because two test files call a method on a cast
   (``disc_e'(r).name()``). With those two calls replaced in a copy, the
-  default build's ``tb_switch`` was built in 37 minutes on the loaded build
-  machine (Verilator's own step about 10 minutes and 1.5 GB, then the compile
-  with four jobs). Every one of its 36 tests then stops at time 0, because the
+  default build's ``tb_switch`` was built in 39 minutes on the loaded build
+  machine (Verilator's own step 12 minutes and 1.5 GB, then 27 minutes of
+  compile with four jobs). Every one of its 36 tests then stops at time 0, because the
   allocator's grant assertion (``a_grant_when_requested``) fires on the random
   start values before reset. These runs are listed as ``verilator:<test>`` in
   ``dv/tests/known_failing.txt``. Started from zeros instead
