@@ -430,8 +430,9 @@ which ``SIM_BUILD_JOBS`` (4) compile jobs take at ``-O1``, each in about
 400 MB. A compile of two files of about 100 MB each never finished on the
 build machine, and a compile of every small file alone pays again for the precompiled
 header of the whole design, which costs about 11 s of CPU time where the code
-of a 1 MB file costs 3 s at ``-O0``. Verilator's own step takes 3 to 6
-minutes and 1.7 GB for the 8-port ``tb_switch``.
+of a 1 MB file costs 3 s at ``-O0``. Verilator's own step took 3 to 12
+minutes and up to 1.7 GB for the 8-port ``tb_switch``, as the load of the
+build machine varied.
 
 A module placed many times could be compiled once as a Verilator hierarchical
 block, but two things prevent it today. First, the port, its lanes and the
