@@ -466,7 +466,12 @@ These checks are not in CI:
   request stages, so its C++ would be several times the 190 MB above.
 - The allocator's two unit testbenches in Verilator, which build a 32-port
   allocator. Verilator's own step for ``tb_sw_alloc`` passed 5.7 GB after 3
-  CPU-minutes and was stopped.
+  CPU-minutes and was stopped. On a copy of the allocator whose request stage
+  takes its input as a port, with that stage as a hierarchical block, the 32
+  request stages were compiled once (9 MB of C++), but Verilator's own step
+  took 21 minutes and 6.1 GB and left 662 MB of C++, of which the
+  testbench's two cases are 294 MB, the hierarchical block's 40 connections
+  129 MB and ``iw_alloc_round`` 117 MB. Its compile was not finished.
 - The target measurements of ``make targets``: ``throughput``,
   ``throughput_saturated`` and ``line_rate`` at 32 ports, and
   ``fabric_spread`` and ``fabric_periodic`` on two switches, and the default
