@@ -467,11 +467,13 @@ These checks are not in CI:
 - The allocator's two unit testbenches in Verilator, which build a 32-port
   allocator. Verilator's own step for ``tb_sw_alloc`` passed 5.7 GB after 3
   CPU-minutes and was stopped. On a copy of the allocator whose request stage
-  takes its input as a port, with that stage as a hierarchical block, the 32
-  request stages were compiled once (9 MB of C++), but Verilator's own step
-  took 21 minutes and 6.1 GB and left 662 MB of C++, of which the
-  testbench's two cases are 294 MB, the hierarchical block's 40 connections
-  129 MB and ``iw_alloc_round`` 117 MB. Its compile was not finished.
+  takes its input as a port, a build with that stage named as a
+  hierarchical block took 21 minutes and 6.1 GB in Verilator's own step and
+  left 662 MB of C++. The testbench's two cases are 294 MB of it,
+  ``iw_alloc_round`` 117 MB, and the request stages of the 32-port case
+  still appear per instance in the top (141 MB), beside two hierarchical
+  blocks of 9 MB each, for reasons not yet found. Its compile was not
+  finished.
 - The target measurements of ``make targets``: ``throughput``,
   ``throughput_saturated`` and ``line_rate`` at 32 ports, and
   ``fabric_spread`` and ``fabric_periodic`` on two switches, and the default
