@@ -123,6 +123,37 @@ Because the commit is registered and the window answers it in the next cycle,
 one flow commits a packet every other cycle, which is line rate for packets of
 two beats and more. A flow of single-beat packets reaches half the beat rate.
 
+Stranded packets
+----------------
+
+Each input buffer counts its queued packets in groups by their candidate
+outputs, so that it can count a whole group as stranded in one step. Groups 0
+to ``NUM_PORTS``-1 hold the packets whose candidates name one output. Eight
+shared groups hold packets with more than one candidate output, each under a
+mask of outputs. A packet joins the shared group whose mask equals its set, or
+else a free group, which takes its set as the mask. With every shared group in
+use, it joins the first group whose mask covers its set, and failing that the
+last shared group, whose mask is widened by the packet's set. Packets with the
+local port as a candidate join no group.
+
+A group retires when every output of its mask is in the drain state. Its
+count is then reported as stranded in one step, its epoch flips, and its
+queued packets are removed as they reach the head of their lane. A packet
+queued in the cycle of the retire takes the new epoch. Because a packet's set
+always lies inside its group's mask, no packet is counted before all its
+candidates drain. A packet in a covering or widened group can be counted
+later than that: for example, packets of the set {1, 2} in a group widened to
+{1, 2, 3} are not retired while output 3 is up. They are discarded as
+DISC_STRANDED by the window when they reach it, one a cycle, so they meet the
+limit of ``HOQ_LIMIT`` ticks plus 64 cycles only if they reach the head of
+their lane in time. This needs more than eight distinct sets of two or more
+outputs among the queued packets of one input, with only part of a widened
+mask drained, and it is a known issue.
+
+The buffer registers the drain state before the groups, and the group and its
+epoch are chosen as one-hot vectors, so that the lookup result reaches the
+counts and the lane queue tags without an encoder.
+
 Commit queues
 -------------
 
