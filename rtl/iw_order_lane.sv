@@ -33,6 +33,7 @@ module iw_order_lane
     input  logic              i_exp_valid,
     input  logic [PORT_W-1:0] i_exp_port,
     output req_t              o_exp,
+    output req_t              o_exp_next,
 
     // Request
     output req_t o_req,
@@ -111,6 +112,15 @@ module iw_order_lane
   logic  [  NUM_CAND-1:0]                    exp_match;
   logic  [     SLOTS-1:0]                    exp_pick;
   req_t                                      exp_req;
+  logic  [     SLOTS-1:0]                    on_port;
+  logic  [     SLOTS-1:0]                    first_ok;
+  logic  [     SLOTS-1:0]                    is_first;
+  logic  [     SLOTS-1:0]                    second_ok;
+  logic  [     SLOTS-1:0]                    is_second;
+  logic  [     SLOTS-1:0]                    next_eligible;
+  logic  [  NUM_CAND-1:0]                    next_match;
+  logic  [     SLOTS-1:0]                    next_pick;
+  req_t                                      next_req;
 
   // Commit and discard targets
   logic  [     SLOTS-1:0]                    commit_at;
@@ -136,6 +146,15 @@ module iw_order_lane
       end
     end
     return result;
+  endfunction
+
+  // Valid bits of a candidate list
+  function automatic logic [NUM_CAND-1:0] cand_valid(input cand_t [NUM_CAND-1:0] cands);
+    logic [NUM_CAND-1:0] valid;
+    for (int k = 0; k < NUM_CAND; k++) begin
+      valid[k] = cands[k].valid;
+    end
+    return valid;
   endfunction
 
   // Keep one candidate when adaptive routing is left out
@@ -273,20 +292,60 @@ module iw_order_lane
     end
   end
 
-  // Offer the express request for the head
+  // Find the two oldest packets that can go to the express output
+  // The second has its order rule checked as if the first were gone.
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) begin
+      on_port[j] = 1'b0;
+      for (int k = 0; k < NUM_CAND; k++) begin
+        if (cand_r[j][k].valid && (cand_r[j][k].port == i_exp_port)) begin
+          on_port[j] = 1'b1;
+        end
+      end
+      first_ok[j] = eligible[j] && !doomed[j] && on_port[j];
+    end
+    for (int j = 0; j < SLOTS; j++) begin
+      is_first[j] = first_ok[j];
+      for (int i = 0; i < SLOTS; i++) begin
+        if (i != j && first_ok[i] && older_r[i][j]) begin
+          is_first[j] = 1'b0;
+        end
+      end
+    end
+    for (int j = 0; j < SLOTS; j++) begin
+      next_eligible[j] = live_r[j];
+      for (int i = 0; i < SLOTS; i++) begin
+        if (i != j && live_r[i] && !is_first[i] && older_r[i][j] && same_r[i][j] &&
+            !adaptive_r[j]) begin
+          next_eligible[j] = 1'b0;
+        end
+      end
+      second_ok[j] = next_eligible[j] && !is_first[j] && !doomed[j] && on_port[j];
+    end
+    for (int j = 0; j < SLOTS; j++) begin
+      is_second[j] = second_ok[j];
+      for (int i = 0; i < SLOTS; i++) begin
+        if (i != j && second_ok[i] && older_r[i][j]) begin
+          is_second[j] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Offer the first as the express request
   always_comb begin
     exp_match = '0;
     exp_pick  = '0;
     exp_req   = '0;
     for (int j = 0; j < SLOTS; j++) begin
-      if (is_head[j]) begin
+      if (is_first[j]) begin
         for (int k = NUM_CAND - 1; k >= 0; k--) begin
           if (cand_r[j][k].valid && (cand_r[j][k].port == i_exp_port)) begin
             exp_match    = '0;
             exp_match[k] = 1'b1;
           end
         end
-        if (i_exp_valid && eligible[j] && !doomed[j] && (exp_match != '0)) begin
+        if (i_exp_valid) begin
           exp_pick[j]      = 1'b1;
           exp_req.valid    = 1'b1;
           exp_req.slot     = SLOT_W'(j);
@@ -296,8 +355,7 @@ module iw_order_lane
           exp_req.beats    = beats_r[j];
           exp_req.credits  = credits_r[j];
           for (int k = 0; k < NUM_CAND; k++) begin
-            exp_req.cand[k]       = cand_r[j][k];
-            exp_req.cand[k].valid = exp_match[k];
+            exp_req.cand[k] = cand_r[j][k];
           end
         end
       end
@@ -305,6 +363,40 @@ module iw_order_lane
   end
 
   assign o_exp = exp_req;
+
+  // Offer the second as well
+  // The commit stage takes it in the cycle after it took the first, before this lane
+  // has seen that commit, so one flow can commit a packet every cycle.
+  always_comb begin
+    next_match = '0;
+    next_pick  = '0;
+    next_req   = '0;
+    for (int j = 0; j < SLOTS; j++) begin
+      if (is_second[j]) begin
+        for (int k = NUM_CAND - 1; k >= 0; k--) begin
+          if (cand_r[j][k].valid && (cand_r[j][k].port == i_exp_port)) begin
+            next_match    = '0;
+            next_match[k] = 1'b1;
+          end
+        end
+        if (exp_req.valid) begin
+          next_pick[j]      = 1'b1;
+          next_req.valid    = 1'b1;
+          next_req.slot     = SLOT_W'(j);
+          next_req.gen      = gen_r[j];
+          next_req.adaptive = adaptive_r[j];
+          next_req.head     = head_r[j];
+          next_req.beats    = beats_r[j];
+          next_req.credits  = credits_r[j];
+          for (int k = 0; k < NUM_CAND; k++) begin
+            next_req.cand[k] = cand_r[j][k];
+          end
+        end
+      end
+    end
+  end
+
+  assign o_exp_next = next_req;
 
   // Mark the candidates whose output is available
   always_comb begin
@@ -317,9 +409,12 @@ module iw_order_lane
   end
 
   // Pick the oldest packet that can bid
+  // While the lane has express requests, its packets for the express output stay out of
+  // rounds, where their matches would come back stale and hold the input's round place.
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
-      offer_ok[j] = eligible[j] && !doomed[j] && !in_flight[j] && (avail[j] != '0) && !exp_pick[j];
+      offer_ok[j] = eligible[j] && !doomed[j] && !in_flight[j] && (avail[j] != '0) &&
+          !(i_exp_valid && on_port[j]);
     end
     for (int j = 0; j < SLOTS; j++) begin
       pick[j] = offer_ok[j];
@@ -356,7 +451,7 @@ module iw_order_lane
       flight_nxt[j] = in_flight[j] ? flight_r[j] - FLIGHT_W'(1) : '0;
       if (pick[j]) begin
         flight_nxt[j] = ROUND_HOLD;
-      end else if (exp_pick[j] && flight_nxt[j] < EXPRESS_HOLD) begin
+      end else if ((exp_pick[j] || next_pick[j]) && flight_nxt[j] < EXPRESS_HOLD) begin
         flight_nxt[j] = EXPRESS_HOLD;
       end
       if (!live_nxt[j] || fill_at[j]) begin
@@ -422,7 +517,7 @@ module iw_order_lane
   for (genvar j = 0; j < SLOTS; j++) begin : g_slot_check
     a_commit_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-        commit_at[j] |-> live_r[j] && (in_flight[j] || exp_pick[j]))
+        commit_at[j] |-> live_r[j] && (in_flight[j] || exp_pick[j] || next_pick[j]))
     else
       $error(
           "port %0d lane %0d: commit of slot %0d that is empty or was not offered", PORT, LANE, j
@@ -512,9 +607,23 @@ module iw_order_lane
 
   a_express_one_cand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst) exp_req.valid |-> $onehot(
-      {exp_req.cand[3].valid, exp_req.cand[2].valid, exp_req.cand[1].valid, exp_req.cand[0].valid}
-  ))
+      exp_match
+  ) && ((exp_match & ~cand_valid(
+      exp_req.cand
+  )) == '0))
   else $error("port %0d lane %0d: express request without exactly one candidate", PORT, LANE);
+
+  a_express_next_one_cand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+      next_req.valid |-> exp_req.valid && $onehot(
+      next_match
+  ) && ((next_match & ~cand_valid(
+      next_req.cand
+  )) == '0))
+  else
+    $error(
+        "port %0d lane %0d: second express request without the first or one candidate", PORT, LANE
+    );
 
   a_fill_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)

@@ -23,6 +23,7 @@ module iw_order_window
     // Allocator requests and slot state
     output req_t [NUM_LANES-1:0]                       o_req,
     output req_t                                       o_exp,
+    output req_t                                       o_exp_next,
     output logic [   LANE_W-1:0]                       o_exp_lane,
     output logic [NUM_LANES-1:0][SLOTS-1:0][GEN_W-1:0] o_slot_gen,
     output logic [NUM_LANES-1:0][SLOTS-1:0]            o_slot_live,
@@ -68,12 +69,16 @@ module iw_order_window
   logic  [    NUM_LANES-1:0][PORT_W-1:0]             commit_port;
   logic  [       PORT_W-1:0]                         lane_port;
   logic                                              exp_pend_r;
+  logic                                              exp_again_r;
+  logic                                              exp_on;
   logic  [       LANE_W-1:0]                         exp_lane_r;
   logic  [       PORT_W-1:0]                         exp_port_r;
   req_t  [    NUM_LANES-1:0]                         lane_exp;
+  req_t  [    NUM_LANES-1:0]                         lane_exp_next;
   req_t  [    NUM_LANES-1:0]                         lane_req;
   logic  [    NUM_LANES-1:0][ SLOTS-1:0]             lane_live;
   req_t                                              exp_req;
+  req_t                                              exp_next_req;
 
   // Discard
   logic  [    NUM_LANES-1:0][ SLOTS-1:0]             disc_req;
@@ -143,9 +148,10 @@ module iw_order_window
         .i_commit_slot(i_commit.slot),
         .i_commit_cand(i_commit.cand),
         .o_commit_port(commit_port[l]),
-        .i_exp_valid  (exp_pend_r && (exp_lane_r == LANE_W'(l))),
+        .i_exp_valid  (exp_on && (exp_lane_r == LANE_W'(l))),
         .i_exp_port   (exp_port_r),
         .o_exp        (lane_exp[l]),
+        .o_exp_next   (lane_exp_next[l]),
         .o_req        (lane_req[l]),
         .o_slot_gen   (o_slot_gen[l]),
         .o_slot_live  (lane_live[l]),
@@ -167,14 +173,18 @@ module iw_order_window
     end
   end
 
-  // Remember the lane and output of each commit for the next cycle
+  // Remember the lane and output of each commit for the next two cycles
+  // The second cycle lets the commit stage chain a commit it made before this window
+  // could see it.
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      exp_pend_r <= 1'b0;
-      exp_lane_r <= '0;
-      exp_port_r <= '0;
+      exp_pend_r  <= 1'b0;
+      exp_again_r <= 1'b0;
+      exp_lane_r  <= '0;
+      exp_port_r  <= '0;
     end else begin
-      exp_pend_r <= commit_ok;
+      exp_pend_r  <= commit_ok;
+      exp_again_r <= exp_pend_r && !commit_ok;
       if (commit_ok) begin
         exp_lane_r <= i_commit.lane;
         exp_port_r <= lane_port;
@@ -182,12 +192,16 @@ module iw_order_window
     end
   end
 
-  // Forward the express request of the remembered lane
+  assign exp_on = exp_pend_r || exp_again_r;
+
+  // Forward the express requests of the remembered lane
   always_comb begin
-    exp_req = '0;
+    exp_req      = '0;
+    exp_next_req = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (exp_pend_r && (exp_lane_r == LANE_W'(l))) begin
-        exp_req = lane_exp[l];
+      if (exp_on && (exp_lane_r == LANE_W'(l))) begin
+        exp_req      = lane_exp[l];
+        exp_next_req = lane_exp_next[l];
       end
     end
   end
@@ -200,6 +214,8 @@ module iw_order_window
       o_req[l].valid = lane_req[l].valid && !i_port_rst;
     end
     o_exp.valid = exp_req.valid && !i_port_rst;
+    o_exp_next = exp_next_req;
+    o_exp_next.valid = exp_next_req.valid && !i_port_rst;
     o_slot_live = i_port_rst ? '0 : lane_live;
   end
 
@@ -282,8 +298,12 @@ module iw_order_window
   else $error("port %0d: commit of a slot that is not live", PORT);
 
   a_express_lane :
-  assert property (@(posedge i_clk) disable iff (!rst_n) exp_req.valid |-> exp_pend_r)
-  else $error("port %0d: express request without a commit in the cycle before", PORT);
+  assert property (@(posedge i_clk) disable iff (!rst_n) exp_req.valid |-> exp_on)
+  else $error("port %0d: express request without a commit in the two cycles before", PORT);
+
+  a_express_next :
+  assert property (@(posedge i_clk) disable iff (!rst_n) exp_next_req.valid |-> exp_req.valid)
+  else $error("port %0d: second express request without the first", PORT);
 
   a_free_event :
   assert property (@(posedge i_clk) disable iff (!rst_n)
