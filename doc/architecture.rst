@@ -123,11 +123,16 @@ Express commits
 ---------------
 
 After a commit of a lane, the window presents for two cycles two express
-requests of that lane to the same output: the first for the head of the lane,
-and the second for the packet behind it, whose order rule is checked as if the
-head were gone. A request carries every candidate of its packet and names the
-one for the output. Only the lane of the input's latest commit has express
-requests, so the lanes of one input that both have flows take turns.
+requests of that lane to the same output: the first for the oldest eligible
+packet of the lane with a candidate on that output, and the second for the
+next such packet, whose order rule is checked as if the first were gone. A
+packet of another flow at the head of the lane therefore does not stop the
+flow behind it. A request carries every candidate of its packet, and the
+commit stage takes the one on the followed output. Only the lane of the
+input's latest commit has express requests, so the lanes of one input that
+both have flows take turns. While a lane has express requests, its packets
+with a candidate on the express output are held out of rounds, so that their
+matches cannot come back stale and hold the input's place in the rounds.
 
 The commit is registered, so the window sees a commit one cycle after its
 decision and answers it one cycle later again. The commit stage therefore
@@ -162,21 +167,33 @@ An adaptive packet is taken as express only while its credit level on the
 followed output is at least that of each of its other candidates whose output
 is available to rounds. The levels are those that the request stage uses, so
 an adaptive flow moves to a candidate with more credit through the next round.
+On a tie the express request keeps the followed output, and the rotating
+pointer for ties is applied at round decisions only.
+
+The VL arbiter counts the class of every commit at an output as requested
+there, express commits included, which never pass through a round. A chaining
+high-table VL therefore holds the low table back to its turns, and a chaining
+VL holds back a new pass of another VL of its table, as round requests do. When one
+input chains on its commit of the previous cycle at an output, the express
+request of another input that follows an older decision at that output is
+refused. That input reaches the output again through rounds, and the VL
+arbiter's weights decide the shares.
 
 A round match has priority over express requests. A round match blocks the
 express request of its own input, and any express request to its output, only
-while its slot is still held, that is, live, of the same generation and not
-committed by either of the last two decisions. A match that the chain has
-already committed is stale and blocks nothing. A held match that then fails
-its credit, room or arbiter check still blocks for that cycle, and the chain
-resumes one cycle later. A slot offered as express is held out of rounds for
-two cycles.
+while its slot is still held (live, of the same generation and not committed
+by either of the last two decisions) and the VL arbiter state lets its class
+commit. A match that the chain has already committed is stale and blocks
+nothing, and so does a low-table match held back for the high table. A
+blocking match that then fails its credit or room check still takes that
+cycle from the chain, which resumes in the next cycle with the first request.
 
 Because rounds and express commits share the input queue (see the sizing
 below), a round match for another lane of a chaining input commits in the
-cycle it arrives. That cycle is lost to the chain, the next cycle commits the
-first request that follows the chain's last decision, and the chain goes on
-from there.
+cycle it arrives. The chain loses that cycle and the next but one: the next
+cycle commits the first request that follows the chain's last decision, but
+in the cycle after it the window presents the express requests of the other
+lane, whose commit is now its latest. The chain goes on one cycle later.
 
 A window never offers a slot as express while the slot is marked for discard,
 and holds back the discard of an offered slot until the commit could have
