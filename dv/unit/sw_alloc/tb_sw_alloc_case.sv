@@ -1681,6 +1681,7 @@ module tb_sw_alloc_case
   endtask
 
   // Phase: an adaptive single-beat flow whose two candidates start with unequal credit
+  // The flow keeps about 70 credits in flight, so it must move between them.
   task automatic phase_flow_adapt();
     calm_settings();
     credit_min = 200;
@@ -1690,8 +1691,8 @@ module tb_sw_alloc_case
     begin_phase(PH_FLOW_ADAPT, "adaptive flow");
     default_tables();
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      init_lim[2][v] = 600;
-      lim[2][v] = 600;
+      init_lim[2][v] = 240;
+      lim[2][v] = 240;
     end
     for (int i = 0; i < P; i++) begin
       for (int l = 0; l < NUM_LANES; l++) begin
@@ -1701,12 +1702,18 @@ module tb_sw_alloc_case
     gen_lane[0][3] = 1'b1;
     gen_out[0][3] = 1;
     gen_bytes[0][3] = FLOW_BYTES;
+    meas_from = cyc + 300;
+    meas_to = cyc + 4000;
     run_and_drain(4000);
     $display("case %0d adaptive flow: %0d commits, %0d express, %0d express commits checked, outputs 1 and 2 carried %0d and %0d beats",
              CASE_ID, lane_commits[0][3], lane_express[0][3], adapt_checked, beats_out[1],
              beats_out[2]);
     if (adapt_checked < 100) begin
       fail($sformatf("only %0d adaptive express commits to check", adapt_checked));
+    end
+    if (beats_out[1] == 0 || beats_out[2] == 0) begin
+      fail($sformatf("the flow did not move between its candidates: %0d and %0d beats",
+                     beats_out[1], beats_out[2]));
     end
   endtask
 
