@@ -29,10 +29,11 @@ module iw_alloc_commit
     input logic [NUM_PORTS-1:0][NUM_LANES-1:0][SLOTS-1:0]            i_slot_live,
 
     // Credit and replay room of every output, and the request stage's levels
-    input logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][CREDIT_W-1:0] i_credit,
-    input logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][   LVL_W-1:0] i_cred_lvl,
-    input logic [ NUM_OUTS-1:0]                                 i_avail,
-    input logic [NUM_PORTS-1:0][      REPLAY_W:0]               i_replay_room,
+    input logic [NUM_PORTS-1:0][    NUM_DATA_VLS-1:0][CREDIT_W-1:0] i_credit,
+    input logic [NUM_PORTS-1:0][    NUM_DATA_VLS-1:0][   LVL_W-1:0] i_cred_lvl,
+    input logic [ NUM_OUTS-1:0]                                     i_avail,
+    input logic [NUM_PORTS-1:0][$clog2(NUM_OUTS)-1:0]               i_out_ptr,
+    input logic [NUM_PORTS-1:0][          REPLAY_W:0]               i_replay_room,
 
     // Inputs and outputs
     input logic [NUM_PORTS-1:0]                i_in_rst,
@@ -90,6 +91,7 @@ module iw_alloc_commit
   localparam int NEED_W = CREDIT_W + 1;
   localparam int ROOM_W = REPLAY_W + 1;
   localparam int IN_W = $clog2(NUM_PORTS);
+  localparam int OUT_W = $clog2(NUM_OUTS);
 
   // Decision of one input, kept for a cycle after it is made
   typedef struct packed {
@@ -455,12 +457,24 @@ module iw_alloc_commit
     end
   end
 
+  // Distance of an output from an input's pointer, which breaks ties as in the rounds
+  function automatic logic [OUT_W-1:0] ptr_dist(input logic [PORT_W-1:0] port,
+                                                input logic [OUT_W-1:0] ptr);
+    int from;
+    int to;
+    from = int'(ptr);
+    to   = int'(port);
+    return OUT_W'((to >= from) ? to - from : to + NUM_OUTS - from);
+  endfunction
+
   // Keep an adaptive express request on the followed output only while no other available
-  // candidate has a higher credit level
+  // candidate has a higher credit level, or an equal one nearer the input's pointer
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       logic [LVL_W-1:0] own;
+      logic [OUT_W-1:0] own_dist;
       own = LVL_MAX;
+      own_dist = ptr_dist(follow[i].out, i_out_ptr[i]);
       for (int o = 0; o < NUM_PORTS; o++) begin
         for (int v = 0; v < NUM_DATA_VLS; v++) begin
           if (follow[i].out_hot[o] && (follow[i].cls == CLASS_W'(v))) begin
@@ -481,7 +495,11 @@ module iw_alloc_commit
           end
         end
         if (offer[i].adaptive && offer[i].cand[k].valid && avail &&
-            (offer[i].cand[k].port != follow[i].out) && (other > own)) begin
+            (offer[i].cand[k].port != follow[i].out) &&
+            ((other > own) || ((other == own) &&
+                               (ptr_dist(
+                offer[i].cand[k].port, i_out_ptr[i]
+            ) < own_dist)))) begin
           exp_best[i] = 1'b0;
         end
       end

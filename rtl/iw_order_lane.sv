@@ -24,16 +24,14 @@ module iw_order_lane
     input  desc_t i_fill_desc,
 
     // Commit
-    input  logic              i_commit,
-    input  logic [SLOT_W-1:0] i_commit_slot,
-    input  logic [CAND_W-1:0] i_commit_cand,
-    output logic [PORT_W-1:0] o_commit_port,
+    input logic              i_commit,
+    input logic [SLOT_W-1:0] i_commit_slot,
+    input logic [CAND_W-1:0] i_commit_cand,
 
     // Express request after a commit of this lane
-    input  logic              i_exp_valid,
-    input  logic [PORT_W-1:0] i_exp_port,
-    output req_t              o_exp,
-    output req_t              o_exp_next,
+    input  logic i_exp_valid,
+    output req_t o_exp,
+    output req_t o_exp_next,
 
     // Request
     output req_t o_req,
@@ -112,6 +110,9 @@ module iw_order_lane
   logic  [  NUM_CAND-1:0]                    exp_match;
   logic  [     SLOTS-1:0]                    exp_pick;
   req_t                                      exp_req;
+  logic  [           1:0]                    hold_r;
+  logic  [    PORT_W-1:0]                    last_port_r;
+  logic  [      VL_W-1:0]                    last_vl_r;
   logic  [     SLOTS-1:0]                    on_port;
   logic  [     SLOTS-1:0]                    first_ok;
   logic  [     SLOTS-1:0]                    is_first;
@@ -189,7 +190,23 @@ module iw_order_lane
     end
   end
 
-  assign o_commit_port = cand_r[i_commit_slot][i_commit_cand].port;
+  // Remember the output and VL of this lane's latest commit for two cycles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_port_rst) begin
+      hold_r <= '0;
+    end else if (i_commit) begin
+      hold_r <= 2'd2;
+    end else if (hold_r != '0) begin
+      hold_r <= hold_r - 2'd1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_commit) begin
+      last_port_r <= cand_r[i_commit_slot][i_commit_cand].port;
+      last_vl_r   <= cand_r[i_commit_slot][i_commit_cand].vl;
+    end
+  end
 
   // Find the head, now and after this cycle
   always_comb begin
@@ -292,13 +309,14 @@ module iw_order_lane
     end
   end
 
-  // Find the two oldest packets that can go to the express output
+  // Find the two oldest packets that can go to the express output on the same VL
   // The second has its order rule checked as if the first were gone.
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
       on_port[j] = 1'b0;
       for (int k = 0; k < NUM_CAND; k++) begin
-        if (cand_r[j][k].valid && (cand_r[j][k].port == i_exp_port)) begin
+        if (cand_r[j][k].valid && (cand_r[j][k].port == last_port_r) &&
+              (cand_r[j][k].vl == last_vl_r)) begin
           on_port[j] = 1'b1;
         end
       end
@@ -340,7 +358,8 @@ module iw_order_lane
     for (int j = 0; j < SLOTS; j++) begin
       if (is_first[j]) begin
         for (int k = NUM_CAND - 1; k >= 0; k--) begin
-          if (cand_r[j][k].valid && (cand_r[j][k].port == i_exp_port)) begin
+          if (cand_r[j][k].valid && (cand_r[j][k].port == last_port_r) &&
+              (cand_r[j][k].vl == last_vl_r)) begin
             exp_match    = '0;
             exp_match[k] = 1'b1;
           end
@@ -374,7 +393,8 @@ module iw_order_lane
     for (int j = 0; j < SLOTS; j++) begin
       if (is_second[j]) begin
         for (int k = NUM_CAND - 1; k >= 0; k--) begin
-          if (cand_r[j][k].valid && (cand_r[j][k].port == i_exp_port)) begin
+          if (cand_r[j][k].valid && (cand_r[j][k].port == last_port_r) &&
+              (cand_r[j][k].vl == last_vl_r)) begin
             next_match    = '0;
             next_match[k] = 1'b1;
           end
@@ -409,12 +429,13 @@ module iw_order_lane
   end
 
   // Pick the oldest packet that can bid
-  // While the lane has express requests, its packets for the express output stay out of
-  // rounds, where their matches would come back stale and hold the input's round place.
+  // For two cycles after a commit of this lane, its packets for the same output and VL stay
+  // out of rounds, even while another lane has the input's express requests, because their
+  // matches would come back stale and hold the input's place in the rounds.
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
       offer_ok[j] = eligible[j] && !doomed[j] && !in_flight[j] && (avail[j] != '0) &&
-          !(i_exp_valid && on_port[j]);
+          !((hold_r != '0) && on_port[j]);
     end
     for (int j = 0; j < SLOTS; j++) begin
       pick[j] = offer_ok[j];

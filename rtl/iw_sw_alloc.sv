@@ -77,88 +77,89 @@ module iw_sw_alloc
   end
 
   // Registered port state
-  logic       [NUM_PORTS-1:0]                                                  link_up_r;
-  logic       [NUM_PORTS-1:0]                                                  port_rst_r;
-  logic       [NUM_PORTS-1:0]                                                  out_ready_r;
-  logic       [ NUM_OUTS-1:0]                                                  out_down;
-  logic       [ NUM_OUTS-1:0]                                                  out_flush;
+  logic       [NUM_PORTS-1:0]                                                     link_up_r;
+  logic       [NUM_PORTS-1:0]                                                     port_rst_r;
+  logic       [NUM_PORTS-1:0]                                                     out_ready_r;
+  logic       [ NUM_OUTS-1:0]                                                     out_down;
+  logic       [ NUM_OUTS-1:0]                                                     out_flush;
 
   // Registered window slots
-  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0][        SLOTS-1:0][GEN_W-1:0] slot_gen_r;
-  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0][        SLOTS-1:0]            slot_live_r;
+  logic       [NUM_PORTS-1:0][       NUM_LANES-1:0][        SLOTS-1:0][GEN_W-1:0] slot_gen_r;
+  logic       [NUM_PORTS-1:0][       NUM_LANES-1:0][        SLOTS-1:0]            slot_live_r;
 
   // Registered levels and availability for the request stage
-  logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0][        LVL_W-1:0]            cred_lvl_r;
-  logic       [NUM_PORTS-1:0][   ROOM_LVL_W-1:0]                               room_lvl_r;
-  logic       [ NUM_OUTS-1:0]                                                  avail_r;
-  logic       [NUM_PORTS-1:0]                                                  in_avail_r;
+  logic       [NUM_PORTS-1:0][    NUM_DATA_VLS-1:0][        LVL_W-1:0]            cred_lvl_r;
+  logic       [NUM_PORTS-1:0][      ROOM_LVL_W-1:0]                               room_lvl_r;
+  logic       [ NUM_OUTS-1:0]                                                     avail_r;
+  logic       [NUM_PORTS-1:0]                                                     in_avail_r;
 
   // Round
-  match_t     [NUM_PORTS-1:0]                                                  match;
-  logic       [ NUM_OUTS-1:0]                                                  round_at_out;
-  logic       [NUM_PORTS-1:0][              1:0]                               infl_in;
-  logic       [ NUM_OUTS-1:0][              1:0]                               infl_out;
-  logic       [ NUM_OUTS-1:0][  NUM_CLASSES-1:0]                               has;
-  logic       [ NUM_OUTS-1:0][ NUM_DATA_VLS-1:0][PKT_CREDITS_W+1:0]            infl_vl;
-  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0]                               ref_valid;
-  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0][       PORT_W-1:0]            ref_out;
-  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0][       CAND_W-1:0]            ref_cand;
-  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0][      CLASS_W-1:0]            ref_cls;
-  pkt_t       [NUM_PORTS-1:0][    NUM_LANES-1:0]                               ref_pkt;
+  match_t     [NUM_PORTS-1:0]                                                     match;
+  logic       [ NUM_OUTS-1:0]                                                     round_at_out;
+  logic       [NUM_PORTS-1:0][$clog2(NUM_OUTS)-1:0]                               out_ptr;
+  logic       [NUM_PORTS-1:0][                 1:0]                               infl_in;
+  logic       [ NUM_OUTS-1:0][                 1:0]                               infl_out;
+  logic       [ NUM_OUTS-1:0][     NUM_CLASSES-1:0]                               has;
+  logic       [ NUM_OUTS-1:0][    NUM_DATA_VLS-1:0][PKT_CREDITS_W+1:0]            infl_vl;
+  logic       [NUM_PORTS-1:0][       NUM_LANES-1:0]                               ref_valid;
+  logic       [NUM_PORTS-1:0][       NUM_LANES-1:0][       PORT_W-1:0]            ref_out;
+  logic       [NUM_PORTS-1:0][       NUM_LANES-1:0][       CAND_W-1:0]            ref_cand;
+  logic       [NUM_PORTS-1:0][       NUM_LANES-1:0][      CLASS_W-1:0]            ref_cls;
+  pkt_t       [NUM_PORTS-1:0][       NUM_LANES-1:0]                               ref_pkt;
 
   // VL arbiters
-  logic       [ NUM_OUTS-1:0][  NUM_CLASSES-1:0][  NUM_CLASSES-1:0]            class_order;
-  logic       [ NUM_OUTS-1:0][  NUM_CLASSES-1:0]                               class_prefer;
-  arb_tag_t   [ NUM_OUTS-1:0][ NUM_DATA_VLS-1:0]                               tag;
-  logic       [NUM_PORTS-1:0][       PASS_W-1:0]                               pass_high;
-  logic       [NUM_PORTS-1:0][       PASS_W-1:0]                               pass_low;
-  logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                               fresh_high;
-  logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                               fresh_low;
-  logic       [NUM_PORTS-1:0]                                                  low_ok;
-  logic       [NUM_PORTS-1:0][  NUM_CLASSES-1:0]                               exp_ok;
-  logic       [NUM_PORTS-1:0][  NUM_CLASSES-1:0]                               asked;
-  arb_tag_t   [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                               exp_tag;
+  logic       [ NUM_OUTS-1:0][     NUM_CLASSES-1:0][  NUM_CLASSES-1:0]            class_order;
+  logic       [ NUM_OUTS-1:0][     NUM_CLASSES-1:0]                               class_prefer;
+  arb_tag_t   [ NUM_OUTS-1:0][    NUM_DATA_VLS-1:0]                               tag;
+  logic       [NUM_PORTS-1:0][          PASS_W-1:0]                               pass_high;
+  logic       [NUM_PORTS-1:0][          PASS_W-1:0]                               pass_low;
+  logic       [NUM_PORTS-1:0][    NUM_DATA_VLS-1:0]                               fresh_high;
+  logic       [NUM_PORTS-1:0][    NUM_DATA_VLS-1:0]                               fresh_low;
+  logic       [NUM_PORTS-1:0]                                                     low_ok;
+  logic       [NUM_PORTS-1:0][     NUM_CLASSES-1:0]                               exp_ok;
+  logic       [NUM_PORTS-1:0][     NUM_CLASSES-1:0]                               asked;
+  arb_tag_t   [NUM_PORTS-1:0][    NUM_DATA_VLS-1:0]                               exp_tag;
 
   // Commit
-  logic       [NUM_PORTS-1:0]                                                  in_push;
-  in_entry_t  [NUM_PORTS-1:0]                                                  in_entry;
-  logic       [ NUM_OUTS-1:0]                                                  out_push;
-  out_entry_t [ NUM_OUTS-1:0]                                                  out_entry;
-  logic       [NUM_PORTS-1:0]                                                  upd_valid;
-  logic       [NUM_PORTS-1:0][      CLASS_W-1:0]                               upd_cls;
-  arb_tag_t   [NUM_PORTS-1:0]                                                  upd_tag;
-  logic       [NUM_PORTS-1:0][PKT_CREDITS_W-1:0]                               upd_credits;
-  logic       [NUM_PORTS-1:0]                                                  evt_done;
-  logic       [NUM_PORTS-1:0]                                                  evt_fail;
-  logic       [NUM_PORTS-1:0][       LANE_W-1:0]                               evt_lane;
-  logic       [NUM_PORTS-1:0][       SLOT_W-1:0]                               evt_slot;
-  logic       [NUM_PORTS-1:0][        GEN_W-1:0]                               evt_gen;
-  logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0][     CREDIT_W-1:0]            credit_left;
-  logic       [NUM_PORTS-1:0][       REPLAY_W:0]                               room_left;
+  logic       [NUM_PORTS-1:0]                                                     in_push;
+  in_entry_t  [NUM_PORTS-1:0]                                                     in_entry;
+  logic       [ NUM_OUTS-1:0]                                                     out_push;
+  out_entry_t [ NUM_OUTS-1:0]                                                     out_entry;
+  logic       [NUM_PORTS-1:0]                                                     upd_valid;
+  logic       [NUM_PORTS-1:0][         CLASS_W-1:0]                               upd_cls;
+  arb_tag_t   [NUM_PORTS-1:0]                                                     upd_tag;
+  logic       [NUM_PORTS-1:0][   PKT_CREDITS_W-1:0]                               upd_credits;
+  logic       [NUM_PORTS-1:0]                                                     evt_done;
+  logic       [NUM_PORTS-1:0]                                                     evt_fail;
+  logic       [NUM_PORTS-1:0][          LANE_W-1:0]                               evt_lane;
+  logic       [NUM_PORTS-1:0][          SLOT_W-1:0]                               evt_slot;
+  logic       [NUM_PORTS-1:0][           GEN_W-1:0]                               evt_gen;
+  logic       [NUM_PORTS-1:0][    NUM_DATA_VLS-1:0][     CREDIT_W-1:0]            credit_left;
+  logic       [NUM_PORTS-1:0][          REPLAY_W:0]                               room_left;
 
   // Queues
-  logic       [NUM_PORTS-1:0][     IN_CNT_W-1:0]                               in_count;
-  logic       [ NUM_OUTS-1:0][    OUT_CNT_W-1:0]                               out_count;
-  logic       [ NUM_OUTS-1:0]                                                  out_usable;
-  logic       [NUM_PORTS-1:0]                                                  in_rst_now;
+  logic       [NUM_PORTS-1:0][        IN_CNT_W-1:0]                               in_count;
+  logic       [ NUM_OUTS-1:0][       OUT_CNT_W-1:0]                               out_count;
+  logic       [ NUM_OUTS-1:0]                                                     out_usable;
+  logic       [NUM_PORTS-1:0]                                                     in_rst_now;
 
   // Reservations
-  logic       [ NUM_OUTS-1:0]                                                  res_valid;
-  logic       [ NUM_OUTS-1:0][       PORT_W-1:0]                               res_in;
-  logic       [ NUM_OUTS-1:0][       LANE_W-1:0]                               res_lane;
-  logic       [ NUM_OUTS-1:0][       SLOT_W-1:0]                               res_slot;
-  logic       [ NUM_OUTS-1:0][        GEN_W-1:0]                               res_gen;
-  logic       [ NUM_OUTS-1:0][      CLASS_W-1:0]                               res_cls;
-  logic       [ NUM_OUTS-1:0]                                                  res_all;
-  logic       [NUM_PORTS-1:0]                                                  hold_in;
-  logic       [NUM_PORTS-1:0]                                                  force_valid;
-  logic       [NUM_PORTS-1:0][       PORT_W-1:0]                               force_out;
-  logic       [NUM_PORTS-1:0][       LANE_W-1:0]                               force_lane;
-  logic       [NUM_PORTS-1:0][       CAND_W-1:0]                               force_cand;
-  logic       [NUM_PORTS-1:0][      CLASS_W-1:0]                               force_cls;
-  pkt_t       [NUM_PORTS-1:0]                                                  force_pkt;
+  logic       [ NUM_OUTS-1:0]                                                     res_valid;
+  logic       [ NUM_OUTS-1:0][          PORT_W-1:0]                               res_in;
+  logic       [ NUM_OUTS-1:0][          LANE_W-1:0]                               res_lane;
+  logic       [ NUM_OUTS-1:0][          SLOT_W-1:0]                               res_slot;
+  logic       [ NUM_OUTS-1:0][           GEN_W-1:0]                               res_gen;
+  logic       [ NUM_OUTS-1:0][         CLASS_W-1:0]                               res_cls;
+  logic       [ NUM_OUTS-1:0]                                                     res_all;
+  logic       [NUM_PORTS-1:0]                                                     hold_in;
+  logic       [NUM_PORTS-1:0]                                                     force_valid;
+  logic       [NUM_PORTS-1:0][          PORT_W-1:0]                               force_out;
+  logic       [NUM_PORTS-1:0][          LANE_W-1:0]                               force_lane;
+  logic       [NUM_PORTS-1:0][          CAND_W-1:0]                               force_cand;
+  logic       [NUM_PORTS-1:0][         CLASS_W-1:0]                               force_cls;
+  pkt_t       [NUM_PORTS-1:0]                                                     force_pkt;
 
-  logic                                                                        unused_cfg;
+  logic                                                                           unused_cfg;
 
   assign unused_cfg = ^{i_port_cfg, has[NUM_PORTS], infl_vl[NUM_PORTS], round_at_out};
 
@@ -262,6 +263,7 @@ module iw_sw_alloc
       .i_tag         (tag),
       .o_match       (match),
       .o_round_at_out(round_at_out),
+      .o_out_ptr     (out_ptr),
       .o_infl_in     (infl_in),
       .o_infl_out    (infl_out),
       .o_has         (has),
@@ -348,6 +350,7 @@ module iw_sw_alloc
       .i_credit     (i_credit),
       .i_cred_lvl   (cred_lvl_r),
       .i_avail      (avail_r),
+      .i_out_ptr    (out_ptr),
       .i_replay_room(i_replay_room),
       .i_in_rst     (in_rst_now),
       .i_in_count   (in_count),

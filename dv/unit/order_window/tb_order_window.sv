@@ -132,9 +132,13 @@ module tb_order_window;
   int last_commit_lane;
   int last_commit_port;
   int expect_pick[NUM_LANES];
-  bit exp_on_cur;
-  int exp_lane_cur;
-  int exp_port_cur;
+  int lane_hold[NUM_LANES];
+  int hold_port[NUM_LANES];
+  int hold_vl[NUM_LANES];
+  bit hold_cur[NUM_LANES];
+  int hold_port_cur[NUM_LANES];
+  int hold_vl_cur[NUM_LANES];
+  int last_commit_vl;
   bit expect_valid;
 
   // Traffic settings of the current phase
@@ -261,24 +265,25 @@ module tb_order_window;
     return 0;
   endfunction
 
-  // Lowest candidate of a packet on a port, or -1
-  function automatic int cand_on(input int id, input int port);
+  // Lowest candidate of a packet on a port and VL, or -1
+  function automatic int cand_on(input int id, input int port, input int vl);
     for (int k = 0; k < NUM_CAND; k++) begin
-      if (pk[id].desc.cand[k].valid && int'(pk[id].desc.cand[k].port) == port) begin
+      if (pk[id].desc.cand[k].valid && int'(pk[id].desc.cand[k].port) == port &&
+          int'(pk[id].desc.cand[k].vl) == vl) begin
         return k;
       end
     end
     return -1;
   endfunction
 
-  // Oldest packet of a lane, other than one, that may go to a port as express, or -1
-  function automatic int express_pick(input int l, input int port, input int gone,
+  // Oldest packet of a lane, other than one, that may go to a port and VL as express, or -1
+  function automatic int express_pick(input int l, input int port, input int vl, input int gone,
                                       input longint c);
     for (int i = 0; i < win[l].size(); i++) begin
       int id;
       id = win[l][i];
       if (id != gone && pk[id].state == ST_WINDOW && reason_at(id, c) == DISC_NONE &&
-          !blocked_without(id, gone) && cand_on(id, port) >= 0) begin
+          !blocked_without(id, gone) && cand_on(id, port, vl) >= 0) begin
         return id;
       end
     end
@@ -402,9 +407,11 @@ module tb_order_window;
     exp_next_prev = '0;
     exp_k_cur = 0;
     exp_k_prev = 0;
-    exp_on_cur = 0;
-    exp_lane_cur = 0;
-    exp_port_cur = 0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lane_hold[l] = 0;
+      hold_cur[l]  = 0;
+    end
+    last_commit_vl = 0;
     next_k_cur = 0;
     next_k_prev = 0;
     last_commit_valid = 0;
@@ -627,13 +634,15 @@ module tb_order_window;
       want_k  = -1;
       next_id = -1;
       next_k  = -1;
-      exp_on_cur   = last_commit_valid || again_valid;
-      exp_lane_cur = last_commit_lane;
-      exp_port_cur = last_commit_port;
-      if (exp_on_cur) begin
-        want_id = express_pick(last_commit_lane, last_commit_port, -1, cycle);
+      for (int l = 0; l < NUM_LANES; l++) begin
+        hold_cur[l] = lane_hold[l] > 0;
+        hold_port_cur[l] = hold_port[l];
+        hold_vl_cur[l] = hold_vl[l];
+      end
+      if (last_commit_valid || again_valid) begin
+        want_id = express_pick(last_commit_lane, last_commit_port, last_commit_vl, -1, cycle);
         if (want_id >= 0) begin
-          want_k = cand_on(want_id, last_commit_port);
+          want_k = cand_on(want_id, last_commit_port, last_commit_vl);
         end
       end
       if (want_id >= 0) begin
@@ -664,9 +673,9 @@ module tb_order_window;
 
       // Second request: the next such packet, its order rule checked without the first
       if (want_id >= 0) begin
-        next_id = express_pick(last_commit_lane, last_commit_port, want_id, cycle);
+        next_id = express_pick(last_commit_lane, last_commit_port, last_commit_vl, want_id, cycle);
         if (next_id >= 0) begin
-          next_k = cand_on(next_id, last_commit_port);
+          next_k = cand_on(next_id, last_commit_port, last_commit_vl);
         end
       end
       if (next_id >= 0) begin
@@ -807,6 +816,11 @@ module tb_order_window;
     // Apply the commit to the model and check the order rule
     again_valid = last_commit_valid && !did_commit;
     last_commit_valid = 0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (lane_hold[l] > 0) begin
+        lane_hold[l]--;
+      end
+    end
     if (did_commit) begin
       int l;
       int id;
@@ -837,6 +851,10 @@ module tb_order_window;
         last_commit_lane = l;
         last_commit_slot = int'(commit.slot);
         last_commit_port = int'(pk[id].desc.cand[commit.cand].port);
+        last_commit_vl = int'(pk[id].desc.cand[commit.cand].vl);
+        lane_hold[l] = 2;
+        hold_port[l] = last_commit_port;
+        hold_vl[l] = last_commit_vl;
       end
     end
 
@@ -935,8 +953,8 @@ module tb_order_window;
                 id, cycle
             ) && has_avail(
                 id, out_avail
-            ) && !(exp_on_cur && l == exp_lane_cur && cand_on(
-                id, exp_port_cur
+            ) && !(hold_cur[l] && cand_on(
+                id, hold_port_cur[l], hold_vl_cur[l]
             ) >= 0)) begin
           expect_pick[l] = id;
         end
@@ -959,6 +977,9 @@ module tb_order_window;
 
     // Drop everything on a port reset
     if (reset_now) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        lane_hold[l] = 0;
+      end
       drop_all();
     end
   endtask

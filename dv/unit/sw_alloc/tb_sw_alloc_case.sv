@@ -240,6 +240,10 @@ module tb_sw_alloc_case
   bit          chain_seen         [           P];
   int          last_lane          [           P];
   int          last_out           [           P];
+  int          last_vl            [           P];
+  int          lane_hold          [           P] [   NUM_LANES];
+  int          hold_out           [           P] [   NUM_LANES];
+  int          hold_vl            [           P] [   NUM_LANES];
   int          last_slot          [           P];
   int          last_gen           [           P];
 
@@ -392,6 +396,7 @@ module tb_sw_alloc_case
         end
         backlog[i][l].delete();
         gen_lane[i][l] = 1'b0;
+        lane_hold[i][l] = 0;
         gen_pct[i][l] = 100;
         lane_made[i][l] = 0;
         lane_commits[i][l] = 0;
@@ -544,10 +549,10 @@ module tb_sw_alloc_case
     return 1'b1;
   endfunction
 
-  // Lowest candidate of a slot on an output, or -1
-  function automatic int cand_on(input int i, input int l, input int s, input int o);
+  // Lowest candidate of a slot on an output and VL, or -1
+  function automatic int cand_on(input int i, input int l, input int s, input int o, input int v);
     for (int k = 0; k < w_ncand[i][l][s] && k < NC; k++) begin
-      if (w_port[i][l][s][k] == o) begin
+      if (w_port[i][l][s][k] == o && w_vl[i][l][s][k] == v) begin
         return k;
       end
     end
@@ -555,12 +560,13 @@ module tb_sw_alloc_case
   endfunction
 
   // Oldest slot of a lane, other than one, that may bid with that one gone and has a
-  // candidate on an output, or -1
-  function automatic int lane_first(input int i, input int l, input int o, input int gone);
+  // candidate on an output and VL, or -1
+  function automatic int lane_first(input int i, input int l, input int o, input int v,
+                                    input int gone);
     int best;
     best = -1;
     for (int s = 0; s < SLOTS; s++) begin
-      if (s != gone && w_live[i][l][s] && cand_on(i, l, s, o) >= 0 &&
+      if (s != gone && w_live[i][l][s] && cand_on(i, l, s, o, v) >= 0 &&
           eligible_past(i, l, s, gone) && (best < 0 || w_seq[i][l][s] < w_seq[i][l][best])) begin
         best = s;
       end
@@ -699,11 +705,11 @@ module tb_sw_alloc_case
       // cycles that can go to the same output
       if (!in_rst[i] && (last_valid[i] || again_valid[i])) begin
         int h;
-        h = lane_first(i, last_lane[i], last_out[i], -1);
+        h = lane_first(i, last_lane[i], last_out[i], last_vl[i], -1);
         if (h >= 0) begin
           ex_slot = h;
           ex_lane = last_lane[i];
-          exp_cand[c][i] = cand_on(i, ex_lane, h, last_out[i]);
+          exp_cand[c][i] = cand_on(i, ex_lane, h, last_out[i], last_vl[i]);
         end
       end
       if (ex_slot >= 0) begin
@@ -721,10 +727,10 @@ module tb_sw_alloc_case
         // Second express request for the next such packet, as if the first were gone
         begin
           int n;
-          n = lane_first(i, ex_lane, last_out[i], ex_slot);
+          n = lane_first(i, ex_lane, last_out[i], last_vl[i], ex_slot);
           if (n >= 0) begin
             next_valid[c][i] = 1'b1;
-            next_cand[c][i]  = cand_on(i, ex_lane, n, last_out[i]);
+            next_cand[c][i]  = cand_on(i, ex_lane, n, last_out[i], last_vl[i]);
           end
           if (next_valid[c][i]) begin
             next_slot[c][i] = n;
@@ -752,10 +758,9 @@ module tb_sw_alloc_case
           if (!w_live[i][l][s] || (w_flight[i][l][s] >= cyc) || !eligible(i, l, s)) begin
             continue;
           end
-          // Packets for the express output stay out of rounds while the lane has express
-          // requests
-          if ((last_valid[i] || again_valid[i]) && l == last_lane[i] &&
-              cand_on(i, l, s, last_out[i]) >= 0) begin
+          // Packets for the output and VL of the lane's commit in the last two cycles stay
+          // out of rounds
+          if (lane_hold[i][l] > 0 && cand_on(i, l, s, hold_out[i][l], hold_vl[i][l]) >= 0) begin
             continue;
           end
           for (int k = 0; k < w_ncand[i][l][s]; k++) begin
@@ -790,6 +795,11 @@ module tb_sw_alloc_case
       per_out[o] = 0;
     end
     for (int i = 0; i < P; i++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (lane_hold[i][l] > 0) begin
+          lane_hold[i][l]--;
+        end
+      end
       chain_seen[i]  = last_valid[i];
       again_valid[i] = last_valid[i] && !commit[i].valid;
       last_valid[i]  = 1'b0;
@@ -949,6 +959,10 @@ module tb_sw_alloc_case
       last_valid[i] = 1'b1;
       last_lane[i] = l;
       last_out[i] = o;
+      last_vl[i] = w_vl[i][l][s][k];
+      lane_hold[i][l] = 2;
+      hold_out[i][l] = o;
+      hold_vl[i][l] = w_vl[i][l][s][k];
       last_slot[i] = s;
       last_gen[i] = w_gen[i][l][s];
       committed++;
@@ -1314,6 +1328,9 @@ module tb_sw_alloc_case
         end
         last_valid[p] = 1'b0;
         again_valid[p] = 1'b0;
+        for (int l = 0; l < NUM_LANES; l++) begin
+          lane_hold[p][l] = 0;
+        end
       end else if (in_rst[p] && cyc == rst_since[p] + 1) begin
         cancel_input(p);
       end else if (in_rst[p] && cyc >= rst_until[p]) begin
