@@ -193,18 +193,15 @@ module iw_order_lane
   // Remember the output and VL of this lane's latest commit for two cycles
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_port_rst) begin
-      hold_r <= '0;
+      hold_r      <= '0;
+      last_port_r <= '0;
+      last_vl_r   <= '0;
     end else if (i_commit) begin
-      hold_r <= 2'd2;
-    end else if (hold_r != '0) begin
-      hold_r <= hold_r - 2'd1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_commit) begin
+      hold_r      <= 2'd2;
       last_port_r <= cand_r[i_commit_slot][i_commit_cand].port;
       last_vl_r   <= cand_r[i_commit_slot][i_commit_cand].vl;
+    end else if (hold_r != '0) begin
+      hold_r <= hold_r - 2'd1;
     end
   end
 
