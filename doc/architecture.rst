@@ -124,14 +124,15 @@ Express commits
 
 After a commit of a lane, the window presents for two cycles two express
 requests of that lane to the same output: the first for the oldest eligible
-packet of the lane with a candidate on that output, and the second for the
-next such packet, whose order rule is checked as if the first were gone. A
+packet of the lane with a candidate on that output and VL, and the second for
+the next such packet, whose order rule is checked as if the first were gone. A
 packet of another flow at the head of the lane therefore does not stop the
 flow behind it. A request carries every candidate of its packet, and the
 commit stage takes the one on the followed output. Only the lane of the
 input's latest commit has express requests, so the lanes of one input that
-both have flows take turns. While a lane has express requests, its packets
-with a candidate on the express output are held out of rounds, so that their
+both have flows take turns. For two cycles after each commit of a lane, its
+packets with a candidate on the same output and VL are held out of rounds,
+even while another lane has the input's express requests, so that their
 matches cannot come back stale and hold the input's place in the rounds.
 
 The commit is registered, so the window sees a commit one cycle after its
@@ -167,8 +168,9 @@ An adaptive packet is taken as express only while its credit level on the
 followed output is at least that of each of its other candidates whose output
 is available to rounds. The levels are those that the request stage uses, so
 an adaptive flow moves to a candidate with more credit through the next round.
-On a tie the express request keeps the followed output, and the rotating
-pointer for ties is applied at round decisions only.
+On a tie the express request is taken only when the followed output is the
+tied candidate nearest the input's output pointer, which breaks ties in the
+rounds, so an express commit chooses as a round would in that cycle.
 
 The VL arbiter counts the class of every commit at an output as requested
 there, express commits included, which never pass through a round. A chaining
@@ -187,6 +189,8 @@ commit. A match that the chain has already committed is stale and blocks
 nothing, and so does a low-table match held back for the high table. A
 blocking match that then fails its credit or room check still takes that
 cycle from the chain, which resumes in the next cycle with the first request.
+If the blocked cycle was the first express cycle after a round commit, no
+decision is left to follow, and the flow returns through a round.
 
 Because rounds and express commits share the input queue (see the sizing
 below), a round match for another lane of a chaining input commits in the
