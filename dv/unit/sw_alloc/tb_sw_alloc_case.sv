@@ -830,9 +830,11 @@ module tb_sw_alloc_case
       end
       if (commit[i].express) begin
         c = int'((t - 1) % LOG);
-        // The second request may be taken only right after the first
+        // The second request may be taken only right after the first, and goes to the output
+        // of that commit, which a round may have sent to another candidate of the first
         if (next_valid[c][i] && exp_lane_m[c][i] == l && next_slot[c][i] == s &&
-            next_gen[c][i] == w_gen[i][l][s] && next_cand[c][i] == k) begin
+            next_gen[c][i] == w_gen[i][l][s] && k < NC && w_port[i][l][s][k] == last_out[i] &&
+            w_vl[i][l][s][k] == last_vl[i]) begin
           if (!(chain_seen[i] && last_lane[i] == l && last_slot[i] == exp_slot[c][i] &&
                 last_gen[i] == exp_gen[c][i])) begin
             fail($sformatf(
