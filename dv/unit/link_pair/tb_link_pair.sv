@@ -257,6 +257,7 @@ module tb_link_pair #(
   int tests_run = 0;
   bit trace = 1'b0;
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] last_blocks_shown[SIDES];
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] last_credit_shown[SIDES];
 
   // Traffic knobs per side
   bit traffic[SIDES];
@@ -332,12 +333,14 @@ module tb_link_pair #(
   int held[SIDES][NUM_DATA_VLS];
   int held_q[SIDES][$];
   int held_n[SIDES][$];
+  longint held_t[SIDES][$];
   int prev_blocks[SIDES][NUM_DATA_VLS];
   int pend[SIDES][NUM_DATA_VLS];
   longint absorb_until[SIDES];
   bit nak_on[SIDES];
   longint nak_off_cycle[SIDES];
   bit bad_since_nak[SIDES];
+  int naks_owed[SIDES];
   longint last_nak_cycle[SIDES];
   longint nak_due_by[SIDES];
   wpkt_t wr_cur[SIDES];
@@ -465,10 +468,12 @@ module tb_link_pair #(
       last_acc_id[s] = -1;
       held_q[s].delete();
       held_n[s].delete();
+      held_t[s].delete();
       absorb_until[s] = 0;
       nak_on[s] = 1'b0;
       nak_off_cycle[s] = cycle;
       bad_since_nak[s] = 1'b0;
+      naks_owed[s] = 0;
       last_nak_cycle[s] = -1_000_000;
       nak_due_by[s] = 0;
       wr_open[s] = 1'b0;
@@ -708,10 +713,17 @@ module tb_link_pair #(
       end
 
       // Drain the buffer and advertise the limit
+      // Cells of a packet still waiting for its verdict stay held, because the receive link
+      // withdraws the blocks of a bad packet and a limit once advertised must not move back.
       if (held_q[s].size() > 0 && $urandom_range(99, 0) < drain_pct[s]) begin
-        automatic int v;
-        v = held_q[s].pop_front();
-        held[s][v] -= held_n[s].pop_front();
+        automatic int v = held_q[s][0];
+        automatic int n = held_n[s][0];
+        if (cycle - held_t[s][0] >= 2 && held[s][v] - n >= pend[s][v]) begin
+          void'(held_q[s].pop_front());
+          void'(held_n[s].pop_front());
+          void'(held_t[s].pop_front());
+          held[s][v] -= n;
+        end
       end
       if (rst_n) begin
         logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] l;
@@ -719,6 +731,14 @@ module tb_link_pair #(
         for (int v = 0; v < NUM_DATA_VLS; v++)
           l[v] = CREDIT_W'(int'(blocks_rcvd[s][v]) + CAP - held[s][v]);
         if (lim_hist[s].size() == 0 || l != lim_hist[s][$]) begin
+          for (int v = 0; v < NUM_DATA_VLS && lim_hist[s].size() != 0 && cycle >= absorb_until[s]; v++) begin
+            automatic logic [CREDIT_W-1:0] step;
+            step = l[v] - lim_hist[s][$][v];
+            if (step[CREDIT_W-1]) begin
+              fail($sformatf("port %0d buffer model moved LIMIT[%0d] back from %0d to %0d", s, v,
+                             lim_hist[s][$][v], l[v]));
+            end
+          end
           lim_hist[s].push_back(l);
           lim_hist_cycle[s].push_back(cycle);
           while (lim_hist[s].size() > 64) begin
@@ -785,7 +805,7 @@ module tb_link_pair #(
         if (port_rst[s]) begin
           held_q[s].delete();
           held_n[s].delete();
-      held_n[s].delete();
+          held_t[s].delete();
           for (int v = 0; v < NUM_DATA_VLS; v++) begin
             held[s][v] = 0;
             prev_blocks[s][v] = 0;
@@ -909,8 +929,12 @@ module tb_link_pair #(
       if (tx_ctl_bad[s] === 1'b1) fail($sformatf("port %0d took an ACK or NAK outside its window", s));
 
       cycle_checks(s);
-      if (trace && blocks_rcvd[s] != last_blocks_shown[s]) begin
-        $display("[%0d] port %0d blocks received %p", cycle, s, blocks_rcvd[s]);
+      if (trace && credit[s] !== last_credit_shown[s]) begin
+        $display("[%0d] port %0d credit %s", cycle, s, vl_counts(credit[s]));
+        last_credit_shown[s] = credit[s];
+      end
+      if (trace && blocks_rcvd[s] !== last_blocks_shown[s]) begin
+        $display("[%0d] port %0d blocks received %s", cycle, s, vl_counts(blocks_rcvd[s]));
         last_blocks_shown[s] = blocks_rcvd[s];
       end
     end

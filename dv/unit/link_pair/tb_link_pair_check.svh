@@ -198,6 +198,7 @@ function automatic void port_restarted(int s);
   nak_on[s] = 1'b0;
   nak_off_cycle[s] = cycle;
   nak_due_by[s] = 0;
+  naks_owed[s] = 0;
 endfunction
 
 // Sender window
@@ -255,10 +256,20 @@ function automatic void ack_arrived(int r, ctl_t c);
   if (c.flags.nak_vld) take_ack(r, int'(c.nak_lsn), 1'b1);
 endfunction
 
+// Per-VL counts for the trace
+function automatic string vl_counts(logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] v);
+  string text = "";
+  for (int i = 0; i < NUM_DATA_VLS; i++) text = {text, $sformatf("%s%0d", i ? " " : "", v[i])};
+  return text;
+endfunction
+
 // Control beat with a good CRC taken by port r, in order with its data
 function automatic void ctl_arrived(int r, ctl_t c);
   bit apply = 1'b0;
-  if (trace) $display("[%0d] port %0d takes flags %08b in %s", cycle, r, c.flags, hs[r].name());
+  if (trace) begin
+    $display("[%0d] port %0d takes flags %08b in %s, limit %s, sent %s, tag %0d", cycle, r, c.flags, hs[r].name(),
+             vl_counts(c.limit), vl_counts(c.sent), c.resync_tag);
+  end
   if (c.flags.init && !c.flags.init_ack) init_only_rcvd[r]++;
   case (hs[r])
     HS_INIT: begin
@@ -508,8 +519,12 @@ function automatic void wire_ctl(int s, bit [BEAT_W-1:0] d, int nbytes);
     nak_due_by[s] = 0;
     if (!nak_on[s] && cycle - nak_off_cycle[s] > window)
       fail($sformatf("port %0d sent a NAK outside the NAK state", s));
-    if (!bad_since_nak[s] && cycle - last_nak_cycle[s] < longint'(cfg.ctl_interval) - window)
+
+    // Each bad or refused packet is owed a NAK of its own, unless its request met the
+    // previous one in the cycle a beat was assembled
+    if (naks_owed[s] == 0 && !bad_since_nak[s] && cycle - last_nak_cycle[s] < longint'(cfg.ctl_interval) - window)
       fail($sformatf("port %0d repeated a NAK after %0d cycles", s, cycle - last_nak_cycle[s]));
+    if (naks_owed[s] > 0) naks_owed[s]--;
     last_nak_cycle[s] = cycle;
     bad_since_nak[s] = 1'b0;
   end
@@ -522,14 +537,17 @@ function automatic void verdict(int r, wpkt_t p, verdict_e v);
   longint key;
   pkt_info_t info;
   bit [63:0] h;
-  if (trace) $display("[%0d] port %0d verdict %s, %0d beats, header %h", cycle, r, v.name(), p.n, p.beat[0][63:0]);
+  if (trace) begin
+    $display("[%0d] port %0d verdict %s, %0d beats, header %h, packet %0d", cycle, r, v.name(), p.n, p.beat[0][63:0],
+             p.beat[0][95:64]);
+  end
   // A packet the buffer refused is never acknowledged, and it starts the NAK state
   if (p.refused && v != VRD_BAD) begin
     refused_pkts[r]++;
     if (v != VRD_SEQ) fail($sformatf("port %0d took a packet that its buffer refused, verdict %s", r, v.name()));
     if (RETRY_EN && hs[r] == HS_ACTIVE) begin
       nak_on[r] = 1'b1;
-      bad_since_nak[r] = 1'b1;
+      naks_owed[r]++;
     end
     return;
   end
@@ -541,7 +559,7 @@ function automatic void verdict(int r, wpkt_t p, verdict_e v);
     bad_verdicts[r]++;
     if (RETRY_EN && hs[r] == HS_ACTIVE) begin
       nak_on[r] = 1'b1;
-      bad_since_nak[r] = 1'b1;
+      naks_owed[r]++;
       if (nak_due_by[r] == 0 && cycle - last_nak_cycle[r] > LAG) nak_due_by[r] = cycle + NAK_SLACK;
     end
     return;
@@ -612,6 +630,7 @@ function automatic void verdict(int r, wpkt_t p, verdict_e v);
     nak_off_cycle[r] = cycle;
   end
   nak_due_by[r] = 0;
+  naks_owed[r] = 0;
 
   // Blocks received
   r_model[r][info.vl] = (r_model[r][info.vl] + blocks_of(info.len)) % LSN_MOD;
@@ -651,14 +670,34 @@ function automatic void count_held(int s);
     prev_blocks[s][v] = int'(blocks_rcvd[s][v]);
     if (step == 0 || cycle < absorb_until[s]) continue;
     held[s][v] += step;
+
+    // Free withdrawn blocks at once and take them out of the drain queue, newest first, so
+    // that their credit is never returned and then taken back
+    if (step < 0) begin
+      int left = -step;
+      for (int i = held_q[s].size() - 1; i >= 0 && left > 0; i--) begin
+        int take;
+        if (held_q[s][i] != v || held_n[s][i] <= 0) continue;
+        take = (held_n[s][i] < left) ? held_n[s][i] : left;
+        held_n[s][i] -= take;
+        left -= take;
+      end
+      continue;
+    end
     held_q[s].push_back(v);
     held_n[s].push_back(step);
+    held_t[s].push_back(cycle);
     if (RETRY_EN && held[s][v] > CAP) begin
       fail($sformatf("port %0d: a packet found no free cell on VL %0d (%0d of %0d blocks held)", s,
                      v, held[s][v], CAP));
     end
   end
 
+endfunction
+
+// Cells held by accepted packets
+function automatic int cells_used(int s, int v);
+  return (held[s][v] > pend[s][v]) ? held[s][v] - pend[s][v] : 0;
 endfunction
 
 // Checks made every cycle
@@ -709,19 +748,21 @@ function automatic void cycle_checks(int s);
   end
 
   // Credit toward the partner never exceeds its free cells
+  // A packet waiting for its verdict is counted in flight until it is accepted, and the
+  // receive link already counts its blocks, so its cells are left out of those used.
   if (hs[s] == HS_ACTIVE && hs[x] == HS_ACTIVE) begin
     bit over;
     over = 1'b0;
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      if (int'(credit[s][v]) + unacc[s][v] + held[x][v] > CAP) over = 1'b1;
+      if (int'(credit[s][v]) + unacc[s][v] + cells_used(x, v) > CAP) over = 1'b1;
     end
     if (over) begin
       if (credit_since[s] == 0) credit_since[s] = cycle;
       if (cycle - credit_since[s] > 4 * LAG + ctl_lag) begin
         for (int v = 0; v < NUM_DATA_VLS; v++) begin
-          if (int'(credit[s][v]) + unacc[s][v] + held[x][v] > CAP) begin
+          if (int'(credit[s][v]) + unacc[s][v] + cells_used(x, v) > CAP) begin
             fail($sformatf("port %0d holds %0d credits on VL %0d with %0d blocks in flight and %0d of %0d cells used",
-                           s, credit[s][v], v, unacc[s][v], held[x][v], CAP));
+                           s, credit[s][v], v, unacc[s][v], cells_used(x, v), CAP));
             break;
           end
         end
