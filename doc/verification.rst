@@ -249,17 +249,34 @@ irq_causes         8     Causes 3 to 7 of IRQ_STATUS: raised by their event,    
                          port held in PORT_RESET keep their values, and a global
                          reset returns every counter, the logs and the
                          registers the test changed to their reset values.
-ecc_buffer         8     Bits flipped in the input buffer's RAM array: a single   How the packet with a bad
-                         error corrected and counted, a double error in the last  first cell left
-                         cell stomps the packet, in the first cell the packet
-                         does not leave as good. ECC_LOG and causes 0 and 1,
-                         each masked, enabled and cleared as in irq_causes.
+ecc_buffer         8     Bits flipped in the input buffer's RAM array: a single   None
+                         error corrected and counted, a double error in the last
+                         cell (found after the start) or in the first cell stomps
+                         the packet, which leaves exactly once. ECC_LOG and
+                         causes 0 and 1, each masked, enabled and cleared as in
+                         irq_causes.
 ecc_table          8     A single error in a table entry corrected (FT_DATA       ECC_SINGLE count of an APB
                          CORRECTED), a double one makes the entry invalid in      read and a lookup
                          that copy only until it is rewritten.
-ecc_pointer        8     A single error in a descriptor corrected, a double one   None
-                         in a next pointer sets FATAL and cause 2, and a port
-                         reset recovers the port while the others run.
+ecc_pointer        8     A single error in a lane-queue descriptor of eight       Writes seen per RAM
+                         waiting packets and one in a next pointer corrected, a
+                         double one in a next pointer sets FATAL and cause 2, and
+                         a port reset recovers the port while the others run.
+ecc_replay         8     Port 2 holds a packet for replay while its host's        How each replay ended
+                         control beats are lost and its first copy is damaged on
+                         the wire. A single error in the packet's replay buffer
+                         word is corrected on the replay, a double one in the
+                         payload stomps the replayed packet, which the host
+                         accepts in sequence, and a double one in the header word
+                         restarts the link with one DISC_FLUSH. ERR_COUNT,
+                         ECC_LOG source 2 and causes 0 and 1 are checked. The
+                         base build has no replay buffer and only sends a packet
+                         through the port.
+ecc_mgmt           8     Single errors in a cell and a next pointer of management None
+                         packets for the local port, and in a descriptor of ten
+                         management packets waiting behind a stalled output: each
+                         corrected, counted and logged, and every packet
+                         delivered intact.
 vl_arb             8     Every VL of one output backlogged from five inputs:      Bytes per VL in each phase
                          byte shares follow the low table's weights within one
                          packet per table pass, single-beat packets and then
@@ -516,8 +533,12 @@ The tests leave these parts of the specification out:
 - Counter wrap at 2^32, which no test reaches. Counters are read-only and have
   no clear of their own. Only their return to 0 at a global reset is checked
   (``irq_causes``).
-- ECC in the management queues, which the specification does not protect, and
-  in the commit queues of the input buffer.
+- ECC in the management receive and transmit queues of the registers, which
+  the specification does not protect, and in the commit queues of the input
+  buffer. The management lane's cells, descriptors and next pointers in the
+  input buffer are covered by ``ecc_mgmt``.
+- The lane-queue list RAM, which no ECC test has been seen to write: eight
+  packets waiting on one lane write one descriptor and no list word.
 - The cycle of the last commit to a downed output. The ports show only that
   its transmit side offers nothing while the link is down, and that adaptive
   packets that arrive after the drop leave on their live candidates.
@@ -556,13 +577,20 @@ and blocks received from its verdicts. It checks:
   oldest outstanding packet only after a NAK or a replay timeout, and a new
   packet never skips an unreplayed one,
 * control-beat flags match a handshake state, SENT and RESYNC_TAG match the
-  wire exactly, ACK_LSN matches the expected LSN, NAKs come at once after a
-  bad verdict and repeat at most once per ``CTL_INTERVAL``,
+  wire exactly, ACK_LSN matches the expected LSN, each bad or refused packet
+  gets a NAK at once (two bad packets a few cycles apart get two), and a NAK
+  for an out-of-sequence packet repeats at most once per ``CTL_INTERVAL``,
 * replay room, blocks received and the link state agree with the model once
   it has been quiet for 36 cycles, and credit never exceeds the partner's
   free cells. The receive link's ``o_blocks_rcvd`` also holds the blocks of
   packets written to the buffer and still waiting for their verdict, so the
-  model adds those.
+  model adds those, and counts such a packet as in flight rather than in the
+  cells used until it is accepted.
+
+The buffer model keeps a packet's cells until its verdict before it drains
+them. The receive link withdraws the blocks of a packet with a bad verdict,
+and a model that returned their credit earlier would move the advertised
+limit back, which the testbench now reports as its own error.
 
 The model takes beats as they cross the wire, and the ports act on them a
 few cycles later, so a state may be off by up to 36 cycles before it counts
@@ -589,6 +617,5 @@ where damaged packets are lost and counted instead of replayed.
 
 The review cases also need top-level tests that are not written yet: one flow
 of 128-byte packets at line rate, the recovery target with hundreds of queued
-packets for a downed port, management packets interleaved with data, a
-per-port reset with committed packets, and output VL arbitration weights with
-single-beat packets.
+packets for a downed port, a per-port reset with committed packets, and
+output VL arbitration weights with single-beat packets.

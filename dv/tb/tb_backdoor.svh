@@ -8,8 +8,12 @@ typedef enum int {
   RAM_TABLE0,
   RAM_TABLE1,
   RAM_TABLE2,
-  RAM_TABLE3
+  RAM_TABLE3,
+  RAM_REPLAY
 } ram_e;
+
+// Widest RAM word the spy keeps
+localparam int SPY_DATA_W = 2048;
 
 class tb_backdoor;
   // Writes of one port's RAMs, in order, while the spy is on
@@ -17,6 +21,7 @@ class tb_backdoor;
   static int     spy_port = -1;
   static ram_e   wr_ram[$];
   static int     wr_addr[$];
+  static bit [SPY_DATA_W-1:0] wr_data[$];
 
   // One pending request to flip bits of a word
   static bit     flip_req = 1'b0;
@@ -24,15 +29,46 @@ class tb_backdoor;
   static ram_e   flip_ram;
   static int     flip_addr;
   static int     flip_bits[$];
+  static time    flip_after = 0;
 
-  static function void note_write(ram_e ram, int addr);
+  // A flip armed on the n-th write to one of the given RAMs, applied the cycle after it
+  static bit     arm_on = 1'b0;
+  static ram_e   arm_rams[$];
+  static int     arm_skip;
+  static int     arm_bits[$];
+  static int     arm_addr = -1;
+
+  static function void note_write(ram_e ram, int addr, bit [SPY_DATA_W-1:0] data = '0);
     wr_ram.push_back(ram);
     wr_addr.push_back(addr);
+    wr_data.push_back(data);
+    if (arm_on && ram inside {arm_rams}) begin
+      if (arm_skip-- == 0) begin
+        arm_on = 1'b0;
+        arm_addr = addr;
+        flip_port = spy_port;
+        flip_ram = ram;
+        flip_addr = addr;
+        flip_bits = arm_bits;
+        flip_after = $time;
+        flip_req = 1'b1;
+      end
+    end
+  endfunction
+
+  // Flip bits of the word of the n-th write to come, counted from 0, to one of the given RAMs
+  static function void arm(ram_e rams[$], int skip, int bits[$]);
+    arm_rams = rams;
+    arm_skip = skip;
+    arm_bits = bits;
+    arm_addr = -1;
+    arm_on = 1'b1;
   endfunction
 
   static function void spy(int port);
     wr_ram.delete();
     wr_addr.delete();
+    wr_data.delete();
     spy_port = port;
     spy_on = 1'b1;
   endfunction

@@ -115,12 +115,34 @@ module tb_switch #(
   // The task reaches the simulation models behind the wrappers, so the RTL keeps no switch
   // for this.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_backdoor
+    // Replay buffer, present only with retry
+    if (RETRY_EN) begin : g_replay
+      always @(posedge clk) begin
+        if (tb_backdoor::spy_on && tb_backdoor::spy_port == p &&
+            dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_ram.i_en &&
+            dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_ram.i_we) begin
+          tb_backdoor::note_write(RAM_REPLAY, int'(dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_ram.i_addr),
+                                  SPY_DATA_W'(dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_ram.i_wdata));
+        end
+      end
+      always @(posedge clk) begin
+        if (tb_backdoor::flip_req && tb_backdoor::flip_port == p && tb_backdoor::flip_ram == RAM_REPLAY &&
+            $time > tb_backdoor::flip_after) begin
+          foreach (tb_backdoor::flip_bits[i])
+            dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_ram.flip_bit(tb_backdoor::flip_addr, tb_backdoor::flip_bits[i]);
+          tb_backdoor::flip_req = 1'b0;
+        end
+      end
+    end
+
     always @(posedge clk) begin
       if (tb_backdoor::spy_on && tb_backdoor::spy_port == p) begin
         if (dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[0].u_ram.i_en && dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[0].u_ram.i_we)
-          tb_backdoor::note_write(RAM_CELL0, int'(dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[0].u_ram.i_addr));
+          tb_backdoor::note_write(RAM_CELL0, int'(dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[0].u_ram.i_addr),
+                                  SPY_DATA_W'(dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[0].u_ram.i_wdata));
         if (dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[1].u_ram.i_en && dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[1].u_ram.i_we)
-          tb_backdoor::note_write(RAM_CELL1, int'(dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[1].u_ram.i_addr));
+          tb_backdoor::note_write(RAM_CELL1, int'(dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[1].u_ram.i_addr),
+                                  SPY_DATA_W'(dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[1].u_ram.i_wdata));
         if (dut.g_port[p].u_port.u_ibuf.u_laneq.u_desc_ram.i_wr_en)
           tb_backdoor::note_write(RAM_DESC, int'(dut.g_port[p].u_port.u_ibuf.u_laneq.u_desc_ram.i_wr_addr));
         if (dut.g_port[p].u_port.u_ibuf.u_laneq.u_list_ram.i_wr_en)
@@ -138,7 +160,9 @@ module tb_switch #(
       end
 
       // Flip the requested bits
-      if (tb_backdoor::flip_req && tb_backdoor::flip_port == p) begin
+      // A flip armed on a write waits for a later edge, so that the write itself does not undo it.
+      if (tb_backdoor::flip_req && tb_backdoor::flip_port == p && tb_backdoor::flip_ram != RAM_REPLAY &&
+          $time > tb_backdoor::flip_after) begin
         foreach (tb_backdoor::flip_bits[i]) begin
           automatic int a = tb_backdoor::flip_addr;
           automatic int b = tb_backdoor::flip_bits[i];
@@ -321,7 +345,7 @@ module tb_switch #(
         automatic tb_test_irq t = new(name, env);
         test = t;
       end
-      "ecc_buffer", "ecc_table", "ecc_pointer": begin
+      "ecc_buffer", "ecc_table", "ecc_pointer", "ecc_replay", "ecc_mgmt": begin
         automatic tb_test_ecc t = new(name, env);
         test = t;
       end

@@ -2,11 +2,14 @@
 class tb_test_ecc extends tb_failure_test;
   localparam int SOURCE_TABLE = 0;
   localparam int SOURCE_BUFFER = 1;
+  localparam int SOURCE_REPLAY = 2;
   localparam int SOURCE_POINTER = 3;
   localparam int IRQ_SINGLE = 0;
   localparam int IRQ_DOUBLE = 1;
   localparam int IRQ_FATAL = 2;
   localparam int INPUT = 0;
+  localparam int REPLAY_OUT = 2;
+  localparam int LOCAL_LID = 3000;
 
   function new(string name, tb_env env);
     super.new(name, env);
@@ -33,6 +36,15 @@ class tb_test_ecc extends tb_failure_test;
         ram = tb_backdoor::wr_ram[i];
         return tb_backdoor::wr_addr[i];
       end
+    end
+    return -1;
+  endfunction
+
+  // Index in the spy's log of the n-th write to the given RAMs, or -1
+  function int nth_index(ram_e rams[$], int n);
+    foreach (tb_backdoor::wr_ram[i]) begin
+      if (!(tb_backdoor::wr_ram[i] inside {rams})) continue;
+      if (n-- == 0) return i;
     end
     return -1;
   endfunction
@@ -125,9 +137,7 @@ class tb_test_ecc extends tb_failure_test;
     stomped_before = env.sb.stomped_rx[INPUT];
     give_credit(3);
     env.wait_cycles(400);
-    // With retry the scoreboard keeps a stomped packet pending for a replay that
-    // never comes here, because the stomp is the switch's own
-    if (env.sb.stomped_rx[INPUT] != stomped_before + 1 || (!env.sb.retry && env.sb.pending.exists(b.id)))
+    if (env.sb.stomped_rx[INPUT] != stomped_before + 1 || env.sb.pending.exists(b.id))
       tb_report::fail("packet with a double-bit error after its start did not leave with a stomped CRC");
     else tb_report::note($sformatf("%s: packet with a double-bit error in its last cell left stomped", name));
     env.sb.ecc_expect[INPUT][1]++;
@@ -146,13 +156,9 @@ class tb_test_ecc extends tb_failure_test;
     stomped_before = env.sb.stomped_rx[INPUT];
     give_credit(4);
     env.wait_cycles(400);
-    if (env.sb.stomped_rx[INPUT] == stomped_before + 1) begin
-      tb_report::note($sformatf("%s: packet with a double-bit error in its first cell left stomped", name));
-    end else if (env.sb.pending.exists(c.id)) begin
-      tb_report::note($sformatf("%s: packet with a double-bit error in its first cell was discarded", name));
-    end else begin
-      tb_report::fail("packet with a double-bit error in its first cell left as good");
-    end
+    if (env.sb.stomped_rx[INPUT] != stomped_before + 1 || env.sb.pending.exists(c.id))
+      tb_report::fail("packet with a double-bit error in its first cell did not leave with a stomped CRC");
+    else tb_report::note($sformatf("%s: packet with a double-bit error in its first cell left stomped", name));
     env.sb.ecc_expect[INPUT][1]++;
     read_err(INPUT, ERR_ECC_DOUBLE, value);
     if (value != 2) tb_report::fail($sformatf("ERR_COUNT[ECC_DOUBLE] reads %0d after two double-bit errors", value));
@@ -163,9 +169,13 @@ class tb_test_ecc extends tb_failure_test;
     env.wait_cycles(200);
     if (env.sb.pending.exists(a.id)) tb_report::fail("input stopped after the double-bit errors");
 
-    // Check that no good copy followed the stomped ones
-    if (env.sb.retry && !(env.sb.pending.exists(b.id) && env.sb.pending.exists(c.id)))
-      tb_report::fail("a packet with a double-bit error in a cell left as good after its stomped copy");
+    // Check that each damaged packet left once
+    // The input took both with a good CRC, so no replay brings them again, and a second
+    // copy from the buffer would be a new LSN that the host accepts.
+    for (int out = 3; out <= 4; out++) begin
+      if (env.host[out].data_rcvd != 1)
+        tb_report::fail($sformatf("host %0d accepted %0d packets for one stomped packet", out, env.host[out].data_rcvd));
+    end
   endtask
 
   // Read an entry of one port's copy of the table
@@ -242,10 +252,10 @@ class tb_test_ecc extends tb_failure_test;
   endtask
 
   task run_pointer();
-    ram_e descs[$] = '{RAM_DESC, RAM_LIST, RAM_LINK};
     ram_e links[$] = '{RAM_LINK, RAM_LIST};
     ram_e ram;
     tb_packet pkt;
+    tb_packet held[$];
     bit [31:0] data;
     int addr, value;
     tb_random_traffic others[$];
@@ -259,18 +269,41 @@ class tb_test_ecc extends tb_failure_test;
       env.host[p].source = others[$];
     end
 
-    // Single-bit error in the last descriptor or pointer word written for the waiting packets
+    // Single-bit error in a lane-queue descriptor of eight waiting packets
+    // The window holds the four oldest packets of a lane, so only later ones reach the descriptor RAM.
     tb_backdoor::spy(INPUT);
-    for (int i = 0; i < 3; i++) hold_packet(1, 512, pkt);
-    addr = tb_backdoor::last_write(descs, ram);
-    if (addr < 0) tb_report::fail("no descriptor or pointer write seen");
+    for (int i = 0; i < 8; i++) begin
+      hold_packet(1, 512, pkt);
+      held.push_back(pkt);
+    end
+    tb_report::note($sformatf("%s: writes seen for 8 waiting packets: %0d descriptor, %0d list, %0d link", name,
+                              count_writes('{RAM_DESC}), count_writes('{RAM_LIST}), count_writes('{RAM_LINK})));
+    addr = tb_backdoor::last_write('{RAM_DESC, RAM_LIST}, ram);
+    if (addr < 0) tb_report::fail("no descriptor write seen for 8 waiting packets");
     else flip(INPUT, ram, addr, '{0});
     give_credit(1);
-    env.wait_cycles(400);
-    if (env.sb.pending.exists(pkt.id)) tb_report::fail("packet with a corrected pointer word not delivered");
+    env.wait_cycles(600);
+    foreach (held[i]) begin
+      if (env.sb.pending.exists(held[i].id))
+        tb_report::fail($sformatf("packet %0d of 8 not delivered after a corrected descriptor", i));
+    end
     env.sb.ecc_expect[INPUT][0]++;
     read_err(INPUT, ERR_ECC_SINGLE, value);
     if (value != 1) tb_report::fail($sformatf("ERR_COUNT[ECC_SINGLE] reads %0d after one single-bit error", value));
+    check_log(1'b0, SOURCE_POINTER, INPUT);
+
+    // Single-bit error in the last next pointer written for three waiting packets
+    tb_backdoor::spy(INPUT);
+    for (int i = 0; i < 3; i++) hold_packet(3, 512, pkt);
+    addr = tb_backdoor::last_write(links, ram);
+    if (addr < 0) tb_report::fail("no next-pointer write seen");
+    else flip(INPUT, ram, addr, '{0});
+    give_credit(3);
+    env.wait_cycles(400);
+    if (env.sb.pending.exists(pkt.id)) tb_report::fail("packet with a corrected next pointer not delivered");
+    env.sb.ecc_expect[INPUT][0]++;
+    read_err(INPUT, ERR_ECC_SINGLE, value);
+    if (value != 2) tb_report::fail($sformatf("ERR_COUNT[ECC_SINGLE] reads %0d after two single-bit errors", value));
     check_log(1'b0, SOURCE_POINTER, INPUT);
 
     // Double-bit error in a next pointer of a waiting packet is fatal for the port
@@ -318,6 +351,199 @@ class tb_test_ecc extends tb_failure_test;
     foreach (others[i]) others[i].running = 1'b0;
   endtask
 
+  // Bit offset of a 64-bit word within a logged RAM word, matching where mask is set, or -1
+  function int find_word(bit [SPY_DATA_W-1:0] word, bit [63:0] value, bit [63:0] mask);
+    for (int o = 0; o + 64 <= SPY_DATA_W; o++) if (((word[o+:64] ^ value) & mask) == '0) return o;
+    return -1;
+  endfunction
+
+  // Damage one word of a packet held in the replay buffer, then let a replay read it
+  // The host's control beats are held back and the packet is damaged on its wire, so only
+  // its replay can deliver it.
+  task replay_case(int kind);
+    ram_e rams[$] = '{RAM_REPLAY};
+    string what[3] = '{"a single-bit error", "a double-bit error in its payload",
+                       "a double-bit error in its header word"};
+    int out = REPLAY_OUT;
+    int beat = (kind == 2) ? 0 : 3;
+    tb_packet pkt;
+    int index, offset, value, flush_before, flush_after, restarts, dups, stomped_before;
+    bit [SPY_DATA_W-1:0] word;
+    bit [63:0] mask;
+    int bits[$];
+
+    read_disc(out, DISC_FLUSH, flush_before);
+    restarts = env.host[out].restarts;
+    dups = env.host[out].dup_dropped;
+    stomped_before = env.sb.stomped_rx[INPUT];
+
+    // Send an 8-beat packet and find its beats in the replay buffer
+    tb_backdoor::spy(out);
+    env.chan[out].drop_ctl_in = 1'b1;
+    env.chan[out].out_corrupt_lsn = (env.chan[out].last_tx_lsn + 1) % 4096;
+    pkt = tb_traffic::make(INPUT, lid_of(INPUT), lid_of(out), 0, 0, 1024);
+    if (kind != 0) env.sb.may_lose[pkt.id] = 1'b1;
+    env.host[INPUT].enqueue(pkt);
+    for (int waited = 0; waited < 2000 && count_writes(rams) < 8; waited += 4) env.wait_cycles(4);
+    index = nth_index(rams, beat);
+    if (count_writes(rams) < 8 || index < 0) begin
+      tb_report::fail($sformatf("%0d replay buffer writes seen at port %0d for an 8-beat packet", count_writes(rams),
+                                out));
+      env.chan[out].drop_ctl_in = 1'b0;
+      return;
+    end
+    word = tb_backdoor::wr_data[index];
+
+    // Pick the bits: any one for a single error, two of one data word for a double error
+    if (kind == 2) begin
+      mask = 64'hFFFF_FFFF_000F_FE01;
+      offset = find_word(word, pkt.beat[0][63:0], mask);
+      bits = '{offset + 40, offset + 41};
+    end else begin
+      mask = '1;
+      offset = find_word(word, pkt.beat[beat][63:0], mask);
+      bits = (kind == 0) ? '{offset + 5} : '{offset + 8, offset + 9};
+    end
+    if (offset < 0) begin
+      tb_report::fail($sformatf("beat %0d of the packet not found in its replay buffer word", beat));
+      env.chan[out].drop_ctl_in = 1'b0;
+      return;
+    end
+    flip(out, RAM_REPLAY, tb_backdoor::wr_addr[index], bits);
+    env.chan[out].drop_ctl_in = 1'b0;
+    env.wait_cycles(1500);
+    if (kind == 2) begin
+      for (int waited = 0; waited < 20000 && env.host[out].state != HOST_ACTIVE; waited += 8) env.wait_cycles(8);
+      env.wait_cycles(100);
+    end
+    dups = env.host[out].dup_dropped - dups;
+    read_disc(out, DISC_FLUSH, flush_after);
+
+    // Outcome on the link
+    case (kind)
+      0: begin
+        if (env.sb.pending.exists(pkt.id))
+          tb_report::fail($sformatf("packet replayed with %s not delivered intact", what[kind]));
+      end
+      1: begin
+        if (env.sb.pending.exists(pkt.id) || env.sb.stomped_rx[INPUT] != stomped_before + 1)
+          tb_report::fail($sformatf("packet replayed with %s did not arrive with a stomped CRC", what[kind]));
+      end
+      default: begin
+        if (env.host[out].restarts != restarts + 1)
+          tb_report::fail($sformatf("port %0d restarted its link %0d times after %s in a replayed beat", out,
+                                    env.host[out].restarts - restarts, what[kind]));
+        if (flush_after != flush_before + 1)
+          tb_report::fail($sformatf("port %0d counted %0d DISC_FLUSH for its one outstanding packet", out,
+                                    flush_after - flush_before));
+        if (!env.sb.pending.exists(pkt.id)) begin
+          tb_report::fail("packet whose replay restarted the link was delivered");
+        end else begin
+          env.sb.pending.delete(pkt.id);
+          env.sb.may_lose.delete(pkt.id);
+          env.flush_slack[out] += flush_after - flush_before;
+        end
+      end
+    endcase
+    if (kind != 2 && (env.host[out].restarts != restarts || flush_after != flush_before))
+      tb_report::fail($sformatf("port %0d restarted or flushed after %s in a replayed beat", out, what[kind]));
+
+    // Counters, log and interrupt
+    read_err(out, kind == 0 ? ERR_ECC_SINGLE : ERR_ECC_DOUBLE, value);
+    if (value - env.sb.ecc_expect[out][kind != 0] < 1 || value - env.sb.ecc_expect[out][kind != 0] > 1 + dups)
+      tb_report::fail($sformatf("ERR_COUNT[%s] of port %0d rose by %0d after %s, read by %0d replays",
+                                kind == 0 ? "ECC_SINGLE" : "ECC_DOUBLE", out,
+                                value - env.sb.ecc_expect[out][kind != 0], what[kind], 1 + dups));
+    env.sb.ecc_expect[out][kind != 0] = value;
+    check_log(kind != 0, SOURCE_REPLAY, out);
+    if (kind < 2) check_irq(kind == 0 ? IRQ_SINGLE : IRQ_DOUBLE);
+    else env.apb.write(REG_IRQ_STATUS, 32'hFF);
+    tb_report::note($sformatf("%s: packet replayed by port %0d with %s: %s", name, out, what[kind],
+                              kind == 0 ? "delivered intact" : kind == 1 ? "stomped" : "link restarted"));
+  endtask
+
+  task run_replay();
+    tb_packet pkt;
+    if (!env.retry_en) begin
+      give_credit(REPLAY_OUT);
+      tb_report::note($sformatf("%s: this build has no replay buffer, so only traffic through port %0d is checked",
+                                name, REPLAY_OUT));
+      hold_packet(REPLAY_OUT, 1024, pkt);
+      env.wait_cycles(200);
+      if (env.sb.pending.exists(pkt.id)) tb_report::fail("packet through the port not delivered");
+      return;
+    end
+    give_credit(REPLAY_OUT);
+    env.apb.write(REG_REPLAY_TIMEOUT, 32'd400);
+    for (int kind = 0; kind < 3; kind++) replay_case(kind);
+
+    // The port carries traffic after its restart
+    hold_packet(REPLAY_OUT, 1024, pkt);
+    env.wait_cycles(200);
+    if (env.sb.pending.exists(pkt.id)) tb_report::fail("port did not carry traffic after its link restart");
+  endtask
+
+  // One single-bit error in a word written for a burst of management packets
+  // Packets for the local port are read from the receive queue. Packets for a data port wait
+  // behind its stalled PCS, so that more of them queue than the window holds.
+  task mgmt_single(ram_e rams[$], int skip, int source, string what, int out = -1);
+    tb_packet sent[$];
+    bit [31:0] status;
+    int count, value;
+    bit applied;
+    tb_backdoor::spy(INPUT);
+    tb_backdoor::arm(rams, skip, '{3});
+    if (out >= 0) env.chan[out].ready_pct = 0;
+    for (int i = 0; i < (out >= 0 ? 10 : 4); i++) begin
+      sent.push_back(tb_traffic::make(INPUT, lid_of(INPUT), out >= 0 ? lid_of(out) : LOCAL_LID, 0, MGMT_VL,
+                                      out >= 0 ? MIN_PKT_BYTES : 256));
+      env.host[INPUT].enqueue(sent[$]);
+    end
+    env.wait_cycles(400);
+    applied = !tb_backdoor::arm_on;
+    tb_backdoor::arm_on = 1'b0;
+    if (!applied) tb_report::fail($sformatf("no write of a %s seen for %0d management packets", what, sent.size()));
+    else tb_report::note($sformatf("%s: flipped 1 bit of word %0d of a %s written for management packets", name,
+                                   tb_backdoor::arm_addr, what));
+
+    // Every packet arrives intact
+    if (out >= 0) begin
+      env.chan[out].ready_pct = 100;
+      env.wait_cycles(600);
+      env.host[out].max_ctl_gap = 0;
+    end else begin
+      for (int i = 0; i < sent.size(); i++) begin
+        env.apb.read(REG_MRX_STATUS, status);
+        if (status[31]) tb_report::fail($sformatf("management packet with a corrected %s shows STOMPED", what));
+        pop_local(count);
+        if (count == 0) break;
+      end
+    end
+    foreach (sent[i]) begin
+      if (env.sb.pending.exists(sent[i].id))
+        tb_report::fail($sformatf("management packet %0d lost after a corrected %s", sent[i].id, what));
+    end
+    if (!applied) return;
+
+    env.sb.ecc_expect[INPUT][0]++;
+    read_err(INPUT, ERR_ECC_SINGLE, value);
+    if (value != env.sb.ecc_expect[INPUT][0])
+      tb_report::fail($sformatf("ERR_COUNT[ECC_SINGLE] reads %0d after %0d single-bit errors", value,
+                                env.sb.ecc_expect[INPUT][0]));
+    env.sb.ecc_expect[INPUT][0] = value;
+    check_log(1'b0, source, INPUT);
+  endtask
+
+  task run_mgmt();
+    route(LOCAL_LID, env.num_ports);
+    env.wait_cycles(20);
+    mgmt_single('{RAM_CELL0, RAM_CELL1}, 1, SOURCE_BUFFER, "cell");
+    mgmt_single('{RAM_LINK, RAM_LIST}, 0, SOURCE_POINTER, "next pointer");
+    mgmt_single('{RAM_DESC}, 0, SOURCE_POINTER, "descriptor", 5);
+    check_irq(IRQ_SINGLE);
+    env.apb.write(REG_IRQ_STATUS, 32'hFF);
+  endtask
+
   virtual task run();
     tb_report::cycle_limit = 200000;
     for (int p = 1; p <= 4; p++) env.host[p].grant[0] = 0;
@@ -325,6 +551,8 @@ class tb_test_ecc extends tb_failure_test;
     case (name)
       "ecc_buffer": run_buffer();
       "ecc_table": run_table();
+      "ecc_replay": run_replay();
+      "ecc_mgmt": run_mgmt();
       default: run_pointer();
     endcase
     tb_backdoor::spy_on = 1'b0;

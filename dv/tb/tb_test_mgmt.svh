@@ -14,33 +14,6 @@ class tb_test_mgmt extends tb_failure_test;
     return tb_traffic::make(src, lid_of(src), dlid, $urandom_range(15, 0), MGMT_VL, num_bytes);
   endfunction
 
-  // Read the head packet of the management receive queue and pop it
-  task pop_local(output int count);
-    bit [31:0] status, word;
-    int num_bytes, in_port;
-    tb_packet rx = new();
-    env.apb.read(REG_MRX_STATUS, status);
-    count = int'(status[3:0]);
-    if (count == 0) return;
-    num_bytes = int'(status[24:16]);
-    in_port = int'(status[15:10]);
-    if (num_bytes < MIN_PKT_BYTES || num_bytes > MGMT_MAX_BYTES || num_bytes % 4 != 0) begin
-      tb_report::fail($sformatf("MRX_STATUS shows a head packet of %0d bytes", num_bytes));
-      num_bytes = MIN_PKT_BYTES;
-    end
-    rx.num_bytes = num_bytes;
-    rx.beat = new[(num_bytes + BEAT_BYTES - 1) / BEAT_BYTES];
-    foreach (rx.beat[b]) rx.beat[b] = '0;
-    for (int w = 0; w < num_bytes / 4; w++) begin
-      env.apb.read(REG_MRX_DATA + 20'(4 * w), word);
-      rx.set_word(4 * w, word);
-    end
-    rx.hdr = rx.beat[0][HDR_W-1:0];
-    rx.id = rx.get_word(8);
-    env.sb.note_local(rx, in_port);
-    env.apb.write(REG_MRX_POP, 32'h0);
-  endtask
-
   // Send a management packet from software and wait for GO to clear
   task send_mtx(int port, int num_bytes, output tb_packet pkt);
     bit [31:0] ctrl;

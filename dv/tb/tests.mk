@@ -33,6 +33,8 @@ TOP_TESTS := \
 	ecc_buffer \
 	ecc_table \
 	ecc_pointer \
+	ecc_replay \
+	ecc_mgmt \
 	vl_arb \
 	random_mixed_a0 \
 	random_mixed_a1 \
