@@ -243,6 +243,15 @@ mgmt_send          8     Management packets from MTX_DATA and MTX_CTRL reach    
 mgmt_output        8     Management packets pass an output without data credit,   Data packets beside a
                          are dropped and counted at a stalled output, and do not  management flood
                          stall data from the same input.
+mgmt_flood         8     Eight management packets fill the local receive queue,   Data per input alone and
+                         and six more sent 150 cycles apart are each counted      beside the flood, drops by
+                         DISC_LOCAL_FULL. One input then floods the full queue at reason
+                         line rate for 3,000 cycles: the data of two other inputs
+                         keeps within 10% of its rate alone. Beside a slower
+                         flood the input's own data lanes deliver the data they
+                         offer in the same share as alone, within 10%. Every
+                         flooded packet is counted DISC_LOCAL_FULL or
+                         DISC_MGMT_FULL.
 irq_causes         8     Causes 3 to 7 of IRQ_STATUS: raised by their event,      Causes checked
                          masked by IRQ_ENABLE, cleared by a write of 1, driving
                          ``o_irq``. CRC_LOG and its clear. The counters of a

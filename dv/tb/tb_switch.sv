@@ -337,7 +337,7 @@ module tb_switch #(
         automatic tb_test_port_reset t = new(name, env);
         test = t;
       end
-      "mgmt_local", "mgmt_send", "mgmt_output": begin
+      "mgmt_local", "mgmt_send", "mgmt_output", "mgmt_flood": begin
         automatic tb_test_mgmt t = new(name, env);
         test = t;
       end

@@ -153,6 +153,145 @@ class tb_test_mgmt extends tb_failure_test;
     if (data_flood < data_alone / 3) tb_report::fail("management packets at line rate stalled data");
   endtask
 
+  function int data_from(int src);
+    int n = 0;
+    for (int l = 0; l < NUM_DATA_VLS; l++) n += env.sb.delivered_from_vl[src][l];
+    return n;
+  endfunction
+
+  // Count the data packets of the other hosts over a window, and any left waiting
+  task data_window(int window, int hosts[$], output int delivered[$]);
+    int start[$];
+    foreach (hosts[i]) start.push_back(data_from(hosts[i]));
+    env.wait_cycles(window);
+    delivered.delete();
+    foreach (hosts[i]) delivered.push_back(data_from(hosts[i]) - start[i]);
+  endtask
+
+  // Data packets of the sender offered and delivered over a window, and the longest wait seen
+  task own_window(int window, output int offered, output int taken, output int oldest);
+    int injected = 0;
+    int delivered = data_from(SENDER);
+    for (int l = 0; l < NUM_DATA_VLS; l++) injected += env.sb.injected_vl[SENDER][l];
+    oldest = 0;
+    for (int waited = 0; waited < window; waited += 50) begin
+      env.wait_cycles(50);
+      foreach (env.sb.pending[id]) begin
+        tb_packet pkt = env.sb.pending[id];
+        if (pkt.src == SENDER && pkt.hdr.vl != MGMT_VL && pkt.arrival_cycle >= 0 &&
+            env.cycle - pkt.arrival_cycle > oldest)
+          oldest = int'(env.cycle - pkt.arrival_cycle);
+      end
+    end
+    offered = -injected;
+    for (int l = 0; l < NUM_DATA_VLS; l++) offered += env.sb.injected_vl[SENDER][l];
+    taken = data_from(SENDER) - delivered;
+  endtask
+
+  task run_flood();
+    localparam int FLOOD = 1600;
+    localparam int MIXED = 800;
+    int others[$] = '{2, 3};
+    tb_random_traffic data[$];
+    tb_random_traffic own;
+    int alone[$], flooded[$];
+    int offered[2], taken[2], oldest[2];
+    int full_before, full, region_before, region, count, sent;
+    bit [31:0] status;
+    route(LOCAL_LID, env.num_ports);
+    env.wait_cycles(20);
+
+    // Fill the receive queue, one packet at a time
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      env.host[SENDER].enqueue(mgmt_packet(SENDER, LOCAL_LID, MGMT_MAX_BYTES));
+      env.wait_cycles(100);
+    end
+    env.apb.read(REG_MRX_STATUS, status);
+    if (int'(status[3:0]) != QUEUE_DEPTH)
+      tb_report::fail($sformatf("MRX_STATUS shows %0d packets after %0d were sent", status[3:0], QUEUE_DEPTH));
+
+    // Spaced packets for the full queue are each counted DISC_LOCAL_FULL
+    read_disc(SENDER, DISC_LOCAL_FULL, full_before);
+    read_disc(SENDER, DISC_MGMT_FULL, region_before);
+    for (int i = 0; i < 6; i++) begin
+      env.host[SENDER].enqueue(mgmt_packet(SENDER, LOCAL_LID, MGMT_MAX_BYTES));
+      env.wait_cycles(150);
+    end
+    read_disc(SENDER, DISC_LOCAL_FULL, full);
+    read_disc(SENDER, DISC_MGMT_FULL, region);
+    tb_report::note($sformatf("%s: 6 spaced packets for the full queue, %0d counted DISC_LOCAL_FULL, %0d DISC_MGMT_FULL",
+                              name, full - full_before, region - region_before));
+    if (full - full_before != 6 || region != region_before)
+      tb_report::fail("packets for the full receive queue not each counted once as DISC_LOCAL_FULL");
+
+    // Data of other hosts, alone
+    foreach (others[i]) begin
+      int dlids[$];
+      for (int q = 4; q < env.num_ports; q++) dlids.push_back(lid_of(q));
+      dlids.push_back(lid_of(SENDER));
+      data.push_back(small_source(dlids, '{0, 1, 2, 3, 4, 5, 6, 7}, 512));
+      env.host[others[i]].source = data[$];
+    end
+    env.wait_cycles(500);
+    data_window(3000, others, alone);
+
+    // The same with the sender flooding the full queue at line rate
+    env.model.mgmt_may_drop = 1'b1;
+    read_disc(SENDER, DISC_LOCAL_FULL, full_before);
+    read_disc(SENDER, DISC_MGMT_FULL, region_before);
+    for (int i = 0; i < FLOOD; i++) env.host[SENDER].enqueue(mgmt_packet(SENDER, LOCAL_LID, MGMT_MAX_BYTES));
+    sent = FLOOD;
+    env.wait_cycles(100);
+    data_window(3000, others, flooded);
+    if (env.host[SENDER].txq[MGMT_LANE].size() == 0) tb_report::fail("the management flood ended before the window");
+    foreach (others[i]) begin
+      tb_report::note($sformatf("%s: host %0d delivered %0d data packets in 3,000 cycles alone and %0d beside the flood",
+                                name, others[i], alone[i], flooded[i]));
+      if (flooded[i] * 10 < alone[i] * 9)
+        tb_report::fail($sformatf("host %0d data slowed by a management flood at input %0d", others[i], SENDER));
+    end
+
+    // The sender's own data lanes, alone and beside its flood, with the other hosts quiet
+    // The host shares its link between the lanes, so the data it offers falls during the
+    // flood, and the share of offered data delivered is compared with the share alone.
+    foreach (data[i]) data[i].running = 1'b0;
+    for (int waited = 0; waited < 20000 && env.host[SENDER].txq[MGMT_LANE].size() != 0; waited += 100)
+      env.wait_cycles(100);
+    own = small_source('{lid_of(4), lid_of(5), lid_of(6)}, '{0, 1, 2, 3, 4, 5, 6, 7}, 512);
+    env.host[SENDER].source = own;
+    env.wait_cycles(500);
+    own_window(3000, offered[0], taken[0], oldest[0]);
+    for (int i = 0; i < MIXED; i++) env.host[SENDER].enqueue(mgmt_packet(SENDER, LOCAL_LID, MGMT_MAX_BYTES));
+    sent += MIXED;
+    env.wait_cycles(100);
+    own_window(3000, offered[1], taken[1], oldest[1]);
+    for (int k = 0; k < 2; k++) begin
+      tb_report::note($sformatf("%s: input %0d %s: %0d data packets offered, %0d delivered, oldest waiting %0d cycles",
+                                name, SENDER, k ? "beside its management flood" : "alone", offered[k], taken[k],
+                                oldest[k]));
+    end
+    if (longint'(taken[1]) * offered[0] * 10 < longint'(taken[0]) * offered[1] * 9)
+      tb_report::fail($sformatf("input %0d delivered %0d of %0d data packets beside its management flood and %0d of %0d alone",
+                                SENDER, taken[1], offered[1], taken[0], offered[0]));
+    if (env.host[SENDER].txq[MGMT_LANE].size() == 0)
+      tb_report::fail("the management flood ended before the window");
+    own.running = 1'b0;
+    for (int waited = 0; waited < 20000 && env.host[SENDER].txq[MGMT_LANE].size() != 0; waited += 100)
+      env.wait_cycles(100);
+    env.wait_cycles(2000);
+
+    // Every flooded packet was dropped and counted, and the queue kept its eight
+    read_disc(SENDER, DISC_LOCAL_FULL, full);
+    read_disc(SENDER, DISC_MGMT_FULL, region);
+    tb_report::note($sformatf("%s: %0d management packets for the full queue, %0d counted DISC_LOCAL_FULL, %0d DISC_MGMT_FULL",
+                              name, sent, full - full_before, region - region_before));
+    if (full - full_before + region - region_before != sent)
+      tb_report::fail("management packets for the full queue lost or delivered without a count");
+    for (int i = 0; i < QUEUE_DEPTH; i++) pop_local(count);
+    pop_local(count);
+    if (count != 0) tb_report::fail($sformatf("MRX_STATUS shows %0d packets after eight were read", count));
+  endtask
+
   virtual task run();
     tb_report::cycle_limit = 200000;
     if (name == "mgmt_output") env.host[NO_CREDIT_OUT].grant = '{default: 0};
@@ -160,6 +299,7 @@ class tb_test_mgmt extends tb_failure_test;
     case (name)
       "mgmt_local": run_local();
       "mgmt_send": run_send();
+      "mgmt_flood": run_flood();
       default: run_output();
     endcase
     if (name == "mgmt_output") begin

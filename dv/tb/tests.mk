@@ -29,6 +29,7 @@ TOP_TESTS := \
 	mgmt_local \
 	mgmt_send \
 	mgmt_output \
+	mgmt_flood \
 	irq_causes \
 	ecc_buffer \
 	ecc_table \
