@@ -22,6 +22,7 @@ class tb_env;
   int               drain_quiet;
   int               ctl_gap_limit;
   int               flush_slack   [MAX_PORTS];
+  int               refused_slack [MAX_PORTS];
 
   function new(int num_ports, bit adaptive_en, bit retry_en, virtual tb_apb_if apb_vif);
     this.num_ports = num_ports;
@@ -35,6 +36,7 @@ class tb_env;
     check_credit = 1'b1;
     drain_quiet = 3000;
     foreach (flush_slack[p]) flush_slack[p] = 0;
+    foreach (refused_slack[p]) refused_slack[p] = 0;
     ctl_gap_limit = CTL_INTERVAL_RESET + MAX_PKT_BEATS + 8;
     model = new(num_ports, adaptive_en, retry_en);
     sb = new(model, num_ports);
@@ -277,6 +279,8 @@ class tb_env;
     for (int p = 0; p < num_ports; p++) begin
       slack[p][DISC_FLUSH] += flush_slack[p];
       lossy[p] += flush_slack[p];
+      slack[p][DISC_NO_CREDIT] += refused_slack[p];
+      lossy[p] += refused_slack[p];
     end
 
     // With retry the bad copies and the packets dropped behind them are not

@@ -64,12 +64,15 @@ class tb_test_retry_errors extends tb_test;
       env.chan[p].ready_pct = 100;
       env.chan[p].out_corrupt_pm = 0;
     end
+    // A replay that meets the cells still held by its own out-of-sequence copy may be refused
+    // once, counted DISC_NO_CREDIT and replayed again
+    if (retry) foreach (env.host[p]) env.refused_slack[p] = env.host[p].replays;
     finish();
     if (retry) check_replays();
   endtask
 
   // Every retransmission by a host shows in its port's counters: each data
-  // packet taken is accepted, dropped out of sequence or bad, or forwarded stomped
+  // packet taken is accepted, dropped out of sequence, bad or refused, or forwarded stomped
   task check_replays();
     bit [31:0] data;
     int out_faults = 0;
@@ -84,6 +87,8 @@ class tb_test_retry_errors extends tb_test;
       env.apb.read(port_reg(p, PREG_DISC_COUNT + 20'(4 * DISC_BAD_PKT)), data);
       taken += data;
       env.apb.read(port_reg(p, PREG_DISC_COUNT + 20'(4 * DISC_SEQ)), data);
+      taken += data;
+      env.apb.read(port_reg(p, PREG_DISC_COUNT + 20'(4 * DISC_NO_CREDIT)), data);
       taken += data;
       if (taken > sent || taken + env.sb.stomped_rx[p] < sent) begin
         tb_report::fail($sformatf("port %0d took %0d packets (%0d stomped on) where host %0d sent %0d with %0d replays",
