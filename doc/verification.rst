@@ -484,7 +484,11 @@ Test                Stimulus and checks
                     in thirty toward the switch, 2% of data packets damaged
                     toward the hosts and damaged control beats. Every packet
                     arrives once, in order, and every retransmission of a host
-                    shows in its port's RX_PKTS, DISC_BAD_PKT and DISC_SEQ.
+                    shows in its port's RX_PKTS, DISC_BAD_PKT, DISC_SEQ and
+                    DISC_NO_CREDIT. A replay that reaches the input buffer
+                    while its own out-of-sequence copy still holds the cells
+                    may be refused and counted DISC_NO_CREDIT, at most once
+                    per packet a host replays.
 ``retry_wrap``      4,300 small packets from host 0 to host 1. LSN 4,095 is
                     damaged in both directions while every NAK is lost, so the
                     replay timeouts recover across the LSN wrap.
