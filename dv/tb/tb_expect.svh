@@ -31,7 +31,10 @@ class tb_expect;
     for (int p = 0; p <= MAX_PORTS; p++)
     if (legal[p]) s = {s, $sformatf(" %0d (vl %0d)", p, out_vl[p])};
     if (legal == '0) s = {s, " none"};
-    for (int r = 1; r < NUM_DISC; r++) if (disc[r]) s = {s, $sformatf(", discard %s", disc_e'(r).name())};
+    for (int r = 1; r < NUM_DISC; r++) begin
+      disc_e reason = disc_e'(r);
+      if (disc[r]) s = {s, $sformatf(", discard %s", reason.name())};
+    end
     return s;
   endfunction
 endclass

@@ -84,8 +84,9 @@ class tb_test_retry_link_drop extends tb_test;
     // Print where the discards were counted
     for (int p = 0; p < n; p++) begin
       for (int r = 1; r < NUM_DISC; r++) begin
+        disc_e reason = disc_e'(r);
         env.apb.read(port_reg(p, PREG_DISC_COUNT + 20'(4 * r)), data);
-        if (data != 0) tb_report::note($sformatf("%s: port %0d counts %0d as %s", name, p, data, disc_e'(r).name()));
+        if (data != 0) tb_report::note($sformatf("%s: port %0d counts %0d as %s", name, p, data, reason.name()));
       end
     end
     tb_report::note($sformatf("%s: %0d packets to port %0d lost, %0d from it, %0d counted as DISC_FLUSH and %0d as DISC_DOWN",
