@@ -26,6 +26,7 @@ class tb_env;
   int               ctl_gap_limit;
   int               flush_slack   [MAX_PORTS];
   int               flush_low     [MAX_PORTS];
+  int               refused_slack [MAX_PORTS];
 
   function new(int num_ports, bit adaptive_en, bit retry_en, virtual tb_apb_if apb_vif);
     this.num_ports = num_ports;
@@ -41,6 +42,7 @@ class tb_env;
     foreach (flush_slack[p]) begin
       flush_slack[p] = 0;
       flush_low[p] = 0;
+      refused_slack[p] = 0;
     end
     ctl_gap_limit = CTL_INTERVAL_RESET + MAX_PKT_BEATS + 8;
     model = new(num_ports, adaptive_en, retry_en);
@@ -339,6 +341,8 @@ class tb_env;
       exact[p][DISC_FLUSH] += flush_low[p];
       slack[p][DISC_FLUSH] += flush_slack[p];
       lossy[p] += flush_slack[p];
+      slack[p][DISC_NO_CREDIT] += refused_slack[p];
+      lossy[p] += refused_slack[p];
     end
 
     // With retry the bad copies and the packets dropped behind them are not

@@ -29,10 +29,13 @@ TOP_TESTS := \
 	mgmt_local \
 	mgmt_send \
 	mgmt_output \
+	mgmt_flood \
 	irq_causes \
 	ecc_buffer \
 	ecc_table \
 	ecc_pointer \
+	ecc_replay \
+	ecc_mgmt \
 	vl_arb \
 	random_mixed_a0 \
 	random_mixed_a1 \
