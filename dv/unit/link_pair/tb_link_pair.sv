@@ -891,7 +891,10 @@ module tb_link_pair #(
           wr_cur[s].lane = int'(wr_lane[s]);
           wr_cur[s].credits = int'(wr_credits[s]);
           wr_cur[s].refused = (wr_refused[s] === 1'b1);
-          if (wr_cur[s].lane < NUM_DATA_VLS) pend[s][wr_cur[s].lane] += wr_cur[s].credits;
+          // A refused packet takes no credit, so it is never pending
+          if (wr_cur[s].lane < NUM_DATA_VLS && !wr_cur[s].refused) begin
+            pend[s][wr_cur[s].lane] += wr_cur[s].credits;
+          end
           wr_open[s] = 1'b1;
         end
         if (wr_open[s] && wr_cur[s].n < MAX_PKT_BEATS) begin
@@ -910,7 +913,7 @@ module tb_link_pair #(
         end else begin
           automatic wpkt_t p;
           p = written[s].pop_front();
-          if (p.lane < NUM_DATA_VLS) pend[s][p.lane] -= p.credits;
+          if (p.lane < NUM_DATA_VLS && !p.refused) pend[s][p.lane] -= p.credits;
           verdict(s, p, vrd[s]);
         end
       end
