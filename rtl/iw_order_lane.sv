@@ -650,7 +650,7 @@ module iw_order_lane
   )) == '0))
   else
     $error(
-        "port %0d lane %0d: second express request without the first or one candidate", PORT, LANE
+        "port %0d lane %0d: second express request without the first or one candidate", i_port, i_lane
     );
 
   a_fill_lane :
