@@ -119,9 +119,9 @@ Cases of the second review
      - allocator test passes; the per-port reset tests are known failures
    * - Adaptive packets whose candidates all go down together are discarded one at a time and miss HOQ plus 64 cycles.
      - high
-     - The input buffer keeps a count per candidate-output group of its queued packets and reports a whole group as stranded in one step when every output of the group is drained. More than eight distinct groups fall back to one discard a cycle.
-     - ``strand_four``; ``strand_masks``
-     - ``strand_four`` passes; ``strand_masks`` (more than eight groups) is a known failure
+     - The input buffer keeps a count per candidate-output group of its queued packets and reports a whole group as stranded in one step when every output of the group is drained. Candidate sets past the eighth shared group join a covering group or widen the last one (Iwate-SW architecture, Stranded packets, reviewed below).
+     - ``strand_four``; ``strand_masks``; ``ibuf`` unit test
+     - ``strand_four`` and ``strand_masks`` pass (300 packets of 56 sets counted 1,063 cycles after the drop, limit 1,088); the review of the groups below has open cases
 
 Review of the commit-order start proposal
 -----------------------------------------
@@ -373,4 +373,81 @@ Cases of the third review, of the text with the second review's fixes:
      - none
      - none
      - ``sw_alloc``, ``sw_alloc_flow``, ``order_window``
+     - holds
+
+
+Review of the stranded-packet groups
+------------------------------------
+
+The input buffer's groups were written up (Iwate-SW architecture, Stranded
+packets) after the folding of candidate sets past the eighth shared group had
+been built, and then reviewed from the specification and that text alone by a
+reviewer who had no part in it. The text does not say when a packet leaves its
+group's count, so several cases below are open questions about the text that
+have not yet been checked against the RTL or tested. ``H`` is ``HOQ_LIMIT``
+ticks in cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 20 12
+
+   * - Case
+     - Severity
+     - Proposed fix
+     - Covering test or run
+     - Status
+   * - Output 5 drains with 10 packets for it alone on input 2, 4 of them in window slots. The retire reports every queued packet, and the window's per-slot check also discards the 4 in slots as DISC_STRANDED, or a lane head reaching HOQ_LIMIT in the retire cycle is also counted as DISC_HOQ.
+     - high
+     - State when a packet leaves its group's count (window entry, commit, HOQ, lifetime or verdict drop), report the retire net of that cycle's exits, and let the window drop a slot of a flipped epoch silently.
+     - ``strand_four``, ``recovery`` (counts reconciled with the scoreboard; neither aims at the retire cycle)
+     - open, not checked against the RTL; the tests' reconciliations pass
+   * - Output 5 drains and its group retires while 200 counted packets wait behind a blocked head. Output 5 comes up, falls and drains again before they reach the head. The second retire flips the epoch back, so the 200 look live again and are counted again or sent.
+     - high
+     - Retire once per drain episode, keep a count of counted packets still queued per epoch value, and never flip an epoch or reuse a group while packets of the other value remain.
+     - none (``link_flap`` drops one port repeatedly, without a blocked head)
+     - open, not checked against the RTL, no test
+   * - Packets of the set {1, 2} in a group widened to {1, 2, 3} are counted by the window as they reach it while 3 is up. When 3 drains later, the group retires with a count that still holds them.
+     - medium
+     - Let the window's stranded discard take the packet off its group's count.
+     - none
+     - open
+   * - A packet for output 5 alone is queued after its group has retired in this drain, and only the window counts it, after the limit if its lane head is blocked.
+     - medium
+     - Count a packet queued with all its candidates drained at once and queue it as removed.
+     - none
+     - open
+   * - The allocator may still commit to output 5 up to 4 cycles after its link falls, so a packet can be committed in the cycle its group retires, and counted both as stranded and as DISC_FLUSH.
+     - medium
+     - Take a packet off its group at commit and report the retire net of that cycle's commits, or retire only after the drain state has held for 4 cycles.
+     - none
+     - open
+   * - A long packet for output 5 is still arriving when its group retires, then fails its CRC and is also counted as DISC_BAD_PKT, and with retry the packet behind it as DISC_SEQ.
+     - medium
+     - Count nothing at the verdict drop of a packet whose group has retired.
+     - none
+     - open
+   * - PORT_RESET of an input that holds counted packets not yet removed counts them again as DISC_RESET. A fatal ECC stop leaves the same question open.
+     - medium
+     - Leave counted packets out of the DISC_RESET count, clear the groups with the port reset, and allow no retire in reset or after a stop.
+     - ``port_reset_input`` (does not drop a port during the reset)
+     - open
+   * - A shared group keeps a widened mask while it is not empty, so packets of an exact set can miss the limit after the ninth set has left.
+     - low
+     - Say when a shared group becomes free and its mask clears, and phrase the known issue for covering and widened groups.
+     - none
+     - open
+   * - All 32 outputs fall together, and every input retires up to 40 groups in one cycle.
+     - low
+     - Give the cycles from the drain state to the counters against the 64-cycle margin.
+     - ``recovery`` drops one port
+     - open
+   * - The specification's limit covers every packet queued for a drained port alone, and the text does not say whether packets of several candidates that miss it deviate from the specification.
+     - low
+     - Say that single-output groups always meet the limit and state the deviation.
+     - none
+     - open
+   * - One output drains with deterministic and adaptive packets for it on three inputs; four outputs fall with 300 adaptive packets of one set; a port that returns within ``H``; an adaptive packet with a live candidate.
+     - none
+     - none
+     - ``recovery``, ``strand_four``, ``strand_masks``, ``hoq_discard``
      - holds

@@ -216,13 +216,14 @@ Make target                                                         Worst       
 ==================================================================  ==========  ==========  ============  ===========
 ``make synth-unit UNIT=iw_regs``                                    +235.4      +31         191,370       this release
 ``make synth-unit UNIT=iw_alloc_queues UNIT_PARAMS=NUM_PORTS=8``    -165.9      -53                       this release
-``make synth-unit UNIT=iw_port``                                    -2,709.2    -287        210,327       this release
-``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        this release, before the last lane queue change
+``make synth-unit UNIT=iw_port``                                    -2,709.2    -287        210,327       before the replay and credit changes
+``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        before the last lane queue and credit changes
 ``make synth-unit UNIT=iw_xbar``                                    +127.7      +7          1,891,762     before the commit-order starts
 ``make synth-unit UNIT=iw_err_mon``                                 +258.9      +51         134,928       previous release
-``make synth-unit UNIT=iw_sw_alloc``                                -747.3      -554        3,330,511     this release
+``make synth-unit UNIT=iw_sw_alloc``                                -747.3      -554        3,330,511     before express chaining
 ``make synth-unit UNIT=iw_rx_link``                                 +138.0      +7          21,806        previous release
 ``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``          -129.3      -86                       previous release
+``make synth-unit UNIT=iw_tx_link``                                 -453.3      -166        62,489        this release
 ==================================================================  ==========  ==========  ============  ===========
 
 The runs were made on a shared machine with a load of 40 to 75 on 8 cores.
@@ -239,8 +240,7 @@ Allocator
 ~~~~~~~~~
 
 The whole allocator was synthesized at 32 ports with its repeated modules
-kept. It
-took 3,355 s and 5.4 GB at its peak, so it fits the build machine. Its 18,500
+kept, on the sources before express chaining. It took 3,355 s and 5.4 GB at its peak, so it fits the build machine. Its 18,500
 failing endpoints fall into 95 groups, and the worst are these:
 
 =========================================  ===============================  ==========
@@ -354,10 +354,12 @@ queue applies ``MRX_POP`` in the cycle after its write.
 What was not run
 ----------------
 
-- ``make synth`` has not been run whole on the sources of this release. The
-  32-port allocator has no figure, because the shared build machine had no
-  memory to spare for its run.
-- The transmit link layer with retry has not been synthesized.
+- ``make synth`` has not been run whole on the sources of this release, and
+  the allocator, the port, the crossbar, the monitor and the receive link
+  layer have figures only from earlier sources (see the table).
+- The transmit link layer with retry misses the clock only on paths from its
+  input ports, which the unit run times from half the cycle. It has not been
+  timed inside the port on this release's sources.
 - The top level (``iw_switch``) has not been synthesized, so the link-up
   gating between the units is not timed.
 - Nothing has been placed or routed, and no equivalence check has been run.
