@@ -117,97 +117,12 @@ the window slot and appends the packet to both commit queues. The slot
 generation number removes the stale matches that overlapping rounds produce.
 
 Short packets of one flow would leave only one per round if every packet went
-through a full round, so the window also presents express requests, described
-next.
-
-Express commits
----------------
-
-After a commit of a lane, the window presents for two cycles two express
-requests of that lane to the same output: the first for the oldest eligible
-packet of the lane with a candidate on that output and VL, and the second for
-the next such packet, whose order rule is checked as if the first were gone. A
-packet of another flow at the head of the lane therefore does not stop the
-flow behind it. A request carries every candidate of its packet, and the
-commit stage takes the one on the followed output. Only the lane of the
-input's latest commit has express requests, so the lanes of one input that
-both have flows take turns. For two cycles after each commit of a lane, its
-packets with a candidate on the same output and VL are held out of rounds,
-even while another lane has the input's express requests, so that their
-matches cannot come back stale and hold the input's place in the rounds.
-
-The commit is registered, so the window sees a commit one cycle after its
-decision and answers it one cycle later again. The commit stage therefore
-follows the decision of the previous cycle when that decision committed the
-slot and generation that the window now offers as its first request, and then
-takes the second request. Otherwise it follows the decision of two cycles back
-and takes the first request. A flow of single-beat packets commits one packet
-a cycle, as follows (``d`` is a decision cycle):
-
-=========== ========================= =========================== ============
-Cycle       Window offers             Followed decision           Commit
-=========== ========================= =========================== ============
-``d``       nothing                   none                        P0, round
-``d+1``     nothing                   none                        none
-``d+2``     P1, P2                    ``d`` (P0)                  P1, first
-``d+3``     P1, P2                    ``d+2`` (P1, first)         P2, second
-``d+4``     P2, P3                    ``d+3`` (P2, first)         P3, second
-=========== ========================= =========================== ============
-
-An express request is taken only for the followed decision's output and class,
-so it has the VL of that decision. It is checked like a round match against
-exact state: the slot still holds the packet, the credit of its own VL and the
-replay room cover it after every earlier decision at that output is charged,
-the VL arbiter state includes the
-previous cycle's commit, the output is usable, and the input queue has room.
-Only the output queue fill is the registered count plus the previous cycle's
-push, and express commits stop at ``EXP_DEPTH``. An express commit that would
-start a new pass of the VL arbiter waits while another VL of its table with
-weight left has been requested in the last four cycles.
-
-An adaptive packet is taken as express only while its credit level on the
-followed output is at least that of each of its other candidates whose output
-is available to rounds. The levels are those that the request stage uses, so
-an adaptive flow moves to a candidate with more credit through the next round.
-On a tie the express request is taken only when the followed output is the
-tied candidate nearest the input's output pointer, which breaks ties in the
-rounds, so an express commit chooses as a round would in that cycle.
-
-The VL arbiter counts the class of every commit at an output as requested
-there, express commits included, which never pass through a round. A chaining
-high-table VL therefore holds the low table back to its turns, and a chaining
-VL holds back a new pass of another VL of its table, as round requests do. When one
-input chains on its commit of the previous cycle at an output, the express
-request of another input that follows an older decision at that output is
-refused. That input reaches the output again through rounds, and the VL
-arbiter's weights decide the shares.
-
-A round match has priority over express requests. A round match blocks the
-express request of its own input, and any express request to its output, only
-while its slot is still held (live, of the same generation and not committed
-by either of the last two decisions) and the VL arbiter state lets its class
-commit. A match that the chain has already committed is stale and blocks
-nothing, and so does a low-table match held back for the high table. A
-blocking match that then fails its credit or room check still takes that
-cycle from the chain, which resumes in the next cycle with the first request.
-If the blocked cycle was the first express cycle after a round commit, no
-decision is left to follow, and the flow returns through a round.
-
-Because rounds and express commits share the input queue (see the sizing
-below), a round match for another lane of a chaining input commits in the
-cycle it arrives. The chain loses that cycle and the next but one: the next
-cycle commits the first request that follows the chain's last decision, but
-in the cycle after it the window presents the express requests of the other
-lane, whose commit is now its latest. The chain goes on one cycle later.
-
-A window never offers a slot as express while the slot is marked for discard,
-and holds back the discard of an offered slot until the commit could have
-returned, so a packet is never both discarded and committed. While an input is
-in reset, or in the cycle its reset rises, the commit stage takes nothing from
-it. A commit decided in the cycle before the reset still pushes into the
-queues, and because the input queue is cleared and the input's output entries
-are marked cancelled on every cycle of the reset, that entry is cancelled and
-refunded like the others.
+through a full round. After a commit, the window therefore presents an express
+request for the next packet of the same lane to the same output. The commit
+stage takes it when no round match uses that input or output in the cycle.
+Because the commit is registered and the window answers it in the next cycle,
+one flow commits a packet every other cycle, which is line rate for packets of
+two beats and more. A flow of single-beat packets reaches half the beat rate.
 
 Stranded packets
 ----------------
@@ -375,7 +290,7 @@ start path queue model (``make model-start``) plays 2-beat packets to uniform
 random outputs at 400 Gb/s on 32 ports through the allocator's rounds, the
 commit queues, the starts and the column turns. It ignores credit and the
 transmit link. Its minimum output, in beats a cycle, peaks with two or three
-committed packets per input waiting to start:
+committed packets per input waiting to start, and ``IN_DEPTH`` is 2:
 
 ============ ==============
 ``IN_DEPTH`` Minimum output
@@ -388,15 +303,6 @@ committed packets per input waiting to start:
 8            0.36
 ============ ==============
 
-``IN_DEPTH`` is 3, which the model rates with 2 (0.55 against 0.54), and rounds
-and express commits may fill every entry. A flow that commits every cycle keeps
-one entry waiting at the check, besides the push of the previous decision,
-because an entry starts in the cycle after its push while the read engine holds
-fewer than ``RD_STARTS`` packets. The third entry is therefore free for a round
-match of the input's other lanes, and the request stage offers the input to
-rounds while its count, its pushes and its matches in flight are below
-``IN_DEPTH``.
-
 An output queue holds the packets started toward it and those committed
 during the allocator's round trip. A single flow of single-beat packets keeps
 seven or eight of them, because the commit stage sees the queue fill a cycle
@@ -406,7 +312,7 @@ are kept for round commits.
 ================ ====== ========================================================
 Constant         Value  Sets
 ================ ====== ========================================================
-``IN_DEPTH``     3      Packets committed at an input and not started.
+``IN_DEPTH``     2      Packets committed at an input and not started.
 ``OUT_DEPTH``    12     Packets committed to an output and not fully issued.
 ``EXP_DEPTH``    9      Output queue fill at which express commits stop.
 ``RD_STARTS``    6      Packets started at an input and not fully issued.

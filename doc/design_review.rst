@@ -209,170 +209,54 @@ Review of express chaining
 --------------------------
 
 A change was proposed to let one flow of single-beat packets commit every
-cycle. The window presents two express requests for two cycles after each
-commit of a lane, and the commit stage takes the second only when its previous
-decision committed the first. It was reviewed from the specification and the
-architecture text alone, by hand, and a trial build made one flow commit every
-cycle and left the 8-port throughput unchanged (210.1 Gb/s). It was taken out
-because a chaining lane locked the input's other lanes out of round commits.
-
-The reworked change lets rounds and express commits share every entry of the
-input queue, lets only a held round match block an express request, and states
-the rules that the first review found unclear. It was reviewed twice more from
-the specification and the architecture text alone, by reviewers who had no part
-in it, and their findings were taken into the design or are listed open below.
-It is in this release (Iwate-SW architecture, Express commits). The status
-column gives the tests as run on this release. ``sw_alloc_flow`` is ``make
-unit-sw_alloc_flow`` at 32 ports, ``order_window`` is ``make
-unit-order_window`` and ``sw_alloc`` is ``make unit-sw_alloc``, all in the team
-simulator, and ``order_window`` also in Verilator.
-
-Cases of the first review:
+cycle. The window would present two express requests for two cycles after each
+commit of a lane, the head and the packet behind it, and the commit stage would
+take the second only when its previous decision took the first. The input queue
+would hold three entries, of which rounds may fill two. It was reviewed from the
+specification and the architecture text alone, by hand, with the cases below.
+A trial build made one flow commit every cycle and left the 8-port throughput
+unchanged (210.1 Gb/s), but because of case 14 the change is not in this
+release, and one flow of single-beat packets still commits every other cycle.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 8 30 20 12
+   :widths: 40 8 32 20
 
    * - Case
      - Severity
-     - Fix taken
-     - Covering test or run
+     - Proposed fix
      - Status
    * - While one lane of an input chains single-beat packets at full rate, every round match of the input's other lanes and of its management lane is refused for input queue room, so a packet of another VL for an idle output waits until the chain pauses or is discarded as DISC_HOQ.
      - medium
-     - Rounds and express commits may fill all three entries of the input queue, and the request stage offers the input to rounds while its count, pushes and matches in flight are below three. A flow holds one entry at the check, so a round match of another lane finds room and, having priority, commits.
-     - ``sw_alloc_flow``, phase "flow with other lanes": packets of another VL and of the management lane of the chaining input commit within 64 cycles
-     - fixed, built; passes
-   * - Stale round matches for packets already committed by the chain block its express requests, so the flow commits 7 packets in 15 cycles.
+     - Count the entry that starts in the same cycle as gone, or let a round match use the third entry, so a round match of another lane takes the cycle and the chain resumes behind it.
+     - open, change not built
+   * - Stale round matches for packets already committed by the chain block its express requests if a match that fails its re-check still counts as using the input, so the flow commits 7 packets in 15 cycles.
      - medium
-     - Only a round match whose slot is still held and whose class the VL arbiter lets go blocks an express request. While a lane has express requests, its packets for the express output are held out of rounds.
-     - ``sw_alloc_flow``, phases "flow" and "adaptive flow"
-     - fixed, built; passes (one flow commits 4,993 of 4,994 packets as express and carries every beat slot)
+     - Only a round match that passes its re-check blocks an express request, and a lane's head is not offered to rounds while the lane has express requests.
+     - open, change not built
    * - The rule for taking the second request, read as "the previous decision took the previous cycle's first request", halves the chain's rate.
      - low
-     - The second is taken when the previous decision committed the slot and generation now offered as the first.
-     - ``sw_alloc_flow`` and ``sw_alloc``: the testbench fails a second request taken without the first just before it
-     - fixed, built; ``sw_alloc_flow`` passes, ``sw_alloc`` not run on this build
+     - Take the second when the previous decision committed the slot and generation now offered as the first.
+     - open, change not built
    * - An adaptive flow chains to one candidate while another with more credit sits idle, against the selection rule.
      - low
-     - An adaptive packet is taken as express only while its credit level on the followed output is at least that of every other available candidate.
-     - ``sw_alloc_flow``, phase "adaptive flow": no express commit trails another candidate by more than 48 credits, and the flow uses both candidates
-     - fixed, built; passes
+     - Offer an adaptive packet as express only while the chained output has the most credit of its candidates.
+     - open, change not built
    * - The credit check of the second request, read literally, uses the head's VL, and the first request's check uses state two cycles old.
      - low
-     - An express request must have the followed decision's class, and is checked against the exact credit of that VL and the replay room after every earlier decision at the output.
-     - ``sw_alloc_flow`` and ``sw_alloc`` (credit and replay room against the testbench's model); the commit stage's credit and room assertions
-     - fixed, built; ``sw_alloc_flow`` passes, ``sw_alloc`` not run on this build
+     - Check every express request against the exact credit of its own VL, the replay room and the arbiter state; only the output queue fill lags.
+     - open, change not built
    * - A commit taken from an input in the first cycle of its reset is pushed after the queue clear and never starts, so its column hangs.
      - low
-     - None needed: the commit stage takes nothing from an input in reset or in the cycle its reset rises, and the input queue is cleared and the input's output entries marked cancelled on every cycle of the reset, so a push in the first reset cycle is cancelled and refunded.
-     - ``sw_alloc``, random phase with port resets; no test aims at the first reset cycle
-     - holds in the design; exercised at random only
+     - Refuse commits from an input in reset and cancel entries pushed during the reset.
+     - open; the same race for round matches is in this release and untested
    * - A window discard (HOQ or lifetime) of a slot in the cycle the commit stage takes it counts the packet as discarded and sends it.
      - low
-     - None needed: the window never offers a slot marked for discard as express, and holds back the discard of an offered slot until its commit could have returned.
-     - ``order_window`` (random discards beside express commits, and the window's assertion that no slot is committed and discarded together); no directed test
-     - holds in the design; exercised at random only
+     - Hold back a window discard for a slot offered in that cycle, or feed the discard to the commit stage in the same cycle.
+     - open; not specific to chaining, in this release and untested
    * - A single flow at full rate, alternating outputs, the head committed by a round in the same cycle, credit for the head only, the output queue at EXP_DEPTH, an output going down, a generation change between the two cycles, two lanes chaining, VL weights and HIGH_LIMIT during a chain: no double commit, no passing, no grant beyond credit, replay room or queue room.
      - none
      - none
-     - ``sw_alloc``, ``sw_alloc_flow``, ``order_window``
-     - holds
-
-Cases of the second review, of the reworked text. Cases that hold are
-gathered in the last row.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 8 30 20 12
-
-   * - Case
-     - Severity
-     - Fix taken
-     - Covering test or run
-     - Status
-   * - A high-table flow chains to an output where low-table packets arrive in rounds almost every cycle. Express commits are not requests, so the low table is let through on every match and each match ends the chain, or, if the matches are held back, they still block it.
-     - high
-     - The VL arbiter counts the class of every commit as requested at its output, and a round match blocks express requests only while the arbiter state lets its class commit. An express request that follows an older decision at an output is refused only when another input chains there, not after any commit there.
-     - ``sw_alloc_flow``, phase "flow under the high limit": one low-table packet per turn, at most 64 credits of high table plus the rounds in flight between them, and most of the flow chained.
-     - fixed, built; passes
-   * - A packet of another flow at the head of a lane, with no candidate on the flow's output, stops the express requests of the flow behind it, which then runs at one packet per round trip until the head leaves.
-     - medium
-     - The first request is the oldest eligible packet of the lane with a candidate on the output, and the second the next such packet, its order rule checked as if the first were gone.
-     - ``order_window``: every express request is compared with the testbench's choice; no directed test with a foreign head
-     - fixed, built; passes
-   * - A round match for another lane of a chaining input costs the chain two cycles, not one as the text said, because the window then presents the express requests of the other lane.
-     - medium
-     - The text states the two lost cycles. Keeping the requests of the earlier lane offered was not taken.
-     - ``sw_alloc_flow``, phase "flow with other lanes" (the flow is not measured against a rate there)
-     - open: rate cost stated, not removed
-   * - The chain's own later packets of an adaptive flow enter rounds, come back stale and hold the input's one place in the rounds.
-     - low
-     - For two cycles after each commit of a lane, its packets for the same output and VL are held out of rounds.
-     - ``order_window`` and ``sw_alloc``: the testbenches expect no such request
-     - fixed, built; passes
-   * - How the commit stage chooses between express requests of two inputs for one output is not stated.
-     - low
-     - Stated: the input chaining on its commit of the previous cycle wins, and the other input returns through rounds.
-     - ``sw_alloc`` (the assertion that an output is booked once a cycle)
-     - fixed, built; ``sw_alloc_flow`` passes, ``sw_alloc`` not run on this build
-   * - On a tie in credit level an adaptive chain keeps the followed output, where the specification sends ties to a rotating pointer.
-     - low
-     - Taken with the third review's case below.
-     - see below
-     - see below
-   * - One flow at full rate, alternating outputs, a packet behind the head of the same block or adaptive, a round commit of the offered packet, credit for the first only, the output queue at EXP_DEPTH, input reset and output down in a chain, a generation change between the two cycles, two lanes chaining, the room of a round match beside a chain, a PCS stall and a receive gap in a chain, and replay room under a chain. No slot is committed twice, which the reviewer also checked with 20,000 random runs of the follow rule.
-     - none
-     - none
-     - ``sw_alloc``, ``sw_alloc_flow``, ``order_window``
-     - holds. Not worked by the reviewer: the rate of alternating outputs, the tail verdict during a receive gap, and whether the 511-packet limit is part of the charged replay room.
-
-
-Cases of the third review, of the text with the second review's fixes:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 8 30 20 12
-
-   * - Case
-     - Severity
-     - Fix taken
-     - Covering test or run
-     - Status
-   * - When another lane of the input commits, a chaining lane loses its express requests for a cycle, and its next packet is offered to a round, whose match comes back stale and holds the input's round place for seven cycles.
-     - medium
-     - The hold out of rounds follows each lane's own latest commit for two cycles, whatever lane made the input's latest commit.
-     - ``order_window`` (the testbench expects the hold per lane); ``sw_alloc_flow``, phase "flow with other lanes"
-     - fixed, built; passes
-   * - An adaptive chain keeps the followed output on a tie in credit level, and the rotating pointer of the specification is never consulted.
-     - medium
-     - On a tie the express request is taken only when the followed output is the tied candidate nearest the input's output pointer, the pointer that breaks ties in the rounds. The pointer moves on round accepts only, so a chain keeps the output that a round would choose in that cycle.
-     - ``sw_alloc_flow``, phase "adaptive flow" (credit margin and both candidates used); no test aims at ties
-     - fixed, built; passes
-   * - A packet ahead of the flow with a candidate on the flow's output that cannot be taken, such as one whose SL maps to another VL there, or an adaptive one with more credit elsewhere, becomes the first request, is refused, and ends the chain.
-     - low
-     - The first and second requests are chosen among packets whose candidate on the output has the followed VL. The credit level check is not made in the window, so the adaptive case stays.
-     - ``order_window`` (the testbench's express choice matches on VL)
-     - VL part fixed, built; adaptive part open
-   * - The VL arbiter's four-cycle request history misses a VL whose only request is in a seven-cycle round, so a chain starts a new pass while another VL waits with weight left, and a refused input's VL still makes the chain wait.
-     - medium
-     - None taken. The cause is the history that the VL arbitration known issue names, and counting every class held by a window was not designed.
-     - ``vl_arb`` (known failure)
-     - open
-   * - A round match for another input that blocks the chain's first express cycle ends the chain, where the text said it resumes.
-     - low
-     - The text now says so. Following the decision three cycles back was not taken.
-     - none
-     - open: rate cost stated, not removed
-   * - The specification's Order section says both that a deterministic packet never passes an older packet of either class and that adaptive packets may be passed by any packet. The design follows the first sentence.
-     - low
-     - None in the design. The specification's owner must say which sentence wins.
-     - none
-     - open
-   * - A round match beside a chain, HIGH_LIMIT during a chain, two inputs at one output, a foreign head with another block, a lifetime expiry in the cycle of the second commit, input reset and output fall in a chain, holds out of rounds ending when the chain stops, and waiting without bound.
-     - none
-     - none
-     - ``sw_alloc``, ``sw_alloc_flow``, ``order_window``
      - holds
 
 

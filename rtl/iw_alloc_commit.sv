@@ -18,22 +18,19 @@ module iw_alloc_commit
 
     // Round matches
     input match_t [NUM_PORTS-1:0] i_match,
+    input logic   [ NUM_OUTS-1:0] i_round_at_out,
 
     // Express requests, straight from the windows
     input req_t [NUM_PORTS-1:0]             i_exp,
-    input req_t [NUM_PORTS-1:0]             i_exp_next,
     input logic [NUM_PORTS-1:0][LANE_W-1:0] i_exp_lane,
 
     // Window slots, registered
     input logic [NUM_PORTS-1:0][NUM_LANES-1:0][SLOTS-1:0][GEN_W-1:0] i_slot_gen,
     input logic [NUM_PORTS-1:0][NUM_LANES-1:0][SLOTS-1:0]            i_slot_live,
 
-    // Credit and replay room of every output, and the request stage's levels
-    input logic [NUM_PORTS-1:0][    NUM_DATA_VLS-1:0][CREDIT_W-1:0] i_credit,
-    input logic [NUM_PORTS-1:0][    NUM_DATA_VLS-1:0][   LVL_W-1:0] i_cred_lvl,
-    input logic [ NUM_OUTS-1:0]                                     i_avail,
-    input logic [NUM_PORTS-1:0][$clog2(NUM_OUTS)-1:0]               i_out_ptr,
-    input logic [NUM_PORTS-1:0][          REPLAY_W:0]               i_replay_room,
+    // Credit and replay room of every output
+    input logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][CREDIT_W-1:0] i_credit,
+    input logic [NUM_PORTS-1:0][      REPLAY_W:0]               i_replay_room,
 
     // Inputs and outputs
     input logic [NUM_PORTS-1:0]                i_in_rst,
@@ -91,7 +88,6 @@ module iw_alloc_commit
   localparam int NEED_W = CREDIT_W + 1;
   localparam int ROOM_W = REPLAY_W + 1;
   localparam int IN_W = $clog2(NUM_PORTS);
-  localparam int OUT_W = $clog2(NUM_OUTS);
 
   // Decision of one input, kept for a cycle after it is made
   typedef struct packed {
@@ -135,23 +131,14 @@ module iw_alloc_commit
   logic     [NUM_PORTS-1:0]                                 round_live;
   logic     [NUM_PORTS-1:0]                                 round_fit;
   logic     [NUM_PORTS-1:0]                                 round_ok;
-  logic     [NUM_PORTS-1:0]                                 round_arb;
-  logic     [NUM_PORTS-1:0]                                 round_held;
-  logic     [ NUM_OUTS-1:0]                                 held_at_out;
 
   // Express checks
-  logic     [NUM_PORTS-1:0]                                 chain;
-  logic     [NUM_PORTS-1:0]                                 exp_clash;
-  logic     [ NUM_OUTS-1:0]                                 chain_at_out;
-  taken_t   [NUM_PORTS-1:0]                                 follow;
-  req_t     [NUM_PORTS-1:0]                                 offer;
   logic     [NUM_PORTS-1:0]                                 exp_hit;
   logic     [NUM_PORTS-1:0][      CAND_W-1:0]               exp_cand;
   logic     [NUM_PORTS-1:0][     CLASS_W-1:0]               exp_cls;
   logic     [NUM_PORTS-1:0][    CREDIT_W-1:0]               exp_credit;
   logic     [NUM_PORTS-1:0][      ROOM_W-1:0]               exp_room;
   logic     [NUM_PORTS-1:0]                                 exp_arb;
-  logic     [NUM_PORTS-1:0]                                 exp_best;
   arb_tag_t [NUM_PORTS-1:0]                                 exp_tag;
   logic     [NUM_PORTS-1:0]                                 exp_ok;
 
@@ -173,7 +160,7 @@ module iw_alloc_commit
 
   logic                     unused_bits;
 
-  assign unused_bits = ^{pend[NUM_PORTS]};
+  assign unused_bits = ^{i_exp, pend[NUM_PORTS]};
 
   // Slot still holds the packet, and none of the last two decisions took it
   function automatic logic slot_held(input int i, input logic [LANE_W-1:0] lane,
@@ -360,7 +347,6 @@ module iw_alloc_commit
         end
       end
 
-      round_arb[i] = arb_ok;
       round_fit[i] = credit_ok && room_ok;
       round_ok[i] = i_match[i].valid && !i_in_rst[i] && in_room[i] && out_ok && round_live[i] &&
           round_fit[i] && arb_ok &&
@@ -375,47 +361,7 @@ module iw_alloc_commit
     end
   end
 
-  // Find the round matches whose slots are still held and that the VL arbiter lets go
-  // Only these block express requests, because a stale match for a packet that a chain
-  // already committed, or a low-table match held back for the high table, would otherwise
-  // stop the chain.
-  always_comb begin
-    held_at_out = '0;
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      round_held[i] = i_match[i].valid && round_live[i] && round_arb[i];
-      for (int o = 0; o < NUM_OUTS; o++) begin
-        held_at_out[o] = held_at_out[o] | (round_held[i] && (i_match[i].out == PORT_W'(o)));
-      end
-    end
-  end
-
-  // Follow the decision the window follows, two cycles back, or chain on the last one
-  // When the last decision took the window's first express request, the window has not
-  // seen it yet, so its second request is checked against that decision instead.
-  always_comb begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      chain[i] = taken_r[i].valid && i_exp[i].valid && (taken_r[i].lane == i_exp_lane[i]) &&
-          (taken_r[i].pkt.slot == i_exp[i].slot) && (taken_r[i].pkt.gen == i_exp[i].gen);
-      follow[i] = chain[i] ? taken_r[i] : prev_r[i];
-      offer[i] = chain[i] ? i_exp_next[i] : i_exp[i];
-    end
-  end
-
-  // Keep an output to one express request
-  // Decisions two cycles back name each output once, and so do those of the last cycle,
-  // but a chain on the last cycle can meet another input that follows two cycles back.
-  // The chaining input wins, because its decision is the later one.
-  always_comb begin
-    chain_at_out = '0;
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      chain_at_out = chain_at_out | ({NUM_OUTS{chain[i]}} & taken_r[i].out_hot);
-    end
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      exp_clash[i] = !chain[i] && ((prev_r[i].out_hot & chain_at_out) != '0);
-    end
-  end
-
-  // Prepare the express checks from the followed decision
+  // Prepare the express checks from the decision the window follows, two cycles back
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       logic                   ext;
@@ -425,7 +371,7 @@ module iw_alloc_commit
       logic    [CREDIT_W-1:0] used;
       logic    [  ROOM_W-1:0] used_room;
 
-      ext        = follow[i].out < PORT_W'(NUM_PORTS);
+      ext        = prev_r[i].out < PORT_W'(NUM_PORTS);
       base       = '1;
       base_room  = '1;
       last       = '0;
@@ -437,72 +383,23 @@ module iw_alloc_commit
         exp_arb[i] = 1'b0;
       end
       for (int o = 0; o < NUM_PORTS; o++) begin
-        base_room = base_room | ({ROOM_W{follow[i].out_hot[o]}} & room_left_r[o]);
-        last      = last | ({$bits(charge_t) {follow[i].out_hot[o]}} & pend[o]);
+        base_room = base_room | ({ROOM_W{prev_r[i].out_hot[o]}} & room_left_r[o]);
+        last      = last | ({$bits(charge_t) {prev_r[i].out_hot[o]}} & pend[o]);
         for (int v = 0; v < NUM_DATA_VLS; v++) begin
           logic hit;
-          hit        = follow[i].out_hot[o] && (follow[i].cls == CLASS_W'(v));
+          hit        = prev_r[i].out_hot[o] && (prev_r[i].cls == CLASS_W'(v));
           base       = base | ({CREDIT_W{hit}} & credit_left_r[o][v]);
           exp_arb[i] = exp_arb[i] | (hit & i_exp_ok[o][v]);
           exp_tag[i] = exp_tag[i] | ({$bits(arb_tag_t) {hit}} & i_exp_tag[o][v]);
         end
       end
-      if (ext && (follow[i].cls == MGMT_CLASS)) begin
+      if (ext && (prev_r[i].cls == MGMT_CLASS)) begin
         exp_arb[i] = 1'b1;
       end
-      used = (last.valid && (last.vl == class_vl(follow[i].cls))) ? CREDIT_W'(last.credits) : '0;
+      used = (last.valid && (last.vl == class_vl(prev_r[i].cls))) ? CREDIT_W'(last.credits) : '0;
       used_room = last.valid ? ROOM_W'(last.beats) : '0;
       exp_credit[i] = !ext ? '1 : (base > used) ? base - used : '0;
       exp_room[i] = !ext ? '1 : (base_room > used_room) ? base_room - used_room : '0;
-    end
-  end
-
-  // Distance of an output from an input's pointer, which breaks ties as in the rounds
-  function automatic logic [OUT_W-1:0] ptr_dist(input logic [PORT_W-1:0] port,
-                                                input logic [OUT_W-1:0] ptr);
-    int from;
-    int to;
-    from = int'(ptr);
-    to   = int'(port);
-    return OUT_W'((to >= from) ? to - from : to + NUM_OUTS - from);
-  endfunction
-
-  // Keep an adaptive express request on the followed output only while no other available
-  // candidate has a higher credit level, or an equal one nearer the input's pointer
-  always_comb begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      logic [LVL_W-1:0] own;
-      logic [OUT_W-1:0] own_dist;
-      own = LVL_MAX;
-      own_dist = ptr_dist(follow[i].out, i_out_ptr[i]);
-      for (int o = 0; o < NUM_PORTS; o++) begin
-        for (int v = 0; v < NUM_DATA_VLS; v++) begin
-          if (follow[i].out_hot[o] && (follow[i].cls == CLASS_W'(v))) begin
-            own = i_cred_lvl[o][v];
-          end
-        end
-      end
-      exp_best[i] = 1'b1;
-      for (int k = 0; k < NC; k++) begin
-        logic [LVL_W-1:0] other;
-        logic             avail;
-        other = LVL_MAX;
-        avail = i_avail[NUM_PORTS];
-        for (int o = 0; o < NUM_PORTS; o++) begin
-          if (offer[i].cand[k].port == PORT_W'(o)) begin
-            other = i_cred_lvl[o][offer[i].cand[k].vl[2:0]];
-            avail = i_avail[o];
-          end
-        end
-        if (offer[i].adaptive && offer[i].cand[k].valid && avail &&
-            (offer[i].cand[k].port != follow[i].out) &&
-            ((other > own) || ((other == own) &&
-                               (ptr_dist(
-                offer[i].cand[k].port, i_out_ptr[i]
-            ) < own_dist)))) begin
-          exp_best[i] = 1'b0;
-        end
-      end
     end
   end
 
@@ -517,24 +414,23 @@ module iw_alloc_commit
       exp_cand[i] = '0;
       exp_cls[i]  = '0;
       for (int k = NC - 1; k >= 0; k--) begin
-        if (offer[i].cand[k].valid && (offer[i].cand[k].port == follow[i].out)) begin
+        if (i_exp[i].cand[k].valid && (i_exp[i].cand[k].port == prev_r[i].out)) begin
           exp_hit[i] = 1'b1;
           exp_cand[i] = CAND_W'(k);
           exp_cls[i]  = (i_exp_lane[i] == LANE_W'(MGMT_LANE)) ? MGMT_CLASS :
-              CLASS_W'(offer[i].cand[k].vl);
+              CLASS_W'(i_exp[i].cand[k].vl);
         end
       end
 
-      live = slot_held(i, i_exp_lane[i], offer[i].slot, offer[i].gen);
-      credit_ok = (follow[i].cls == MGMT_CLASS) || (exp_credit[i] >= CREDIT_W'(offer[i].credits));
-      room_ok = !RETRY_EN || (exp_room[i] >= ROOM_W'(offer[i].beats));
+      live = slot_held(i, i_exp_lane[i], i_exp[i].slot, i_exp[i].gen);
+      credit_ok = (prev_r[i].cls == MGMT_CLASS) || (exp_credit[i] >= CREDIT_W'(i_exp[i].credits));
+      room_ok = !RETRY_EN || (exp_room[i] >= ROOM_W'(i_exp[i].beats));
 
-      exp_ok[i] = follow[i].valid && offer[i].valid && (i_exp_lane[i] == follow[i].lane) &&
-          !exp_clash[i] &&
-          exp_hit[i] && (exp_cls[i] == follow[i].cls) && live && !i_in_rst[i] && in_room[i] &&
-          ((follow[i].out_hot & i_out_usable & out_exp_room) != '0) && credit_ok && room_ok &&
-          exp_arb[i] && exp_best[i] && !round_held[i] && ((follow[i].out_hot & held_at_out) == '0) &&
-          !reserved_away(follow[i].out_hot, PORT_W'(i), i_exp_lane[i], offer[i].slot, offer[i].gen,
+      exp_ok[i] = prev_r[i].valid && i_exp[i].valid && (i_exp_lane[i] == prev_r[i].lane) &&
+          exp_hit[i] && (exp_cls[i] == prev_r[i].cls) && live && !i_in_rst[i] && in_room[i] &&
+          ((prev_r[i].out_hot & i_out_usable & out_exp_room) != '0) && credit_ok && room_ok &&
+          exp_arb[i] && !i_match[i].valid && ((prev_r[i].out_hot & i_round_at_out) == '0) &&
+          !reserved_away(prev_r[i].out_hot, PORT_W'(i), i_exp_lane[i], i_exp[i].slot, i_exp[i].gen,
                          exp_cls[i]);
     end
   end
@@ -562,18 +458,18 @@ module iw_alloc_commit
       exp_nxt[i] = '{
           valid: exp_ok[i],
           express: 1'b1,
-          out: follow[i].out,
-          out_hot: follow[i].out_hot,
+          out: prev_r[i].out,
+          out_hot: prev_r[i].out_hot,
           lane: i_exp_lane[i],
           cand: exp_cand[i],
           cls: exp_cls[i],
           tag: (exp_cls[i] == MGMT_CLASS) ? '{tbl: TBL_NONE, pass: '0} : exp_tag[i],
           pkt: '{
-              slot: offer[i].slot,
-              gen: offer[i].gen,
-              head: offer[i].head,
-              beats: offer[i].beats,
-              credits: offer[i].credits
+              slot: i_exp[i].slot,
+              gen: i_exp[i].gen,
+              head: i_exp[i].head,
+              beats: i_exp[i].beats,
+              credits: i_exp[i].credits
           }
       };
       for (int n = 0; n < NUM_OUTS; n++) begin
@@ -597,7 +493,7 @@ module iw_alloc_commit
         logic exp_at;
         out_cand_t one;
         round_at = i_match[i].valid && round_nxt[i].out_hot[o];
-        exp_at = follow[i].valid && follow[i].out_hot[o] && !exp_clash[i];
+        exp_at = prev_r[i].valid && prev_r[i].out_hot[o];
         one = '{
             src: PORT_W'(i),
             cls: round_nxt[i].cls,
@@ -616,7 +512,7 @@ module iw_alloc_commit
         exp_cand_o = exp_cand_o | ({$bits(out_cand_t) {exp_at}} & one);
         take = take | (round_at && round_ok[i]) | (exp_at && exp_ok[i]);
       end
-      out_cand[o] = held_at_out[o] ? round_cand : exp_cand_o;
+      out_cand[o] = i_round_at_out[o] ? round_cand : exp_cand_o;
       out_take[o] = take;
     end
   end

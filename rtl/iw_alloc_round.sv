@@ -41,10 +41,9 @@ module iw_alloc_round
     input logic     [NUM_OUTS-1:0][ NUM_CLASSES-1:0]                  i_prefer,
     input arb_tag_t [NUM_OUTS-1:0][NUM_DATA_VLS-1:0]                  i_tag,
 
-    // Matches at the commit stage, and each input's output pointer for ties
-    output match_t [NUM_PORTS-1:0]            o_match,
-    output logic   [ NUM_OUTS-1:0]            o_round_at_out,
-    output logic   [NUM_PORTS-1:0][OUT_W-1:0] o_out_ptr,
+    // Matches at the commit stage
+    output match_t [NUM_PORTS-1:0] o_match,
+    output logic   [ NUM_OUTS-1:0] o_round_at_out,
 
     // Known matches not yet committed, for the availability prediction
     output logic [NUM_PORTS-1:0][1:0] o_infl_in,
@@ -659,8 +658,7 @@ module iw_alloc_round
     end
   end
 
-  assign o_match   = r5_match;
-  assign o_out_ptr = out_ptr_r;
+  assign o_match = r5_match;
 
   // Count the known matches still in flight
   always_comb begin

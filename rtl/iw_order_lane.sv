@@ -26,14 +26,15 @@ module iw_order_lane
     input  desc_t i_fill_desc,
 
     // Commit
-    input logic              i_commit,
-    input logic [SLOT_W-1:0] i_commit_slot,
-    input logic [CAND_W-1:0] i_commit_cand,
+    input  logic              i_commit,
+    input  logic [SLOT_W-1:0] i_commit_slot,
+    input  logic [CAND_W-1:0] i_commit_cand,
+    output logic [PORT_W-1:0] o_commit_port,
 
     // Express request after a commit of this lane
-    input  logic i_exp_valid,
-    output req_t o_exp,
-    output req_t o_exp_next,
+    input  logic              i_exp_valid,
+    input  logic [PORT_W-1:0] i_exp_port,
+    output req_t              o_exp,
 
     // Request
     output req_t o_req,
@@ -112,18 +113,6 @@ module iw_order_lane
   logic  [  NUM_CAND-1:0]                    exp_match;
   logic  [     SLOTS-1:0]                    exp_pick;
   req_t                                      exp_req;
-  logic  [           1:0]                    hold_r;
-  logic  [    PORT_W-1:0]                    last_port_r;
-  logic  [      VL_W-1:0]                    last_vl_r;
-  logic  [     SLOTS-1:0]                    on_port;
-  logic  [     SLOTS-1:0]                    first_ok;
-  logic  [     SLOTS-1:0]                    is_first;
-  logic  [     SLOTS-1:0]                    second_ok;
-  logic  [     SLOTS-1:0]                    is_second;
-  logic  [     SLOTS-1:0]                    next_eligible;
-  logic  [  NUM_CAND-1:0]                    next_match;
-  logic  [     SLOTS-1:0]                    next_pick;
-  req_t                                      next_req;
 
   // Commit and discard targets
   logic  [     SLOTS-1:0]                    commit_at;
@@ -149,15 +138,6 @@ module iw_order_lane
       end
     end
     return result;
-  endfunction
-
-  // Valid bits of a candidate list
-  function automatic logic [NUM_CAND-1:0] cand_valid(input cand_t [NUM_CAND-1:0] cands);
-    logic [NUM_CAND-1:0] valid;
-    for (int k = 0; k < NUM_CAND; k++) begin
-      valid[k] = cands[k].valid;
-    end
-    return valid;
   endfunction
 
   // Keep one candidate when adaptive routing is left out
@@ -192,20 +172,7 @@ module iw_order_lane
     end
   end
 
-  // Remember the output and VL of this lane's latest commit for two cycles
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_port_rst) begin
-      hold_r      <= '0;
-      last_port_r <= '0;
-      last_vl_r   <= '0;
-    end else if (i_commit) begin
-      hold_r      <= 2'd2;
-      last_port_r <= cand_r[i_commit_slot][i_commit_cand].port;
-      last_vl_r   <= cand_r[i_commit_slot][i_commit_cand].vl;
-    end else if (hold_r != '0) begin
-      hold_r <= hold_r - 2'd1;
-    end
-  end
+  assign o_commit_port = cand_r[i_commit_slot][i_commit_cand].port;
 
   // Find the head, now and after this cycle
   always_comb begin
@@ -308,62 +275,20 @@ module iw_order_lane
     end
   end
 
-  // Find the two oldest packets that can go to the express output on the same VL
-  // The second has its order rule checked as if the first were gone.
-  always_comb begin
-    for (int j = 0; j < SLOTS; j++) begin
-      on_port[j] = 1'b0;
-      for (int k = 0; k < NUM_CAND; k++) begin
-        if (cand_r[j][k].valid && (cand_r[j][k].port == last_port_r) &&
-              (cand_r[j][k].vl == last_vl_r)) begin
-          on_port[j] = 1'b1;
-        end
-      end
-      first_ok[j] = eligible[j] && !doomed[j] && on_port[j];
-    end
-    for (int j = 0; j < SLOTS; j++) begin
-      is_first[j] = first_ok[j];
-      for (int i = 0; i < SLOTS; i++) begin
-        if (i != j && first_ok[i] && older_r[i][j]) begin
-          is_first[j] = 1'b0;
-        end
-      end
-    end
-    for (int j = 0; j < SLOTS; j++) begin
-      next_eligible[j] = live_r[j];
-      for (int i = 0; i < SLOTS; i++) begin
-        if (i != j && live_r[i] && !is_first[i] && older_r[i][j] && same_r[i][j] &&
-            !adaptive_r[j]) begin
-          next_eligible[j] = 1'b0;
-        end
-      end
-      second_ok[j] = next_eligible[j] && !is_first[j] && !doomed[j] && on_port[j];
-    end
-    for (int j = 0; j < SLOTS; j++) begin
-      is_second[j] = second_ok[j];
-      for (int i = 0; i < SLOTS; i++) begin
-        if (i != j && second_ok[i] && older_r[i][j]) begin
-          is_second[j] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Offer the first as the express request
+  // Offer the express request for the head
   always_comb begin
     exp_match = '0;
     exp_pick  = '0;
     exp_req   = '0;
     for (int j = 0; j < SLOTS; j++) begin
-      if (is_first[j]) begin
+      if (is_head[j]) begin
         for (int k = NUM_CAND - 1; k >= 0; k--) begin
-          if (cand_r[j][k].valid && (cand_r[j][k].port == last_port_r) &&
-              (cand_r[j][k].vl == last_vl_r)) begin
+          if (cand_r[j][k].valid && (cand_r[j][k].port == i_exp_port)) begin
             exp_match    = '0;
             exp_match[k] = 1'b1;
           end
         end
-        if (i_exp_valid) begin
+        if (i_exp_valid && eligible[j] && !doomed[j] && (exp_match != '0)) begin
           exp_pick[j]      = 1'b1;
           exp_req.valid    = 1'b1;
           exp_req.slot     = SLOT_W'(j);
@@ -373,7 +298,8 @@ module iw_order_lane
           exp_req.beats    = beats_r[j];
           exp_req.credits  = credits_r[j];
           for (int k = 0; k < NUM_CAND; k++) begin
-            exp_req.cand[k] = cand_r[j][k];
+            exp_req.cand[k]       = cand_r[j][k];
+            exp_req.cand[k].valid = exp_match[k];
           end
         end
       end
@@ -381,41 +307,6 @@ module iw_order_lane
   end
 
   assign o_exp = exp_req;
-
-  // Offer the second as well
-  // The commit stage takes it in the cycle after it took the first, before this lane
-  // has seen that commit, so one flow can commit a packet every cycle.
-  always_comb begin
-    next_match = '0;
-    next_pick  = '0;
-    next_req   = '0;
-    for (int j = 0; j < SLOTS; j++) begin
-      if (is_second[j]) begin
-        for (int k = NUM_CAND - 1; k >= 0; k--) begin
-          if (cand_r[j][k].valid && (cand_r[j][k].port == last_port_r) &&
-              (cand_r[j][k].vl == last_vl_r)) begin
-            next_match    = '0;
-            next_match[k] = 1'b1;
-          end
-        end
-        if (exp_req.valid) begin
-          next_pick[j]      = 1'b1;
-          next_req.valid    = 1'b1;
-          next_req.slot     = SLOT_W'(j);
-          next_req.gen      = gen_r[j];
-          next_req.adaptive = adaptive_r[j];
-          next_req.head     = head_r[j];
-          next_req.beats    = beats_r[j];
-          next_req.credits  = credits_r[j];
-          for (int k = 0; k < NUM_CAND; k++) begin
-            next_req.cand[k] = cand_r[j][k];
-          end
-        end
-      end
-    end
-  end
-
-  assign o_exp_next = next_req;
 
   // Mark the candidates whose output is available
   always_comb begin
@@ -428,13 +319,9 @@ module iw_order_lane
   end
 
   // Pick the oldest packet that can bid
-  // For two cycles after a commit of this lane, its packets for the same output and VL stay
-  // out of rounds, even while another lane has the input's express requests, because their
-  // matches would come back stale and hold the input's place in the rounds.
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
-      offer_ok[j] = eligible[j] && !doomed[j] && !in_flight[j] && (avail[j] != '0) &&
-          !((hold_r != '0) && on_port[j]);
+      offer_ok[j] = eligible[j] && !doomed[j] && !in_flight[j] && (avail[j] != '0) && !exp_pick[j];
     end
     for (int j = 0; j < SLOTS; j++) begin
       pick[j] = offer_ok[j];
@@ -471,7 +358,7 @@ module iw_order_lane
       flight_nxt[j] = in_flight[j] ? flight_r[j] - FLIGHT_W'(1) : '0;
       if (pick[j]) begin
         flight_nxt[j] = ROUND_HOLD;
-      end else if ((exp_pick[j] || next_pick[j]) && flight_nxt[j] < EXPRESS_HOLD) begin
+      end else if (exp_pick[j] && flight_nxt[j] < EXPRESS_HOLD) begin
         flight_nxt[j] = EXPRESS_HOLD;
       end
       if (!live_nxt[j] || fill_at[j]) begin
@@ -537,7 +424,7 @@ module iw_order_lane
   for (genvar j = 0; j < SLOTS; j++) begin : g_slot_check
     a_commit_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-        commit_at[j] |-> live_r[j] && (in_flight[j] || exp_pick[j] || next_pick[j]))
+        commit_at[j] |-> live_r[j] && (in_flight[j] || exp_pick[j]))
     else
       $error(
           "port %0d lane %0d: commit of slot %0d that is empty or was not offered",
@@ -635,23 +522,9 @@ module iw_order_lane
 
   a_express_one_cand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst) exp_req.valid |-> $onehot(
-      exp_match
-  ) && ((exp_match & ~cand_valid(
-      exp_req.cand
-  )) == '0))
+      {exp_req.cand[3].valid, exp_req.cand[2].valid, exp_req.cand[1].valid, exp_req.cand[0].valid}
+  ))
   else $error("port %0d lane %0d: express request without exactly one candidate", i_port, i_lane);
-
-  a_express_next_one_cand :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-      next_req.valid |-> exp_req.valid && $onehot(
-      next_match
-  ) && ((next_match & ~cand_valid(
-      next_req.cand
-  )) == '0))
-  else
-    $error(
-        "port %0d lane %0d: second express request without the first or one candidate", i_port, i_lane
-    );
 
   a_fill_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)

@@ -23,7 +23,6 @@ module iw_order_window
     // Allocator requests and slot state
     output req_t [NUM_LANES-1:0]                       o_req,
     output req_t                                       o_exp,
-    output req_t                                       o_exp_next,
     output logic [   LANE_W-1:0]                       o_exp_lane,
     output logic [NUM_LANES-1:0][SLOTS-1:0][GEN_W-1:0] o_slot_gen,
     output logic [NUM_LANES-1:0][SLOTS-1:0]            o_slot_live,
@@ -55,45 +54,44 @@ module iw_order_window
     $error("port %0d: iw_order_window needs SLOTS to fill SLOT_W", PORT);
   end
 
-  logic                                             rst_n;
+  logic                                              rst_n;
 
   // Refill
-  logic  [    NUM_LANES-1:0]                        has_free;
-  logic  [    NUM_LANES-1:0]                        fill_req;
-  logic  [    NUM_LANES-1:0]                        fill_grant;
-  logic  [   LANE_IDX_W-1:0]                        fill_idx;
-  logic                                             fill_any;
+  logic  [    NUM_LANES-1:0]                         has_free;
+  logic  [    NUM_LANES-1:0]                         fill_req;
+  logic  [    NUM_LANES-1:0]                         fill_grant;
+  logic  [   LANE_IDX_W-1:0]                         fill_idx;
+  logic                                              fill_any;
 
   // Commit and express
-  logic                                             commit_ok;
-  logic                                             exp_pend_r;
-  logic                                             exp_again_r;
-  logic                                             exp_on;
-  logic  [       LANE_W-1:0]                        exp_lane_r;
-  req_t  [    NUM_LANES-1:0]                        lane_exp;
-  req_t  [    NUM_LANES-1:0]                        lane_exp_next;
-  req_t  [    NUM_LANES-1:0]                        lane_req;
-  logic  [    NUM_LANES-1:0][SLOTS-1:0]             lane_live;
-  req_t                                             exp_req;
-  req_t                                             exp_next_req;
+  logic                                              commit_ok;
+  logic  [    NUM_LANES-1:0][PORT_W-1:0]             commit_port;
+  logic  [       PORT_W-1:0]                         lane_port;
+  logic                                              exp_pend_r;
+  logic  [       LANE_W-1:0]                         exp_lane_r;
+  logic  [       PORT_W-1:0]                         exp_port_r;
+  req_t  [    NUM_LANES-1:0]                         lane_exp;
+  req_t  [    NUM_LANES-1:0]                         lane_req;
+  logic  [    NUM_LANES-1:0][ SLOTS-1:0]             lane_live;
+  req_t                                              exp_req;
 
   // Discard
-  logic  [    NUM_LANES-1:0][SLOTS-1:0]             disc_req;
-  disc_e [    NUM_LANES-1:0][SLOTS-1:0]             disc_reason;
-  logic  [    NUM_LANES-1:0][SLOTS-1:0][CELL_W-1:0] slot_head;
-  logic  [    ALL_SLOTS-1:0]                        disc_flat;
-  logic  [    ALL_SLOTS-1:0]                        disc_grant;
-  logic  [    ALL_IDX_W-1:0]                        disc_idx;
-  logic                                             disc_any;
-  logic  [   LANE_IDX_W-1:0]                        disc_lane;
-  logic  [       SLOT_W-1:0]                        disc_slot;
-  logic  [       CELL_W-1:0]                        disc_head;
-  logic  [$bits(disc_e)-1:0]                        disc_why;
-  logic                                             free_valid_r;
-  logic  [       CELL_W-1:0]                        free_head_r;
-  logic  [     NUM_DISC-1:0]                        disc_evt_r;
+  logic  [    NUM_LANES-1:0][ SLOTS-1:0]             disc_req;
+  disc_e [    NUM_LANES-1:0][ SLOTS-1:0]             disc_reason;
+  logic  [    NUM_LANES-1:0][ SLOTS-1:0][CELL_W-1:0] slot_head;
+  logic  [    ALL_SLOTS-1:0]                         disc_flat;
+  logic  [    ALL_SLOTS-1:0]                         disc_grant;
+  logic  [    ALL_IDX_W-1:0]                         disc_idx;
+  logic                                              disc_any;
+  logic  [   LANE_IDX_W-1:0]                         disc_lane;
+  logic  [       SLOT_W-1:0]                         disc_slot;
+  logic  [       CELL_W-1:0]                         disc_head;
+  logic  [$bits(disc_e)-1:0]                         disc_why;
+  logic                                              free_valid_r;
+  logic  [       CELL_W-1:0]                         free_head_r;
+  logic  [     NUM_DISC-1:0]                         disc_evt_r;
 
-  logic                                             unused_bits;
+  logic                                              unused_bits;
 
   // Treat a per-port reset as a reset of the whole window
   assign rst_n = i_rst_n && !i_port_rst;
@@ -144,9 +142,10 @@ module iw_order_window
         .i_commit     (commit_ok && (i_commit.lane == LANE_W'(l))),
         .i_commit_slot(i_commit.slot),
         .i_commit_cand(i_commit.cand),
-        .i_exp_valid  (exp_on && (exp_lane_r == LANE_W'(l))),
+        .o_commit_port(commit_port[l]),
+        .i_exp_valid  (exp_pend_r && (exp_lane_r == LANE_W'(l))),
+        .i_exp_port   (exp_port_r),
         .o_exp        (lane_exp[l]),
-        .o_exp_next   (lane_exp_next[l]),
         .o_req        (lane_req[l]),
         .o_slot_gen   (o_slot_gen[l]),
         .o_slot_live  (lane_live[l]),
@@ -158,33 +157,37 @@ module iw_order_window
     );
   end
 
-  // Remember the lane of each commit for the next two cycles
-  // The second cycle lets the commit stage chain a commit it made before this window
-  // could see it.
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      exp_pend_r  <= 1'b0;
-      exp_again_r <= 1'b0;
-      exp_lane_r  <= '0;
-    end else begin
-      exp_pend_r  <= commit_ok;
-      exp_again_r <= exp_pend_r && !commit_ok;
-      if (commit_ok) begin
-        exp_lane_r <= i_commit.lane;
+  // Take the output of the committed candidate
+  always_comb begin
+    lane_port = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (i_commit.lane == LANE_W'(l)) begin
+        lane_port = lane_port | commit_port[l];
       end
     end
   end
 
-  assign exp_on = exp_pend_r || exp_again_r;
+  // Remember the lane and output of each commit for the next cycle
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      exp_pend_r <= 1'b0;
+      exp_lane_r <= '0;
+      exp_port_r <= '0;
+    end else begin
+      exp_pend_r <= commit_ok;
+      if (commit_ok) begin
+        exp_lane_r <= i_commit.lane;
+        exp_port_r <= lane_port;
+      end
+    end
+  end
 
-  // Forward the express requests of the remembered lane
+  // Forward the express request of the remembered lane
   always_comb begin
-    exp_req      = '0;
-    exp_next_req = '0;
+    exp_req = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (exp_on && (exp_lane_r == LANE_W'(l))) begin
-        exp_req      = lane_exp[l];
-        exp_next_req = lane_exp_next[l];
+      if (exp_pend_r && (exp_lane_r == LANE_W'(l))) begin
+        exp_req = lane_exp[l];
       end
     end
   end
@@ -197,8 +200,6 @@ module iw_order_window
       o_req[l].valid = lane_req[l].valid && !i_port_rst;
     end
     o_exp.valid = exp_req.valid && !i_port_rst;
-    o_exp_next = exp_next_req;
-    o_exp_next.valid = exp_next_req.valid && !i_port_rst;
     o_slot_live = i_port_rst ? '0 : lane_live;
   end
 
@@ -281,12 +282,8 @@ module iw_order_window
   else $error("port %0d: commit of a slot that is not live", PORT);
 
   a_express_lane :
-  assert property (@(posedge i_clk) disable iff (!rst_n) exp_req.valid |-> exp_on)
-  else $error("port %0d: express request without a commit in the two cycles before", PORT);
-
-  a_express_next :
-  assert property (@(posedge i_clk) disable iff (!rst_n) exp_next_req.valid |-> exp_req.valid)
-  else $error("port %0d: second express request without the first", PORT);
+  assert property (@(posedge i_clk) disable iff (!rst_n) exp_req.valid |-> exp_pend_r)
+  else $error("port %0d: express request without a commit in the cycle before", PORT);
 
   a_free_event :
   assert property (@(posedge i_clk) disable iff (!rst_n)

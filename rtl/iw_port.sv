@@ -51,7 +51,6 @@ module iw_port
     // Allocator requests
     output req_t    [NUM_LANES-1:0]                       o_req,
     output req_t                                          o_exp,
-    output req_t                                          o_exp_next,
     output logic    [   LANE_W-1:0]                       o_exp_lane,
     output logic    [NUM_LANES-1:0][SLOTS-1:0][GEN_W-1:0] o_slot_gen,
     output logic    [NUM_LANES-1:0][SLOTS-1:0]            o_slot_live,
@@ -342,7 +341,6 @@ module iw_port
       .o_q_pop_lane(q_pop_lane),
       .o_req       (o_req),
       .o_exp       (o_exp),
-      .o_exp_next  (o_exp_next),
       .o_exp_lane  (o_exp_lane),
       .o_slot_gen  (o_slot_gen),
       .o_slot_live (o_slot_live),

@@ -13,7 +13,6 @@ module iw_sw_alloc
     // Windows
     input req_t [NUM_PORTS-1:0][NUM_LANES-1:0]                       i_req,
     input req_t [NUM_PORTS-1:0]                                      i_exp,
-    input req_t [NUM_PORTS-1:0]                                      i_exp_next,
     input logic [NUM_PORTS-1:0][   LANE_W-1:0]                       i_exp_lane,
     input logic [NUM_PORTS-1:0][NUM_LANES-1:0][SLOTS-1:0][GEN_W-1:0] i_slot_gen,
     input logic [NUM_PORTS-1:0][NUM_LANES-1:0][SLOTS-1:0]            i_slot_live,
@@ -60,8 +59,7 @@ module iw_sw_alloc
   // Queue depths
   // A round predicts room with the matches it already knows of, so an output queue
   // holds the packets of the rounds in flight as well as the next few to start.
-  // A single-beat flow keeps one entry waiting, so a round match of another lane has room
-  localparam int IN_DEPTH = 3;
+  localparam int IN_DEPTH = 2;
   localparam int OUT_DEPTH = 12;
   // Express commits stop short of a full output queue to leave room for rounds
   localparam int EXP_DEPTH = 9;
@@ -77,91 +75,89 @@ module iw_sw_alloc
   end
 
   // Registered port state
-  logic       [NUM_PORTS-1:0]                                                     link_up_r;
-  logic       [NUM_PORTS-1:0]                                                     port_rst_r;
-  logic       [NUM_PORTS-1:0]                                                     out_ready_r;
-  logic       [ NUM_OUTS-1:0]                                                     out_down;
-  logic       [ NUM_OUTS-1:0]                                                     out_flush;
+  logic       [NUM_PORTS-1:0]                                                  link_up_r;
+  logic       [NUM_PORTS-1:0]                                                  port_rst_r;
+  logic       [NUM_PORTS-1:0]                                                  out_ready_r;
+  logic       [ NUM_OUTS-1:0]                                                  out_down;
+  logic       [ NUM_OUTS-1:0]                                                  out_flush;
 
   // Registered window slots
-  logic       [NUM_PORTS-1:0][       NUM_LANES-1:0][        SLOTS-1:0][GEN_W-1:0] slot_gen_r;
-  logic       [NUM_PORTS-1:0][       NUM_LANES-1:0][        SLOTS-1:0]            slot_live_r;
+  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0][        SLOTS-1:0][GEN_W-1:0] slot_gen_r;
+  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0][        SLOTS-1:0]            slot_live_r;
 
   // Registered levels and availability for the request stage
-  logic       [NUM_PORTS-1:0][    NUM_DATA_VLS-1:0][        LVL_W-1:0]            cred_lvl_r;
-  logic       [NUM_PORTS-1:0][      ROOM_LVL_W-1:0]                               room_lvl_r;
-  logic       [ NUM_OUTS-1:0]                                                     avail_r;
-  logic       [NUM_PORTS-1:0]                                                     in_avail_r;
+  logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0][        LVL_W-1:0]            cred_lvl_r;
+  logic       [NUM_PORTS-1:0][   ROOM_LVL_W-1:0]                               room_lvl_r;
+  logic       [ NUM_OUTS-1:0]                                                  avail_r;
+  logic       [NUM_PORTS-1:0]                                                  in_avail_r;
 
   // Round
-  match_t     [NUM_PORTS-1:0]                                                     match;
-  logic       [ NUM_OUTS-1:0]                                                     round_at_out;
-  logic       [NUM_PORTS-1:0][$clog2(NUM_OUTS)-1:0]                               out_ptr;
-  logic       [NUM_PORTS-1:0][                 1:0]                               infl_in;
-  logic       [ NUM_OUTS-1:0][                 1:0]                               infl_out;
-  logic       [ NUM_OUTS-1:0][     NUM_CLASSES-1:0]                               has;
-  logic       [ NUM_OUTS-1:0][    NUM_DATA_VLS-1:0][PKT_CREDITS_W+1:0]            infl_vl;
-  logic       [NUM_PORTS-1:0][       NUM_LANES-1:0]                               ref_valid;
-  logic       [NUM_PORTS-1:0][       NUM_LANES-1:0][       PORT_W-1:0]            ref_out;
-  logic       [NUM_PORTS-1:0][       NUM_LANES-1:0][       CAND_W-1:0]            ref_cand;
-  logic       [NUM_PORTS-1:0][       NUM_LANES-1:0][      CLASS_W-1:0]            ref_cls;
-  pkt_t       [NUM_PORTS-1:0][       NUM_LANES-1:0]                               ref_pkt;
+  match_t     [NUM_PORTS-1:0]                                                  match;
+  logic       [ NUM_OUTS-1:0]                                                  round_at_out;
+  logic       [NUM_PORTS-1:0][              1:0]                               infl_in;
+  logic       [ NUM_OUTS-1:0][              1:0]                               infl_out;
+  logic       [ NUM_OUTS-1:0][  NUM_CLASSES-1:0]                               has;
+  logic       [ NUM_OUTS-1:0][ NUM_DATA_VLS-1:0][PKT_CREDITS_W+1:0]            infl_vl;
+  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0]                               ref_valid;
+  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0][       PORT_W-1:0]            ref_out;
+  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0][       CAND_W-1:0]            ref_cand;
+  logic       [NUM_PORTS-1:0][    NUM_LANES-1:0][      CLASS_W-1:0]            ref_cls;
+  pkt_t       [NUM_PORTS-1:0][    NUM_LANES-1:0]                               ref_pkt;
 
   // VL arbiters
-  logic       [ NUM_OUTS-1:0][     NUM_CLASSES-1:0][  NUM_CLASSES-1:0]            class_order;
-  logic       [ NUM_OUTS-1:0][     NUM_CLASSES-1:0]                               class_prefer;
-  arb_tag_t   [ NUM_OUTS-1:0][    NUM_DATA_VLS-1:0]                               tag;
-  logic       [NUM_PORTS-1:0][          PASS_W-1:0]                               pass_high;
-  logic       [NUM_PORTS-1:0][          PASS_W-1:0]                               pass_low;
-  logic       [NUM_PORTS-1:0][    NUM_DATA_VLS-1:0]                               fresh_high;
-  logic       [NUM_PORTS-1:0][    NUM_DATA_VLS-1:0]                               fresh_low;
-  logic       [NUM_PORTS-1:0]                                                     low_ok;
-  logic       [NUM_PORTS-1:0][     NUM_CLASSES-1:0]                               exp_ok;
-  logic       [NUM_PORTS-1:0][     NUM_CLASSES-1:0]                               asked;
-  arb_tag_t   [NUM_PORTS-1:0][    NUM_DATA_VLS-1:0]                               exp_tag;
+  logic       [ NUM_OUTS-1:0][  NUM_CLASSES-1:0][  NUM_CLASSES-1:0]            class_order;
+  logic       [ NUM_OUTS-1:0][  NUM_CLASSES-1:0]                               class_prefer;
+  arb_tag_t   [ NUM_OUTS-1:0][ NUM_DATA_VLS-1:0]                               tag;
+  logic       [NUM_PORTS-1:0][       PASS_W-1:0]                               pass_high;
+  logic       [NUM_PORTS-1:0][       PASS_W-1:0]                               pass_low;
+  logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                               fresh_high;
+  logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                               fresh_low;
+  logic       [NUM_PORTS-1:0]                                                  low_ok;
+  logic       [NUM_PORTS-1:0][  NUM_CLASSES-1:0]                               exp_ok;
+  arb_tag_t   [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                               exp_tag;
 
   // Commit
-  logic       [NUM_PORTS-1:0]                                                     in_push;
-  in_entry_t  [NUM_PORTS-1:0]                                                     in_entry;
-  logic       [ NUM_OUTS-1:0]                                                     out_push;
-  out_entry_t [ NUM_OUTS-1:0]                                                     out_entry;
-  logic       [NUM_PORTS-1:0]                                                     upd_valid;
-  logic       [NUM_PORTS-1:0][         CLASS_W-1:0]                               upd_cls;
-  arb_tag_t   [NUM_PORTS-1:0]                                                     upd_tag;
-  logic       [NUM_PORTS-1:0][   PKT_CREDITS_W-1:0]                               upd_credits;
-  logic       [NUM_PORTS-1:0]                                                     evt_done;
-  logic       [NUM_PORTS-1:0]                                                     evt_fail;
-  logic       [NUM_PORTS-1:0][          LANE_W-1:0]                               evt_lane;
-  logic       [NUM_PORTS-1:0][          SLOT_W-1:0]                               evt_slot;
-  logic       [NUM_PORTS-1:0][           GEN_W-1:0]                               evt_gen;
-  logic       [NUM_PORTS-1:0][    NUM_DATA_VLS-1:0][     CREDIT_W-1:0]            credit_left;
-  logic       [NUM_PORTS-1:0][          REPLAY_W:0]                               room_left;
+  logic       [NUM_PORTS-1:0]                                                  in_push;
+  in_entry_t  [NUM_PORTS-1:0]                                                  in_entry;
+  logic       [ NUM_OUTS-1:0]                                                  out_push;
+  out_entry_t [ NUM_OUTS-1:0]                                                  out_entry;
+  logic       [NUM_PORTS-1:0]                                                  upd_valid;
+  logic       [NUM_PORTS-1:0][      CLASS_W-1:0]                               upd_cls;
+  arb_tag_t   [NUM_PORTS-1:0]                                                  upd_tag;
+  logic       [NUM_PORTS-1:0][PKT_CREDITS_W-1:0]                               upd_credits;
+  logic       [NUM_PORTS-1:0]                                                  evt_done;
+  logic       [NUM_PORTS-1:0]                                                  evt_fail;
+  logic       [NUM_PORTS-1:0][       LANE_W-1:0]                               evt_lane;
+  logic       [NUM_PORTS-1:0][       SLOT_W-1:0]                               evt_slot;
+  logic       [NUM_PORTS-1:0][        GEN_W-1:0]                               evt_gen;
+  logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0][     CREDIT_W-1:0]            credit_left;
+  logic       [NUM_PORTS-1:0][       REPLAY_W:0]                               room_left;
 
   // Queues
-  logic       [NUM_PORTS-1:0][        IN_CNT_W-1:0]                               in_count;
-  logic       [ NUM_OUTS-1:0][       OUT_CNT_W-1:0]                               out_count;
-  logic       [ NUM_OUTS-1:0]                                                     out_usable;
-  logic       [NUM_PORTS-1:0]                                                     in_rst_now;
+  logic       [NUM_PORTS-1:0][     IN_CNT_W-1:0]                               in_count;
+  logic       [ NUM_OUTS-1:0][    OUT_CNT_W-1:0]                               out_count;
+  logic       [ NUM_OUTS-1:0]                                                  out_usable;
+  logic       [NUM_PORTS-1:0]                                                  in_rst_now;
 
   // Reservations
-  logic       [ NUM_OUTS-1:0]                                                     res_valid;
-  logic       [ NUM_OUTS-1:0][          PORT_W-1:0]                               res_in;
-  logic       [ NUM_OUTS-1:0][          LANE_W-1:0]                               res_lane;
-  logic       [ NUM_OUTS-1:0][          SLOT_W-1:0]                               res_slot;
-  logic       [ NUM_OUTS-1:0][           GEN_W-1:0]                               res_gen;
-  logic       [ NUM_OUTS-1:0][         CLASS_W-1:0]                               res_cls;
-  logic       [ NUM_OUTS-1:0]                                                     res_all;
-  logic       [NUM_PORTS-1:0]                                                     hold_in;
-  logic       [NUM_PORTS-1:0]                                                     force_valid;
-  logic       [NUM_PORTS-1:0][          PORT_W-1:0]                               force_out;
-  logic       [NUM_PORTS-1:0][          LANE_W-1:0]                               force_lane;
-  logic       [NUM_PORTS-1:0][          CAND_W-1:0]                               force_cand;
-  logic       [NUM_PORTS-1:0][         CLASS_W-1:0]                               force_cls;
-  pkt_t       [NUM_PORTS-1:0]                                                     force_pkt;
+  logic       [ NUM_OUTS-1:0]                                                  res_valid;
+  logic       [ NUM_OUTS-1:0][       PORT_W-1:0]                               res_in;
+  logic       [ NUM_OUTS-1:0][       LANE_W-1:0]                               res_lane;
+  logic       [ NUM_OUTS-1:0][       SLOT_W-1:0]                               res_slot;
+  logic       [ NUM_OUTS-1:0][        GEN_W-1:0]                               res_gen;
+  logic       [ NUM_OUTS-1:0][      CLASS_W-1:0]                               res_cls;
+  logic       [ NUM_OUTS-1:0]                                                  res_all;
+  logic       [NUM_PORTS-1:0]                                                  hold_in;
+  logic       [NUM_PORTS-1:0]                                                  force_valid;
+  logic       [NUM_PORTS-1:0][       PORT_W-1:0]                               force_out;
+  logic       [NUM_PORTS-1:0][       LANE_W-1:0]                               force_lane;
+  logic       [NUM_PORTS-1:0][       CAND_W-1:0]                               force_cand;
+  logic       [NUM_PORTS-1:0][      CLASS_W-1:0]                               force_cls;
+  pkt_t       [NUM_PORTS-1:0]                                                  force_pkt;
 
-  logic                                                                           unused_cfg;
+  logic                                                                        unused_cfg;
 
-  assign unused_cfg = ^{i_port_cfg, has[NUM_PORTS], infl_vl[NUM_PORTS], round_at_out};
+  assign unused_cfg = ^{i_port_cfg, has[NUM_PORTS], infl_vl[NUM_PORTS]};
 
   // Register the port state
   always_ff @(posedge i_clk) begin
@@ -263,7 +259,6 @@ module iw_sw_alloc
       .i_tag         (tag),
       .o_match       (match),
       .o_round_at_out(round_at_out),
-      .o_out_ptr     (out_ptr),
       .o_infl_in     (infl_in),
       .o_infl_out    (infl_out),
       .o_has         (has),
@@ -275,20 +270,6 @@ module iw_sw_alloc
       .o_ref_pkt     (ref_pkt)
   );
 
-  // Count the class of every commit as requested at its output
-  // Express commits never pass through a round, so without this a chaining VL would not
-  // hold back the low table or another VL's new pass.
-  always_comb begin
-    for (int o = 0; o < NUM_PORTS; o++) begin
-      asked[o] = has[o];
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (upd_valid[o] && (upd_cls[o] == CLASS_W'(c))) begin
-          asked[o][c] = 1'b1;
-        end
-      end
-    end
-  end
-
   // VL arbiters of the external outputs
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_vl_arb
     iw_vl_arb u_vl_arb (
@@ -298,7 +279,7 @@ module iw_sw_alloc
         .i_high       (i_port_cfg[o].arb_high),
         .i_low        (i_port_cfg[o].arb_low),
         .i_high_limit (i_port_cfg[o].high_limit),
-        .i_has        (asked[o]),
+        .i_has        (has[o]),
         .i_infl       (infl_vl[o]),
         .i_upd_valid  (upd_valid[o]),
         .i_upd_cls    (upd_cls[o]),
@@ -339,54 +320,51 @@ module iw_sw_alloc
       .OUT_DEPTH  (OUT_DEPTH),
       .EXP_DEPTH  (EXP_DEPTH)
   ) u_commit (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_match      (match),
-      .i_exp        (i_exp),
-      .i_exp_next   (i_exp_next),
-      .i_exp_lane   (i_exp_lane),
-      .i_slot_gen   (slot_gen_r),
-      .i_slot_live  (slot_live_r),
-      .i_credit     (i_credit),
-      .i_cred_lvl   (cred_lvl_r),
-      .i_avail      (avail_r),
-      .i_out_ptr    (out_ptr),
-      .i_replay_room(i_replay_room),
-      .i_in_rst     (in_rst_now),
-      .i_in_count   (in_count),
-      .i_out_count  (out_count),
-      .i_out_usable (out_usable),
-      .i_pass_high  (pass_high),
-      .i_pass_low   (pass_low),
-      .i_fresh_high (fresh_high),
-      .i_fresh_low  (fresh_low),
-      .i_low_ok     (low_ok),
-      .i_exp_ok     (exp_ok),
-      .i_exp_tag    (exp_tag),
-      .i_res_valid  (res_valid),
-      .i_res_in     (res_in),
-      .i_res_lane   (res_lane),
-      .i_res_slot   (res_slot),
-      .i_res_gen    (res_gen),
-      .i_res_cls    (res_cls),
-      .i_res_short  (res_all),
-      .o_commit     (o_commit),
-      .o_in_push    (in_push),
-      .o_in_entry   (in_entry),
-      .o_out_push   (out_push),
-      .o_out_entry  (out_entry),
-      .o_charge     (o_charge),
-      .o_credit_left(credit_left),
-      .o_room_left  (room_left),
-      .o_upd_valid  (upd_valid),
-      .o_upd_cls    (upd_cls),
-      .o_upd_tag    (upd_tag),
-      .o_upd_credits(upd_credits),
-      .o_done       (evt_done),
-      .o_fail       (evt_fail),
-      .o_evt_lane   (evt_lane),
-      .o_evt_slot   (evt_slot),
-      .o_evt_gen    (evt_gen)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_match       (match),
+      .i_round_at_out(round_at_out),
+      .i_exp         (i_exp),
+      .i_exp_lane    (i_exp_lane),
+      .i_slot_gen    (slot_gen_r),
+      .i_slot_live   (slot_live_r),
+      .i_credit      (i_credit),
+      .i_replay_room (i_replay_room),
+      .i_in_rst      (in_rst_now),
+      .i_in_count    (in_count),
+      .i_out_count   (out_count),
+      .i_out_usable  (out_usable),
+      .i_pass_high   (pass_high),
+      .i_pass_low    (pass_low),
+      .i_fresh_high  (fresh_high),
+      .i_fresh_low   (fresh_low),
+      .i_low_ok      (low_ok),
+      .i_exp_ok      (exp_ok),
+      .i_exp_tag     (exp_tag),
+      .i_res_valid   (res_valid),
+      .i_res_in      (res_in),
+      .i_res_lane    (res_lane),
+      .i_res_slot    (res_slot),
+      .i_res_gen     (res_gen),
+      .i_res_cls     (res_cls),
+      .i_res_short   (res_all),
+      .o_commit      (o_commit),
+      .o_in_push     (in_push),
+      .o_in_entry    (in_entry),
+      .o_out_push    (out_push),
+      .o_out_entry   (out_entry),
+      .o_charge      (o_charge),
+      .o_credit_left (credit_left),
+      .o_room_left   (room_left),
+      .o_upd_valid   (upd_valid),
+      .o_upd_cls     (upd_cls),
+      .o_upd_tag     (upd_tag),
+      .o_upd_credits (upd_credits),
+      .o_done        (evt_done),
+      .o_fail        (evt_fail),
+      .o_evt_lane    (evt_lane),
+      .o_evt_slot    (evt_slot),
+      .o_evt_gen     (evt_gen)
   );
 
   // Commit queues and starts

@@ -66,7 +66,6 @@ module iw_switch
   // Allocator interface
   req_t        [  NUM_PORTS-1:0][   NUM_LANES-1:0]                          req;
   req_t        [  NUM_PORTS-1:0]                                            exp_req;
-  req_t        [  NUM_PORTS-1:0]                                            exp_next;
   logic        [  NUM_PORTS-1:0][      LANE_W-1:0]                          exp_lane;
   logic        [  NUM_PORTS-1:0][   NUM_LANES-1:0][   SLOTS-1:0][GEN_W-1:0] slot_gen;
   logic        [  NUM_PORTS-1:0][   NUM_LANES-1:0][   SLOTS-1:0]            slot_live;
@@ -176,7 +175,6 @@ module iw_switch
         .o_init_done   (port_init_done[p]),
         .o_req         (req[p]),
         .o_exp         (exp_req[p]),
-        .o_exp_next    (exp_next[p]),
         .o_exp_lane    (exp_lane[p]),
         .o_slot_gen    (slot_gen[p]),
         .o_slot_live   (slot_live[p]),
@@ -226,7 +224,6 @@ module iw_switch
       .i_rst_n      (i_rst_n),
       .i_req        (req),
       .i_exp        (exp_req),
-      .i_exp_next   (exp_next),
       .i_exp_lane   (exp_lane),
       .i_slot_gen   (slot_gen),
       .i_slot_live  (slot_live),

@@ -32,7 +32,6 @@ module tb_order_window;
   int unsigned seed;
   int unsigned errors;
   int exp_lat;
-  bit exp_lat_fixed;
 
   // Window ports
   cfg_t cfg;
@@ -43,7 +42,6 @@ module tb_order_window;
   logic [LANE_W-1:0] q_pop_lane;
   req_t [NUM_LANES-1:0] req;
   req_t exp_req;
-  req_t exp_next;
   logic [LANE_W-1:0] exp_lane;
   logic [NUM_LANES-1:0][SLOTS-1:0][GEN_W-1:0] slot_gen;
   logic [NUM_LANES-1:0][SLOTS-1:0] slot_live;
@@ -70,7 +68,6 @@ module tb_order_window;
       .o_q_pop_lane(q_pop_lane),
       .o_req       (req),
       .o_exp       (exp_req),
-      .o_exp_next  (exp_next),
       .o_exp_lane  (exp_lane),
       .o_slot_gen  (slot_gen),
       .o_slot_live (slot_live),
@@ -118,27 +115,11 @@ module tb_order_window;
   // Allocator model
   req_t req_hist[HIST][NUM_LANES];
   req_t exp_prev;
-  req_t exp_next_prev;
-  int   exp_k_cur;
-  int   exp_k_prev;
-  int   next_k_cur;
-  int   next_k_prev;
-  bit again_valid;
-  int last_commit_slot;
-  longint n_exp_next;
-  longint n_next_commit;
   logic [LANE_W-1:0] exp_lane_prev;
   bit last_commit_valid;
   int last_commit_lane;
   int last_commit_port;
   int expect_pick[NUM_LANES];
-  int lane_hold[NUM_LANES];
-  int hold_port[NUM_LANES];
-  int hold_vl[NUM_LANES];
-  bit hold_cur[NUM_LANES];
-  int hold_port_cur[NUM_LANES];
-  int hold_vl_cur[NUM_LANES];
-  int last_commit_vl;
   bit expect_valid;
 
   // Traffic settings of the current phase
@@ -243,51 +224,6 @@ module tb_order_window;
       end
     end
     return 0;
-  endfunction
-
-  // True if a packet is held back by an older one of its block other than one packet
-  function automatic bit blocked_without(input int id, input int gone);
-    int l;
-    l = pk[id].lane;
-    if (pk[id].desc.adaptive) begin
-      return 0;
-    end
-    for (int i = 0; i < win[l].size(); i++) begin
-      int o;
-      o = win[l][i];
-      if (o == id) begin
-        return 0;
-      end
-      if (o != gone && pk[o].state == ST_WINDOW && pk[o].desc.block == pk[id].desc.block) begin
-        return 1;
-      end
-    end
-    return 0;
-  endfunction
-
-  // Lowest candidate of a packet on a port and VL, or -1
-  function automatic int cand_on(input int id, input int port, input int vl);
-    for (int k = 0; k < NUM_CAND; k++) begin
-      if (pk[id].desc.cand[k].valid && int'(pk[id].desc.cand[k].port) == port &&
-          int'(pk[id].desc.cand[k].vl) == vl) begin
-        return k;
-      end
-    end
-    return -1;
-  endfunction
-
-  // Oldest packet of a lane, other than one, that may go to a port and VL as express, or -1
-  function automatic int express_pick(input int l, input int port, input int vl, input int gone,
-                                      input longint c);
-    for (int i = 0; i < win[l].size(); i++) begin
-      int id;
-      id = win[l][i];
-      if (id != gone && pk[id].state == ST_WINDOW && reason_at(id, c) == DISC_NONE &&
-          !blocked_without(id, gone) && cand_on(id, port, vl) >= 0) begin
-        return id;
-      end
-    end
-    return -1;
   endfunction
 
   function automatic bit has_avail(input int id, input logic [NUM_PORTS:0] avail);
@@ -404,18 +340,7 @@ module tb_order_window;
       end
     end
     exp_prev = '0;
-    exp_next_prev = '0;
-    exp_k_cur = 0;
-    exp_k_prev = 0;
-    for (int l = 0; l < NUM_LANES; l++) begin
-      lane_hold[l] = 0;
-      hold_cur[l]  = 0;
-    end
-    last_commit_vl = 0;
-    next_k_cur = 0;
-    next_k_prev = 0;
     last_commit_valid = 0;
-    again_valid = 0;
     expect_valid = 0;
   endtask
 
@@ -428,10 +353,6 @@ module tb_order_window;
     old_pct = $urandom_range(5);
     commit_pct = $urandom_range(100, 10);
     express_pct = $urandom_range(100, 30);
-    // Alternate the express commit latency by phase unless it is given
-    if (!exp_lat_fixed) begin
-      exp_lat = phase % 2;
-    end
     blocks = $urandom_range(8, 1);
     prescale = $urandom_range(3);
     cfg.hoq_limit = ($urandom_range(99) < 30) ? '0 : TIME_W'($urandom_range(500, 5));
@@ -624,25 +545,25 @@ module tb_order_window;
       end
     end
 
-    // Check the express requests after a commit in the last two cycles
+    // Check the express request after the commit of the previous cycle
     if (!reset_now) begin
       int want_id;
       int want_k;
-      int next_id;
-      int next_k;
       want_id = -1;
       want_k  = -1;
-      next_id = -1;
-      next_k  = -1;
-      for (int l = 0; l < NUM_LANES; l++) begin
-        hold_cur[l] = lane_hold[l] > 0;
-        hold_port_cur[l] = hold_port[l];
-        hold_vl_cur[l] = hold_vl[l];
-      end
-      if (last_commit_valid || again_valid) begin
-        want_id = express_pick(last_commit_lane, last_commit_port, last_commit_vl, -1, cycle);
-        if (want_id >= 0) begin
-          want_k = cand_on(want_id, last_commit_port, last_commit_vl);
+      if (last_commit_valid && win[last_commit_lane].size() > 0) begin
+        int id;
+        id = win[last_commit_lane][0];
+        if (reason_at(id, cycle) == DISC_NONE) begin
+          for (int k = NUM_CAND - 1; k >= 0; k--) begin
+            if (pk[id].desc.cand[k].valid && int'(pk[id].desc.cand[k].port) == last_commit_port)
+            begin
+              want_k = k;
+            end
+          end
+          if (want_k >= 0) begin
+            want_id = id;
+          end
         end
       end
       if (want_id >= 0) begin
@@ -652,7 +573,7 @@ module tb_order_window;
         end else begin
           check_req_fields("express", exp_req, want_id);
           for (int k = 0; k < NUM_CAND; k++) begin
-            if (exp_req.cand[k].valid != pk[want_id].desc.cand[k].valid) begin
+            if (exp_req.cand[k].valid != (k == want_k)) begin
               fail($sformatf("express candidate %0d wrong", k));
             end
           end
@@ -670,33 +591,6 @@ module tb_order_window;
         fail($sformatf(
              "express request for lane %0d slot %0d, none expected", exp_lane, exp_req.slot));
       end
-
-      // Second request: the next such packet, its order rule checked without the first
-      if (want_id >= 0) begin
-        next_id = express_pick(last_commit_lane, last_commit_port, last_commit_vl, want_id, cycle);
-        if (next_id >= 0) begin
-          next_k = cand_on(next_id, last_commit_port, last_commit_vl);
-        end
-      end
-      if (next_id >= 0) begin
-        if (!exp_next.valid) begin
-          fail($sformatf("no second express request for packet %0d of lane %0d", next_id,
-                         last_commit_lane));
-        end else begin
-          check_req_fields("second express", exp_next, next_id);
-          for (int k = 0; k < NUM_CAND; k++) begin
-            if (exp_next.cand[k].valid != pk[next_id].desc.cand[k].valid) begin
-              fail($sformatf("second express candidate %0d wrong", k));
-            end
-          end
-          pk[next_id].last_express = cycle;
-          n_exp_next++;
-        end
-      end else if (exp_next.valid) begin
-        fail($sformatf("second express request for slot %0d, none expected", exp_next.slot));
-      end
-      exp_k_cur  = want_k;
-      next_k_cur = next_k;
     end
 
     // Check that every doomed packet leaves in time
@@ -780,18 +674,8 @@ module tb_order_window;
     if (!reset_now && !did_commit) begin
       req_t r;
       int   l;
-      int   k;
       r = (exp_lat == 0) ? exp_req : exp_prev;
       l = (exp_lat == 0) ? int'(exp_lane) : int'(exp_lane_prev);
-      k = (exp_lat == 0) ? exp_k_cur : exp_k_prev;
-      // Chain on the commit of the last cycle as the commit stage does, which the window
-      // has seen only now
-      if (exp_lat != 0 && last_commit_valid && last_commit_express && exp_prev.valid &&
-          exp_next_prev.valid && last_commit_lane == l && last_commit_slot == int'(exp_prev.slot)) begin
-        r = exp_next_prev;
-        k = next_k_prev;
-        n_next_commit++;
-      end
       if (r.valid && $urandom_range(99) < express_pct) begin
         if (!slot_live[l][r.slot] || slot_gen[l][r.slot] != r.gen) begin
           n_stale++;
@@ -800,7 +684,11 @@ module tb_order_window;
           commit.lane = LANE_W'(l);
           commit.slot = r.slot;
           commit.express = 1'b1;
-          commit.cand = CAND_W'(k);
+          for (int k = 0; k < NUM_CAND; k++) begin
+            if (r.cand[k].valid) begin
+              commit.cand = CAND_W'(k);
+            end
+          end
           did_commit = 1;
           n_express++;
           n_chain += last_commit_valid && last_commit_express;
@@ -808,19 +696,10 @@ module tb_order_window;
       end
     end
     exp_prev = exp_req;
-    exp_next_prev = exp_next;
-    exp_k_prev = exp_k_cur;
-    next_k_prev = next_k_cur;
     exp_lane_prev = exp_lane;
 
     // Apply the commit to the model and check the order rule
-    again_valid = last_commit_valid && !did_commit;
     last_commit_valid = 0;
-    for (int l = 0; l < NUM_LANES; l++) begin
-      if (lane_hold[l] > 0) begin
-        lane_hold[l]--;
-      end
-    end
     if (did_commit) begin
       int l;
       int id;
@@ -849,12 +728,7 @@ module tb_order_window;
         last_commit_valid = 1;
         last_commit_express = commit.express;
         last_commit_lane = l;
-        last_commit_slot = int'(commit.slot);
         last_commit_port = int'(pk[id].desc.cand[commit.cand].port);
-        last_commit_vl = int'(pk[id].desc.cand[commit.cand].vl);
-        lane_hold[l] = 2;
-        hold_port[l] = last_commit_port;
-        hold_vl[l] = last_commit_vl;
       end
     end
 
@@ -953,9 +827,7 @@ module tb_order_window;
                 id, cycle
             ) && has_avail(
                 id, out_avail
-            ) && !(hold_cur[l] && cand_on(
-                id, hold_port_cur[l], hold_vl_cur[l]
-            ) >= 0)) begin
+            )) begin
           expect_pick[l] = id;
         end
       end
@@ -977,9 +849,6 @@ module tb_order_window;
 
     // Drop everything on a port reset
     if (reset_now) begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        lane_hold[l] = 0;
-      end
       drop_all();
     end
   endtask
@@ -993,13 +862,12 @@ module tb_order_window;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
-    exp_lat_fixed = $value$plusargs("exp_lat=%d", exp_lat);
-    if (!exp_lat_fixed) begin
+    if (!$value$plusargs("exp_lat=%d", exp_lat)) begin
       exp_lat = 0;
     end
     void'($urandom(seed));
-    $display("tb_order_window: seed %0d, %0d ports, adaptive %0d, express commit after %0s", seed,
-             NUM_PORTS, ADAPTIVE_EN, exp_lat_fixed ? $sformatf("%0d", exp_lat) : "0 or 1 by phase");
+    $display("tb_order_window: seed %0d, %0d ports, adaptive %0d, express commit after %0d", seed,
+             NUM_PORTS, ADAPTIVE_EN, exp_lat);
 
     cycle = 0;
     errors = 0;
@@ -1099,9 +967,8 @@ module tb_order_window;
     $display(
         "tb_order_window: %0d packets, %0d popped, %0d commits, %0d express (%0d after an express)",
         n_gen, n_pop, n_commit, n_express, n_chain);
-    $display(
-        "tb_order_window: %0d requests, %0d express requests, %0d second ones, %0d second commits, %0d stale matches dropped",
-        n_req, n_exp_req, n_exp_next, n_next_commit, n_stale);
+    $display("tb_order_window: %0d requests, %0d express requests, %0d stale matches dropped",
+             n_req, n_exp_req, n_stale);
     $display(
         "tb_order_window: discards bad %0d, hoq %0d, lifetime %0d, stranded %0d, reset drops %0d",
         n_disc[DISC_BAD_PKT], n_disc[DISC_HOQ], n_disc[DISC_LIFETIME], n_disc[DISC_STRANDED],
@@ -1110,8 +977,7 @@ module tb_order_window;
              n_adaptive_commit, n_blocked);
 
     // Require that every path was taken
-    if (n_commit == 0 || n_express == 0 || n_chain == 0 || n_stale == 0 || n_exp_next == 0 ||
-        n_next_commit == 0 ||
+    if (n_commit == 0 || n_express == 0 || n_chain == 0 || n_stale == 0 ||
         n_disc[DISC_BAD_PKT] == 0 || n_disc[DISC_HOQ] == 0 || n_disc[DISC_LIFETIME] == 0 ||
         n_disc[DISC_STRANDED] == 0 || n_reset_drop == 0 ||
         (ADAPTIVE_EN && (n_adaptive_commit == 0 || n_blocked == 0))) begin

@@ -13,9 +13,6 @@ module tb_sw_alloc_case
     parameter bit RUN_FLOW       = 1,
     parameter bit RUN_EDGES      = 0,
     parameter int FLOW_BYTES     = 256,
-    parameter bit RUN_FLOW_MIX   = 0,
-    parameter bit RUN_FLOW_ADAPT = 0,
-    parameter bit RUN_FLOW_HIGH  = 0,
     parameter bit RUN_THROUGHPUT = 1,
     parameter int THRU_WARMUP    = 3_000,
     parameter int THRU_CYCLES    = 20_000
@@ -37,11 +34,6 @@ module tb_sw_alloc_case
   localparam int WAIT_BOUND = 6_000;
   localparam int STARVE_BOUND = 2_500;
   localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
-  // Other lanes of a chaining input must commit within this many cycles of arriving
-  localparam int MIX_WAIT_BOUND = 64;
-  // An adaptive express commit may trail another candidate by this much credit, for the
-  // level steps and the cycles the levels lag
-  localparam int ADAPT_MARGIN = 48;
   // Line rate: 400 Gb/s of 460.8 Gb/s beat slots
   localparam real LINE_RATE = 400.0 / 460.8;
   // The switch's target of 360 Gb/s an output, which the throughput phase prints only
@@ -98,8 +90,6 @@ module tb_sw_alloc_case
     PH_RANDOM,
     PH_STARVE,
     PH_FLOW,
-    PH_FLOW_MIX,
-    PH_FLOW_ADAPT,
     PH_WEIGHTS,
     PH_EDGES,
     PH_THRU
@@ -109,7 +99,6 @@ module tb_sw_alloc_case
   logic                                                         rst_n;
   req_t      [P-1:0][   NUM_LANES-1:0]                          req;
   req_t      [P-1:0]                                            exp_req;
-  req_t      [P-1:0]                                            exp_next;
   logic      [P-1:0][      LANE_W-1:0]                          exp_lane;
   logic      [P-1:0][   NUM_LANES-1:0][   SLOTS-1:0][GEN_W-1:0] slot_gen;
   logic      [P-1:0][   NUM_LANES-1:0][   SLOTS-1:0]            slot_live;
@@ -150,7 +139,6 @@ module tb_sw_alloc_case
       .i_rst_n      (rst_n),
       .i_req        (req),
       .i_exp        (exp_req),
-      .i_exp_next   (exp_next),
       .i_exp_lane   (exp_lane),
       .i_slot_gen   (slot_gen),
       .i_slot_live  (slot_live),
@@ -238,23 +226,11 @@ module tb_sw_alloc_case
   int          exp_slot           [         LOG] [           P];
   int          exp_gen            [         LOG] [           P];
   int          exp_cand           [         LOG] [           P];
-  bit          next_valid         [         LOG] [           P];
-  int          next_slot          [         LOG] [           P];
-  int          next_gen           [         LOG] [           P];
-  int          next_cand          [         LOG] [           P];
 
   // Last commit of each input
   bit          last_valid         [           P];
-  bit          again_valid        [           P];
-  bit          chain_seen         [           P];
   int          last_lane          [           P];
   int          last_out           [           P];
-  int          last_vl            [           P];
-  int          lane_hold          [           P] [   NUM_LANES];
-  int          hold_out           [           P] [   NUM_LANES];
-  int          hold_vl            [           P] [   NUM_LANES];
-  int          last_slot          [           P];
-  int          last_gen           [           P];
 
   // Ports
   bit          in_rst             [           P];
@@ -293,6 +269,7 @@ module tb_sw_alloc_case
   int          ready_pct;
   int          discard_pm;
   int          edge_pct;
+  bit          spare_exp_lane;
   int          link_pm;
   int          reset_pm;
   int          ret_min;
@@ -304,12 +281,6 @@ module tb_sw_alloc_case
   bit          gen_lane           [           P] [   NUM_LANES];
   int          gen_out            [           P] [   NUM_LANES];
   int          gen_bytes          [           P] [   NUM_LANES];
-  int          gen_pct            [           P] [   NUM_LANES];
-  longint      lane_made          [           P] [   NUM_LANES];
-  longint      lane_commits       [           P] [   NUM_LANES];
-  longint      lane_wait          [           P] [   NUM_LANES];
-  longint      lane_express       [           P] [   NUM_LANES];
-  longint      adapt_checked;
   real         arrival_p;
 
   // Results
@@ -408,15 +379,8 @@ module tb_sw_alloc_case
         end
         backlog[i][l].delete();
         gen_lane[i][l] = 1'b0;
-        lane_hold[i][l] = 0;
-        gen_pct[i][l] = 100;
-        lane_made[i][l] = 0;
-        lane_commits[i][l] = 0;
-        lane_wait[i][l] = 0;
-        lane_express[i][l] = 0;
       end
       last_valid[i] = 1'b0;
-      again_valid[i] = 1'b0;
       head_ctr[i]   = 0;
       for (int h = 0; h < 1024; h++) begin
         head_used[i][h] = 1'b0;
@@ -448,7 +412,6 @@ module tb_sw_alloc_case
     for (int c = 0; c < LOG; c++) begin
       for (int i = 0; i < P; i++) begin
         exp_valid[c][i] = 1'b0;
-        next_valid[c][i] = 1'b0;
         for (int l = 0; l < NUM_LANES; l++) begin
           off_valid[c][i][l] = 1'b0;
         end
@@ -475,7 +438,6 @@ module tb_sw_alloc_case
     max_wait = 0;
     max_watch_wait = 0;
     watch_commits = 0;
-    adapt_checked = 0;
     meas_from = NEVER;
     meas_to = NEVER;
   endtask
@@ -515,9 +477,8 @@ module tb_sw_alloc_case
   endtask
 
   // Build one request for a window slot
-  // An express request carries every candidate of its packet.
-  function automatic req_t make_req(input int i, input int l, input int s, input bit express,
-                                    input logic [P:0] avail);
+  function automatic req_t make_req(input int i, input int l, input int s, input bit only_k,
+                                    input int k_only, input logic [P:0] avail);
     req_t r;
     r          = '0;
     r.valid    = 1'b1;
@@ -530,7 +491,7 @@ module tb_sw_alloc_case
     for (int k = 0; k < w_ncand[i][l][s]; k++) begin
       r.cand[k].port  = PORT_W'(w_port[i][l][s][k]);
       r.cand[k].vl    = VL_W'(w_vl[i][l][s][k]);
-      r.cand[k].valid = express || avail[w_port[i][l][s][k]];
+      r.cand[k].valid = only_k ? (k == k_only) : avail[w_port[i][l][s][k]];
     end
     return r;
   endfunction
@@ -549,39 +510,12 @@ module tb_sw_alloc_case
     return 1'b1;
   endfunction
 
-  // True if a slot may bid once the head of its lane is gone
-  function automatic bit eligible_past(input int i, input int l, input int s, input int h);
-    if (w_adapt[i][l][s]) begin
-      return 1'b1;
-    end
-    for (int j = 0; j < SLOTS; j++) begin
-      if (j != s && j != h && w_live[i][l][j] && (w_seq[i][l][j] < w_seq[i][l][s]) &&
-          (w_block[i][l][j] == w_block[i][l][s])) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  // Lowest candidate of a slot on an output and VL, or -1
-  function automatic int cand_on(input int i, input int l, input int s, input int o, input int v);
-    for (int k = 0; k < w_ncand[i][l][s] && k < NC; k++) begin
-      if (w_port[i][l][s][k] == o && w_vl[i][l][s][k] == v) begin
-        return k;
-      end
-    end
-    return -1;
-  endfunction
-
-  // Oldest slot of a lane, other than one, that may bid with that one gone and has a
-  // candidate on an output and VL, or -1
-  function automatic int lane_first(input int i, input int l, input int o, input int v,
-                                    input int gone);
+  // Oldest live slot of a lane, or -1
+  function automatic int lane_head(input int i, input int l);
     int best;
     best = -1;
     for (int s = 0; s < SLOTS; s++) begin
-      if (s != gone && w_live[i][l][s] && cand_on(i, l, s, o, v) >= 0 &&
-          eligible_past(i, l, s, gone) && (best < 0 || w_seq[i][l][s] < w_seq[i][l][best])) begin
+      if (w_live[i][l][s] && (best < 0 || w_seq[i][l][s] < w_seq[i][l][best])) begin
         best = s;
       end
     end
@@ -613,10 +547,7 @@ module tb_sw_alloc_case
       w_port[i][l][s][k] = b.out;
       w_vl[i][l][s][k]   = (l == MGMT_LANE) ? 15 : l;
     end
-    if (adaptive && phase == PH_FLOW_ADAPT) begin
-      w_block[i][l][s] = 1000;
-      w_port[i][l][s][1] = (b.out + 1) % P;
-    end else if (adaptive) begin
+    if (adaptive) begin
       w_block[i][l][s] = 1000 + int'($urandom_range(7));
       for (int k = 1; k < ncand; k++) begin
         w_port[i][l][s][k] = int'($urandom_range(P - 1));
@@ -663,21 +594,14 @@ module tb_sw_alloc_case
           if (backlog[i][l].size() > 0) begin
             fill_slot(i, l, free_slot, backlog[i][l].pop_front(), 1'b0, 1);
           end
-        end else if (generating && gen_lane[i][l] && chance_pct(load_pct) &&
-                     (gen_pct[i][l] >= 100 || chance_pct(gen_pct[i][l]))) begin
+        end else if (generating && gen_lane[i][l] && chance_pct(load_pct)) begin
           backlog_t b;
           bit adaptive;
           int ncand;
           int bytes;
           adaptive = 1'b0;
           ncand = 1;
-          if (gen_out[i][l] >= 0 && phase == PH_FLOW_ADAPT) begin
-            // Two candidates, the lane's output and the next one
-            b.out = 8'(gen_out[i][l]);
-            bytes = gen_bytes[i][l];
-            adaptive = 1'b1;
-            ncand = 2;
-          end else if (gen_out[i][l] >= 0) begin
+          if (gen_out[i][l] >= 0) begin
             b.out = 8'(gen_out[i][l]);
             bytes = gen_bytes[i][l];
           end else if (l == MGMT_LANE) begin
@@ -694,7 +618,6 @@ module tb_sw_alloc_case
           b.credits = 8'(bytes_credits(bytes));
           b.beats   = 8'(bytes_beats(bytes));
           fill_slot(i, l, free_slot, b, adaptive, ncand);
-          lane_made[i][l]++;
         end
       end
     end
@@ -708,22 +631,23 @@ module tb_sw_alloc_case
       int ex_slot;
       int ex_lane;
       exp_valid[c][i] = 1'b0;
-      next_valid[c][i] = 1'b0;
       ex_slot = -1;
       ex_lane = -1;
       exp_req[i]  <= '0;
-      exp_next[i] <= '0;
       exp_lane[i] <= '0;
 
-      // Express request for the oldest eligible packet of the lane committed in the last two
-      // cycles that can go to the same output
-      if (!in_rst[i] && (last_valid[i] || again_valid[i])) begin
+      // Express request for the head of the lane just committed
+      if (!in_rst[i] && last_valid[i]) begin
         int h;
-        h = lane_first(i, last_lane[i], last_out[i], last_vl[i], -1);
+        h = lane_head(i, last_lane[i]);
         if (h >= 0) begin
-          ex_slot = h;
-          ex_lane = last_lane[i];
-          exp_cand[c][i] = cand_on(i, ex_lane, h, last_out[i], last_vl[i]);
+          for (int k = w_ncand[i][last_lane[i]][h] - 1; k >= 0; k--) begin
+            if (k < NC && w_port[i][last_lane[i]][h][k] == last_out[i]) begin
+              ex_slot = h;
+              ex_lane = last_lane[i];
+              exp_cand[c][i] = k;
+            end
+          end
         end
       end
       if (ex_slot >= 0) begin
@@ -731,29 +655,11 @@ module tb_sw_alloc_case
         exp_lane_m[c][i] = ex_lane;
         exp_slot[c][i] = ex_slot;
         exp_gen[c][i] = w_gen[i][ex_lane][ex_slot];
-        exp_req[i]  <= make_req(i, ex_lane, ex_slot, 1'b1, out_avail);
+        exp_req[i]  <= make_req(i, ex_lane, ex_slot, 1'b1, exp_cand[c][i], out_avail);
         exp_lane[i] <= LANE_W'(ex_lane);
         // Hold the slot as the window does, until its commit can have come back
         if (w_flight[i][ex_lane][ex_slot] < cyc + 2) begin
           w_flight[i][ex_lane][ex_slot] = cyc + 2;
-        end
-
-        // Second express request for the next such packet, as if the first were gone
-        begin
-          int n;
-          n = lane_first(i, ex_lane, last_out[i], last_vl[i], ex_slot);
-          if (n >= 0) begin
-            next_valid[c][i] = 1'b1;
-            next_cand[c][i]  = cand_on(i, ex_lane, n, last_out[i], last_vl[i]);
-          end
-          if (next_valid[c][i]) begin
-            next_slot[c][i] = n;
-            next_gen[c][i]  = w_gen[i][ex_lane][n];
-            exp_next[i] <= make_req(i, ex_lane, n, 1'b1, out_avail);
-            if (w_flight[i][ex_lane][n] < cyc + 2) begin
-              w_flight[i][ex_lane][n] = cyc + 2;
-            end
-          end
         end
       end
 
@@ -769,12 +675,9 @@ module tb_sw_alloc_case
         for (int s = 0; s < SLOTS; s++) begin
           bit any_avail;
           any_avail = 1'b0;
-          if (!w_live[i][l][s] || (w_flight[i][l][s] >= cyc) || !eligible(i, l, s)) begin
-            continue;
-          end
-          // Packets for the output and VL of the lane's commit in the last two cycles stay
-          // out of rounds
-          if (lane_hold[i][l] > 0 && cand_on(i, l, s, hold_out[i][l], hold_vl[i][l]) >= 0) begin
+          if (!w_live[i][l][s] || (w_flight[i][l][s] >= cyc) || !eligible(
+                  i, l, s
+              ) || (l == ex_lane && s == ex_slot)) begin
             continue;
           end
           for (int k = 0; k < w_ncand[i][l][s]; k++) begin
@@ -786,7 +689,7 @@ module tb_sw_alloc_case
         end
         if (best >= 0) begin
           req_t r;
-          r = make_req(i, l, best, 1'b0, out_avail);
+          r = make_req(i, l, best, 1'b0, 0, out_avail);
           req[i][l] <= r;
           off_valid[c][i][l] = 1'b1;
           off_slot[c][i][l]  = best;
@@ -809,14 +712,7 @@ module tb_sw_alloc_case
       per_out[o] = 0;
     end
     for (int i = 0; i < P; i++) begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        if (lane_hold[i][l] > 0) begin
-          lane_hold[i][l]--;
-        end
-      end
-      chain_seen[i]  = last_valid[i];
-      again_valid[i] = last_valid[i] && !commit[i].valid;
-      last_valid[i]  = 1'b0;
+      last_valid[i] = 1'b0;
     end
     for (int i = 0; i < P; i++) begin
       int   l;
@@ -847,21 +743,7 @@ module tb_sw_alloc_case
       end
       if (commit[i].express) begin
         c = int'((t - 1) % LOG);
-        // The second request may be taken only right after the first, and goes to the output
-        // of that commit, which a round may have sent to another candidate of the first
-        if (next_valid[c][i] && exp_lane_m[c][i] == l && next_slot[c][i] == s &&
-            next_gen[c][i] == w_gen[i][l][s] && k < NC && w_port[i][l][s][k] == last_out[i] &&
-            w_vl[i][l][s][k] == last_vl[i]) begin
-          if (!(chain_seen[i] && last_lane[i] == l && last_slot[i] == exp_slot[c][i] &&
-                last_gen[i] == exp_gen[c][i])) begin
-            fail($sformatf(
-                 "input %0d second express commit of lane %0d slot %0d without the first before it",
-                 i,
-                 l,
-                 s
-                 ));
-          end
-        end else if (!exp_valid[c][i] || exp_lane_m[c][i] != l || exp_slot[c][i] != s ||
+        if (!exp_valid[c][i] || exp_lane_m[c][i] != l || exp_slot[c][i] != s ||
             exp_gen[c][i] != w_gen[i][l][s] || exp_cand[c][i] != k) begin
           fail($sformatf(
                "input %0d express commit of lane %0d slot %0d gen %0d cand %0d not presented (presented %0b lane %0d slot %0d gen %0d cand %0d)",
@@ -878,32 +760,6 @@ module tb_sw_alloc_case
                ));
         end
         expressed++;
-        lane_express[i][l]++;
-
-        // An adaptive express commit keeps to the candidate with the most credit
-        if (phase == PH_FLOW_ADAPT && w_adapt[i][l][s] && k < NC) begin
-          for (int j = 0; j < w_ncand[i][l][s] && j < NC; j++) begin
-            int other;
-            other = w_port[i][l][s][j];
-            if (j != k && other < P && w_port[i][l][s][k] < P && out_avail[other] &&
-                credit_of(other, w_vl[i][l][s][j]) >
-                credit_of(w_port[i][l][s][k], w_vl[i][l][s][k]) + ADAPT_MARGIN) begin
-              fail($sformatf(
-                   "input %0d express commit to output %0d with credit %0d while candidate output %0d has %0d",
-                   i,
-                   w_port[i][l][s][k],
-                   credit_of(
-                       w_port[i][l][s][k], w_vl[i][l][s][k]
-                   ),
-                   other,
-                   credit_of(
-                       other, w_vl[i][l][s][j]
-                   )
-                   ));
-            end
-          end
-          adapt_checked++;
-        end
       end else begin
         c = int'((t - ROUND_LAT) % LOG);
         if (t < ROUND_LAT || !off_valid[c][i][l] || off_slot[c][i][l] != s ||
@@ -964,10 +820,6 @@ module tb_sw_alloc_case
       if (!w_had_down[i][l][s] && (t - w_born[i][l][s] > max_wait)) begin
         max_wait = t - w_born[i][l][s];
       end
-      lane_commits[i][l]++;
-      if (t - w_born[i][l][s] > lane_wait[i][l]) begin
-        lane_wait[i][l] = t - w_born[i][l][s];
-      end
       if (w_watch[i][l][s]) begin
         watch_commits++;
         if (t - w_born[i][l][s] > max_watch_wait) begin
@@ -978,12 +830,6 @@ module tb_sw_alloc_case
       last_valid[i] = 1'b1;
       last_lane[i] = l;
       last_out[i] = o;
-      last_vl[i] = w_vl[i][l][s][k];
-      lane_hold[i][l] = 2;
-      hold_out[i][l] = o;
-      hold_vl[i][l] = w_vl[i][l][s][k];
-      last_slot[i] = s;
-      last_gen[i] = w_gen[i][l][s];
       committed++;
     end
   endtask
@@ -1346,10 +1192,6 @@ module tb_sw_alloc_case
           end
         end
         last_valid[p] = 1'b0;
-        again_valid[p] = 1'b0;
-        for (int l = 0; l < NUM_LANES; l++) begin
-          lane_hold[p][l] = 0;
-        end
       end else if (in_rst[p] && cyc == rst_since[p] + 1) begin
         cancel_input(p);
       end else if (in_rst[p] && cyc >= rst_until[p]) begin
@@ -1397,7 +1239,7 @@ module tb_sw_alloc_case
         for (int s = 0; s < SLOTS; s++) begin
           bit at_edge;
           if (!w_live[i][l][s] || w_flight[i][l][s] >= cyc ||
-              ((last_valid[i] || again_valid[i]) && last_lane[i] == l)) begin
+              (spare_exp_lane && last_valid[i] && last_lane[i] == l)) begin
             continue;
           end
           at_edge = (w_flight[i][l][s] == cyc - 1) && chance_pct(edge_pct);
@@ -1485,7 +1327,6 @@ module tb_sw_alloc_case
     for (int i = 0; i < P; i++) begin
       req[i] <= '0;
       exp_req[i] <= '0;
-      exp_next[i] <= '0;
       exp_lane[i] <= '0;
     end
     repeat (3) @(posedge i_clk);
@@ -1571,6 +1412,7 @@ module tb_sw_alloc_case
     ready_pct = 100;
     discard_pm = 0;
     edge_pct = 0;
+    spare_exp_lane = 1'b1;
     link_pm = 0;
     reset_pm = 0;
     ret_min = 10;
@@ -1683,6 +1525,7 @@ module tb_sw_alloc_case
     load_pct = 100;
     edge_pct = 50;
     discard_pm = 5;
+    spare_exp_lane = 1'b0;
     credit_min = 60;
     credit_max = 300;
     begin_phase(PH_EDGES, "discard edges");
@@ -1730,146 +1573,6 @@ module tb_sw_alloc_case
            rate,
            LINE_RATE
            ));
-    end
-  endtask
-
-  // Phase: a single-beat flow on one lane, with sparse packets on two other lanes of its input
-  task automatic phase_flow_mix();
-    real rate;
-    calm_settings();
-    begin_phase(PH_FLOW_MIX, "flow with other lanes");
-    default_tables();
-    for (int i = 0; i < P; i++) begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        gen_out[i][l] = -1;
-      end
-    end
-    gen_lane[0][3] = 1'b1;
-    gen_out[0][3] = 1;
-    gen_bytes[0][3] = FLOW_BYTES;
-    gen_lane[0][5] = 1'b1;
-    gen_out[0][5] = 2;
-    gen_bytes[0][5] = 64;
-    gen_pct[0][5] = 4;
-    gen_lane[0][MGMT_LANE] = 1'b1;
-    gen_out[0][MGMT_LANE] = P;
-    gen_bytes[0][MGMT_LANE] = 64;
-    gen_pct[0][MGMT_LANE] = 2;
-    meas_from = cyc + 500;
-    meas_to = cyc + 4500;
-    run_and_drain(5000);
-    rate = real'(beats_out[1]) / real'(meas_to - meas_from);
-    $display(
-        "case %0d flow with other lanes: output 1 carried %0.3f of beat slots, %0d express commits; lane 5 %0d of %0d packets committed, longest wait %0d; management lane %0d of %0d, longest wait %0d",
-        CASE_ID, rate, lane_express[0][3], lane_commits[0][5], lane_made[0][5], lane_wait[0][5],
-        lane_commits[0][MGMT_LANE], lane_made[0][MGMT_LANE], lane_wait[0][MGMT_LANE]);
-    if (lane_made[0][5] < 50 || lane_made[0][MGMT_LANE] < 25) begin
-      fail($sformatf("too few packets on the other lanes: %0d and %0d", lane_made[0][5],
-                     lane_made[0][MGMT_LANE]));
-    end
-    if (lane_commits[0][5] != lane_made[0][5] ||
-        lane_commits[0][MGMT_LANE] != lane_made[0][MGMT_LANE]) begin
-      fail("a packet of another lane of the chaining input was not committed");
-    end
-    if (lane_wait[0][5] > MIX_WAIT_BOUND || lane_wait[0][MGMT_LANE] > MIX_WAIT_BOUND) begin
-      fail($sformatf("another lane of the chaining input waited %0d and %0d cycles, more than %0d",
-                     lane_wait[0][5], lane_wait[0][MGMT_LANE], MIX_WAIT_BOUND));
-    end
-    if (lane_express[0][3] < lane_commits[0][3] / 2) begin
-      fail($sformatf("the flow chained only %0d of its %0d commits", lane_express[0][3],
-                     lane_commits[0][3]));
-    end
-  endtask
-
-  // Phase: an adaptive single-beat flow whose two candidates start with unequal credit
-  // The flow keeps about 70 credits in flight, so it must move between them.
-  task automatic phase_flow_adapt();
-    calm_settings();
-    credit_min = 200;
-    credit_max = 200;
-    ret_min = 30;
-    ret_max = 40;
-    begin_phase(PH_FLOW_ADAPT, "adaptive flow");
-    default_tables();
-    for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      init_lim[2][v] = 240;
-      lim[2][v] = 240;
-    end
-    for (int i = 0; i < P; i++) begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        gen_out[i][l] = -1;
-      end
-    end
-    gen_lane[0][3] = 1'b1;
-    gen_out[0][3] = 1;
-    gen_bytes[0][3] = FLOW_BYTES;
-    meas_from = cyc + 300;
-    meas_to = cyc + 4000;
-    run_and_drain(4000);
-    $display("case %0d adaptive flow: %0d commits, %0d express, %0d express commits checked, outputs 1 and 2 carried %0d and %0d beats",
-             CASE_ID, lane_commits[0][3], lane_express[0][3], adapt_checked, beats_out[1],
-             beats_out[2]);
-    if (adapt_checked < 100) begin
-      fail($sformatf("only %0d adaptive express commits to check", adapt_checked));
-    end
-    if (beats_out[1] == 0 || beats_out[2] == 0) begin
-      fail($sformatf("the flow did not move between its candidates: %0d and %0d beats",
-                     beats_out[1], beats_out[2]));
-    end
-  endtask
-
-  // Phase: a high-table flow of single-beat packets to output 0 beside low-table round traffic
-  task automatic phase_flow_high();
-    longint high_total;
-    longint low_total;
-    longint slack;
-    calm_settings();
-    begin_phase(PH_WEIGHTS, "flow under the high limit");
-    default_tables();
-    for (int e = 0; e < 16; e++) begin
-      port_cfg[0].arb_low[e]  = '0;
-      port_cfg[0].arb_high[e] = '0;
-    end
-    port_cfg[0].arb_high[0] = '{vl: 4'd0, weight: 8'd8};
-    port_cfg[0].arb_low[0] = '{vl: 4'd1, weight: 8'd8};
-    port_cfg[0].high_limit = 8'd1;
-    vl_high[0] = 1'b1;
-    for (int i = 0; i < P; i++) begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        gen_out[i][l] = -1;
-      end
-    end
-    gen_lane[1][0] = 1'b1;
-    gen_out[1][0] = 0;
-    gen_bytes[1][0] = FLOW_BYTES;
-    for (int i = 2; i < P && i < 10; i++) begin
-      gen_lane[i][1]  = 1'b1;
-      gen_out[i][1]   = 0;
-      gen_bytes[i][1] = 64;
-    end
-    meas_from = cyc + 300;
-    meas_to   = cyc + 6000;
-    run_and_drain(6000);
-    high_total = vl_started[0];
-    low_total = vl_started[1];
-    slack = ROUND_LAT + 2;
-    $display(
-        "case %0d flow under the high limit: %0d high and %0d low credits, %0d flow express commits, %0d low turns, %0d extra low packets, longest high run %0d credits (limit 64)",
-        CASE_ID, high_total, low_total, lane_express[1][0], low_turns, low_extra, high_run_max);
-    if (lane_express[1][0] < lane_commits[1][0] / 2) begin
-      fail($sformatf("the high-table flow chained only %0d of its %0d commits",
-                     lane_express[1][0], lane_commits[1][0]));
-    end
-    if (low_turns < high_total / (64 + slack)) begin
-      fail($sformatf("flow under the high limit: %0d low turns for %0d high credits", low_turns,
-                     high_total));
-    end
-    if (high_run_max > 64 + slack) begin
-      fail($sformatf("flow under the high limit: %0d high credits in a row, limit 64",
-                     high_run_max));
-    end
-    if (low_extra != 0) begin
-      fail($sformatf("flow under the high limit: %0d low packets beyond one a turn", low_extra));
     end
   endtask
 
@@ -2096,15 +1799,6 @@ module tb_sw_alloc_case
     end
     if (RUN_FLOW) begin
       phase_flow();
-    end
-    if (RUN_FLOW_MIX) begin
-      phase_flow_mix();
-    end
-    if (RUN_FLOW_ADAPT && ADAPTIVE_EN) begin
-      phase_flow_adapt();
-    end
-    if (RUN_FLOW_HIGH) begin
-      phase_flow_high();
     end
     if (RUN_THROUGHPUT) begin
       phase_thru();

@@ -11,9 +11,7 @@ module tb_sw_alloc_flow;
   logic done;
   int unsigned errors;
 
-  // One flow of 128-byte packets, which needs a commit in every cycle, then the same flow
-  // beside other lanes of its input, as an adaptive flow and under the high limit
-  // The weight phases run in the allocator's own test, at 8 ports.
+  // One flow of 128-byte packets, which needs a commit in most cycles
   tb_sw_alloc_case #(
       .NUM_PORTS     (32),
       .ADAPTIVE_EN   (1),
@@ -21,13 +19,9 @@ module tb_sw_alloc_flow;
       .CASE_ID       (0),
       .RUN_RANDOM    (0),
       .RUN_DIRECTED  (0),
-      .RUN_WEIGHTS   (0),
       .RUN_THROUGHPUT(0),
       .RUN_FLOW      (1),
-      .FLOW_BYTES    (128),
-      .RUN_FLOW_MIX  (1),
-      .RUN_FLOW_ADAPT(1),
-      .RUN_FLOW_HIGH (1)
+      .FLOW_BYTES    (128)
   ) flow (
       .i_clk   (clk),
       .i_start (start),
