@@ -106,7 +106,7 @@ Cases of the second review
      - high
      - Slots are freed at commit, and after a commit the window offers an express request for the lane's next packet to the same output, committed one a cycle.
      - ``sw_alloc_flow``; ``line_rate`` (``make targets``)
-     - open: a registered commit makes one flow commit every other cycle; ``line_rate`` not run
+     - open: a registered commit makes one flow commit every other cycle (``sw_alloc_flow`` is a known failure); ``line_rate`` at 32 ports misses
    * - Small packets keep a large packet's credit below its size until it is discarded at the HOQ limit.
      - high
      - A request refused for credit for long enough reserves its output and VL until credit covers it.
@@ -116,7 +116,7 @@ Cases of the second review
      - high
      - An input reset cancels its matches, removes its unstarted commits from both queues and refunds their credit.
      - allocator test; ``port_reset_input``, ``port_reset_output``, ``port_reset_both``
-     - allocator test passes; the per-port reset tests are known failures
+     - allocator test and the per-port reset tests pass
    * - Adaptive packets whose candidates all go down together are discarded one at a time and miss HOQ plus 64 cycles.
      - high
      - The input buffer keeps a count per candidate-output group of its queued packets and reports a whole group as stranded in one step when every output of the group is drained. Candidate sets past the eighth shared group join a covering group or widen the last one (Iwate-SW architecture, Stranded packets, reviewed below).
@@ -217,6 +217,17 @@ specification and the architecture text alone, by hand, with the cases below.
 A trial build made one flow commit every cycle and left the 8-port throughput
 unchanged (210.1 Gb/s), but because of case 14 the change is not in this
 release, and one flow of single-beat packets still commits every other cycle.
+
+A reworked change, in which rounds and express commits share every entry of
+the input queue and only a held round match blocks a chain, was written up,
+reviewed twice more from the specification and its text alone, and built. On
+its own branch one flow commits a packet every cycle at 32 ports and the
+8-port top-level tests pass, and the 32-port permutation of 128-byte packets
+carried 341.7 Gb/s on every output. Merged with this release's other changes,
+the allocator's 32-port throughput phase fell from 0.34 to 0.27 of the beat
+slots and ended with 80 committed packets not started after its 40,000-cycle
+drain, so the rework is not in this release either, and its review cases stay
+with it.
 
 .. list-table::
    :header-rows: 1

@@ -510,17 +510,13 @@ which the testbench package has.
 These checks are not in CI:
 
 - The 8-port top-level tests in Verilator (``make test
-  TOP_IN_VERILATOR=1``). Verilator 5.052 cannot parse the testbench of this
-  release, because two test files call a method on a cast
-  (``disc_e'(r).name()``). With those two calls replaced in a copy, the
-  default build's ``tb_switch`` was built in 39 minutes on the loaded build
-  machine (Verilator's own step 12 minutes and 1.5 GB, then 27 minutes of
-  compile with four jobs). Every one of its 36 tests then stops at time 0, because the
-  allocator's grant assertion (``a_grant_when_requested``) fires on the random
-  start values before reset. These runs are listed as ``verilator:<test>`` in
-  ``dv/tests/known_failing.txt``. Started from zeros instead
-  (``+verilator+rand+reset+0``), ``single_packet`` passed, 15,207 cycles in
-  49 s of CPU time. The base build has not been built in Verilator.
+  TOP_IN_VERILATOR=1``). The default build's ``tb_switch`` builds in about 16
+  minutes on the loaded build machine (Verilator's own step, then the compile
+  of 32 groups with four jobs). Its runs used to stop at time 0, because the
+  allocator's grant checks fired on the random start values before reset;
+  they now wait for reset. The tests of that build were run by hand with the
+  command line of ``make test``, and the results are in the README's known
+  issues. The base build has not been run in Verilator.
 - The 32-port and two-switch tests in Verilator. A 32-port build holds four
   times the port logic of the 8-port one and sixteen times the allocator's
   request stages, so its C++ would be several times the 190 MB above.
@@ -605,15 +601,14 @@ table.
 The rows m05, m12 and m16 left the table because their lines in the allocator
 are gone, and a third draw added m32, m33 and m34 in their place, so the table
 still holds 15 rows of each class. Of the 30 rows, 28 have a unit test. On the
-sources of this release ``make mutants`` killed the 21 rows of the units other
-than the allocator, proved m20 equivalent at ``NUM_PORTS=4``, and m06 and m08
-survived as the two waivers, with their reasons in the table. These 24 rows
-took under five minutes on one job. Of the allocator's four rows, m03, m27
-and m33 were killed and m19 survived. m19 needs a new test and is listed as a
-known issue. The unmutated allocator test passed in about 20 minutes, and the
-four rows took 24 minutes on two jobs. The rows of ``top-level`` (m01, m07) do
-not run. Note that m20 is proved by ABC's sequential equivalence (``dsec``),
-not by eqy or mcy.
+previous release's sources ``make mutants`` killed the 21 rows of the units
+other than the allocator, proved m20 equivalent at ``NUM_PORTS=4``, and m06
+and m08 survived as the two waivers, with their reasons in the table. The
+allocator's four rows (m03, m19, m27 and m33) run only when the allocator's
+unmutated test passes. In an earlier run m03, m27 and m33 were killed and m19
+survived, so m19 needs a new test and is listed as a known issue. The rows of
+``top-level`` (m01, m07) do not run. Note that m20 is proved by ABC's
+sequential equivalence (``dsec``), not by eqy or mcy.
 
 Limits
 ------

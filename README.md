@@ -56,7 +56,8 @@ What is built and runs at the top level:
   through the allocator.
 - Input buffers of 1,024 cells with per-VL reserved and shared credit. A
   double-bit error in a pointer or descriptor halts the port until it is
-  reset.
+  reset. Queued packets are counted in groups by their candidate outputs, so
+  that a group stranded by link drops is counted in one step.
 - Output VL arbitration with high and low weighted tables and the high limit.
 - Link-down failover, HOQ and switch lifetime discards, stranded-packet
   counting, per-port reset (registered once in each port), registers,
@@ -118,127 +119,123 @@ Other targets, outside CI:
 
 ## Measured results
 
+Figures from the team simulator unless the row says otherwise.
+
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
 | Uncontended latency, first beat in to first beat out, 32 ports | at most 40 cycles | 32 cycles on both builds, the default build with retry | `make test` (`latency.default`, `latency.base`) |
-| Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | base build: all 213 stranded packets counted between 933 and 1,068 cycles, but the run fails its end-of-test flush count (listed); default build: missed on the previous start path, one of 193 stranded packets never counted | `make test` (`recovery.base`), `make targets` (`recovery.default`) |
+| Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | base build: all 212 stranded packets counted between 933 and 1,068 cycles; default build: missed, 164 of 166 counted, on the sources before this release's other changes were merged (listed) | `make test` (`recovery.base`), `make targets` (`recovery.default`) |
+| Stranded packets of 56 candidate sets on one input, 8 ports | within HOQ limit + 64 cycles (1,088) | all 300 counted 1,063 cycles after the drop, on the input buffer's own branch before the merge | `make test` (`strand_masks.default`) |
 | Allocation to a downed port | stops within 4 cycles | not measured: the test sees only that the port's transmit side offers nothing | `make test` (`recovery.base`) |
-| Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | missed: 160.1 Gb/s at the weakest output, default build, on the commit-order start path with express chaining (taken out after its review; it left the 8-port figure unchanged); 105.2 Gb/s on the previous start path | `make targets` (`throughput.default`) |
-| Line rate, 128-byte packets, 32 ports | every output within 1% of the offered load | not measured on this release | `make targets` (`line_rate`) |
-| Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build, measured on the previous start path; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
-| Allocator at 450 MHz, slow corner | met at 32 ports | not synthesized whole on this release; its commit queues and starts alone miss by 165.9 ps at 8 ports (-53 ps estimated) | `make synth-unit UNIT=iw_alloc_queues UNIT_PARAMS=NUM_PORTS=8` |
+| Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | missed: 159.8 Gb/s at the weakest output (159.8 to 166.0), default build; 160.1 Gb/s with a trial of express chaining | `make targets` (`throughput.default`) |
+| Line rate, 128-byte packets, 32 ports, a permutation on one VL | every output within 1% of the offered 400 Gb/s | missed: one flow of single-beat packets commits every other cycle in this release (`sw_alloc_flow`); with express chaining, which is not in this release, every output carried 341.7 Gb/s because the inputs' buffers filled, and the single-flow phase was not reached | `make targets` (`line_rate.default`) |
+| Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build, measured on an earlier start path; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
+| Allocator at 450 MHz, slow corner, 32 ports | met | missed by 747.3 ps (-554 ps estimated), on the previous release's sources | `make synth-unit UNIT=iw_sw_alloc` |
+| One port at 450 MHz, slow corner, 32 ports | met | missed by 2,709.2 ps (-287 ps estimated), on the sources before this release's replay buffer and credit changes | `make synth-unit UNIT=iw_port` |
+| Transmit link layer with retry at 450 MHz, slow corner | met | missed by 453.3 ps (-166 ps estimated), only on paths from its input ports, which the unit run times from half the cycle | `make synth-unit UNIT=iw_tx_link` |
 | Registers at 450 MHz, slow corner, 32 ports | met | +235.4 ps, +31 ps estimated | `make synth-unit UNIT=iw_regs` |
-| One port at 450 MHz, slow corner, 32 ports | met | missed by 4,010.4 ps (-205 ps estimated), on sources before the last link-layer, reset and start-path changes | `make synth-unit UNIT=iw_port` |
 | Crossbar at 450 MHz, slow corner, 32 ports | met | +127.7 ps, +7 ps estimated, on sources before the commit-order starts | `make synth-unit UNIT=iw_xbar` |
-| Error monitor at 450 MHz, slow corner, 32 ports | met | +258.9 ps, +51 ps estimated, previous release's sources | `make synth-unit UNIT=iw_err_mon` |
-| Receive link layer at 450 MHz, slow corner | met | +138.0 ps, +7 ps estimated, previous release's sources | `make synth-unit UNIT=iw_rx_link` |
-| Mutants of the units with their own tests | every row killed, proved equivalent or one of at most two waivers | 21 of 28 rows killed, m20 proved equivalent by a sequential equivalence check, m06 and m08 waived; the allocator's four rows (m03, m19, m27, m33) undecided, because its unit test fails without a mutant | `make mutants` |
+| Error monitor at 450 MHz, slow corner, 32 ports | met | +258.9 ps, +51 ps estimated, on an earlier release's sources | `make synth-unit UNIT=iw_err_mon` |
+| Receive link layer at 450 MHz, slow corner | met | +138.0 ps, +7 ps estimated, on an earlier release's sources | `make synth-unit UNIT=iw_rx_link` |
+| Mutants of the units with their own tests | every row killed, proved equivalent or one of at most two waivers | previous release's sources: 21 of 28 rows killed, m20 proved equivalent by a sequential equivalence check, m06 and m08 waived, the allocator's four rows (m03, m19, m27, m33) undecided because its unit test fails | `make mutants` | `make mutants` |
 | Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
 | Link pipeline model | no error, no deadlock | 414,440 states, all properties hold | `make model` |
 
 ## Known issues
 
 Each line is a missing feature, a missed or unmeasured target, a failing test
-or a weakness found by reasoning. The tests named here are listed in
+or a weakness found by reasoning or review. The tests named here are listed in
 `dv/tests/known_failing.txt` with their reasons.
 
-- Throughput misses its target: 160.1 Gb/s at the weakest of 32 outputs
-  against 360 Gb/s (see the results). The test's cycle accounting at 32 ports
-  shows outputs sending in 35% of their cycles and waiting 63% with their next
-  packet started but not yet at the output, because a packet waits in commit
-  order for the slower of its input and its output. The allocator's own
-  32-port throughput phase carries 0.34 of beat slots where 0.78 is needed
-  (`sw_alloc`). The start path's queue model gives 0.73 if an input may issue
-  any started packet whose column it owns; that change is not designed or
-  reviewed.
+- Throughput misses its target by more than half: 159.8 Gb/s at the weakest
+  of 32 outputs against 360 Gb/s (see the results). The test's cycle
+  accounting shows every output sending in 35% of its cycles and waiting in
+  64% with its next packet started but not yet at the output, because with
+  commit-order starts each packet waits in commit order for the slower of its
+  input and its output, and the hosts wait for credit in 63% of cycles. The
+  start path's queue model (`make model-start`) caps the mean of commit-order
+  starts at about 0.50 beat a cycle (0.78 is needed), so the start path needs
+  another design, not a fix. Two start path designs and express chaining have
+  been built and measured at 32 ports against this target. The allocator's own
+  32-port throughput phase is held to that model's least output of 0.477 beat
+  a cycle and reaches 0.3422 (`sw_alloc`).
 - One flow of 128-byte packets commits every other cycle, so it reaches half
-  the beat rate (`sw_alloc_flow`). Express chaining fixed this in a trial
-  build, but its review found that a chaining lane locks the input's other
-  lanes out of round commits, so it is not in this release (see the design
-  review). The 32-port line-rate test has not been run on this release; in
-  the trial build with chaining each output carried what its host offered,
-  and the test failed because the hosts offered 384 Gb/s instead of 400.
+  the beat rate (`sw_alloc_flow`) and the 32-port line-rate test misses. Express
+  chaining, reworked after its first review and reviewed twice more, made one
+  flow commit every cycle on its own branch, and the 32-port permutation then
+  carried 341.7 Gb/s on every output, with the inputs' buffers full. Merged
+  with this release's other changes, the allocator's 32-port throughput phase
+  fell from 0.34 to 0.27 and left 80 committed packets unstarted after its
+  drain, so it is not in this release. At the reset `CTL_THRESHOLD` of 8
+  blocks, 128-byte packets at 400 Gb/s with their control beats need 104% of
+  the beat slots, so the target tests run with 32 blocks in the switch and the
+  hosts.
 - Adaptive spreading over two switches misses its target (see the results),
-  because each output carries about 150 Gb/s; the periodic-traffic test has
+  because each output carries about 150 Gb/s. The periodic-traffic test has
   not been run.
-- Timing at 450 MHz: one port misses by 4,010.4 ps, worst on paths from the
-  replay buffer's next LSN, then in the input buffer (port reset to the link
-  RAM write data -1,390.8 ps, lookup result to the descriptor RAM write data
-  -1,340.2 ps). The allocator has not been synthesized whole on this
-  release's sources; its commit queues miss by 165.9 ps at 8 ports from the
-  downed-output input through the flush logic, and an earlier build of the
-  whole allocator at 8 ports missed by 853.6 ps. The transmit link layer with
-  retry has not been synthesized: its six-entry beat FIFO is 6 bits over the
-  synthesis memory limit. The whole switch has not been synthesized, and
-  nothing has been placed or routed.
-- Retry under CRC errors on every link (`retry_errors.default`): the input
-  buffer's credit check fires and an advertised limit moves back, which the
-  hosts flag. With the retry and buffer credit fixes alone the test passed;
-  with the commit-order starts merged it fails, for a cause not yet found.
-  After a port reset in mid-traffic the link-pair testbench sees more credit
-  than the partner's free cells and less replay room than the packets
-  outstanding (`link_pair`), and in Verilator its random run sees a port's
-  credit go below zero. Packets dropped for sequence at their verdict are
-  counted as DISC_BAD_PKT instead of DISC_SEQ.
+- Timing at 450 MHz is missed by the allocator (747.3 ps at 32 ports, in its
+  port reset into the commit queues, its request stage and its accept
+  stages), by one port (2,709.2 ps, worst from the buffer writer's tail flag
+  into the link RAM's write data, before buffering) and by the transmit link
+  layer with retry on its input paths (453.3 ps). These figures were taken on
+  sources before some of this release's changes (see the results). The whole
+  switch has not been synthesized, and nothing has been placed or routed.
+- The default build's 32-port recovery run leaves two of 166 stranded packets
+  uncounted: with retry, packets that had started toward the dropped port are
+  counted as DISC_FLUSH only when the port's replay buffer is flushed at the
+  next link init, which does not come while the link stays down
+  (`recovery.default`, in `make targets`).
+- The specification does not bound how many packets one link drop may abort
+  at an output, so the testbench's per-port DISC_FLUSH bound at a dropped
+  output is loose, and only the total over all ports is exact.
+- The review of the input buffer's stranded-packet groups found two cases of
+  high severity in the architecture text, not yet checked against the RTL or
+  tested: a packet counted by its group's retire may also be counted by the
+  window or at HOQ in the same cycle, and a group that retires a second time
+  while packets counted by its first retire are still queued may count or send
+  them again. Five medium cases are open as well (see the design review).
+  Packets of a candidate set folded into a covering or widened group are
+  counted only when they reach the window if just the outputs of their own
+  set drain, and can miss the limit of HOQ plus 64 cycles.
+- Packets dropped for sequence at their verdict after they were written are
+  counted as DISC_BAD_PKT instead of DISC_SEQ (found by reasoning, no test).
 - Found by reasoning: with retry, until a dropped packet's own cells are
   freed, the credit promised on its VL can exceed the free cells by those
-  cells, so a sender filling the gap with one-cell packets could be refused
-  (and then replayed). The buffer's checks that credit is backed by free cells
-  are therefore built only without retry, and the forward check on the
-  advertised limit pauses for three cycles after a link restart.
-- PORT_RESET of a port with a packet started just before the reset, whose
-  first beat had not left, loses that packet without a DISC_RESET count and
-  leaves its output 7 blocks of credit short (`port_reset_both.default`). With
-  every ACK of the reset port's host lost after the reset, the allocator
-  commits beyond the port's replay room and the port reaches 512 packets
-  outstanding, where fewer may be (`port_reset_input.default`,
-  `port_reset_output.default`, `port_reset_both.default`). Found by
-  reasoning: the allocator still uses the port reset without a register of
-  its own.
-- After a link drop longer than the HOQ limit, nothing is sent to the port in
-  the 600 cycles after it returns: packets for it wait in other inputs' lane
-  queues without reaching a lane head (`link_flap`). After a drop and return,
-  the port counts 9 DISC_FLUSH where the testbench allows 3
-  (`link_rejoin.default`); with commit-order starts more packets can be
-  started toward a port when its link drops, and whether the bound or the
-  design is wrong is not yet analysed.
-- A double-bit error in a cell of a started packet makes the packet leave
-  stomped, and on the default build a second copy then leaves with a good CRC
-  (`ecc_buffer.default`); the test passed before the start path, retry and
-  buffer credit changes were merged together.
-- The recovery target is met on the base build, but that run then fails its
-  end-of-test check because port 31 counts 3 DISC_FLUSH where the testbench
-  allows at most 2 since the commit-order starts (`recovery.base`). On the
-  default build one of 193 stranded packets is never counted
-  (`recovery.default`, in `make targets`).
-- More than eight distinct candidate sets among the stranded packets of one
-  input fall back to one discard a cycle: 300 packets of 56 sets are counted
-  1,351 cycles after the drop, past the limit of 1,088 (`strand_masks`).
+  cells. The buffer's checks that credit is backed by free cells are built
+  only without retry.
 - Output VL arbitration does not follow the low table's weights when every
   VL of an output is backlogged with single-beat packets, and the high
   table's VL is not served beside the low table (`vl_arb`). A fix that holds a
-  new pass for VLs seen waiting exists, but it cost the allocator's 32-port
-  throughput phase (0.71 against 0.78), so it is not in this release.
-- Found by reasoning in the express chaining review, and present in this
-  release: a round commit taken from an input in the first cycle of its reset
-  may be pushed after the queue clear and never start, and a window discard
-  of a slot in the cycle the commit stage takes it would count the packet and
-  send it. Neither has a test.
+  new pass for VLs seen waiting cost the allocator's 32-port throughput
+  phase, so it is not in this release.
+- In the team simulator `+seed` seeds only the testbench's initial thread,
+  and the processes that draw random numbers keep the simulator's own seed,
+  which the make rules do not pass. Two seeds of `link_pair`'s random run
+  gave identical runs. Verilator runs take the seed.
+- The pointer ECC test reaches one descriptor word and no list RAM word.
 - A management transmit can be cancelled only until its port has been active
   once since GO.
-- The top-level tests have not been run in Verilator: no Verilator build of
-  the 8-port switch testbench finished on the build machine, whose C++ is over
-  200 MB. The allocator's two unit testbenches are left out of Verilator for
-  the same reason. CI runs the other unit tests in both simulators and the
-  top-level tests in the team simulator only.
-- The allocator's mutant m19 survives its unit test.
+- CI runs the top-level tests in the team simulator only. The 8-port
+  `tb_switch` now builds in Verilator (about 16 minutes for the default build
+  on the loaded build machine, with make's Verilator rule), and the allocator's
+  grant checks, which stopped every run at time 0 on random start values, now
+  wait for reset. Run by hand with make's command line on
+  two builds that differ from this release (one before the last testbench
+  merges, one with express chaining merged), every run of the first 13
+  tests on both builds passed in Verilator (26 of 27), except
+  `retry_errors.default` on the build without its testbench fix, which then
+  passed on the later build, and the first 13 default-build tests of the later
+  build passed. The base
+  build's tests, the allocator's two unit testbenches and every 32-port test
+  have not been run in Verilator: the allocator testbenches and the 32-port
+  builds are too large for the build machine.
+- The allocator's mutant m19 survived its unit test in an earlier run, and
+  the allocator's four rows are not decided while its unit test fails.
 - Coverage has a target (`make coverage`) that is not in CI and has not been
-  run over the top-level tests; over the first six units it gave 83.1% of
-  lines and 81.1% of branches. Formal proofs are not started.
-- CI takes far longer than its ten-minute aim: `.ci/run` on a fresh clone
-  took 51 minutes on 8 cores, of which the mutants took about 30 minutes
-  beside the tests, and Verilator lint of the two 32-port builds runs for over
-  half an hour on a loaded machine.
+  run over the top-level tests. Formal proofs are not started.
+- CI takes far longer than its ten-minute aim: the previous release's
+  `.ci/run` took 54 minutes on 8 cores, Verilator lint of the two 32-port
+  builds being the longest step.
 - The memory macros' simulation models assume that a read output holds until
   the next read and that a read of the word being written returns the old
   word.
