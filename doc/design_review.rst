@@ -226,8 +226,9 @@ its own branch one flow commits a packet every cycle at 32 ports and the
 carried 341.7 Gb/s on every output. Merged with this release's other changes,
 the allocator's 32-port throughput phase fell from 0.34 to 0.27 of the beat
 slots and ended with 80 committed packets not started after its 40,000-cycle
-drain, so the rework is not in this release either, and its review cases stay
-with it.
+drain, and ``link_flap`` and ``link_rejoin`` counted framing errors at the
+dropped port on both builds, so the rework is not in this release either, and
+its review cases stay with it.
 
 .. list-table::
    :header-rows: 1

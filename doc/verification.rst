@@ -601,7 +601,7 @@ table.
 The rows m05, m12 and m16 left the table because their lines in the allocator
 are gone, and a third draw added m32, m33 and m34 in their place, so the table
 still holds 15 rows of each class. Of the 30 rows, 28 have a unit test. On the
-previous release's sources ``make mutants`` killed the 21 rows of the units
+sources of this release ``make mutants`` killed the 21 rows of the units
 other than the allocator, proved m20 equivalent at ``NUM_PORTS=4``, and m06
 and m08 survived as the two waivers, with their reasons in the table. The
 allocator's four rows (m03, m19, m27 and m33) run only when the allocator's

@@ -41,9 +41,9 @@ What is built and runs at the top level:
   CRCs, bad headers and out-of-sequence packets.
 - Absolute per-VL credit limits in 64-byte blocks, control beats on interval
   and threshold, resynchronization of blocks received. With retry, a packet
-  dropped at its verdict gives its credit back at once, so that the advertised
-  limit does not move back (see the known issues for the case where it still
-  does).
+  dropped at its verdict gives its credit back at once, and a packet the
+  buffer refuses takes no credit, so that the advertised limit never moves
+  back.
 - Forwarding tables of 16,384 entries in four interleaved banks per port with
   SECDED and hitless writes from APB. Adaptive blocks of 2^A entries
   (A = 0, 1, 2), per-candidate SL-to-VL mapping and candidate removal.
@@ -125,7 +125,7 @@ Figures from the team simulator unless the row says otherwise.
 |---|---|---|---|
 | Uncontended latency, first beat in to first beat out, 32 ports | at most 40 cycles | 32 cycles on both builds, the default build with retry | `make test` (`latency.default`, `latency.base`) |
 | Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | base build: all 212 stranded packets counted between 933 and 1,068 cycles; default build: missed, 164 of 166 counted, on the sources before this release's other changes were merged (listed) | `make test` (`recovery.base`), `make targets` (`recovery.default`) |
-| Stranded packets of 56 candidate sets on one input, 8 ports | within HOQ limit + 64 cycles (1,088) | all 300 counted 1,063 cycles after the drop, on the input buffer's own branch before the merge | `make test` (`strand_masks.default`) |
+| Stranded packets of 56 candidate sets on one input, 8 ports | within HOQ limit + 64 cycles (1,088) | all 300 counted 1,063 cycles after the drop | `make test` (`strand_masks.default`) |
 | Allocation to a downed port | stops within 4 cycles | not measured: the test sees only that the port's transmit side offers nothing | `make test` (`recovery.base`) |
 | Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | missed: 159.8 Gb/s at the weakest output (159.8 to 166.0), default build; 160.1 Gb/s with a trial of express chaining | `make targets` (`throughput.default`) |
 | Line rate, 128-byte packets, 32 ports, a permutation on one VL | every output within 1% of the offered 400 Gb/s | missed: one flow of single-beat packets commits every other cycle in this release (`sw_alloc_flow`); with express chaining, which is not in this release, every output carried 341.7 Gb/s because the inputs' buffers filled, and the single-flow phase was not reached | `make targets` (`line_rate.default`) |
@@ -137,7 +137,7 @@ Figures from the team simulator unless the row says otherwise.
 | Crossbar at 450 MHz, slow corner, 32 ports | met | +127.7 ps, +7 ps estimated, on sources before the commit-order starts | `make synth-unit UNIT=iw_xbar` |
 | Error monitor at 450 MHz, slow corner, 32 ports | met | +258.9 ps, +51 ps estimated, on an earlier release's sources | `make synth-unit UNIT=iw_err_mon` |
 | Receive link layer at 450 MHz, slow corner | met | +138.0 ps, +7 ps estimated, on an earlier release's sources | `make synth-unit UNIT=iw_rx_link` |
-| Mutants of the units with their own tests | every row killed, proved equivalent or one of at most two waivers | previous release's sources: 21 of 28 rows killed, m20 proved equivalent by a sequential equivalence check, m06 and m08 waived, the allocator's four rows (m03, m19, m27, m33) undecided because its unit test fails | `make mutants` | `make mutants` |
+| Mutants of the units with their own tests | every row killed, proved equivalent or one of at most two waivers | 21 of 28 rows killed, m20 proved equivalent by a sequential equivalence check, m06 and m08 waived; the allocator's four rows (m03, m19, m27, m33) undecided, because its unit test fails without a mutant | `make mutants` | `make mutants` |
 | Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
 | Link pipeline model | no error, no deadlock | 414,440 states, all properties hold | `make model` |
 
@@ -166,7 +166,8 @@ or a weakness found by reasoning or review. The tests named here are listed in
   carried 341.7 Gb/s on every output, with the inputs' buffers full. Merged
   with this release's other changes, the allocator's 32-port throughput phase
   fell from 0.34 to 0.27 and left 80 committed packets unstarted after its
-  drain, so it is not in this release. At the reset `CTL_THRESHOLD` of 8
+  drain, and `link_flap` and `link_rejoin` counted framing errors at the
+  dropped port on both builds, so it is not in this release. At the reset `CTL_THRESHOLD` of 8
   blocks, 128-byte packets at 400 Gb/s with their control beats need 104% of
   the beat slots, so the target tests run with 32 blocks in the switch and the
   hosts.
@@ -233,9 +234,10 @@ or a weakness found by reasoning or review. The tests named here are listed in
   the allocator's four rows are not decided while its unit test fails.
 - Coverage has a target (`make coverage`) that is not in CI and has not been
   run over the top-level tests. Formal proofs are not started.
-- CI takes far longer than its ten-minute aim: the previous release's
-  `.ci/run` took 54 minutes on 8 cores, Verilator lint of the two 32-port
-  builds being the longest step.
+- CI takes far longer than its ten-minute aim: `.ci/run` on a fresh clone
+  took 42 minutes on 8 cores, with Verilator lint of the two 32-port builds
+  (31 minutes, 4.9 GB each) and the mutants (41 minutes beside the rest) the
+  longest steps.
 - The memory macros' simulation models assume that a read output holds until
   the next read and that a read of the word being written returns the old
   word.
