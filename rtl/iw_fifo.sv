@@ -64,25 +64,30 @@ module iw_fifo #(
     end
   end
 
-  // Store and read by entry
-  // The pointers never pass LAST_PTR, but a depth that is not a power of two
-  // leaves pointer codes with no entry, so every entry is selected by compare.
+  // Store by pointer
+  // The pointers never pass LAST_PTR, so a write never names a code without an entry.
   always_ff @(posedge i_clk) begin
-    for (int e = 0; e < DEPTH; e++) begin
-      if (push && (wr_ptr_r == PTR_W'(e))) begin
-        mem_r[e] <= i_wdata;
+    if (push) begin
+      mem_r[wr_ptr_r] <= i_wdata;
+    end
+  end
+
+  // Read by pointer when every pointer code has an entry
+  // Otherwise compare with each entry, because an index past the array reads
+  // an undefined value in synthesis.
+  if (DEPTH == 2 ** PTR_W) begin : g_read_index
+    assign o_rdata = mem_r[rd_ptr_r];
+  end else begin : g_read_compare
+    always_comb begin
+      o_rdata = mem_r[0];
+      for (int e = 1; e < DEPTH; e++) begin
+        if (rd_ptr_r == PTR_W'(e)) begin
+          o_rdata = mem_r[e];
+        end
       end
     end
   end
 
-  always_comb begin
-    o_rdata = mem_r[0];
-    for (int e = 1; e < DEPTH; e++) begin
-      if (rd_ptr_r == PTR_W'(e)) begin
-        o_rdata = mem_r[e];
-      end
-    end
-  end
   assign o_empty = (count_r == '0);
   assign o_full  = (count_r == COUNT_W'(DEPTH));
   assign o_count = count_r;
