@@ -288,9 +288,9 @@ coverage:
 model:
 	bash model/run.sh
 
-# Sweep the input queue depth in the start path queue model
+# Run the start path model at 32 ports
 model-start:
-	python3 model/start/queues.py
+	python3 model/start/start_path.py
 
 check-tools:
 	@for tool in verilator slang yosys yosys-abc $(TEAM_TOOLS); do \
