@@ -5,13 +5,14 @@ Iwate-SW is an input-buffered, cut-through switch with a central allocator.
 Every port owns its receive link layer, lookup, forwarding-table copy, input
 buffer, ordering window and transmit link layer. A packet is written into the
 input buffer as it arrives and looked up from its first beat. Its descriptor
-joins a lane queue, enters the ordering window, bids in the central allocator,
-and is read out through a pipelined crossbar into the transmit link layer of
-the output it was granted. Nothing waits for a packet's tail unless the packet
-must be stopped.
+joins a lane queue, enters the ordering window and bids in the central
+allocator. A commit fixes the cycle of every beat of the packet, and the beats
+cross a pipelined crossbar into a staging FIFO of the output, from which its
+transmit link layer sends them. Nothing waits for a packet's tail except a
+packet whose PCS left it too many idle cycles.
 
-The ports and registers are specified in ``doc/interface.rst``. This document
-describes how the block is built.
+The ports and registers are specified in the Iwate-SW interface
+specification. This document describes how the block is built.
 
 Units
 -----
@@ -27,16 +28,22 @@ Module              Instances  Job
                                candidate removal, discard reason.
 ``iw_fwd_table``    per port   16,384 entries in four interleaved one-read,
                                one-write banks with SECDED.
-``iw_ibuf``         per port   1,024 cells of one beat in two one-port banks, lane
-                               queues, free lists, credit, the read engine.
+``iw_ibuf``         per port   1,024 cells of one beat in eight one-port banks,
+                               lane queues, free lists, credit, the idle count and
+                               slow flag, the read engine.
 ``iw_order_window`` per port   The four oldest packets of each lane, the order
-                               rule, requests, express requests, window discards.
-``iw_sw_alloc``     one        Separable allocator with two iterations, commit
-                               stage, commit queues and elastic starts.
-``iw_vl_arb``       per output Weighted high and low tables with the high limit.
-``iw_xbar``         one        Pipelined crossbar with one staging FIFO per column.
+                               rule, normal and dependent requests, window
+                               discards.
+``iw_sw_alloc``     one        Booking counts, the two-cycle allocation loop,
+                               commit checks, staging admission, starts and
+                               refunds.
+``iw_vl_arb``       per output Weighted high and low tables with the high limit,
+                               inside the allocator.
+``iw_xbar``         one        Crossbar with one-hot column selects and a fixed
+                               pipeline, one staging FIFO per column.
 ``iw_tx_link``      per port   Header rewrite, CRC regeneration and stomp, credit
-                               counters, control beats, link init handshake.
+                               counters, control beats, link init handshake,
+                               discard of packets for a port that is down.
 ``iw_err_mon``      one        Time base, drain state, discard and error counters,
                                error logs, interrupts.
 ``iw_regs``         one        APB decode, configuration, table access, lane
@@ -55,25 +62,48 @@ Data path
 1. ``iw_rx_link`` registers each beat and passes it to ``iw_ibuf``, and the
    header to ``iw_lookup`` in the same cycle. Its tail verdict (good, bad or
    stomped) follows the last beat by exactly ``VRD_LAT`` cycles.
-2. ``iw_ibuf`` writes each beat into a free cell and links the packet's cells.
-   The first cell names the packet.
+2. ``iw_ibuf`` writes each beat into a free cell of a bank that is not being
+   read and links the packet's cells. The first cell names the packet.
 3. ``iw_lookup`` reads one table row, which returns the whole aligned block of
    four entries, and returns ``LKP_LAT`` cycles after the header up to four
    candidates (output and mapped VL), the order class, the destination block and
    a discard reason.
 4. The buffer pairs the lookup result with the packet's first cell and queues
    the descriptor on its lane.
-5. The window takes descriptors in arrival order and offers one request per
-   lane to the allocator every cycle.
-6. A commit names the window slot and the output and queues the packet at
-   both. The packet starts when it heads its input's queue, and the read
-   engine reads its cells ahead, one a cycle, behind the writer. Its beats
-   enter the crossbar once its input owns the output's column.
-7. ``iw_tx_link`` rewrites VL and LSN, recomputes the CRC, stomps it if the
-   sideband says the packet is bad, and drives the PCS.
+5. The window takes descriptors in arrival order and presents up to one
+   request per lane to the allocator every cycle, normal or dependent.
+6. A commit names the window slot and the output and fixes the packet's start
+   cycle. From its start the read engine reads one cell a cycle and puts each
+   beat on the input's crossbar row in its booked cycle, with a one-hot select
+   of the output's column.
+7. The crossbar writes the beat into the output's staging FIFO a fixed number
+   of cycles later.
+8. ``iw_tx_link`` pops the FIFO, rewrites VL and LSN, recomputes the CRC,
+   stomps it if the sideband says the packet is bad, and drives the PCS.
 
-Input buffer credit
--------------------
+Input buffer
+------------
+
+Each port's buffer has 1,024 cells of one beat in eight one-port RAM banks of
+128 cells (``NUM_BANKS`` and ``BANK_CELLS``), each bank with its own free list.
+Every cycle the buffer must take one write and one read, and the read is never
+refused or late, because the crossbar's schedule depends on it. A read uses
+the bank that holds its cell. A write goes to a bank that is not being read in
+that cycle, and it prefers the one with the most free cells.
+
+A rule on the credit pool guarantees that the write finds a cell. The pool
+holds the reserved and shared cells of every data VL and the management region,
+and the buffer keeps the cells held plus the credit promised at or below seven
+banks' worth (``POOL_CELLS``). The management region counts as promised in full
+because it has no credit. An arriving beat was promised, so at most
+``POOL_CELLS`` - 1 cells are held when it is written, and the seven banks that
+are not being read then have at least one free cell. The rule is global and
+static. A VL held without credit downstream never takes cells from another VL's
+reserve, and no credit is withheld because of where cells happen to sit. A
+discarded packet's cells count as held until they are back on a free list, and
+only then can their credit be promised again. Assertions check that cells held
+plus credit promised never exceed ``POOL_CELLS`` and that every write finds a
+free cell outside the bank being read.
 
 The buffer promises credit per data VL from its reserved cells and from the
 shared pool, one cell for every 64-byte credit, and advertises blocks received
@@ -83,46 +113,302 @@ Without retry they are promised again at once. With retry they stay set aside
 until the packet's verdict.
 
 With retry the receive link takes a packet that it drops at the verdict (bad,
-or out of sequence) back out of blocks received. In the same cycle the buffer
-promises that packet's credit again, so the advertised limit never moves back,
-and the replay is stored in the spare cells. A packet that the buffer refuses
-at admission is left out of blocks received, so it uses no credit and gives
-none back, and the sender replays it. Counting it would raise the limit by
-blocks that no cell backs. A link restart clears
-blocks received, and a drop at the verdict of a packet caught in the restart
-promises nothing.
-
-Note that until a dropped packet's own cells are freed, the credit promised on
-its VL can exceed the cells that are free by those cells. A sender that fills
-that window with one-cell packets can then find the buffer full, and the packet
-is dropped as ``DISC_NO_CREDIT``. No such drop was seen in
-``make unit-ibuf_retry``, which replays every bad packet.
+or out of sequence) back out of blocks received, and the buffer promises the
+packet's credit again in the same steps, so the advertised limit never moves
+back. The credit backed by the spare cells set aside for the packet is
+promised again at the verdict, and the rest as the packet's own cells return
+to a free list. A replay that arrives before then can find its VL without
+credit, and it is then refused and replayed again. A packet that the buffer
+refuses at admission is left out of blocks received, so it uses no credit and
+gives none back, and the sender replays it. Counting it would raise the limit
+by blocks that no cell backs. A link restart clears blocks received, and a
+drop at the verdict of a packet caught in the restart promises nothing.
 
 Allocation
 ----------
 
-Each cycle every window presents, per lane, the oldest eligible packet that is
-not already in flight in an earlier round and has an available candidate. A
-deterministic packet is eligible only when no older packet of its lane in the
-window has the same destination block. Requests go through two separable
-iterations of request, grant and accept, each in up to two pipeline stages,
-and the commit decision is registered before it reaches the windows, so a
-round takes ``ROUND_LAT`` (7) cycles. A new round starts every cycle.
+The allocator is separable, with two iterations per round, and a new round
+starts every cycle. The local management port is a 33rd output that needs no
+credit. Each cycle every window presents one request per lane. An input
+requests, for every lane it presents, each candidate whose output is
+available and passes the prechecks. Where two lanes of one input request the
+same output, the input's VL pointer decides which request the output sees.
+Each output grants one input, and each input accepts one grant. Iteration 2
+repeats this for the inputs and outputs left unmatched. Pointers move only on
+grants accepted in iteration 1.
 
-One commit stage serves the whole switch and re-checks each match against
-exact state: the slot still holds the same packet (its generation number is
-unchanged and it is not committed), the commit queues have room, and credit and
-replay room cover the packet. A commit charges credit and replay room, frees
-the window slot and appends the packet to both commit queues. The slot
-generation number removes the stale matches that overlapping rounds produce.
+A deterministic packet is eligible only when no older packet of its lane in
+the window has the same destination block. A committed packet counts as gone
+for this rule, because it starts a fixed time after its commit and commits are
+in order. An adaptive packet is always eligible.
 
-Short packets of one flow would leave only one per round if every packet went
-through a full round. After a commit, the window therefore presents an express
-request for the next packet of the same lane to the same output. The commit
-stage takes it when no round match uses that input or output in the cycle.
-Because the commit is registered and the window answers it in the next cycle,
-one flow commits a packet every other cycle, which is line rate for packets of
-two beats and more. A flow of single-beat packets reaches half the beat rate.
+Scheduled starts
+~~~~~~~~~~~~~~~~
+
+A commit fixes the cycle in which each beat of the packet crosses the
+crossbar. The allocator registers the commit towards the window
+(``o_commit``), the input buffer (``o_start``) and the output's transmit link
+(``o_charge``) in the same cycle, and that cycle at the buffer is the start
+cycle S. Beat k of the packet is on the input's crossbar row in cycle
+S + ``START_LAT`` + k, on every input alike. Nothing waits after a commit. The
+buffer never refuses or delays a start, and no column is handed from one
+input to another.
+
+The allocator books every input and every output, the management column
+included, with a count of the cycles until it is free. A commit of a packet
+of B beats sets the counts of its input and of its output to B, and each count
+falls by one every cycle. B is the packet's booked beats, taken from its LEN.
+A request is masked unless its input and its output are both free by the
+cycle in which its packet would start. Because every start follows its commit
+by the same delay, booking the commit books the crossbar. Two packets of one
+column or of one input never overlap, and two starts of one input are never
+closer than the first one's beats. An output that changes source loses no
+cycle, and an input sends packets to different outputs back to back.
+
+The allocation loop
+~~~~~~~~~~~~~~~~~~~
+
+A round runs iteration 1 in the cycle t in which the window presents its
+requests, and iteration 2 and the commit decision in t + 1. The commit is
+registered into t + 2 (``RESOLVE_LAT``). A round therefore reads booking state
+that holds every commit up to the cycle before it started, and it is blind
+only to the commit of the round just ahead. A packet matched in iteration 1 of
+the round just ahead is kept out of the next round's requests, so no slot
+generation commits twice.
+
+The round does not wait for the commit of the round just ahead, but it uses
+the half of it that is already known. Iteration 1 of the round just ahead ran
+in the cycle before and its matches are registered. A match whose input and
+output are free by its commit cycle in the booking counts will pass the
+commit's booking check, so the next round treats that input and that output as
+booked from that commit for the matched packet's beats. A match that would
+fail its booking check masks nothing. Only the matches of iteration 2 of the
+round just ahead, which runs in the same cycle, stay unseen. Without this
+step, more than half of all matches with 2-beat packets fail at commit, and
+the loop misses the throughput target (see Sizing).
+
+This two-cycle loop, from the booking counts through the mask, the two
+iterations and the commit back into the counts, is the critical timing path of
+the design. It holds bare arbitration only. Each output's grant is one
+rotating pick over the inputs that request it on the VL class that its
+``iw_vl_arb`` chose in an earlier stage, or on any class if none of those
+inputs requests it. Each input's accept is one rotating pick over its grants
+within a priority tier set in an earlier stage: the management lane first,
+then the lane its VL pointer favours, then each packet's candidates in order of
+credit. The commit checks are computed for every request in parallel with the
+arbitration, from registered state, and the match only selects them.
+
+Everything else is prepared outside the loop. The window registers its
+requests with their candidates, and iteration 1 reads that register directly,
+with no allocator register in between. The VL classes, the tiers and the
+credit, replay-room, staging-room and VL-weight prechecks come from
+registered state. The candidates of each request are ranked by credit, from
+registered credit, in parallel with the grant of iteration 1 and in time for
+the accept. The window does not rank candidates.
+
+The length of the loop sets the throughput, and it is the reason the loop
+holds nothing but arbitration (see Sizing for the start path model).
+
+Dependent requests
+~~~~~~~~~~~~~~~~~~
+
+A flow of short packets from one input to one output needs its next packet to
+bid in the round that commits as the previous packet's booking ends. The
+window hears of a commit only ``RESOLVE_LAT`` cycles after it presented the
+packet, so it offers the packets behind a pending packet as dependent on it. A
+packet is pending from the cycle it is presented until the window knows the
+outcome of that presentation.
+
+A normal request names a packet that is eligible under the order rule with
+committed packets counted as gone. A dependent request names a packet N whose
+older packets of the same destination block in its lane are all committed or
+pending, and it names the youngest of them, its predecessor, by its slot
+(``pred_slot``). The pending ones must form one chain that ends at the
+predecessor, each depending on the one before it. An adaptive packet bids on
+its own, so it can be the predecessor only when no uncommitted packet of the
+block is older than it. An older packet of N's block that is not in the chain,
+for example one held without credit, keeps N out, so a dependent request never
+passes a packet of its own block.
+
+Chains can be deeper than one. N2 can depend on N1 while N1 depends on a
+pending packet H. The commit takes a dependent request only if its predecessor
+committed in an earlier cycle, so each packet of a chain commits after the one
+ahead of it, in lane order. If a predecessor does not commit, the requests that
+depend on it fail as well, no new request chains on them, and their packets bid
+again. Adaptive packets are always eligible and never need to be dependent.
+
+A dependent request can commit only once its predecessor's booking of the
+input ends, and the allocator masks it until then. It also masks a dependent
+request whose predecessor is neither committed nor matched in iteration 1 of
+the round just ahead, because such a request can only fail, and its grant would
+keep another input from the output. The window therefore paces
+it by its predecessor's length. It presents N no earlier than the predecessor's
+latest presentation cycle plus the predecessor's beats, which is the first
+round whose commit can start N right after the predecessor.
+
+A chain one deep, which counts only the predecessor as gone, is not enough.
+One flow of single-beat packets must present a new packet every cycle while
+the two packets ahead of it are still pending, so the design allows chains of
+any depth. With four slots per lane and the slot refilled in the cycle its
+commit arrives, one flow of single-beat packets commits every cycle, and one
+flow of 2-beat packets every other cycle.
+
+Commit
+~~~~~~
+
+The commit is one stage for the whole switch, so commits have one global
+order, and it takes at most one commit per input and per output in a cycle.
+Each match is checked again against exact state, and a match that fails a
+check is dropped, leaving its packet in the window to bid again:
+
+* The input and the output are free for the start, and neither port is in
+  reset.
+* The window slot still holds the same packet (its generation number is
+  unchanged) and is not committed, and a dependent request's predecessor
+  committed in an earlier cycle.
+* Credit on the mapped VL covers the packet, including a commit to the same
+  output and VL in the cycle before. The management column needs none.
+* The output's replay buffer has room for the packet's beats beyond everything
+  already committed to it.
+* The output's staging FIFO has room for the packet (see Staging).
+* The VL arbiter entry has weight left for the packet (see Output VL
+  arbitration).
+
+A commit to output o charges o's credit and replay room in its own cycle
+(``o_charge``), books the input and the output, sends the start to the input's
+read engine, frees the window slot and updates the VL arbiter state. The
+management column takes no credit and no replay room.
+
+An output is unavailable while its link is down, its port is in reset or not
+ACTIVE, it is replaying, or its staging FIFO lacks room. An input is
+unavailable while its port is in reset. An assertion in the allocator checks
+that it stops committing to a port within 4 cycles of the port's
+``i_link_up`` falling.
+
+Reads never wait
+~~~~~~~~~~~~~~~~
+
+The read engine reads one cell a cycle and puts every beat on its crossbar
+row in its booked cycle. Nothing on the input side can delay it. Reads and
+writes never meet on a bank, because the write always finds a free cell in a
+bank that is not being read (see Input buffer).
+
+The PCS may leave at most ``MAX_RX_IDLE`` idle cycles inside one packet,
+counted from its first beat to its last. That is more than a 400 Gb/s PCS on
+this 460.8 Gb/s interface needs for the largest packet. The lookup, the window
+and the allocation put the first read of a packet at least 13 cycles behind
+its first write, which is ``MAX_RX_IDLE`` plus ``VRD_LAT`` plus one. A packet
+that keeps the rule is therefore read only where it has been written, and its
+last beat is read after its tail verdict. Cut-through is always safe for such
+a packet, and the uncontended latency holds for every length.
+
+The buffer counts the idle cycles inside the packet it is writing. Once they
+exceed ``MAX_RX_IDLE``, it marks the packet slow (``o_slow_valid`` with the
+head cell in ``o_slow_head``) until the packet's tail verdict. The window
+presents no request for a slow packet, so a slow packet that is not yet
+committed waits for its tail and is then forwarded from the buffer.
+
+The writer of a committed packet can still fall behind its reader. If the cell
+due in a booked cycle has not been written, or the packet's last beat is due
+before its tail verdict, the read engine ends the packet in that cycle with a
+short final beat and stomp set. It pulses ``o_underrun``, which is counted per
+input port as RD_UNDERRUN.
+
+A packet is never read for more beats than were booked. The buffer writes no
+more beats than LEN allows, so a packet longer than its header's length is
+cut at that length with stomp set. A packet can also end before its booked
+beats, when it was truncated on its link (the receive link closes it with a
+last beat and a bad verdict), when its input is reset, or when it underran.
+It then ends with a stomped CRC. The rest of its booking stays idle, and every
+count kept by booking treats the missing beats as gone in their booked
+cycles, so nothing leaks. The transmit link returns the replay room of the
+beats that it did not send when it sends the packet's last beat. The credit
+charged at commit stays charged, because both ends count credit from LEN.
+
+Crossbar and staging
+--------------------
+
+``iw_xbar`` has ``NUM_PORTS`` rows and ``NUM_PORTS`` + 1 columns of 1,024 data
+bits plus sideband (start, end, byte count, mapped VL and stomp). Column
+``NUM_PORTS`` feeds the management receive queue. Each read engine registers
+its row with a one-hot column select, and each column is an AND-OR of the rows
+that select it. The schedule lets at most one row select a column in a cycle,
+and an assertion checks it. The crossbar is a fixed pipeline of ``XBAR_LAT``
+cycles from the row to the staging FIFO write, and it never stalls.
+
+The stomp bit travels with the last beat. It is set when the tail verdict is
+bad, when any beat of the packet had an uncorrectable ECC error, when the
+packet underran, when it was cut at its LEN, or when it was cut short by a
+reset of its input.
+
+Staging
+~~~~~~~
+
+Each column has a staging FIFO of ``STAGE_DEPTH`` beats, a RAM behind
+``iw_ram_1r1w`` with SECDED over data and sideband. The FIFO takes every beat
+its column delivers. The transmit link pops it when the PCS is ready and no
+control beat, management packet or replay is being sent. The management
+receive queue pops its column's FIFO every cycle and drops a packet it has no
+room for, counting it as DISC_LOCAL_FULL.
+
+The allocator admits a packet of B beats to output o only if the FIFO's
+registered occupancy, plus the beats booked to o and not yet written into its
+FIFO, plus B is at most ``STAGE_DEPTH``. Booked beats leave this count in
+their booked cycle whether or not a beat came, so a packet that ends early
+leaks nothing. The allocator sees the pops a few cycles late, which only makes
+it cautious, so no beat ever finds the FIFO full. Assertions check that no
+staging FIFO overflows and that the admission count of an idle output returns
+to zero.
+
+Downed outputs
+~~~~~~~~~~~~~~
+
+When an output's link falls, the allocator stops committing to it within 4
+cycles. Packets committed to it before then are read and cross the crossbar
+on schedule. While its port is in the DOWN state (link down, port
+in reset, or quiet time not yet passed), the transmit link pops and discards
+every beat that its staging FIFO holds or receives, and it counts each
+discarded packet as DISC_FLUSH at its own port. A packet that it was sending
+when the link fell is aborted and counted in the same way.
+
+The last beat committed before the stop reaches the FIFO at most 45 cycles
+after the link falls (4 cycles to stop, then ``START_LAT``, 33 beats and
+``XBAR_LAT``). A port stays DOWN for its quiet time after the link comes back
+up or its reset ends, and the quiet time must be at least 48 cycles, so every
+packet committed in one link session is discarded before the next session
+begins.
+
+Input and output resets
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The port reset is registered once in ``iw_port``, and the input buffer and the
+allocator both see that register. Let R be its first cycle. In R the read
+engine closes the packet under way, if its first beat is already out, with a
+short final beat and stomp set in place of the beat booked for R. It sends
+nothing for any start whose first beat would reach the crossbar row in R or
+later.
+
+The allocator commits nothing from or to a port in reset, allowing for its
+own register of the reset, and it cancels exactly the packets that the buffer
+does not send: those whose start S has S + ``START_LAT`` at or after R. The
+booked cycles of a cancelled packet stay idle. Its credit and replay room go
+back to its output (``o_refund``), and its booked beats leave the staging count
+in their booked cycles like any others. The buffer counts cancelled packets
+with its queued packets as DISC_RESET. The closed packet is not counted at this
+switch. Its output sends it with a stomped CRC, so the next hop counts it.
+
+An output in reset takes no commits. Its transmit link discards what its
+staging FIFO holds and receives and counts it as DISC_FLUSH, as for a downed
+output, and the packet that it was sending is cut short. When the reset ends,
+the port runs the link init handshake with its partner.
+
+A port that stops on a fatal ECC error is not in reset, so the allocator
+cancels nothing. Its read engine no longer follows its lists. It ends the
+packet under way with a short final beat and stomp set, and it sends every
+later start as the packet's first cell alone, read from its head cell with
+stomp set, in that beat's booked cycle. Every committed packet thus ends at
+its output, and credit and replay room are settled as for any packet cut
+short.
 
 Stranded packets
 ----------------
@@ -155,200 +441,115 @@ The buffer registers the drain state before the groups, and the group and its
 epoch are chosen as one-hot vectors, so that the lookup result reaches the
 counts and the lane queue tags without an encoder.
 
-Commit queues
--------------
-
-Every input has a commit queue for packets that are committed and not yet
-started, and every output, the local port included, one for packets that are
-committed and not yet fully issued into the crossbar. A commit appends the
-packet to both. The commit stage takes at most one packet per input and one
-per output in a cycle, so each queue is in commit order and any two queues
-agree on the order of the packets they share. This keeps the start path free
-of deadlock, because the oldest unfinished packet of the whole switch heads
-the queues of its input and of its output and can always go.
-
-An input entry leaves its queue when the packet starts. An output entry stays
-until the last beat of its packet has been issued, so the oldest entry of an
-output queue always names the packet that owns the column.
-
-Starts
-------
-
-An input starts its packets in commit order without waiting for their
-outputs. Its read engine may hold up to ``RD_STARTS`` packets that have
-started and not issued their last beat. The allocator starts the oldest entry
-of the input queue whenever the engine holds fewer, counting a packet whose
-last beat issues in the same cycle as gone. The start is registered and goes to
-the buffer, whose walker and read engine read the packet's cells, correct them
-and queue the beats in the engine's output FIFO, one a cycle, as far ahead as
-that FIFO has room. An input therefore sends packets to different outputs back
-to back, because the first beat of the next packet is already in its FIFO when
-the last beat of the previous one leaves.
-
-The start of a packet whose output is being flushed is held back, and the
-input starts its next entry instead while the drop is pending (see below).
-
-It takes five cycles from a start to the first beat in the engine's FIFO
-(register, link read, cell read, correction, FIFO). ``RD_STARTS`` is 6, so a
-flow of single-beat packets keeps one packet a cycle in the read engine: the
-start freed by one packet's last beat reaches the FIFO before the five started
-ahead of it have gone. The engine's FIFO holds four beats, and a cell read
-reserves its place when it is issued. A read reaches the FIFO two cycles later,
-so the FIFO sustains one beat a cycle and holds the next packet's first beat
-while the previous packet is still issuing.
-
-The head beat of an engine's FIFO always belongs to the engine's oldest
-unfinished packet. If that packet goes to output ``o``, it is also the oldest
-entry of its input in the queue of ``o``, because the two queues agree on
-commit order.
-
-Column turns
-------------
-
-Each crossbar column carries one packet at a time. The column belongs to the
-input named by the oldest entry of its output queue. The allocator registers
-this owner for every column as a one-hot vector over the inputs, and a read
-engine issues a beat to a column only while it owns the column and the column
-has room. When the owner issues the last beat of its packet, the entry leaves
-the output queue and the owner register takes the source of the next entry at
-the same clock edge. That input issues its first beat in the next cycle if the
-beat is already in its FIFO. A column thus passes from one input to the next in
-commit order with no cycle lost and no round through the allocator.
-
-The owner changes only on a last beat, so a stall inside a packet cannot
-collide with the next packet. Column room is a count of the beats in the
-crossbar pipeline and in the 8-beat staging FIFO, so a PCS that is not ready
-stops the column before any beat can find the FIFO full, and a column runs at
-one beat a cycle while the PCS takes them. A cell not yet written by the
-receive side, or a last beat waiting for its tail verdict, holds the read
-engine. A packet cut short on its link is closed by the receive link with a
-last beat and a bad verdict, so it ends with a stomped CRC and releases the
-column. In each case the column stays with its owner, and the next input keeps
-its beats until the last one has gone. The management column never holds its
-owner: the management receive queue pops every beat and drops a packet it has
-no room for, counting it as DISC_LOCAL_FULL. These cases must hold:
-
-* Two 2-beat packets to one output, the first from input A and the second from
-  input B, leave the output in four consecutive cycles when B's packet started
-  at least five cycles before A's last beat.
-* An input that owns two columns sends single-beat packets to them
-  alternately in consecutive cycles.
-* A column is fed by one input from the first beat of a packet to its last.
-
-Downed outputs and input resets
--------------------------------
-
-While an output is down, and until its queue is empty, the allocator flushes
-it and commits nothing new to it, so every entry of a flushing output is from
-before the fall. Entries that no input has started are dropped, the oldest
-first, and each input takes one drop a cycle. The buffer frees a dropped
-packet's cells once its tail verdict is in, so a packet still being received
-is not freed under the writer. Packets already started still pass through
-the column in turn, because they may wait behind other packets of their input
-for any time. The crossbar takes the flush state of the column in the cycle a
-start beat is issued and carries it with the beat, and the column discards a
-whole packet whose start beat was issued while the column was flushed, however
-long the link has been back up. The crossbar reports each discarded packet to
-its input, where it is counted as DISC_FLUSH with the drops. Only a packet
-whose first beat went out before the fall reaches the transmit link, which
-aborts it as a packet in flight.
-
-When an input is reset, its queue is cleared and its entries in the output
-queues are marked cancelled. The read engine, whose close path runs under the
-port reset, closes every packet it has started: the packet whose first beat
-has gone out ends with a short stomped beat, and each other started packet
-reports done without a beat, one a cycle and in start order. The transmit
-link of a port in reset discards what its staging FIFO holds, so a column
-toward a reset port keeps draining, and it leaves DOWN only once that FIFO is
-empty, so that no packet committed before the reset is sent after it. The allocator keeps the output and queue
-slot of every started packet in start order. A done with a beat removes the
-entry and passes the column on. A done without a beat returns the entry to the
-cancelled ones that never started. A cancelled entry that never started is
-removed, one per output a cycle, and its credit and replay room are refunded
-to its output. A start registered in the cycle before the reset is ignored by
-the buffer, so the allocator counts a start as taken only in the cycle the
-buffer receives it without a reset. The closes take one cycle per started
-packet, so ``PORT_RESET`` must be held for at least ``RD_STARTS`` + 2 cycles.
-
-Sizing
-------
-
-The throughput test prints where every output and input spends its cycles.
-Before starts were decoupled from the outputs, each 2-beat packet took eight
-output cycles at 8 ports: two sending, two inside the packet while the
-transmit link waited for the CRC of the last beat, and four with the next
-packet started but its first beat not yet out. The read engines were busy
-three quarters of the time and issued a beat in one third of it. Starting
-packets ahead of their turn and passing the column on the last beat removes
-the four cycles between packets. The two cycles inside each packet must be
-removed in the transmit link, by holding every beat until the CRC of its
-packet can be ready when the last beat reaches the head.
-
-Queues in commit order make a packet wait for the slower of its input and its
-output, and a long queue lets these waits add up along chains of packets. The
-start path queue model (``make model-start``) plays 2-beat packets to uniform
-random outputs at 400 Gb/s on 32 ports through the allocator's rounds, the
-commit queues, the starts and the column turns. It ignores credit and the
-transmit link. Its minimum output, in beats a cycle, peaks with two or three
-committed packets per input waiting to start, and ``IN_DEPTH`` is 2:
-
-============ ==============
-``IN_DEPTH`` Minimum output
-============ ==============
-1            0.25
-2            0.54
-3            0.55
-4            0.46
-6            0.36
-8            0.36
-============ ==============
-
-An output queue holds the packets started toward it and those committed
-during the allocator's round trip. A single flow of single-beat packets keeps
-seven or eight of them, because the commit stage sees the queue fill a cycle
-late, so express commits continue until nine entries are used and two more
-are kept for round commits.
-
-================ ====== ========================================================
-Constant         Value  Sets
-================ ====== ========================================================
-``IN_DEPTH``     2      Packets committed at an input and not started.
-``OUT_DEPTH``    12     Packets committed to an output and not fully issued.
-``EXP_DEPTH``    9      Output queue fill at which express commits stop.
-``RD_STARTS``    6      Packets started at an input and not fully issued.
-================ ====== ========================================================
-
 Output VL arbitration
 ---------------------
 
 Each output's ``iw_vl_arb`` keeps, per table and VL, the weight left in the
-current pass in 64-byte credits. It ranks the classes for the grant stages:
-the management lane first, then the VLs whose weight outlasts the packets
-already in flight, then the VLs that would start a new pass, each group in a
-rotating order. The ranking works from registered state and only steers the
-grants. The commit stage decides exactly, with the arbiter state that includes
-the commit of the previous cycle at that output:
+current pass in 64-byte credits. In a stage ahead of the allocation loop it
+ranks the classes from registered state: the management lane first, then the
+VLs whose weight outlasts the packets already committed, then the VLs that
+would start a new pass, each group in a rotating order. The grant follows the
+chosen class, and it takes any class only when no input requests the chosen
+one. The commit decides exactly, with arbiter state that includes the commit
+of the cycle before at that output:
 
 - A packet commits on a VL with weight left in the pass of its table, and is
   charged to that pass.
 - A packet whose VL has no weight left commits only if its grant was ranked
-  for the next pass, and it starts that pass. A new pass adds each VL's weight
-  to what it has left, up to twice its weight, so a VL carries at most one
-  pass over. The tag that a grant carries names the pass it was ranked for,
-  so two matches ranked for the same new pass in overlapping rounds cannot
-  both start one.
+  for the next pass and no other VL of its table with weight left has been
+  requested at the output in the last four cycles. It then starts the new
+  pass. A new pass adds each VL's weight to what it has left, up to twice its
+  weight, so a VL carries at most one pass over. The tag that a grant carries
+  names the pass it was ranked for, so two matches ranked for the same new
+  pass in overlapping rounds cannot both start one.
 - A low-table packet commits only while no high-table VL has been requested in
   the last four cycles, or once the high table has sent ``HIGH_LIMIT`` times
   4 KB since the last low-table packet. Exactly one low-table packet then goes
   per turn.
-- An express commit that would start a new pass waits while another VL of its
-  table with weight left has been requested in the last four cycles, so an
-  express flow cannot renew its own pass ahead of the other VLs.
 
-A pass can start while another VL still has weight left, when no grant for
-that VL reaches the commit stage in time. Holding the output idle for it
-would cost throughput under uniform traffic, so the design lets the pass
-start, and the weight the other VL had left carries over into the new pass.
+A request counts here whether or not the booking masks it. A VL with no
+request does not hold up the others, and a VL that runs past its weight waits
+for the next pass, so with every VL backlogged the bytes sent per VL follow
+the weights.
+
+Sizing
+------
+
+=============== ===== =======================================================
+Constant        Value Sets
+=============== ===== =======================================================
+``START_LAT``   5     Cycles from a start to the packet's first beat on its
+                      crossbar row.
+``RESOLVE_LAT`` 2     Cycles from a request to its registered commit.
+``XBAR_LAT``    3     Cycles from a crossbar row to the staging FIFO write.
+``STAGE_DEPTH`` 64    Beats in each staging FIFO.
+``POOL_CELLS``  896   Most cells held plus credit promised at one input.
+``MAX_RX_IDLE`` 8     Most idle cycles the PCS may leave inside one packet.
+``SLOTS``       4     Window slots per lane.
+=============== ===== =======================================================
+
+A back-to-back stream of largest packets at full rate needs a staging FIFO
+that holds one largest packet plus the beats in flight from commit to FIFO and
+the lag of the registered occupancy, about 48 beats. ``STAGE_DEPTH`` rounds
+this up to the next power of two.
+
+The start path model (``make model-start``) plays packets through the
+allocation loop, the booking counts, the dependent requests, simple VL classes
+and lane tiers, and the staging admission at 32 ports, one cycle at a time,
+for 10,000 cycles after 1,000 cycles of warm-up. It leaves out credit and
+candidate ranking, replay room, VL weights and tables, adaptive routing,
+management traffic, discards, resets, slow packets, the input buffer's banks,
+control beats and latency. Its figures for the design described here, with
+the round using the registered matches of the round just ahead, are below,
+beside the loop exactly as first planned. Figures for uniform traffic are
+ranges over seeds 1 to 3 unless a single seed is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 48 16 18 18
+
+   * - Traffic at 32 ports, 400 Gb/s offered unless stated
+     - Requirement
+     - This design
+     - Loop as first planned
+   * - 256-byte packets to uniform outputs on 8 VLs: least output, beats a cycle
+     - at least 0.78
+     - 0.798 to 0.816 (mean 0.828 to 0.830)
+     - 0.774 (seed 1)
+   * - The same, offered at full load: least output, beats a cycle
+     -
+     - 0.800 to 0.814
+     - 0.760 (seed 1)
+   * - The same with a three-cycle loop (seeds 1 and 2)
+     -
+     - 0.723 to 0.729
+     -
+   * - 128-byte packets to uniform outputs on 8 VLs, seed 1: least output, beats a cycle
+     -
+     - 0.821
+     - 0.506 (without the dependent mask)
+   * - One flow of 128-, 256-, 384- or 4,160-byte packets: fraction of the offered load carried
+     - at least 0.99
+     - 0.9999 to 1.0001
+     -
+   * - 32 flows of 128-byte packets in a permutation on one VL: least flow, fraction of the offered load
+     - at least 0.99
+     - 0.9999
+     -
+
+The design meets the requirement's 0.78 on every seed in the model. Seed 3
+gives 0.798, just under the 0.80 that leaves margin for what the model leaves
+out, and the mean output stays below the offered 0.868, so in the switch
+credit holds the senders at about 0.83 beat a cycle (382 Gb/s). A round that
+ignored the round just ahead would lose more than half of its matches with
+2-beat packets at commit, which is why the round uses the registered
+iteration-1 matches. Steering each input's lanes to different outputs in the
+window would add about 0.02 (0.838 on seed 1), but it puts a chain across the
+nine lanes into the window's one-cycle request path, so it is not built. Four
+slots per lane are exactly enough for single flows. If the window saw each
+commit one cycle later, one flow of 128-byte packets would carry 0.800 beat a
+cycle. The staging FIFOs never overflowed, also with the transmit side not
+ready one cycle in eight.
 
 Latency budget
 --------------
@@ -358,13 +559,13 @@ Step                                       Cycles
 ========================================== ======
 RX register and header extract             2
 Lookup                                     6
-Descriptor to window and request           3
-Allocation and commit                      7
-Start, buffer read and ECC                 6
+Descriptor to window and request           4
+Allocation loop and commit                 2
+Start to the first beat on the crossbar    5
 Crossbar                                   3
 Staging                                    1
 TX rewrite, CRC and output register        4
-Total                                      32
+Total                                      27
 ========================================== ======
 
 The requirement is 40 cycles from first beat in to first beat out for an

@@ -26,9 +26,9 @@ Findings of the first review
      - ``single_beat`` passes on both builds
    * - Column selection fixed at commit and start times predicted from length collide when a PCS stall or a receive gap stretches a packet.
      - high
-     - Elastic starts from per-input and per-output commit queues in one commit order. Each beat carries its source and the column follows it.
-     - ``random_mixed``; assertion that a column is fed by one input per packet
-     - ``random_mixed`` passes on both builds
+     - Answered by scheduled starts (see the review of the scheduled-start change). The staging FIFO, with admission counted at commit, absorbs transmit stalls. Reads never wait, because the PCS leaves at most ``MAX_RX_IDLE`` idle cycles in a packet and a packet whose writer falls behind its reader ends with a stomped CRC.
+     - ``random_mixed``; ``rx_idle_limit``; assertions that no column is selected by two rows, that every booked beat is on its row in its cycle and that no staging FIFO overflows
+     - designed, not yet built (the elastic starts of the RTL today pass ``random_mixed`` on both builds)
    * - Replay room checked against one largest packet lets two committed packets overrun the replay buffer.
      - high
      - Replay room is charged at commit with the packet's beats and returned on ACK.
@@ -46,9 +46,9 @@ Findings of the first review
      - open: misses by 853.6 ps at 8 ports, not run at 32 ports
    * - Bank-steered writes run one buffer bank out of cells while the other has hundreds free, and a credited packet is dropped.
      - high
-     - A write takes the read's bank when the other bank is full, and the read waits a cycle. Writes prefer the emptier bank.
-     - ``vl_blocked``; the buffer's own test
-     - ``vl_blocked`` and the buffer's test pass
+     - Answered by the bank rule of the scheduled-start design. The buffer has eight banks of 128 cells, and cells held plus credit promised never exceed seven banks' worth (896 cells), so a write always finds a free cell in a bank that is not being read, and reads never wait.
+     - ``bank_pressure``; ``vl_blocked``; assertions that every write finds a free cell outside the bank being read and that cells held plus credit promised never exceed 896
+     - designed, not yet built (the two-bank buffer of the RTL today passes ``vl_blocked`` and its own test)
    * - One-port table banks let software writes steal lookup cycles under single-beat line-rate traffic.
      - high
      - Table banks are one-read, one-write RAMs. A lookup in the cycle of a write sees each entry old or new.
@@ -132,8 +132,8 @@ proposed in which inputs start packets in commit order without waiting for
 their outputs, read ahead into the read engine, and pass each crossbar column
 from one input to the next on the last beat. It was reviewed from the
 specification and the proposed architecture text alone. The proposal with the
-fixes below is built into this release (Iwate-SW architecture, Commit queues,
-Starts and Column turns). The 8-port throughput run rose from 114 to 210 Gb/s
+fixes below is what the RTL of this release builds, and the scheduled-start
+design (reviewed below) replaces it in the architecture. The 8-port throughput run rose from 114 to 210 Gb/s
 at the weakest output and the 32-port run from 105.2 to 160.1 Gb/s (the
 latter measured with express chaining, below, which left the 8-port figure
 unchanged), still short of the target. The allocator's own test checks every
@@ -347,3 +347,131 @@ ticks in cycles.
      - none
      - ``recovery``, ``strand_four``, ``strand_masks``, ``hoq_discard``
      - holds
+
+
+Review of the scheduled-start change
+------------------------------------
+
+With commit queues, each packet waited for the slower of its input and its
+output, and the start path model (``make model-start``) gave at most 0.55
+beats a cycle at the weakest output against the 0.78 that the throughput
+target needs. The start path was therefore designed again, with scheduled
+starts, a two-cycle allocation loop, reads that never wait, and staging FIFOs
+with admission at commit (Iwate-SW architecture, Allocation, Reads never wait
+and Crossbar and staging). One reviewer who had only the requirements and the
+architecture plan worked cases through the change, with the results below.
+It also answers rows 2 and 6 of the first review differently.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 20 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - One flow of 256-byte packets from one input to one output. The order rule holds the next packet until the window hears of the previous commit, which comes after the request stages, so each packet commits a cycle late and the flow carries 2 beats in 3 cycles (307 Gb/s).
+     - high
+     - Dependent requests. The packets behind a pending packet bid at once as dependent on it. The booking holds them until the predecessor's booking ends, and the commit takes one only if its predecessor committed in an earlier cycle. Chains may be deeper than one, because a flow of single-beat packets cannot reach line rate otherwise.
+     - ``line_rate`` at 32 ports with 128-, 256-, 384- and 4,160-byte packets, each within 1% of the offered 400 Gb/s (``make targets``); ``make model-start``
+     - designed, not yet built; in ``make model-start`` every such flow carries 0.9999 to 1.0001 of the offered load
+   * - Two full grant and accept iterations with VL ranking, candidate ranking and commit checks do not fit a two-cycle loop at 450 MHz (about 2.8 and 3.5 ns estimated against 2.22 ns).
+     - high
+     - The loop holds bare arbitration: one rotating pick per grant and per accept, over a VL class and priority tiers set in earlier stages. The commit checks are computed for every request in parallel and selected by the match. The loop is built and timed first.
+     - ``make synth-unit UNIT=iw_sw_alloc`` at 450 MHz at the slow corner with the loop intact; ``make model-start`` at 32 ports
+     - designed, not yet built; in ``make model-start`` the loop as first planned gives 0.774 beat a cycle at the weakest output with 256-byte packets (seed 1), below the 0.78 needed, and with the round using the registered matches of the round just ahead 0.798 to 0.816 (Iwate-SW architecture, Sizing)
+   * - A 400 Gb/s PCS leaves about 5 idle cycles inside a 33-beat packet. Sending every packet with an idle cycle through store-and-forward raises its latency to about 56 cycles against 40.
+     - high
+     - The PCS may leave at most ``MAX_RX_IDLE`` (8) idle cycles in a packet, which the distance from first write to first read covers, so cut-through is always safe. Only a packet past the limit before its commit waits for its tail. A committed packet whose writer falls behind its reader ends with a stomped CRC and is counted as RD_UNDERRUN.
+     - ``latency`` with 33-beat packets arriving at 400 Gb/s with idle cycles; ``rx_idle_limit`` (past the limit before and after the commit)
+     - designed, not yet built
+   * - A successor offered as the next packet of its lane to the same output can pass an older packet of its own destination block in that lane that is bound elsewhere or waits without credit, so its flow leaves out of order.
+     - high
+     - A dependent request names a packet whose older packets of its destination block are all committed or pending in its chain. Any other older packet of the block keeps it out.
+     - ``dep_order`` (a long packet without credit between two single-beat packets of one lane to one output); the scoreboard's order check
+     - designed, not yet built
+   * - A packet that ends early (a link drop or reset at its input) leaks staging admission and replay room, so its output can never again take a largest packet. An input in reset sends no final beat and leaves its output inside a packet. A stomped short packet may be NAKed as a length error and replayed for ever.
+     - high
+     - Staging admission counts booked beats out in their booked cycles. The transmit link returns the replay room of unsent beats at the last beat. A reset input's read engine closes its packet with a short stomped beat in the first cycle of the reset. The receive link checks a stomped CRC before the length checks.
+     - ``early_end_link`` and ``early_end_reset`` (a drop and a reset at an input in the middle of a 33-beat packet, then back-to-back largest packets to the same output at full rate); assertion that admission counts return to zero when the output is idle
+     - designed, not yet built
+   * - A discarded packet's credit promised again before its cells are back on a free list lets cells held plus credit promised exceed 896 during a drain, and a write can then find no cell outside the bank being read.
+     - medium
+     - A discarded packet's cells count as held until they are back on a free list. With retry, the credit of a packet dropped at its verdict comes back in step with its cells, and blocks received with it.
+     - assertion on the input buffer that cells held plus credit promised never exceed 896; ``recovery``; ``bank_pressure``
+     - designed, not yet built
+
+Review of the scheduled-start architecture document
+---------------------------------------------------
+
+A second reviewer, who had only the requirements, the interface specification
+and the architecture document, worked the scheduled-start design through six
+given cases (a PCS stall inside a 33-beat packet, a replay with committed
+packets in flight, an input reset with three packets committed and one under
+way, a link drop at an output, single-beat packets from one input to
+alternating outputs, and a dependent request whose predecessor fails its
+commit) and recomputed the latency, staging, read-behind-write and pool
+budgets. Those cases hold except where a row below says otherwise. The
+reviewer did not read the RTL, the start path model, the stranded-packet
+groups, the retry receiver or the loop's timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 20 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - An output's PCS holds ``i_tx_ready`` low and admission fills its staging FIFO to 64 beats. The link drops for one cycle with ``LINK_QUIET`` 48. The transmit link discards one beat a cycle, so DOWN ends with about 16 beats of an old-session packet still queued, and they are sent in the new session uncharged.
+     - high
+     - The transmit link leaves DOWN only once the quiet time has passed, its staging FIFO is empty and no booked beat is still due at it. An assertion checks that a port leaving DOWN has an empty FIFO.
+     - ``link_bounce_full_stage`` (to be written)
+     - open
+   * - A packet with a bad tail verdict is presented, its verdict lands in the presentation cycle or the next, the buffer drops it and frees its cells, and the commit decided in the next cycle still sees the old slot generation. The packet is sent and counted, and its cells are freed twice. HOQ, lifetime and stranded discards of a pending slot race the same way.
+     - high
+     - A pending packet is never discarded. The window holds the discard until the outcome of the presentation is known, and a packet that committed is sent (stomped if its verdict was bad) and not counted. An assertion checks that no packet is both started and discarded.
+     - ``verdict_at_commit`` (to be written); ``order_window`` unit test
+     - open
+   * - Booked beats that leave the admission count in their row cycle are counted nowhere for the crossbar pipeline and the occupancy register, so a blocked output can be admitted 4 beats too many and its FIFO overflows.
+     - high
+     - A booked beat leaves the allocator's booked term only in the cycle in which the occupancy the allocator reads first includes its write.
+     - ``sw_alloc`` unit test (a phase with a blocked output); the staging overflow assertion
+     - open
+   * - A committed 33-beat packet underruns after beat 10. Its later beats are written into cells that nothing frees, so a few such packets use up a VL's reserved cells.
+     - medium
+     - After an early close the buffer frees the unread rest of the packet, and its credit returns at the verdict.
+     - ``rx_idle_limit`` extended; ``ibuf`` unit test
+     - open
+   * - A packet marked slow in the cycles between its presentation and its commit is still committed and may underrun.
+     - low
+     - The specification allows either outcome: a packet that becomes slow within ``RESOLVE_LAT`` of its presentation may still commit, end stomped and be counted as RD_UNDERRUN.
+     - ``rx_idle_limit``
+     - open
+   * - A double-bit error in a staged beat has no defined action, and one in its end bit can merge two packets.
+     - medium
+     - A double-bit error in staged data stomps its packet. One in the sideband ends the packet there with a stomped CRC and drops the beats up to the next start. Both count as ECC_DOUBLE with their own ECC_LOG source.
+     - ``stage_ecc`` (to be written); crossbar unit test
+     - open
+   * - Packets cancelled by an input reset keep the VL arbiter weight they were charged, so a VL can lose up to five packets in one table pass.
+     - low
+     - Stated as an exception of the arbitration rules: cancelled packets are not returned to the pass.
+     - ``vl_arb`` with an input reset
+     - open
+   * - The read-behind-write figure of 13 cycles cannot be recomputed from the document, which gives neither VRD_LAT nor the cycle of the first read inside ``START_LAT``.
+     - low
+     - Give VRD_LAT, LKP_LAT and the cycle of the first read in Sizing.
+     - assertion in the input buffer that every read is at least 13 cycles behind its packet's first write
+     - open
+   * - At the reset ``CTL_THRESHOLD`` of 8 blocks, one-VL traffic in both directions needs about 444 Gb/s of a 400 Gb/s wire for its control beats.
+     - low
+     - Known (see the README's known issues). The target tests run with 32 blocks.
+     - ``line_rate``
+     - open
+   * - Column ``NUM_PORTS`` must carry the source input so that the management queue can fill ``MRX_STATUS`` and count DISC_LOCAL_FULL at the right input.
+     - low
+     - The beat sideband keeps the source port (``src``) through the crossbar.
+     - ``mgmt_local``
+     - built (the sideband carries ``src``)

@@ -78,6 +78,18 @@ cycles (``i_rx_valid`` low) may occur inside a packet and between packets.
 ``i_rx_start``, ``i_rx_end``, ``i_rx_bytes`` and ``i_rx_data`` are ignored
 while ``i_rx_valid`` is low.
 
+The PCS may leave at most ``MAX_RX_IDLE`` (8) idle cycles inside one packet,
+counted in total from its first beat to its last. A packet that keeps this
+rule can be forwarded by cut-through, and its timing never causes the switch to
+end it early. A packet with more idle cycles is still received, and one of two
+things happens to it:
+
+* If the switch has not yet committed it to an output, it waits for its last
+  beat and is then forwarded whole. Its latency grows accordingly.
+* If it was already committed, it is forwarded whole if every beat arrives in
+  time. Otherwise the switch ends it on its output with a short final beat and
+  a stomped CRC, and counts it once in ``RD_UNDERRUN`` of its input port.
+
 Transmit beat interface
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -244,7 +256,9 @@ receive logic, plus the partner's time to answer with a control beat, plus
 that beat's time back to this port's receive logic. Every beat sent before the
 reset, and every beat that the partner sent before it took those, has then
 arrived or been lost. The quiet time is therefore a per-link value that
-software must be able to raise for long links.
+software must be able to raise for long links. It must also be at least 48
+cycles, so that every packet committed to the port before it went DOWN has
+reached it and been discarded (see `Failover and lifetime`_).
 
 Control beats are sent in INIT and CONFIRM at least every ``CTL_INTERVAL``
 cycles, and in ACTIVE as described under Flow control. A port that enters
@@ -448,6 +462,8 @@ DISC_FLUSH counts every packet flushed from the replay buffer at a restart.
 Some of them may have been accepted by the partner, when the packet or its
 ACK was in flight at the restart, so DISC_FLUSH is an upper bound on the
 packets lost at a restart. No packet is lost without being counted there.
+DISC_FLUSH also counts the packets discarded at a port that is DOWN (see
+`Failover and lifetime`_), and each of those is lost.
 
 Directed tests for the retry logic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -593,7 +609,9 @@ Discards and counters
 
 Every packet the switch takes in is either sent once on an output, delivered
 once to the management receive queue, or discarded and counted once. A packet
-forwarded with a stomped CRC is also counted, as a receive error at its input.
+forwarded with a stomped CRC is also counted at its input, as a receive error
+or in ``RD_UNDERRUN``, unless a reset or a fatal error of its input cut it
+short.
 Each port counts discards by reason in ``DISC_COUNT[reason]``.
 
 ====== ================== ==================================================================
@@ -617,9 +635,11 @@ Reason Name               Event
 11     DISC_LIFETIME      The packet was in the switch for longer than ``LIFETIME``.
 12     DISC_STRANDED      Every candidate of the packet is in the drain state.
 13     DISC_FLUSH         A packet flushed at an output: aborted in flight by a link drop,
-                          flushed from the replay buffer at link init, or committed to a
-                          downed output and not started (counted at its input).
-14     DISC_RESET         A queued packet discarded by a reset of its input port.
+                          flushed from the replay buffer at link init, or committed to the
+                          output and discarded there because the port was DOWN when it
+                          arrived. Counted at the output port.
+14     DISC_RESET         A queued or committed packet discarded by a reset of its input
+                          port before its first beat left the input.
 15     DISC_LOCAL_FULL    The management receive queue was full.
 ====== ================== ==================================================================
 
@@ -633,7 +653,10 @@ CRC error              Without retry, drop and count. With retry, NAK and drop.
                        If the packet had been committed, it is forwarded with a
                        stomped CRC instead.
 Stomped CRC received   Count as STOMP_RCVD and treat as a bad packet. With retry
-                       it is accepted in sequence.
+                       it is accepted in sequence. The stomped CRC is checked
+                       before the length, runt, giant and framing checks, so a
+                       stomped packet that is also short counts only as
+                       STOMP_RCVD and is never NAKed.
 Length error           LEN does not match the bytes received. As a CRC error.
 Runt, giant            Fewer than 64 or more than 4,160 bytes. As a CRC error.
 Framing error          A start inside a packet, a beat outside a packet, or a
@@ -660,9 +683,10 @@ A double-bit error in a next pointer, free list or descriptor is fatal for the
 port, because its buffer can no longer trust its lists. The pointer read with
 the error is never followed. From the next cycle the port's buffer admits no
 packet, offers no queued packet to the allocator and frees no cell. A packet
-it is sending through the crossbar ends with a stomped CRC, and every other
-packet the allocator has started on it, before or after the error, reports
-done without a beat, so no output waits for the port. The port sets its bit in
+it is sending through the crossbar ends with a short final beat and a stomped
+CRC. Every packet committed on it whose first beat has not yet left is sent as
+its first beat alone, ended with a stomped CRC, so its output's credit and
+replay room are settled as for any packet cut short. The port sets its bit in
 ``FATAL``, raises interrupt cause 2 and holds its link down, so the other ports
 handle it as a link down. The error is counted once, as ECC_DOUBLE. A packet
 that still reaches the buffer is dropped and counted as DISC_NO_CREDIT. To
@@ -675,11 +699,13 @@ Failover and lifetime
 ---------------------
 
 When ``i_link_up`` of a port falls, the switch stops allocating packets to it
-within 4 cycles. Its transmit side offers nothing while the link is down. It
-drops the packet in flight and counts it as DISC_FLUSH, so the partner sees
-a packet cut short, which it treats as a framing error.
-Packets committed to it and not started are discarded and counted as
-DISC_FLUSH at their inputs. Adaptive packets keep their other candidates.
+within 4 cycles. Its transmit side offers nothing while the port is DOWN. It
+drops the packet in flight, so the partner sees a packet cut short, which it
+treats as a framing error. Packets that were committed to the port before
+allocation stopped still reach its transmit side, which discards each of them.
+Every packet dropped or discarded this way is counted once as DISC_FLUSH at
+this port, and none of them is sent after the link comes back. Adaptive
+packets keep their other candidates.
 
 The time base counts ticks of ``TIME_PRESCALE + 1`` cycles. A port whose link
 has been down for ``HOQ_LIMIT`` ticks enters the drain state. Every packet
@@ -702,14 +728,29 @@ access to ``FT_DATA`` holds ``o_pready`` low. Every other register answers in
 the first cycle after reset. Register contents return to their reset values.
 
 A bit of ``PORT_RESET`` holds that port's receive link, lookup, buffer, ordering
-window and transmit link in reset. Its queued packets are discarded and counted
-as DISC_RESET, and a packet it is sending through the crossbar ends with a
-stomped CRC. Packets it had committed to other outputs and not started are
-cancelled and their credit is returned. Packets from other inputs to the port
-are handled as for a link down. Its configuration registers and counters are
+window and transmit link in reset. Its configuration registers and counters are
 not reset. While the bit is set, the port accepts nothing from its PCS and
 sends nothing. When the bit is cleared, the free lists are rebuilt and the port
 runs the link init handshake with its partner.
+
+As an input, the reset port keeps none of its packets. Depending on how far
+each packet had gone when the reset took hold, it has one of these outcomes:
+
+* A packet whose last beat had already left the input is sent whole.
+* A packet whose first beat had left the input and whose last beat had not ends
+  at its output with a short final beat and a stomped CRC. It is not counted at
+  this switch, and the next hop counts it as a stomped packet.
+* A packet committed to an output whose first beat had not left the input is
+  cancelled. Nothing of it is sent, its output gets back the credit and replay
+  room charged for it, and it is counted as DISC_RESET.
+* A queued packet that was not committed is discarded and counted as
+  DISC_RESET.
+
+As an output, the reset port takes no new packets. Packets committed to it
+before the reset, from any input, still reach its transmit side, which
+discards each of them and counts it as DISC_FLUSH at this port. The packet it
+was sending is cut short without an end beat. Packets queued for it at other
+inputs are handled as for a link down.
 
 Other ports see the reset port as down from the write that sets its bit until
 its free lists are rebuilt after the write that clears it. A packet whose
@@ -742,7 +783,22 @@ A reset during a transfer                        A packet that a port in reset w
                                                  is cut short without an end beat, and the partner
                                                  treats it as a framing error. A packet whose input
                                                  is reset while it crosses the crossbar ends at its
-                                                 output with a stomped CRC.
+                                                 output with a short final beat and a stomped CRC. A
+                                                 packet committed from the port whose first beat had
+                                                 not left is cancelled and counted as DISC_RESET. A
+                                                 packet committed to the port is discarded there and
+                                                 counted as DISC_FLUSH at the port.
+A link drop at an output with packets for it     Each packet committed to the output before
+                                                 allocation stopped is discarded there and counted
+                                                 once as DISC_FLUSH at that port. None of them is
+                                                 sent after the link comes back.
+A link drop at the input of a committed packet   The packet is truncated and ends at its output with
+                                                 a short final beat and a stomped CRC. Later packets
+                                                 to that output are sent at full rate.
+A packet read before its beats have arrived      Only possible with more than MAX_RX_IDLE idle cycles
+                                                 in the packet. The packet ends at its output with a
+                                                 short final beat and a stomped CRC and is counted in
+                                                 RD_UNDERRUN at its input.
 An access in the first cycle after reset         Completes normally with reset values.
 ``PORT_RESET`` set while the port transfers      As a reset during a transfer.
 ``MTX_CTRL.GO`` written while busy               Ignored, ``o_pslverr`` high.
@@ -776,7 +832,8 @@ Offset  Name              Type  Reset        Fields
 0x020   CTL_INTERVAL      RW    256          [15:0] cycles between control beats (16 or more).
 0x024   CTL_THRESHOLD     RW    8            [11:0] blocks.
 0x028   REPLAY_TIMEOUT    RW    4096         [15:0] cycles.
-0x02C   LINK_QUIET        RW    64           [15:0] quiet time in cycles before INIT.
+0x02C   LINK_QUIET        RW    64           [15:0] quiet time in cycles before INIT, 48 or
+                                             more.
 0x030   IRQ_STATUS        W1C   0            Interrupt causes, see below.
 0x034   IRQ_ENABLE        RW    0            Same bits. ``o_irq`` = OR of status AND enable.
 0x040   PORT_RESET        RW    0            Bit p holds port p in reset.
@@ -831,8 +888,9 @@ Offset Name               Type  Reset       Fields
 0x100  MGMT_CELLS         RW    16          [9:0] cells of the management region.
 0x180  DISC_COUNT[16]     RO    0           Discards of reason r at 0x180+4r, 32 bits,
                                             wrapping.
-0x1C0  ERR_COUNT[9]       RO    0           At 0x1C0+4i: CRC, LEN, RUNT, GIANT, FRAMING,
-                                            STOMP_RCVD, CTL_BAD, ECC_SINGLE, ECC_DOUBLE.
+0x1C0  ERR_COUNT[10]      RO    0           At 0x1C0+4i: CRC, LEN, RUNT, GIANT, FRAMING,
+                                            STOMP_RCVD, CTL_BAD, ECC_SINGLE, ECC_DOUBLE,
+                                            RD_UNDERRUN (0x1E4). 32 bits, wrapping.
 0x200  RX_PKTS[9]         RO    0           Packets accepted on lane l (0 to 7 data, 8
                                             management) at 0x200+4l.
 0x240  TX_PKTS[9]         RO    0           Packets sent on lane l at 0x240+4l, replayed
@@ -845,9 +903,9 @@ Offset Name               Type  Reset       Fields
 share an output equally after reset. Other entries reset to weight 0.
 
 The buffer configuration (``RESERVED``, ``SHARED_MAX`` and ``MGMT_CELLS``) takes
-effect at the next reset of the port or of the block. The sum of ``RESERVED``
-and ``MGMT_CELLS`` must not exceed 1,024 cells. Cells not reserved form the
-shared pool. A VL needs at least 65 reserved cells to pass a 4,160-byte
+effect at the next reset of the port or of the block. Of the buffer's 1,024
+cells, 896 back credit. The sum of ``RESERVED`` and ``MGMT_CELLS`` must not
+exceed 896 cells, and the rest of the 896 form the shared pool. A VL needs at least 65 reserved cells to pass a 4,160-byte
 packet.
 
 Forwarding-table access

@@ -189,163 +189,211 @@ its progress, and ends with ``TEST <name> PASSED`` only when no check failed.
 The first failure stops the run unless the simulator is told to go on (in
 Verilator, ``+verilator+error+limit+N``). Tests run at 8 ports unless marked.
 
-================== ===== ======================================================== ===========================
-Test               Ports What it checks                                           Cover points printed
-================== ===== ======================================================== ===========================
-single_packet      8     One packet of every size from 64 to 4,160 bytes in       All 1,025 sizes delivered
-                         steps of 4, each alone from its input, to rotating
-                         outputs.
-random_mixed       8     Random sizes (70% up to 512 bytes), all 16 SLs on all    Adaptive blocks spread over
-                         eight VLs, a different SL-to-VL map on every output,     2 and 4 ports
-                         adaptive blocks over several ports (A = 2 where built),
-                         ``i_tx_ready`` high 75% of cycles, idle cycles in 15% of
-                         beat slots inside received packets.
-single_beat        8     A lone 64-byte packet on the idle switch, a burst of     Each packet once
-                         256 back to back from one input to one output, and 256
-                         to rotating outputs on every VL.
-rx_errors          8     Every fault of the table above on every input, short     Faulted packets forwarded
-                         and long packets, between good ones: dropped and         stomped
-                         counted, or forwarded stomped once cut-through began.
-no_route           8     DLIDs of 16,384 and above, invalid and unwritten         Each discard reason of the
-                         entries, a disabled VL, the local port for data, and     lookup
-                         adaptive blocks mixing usable and unusable candidates.
-vl_blocked         8     VL 1 of an output without credit while VL 0 streams to   VL 0 bytes a cycle while
-                         it, the input using all its VL 1 credit: no discard,     VL 1 is blocked
-                         VL 0 keeps flowing, VL 1 drains once released.
-vl_burst           8     Two inputs each using all their credit on all eight VLs  Packets held at full credit
-                         toward outputs that return none: no discard, then a
-                         full drain.
-table_rewrite      8     Continuous table writes over APB during single-beat      Packets at each of the two
-                         line-rate traffic from four inputs: every packet on the  ports of the moving block
-                         old or the new entry, none lost.
-reset_traffic      8     Global reset in mid-traffic, an APB read in the first    Packets delivered after the
-                         cycle after it (two-cycle access, reset values), the     reset
-                         hosts restarting exactly once through the init
-                         handshake, traffic resuming.
-strand_four        8     About 300 single-beat adaptive packets on one VL of one  Cycles from the drop to the
-                         input whose candidates are exactly four outputs without  last count
-                         credit; the four links drop together. Every packet is
-                         counted (DISC_STRANDED, at most one DISC_HOQ) within
-                         HOQ_LIMIT plus 64 cycles.
-strand_masks       8     As ``strand_four`` with all 56 candidate sets of one to  Cycles from the drop to the
-                         four of six outputs, past the eight that are counted in  last count
-                         one step.
-hoq_discard        8     Three packets at the head of a VL for an output without  Cycles from arrival to each
-                         credit are counted as DISC_HOQ, none before HOQ_LIMIT,   discard
-                         and the eight packets behind them leave.
-lifetime           8     Packets for an output without credit from two inputs     Cycles from arrival to each
-                         are counted as DISC_LIFETIME after LIFETIME, and the     discard
-                         packets behind them leave.
-link_flap          8     One link drops five times during all-to-all traffic,     Packets sent to the port
-                         for 40 to 1,500 cycles against a HOQ_LIMIT of 1,024:     after each return
-                         the port returns through the init handshake, traffic
-                         to it resumes, and no credit leaks.
-link_rejoin        8     One drop past HOQ_LIMIT and the return.                  As ``link_flap``
-port_reset_input   8     PORT_RESET of an input whose packets wait in a busy      Packets cut short at the
-                         output's queue, others at full load: the port's lost     port's output
-                         packets are counted as DISC_RESET, its registers and
-                         counters survive, an APB access in the first cycle
-                         after the reset completes at once, and traffic resumes.
-port_reset_output  8     As above for an output carrying long cut-through         As above
-                         packets, reset in the first beats of a packet of 16
-                         beats or more leaving it.
-port_reset_both    8     As above for a port that is input and output.            As above
-                         On the default build each then fills the port's replay
-                         room with single-beat packets while its host's ACKs are
-                         lost for 3,000 cycles: exactly 511 must leave, and the
-                         reset may count as DISC_FLUSH at most the packets sent
-                         since the last ACK the port took 32 cycles before it.
-mgmt_local         8     Twelve management packets for the local port: eight in   None
-                         order through MRX_STATUS, MRX_DATA and MRX_POP, four
-                         counted as DISC_LOCAL_FULL.
-mgmt_send          8     Management packets from MTX_DATA and MTX_CTRL reach      None
-                         their ports with a good CRC, and GO clears.
-mgmt_output        8     Management packets pass an output without data credit,   Data packets beside a
-                         are dropped and counted at a stalled output, and do not  management flood
-                         stall data from the same input.
-mgmt_flood         8     Eight management packets fill the local receive queue,   Data per input alone and
-                         and six more sent 150 cycles apart are each counted      beside the flood, drops by
-                         DISC_LOCAL_FULL. One input then floods the full queue at reason
-                         line rate for 3,000 cycles: the data of two other inputs
-                         keeps within 10% of its rate alone. Beside a slower
-                         flood the input's own data lanes deliver the data they
-                         offer in the same share as alone, within 10%. Every
-                         flooded packet is counted DISC_LOCAL_FULL or
-                         DISC_MGMT_FULL.
-irq_causes         8     Causes 3 to 7 of IRQ_STATUS: raised by their event,      Causes checked
-                         masked by IRQ_ENABLE, cleared by a write of 1, driving
-                         ``o_irq``. CRC_LOG and its clear. The counters of a
-                         port held in PORT_RESET keep their values, and a global
-                         reset returns every counter, the logs and the
-                         registers the test changed to their reset values.
-ecc_buffer         8     Bits flipped in the input buffer's RAM array: a single   None
-                         error corrected and counted, a double error in the last
-                         cell (found after the start) or in the first cell stomps
-                         the packet, which leaves exactly once. ECC_LOG and
-                         causes 0 and 1, each masked, enabled and cleared as in
-                         irq_causes.
-ecc_table          8     A single error in a table entry corrected (FT_DATA       ECC_SINGLE count of an APB
-                         CORRECTED), a double one makes the entry invalid in      read and a lookup
-                         that copy only until it is rewritten.
-ecc_pointer        8     A single error in a lane-queue descriptor of eight       Writes seen per RAM
-                         waiting packets and one in a next pointer corrected, a
-                         double one in a next pointer sets FATAL and cause 2, and
-                         a port reset recovers the port while the others run.
-ecc_replay         8     Port 2 holds a packet for replay while its host's        How each replay ended
-                         control beats are lost and its first copy is damaged on
-                         the wire. A single error in the packet's replay buffer
-                         word is corrected on the replay, a double one in the
-                         payload stomps the replayed packet, which the host
-                         accepts in sequence, and a double one in the header word
-                         restarts the link with one DISC_FLUSH. ERR_COUNT,
-                         ECC_LOG source 2 and causes 0 and 1 are checked. The
-                         base build has no replay buffer and only sends a packet
-                         through the port.
-ecc_mgmt           8     Single errors in a cell and a next pointer of management None
-                         packets for the local port, and in a descriptor of ten
-                         management packets waiting behind a stalled output: each
-                         corrected, counted and logged, and every packet
-                         delivered intact.
-vl_arb             8     Every VL of one output backlogged from five inputs:      Bytes per VL in each phase
-                         byte shares follow the low table's weights within one
-                         packet per table pass, single-beat packets and then
-                         4,160-byte packets under weights of one to four such
-                         packets; one low packet per 4 KB of the high table
-                         under HIGH_LIMIT 1, a turn overrunning by at most one
-                         packet; new weights take effect in mid-traffic. A pass
-                         carries at least the table's weight, so the window
-                         holds at most its bytes over that weight plus two
-                         passes, and each cut pass at its ends may leave a VL
-                         off by its own weight.
-recovery           32    Three inputs flood one output on four VLs with           Cycles from the drop to the
-                         deterministic and adaptive packets, then its link        last count
-                         drops. Its transmit side offers nothing, every packet
-                         for it alone is counted (DISC_STRANDED, DISC_HOQ or
-                         DISC_FLUSH) within HOQ_LIMIT plus 64 cycles, read at
-                         that deadline, and adaptive packets leave on their live
-                         candidates. ``make test-recovery``.
-random_mixed_a0    8     The traffic of random_mixed with A = 0.                  As random_mixed
-random_mixed_a1    8     The traffic of random_mixed with A = 1.                  As random_mixed
-adaptive_rewrite   8     An adaptive block rewritten over APB while its packets   Adaptive packets of the new
-                         wait for credit: the waiting packets leave only on the   block that passed the old
-                         old options, new ones on the new options, and no
-                         deterministic packet of the new block passes them.
-adaptive_no_credit 8     Every adaptive candidate without credit and the          Cycles to leave after the
-                         deterministic port's link down: no discard while         credit returns, DISC_HOQ at
-                         ``HOQ_LIMIT`` is off, all leave when credit returns;     each input
-                         with the limit on, none discarded before it and each
-                         counted once as DISC_HOQ.
-adaptive_pass      8     A 4,160-byte adaptive packet that fits no candidate's    Cycles at which each packet
-                         credit, then 64-byte deterministic packets of its        left
-                         block: they wait until it has left. Then a 64-byte
-                         adaptive packet passes a waiting deterministic one.
-latency            32    First beat in to first beat out of an uncontended        Each figure and the worst
-                         packet, five port pairs, 64 to 4,160 bytes: at most 40
-                         cycles.
-throughput         32    256-byte packets to uniform random other ports on eight  Every output and the
-                         VLs at full offered load: every output at least 90% of   minimum
-                         400 Gb/s over 50,000 cycles after a 5,000-cycle warm-up.
-================== ===== ======================================================== ===========================
+==================== ===== ======================================================== ===========================
+Test                 Ports What it checks                                           Cover points printed
+==================== ===== ======================================================== ===========================
+single_packet        8     One packet of every size from 64 to 4,160 bytes in       All 1,025 sizes delivered
+                           steps of 4, each alone from its input, to rotating
+                           outputs.
+random_mixed         8     Random sizes (70% up to 512 bytes), all 16 SLs on all    Adaptive blocks spread over
+                           eight VLs, a different SL-to-VL map on every output,     2 and 4 ports
+                           adaptive blocks over several ports (A = 2 where built),
+                           ``i_tx_ready`` high 75% of cycles, idle cycles in 15% of
+                           beat slots inside received packets.
+single_beat          8     A lone 64-byte packet on the idle switch, a burst of     Each packet once
+                           256 back to back from one input to one output, and 256
+                           to rotating outputs on every VL.
+rx_errors            8     Every fault of the table above on every input, short     Faulted packets forwarded
+                           and long packets, between good ones: dropped and         stomped
+                           counted, or forwarded stomped once cut-through began.
+no_route             8     DLIDs of 16,384 and above, invalid and unwritten         Each discard reason of the
+                           entries, a disabled VL, the local port for data, and     lookup
+                           adaptive blocks mixing usable and unusable candidates.
+vl_blocked           8     VL 1 of an output without credit while VL 0 streams to   VL 0 bytes a cycle while
+                           it, the input using all its VL 1 credit: no discard,     VL 1 is blocked
+                           VL 0 keeps flowing, VL 1 drains once released.
+vl_burst             8     Two inputs each using all their credit on all eight VLs  Packets held at full credit
+                           toward outputs that return none: no discard, then a
+                           full drain.
+table_rewrite        8     Continuous table writes over APB during single-beat      Packets at each of the two
+                           line-rate traffic from four inputs: every packet on the  ports of the moving block
+                           old or the new entry, none lost.
+reset_traffic        8     Global reset in mid-traffic, an APB read in the first    Packets delivered after the
+                           cycle after it (two-cycle access, reset values), the     reset
+                           hosts restarting exactly once through the init
+                           handshake, traffic resuming.
+strand_four          8     About 300 single-beat adaptive packets on one VL of one  Cycles from the drop to the
+                           input whose candidates are exactly four outputs without  last count
+                           credit; the four links drop together. Every packet is
+                           counted (DISC_STRANDED, at most one DISC_HOQ) within
+                           HOQ_LIMIT plus 64 cycles.
+strand_masks         8     As ``strand_four`` with all 56 candidate sets of one to  Cycles from the drop to the
+                           four of six outputs, past the eight that are counted in  last count
+                           one step.
+hoq_discard          8     Three packets at the head of a VL for an output without  Cycles from arrival to each
+                           credit are counted as DISC_HOQ, none before HOQ_LIMIT,   discard
+                           and the eight packets behind them leave.
+lifetime             8     Packets for an output without credit from two inputs     Cycles from arrival to each
+                           are counted as DISC_LIFETIME after LIFETIME, and the     discard
+                           packets behind them leave.
+link_flap            8     One link drops five times during all-to-all traffic,     Packets sent to the port
+                           for 40 to 1,500 cycles against a HOQ_LIMIT of 1,024:     after each return
+                           the port returns through the init handshake, traffic
+                           to it resumes, and no credit leaks.
+link_rejoin          8     One drop past HOQ_LIMIT and the return.                  As ``link_flap``
+port_reset_input     8     PORT_RESET of an input whose packets wait in a busy      Packets cut short at the
+                           output's queue, others at full load: the port's lost     port's output
+                           packets are counted as DISC_RESET, its registers and
+                           counters survive, an APB access in the first cycle
+                           after the reset completes at once, and traffic resumes.
+port_reset_output    8     As above for an output carrying long cut-through         As above
+                           packets, reset in the first beats of a packet of 16
+                           beats or more leaving it.
+port_reset_both      8     As above for a port that is input and output.            As above
+                           On the default build each then fills the port's replay
+                           room with single-beat packets while its host's ACKs are
+                           lost for 3,000 cycles: exactly 511 must leave, and the
+                           reset may count as DISC_FLUSH at most the packets sent
+                           since the last ACK the port took 32 cycles before it.
+mgmt_local           8     Twelve management packets for the local port: eight in   None
+                           order through MRX_STATUS, MRX_DATA and MRX_POP, four
+                           counted as DISC_LOCAL_FULL.
+mgmt_send            8     Management packets from MTX_DATA and MTX_CTRL reach      None
+                           their ports with a good CRC, and GO clears.
+mgmt_output          8     Management packets pass an output without data credit,   Data packets beside a
+                           are dropped and counted at a stalled output, and do not  management flood
+                           stall data from the same input.
+mgmt_flood           8     Eight management packets fill the local receive queue,   Data per input alone and
+                           and six more sent 150 cycles apart are each counted      beside the flood, drops by
+                           DISC_LOCAL_FULL. One input then floods the full queue at reason
+                           line rate for 3,000 cycles: the data of two other inputs
+                           keeps within 10% of its rate alone. Beside a slower
+                           flood the input's own data lanes deliver the data they
+                           offer in the same share as alone, within 10%. Every
+                           flooded packet is counted DISC_LOCAL_FULL or
+                           DISC_MGMT_FULL.
+irq_causes           8     Causes 3 to 7 of IRQ_STATUS: raised by their event,      Causes checked
+                           masked by IRQ_ENABLE, cleared by a write of 1, driving
+                           ``o_irq``. CRC_LOG and its clear. The counters of a
+                           port held in PORT_RESET keep their values, and a global
+                           reset returns every counter, the logs and the
+                           registers the test changed to their reset values.
+ecc_buffer           8     Bits flipped in the input buffer's RAM array: a single   None
+                           error corrected and counted, a double error in the last
+                           cell (found after the start) or in the first cell stomps
+                           the packet, which leaves exactly once. ECC_LOG and
+                           causes 0 and 1, each masked, enabled and cleared as in
+                           irq_causes.
+ecc_table            8     A single error in a table entry corrected (FT_DATA       ECC_SINGLE count of an APB
+                           CORRECTED), a double one makes the entry invalid in      read and a lookup
+                           that copy only until it is rewritten.
+ecc_pointer          8     A single error in a lane-queue descriptor of eight       Writes seen per RAM
+                           waiting packets and one in a next pointer corrected, a
+                           double one in a next pointer sets FATAL and cause 2, and
+                           a port reset recovers the port while the others run.
+ecc_replay           8     Port 2 holds a packet for replay while its host's        How each replay ended
+                           control beats are lost and its first copy is damaged on
+                           the wire. A single error in the packet's replay buffer
+                           word is corrected on the replay, a double one in the
+                           payload stomps the replayed packet, which the host
+                           accepts in sequence, and a double one in the header word
+                           restarts the link with one DISC_FLUSH. ERR_COUNT,
+                           ECC_LOG source 2 and causes 0 and 1 are checked. The
+                           base build has no replay buffer and only sends a packet
+                           through the port.
+ecc_mgmt             8     Single errors in a cell and a next pointer of management None
+                           packets for the local port, and in a descriptor of ten
+                           management packets waiting behind a stalled output: each
+                           corrected, counted and logged, and every packet
+                           delivered intact.
+vl_arb               8     Every VL of one output backlogged from five inputs:      Bytes per VL in each phase
+                           byte shares follow the arbitration model within one
+                           packet per table pass, on the low table with
+                           single-beat, 4,160-byte and mixed packets; one low
+                           packet per 4 KB of the high table under HIGH_LIMIT 1, a
+                           turn overrunning by at most one packet; two high VLs
+                           under HIGH_LIMIT 2 beside six low ones with mixed
+                           packets; new weights take effect in mid-traffic. A pass
+                           carries at least the tables' weight, so the window
+                           holds at most its bytes over that weight plus two
+                           passes, and each cut pass at its ends may leave a VL
+                           off by its own weight.
+dep_order            8     On three VLs, a 4,160-byte packet held by an output      Packets of the other block
+                           that grants 8 blocks of credit, between single-beat      that left while the packet
+                           packets of one input to that output: one ahead of it     was held
+                           in another block, and up to six behind it in its own
+                           block and the other. Nothing of its block leaves ahead
+                           of it while it is held, the packet ahead leaves, and
+                           once credit returns its block leaves in order.
+early_end_link       8     Two inputs send 4,160-byte packets to one output, which  Cut packets stomped and
+                           must idle in at most 1% of 4,000 cycles. Then 30 such    dropped
+                           packets, each alone, are cut at their input by a link
+                           drop after 14 to 32 beats. Each leaves short with a
+                           stomped CRC or is counted DISC_BAD_PKT at its input,
+                           nothing else is discarded, each stomped one is counted
+                           at its input as a receive error or in RD_UNDERRUN, and
+                           the output then carries largest packets back to back
+                           again within the same 1%.
+early_end_reset      8     As ``early_end_link`` with a PORT_RESET of the input     As above
+                           for 100 cycles. A dropped packet is counted DISC_RESET,
+                           and the input counts no receive error or underrun.
+rx_idle_limit        8     Packets of one input, each alone, with idle cycles       Latency and outcome of each
+                           inside. Within MAX_RX_IDLE, spread or in one stretch:    packet
+                           sent whole. Past it, in a stretch after the header
+                           beat or in two short gaps: sent whole after its last
+                           beat came in. A stretch of 120 cycles after 31 of 33
+                           beats, or before the last beat: sent cut short (or
+                           ended) with a stomped CRC and counted once in
+                           RD_UNDERRUN. No other counter moves, and a packet
+                           behind each leaves whole.
+bank_pressure        8     One input reserves 440 of its 896 cells for VL 1, which  VL 0 Gb/s beside the held VL
+                           its output never credits, and 300 for VL 0, and sends
+                           VL 1 to its full credit while VL 0 runs at 400 Gb/s to
+                           another output with packets of 128 to 4,160 bytes.
+                           VL 0 must carry 400 Gb/s within 1% and its pacing,
+                           with no discard anywhere, no stomped packet and
+                           RD_UNDERRUN at 0.
+recovery             32    Three inputs flood one output on four VLs with           Cycles from the drop to the
+                           deterministic and adaptive packets, then its link        last count
+                           drops. Its transmit side offers nothing, every packet
+                           for it alone is counted (DISC_STRANDED, DISC_HOQ or
+                           DISC_FLUSH) within HOQ_LIMIT plus 64 cycles, read at
+                           that deadline, and adaptive packets leave on their live
+                           candidates. ``make test-recovery``.
+random_mixed_a0      8     The traffic of random_mixed with A = 0.                  As random_mixed
+random_mixed_a1      8     The traffic of random_mixed with A = 1.                  As random_mixed
+adaptive_rewrite     8     An adaptive block rewritten over APB while its packets   Adaptive packets of the new
+                           wait for credit: the waiting packets leave only on the   block that passed the old
+                           old options, new ones on the new options, and no
+                           deterministic packet of the new block passes them.
+adaptive_no_credit   8     Every adaptive candidate without credit and the          Cycles to leave after the
+                           deterministic port's link down: no discard while         credit returns, DISC_HOQ at
+                           ``HOQ_LIMIT`` is off, all leave when credit returns;     each input
+                           with the limit on, none discarded before it and each
+                           counted once as DISC_HOQ.
+adaptive_pass        8     A 4,160-byte adaptive packet that fits no candidate's    Cycles at which each packet
+                           credit, then 64-byte deterministic packets of its        left
+                           block: they wait until it has left. Then a 64-byte
+                           adaptive packet passes a waiting deterministic one.
+latency              32    First beat in to first beat out of an uncontended        Each figure and the worst
+                           packet, five port pairs, 64 to 4,160 bytes, and
+                           4,160-byte packets with idle cycles inside as a
+                           400 Gb/s PCS leaves them (5): at most 40 cycles.
+latency_idle         32    As latency for 4,160-byte packets with MAX_RX_IDLE idle  Each figure and the worst
+                           cycles in one stretch after the first beat and spread
+                           through the packet: at most 40 cycles.
+throughput           32    256-byte packets to uniform random other ports on eight  Every output and the
+                           VLs, hosts paced at 400 Gb/s: every output at least      minimum, cycle accounting
+                           90% of 400 Gb/s over 50,000 cycles after a 5,000-cycle   per output and input
+                           warm-up.
+throughput_saturated 32    As throughput with the hosts at the full beat rate: no   As throughput
+                           loss or hang, every counter reconciled.
+line_rate            32    A permutation of 128-byte packets on one VL at 400 Gb/s  Gb/s per flow, cycle
+                           with no input to itself: every output within 1% of its   accounting per output and
+                           input's offer over 20,000 cycles, and no host waits for  input
+                           credit. Then one flow alone with 128-, 256-, 384- and
+                           4,160-byte packets, each within 1% of 400 Gb/s.
+==================== ===== ======================================================== ===========================
 
 The target tests fail when their figure misses the requirement and when they
 run at any other port count than 32.
@@ -468,18 +516,40 @@ Verilator builds
 Verilator writes the code of every process once per instance, even with
 ``-fno-inline``, so the C++ of a testbench grows with the number of instances
 and not with the number of modules. The 8-port ``tb_switch`` of the default
-build gives 190 MB of C++. The largest parts are these:
+build, as ``make build/test/verilator/single_packet.default.result SIM=verilator
+TOP_IN_VERILATOR=1`` builds it, gives 197 MB of C++ by Verilator's own report
+(206 MB with the headers of its folder). Its Verilator step took 209 s and
+1.5 GB. The largest parts are these:
 
 =====================  ===========  ================================================
 Module                 C++ (MB)     Instances at 8 ports
 =====================  ===========  ================================================
-``iw_order_lane``      31           72 (9 lanes in each port)
-``iw_secded_dec``      29           41 per port (buffer, lane queues, table, replay)
-``iw_alloc_req``       24           8 (one per input, 33 outputs each at 32 ports)
-``iw_alloc_round``     22           1
-``iw_crc32``           9            2 per port
-``iw_vl_arb``          6            8 (one per output)
+``iw_order_lane``      30.2         72 (9 lanes in each port)
+``iw_secded_dec``      29.5         41 per port (buffer, lane queues, table, replay)
+``iw_alloc_req``       23.9         8 (one per input, 33 outputs each at 32 ports)
+``iw_alloc_round``     22.2         1
+``iw_crc32``           8.8          2 per port
+``iw_vl_arb``          6.6          8 (one per output)
+``iw_alloc_commit``    5.3          1
+``iw_ibuf_laneq``      5.1          1 per port
+``iw_ram_1rw``         3.8          RAM wrappers, with the encoders of their writers
+``iw_fifo``            3.4          Beat and command FIFOs
 =====================  ===========  ================================================
+
+Three constructs were rewritten so that Verilator writes less per instance.
+The SECDED decoder used to compare the syndrome with the position of each data
+bit, which Verilator wrote out as one expression per bit. It now decodes the
+syndrome once to a one-hot position and takes the data positions from it as
+slices, because the data bits between two powers of two sit in one run. Both
+coders read their masks from a constant table that ``scripts/secded_table``
+writes into them, and the encoder takes its overall parity from the data
+alone. The flop FIFO writes its entries by pointer in place of a compare for
+each entry, and reads by pointer too when its depth is a power of two. Other
+depths keep the compare on the read, because an index past the array reads an
+undefined value in synthesis. Built alone with the Verilator flags of ``make test``
+(``verilator --cc`` with ``--top-module`` set to the module), the decoder at
+64 data bits gives 47 KB of C++ where it gave 103 KB, and a FIFO of 8 entries
+of 1,045 bits gives 79 KB where it gave 144 KB.
 
 The models of the register-file macros write a masked word whole, because a
 write bit by bit gave another 26 MB. A testbench flip made while the clock is
@@ -640,6 +710,19 @@ code words.
 With retry, the final counter check bounds DISC_BAD_PKT and DISC_SEQ from
 below only, because the bad copies of damaged packets and the packets
 dropped behind them are not predicted one by one.
+
+RD_UNDERRUN is read by ``rx_idle_limit``, ``early_end_link``,
+``early_end_reset`` and ``bank_pressure`` only. The final counter check of
+the other tests does not read it, so an underrun in another test shows only
+as a stomped packet, which the scoreboard fails.
+
+``rx_idle_limit`` places each stretch where the specification leaves one
+outcome. A stretch past MAX_RX_IDLE that starts after the header beat is
+taken to come before the packet's commit, because the header must be looked up
+first. A stretch of 120 cycles after 31 beats without a gap is taken to come
+after it, because the latency target has the first beat out within 40 cycles,
+and every later beat is then due long before it arrives. The specification
+does not say by when a beat must arrive to be in time.
 
 Allocator testbench
 -------------------
