@@ -20,6 +20,7 @@ class tb_channel;
   bit                in_packet;
   bit                out_bad;
   longint            driving_id;
+  int                driving_beats;
 
   // Pending faults that are not tied to a packet
   int                stray_beats;
@@ -61,6 +62,7 @@ class tb_channel;
     in_packet = 1'b0;
     out_bad = 1'b0;
     driving_id = -1;
+    driving_beats = 0;
     stray_beats = 0;
     ctl_faults = 0;
     out_corrupt_pm = 0;
@@ -152,6 +154,7 @@ class tb_channel;
       out_cycle.delete();
       in_packet  = 1'b0;
       driving_id = -1;
+      driving_beats = 0;
     end
   endfunction
 
@@ -259,6 +262,9 @@ class tb_channel;
       // The switch takes the beat at the next edge
       if (beat.start && beat.data[0] == KIND_DATA) sb.note_arrival(beat.data[95:64], cycle + 1);
       if (beat.start && beat.data[0] == KIND_DATA) driving_id = beat.data[95:64];
+      if (beat.start) driving_beats = 0;
+      if (beat.valid) driving_beats++;
+      if (beat.last && driving_id >= 0) sb.note_tail(driving_id[31:0], cycle + 1);
       if (beat.last) driving_id = -1;
       if (beat.start && beat.last && beat.data[0] == KIND_CTL) begin
         ctl_t c = beat.data[CTL_OFFSET+:$bits(ctl_t)];

@@ -1,11 +1,30 @@
 // Base of the failover, reset and ECC tests
 class tb_failure_test extends tb_test;
   int quiet_faults;
+  bit underrun_unreadable;
 
   function new(string name, tb_env env);
     super.new(name, env);
     quiet_faults = 0;
+    underrun_unreadable = 1'b0;
   endfunction
+
+  // Read RD_UNDERRUN of a port, -1 when the register does not answer
+  // The first refused read fails the test. Later ones return -1 at once, so
+  // that the test's other checks still run and print their results.
+  task read_underruns(int port, output int value);
+    bit [31:0] data;
+    bit err;
+    value = -1;
+    if (underrun_unreadable) return;
+    env.apb.access(1'b0, port_reg(port, PREG_ERR_COUNT + 20'(4 * ERR_RD_UNDERRUN)), 32'h0, data, err);
+    if (err) begin
+      underrun_unreadable = 1'b1;
+      tb_report::fail($sformatf("RD_UNDERRUN of port %0d answers with o_pslverr", port));
+      return;
+    end
+    value = int'(data);
+  endtask
 
   // Set the time base and the HOQ and lifetime limits, and tell the model
   task set_time_limits(int prescale, int hoq, int lifetime);

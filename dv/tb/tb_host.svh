@@ -32,6 +32,7 @@ class tb_host;
   // Transmit queues per lane and the packet on the wire
   tb_packet            txq                [   NUM_LANES] [$];
   tb_beat_t            cur                [           $];
+  int                  cur_idle           [           $];
   int                  rr;
   int                  gap_pct;
   int                  load_pct;
@@ -170,6 +171,7 @@ class tb_host;
   // Link init follows a quiet time after the link comes up
   function void link_change(bit up, longint cycle);
     cur.delete();
+    cur_idle.delete();
     rx_beats.delete();
     state = HOST_DOWN;
     quiet_until = up ? cycle + QUIET_CYCLES : -1;
@@ -208,7 +210,12 @@ class tb_host;
 
     // Continue the packet on the wire, idling inside it on request
     if (cur.size() != 0) begin
+      if (cur_idle.size() != 0 && cur_idle[0] > 0) begin
+        cur_idle[0]--;
+        return none;
+      end
       if (gap_pct > 0 && $urandom_range(99, 0) < gap_pct) return none;
+      if (cur_idle.size() != 0) void'(cur_idle.pop_front());
       return cur.pop_front();
     end
 
@@ -229,6 +236,7 @@ class tb_host;
       tb_packet pkt = replay_q[replay_pos++];
       replays++;
       chan.wire_beats(pkt, 1'b0, cur);
+      cur_idle.delete();
       return cur.pop_front();
     end
     replay_pos = -1;
@@ -282,6 +290,10 @@ class tb_host;
     sb.note_injected(pkt, cycle);
     tb_report::trace(port, $sformatf("data out: %s lsn %0d", pkt.describe(), pkt.hdr.lsn));
     chan.wire_beats(pkt, 1'b1, cur);
+
+    // Plan the idle cycles inside the packet, from its second beat
+    cur_idle.delete();
+    for (int b = 1; b < cur.size(); b++) cur_idle.push_back(pkt.idle_before.exists(b) ? pkt.idle_before[b] : 0);
     if (retry) replay_q.push_back(pkt);
     data_sent++;
   endfunction

@@ -17,6 +17,11 @@ class tb_packet;
   bit          stomped;
   int          rx_port;
   longint      rx_cycle;
+  int          rx_bytes;
+  longint      tail_cycle;
+
+  // Idle cycles the host leaves before beat b of the first transmission
+  int          idle_before   [int];
 
   function new();
     id = 0;
@@ -31,6 +36,8 @@ class tb_packet;
     stomped = 1'b0;
     rx_port = -1;
     rx_cycle = -1;
+    rx_bytes = 0;
+    tail_cycle = -1;
   endfunction
 
   function int num_beats();

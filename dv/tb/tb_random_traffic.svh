@@ -1,6 +1,7 @@
 // Random traffic of one host
 class tb_random_traffic extends tb_traffic;
   int dlids     [           $];
+  int lane_dlids[NUM_DATA_VLS][$];
   int sizes     [           $];
   int min_bytes;
   int max_bytes;
@@ -44,7 +45,8 @@ class tb_random_traffic extends tb_traffic;
       if (lane_sls.size() == 0) continue;
       while (budget != 0 && host.txq[l].size() < depth) begin
         int sl = lane_sls[$urandom_range(lane_sls.size()-1, 0)];
-        int dlid = dlids[$urandom_range(dlids.size()-1, 0)];
+        int dlid = (lane_dlids[l].size() != 0) ? lane_dlids[l][$urandom_range(lane_dlids[l].size()-1, 0)] :
+            dlids[$urandom_range(dlids.size()-1, 0)];
         int bytes = (lane_bytes[l] != 0) ? lane_bytes[l] : pick_size();
         host.enqueue(make(host.port, host.lid, dlid, sl, l, bytes));
         if (budget > 0) budget--;

@@ -119,6 +119,11 @@ class tb_scoreboard;
     total_injected++;
   endfunction
 
+  // Last beat taken by the switch
+  function void note_tail(int unsigned id, longint cycle);
+    if (pending.exists(id) && pending[id].tail_cycle < 0) pending[id].tail_cycle = cycle;
+  endfunction
+
   // First beat taken by the switch
   virtual function void note_arrival(int unsigned id, longint cycle);
     if (pending.exists(id) && pending[id].arrival_cycle < 0) pending[id].arrival_cycle = cycle;
@@ -227,6 +232,8 @@ class tb_scoreboard;
 
     pkt.rx_port  = port;
     pkt.rx_cycle = cycle;
+    pkt.rx_bytes = rx.num_bytes;
+    pkt.stomped  = stomped;
     if (retry && x.adaptive) adaptive_done[pkt.id] = pkt.src;
     pending.delete(pkt.id);
     if (may_lose.exists(pkt.id)) may_lose.delete(pkt.id);

@@ -353,7 +353,7 @@ module tb_switch #(
         automatic tb_test_vl_arb t = new(name, env);
         test = t;
       end
-      "latency": begin
+      "latency", "latency_idle": begin
         automatic tb_test_latency t = new(name, env);
         test = t;
       end
@@ -387,6 +387,22 @@ module tb_switch #(
       end
       "throughput_saturated": begin
         automatic tb_test_throughput t = new(name, env, 1'b1);
+        test = t;
+      end
+      "dep_order": begin
+        automatic tb_test_dep_order t = new(name, env);
+        test = t;
+      end
+      "early_end_link", "early_end_reset": begin
+        automatic tb_test_early_end t = new(name, env);
+        test = t;
+      end
+      "rx_idle_limit": begin
+        automatic tb_test_rx_idle t = new(name, env);
+        test = t;
+      end
+      "bank_pressure": begin
+        automatic tb_test_bank_pressure t = new(name, env);
         test = t;
       end
       default: $fatal(1, "unknown test %s", name);

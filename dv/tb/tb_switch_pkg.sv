@@ -79,11 +79,17 @@ package tb_switch_pkg;
     ERR_STOMP_RCVD = 5,
     ERR_CTL_BAD    = 6,
     ERR_ECC_SINGLE = 7,
-    ERR_ECC_DOUBLE = 8
+    ERR_ECC_DOUBLE = 8,
+    ERR_RD_UNDERRUN = 9
   } err_index_e;
 
+  // Counters that every test reconciles at its end
+  // RD_UNDERRUN is left out, and read by the tests that make or forbid underruns.
   localparam int NUM_ERR = 9;
   localparam int NUM_RX_ERR = 7;
+
+  // Idle cycles the PCS may leave inside one packet
+  localparam int MAX_RX_IDLE = 8;
 
   // Faults the link channel can put on a packet
   typedef enum int {
@@ -138,6 +144,7 @@ package tb_switch_pkg;
   `include "tb_test_mgmt.svh"
   `include "tb_test_irq.svh"
   `include "tb_test_ecc.svh"
+  `include "tb_arb_model.svh"
   `include "tb_test_vl_arb.svh"
   `include "tb_test_latency.svh"
   `include "tb_test_throughput.svh"
@@ -150,5 +157,9 @@ package tb_switch_pkg;
   `include "tb_test_adaptive_rewrite.svh"
   `include "tb_test_adaptive_no_credit.svh"
   `include "tb_test_adaptive_pass.svh"
+  `include "tb_test_dep_order.svh"
+  `include "tb_test_early_end.svh"
+  `include "tb_test_rx_idle.svh"
+  `include "tb_test_bank_pressure.svh"
 
 endpackage

@@ -1,4 +1,4 @@
-// Line rate of 128-byte packets, on a permutation and on one flow alone
+// Line rate on a permutation of 128-byte packets and on one flow of each size
 class tb_test_line_rate extends tb_test;
   localparam int WARMUP = 2000;
   localparam int WINDOW = 20000;
@@ -16,6 +16,9 @@ class tb_test_line_rate extends tb_test;
   // +line_vls ask for others to check the pacing
   int pkt_bytes;
   int num_vls;
+
+  // Sizes of the single flow
+  int flow_sizes[$] = '{128, 256, 384, MAX_PKT_BYTES};
 
   function new(string name, tb_env env);
     super.new(name, env);
@@ -107,7 +110,7 @@ class tb_test_line_rate extends tb_test;
     int perm[$];
     int inputs[$];
     real worst;
-    tb_report::cycle_limit = 300000;
+    tb_report::cycle_limit = 400000;
     if (n != MAX_PORTS)
       tb_report::fail($sformatf(
                       "%s is measured at %0d ports, this build has %0d", name, MAX_PORTS, n));
@@ -133,9 +136,13 @@ class tb_test_line_rate extends tb_test;
     tb_report::note($sformatf("%s: permutation, worst output at %.2f%% of the offered load", name,
                               100.0 * worst));
 
-    // One flow alone
-    run_flows("one flow", '{0}, '{perm[0]}, worst);
-    tb_report::note($sformatf("%s: one flow at %.2f%% of the offered load", name, 100.0 * worst));
+    // One flow alone, one size after another
+    foreach (flow_sizes[i]) begin
+      pkt_bytes = flow_sizes[i];
+      run_flows($sformatf("one flow of %0d-byte packets", pkt_bytes), '{0}, '{perm[0]}, worst);
+      tb_report::note($sformatf("%s: one flow of %0d-byte packets at %.2f%% of the offered load", name, pkt_bytes,
+                                100.0 * worst));
+    end
     finish();
   endtask
 endclass

@@ -7,12 +7,28 @@ class tb_test_vl_arb extends tb_test;
 
   tb_random_traffic sources[$];
 
+  // Tables as last programmed, for the model
+  int high_vls[$];
+  int high_weights[$];
+  int low_vls[$];
+  int low_weights[$];
+  int high_limit;
+  int min_bytes;
+  int max_bytes;
+
   function new(string name, tb_env env);
     super.new(name, env);
   endfunction
 
   // Program one table: entry e carries vls[e] with weights[e]; the other entries are cleared
   task program_table(bit [19:0] base, int vls[$], int weights[$]);
+    if (base == PREG_ARB_HIGH) begin
+      high_vls = vls;
+      high_weights = weights;
+    end else begin
+      low_vls = vls;
+      low_weights = weights;
+    end
     for (int e = 0; e < 16; e++) begin
       int vl = (e < vls.size()) ? vls[e] : 0;
       int weight = (e < weights.size()) ? weights[e] : 0;
@@ -25,6 +41,8 @@ class tb_test_vl_arb extends tb_test;
   // fraction of the line rate, so the drain may take tens of thousands of cycles.
   task set_sizes(int min_bytes, int max_bytes);
     int waited = 0;
+    this.min_bytes = min_bytes;
+    this.max_bytes = max_bytes;
     foreach (sources[i]) sources[i].running = 1'b0;
     while (waited < DRAIN_LIMIT && (env.hosts_busy() != 0 || env.sb.pending.num() != 0)) begin
       env.wait_cycles(100);
@@ -40,6 +58,11 @@ class tb_test_vl_arb extends tb_test;
       sources[i].max_bytes = max_bytes;
       sources[i].running = 1'b1;
     end
+  endtask
+
+  task set_high_limit(int units);
+    high_limit = units;
+    env.apb.write(port_reg(OUT, PREG_HIGH_LIMIT), 32'(units));
   endtask
 
   // Bytes sent on each data VL of the output over the window
@@ -58,19 +81,27 @@ class tb_test_vl_arb extends tb_test;
     end
   endtask
 
-  // Shares follow the weights within one packet per table pass
-  // A pass carries at least the table's weight in bytes, so the passes in the
+  // Shares follow the arbitration model within one packet per table pass
+  // A pass carries at least the tables' weight in bytes, so the passes in the
   // window are at most its bytes over that weight, plus one for the pass cut
   // at each end. A cut pass can leave a VL short or ahead by up to its own
   // weight whatever order the arbiter serves the entries in, so each end adds
   // the VL's weight to its margin.
-  task check_shares(string phase, int weights[NUM_DATA_VLS], int max_bytes);
+  task check_shares(string phase);
+    tb_arb_model model = new(high_vls, high_weights, low_vls, low_weights, high_limit);
+    real share[NUM_DATA_VLS];
+    int weights[NUM_DATA_VLS];
     longint bytes[NUM_DATA_VLS];
     int packets[NUM_DATA_VLS];
     longint total = 0;
     int weight_sum = 0;
     int passes;
     longint margin;
+    foreach (weights[v]) weights[v] = 0;
+    foreach (high_vls[e]) weights[high_vls[e]] += high_weights[e];
+    foreach (low_vls[e]) weights[low_vls[e]] += low_weights[e];
+    foreach (model.mean_bytes[v]) model.mean_bytes[v] = real'(min_bytes + max_bytes) / 2.0;
+    model.shares(share);
     measure(bytes, packets);
     foreach (bytes[v]) begin
       total += bytes[v];
@@ -81,7 +112,7 @@ class tb_test_vl_arb extends tb_test;
     tb_report::note($sformatf("%s: %s, %0d bytes in at most %0d table passes, %0d bytes plus twice its weight allowed per VL",
                               name, phase, total, passes, margin));
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      real expected = real'(total) * weights[v] / weight_sum;
+      real expected = real'(total) * share[v];
       longint allowed = margin + 2 * 64 * weights[v];
       tb_report::note($sformatf("%s: %s, VL %0d weight %0d sent %0d bytes in %0d packets, %0.0f expected", name, phase,
                                 v, weights[v], bytes[v], packets[v], expected));
@@ -120,12 +151,12 @@ class tb_test_vl_arb extends tb_test;
     int inputs[$] = '{0, 2, 3, 4, 5};
     int sls[$] = '{0, 1, 2, 3, 4, 5, 6, 7};
     int vls[$] = '{0, 1, 2, 3, 4, 5, 6, 7};
-    int weights[NUM_DATA_VLS] = '{16, 32, 48, 64, 16, 32, 48, 64};
-    int swapped[NUM_DATA_VLS] = '{64, 56, 48, 40, 32, 24, 16, 8};
-    int long_weights[NUM_DATA_VLS] = '{64, 128, 192, 255, 64, 128, 192, 255};
-    int low_weights[$];
+    int weights[$] = '{16, 32, 48, 64, 16, 32, 48, 64};
+    int swapped[$] = '{64, 56, 48, 40, 32, 24, 16, 8};
+    int long_weights[$] = '{64, 128, 192, 255, 64, 128, 192, 255};
     int none[$];
-    tb_report::cycle_limit = 500000;
+    tb_report::cycle_limit = 700000;
+    high_limit = 255;
     start(0);
 
     // Every input keeps every VL of the output backlogged
@@ -140,32 +171,40 @@ class tb_test_vl_arb extends tb_test;
     end
 
     // Low table alone, single-beat and then long packets
-    foreach (weights[v]) low_weights.push_back(weights[v]);
-    program_table(PREG_ARB_LOW, vls, low_weights);
+    program_table(PREG_ARB_LOW, vls, weights);
     set_sizes(MIN_PKT_BYTES, BEAT_BYTES);
-    check_shares("low table, single-beat packets", weights, BEAT_BYTES);
+    check_shares("low table, single-beat packets");
 
     // Give long packets weights of one to four of them, or a pass would hold one of each VL
-    low_weights.delete();
-    foreach (long_weights[v]) low_weights.push_back(long_weights[v]);
-    program_table(PREG_ARB_LOW, vls, low_weights);
+    program_table(PREG_ARB_LOW, vls, long_weights);
     set_sizes(MAX_PKT_BYTES, MAX_PKT_BYTES);
-    check_shares("low table, 4,160-byte packets", long_weights, MAX_PKT_BYTES);
+    check_shares("low table, 4,160-byte packets");
+
+    // Mixed sizes from one beat to the largest
+    set_sizes(MIN_PKT_BYTES, MAX_PKT_BYTES);
+    check_shares("low table, mixed packets");
 
     // High table with a limit of 4 KB
     set_sizes(MIN_PKT_BYTES, BEAT_BYTES);
     program_table(PREG_ARB_LOW, '{1, 2, 3, 4, 5, 6, 7}, '{16, 16, 16, 16, 16, 16, 16});
     program_table(PREG_ARB_HIGH, '{0}, '{255});
-    env.apb.write(port_reg(OUT, PREG_HIGH_LIMIT), 32'd1);
+    set_high_limit(1);
     check_high_limit(1, BEAT_BYTES);
+    check_shares("high table limited to 4 KB, single-beat packets");
+
+    // Two VLs in the high table with a limit of 8 KB, mixed packets
+    set_sizes(MIN_PKT_BYTES, MAX_PKT_BYTES);
+    program_table(PREG_ARB_LOW, '{1, 2, 3, 5, 6, 7}, '{64, 64, 128, 64, 64, 128});
+    program_table(PREG_ARB_HIGH, '{0, 4}, '{128, 64});
+    set_high_limit(2);
+    check_shares("high table limited to 8 KB, mixed packets");
 
     // Reprogram both tables in mid-traffic
+    set_sizes(MIN_PKT_BYTES, BEAT_BYTES);
     program_table(PREG_ARB_HIGH, none, none);
-    env.apb.write(port_reg(OUT, PREG_HIGH_LIMIT), 32'd255);
-    low_weights.delete();
-    foreach (swapped[v]) low_weights.push_back(swapped[v]);
-    program_table(PREG_ARB_LOW, vls, low_weights);
-    check_shares("reprogrammed low table, single-beat packets", swapped, BEAT_BYTES);
+    set_high_limit(255);
+    program_table(PREG_ARB_LOW, vls, swapped);
+    check_shares("reprogrammed low table, single-beat packets");
 
     foreach (sources[i]) sources[i].running = 1'b0;
     finish();

@@ -41,11 +41,17 @@ TOP_TESTS := \
 	random_mixed_a1 \
 	adaptive_rewrite \
 	adaptive_no_credit \
-	adaptive_pass
+	adaptive_pass \
+	dep_order \
+	early_end_link \
+	early_end_reset \
+	rx_idle_limit \
+	bank_pressure
 
 # Target measurements at 32 ports, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
 	latency \
+	latency_idle \
 	recovery
 
 # Runs of TOP_TESTS_32 that make targets takes instead of make test

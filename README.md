@@ -77,7 +77,7 @@ All documents are in `doc/`, and the register header is `sw/iw_regs.h`.
 | Document | Contents |
 |---|---|
 | Iwate-SW interface specification | Ports, wire format, link protocol and retry, forwarding, order, discards, reset and registers |
-| Iwate-SW architecture | Units, data path, allocation, commit queues and starts, output VL arbitration, input buffer credit and latency budget |
+| Iwate-SW architecture | Units, data path, input buffer, allocation with scheduled starts and the two-cycle loop, crossbar and staging, output VL arbitration, sizing and latency budget (the design it describes is not yet built, see the known issues) |
 | Iwate-SW verification | Test plan, the testbenches, what runs in CI and what does not |
 | Design review | Review cases, their fixes and covering tests |
 | Link protocol models | Model checking of the link protocol |
@@ -115,7 +115,7 @@ Other targets, outside CI:
 | `make test TOP_IN_VERILATOR=1` | Also the 8-port top-level tests in Verilator |
 | `make coverage` | Line and branch coverage in Verilator over the unit tests and the 8-port top-level tests, per RTL file |
 | `make synth`, `make synth-unit UNIT=<module>` | Synthesis of the switch unit by unit, or of one unit |
-| `make model`, `make model-start` | The link protocol models, and the packet-level model of the commit queues and starts |
+| `make model`, `make model-start` | The link protocol models, and the cycle-level start path model of scheduled starts at 32 ports |
 
 ## Measured results
 
@@ -123,7 +123,7 @@ Figures from the team simulator unless the row says otherwise.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Uncontended latency, first beat in to first beat out, 32 ports | at most 40 cycles | 32 cycles on both builds, the default build with retry | `make test` (`latency.default`, `latency.base`) |
+| Uncontended latency, first beat in to first beat out, 32 ports | at most 40 cycles | 32 cycles on both builds, the default build with retry, also for a 4,160-byte packet arriving at 400 Gb/s; 40 cycles with MAX_RX_IDLE idle cycles in one stretch after the first beat and 32 with them spread | `make test` (`latency`, `latency_idle`, both builds) |
 | Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | base build: all 212 stranded packets counted between 933 and 1,068 cycles; default build: missed, 164 of 166 counted, on the sources before this release's other changes were merged (listed) | `make test` (`recovery.base`), `make targets` (`recovery.default`) |
 | Stranded packets of 56 candidate sets on one input, 8 ports | within HOQ limit + 64 cycles (1,088) | all 300 counted 1,063 cycles after the drop | `make test` (`strand_masks.default`) |
 | Allocation to a downed port | stops within 4 cycles | not measured: the test sees only that the port's transmit side offers nothing | `make test` (`recovery.base`) |
@@ -138,6 +138,7 @@ Figures from the team simulator unless the row says otherwise.
 | Error monitor at 450 MHz, slow corner, 32 ports | met | +258.9 ps, +51 ps estimated, on an earlier release's sources | `make synth-unit UNIT=iw_err_mon` |
 | Receive link layer at 450 MHz, slow corner | met | +138.0 ps, +7 ps estimated, on an earlier release's sources | `make synth-unit UNIT=iw_rx_link` |
 | Mutants of the units with their own tests | every row killed, proved equivalent or one of at most two waivers | 21 of 28 rows killed, m20 proved equivalent by a sequential equivalence check, m06 and m08 waived; the allocator's four rows (m03, m19, m27, m33) undecided, because its unit test fails without a mutant | `make mutants` | `make mutants` |
+| Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.798 to 0.816 beat a cycle (seeds 1 to 3), mean 0.828 to 0.830; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry 0.9999 to 1.0001 of the offered load; the loop as first planned gives 0.774 | `make model-start` |
 | Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
 | Link pipeline model | no error, no deadlock | 414,440 states, all properties hold | `make model` |
 
@@ -147,18 +148,31 @@ Each line is a missing feature, a missed or unmeasured target, a failing test
 or a weakness found by reasoning or review. The tests named here are listed in
 `dv/tests/known_failing.txt` with their reasons.
 
+- The start path, the input buffer and the output staging are designed again
+  as scheduled starts, and the design is written into the architecture
+  document and the specification, modelled (`make model-start`) and reviewed
+  twice, but its RTL is not in this release. The allocator, the ordering
+  window, the input buffer and the crossbar still follow commit-order starts.
+  Not built: booking counts and the two-cycle allocation loop, dependent
+  requests, starts that put beat k on the crossbar row START_LAT + k cycles
+  after the commit, the input buffer's eight banks with the 896-cell pool
+  (the configuration limit of 896 that the specification gives is not
+  enforced), the slow-packet mark and mask, RD_UNDERRUN, the one-hot crossbar
+  without column turns, 64-beat staging FIFOs with admission counted by
+  booking, discards of committed packets counted as DISC_FLUSH at the output,
+  the replay room of unsent beats returned at a short packet's last beat, the
+  output VL arbiter's rule that a new pass waits for requested VLs with weight
+  left, and the reset rules that go with them. The second review of the
+  design has three high, two medium and five low cases, all open (see the
+  design review).
 - Throughput misses its target by more than half: 159.8 Gb/s at the weakest
   of 32 outputs against 360 Gb/s (see the results). The test's cycle
-  accounting shows every output sending in 35% of its cycles and waiting in
+  accounting showed every output sending in 35% of its cycles and waiting in
   64% with its next packet started but not yet at the output, because with
   commit-order starts each packet waits in commit order for the slower of its
-  input and its output, and the hosts wait for credit in 63% of cycles. The
-  start path's queue model (`make model-start`) caps the mean of commit-order
-  starts at about 0.50 beat a cycle (0.78 is needed), so the start path needs
-  another design, not a fix. Two start path designs and express chaining have
-  been built and measured at 32 ports against this target. The allocator's own
-  32-port throughput phase is held to that model's least output of 0.477 beat
-  a cycle and reaches 0.3422 (`sw_alloc`).
+  input and its output. The scheduled starts above are the replacement, not
+  yet built. The allocator's own 32-port throughput phase reaches 0.3422 beat
+  a cycle against the 0.477 of the earlier commit-queue model (`sw_alloc`).
 - One flow of 128-byte packets commits every other cycle, so it reaches half
   the beat rate (`sw_alloc_flow`) and the 32-port line-rate test misses. Express
   chaining, reworked after its first review and reviewed twice more, made one
@@ -212,7 +226,33 @@ or a weakness found by reasoning or review. The tests named here are listed in
 - In the team simulator `+seed` seeds only the testbench's initial thread,
   and the processes that draw random numbers keep the simulator's own seed,
   which the make rules do not pass. Two seeds of `link_pair`'s random run
-  gave identical runs. Verilator runs take the seed.
+  gave identical runs. Verilator runs take the seed. A change that seeds
+  every process of `tb_switch` from `+seed`, which is not in this release,
+  gave the tests new traffic and found two faults: after a port reset one
+  port sent 512 single-beat packets without an ACK, where fewer than 512 may
+  be outstanding (`port_reset_input`, default build), and `link_rejoin` on
+  the base build counted one discard fewer at port 3 than the testbench
+  predicts (577 over all ports where 578 to 579 were expected). Neither has
+  been traced.
+- RD_UNDERRUN, the read underrun counter of the specification, is not built.
+  The four tests that read it (`rx_idle_limit`, `early_end_link`,
+  `early_end_reset`, `bank_pressure`) fail on it, and the other top-level
+  tests do not read it.
+- A port reset that cuts packets short at their input leaves them out of the
+  input's RX_PKTS, although the switch sends them on stomped, and the final
+  counter check takes every packet that left as accepted. The specification
+  does not say whether such a packet counts (`early_end_reset`).
+- The top-level tests added for the scheduled starts fail on this release as
+  listed (`rx_idle_limit`, `early_end_link`, `early_end_reset`,
+  `bank_pressure`, and `vl_arb` with its expectations from the
+  specification); `dep_order` passes on both builds. The 32-port
+  `throughput`, `throughput_saturated` and `line_rate` were extended and have
+  not been run on this release.
+- A packet with more than MAX_RX_IDLE idle cycles after its commit leaves
+  whole after idle cycles on its output, where the specification ends it with
+  a stomped CRC and counts it, and one with its idle cycles before the commit
+  starts out in the cycle its last beat comes in, not after it
+  (`rx_idle_limit`).
 - The pointer ECC test reaches one descriptor word and no list RAM word.
 - A management transmit can be cancelled only until its port has been active
   once since GO.
