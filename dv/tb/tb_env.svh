@@ -26,6 +26,8 @@ class tb_env;
   int               ctl_gap_limit;
   int               flush_slack   [MAX_PORTS];
   int               flush_low     [MAX_PORTS];
+  int               restart_low   [MAX_PORTS];
+  int               restart_slack [MAX_PORTS];
   int               refused_slack [MAX_PORTS];
 
   function new(int num_ports, bit adaptive_en, bit retry_en, virtual tb_apb_if apb_vif);
@@ -42,6 +44,8 @@ class tb_env;
     foreach (flush_slack[p]) begin
       flush_slack[p] = 0;
       flush_low[p] = 0;
+      restart_low[p] = 0;
+      restart_slack[p] = 0;
       refused_slack[p] = 0;
     end
     ctl_gap_limit = CTL_INTERVAL_RESET + MAX_PKT_BEATS + 8;
@@ -206,19 +210,27 @@ class tb_env;
       // every packet that may still go to p may be counted at p instead.
       sb.aborted_max[p] += pending_toward(p);
 
-      // With retry the restart at link init flushes the replay buffer, and every
-      // packet sent and not acknowledged at the drop counts again as DISC_FLUSH,
-      // also one the host took. The packet cut short on the wire may be counted
-      // once for both.
+      // With retry the restart at the next link init flushes the replay buffer,
+      // and every packet sent whole and not acknowledged at the drop counts then
+      // as DISC_FLUSH, also one the host took. The packet cut short on the wire
+      // was counted at the drop, unless it was a replayed copy.
       if (retry_en) begin
         unacked_high = chan[p].unacked_bound(cycle, ACK_SLACK);
         unacked_low = chan[p].unacked_low(cycle);
         if (host[p].rx_beats.size() != 0 && unacked_low > 0) unacked_low--;
-        flush_low[p] += unacked_low;
-        flush_slack[p] += unacked_high - unacked_low;
+        restart_low[p] = unacked_low;
+        restart_slack[p] = unacked_high - unacked_low;
         tb_report::note($sformatf("link %0d drops with %0d to %0d packets unacknowledged", p, unacked_low,
                                   unacked_high));
       end
+    end
+
+    // Expect the restart flush once the link is back
+    if (up && !chan[p].up) begin
+      flush_low[p] += restart_low[p];
+      flush_slack[p] += restart_slack[p];
+      restart_low[p] = 0;
+      restart_slack[p] = 0;
     end
     chan[p].set_link(up);
     host[p].link_change(up, cycle);

@@ -93,6 +93,7 @@ module tb_switch #(
   end
 
   // Transmit rule: the outputs hold while the PCS is not ready
+  // A link drop ends the rule, because a DOWN port offers nothing.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_tx_check
     logic held;
     logic [BEAT_W+BYTES_W+1:0] last_beat;
@@ -100,7 +101,8 @@ module tb_switch #(
       if (!apb_if.rst_n) begin
         held <= 1'b0;
       end else begin
-        if (held && (tx_valid[p] !== 1'b1 || {tx_start[p], tx_end[p], tx_bytes[p], tx_data[p]} !== last_beat)) begin
+        if (held && link_up[p] === 1'b1 &&
+            (tx_valid[p] !== 1'b1 || {tx_start[p], tx_end[p], tx_bytes[p], tx_data[p]} !== last_beat)) begin
           tb_report::fail($sformatf("port %0d changed its offered beat while i_tx_ready was low", p
                           ));
         end
@@ -299,6 +301,10 @@ module tb_switch #(
       end
       "recovery": begin
         automatic tb_test_recovery t = new(name, env);
+        test = t;
+      end
+      "drop_unsent": begin
+        automatic tb_test_drop_unsent t = new(name, env);
         test = t;
       end
       "strand_four": begin

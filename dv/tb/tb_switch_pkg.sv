@@ -137,6 +137,7 @@ package tb_switch_pkg;
   `include "tb_test_reset_traffic.svh"
   `include "tb_failure_test.svh"
   `include "tb_test_recovery.svh"
+  `include "tb_test_drop_unsent.svh"
   `include "tb_test_strand.svh"
   `include "tb_test_timeouts.svh"
   `include "tb_test_link_flap.svh"

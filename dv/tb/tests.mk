@@ -17,6 +17,7 @@ TOP_TESTS := \
 	retry_wrap \
 	retry_room \
 	retry_link_drop \
+	drop_unsent \
 	strand_four \
 	strand_masks \
 	hoq_discard \
