@@ -85,6 +85,9 @@ module iw_tx_link
     logic               stomp;
     logic               packet;
     logic               stored;
+    logic               first;
+    logic               held;
+    logic               gone;
     logic [LANE_W-1:0]  lane;
     logic [BEAT_W-1:0]  data;
   } beat_t;
@@ -232,7 +235,11 @@ module iw_tx_link
   // A restart flushes the buffer, so the rest of a packet that it cuts is
   // not kept.
   logic pkt_store_r;
+  logic pkt_gone_r;
   logic s_store;
+  logic s_first_start;
+  logic s_more;
+  logic flush_now;
   hdr_t rp_hdr;
   logic [LANE_W-1:0] rp_lane_r;
 
@@ -245,6 +252,21 @@ module iw_tx_link
       pkt_store_r <= 1'b0;
     end else if (mgmt_issue || (data_issue && i_st_sb.start)) begin
       pkt_store_r <= RETRY_EN;
+    end
+  end
+
+  // Mark a packet whose LSN a flush has already counted
+  // Its later beats, the closing beat of an abort included, must not count it
+  // again at the PCS register.
+  assign flush_now     = RETRY_EN && (restart_now || i_port_rst);
+  assign s_first_start = mgmt_issue || (data_issue && i_st_sb.start);
+  assign s_more        = mgmt_second || (data_issue && !i_st_sb.start) || data_abort;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || s_first_start || (rp_issue && rp_start)) begin
+      pkt_gone_r <= 1'b0;
+    end else if (flush_now && pkt_store_r) begin
+      pkt_gone_r <= 1'b1;
     end
   end
 
@@ -324,6 +346,11 @@ module iw_tx_link
     end
     s_beat.data[HDR_W-1:0] = s_hdr;
     s_beat.stored = s_store;
+
+    // Tag the beats of first transmissions for the flush count
+    s_beat.first = s_first_start || s_more;
+    s_beat.held = s_store || (data_abort && pkt_store_r && !flush_now);
+    s_beat.gone = s_more && (pkt_gone_r || (flush_now && pkt_store_r));
 
     // Widen a cut-short last beat so it can hold the CRC
     // A single beat keeps its header in front of the CRC, so the receiver
@@ -513,9 +540,38 @@ module iw_tx_link
   assign o_tx_pkt      = tx_pkt_r;
   assign o_tx_pkt_lane = tx_pkt_lane_r;
 
+  // Count the beats issued before the last flush
+  // They leave the PCS register first, and a packet of theirs that held an LSN
+  // was counted by that flush.
+  localparam int PIPE_W = $clog2(DEPTH + 3);
+
+  logic [PIPE_W-1:0] pipe_count;
+  logic [PIPE_W-1:0] stale_r;
+  logic              out_stale;
+
+  assign pipe_count = PIPE_W'(p_valid_r) + PIPE_W'(fifo_count) + PIPE_W'(out_valid_r);
+  assign out_stale  = stale_r != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_r <= '0;
+    end else if (flush_now) begin
+      stale_r <= pipe_count + PIPE_W'(issue) - PIPE_W'(out_take);
+    end else if (out_take && out_stale) begin
+      stale_r <= stale_r - PIPE_W'(1);
+    end
+  end
+
   // Count flushed packets, one pulse each
   // A packet dropped at the sender and one whose last beat is dropped at the
   // PCS register can fall in the same cycle, so the pulses queue in a count.
+  // A first transmission that loses its last beat at the PCS register is
+  // counted here, also when it holds an LSN, and the replay buffer leaves it
+  // out of its next flush. A replayed packet is left to that flush, because
+  // its first copy reached the partner whole.
+  logic                out_drop;
+  logic                out_counted;
+  logic                out_early;
   logic                flush_sender;
   logic                flush_output;
   logic                flush_replay;
@@ -524,8 +580,11 @@ module iw_tx_link
   logic [ FLUSH_W-1:0] flush_sum;
   logic                flush_evt_r;
 
+  assign out_drop = out_take && down && out_r.last && out_r.packet && out_r.first;
+  assign out_counted = out_r.gone || (out_r.held && (out_stale || flush_now));
+  assign out_early = out_drop && !out_counted && out_r.held;
   assign flush_sender = data_drop && boundary && i_st_sb.start;
-  assign flush_output = out_take && down && out_r.last && out_r.packet && !out_r.stored;
+  assign flush_output = out_drop && !out_counted;
   assign flush_sum    = flush_r + FLUSH_W'(flush_sender) + FLUSH_W'(flush_output) +
       (flush_replay ? FLUSH_W'(flush_replay_count) : '0);
 
@@ -681,6 +740,7 @@ module iw_tx_link
         .i_mgmt_beats (mgmt_beats),
         .o_mgmt_grant (mgmt_grant),
         .o_room       (o_replay_room),
+        .i_early      (out_early),
         .o_flush_valid(flush_replay),
         .o_flush_count(flush_replay_count),
         .o_ecc_single (ecc_single),
@@ -724,7 +784,7 @@ module iw_tx_link
     assign o_ecc              = '0;
 
     logic unused_seq;
-    assign unused_seq = ^{i_nak_lsn, seq_valid, seq_nak, seq_lsn, s_store};
+    assign unused_seq = ^{i_nak_lsn, seq_valid, seq_nak, seq_lsn, s_store, out_early};
   end
 
   // Inputs and fields not read here

@@ -54,6 +54,8 @@ module iw_tx_replay
     output logic    [ REPLAY_W:0] o_room,
 
     // Events
+    // A first transmission counted when the link dropped its last beat
+    input  logic                i_early,
     output logic                o_flush_valid,
     output logic [REPLAY_W-1:0] o_flush_count,
     output logic                o_ecc_single,
@@ -642,8 +644,23 @@ module iw_tx_replay
   assign o_room = room_r;
 
   // Count the packets flushed at a restart
-  assign o_flush_valid = flush && (win_count_r != '0);
-  assign o_flush_count = REPLAY_W'(win_count_r);
+  // Packets counted when the link dropped them are left out. None of them can
+  // be acknowledged, because none reached the partner whole, and no ACK is
+  // taken between the drop and the flush.
+  logic [LSN_W-1:0] early_r;
+  logic [LSN_W-1:0] flush_pkts;
+
+  always_ff @(posedge i_clk) begin
+    if (clear || flush) begin
+      early_r <= '0;
+    end else if (i_early) begin
+      early_r <= early_r + LSN_W'(1);
+    end
+  end
+
+  assign flush_pkts    = (win_count_r > early_r) ? win_count_r - early_r : '0;
+  assign o_flush_valid = flush && (flush_pkts != '0);
+  assign o_flush_count = REPLAY_W'(flush_pkts);
 
   logic unused_bits;
   assign unused_bits = ^{
@@ -746,6 +763,17 @@ module iw_tx_replay
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!check_on) i_rp_pop |-> o_rp_valid)
   else $error("port %0d: replay beat taken while none is ready", PORT);
+
+  a_early_in_window :
+  assert property (@(posedge i_clk) disable iff (!check_on) early_r <= win_count_r)
+  else
+    $error(
+        "port %0d: %0d packets counted at a drop in a window of %0d", PORT, early_r, win_count_r
+    );
+
+  a_no_early_at_flush :
+  assert property (@(posedge i_clk) disable iff (!check_on) !(i_early && flush))
+  else $error("port %0d: packet counted at a drop in the cycle of a flush", PORT);
 
   a_prefetch_room :
   assert property (@(posedge i_clk) disable iff (!check_on) rd_push |-> !fifo_full || i_rp_pop)
