@@ -465,6 +465,12 @@ module iw_sw_alloc
         {o_charge[o].valid, o_refund[o].valid}
     ))
     else $error("output %0d: charge or refund is unknown", o);
+
+    // Stop allocating to a port within 4 cycles of its link falling
+    a_down_stops_within_4 :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !i_link_up[o] [* 5] |-> !out_push[o] && !o_charge[o].valid)
+    else $error("output %0d: commit 4 cycles after its link fell", o);
   end
 
 endmodule

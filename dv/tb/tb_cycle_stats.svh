@@ -45,6 +45,17 @@ class tb_cycle_stats;
   static longint out_queue_sum[MAX_PORTS];
   static bit     in_packet[MAX_PORTS];
 
+  // Last commit to each output and the last fall of its link, kept also while counting is off
+  static longint last_commit[MAX_PORTS];
+  static longint link_fall[MAX_PORTS];
+  static bit     link_was_up[MAX_PORTS];
+
+  static function void note_output(int p, longint cycle, bit commit, bit link_up);
+    if (commit) last_commit[p] = cycle;
+    if (link_was_up[p] && !link_up) link_fall[p] = cycle;
+    link_was_up[p] = link_up;
+  endfunction
+
   static function void clear();
     cycles = 0;
     foreach (out_count[p, s]) out_count[p][s] = 0;

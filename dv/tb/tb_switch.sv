@@ -218,6 +218,17 @@ module tb_switch #(
     end
   end
 
+  // Note commits to each output and the falls of its link
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_commit_probe
+    always @(posedge clk) begin
+      if (apb_if.rst_n === 1'b1) begin
+        tb_cycle_stats::note_output(p, apb_if.cycle,
+                                    dut.u_sw_alloc.out_push[p] === 1'b1 || dut.u_sw_alloc.o_charge[p].valid === 1'b1,
+                                    link_up[p] === 1'b1);
+      end
+    end
+  end
+
   // Run the test named by +test
   initial begin
     string name;

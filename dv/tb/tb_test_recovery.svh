@@ -252,6 +252,20 @@ class tb_test_recovery extends tb_failure_test;
       print_discards();
     end
 
+    // Allocation to the port must have stopped within 4 cycles of its link falling
+    begin
+      longint commit_at = tb_cycle_stats::last_commit[down_port];
+      longint fell_at = tb_cycle_stats::link_fall[down_port];
+      tb_report::note($sformatf("%s: last commit to port %0d %0d cycles after its link fell (allocation must stop within 4)",
+                                name, down_port, commit_at - fell_at));
+      if (commit_at - fell_at >= 4)
+        tb_report::fail($sformatf("port %0d took a commit %0d cycles after its link fell", down_port,
+                                  commit_at - fell_at));
+      tb_report::note($sformatf("%s: %0d stranded packets, counted by %0d cycles after the drop (deadline %0d), last commit %0d cycles after the fall",
+                                name, lost, (done_cycle < 0) ? -1 : done_cycle - fall, HOQ_TICKS + MARGIN,
+                                commit_at - fell_at));
+    end
+
     // Adaptive packets leave on their live candidates
     foreach (inputs[i]) env.host[inputs[i]].hold_tx = 1'b0;
     env.wait_cycles(2000);
