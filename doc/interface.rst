@@ -372,7 +372,8 @@ Sender
    data packet will get.
 #. A restart, and a ``PORT_RESET``, flush the replay buffer. Every packet that
    was outstanding is counted once as DISC_FLUSH, in one count that reaches
-   ``DISC_COUNT`` one packet a cycle.
+   ``DISC_COUNT`` one packet a cycle. A packet already counted at a link drop
+   is left out (see `Failover and lifetime`_).
 
 Receiver
 ~~~~~~~~
@@ -706,6 +707,15 @@ allocation stopped still reach its transmit side, which discards each of them.
 Every packet dropped or discarded this way is counted once as DISC_FLUSH at
 this port, and none of them is sent after the link comes back. Adaptive
 packets keep their other candidates.
+
+With retry, the same holds for a packet whose first transmission had started
+and whose last beat had not reached the pins when the link fell, although it
+holds an LSN in the replay buffer. It is counted within ``HOQ_LIMIT`` ticks
+plus 64 cycles of the link going down, whether or not the link returns, and
+the replay buffer leaves it out of the flush at the next link init. An outstanding packet that had left
+whole at least once is counted only by that flush, because the partner may
+hold it. A replayed copy cut short by the drop is therefore not counted at the
+drop.
 
 The time base counts ticks of ``TIME_PRESCALE + 1`` cycles. A port whose link
 has been down for ``HOQ_LIMIT`` ticks enters the drain state. Every packet
