@@ -241,6 +241,14 @@ link_flap            8     One link drops five times during all-to-all traffic, 
                            the port returns through the init handshake, traffic
                            to it resumes, and no credit leaks.
 link_rejoin          8     One drop past HOQ_LIMIT and the return.                  As ``link_flap``
+drop_unsent          8     Single-beat packets from one input fill the transmit     Cycles from the drop to the
+                           pipeline of an output whose PCS holds ``i_tx_ready``     last count
+                           low, then its link drops and stays down past the
+                           deadline. Every packet for it is counted (DISC_FLUSH
+                           at the output, DISC_STRANDED, DISC_HOQ or DISC_FLUSH at
+                           the input) within HOQ_LIMIT plus 64 cycles, no other
+                           discard counter moves, and with retry the flush at the
+                           next link init counts none of them again.
 port_reset_input     8     PORT_RESET of an input whose packets wait in a busy      Packets cut short at the
                            output's queue, others at full load: the port's lost     port's output
                            packets are counted as DISC_RESET, its registers and
