@@ -367,7 +367,8 @@ recovery             32    Three inputs flood one output on four VLs with       
                            for it alone is counted (DISC_STRANDED, DISC_HOQ or
                            DISC_FLUSH) within HOQ_LIMIT plus 64 cycles, read at
                            that deadline, and adaptive packets leave on their live
-                           candidates. ``make test-recovery``.
+                           candidates. The last commit to the port must come
+                           less than 4 cycles after its link fell.
 random_mixed_a0      8     The traffic of random_mixed with A = 0.                  As random_mixed
 random_mixed_a1      8     The traffic of random_mixed with A = 1.                  As random_mixed
 adaptive_rewrite     8     An adaptive block rewritten over APB while its packets   Adaptive packets of the new
@@ -497,8 +498,8 @@ Target         What it runs
 ``test``       The team simulator and Verilator at once, sharing ``JOBS``
                slots. The team simulator runs every unit test,
                ``TOP_TESTS`` on both builds at 8 ports, ``FABRIC_TESTS`` on
-               two 20-port switches and ``TOP_TESTS_32`` at 32 ports (latency
-               on both builds, recovery on the base build). Verilator runs
+               two 20-port switches and ``TOP_TESTS_32`` at 32 ports on both
+               builds. Verilator runs
                every unit test but the two allocator testbenches.
 ``elab``       The synthesis lint with the chip rules on both builds
 ``mutants``    Every row of the mutant table whose test is a unit test
@@ -610,11 +611,9 @@ These checks are not in CI:
   finished.
 - The target measurements of ``make targets``: ``throughput``,
   ``throughput_saturated`` and ``line_rate`` at 32 ports, and
-  ``fabric_spread`` and ``fabric_periodic`` on two switches, and the default
-  build's ``recovery`` (``TOP32_LONG``). A 32-port throughput run takes over
-  an hour in the team simulator, ``fabric_spread`` on the default build about
-  45 minutes, and the default build's recovery run misses its deadline and then
-  slows until its 40-minute limit stops it.
+  ``fabric_spread`` and ``fabric_periodic`` on two switches. A 32-port
+  throughput run takes over an hour in the team simulator, and
+  ``fabric_spread`` on the default build about 45 minutes.
 - Line and branch coverage (``make coverage``), described below.
 
 Coverage

@@ -56,9 +56,7 @@ TOP_TESTS_32 := \
 	recovery
 
 # Runs of TOP_TESTS_32 that make targets takes instead of make test
-# The default build's recovery run misses its deadline and then slows until the
-# 32-port time limit stops it, about 40 minutes.
-TOP32_LONG := recovery.default
+TOP32_LONG :=
 
 # Target measurements at 32 ports that take over an hour each in the simulator,
 # run by make targets and not by make test

@@ -98,8 +98,7 @@ make lint test elab mutants
 base build. `make test` runs both simulators at once from one pool of jobs.
 The team simulator runs every unit test and every top-level test on both
 builds: the 8-port tests of `tb_switch`, the two-switch test of `tb_fabric`,
-the 32-port latency test on both builds and the 32-port recovery test on the
-base build. Verilator runs every unit test except the two allocator
+the 32-port latency and recovery tests on both builds. Verilator runs every unit test except the two allocator
 testbenches. Each simulator ends with a line `N passed, N failed`. Tests
 listed in `dv/tests/known_failing.txt` are reported as known issues and do not
 fail the target. `make elab` runs the synthesis lint with chip rules on both
@@ -111,7 +110,7 @@ Other targets, outside CI:
 
 | Target | What it runs |
 |---|---|
-| `make targets` | The 32-port throughput, saturated throughput and line-rate tests, the two-switch spreading and periodic-traffic tests (each 45 minutes to over an hour in the team simulator), and the default build's 32-port recovery test |
+| `make targets` | The 32-port throughput, saturated throughput and line-rate tests, the two-switch spreading and periodic-traffic tests (each 45 minutes to over an hour in the team simulator) |
 | `make test TOP_IN_VERILATOR=1` | Also the 8-port top-level tests in Verilator |
 | `make coverage` | Line and branch coverage in Verilator over the unit tests and the 8-port top-level tests, per RTL file |
 | `make synth`, `make synth-unit UNIT=<module>` | Synthesis of the switch unit by unit, or of one unit |
@@ -124,9 +123,9 @@ Figures from the team simulator unless the row says otherwise.
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
 | Uncontended latency, first beat in to first beat out, 32 ports | at most 40 cycles | 32 cycles on both builds, the default build with retry, also for a 4,160-byte packet arriving at 400 Gb/s; 40 cycles with MAX_RX_IDLE idle cycles in one stretch after the first beat and 32 with them spread | `make test` (`latency`, `latency_idle`, both builds) |
-| Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | base build: all 212 stranded packets counted between 933 and 1,068 cycles; default build: missed, 164 of 166 counted, on the sources before this release's other changes were merged (listed) | `make test` (`recovery.base`), `make targets` (`recovery.default`) |
+| Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | default build: all 166 stranded packets counted between 933 and 1,068 cycles after the drop, 4 of them at the dropped port; base build: all 212 counted between 933 and 1,068 cycles, on an earlier release's sources | `make test` (`recovery.default`, `recovery.base`) |
 | Stranded packets of 56 candidate sets on one input, 8 ports | within HOQ limit + 64 cycles (1,088) | all 300 counted 1,063 cycles after the drop | `make test` (`strand_masks.default`) |
-| Allocation to a downed port | stops within 4 cycles | not measured: the test sees only that the port's transmit side offers nothing | `make test` (`recovery.base`) |
+| Allocation to a downed port | stops within 4 cycles | last commit to the port 0 cycles after `i_link_up` fell, default build; the allocator asserts the limit of 4 cycles on every port in every test | `make test` (`recovery.default`) |
 | Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | missed: 159.8 Gb/s at the weakest output (159.8 to 166.0), default build; 160.1 Gb/s with a trial of express chaining | `make targets` (`throughput.default`) |
 | Line rate, 128-byte packets, 32 ports, a permutation on one VL | every output within 1% of the offered 400 Gb/s | missed: one flow of single-beat packets commits every other cycle in this release (`sw_alloc_flow`); with express chaining, which is not in this release, every output carried 341.7 Gb/s because the inputs' buffers filled, and the single-flow phase was not reached | `make targets` (`line_rate.default`) |
 | Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build, measured on an earlier start path; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
@@ -195,11 +194,6 @@ or a weakness found by reasoning or review. The tests named here are listed in
   layer with retry on its input paths (453.3 ps). These figures were taken on
   sources before some of this release's changes (see the results). The whole
   switch has not been synthesized, and nothing has been placed or routed.
-- The default build's 32-port recovery run leaves two of 166 stranded packets
-  uncounted: with retry, packets that had started toward the dropped port are
-  counted as DISC_FLUSH only when the port's replay buffer is flushed at the
-  next link init, which does not come while the link stays down
-  (`recovery.default`, in `make targets`).
 - The specification does not bound how many packets one link drop may abort
   at an output, so the testbench's per-port DISC_FLUSH bound at a dropped
   output is loose, and only the total over all ports is exact.
