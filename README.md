@@ -123,9 +123,9 @@ Figures from the team simulator unless the row says otherwise.
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
 | Uncontended latency, first beat in to first beat out, 32 ports | at most 40 cycles | 32 cycles on both builds, the default build with retry, also for a 4,160-byte packet arriving at 400 Gb/s; 40 cycles with MAX_RX_IDLE idle cycles in one stretch after the first beat and 32 with them spread | `make test` (`latency`, `latency_idle`, both builds) |
-| Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | default build: all 166 stranded packets counted between 933 and 1,068 cycles after the drop, 4 of them at the dropped port; base build: all 212 counted between 933 and 1,068 cycles, on an earlier release's sources | `make test` (`recovery.default`, `recovery.base`) |
+| Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | default build: all 166 stranded packets counted between 933 and 1,068 cycles after the drop, 4 of them at the dropped port; base build: all 213 counted between 933 and 1,068 cycles, 3 of them at the dropped port | `make test` (`recovery.default`, `recovery.base`) |
 | Stranded packets of 56 candidate sets on one input, 8 ports | within HOQ limit + 64 cycles (1,088) | all 300 counted 1,063 cycles after the drop | `make test` (`strand_masks.default`) |
-| Allocation to a downed port | stops within 4 cycles | last commit to the port 0 cycles after `i_link_up` fell, default build; the allocator asserts the limit of 4 cycles on every port in every test | `make test` (`recovery.default`) |
+| Allocation to a downed port | stops within 4 cycles | last commit to the port 0 cycles after `i_link_up` fell on the default build and 2 cycles before it on the base build; the allocator asserts the limit of 4 cycles on every port in every test | `make test` (`recovery.default`, `recovery.base`) |
 | Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | missed: 159.8 Gb/s at the weakest output (159.8 to 166.0), default build; 160.1 Gb/s with a trial of express chaining | `make targets` (`throughput.default`) |
 | Line rate, 128-byte packets, 32 ports, a permutation on one VL | every output within 1% of the offered 400 Gb/s | missed: one flow of single-beat packets commits every other cycle in this release (`sw_alloc_flow`); with express chaining, which is not in this release, every output carried 341.7 Gb/s because the inputs' buffers filled, and the single-flow phase was not reached | `make targets` (`line_rate.default`) |
 | Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build, measured on an earlier start path; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
