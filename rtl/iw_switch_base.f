@@ -1,4 +1,5 @@
 rtl/iw_pkg.sv
+rtl/iw_tx_pkg.sv
 rtl/iw_alloc_pkg.sv
 rtl/iw_regs_pkg.sv
 rtl/iw_alloc_accept.sv
@@ -44,7 +45,9 @@ rtl/iw_sw_alloc.sv
 rtl/iw_switch.sv
 rtl/iw_tx_credit.sv
 rtl/iw_tx_ctl.sv
+rtl/iw_tx_out.sv
 rtl/iw_tx_link.sv
+rtl/iw_tx_replay_store.sv
 rtl/iw_tx_replay.sv
 rtl/iw_vl_arb.sv
 rtl/iw_xbar.sv

@@ -1,6 +1,7 @@
 // Transmit link layer
 module iw_tx_link
   import iw_pkg::*;
+  import iw_tx_pkg::*;
 #(
     parameter int PORT = 0,
     parameter bit RETRY_EN = 1
@@ -62,35 +63,14 @@ module iw_tx_link
     output logic     [  LANE_W-1:0] o_tx_pkt_lane
 );
 
-  // Beats between the sender and the PCS register
-  localparam int DEPTH = CRC_LAT + 3;
-  localparam int COUNT_W = $clog2(DEPTH + 1);
   localparam int WORD_BYTES = 4;
-  localparam int WORD_BITS = 8 * WORD_BYTES;
-  localparam int BEAT_WORDS = BEAT_BYTES / WORD_BYTES;
   localparam int WORD_LSB = $clog2(WORD_BYTES);
   localparam int CTL_W = $bits(ctl_t);
-  localparam int FLUSH_W = REPLAY_W + 2;
   localparam logic [BYTES_W-1:0] FULL_BEAT = BYTES_W'(BEAT_BYTES);
   localparam logic [BYTES_W-1:0] CRC_BYTES = BYTES_W'(CRC_W / 8);
   localparam logic [BYTES_W-1:0] HDR_CRC_BYTES = BYTES_W'(HDR_W / 8) + CRC_BYTES;
   localparam logic [BYTES_W-1:0] CTL_BEAT_BYTES = BYTES_W'(CTL_BYTES);
   localparam logic [LEN_W-1:0] CTL_LEN = LEN_W'(CTL_BYTES / WORD_BYTES);
-
-  // Beat in flight to the PCS
-  typedef struct packed {
-    logic               start;
-    logic               last;
-    logic [BYTES_W-1:0] bytes;
-    logic               stomp;
-    logic               packet;
-    logic               stored;
-    logic               first;
-    logic               held;
-    logic               gone;
-    logic [LANE_W-1:0]  lane;
-    logic [BEAT_W-1:0]  data;
-  } beat_t;
 
   logic        link_ok;
   link_state_e state;
@@ -113,10 +93,6 @@ module iw_tx_link
   logic room;
   logic boundary;
 
-  logic p_valid_r;
-  logic [COUNT_W-1:0] fifo_count;
-
-  assign room     = (COUNT_W'(p_valid_r) + fifo_count) < COUNT_W'(DEPTH);
   assign boundary = !s_data_r && !s_drop_r && !s_mgmt_r && !s_rp_r;
 
   // Replay buffer outputs
@@ -277,7 +253,7 @@ module iw_tx_link
   end
 
   // Rewrite and build the beat
-  beat_t s_beat;
+  tx_beat_t s_beat;
   hdr_t s_hdr;
   hdr_t ctl_hdr;
   logic [BYTES_W-1:0] s_crc_bytes;
@@ -363,244 +339,54 @@ module iw_tx_link
     s_crc_bytes = s_beat.last ? s_beat.bytes - CRC_BYTES : FULL_BEAT;
   end
 
-  // Pipeline register, feeding the CRC and the beat FIFO
-  logic                issue;
-  beat_t               p_beat_r;
-  logic  [BYTES_W-1:0] p_crc_bytes_r;
+  // Pipeline, CRC and PCS register
+  logic                    issue;
+  logic                    out_empty;
+  logic                    wr_valid;
+  tx_beat_t                wr_beat;
+  logic                    out_early;
+  logic                    flush_sender;
+  logic                    flush_replay;
+  logic     [REPLAY_W-1:0] flush_replay_count;
+  logic                    flush_evt;
 
   assign issue = ctl_issue || mgmt_issue || mgmt_second || data_issue || data_abort || rp_issue ||
       rp_abort;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      p_valid_r <= 1'b0;
-    end else begin
-      p_valid_r <= issue;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (issue) begin
-      p_beat_r      <= s_beat;
-      p_crc_bytes_r <= s_crc_bytes;
-    end
-  end
-
-  // CRC over the outgoing bytes
-  logic             crc_valid;
-  logic [CRC_W-1:0] crc_value;
-
-  iw_crc32 u_crc (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(p_valid_r),
-      .i_start(p_beat_r.start),
-      .i_end  (p_beat_r.last),
-      .i_bytes(p_crc_bytes_r),
-      .i_data (p_beat_r.data),
-      .o_valid(crc_valid),
-      .o_crc  (crc_value)
-  );
-
-  // Beats wait here, and a last beat waits for its CRC
-  // Every beat stays CRC_LAT cycles, so a short packet's last beat meets its
-  // CRC at the head and packets leave back to back. A count of entries that
-  // are old enough stands in for a time stamp per entry.
-  localparam int AGE = CRC_LAT - 1;
-
-  logic  [    AGE-1:0] pushed_r;
-  logic  [COUNT_W-1:0] aged_r;
-  logic                head_aged;
-  beat_t               head;
-  logic                fifo_empty;
-  logic                fifo_full;
-  logic                head_ok;
-  logic                out_load;
-
-  iw_fifo #(
-      .DEPTH(DEPTH),
-      .WIDTH($bits(beat_t))
-  ) u_beats (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (p_valid_r),
-      .i_wdata(p_beat_r),
-      .i_pop  (out_load),
-      .o_rdata(head),
-      .o_empty(fifo_empty),
-      .o_full (fifo_full),
-      .o_count(fifo_count)
-  );
-
-  logic               crc_q_empty;
-  logic               crc_q_full;
-  logic [COUNT_W-1:0] crc_q_count;
-  logic [  CRC_W-1:0] crc_q_head;
-  logic               crc_avail;
-  logic               crc_use;
-  logic [  CRC_W-1:0] crc_word;
-
-  // A CRC that arrives as its beat leaves bypasses the queue
-  assign crc_avail = !crc_q_empty || crc_valid;
-  assign crc_word  = crc_q_empty ? crc_value : crc_q_head;
-  assign crc_use   = out_load && head.last;
-
-  iw_fifo #(
-      .DEPTH(DEPTH),
-      .WIDTH(CRC_W)
-  ) u_crcs (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (crc_valid && !(crc_use && crc_q_empty)),
-      .i_wdata(crc_value),
-      .i_pop  (crc_use && !crc_q_empty),
-      .o_rdata(crc_q_head),
-      .o_empty(crc_q_empty),
-      .o_full (crc_q_full),
-      .o_count(crc_q_count)
-  );
-
-  // Place the CRC, stomped if the packet is bad
-  beat_t out_nxt;
-
-  always_comb begin
-    out_nxt = head;
-    if (head.last) begin
-      for (int w = 0; w < BEAT_WORDS; w++) begin
-        if (head.bytes[BYTES_W-1:WORD_LSB] == (BYTES_W - WORD_LSB)'(w + 1)) begin
-          out_nxt.data[w*WORD_BITS+:WORD_BITS] = crc_word ^ (head.stomp ? CRC_STOMP : '0);
-        end
-      end
-    end
-  end
-
-  // PCS output register
-  // While DOWN every beat is dropped here without waiting for the PCS.
-  logic  out_valid_r;
-  beat_t out_r;
-  logic  out_take;
-  logic  out_sent;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pushed_r <= '0;
-      aged_r   <= '0;
-    end else begin
-      pushed_r <= {pushed_r[AGE-2:0], p_valid_r};
-      aged_r   <= aged_r + COUNT_W'(pushed_r[AGE-1]) - COUNT_W'(out_load);
-    end
-  end
-
-  assign head_aged = aged_r != '0;
-  assign head_ok   = !fifo_empty && head_aged && (!head.last || crc_avail);
-  assign out_sent  = o_tx_valid && i_tx_ready;
-  assign out_take  = out_valid_r && (out_sent || down);
-  assign out_load  = head_ok && (!out_valid_r || out_take);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-    end else if (out_load) begin
-      out_valid_r <= 1'b1;
-    end else if (out_take) begin
-      out_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (out_load) begin
-      out_r <= out_nxt;
-    end
-  end
-
-  assign o_tx_valid = out_valid_r && link_ok && !down;
-  assign o_tx_start = out_r.start;
-  assign o_tx_end   = out_r.last;
-  assign o_tx_bytes = out_r.bytes;
-  assign o_tx_data  = out_r.data;
-
-  // Count packets sent per lane
-  logic              tx_pkt_r;
-  logic [LANE_W-1:0] tx_pkt_lane_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tx_pkt_r <= 1'b0;
-    end else begin
-      tx_pkt_r <= out_sent && out_r.last && out_r.packet;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (out_sent && out_r.last) begin
-      tx_pkt_lane_r <= out_r.lane;
-    end
-  end
-
-  assign o_tx_pkt      = tx_pkt_r;
-  assign o_tx_pkt_lane = tx_pkt_lane_r;
-
-  // Count the beats issued before the last flush
-  // They leave the PCS register first, and a packet of theirs that held an LSN
-  // was counted by that flush.
-  localparam int PIPE_W = $clog2(DEPTH + 3);
-
-  logic [PIPE_W-1:0] pipe_count;
-  logic [PIPE_W-1:0] stale_r;
-  logic              out_stale;
-
-  assign pipe_count = PIPE_W'(p_valid_r) + PIPE_W'(fifo_count) + PIPE_W'(out_valid_r);
-  assign out_stale  = stale_r != '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stale_r <= '0;
-    end else if (flush_now) begin
-      stale_r <= pipe_count + PIPE_W'(issue) - PIPE_W'(out_take);
-    end else if (out_take && out_stale) begin
-      stale_r <= stale_r - PIPE_W'(1);
-    end
-  end
-
-  // Count flushed packets, one pulse each
-  // A packet dropped at the sender and one whose last beat is dropped at the
-  // PCS register can fall in the same cycle, so the pulses queue in a count.
-  // A first transmission that loses its last beat at the PCS register is
-  // counted here, also when it holds an LSN, and the replay buffer leaves it
-  // out of its next flush. A replayed packet is left to that flush, because
-  // its first copy reached the partner whole.
-  logic                out_drop;
-  logic                out_counted;
-  logic                out_early;
-  logic                flush_sender;
-  logic                flush_output;
-  logic                flush_replay;
-  logic [REPLAY_W-1:0] flush_replay_count;
-  logic [ FLUSH_W-1:0] flush_r;
-  logic [ FLUSH_W-1:0] flush_sum;
-  logic                flush_evt_r;
-
-  assign out_drop = out_take && down && out_r.last && out_r.packet && out_r.first;
-  assign out_counted = out_r.gone || (out_r.held && (out_stale || flush_now));
-  assign out_early = out_drop && !out_counted && out_r.held;
   assign flush_sender = data_drop && boundary && i_st_sb.start;
-  assign flush_output = out_drop && !out_counted;
-  assign flush_sum    = flush_r + FLUSH_W'(flush_sender) + FLUSH_W'(flush_output) +
-      (flush_replay ? FLUSH_W'(flush_replay_count) : '0);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      flush_r     <= '0;
-      flush_evt_r <= 1'b0;
-    end else begin
-      flush_evt_r <= flush_sum != '0;
-      flush_r     <= (flush_sum != '0) ? flush_sum - FLUSH_W'(1) : '0;
-    end
-  end
+  iw_tx_out #(
+      .PORT(PORT)
+  ) u_out (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_link_ok           (link_ok),
+      .i_down              (down),
+      .i_flush             (flush_now),
+      .i_issue             (issue),
+      .i_beat              (s_beat),
+      .i_crc_bytes         (s_crc_bytes),
+      .o_room              (room),
+      .o_empty             (out_empty),
+      .o_wr_valid          (wr_valid),
+      .o_wr_beat           (wr_beat),
+      .o_tx_valid          (o_tx_valid),
+      .o_tx_start          (o_tx_start),
+      .o_tx_end            (o_tx_end),
+      .o_tx_bytes          (o_tx_bytes),
+      .o_tx_data           (o_tx_data),
+      .i_tx_ready          (i_tx_ready),
+      .i_flush_sender      (flush_sender),
+      .i_flush_replay      (flush_replay),
+      .i_flush_replay_count(flush_replay_count),
+      .o_early             (out_early),
+      .o_flush_evt         (flush_evt),
+      .o_tx_pkt            (o_tx_pkt),
+      .o_tx_pkt_lane       (o_tx_pkt_lane)
+  );
 
   always_comb begin
     o_disc_evt             = '0;
-    o_disc_evt[DISC_FLUSH] = flush_evt_r;
+    o_disc_evt[DISC_FLUSH] = flush_evt;
   end
 
   // Handshake and control beats
@@ -616,7 +402,7 @@ module iw_tx_link
   // DOWN also waits for the staging FIFO to run dry. Its packets were committed
   // in the session before, and their charges are gone, so none may be sent in
   // the next one.
-  assign drained = !p_valid_r && fifo_empty && !out_valid_r && boundary && !i_st_valid;
+  assign drained = out_empty && boundary && !i_st_valid;
 
   iw_tx_ctl #(
       .PORT    (PORT),
@@ -717,12 +503,12 @@ module iw_tx_link
         .i_boundary   (boundary),
         .o_lsn        (next_lsn),
         .o_block      (rp_block),
-        .i_wr_valid   (p_valid_r && p_beat_r.stored),
-        .i_wr_start   (p_beat_r.start),
-        .i_wr_last    (p_beat_r.last),
-        .i_wr_stomp   (p_beat_r.stomp),
-        .i_wr_bytes   (p_beat_r.bytes),
-        .i_wr_data    (p_beat_r.data),
+        .i_wr_valid   (wr_valid),
+        .i_wr_start   (wr_beat.start),
+        .i_wr_last    (wr_beat.last),
+        .i_wr_stomp   (wr_beat.stomp),
+        .i_wr_bytes   (wr_beat.bytes),
+        .i_wr_data    (wr_beat.data),
         .o_rp_valid   (rp_valid),
         .o_rp_start   (rp_start),
         .o_rp_last    (rp_last),
@@ -789,33 +575,12 @@ module iw_tx_link
 
   // Inputs and fields not read here
   logic unused_inputs;
-  assign unused_inputs = ^{i_ack_lsn, i_st_sb.src, st_hdr, rp_hdr, out_r.stomp, fifo_full, crc_q_full,
-                           crc_q_count};
+  assign unused_inputs = ^{i_ack_lsn, i_st_sb.src, st_hdr, rp_hdr, wr_valid, wr_beat};
 
   // Assertions
 `ifndef SYNTHESIS
   logic check_on;
   assign check_on = i_rst_n;
-
-  a_pcs_hold :
-  assert property (@(posedge i_clk) disable iff (!check_on)
-    o_tx_valid && !i_tx_ready && link_ok |=> o_tx_valid && $stable(
-      {o_tx_start, o_tx_end, o_tx_bytes, o_tx_data}
-  ) || !link_ok)
-  else $error("port %0d: PCS beat changed while not ready", PORT);
-
-  a_beat_room :
-  assert property (@(posedge i_clk) disable iff (!check_on) p_valid_r |-> !fifo_full || out_load)
-  else $error("port %0d: beat FIFO overflow", PORT);
-
-  a_aged_in_fifo :
-  assert property (@(posedge i_clk) disable iff (!check_on) aged_r <= fifo_count)
-  else $error("port %0d: %0d aged beats counted in a FIFO of %0d", PORT, aged_r, fifo_count);
-
-  a_crc_room :
-  assert property (@(posedge i_clk) disable iff (!check_on)
-    crc_valid && !(crc_use && crc_q_empty) |-> !crc_q_full || crc_use)
-  else $error("port %0d: CRC queue overflow", PORT);
 
   a_inner_full :
   assert property (@(posedge i_clk) disable iff (!check_on)
@@ -845,26 +610,6 @@ module iw_tx_link
   a_no_data_unless_active :
   assert property (@(posedge i_clk) disable iff (!check_on) data_issue && i_st_sb.start |-> active)
   else $error("port %0d: data packet started outside ACTIVE", PORT);
-
-  a_flush_count_room :
-  assert property (@(posedge i_clk) disable iff (!check_on) flush_sum != '1)
-  else $error("port %0d: flush event count saturated", PORT);
-
-  // One end beat for every start beat on the PCS
-  // DOWN cuts a packet short without its end beat, as a reset does.
-  logic pcs_open_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !link_ok || down) begin
-      pcs_open_r <= 1'b0;
-    end else if (out_sent) begin
-      pcs_open_r <= !o_tx_end;
-    end
-  end
-
-  a_pcs_framing :
-  assert property (@(posedge i_clk) disable iff (!check_on) out_sent |-> o_tx_start == !pcs_open_r)
-  else $error("port %0d: PCS start beat inside a packet or beat outside one", PORT);
 `endif
 
 endmodule

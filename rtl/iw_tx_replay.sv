@@ -67,13 +67,6 @@ module iw_tx_replay
   localparam int POS_W = ADDR_W + 1;
   localparam int CUM_W = REPLAY_W;
   localparam int ROOM_W = REPLAY_W + 1;
-  localparam int NUM_WORDS = BEAT_W / ECC_WORD_W;
-  localparam int WORD_CODE_W = ECC_WORD_W + ECC_PAR_W;
-  localparam int DATA_CODE_W = NUM_WORDS * WORD_CODE_W;
-  localparam int CODE_BYTES_W = 5;
-  localparam int SIDE_W = 3 + CODE_BYTES_W;
-  localparam int SIDE_CODE_W = SIDE_W + secded_par_w(SIDE_W);
-  localparam int RAM_W = DATA_CODE_W + SIDE_CODE_W;
   localparam int START_W = POS_W + CUM_W;
   localparam int ENTRY_W = 33;
   localparam int PREFETCH = 3;
@@ -81,34 +74,13 @@ module iw_tx_replay
   localparam int TIMER_W = 16;
   localparam logic [ROOM_W-1:0] FULL_ROOM = ROOM_W'(REPLAY_BEATS);
 
-  // Beat stored in the replay buffer
-  typedef struct packed {
-    logic                    start;
-    logic                    last;
-    logic                    stomp;
-    logic [CODE_BYTES_W-1:0] bytes_code;
-  } side_t;
-
-  // Replayed beat waiting for the sender
-  typedef struct packed {
-    logic               fault;
-    logic               start;
-    logic               last;
-    logic               stomp;
-    logic [BYTES_W-1:0] bytes;
-    logic [BEAT_W-1:0]  data;
-  } rp_t;
-
   // Start position and cumulative charge of a packet, by LSN
   typedef struct packed {
     logic [POS_W-1:0] pos;
     logic [CUM_W-1:0] cum;
   } slot_t;
 
-  // Check the code layout and the start table entry
-  if (NUM_WORDS * ECC_WORD_W != BEAT_W) begin : g_code_check
-    $error("iw_tx_replay: %0d words of %0d bits do not fill a beat", NUM_WORDS, ECC_WORD_W);
-  end
+  // Check the start table entry
   if (START_W > ENTRY_W) begin : g_entry_check
     $error("iw_tx_replay: start table entry of %0d bits is wider than %0d", START_W, ENTRY_W);
   end
@@ -330,7 +302,6 @@ module iw_tx_replay
   logic              rp_flush;
   logic              rp_done;
   logic              fifo_empty;
-  logic              fifo_full;
   logic [FILL_W-1:0] fifo_count;
 
   assign rp_take = rp_req_r && i_boundary;
@@ -363,160 +334,52 @@ module iw_tx_replay
 
   assign o_block = rp_req_r || replaying_r;
 
-  // Encode beats of first transmissions
-  side_t             wr_side;
-  logic  [RAM_W-1:0] wr_code;
-  logic  [RAM_W-1:0] rd_code;
+  // Keep the beats, and prefetch them for a replay
+  logic               head_fault;
+  logic               head_start;
+  logic               head_last;
+  logic               head_stomp;
+  logic [BYTES_W-1:0] head_bytes;
+  logic [ BEAT_W-1:0] head_data;
 
-  always_comb begin
-    wr_side.start      = i_wr_start;
-    wr_side.last       = i_wr_last;
-    wr_side.stomp      = i_wr_stomp;
-    wr_side.bytes_code = CODE_BYTES_W'((i_wr_bytes >> 2) - BYTES_W'(1));
-  end
-
-  for (genvar w = 0; w < NUM_WORDS; w++) begin : g_enc
-    iw_secded_enc #(
-        .DATA_W(ECC_WORD_W)
-    ) u_enc (
-        .i_data(i_wr_data[w*ECC_WORD_W+:ECC_WORD_W]),
-        .o_code(wr_code[w*WORD_CODE_W+:WORD_CODE_W])
-    );
-  end
-
-  iw_secded_enc #(
-      .DATA_W(SIDE_W)
-  ) u_side_enc (
-      .i_data(wr_side),
-      .o_code(wr_code[DATA_CODE_W+:SIDE_CODE_W])
-  );
-
-  // Hold the beats in a one-port RAM
-  iw_ram_1rw #(
-      .DEPTH(REPLAY_BEATS),
-      .WIDTH(RAM_W)
-  ) u_ram (
-      .i_clk  (i_clk),
-      .i_en   (i_wr_valid || rd_go),
-      .i_we   (i_wr_valid),
-      .i_addr (i_wr_valid ? wr_pos_r : rd_pos_r[ADDR_W-1:0]),
-      .i_wdata(wr_code),
-      .o_rdata(rd_code)
-  );
-
-  // Correct the beat read
-  // A double-bit error in the sideband or in the header word of a first beat
-  // leaves the packet without framing, LSN or LEN, so the port restarts its
-  // link. Any other double-bit error stomps the packet.
-  logic  [NUM_WORDS-1:0] word_single;
-  logic  [NUM_WORDS-1:0] word_double;
-  logic  [   BEAT_W-1:0] rd_data;
-  side_t                 rd_side;
-  logic                  side_single;
-  logic                  side_double;
-  logic                  rd_fault;
-  logic                  rd_bad;
-  logic                  bad_acc_r;
-  logic                  rd_push;
-  rp_t                   rd_entry;
-  rp_t                   head;
-
-  for (genvar w = 0; w < NUM_WORDS; w++) begin : g_dec
-    logic [ECC_PAR_W-1:0] unused_syndrome;
-
-    iw_secded_dec #(
-        .DATA_W(ECC_WORD_W)
-    ) u_dec (
-        .i_code    (rd_code[w*WORD_CODE_W+:WORD_CODE_W]),
-        .o_data    (rd_data[w*ECC_WORD_W+:ECC_WORD_W]),
-        .o_single  (word_single[w]),
-        .o_double  (word_double[w]),
-        .o_syndrome(unused_syndrome)
-    );
-  end
-
-  logic [SIDE_CODE_W-SIDE_W-1:0] unused_side_syndrome;
-
-  iw_secded_dec #(
-      .DATA_W(SIDE_W)
-  ) u_side_dec (
-      .i_code    (rd_code[DATA_CODE_W+:SIDE_CODE_W]),
-      .o_data    (rd_side),
-      .o_single  (side_single),
-      .o_double  (side_double),
-      .o_syndrome(unused_side_syndrome)
-  );
-
-  assign rd_push  = rd_wait_r && !rp_flush;
-  assign rd_fault = side_double || (rd_side.start && word_double[0]);
-  assign rd_bad   = word_double != '0;
-
-  always_comb begin
-    rd_entry       = '0;
-    rd_entry.fault = rd_fault;
-    rd_entry.start = rd_side.start;
-    rd_entry.last  = rd_side.last;
-    rd_entry.stomp = rd_side.stomp || rd_bad || (bad_acc_r && !rd_side.start);
-    rd_entry.bytes = BYTES_W'({rd_side.bytes_code, 2'b00}) + BYTES_W'(4);
-    rd_entry.data  = rd_data;
-  end
-
-  // Carry a double-bit error of an earlier beat to the packet's last beat
-  always_ff @(posedge i_clk) begin
-    if (clear || rp_flush) begin
-      bad_acc_r <= 1'b0;
-    end else if (rd_push) begin
-      bad_acc_r <= rd_entry.stomp && !rd_side.last;
-    end
-  end
-
-  // Queue prefetched beats for the sender
-  logic fifo_rst_n;
-  assign fifo_rst_n = !(clear || rp_flush);
-
-  iw_fifo #(
-      .DEPTH(PREFETCH),
-      .WIDTH($bits(rp_t))
-  ) u_prefetch (
-      .i_clk  (i_clk),
-      .i_rst_n(fifo_rst_n),
-      .i_push (rd_push),
-      .i_wdata(rd_entry),
-      .i_pop  (i_rp_pop),
-      .o_rdata(head),
-      .o_empty(fifo_empty),
-      .o_full (fifo_full),
-      .o_count(fifo_count)
+  iw_tx_replay_store #(
+      .PORT    (PORT),
+      .PREFETCH(PREFETCH)
+  ) u_store (
+      .i_clk       (i_clk),
+      .i_clear     (clear),
+      .i_rp_flush  (rp_flush),
+      .i_wr_valid  (i_wr_valid),
+      .i_wr_addr   (wr_pos_r),
+      .i_wr_start  (i_wr_start),
+      .i_wr_last   (i_wr_last),
+      .i_wr_stomp  (i_wr_stomp),
+      .i_wr_bytes  (i_wr_bytes),
+      .i_wr_data   (i_wr_data),
+      .i_rd_go     (rd_go),
+      .i_rd_addr   (rd_pos_r[ADDR_W-1:0]),
+      .i_rd_wait   (rd_wait_r),
+      .i_pop       (i_rp_pop),
+      .o_empty     (fifo_empty),
+      .o_count     (fifo_count),
+      .o_head_fault(head_fault),
+      .o_head_start(head_start),
+      .o_head_last (head_last),
+      .o_head_stomp(head_stomp),
+      .o_head_bytes(head_bytes),
+      .o_head_data (head_data),
+      .o_ecc_single(o_ecc_single),
+      .o_ecc_double(o_ecc_double),
+      .o_fault     (o_fault)
   );
 
   // A restart taken at this boundary flushes the queue, so no beat leaves with it
-  assign o_rp_valid = !fifo_empty && !head.fault && replaying_r && !rp_take;
-  assign o_rp_start = head.start;
-  assign o_rp_last  = head.last;
-  assign o_rp_stomp = head.stomp;
-  assign o_rp_bytes = head.bytes;
-  assign o_rp_data  = head.data;
-
-  // Report ECC events and faults
-  logic ecc_single_r;
-  logic ecc_double_r;
-  logic fault_r;
-
-  always_ff @(posedge i_clk) begin
-    if (clear) begin
-      ecc_single_r <= 1'b0;
-      ecc_double_r <= 1'b0;
-      fault_r      <= 1'b0;
-    end else begin
-      ecc_single_r <= rd_push && ((word_single != '0) || side_single);
-      ecc_double_r <= rd_push && (rd_bad || side_double);
-      fault_r      <= rd_push && rd_fault;
-    end
-  end
-
-  assign o_ecc_single = ecc_single_r;
-  assign o_ecc_double = ecc_double_r;
-  assign o_fault      = fault_r;
+  assign o_rp_valid = !fifo_empty && !head_fault && replaying_r && !rp_take;
+  assign o_rp_start = head_start;
+  assign o_rp_last  = head_last;
+  assign o_rp_stomp = head_stomp;
+  assign o_rp_bytes = head_bytes;
+  assign o_rp_data  = head_data;
 
   // Charge, refund and release replay room
   // Room is charged at commit, and the allocator flushes the commits queued
@@ -664,7 +527,7 @@ module iw_tx_replay
 
   logic unused_bits;
   assign unused_bits = ^{
-    fifo_full, slot_rd_entry[ENTRY_W-1:START_W], i_cfg, i_charge.vl, i_charge.credits, i_refund.vl,
+    slot_rd_entry[ENTRY_W-1:START_W], i_cfg, i_charge.vl, i_charge.credits, i_refund.vl,
     i_refund.credits
   };
 
@@ -738,10 +601,6 @@ module iw_tx_replay
   ) + LSN_W'(1))
   else $error("port %0d: LSN did not advance by one", PORT);
 
-  a_one_port :
-  assert property (@(posedge i_clk) disable iff (!check_on) !(i_wr_valid && rd_go))
-  else $error("port %0d: replay buffer written and read in one cycle", PORT);
-
   a_no_issue_while_blocked :
   assert property (@(posedge i_clk) disable iff (!check_on)
     i_issue && i_issue_first |-> !replaying_r && !rp_req_r)
@@ -774,10 +633,6 @@ module iw_tx_replay
   a_no_early_at_flush :
   assert property (@(posedge i_clk) disable iff (!check_on) !(i_early && flush))
   else $error("port %0d: packet counted at a drop in the cycle of a flush", PORT);
-
-  a_prefetch_room :
-  assert property (@(posedge i_clk) disable iff (!check_on) rd_push |-> !fifo_full || i_rp_pop)
-  else $error("port %0d: replay prefetch overflow", PORT);
 `endif
 
 endmodule

@@ -121,17 +121,17 @@ module tb_switch #(
     if (RETRY_EN) begin : g_replay
       always @(posedge clk) begin
         if (tb_backdoor::spy_on && tb_backdoor::spy_port == p &&
-            dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_ram.i_en &&
-            dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_ram.i_we) begin
-          tb_backdoor::note_write(RAM_REPLAY, int'(dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_ram.i_addr),
-                                  SPY_DATA_W'(dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_ram.i_wdata));
+            dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_store.u_ram.i_en &&
+            dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_store.u_ram.i_we) begin
+          tb_backdoor::note_write(RAM_REPLAY, int'(dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_store.u_ram.i_addr),
+                                  SPY_DATA_W'(dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_store.u_ram.i_wdata));
         end
       end
       always @(posedge clk) begin
         if (tb_backdoor::flip_req && tb_backdoor::flip_port == p && tb_backdoor::flip_ram == RAM_REPLAY &&
             $time > tb_backdoor::flip_after) begin
           foreach (tb_backdoor::flip_bits[i])
-            dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_ram.flip_bit(tb_backdoor::flip_addr, tb_backdoor::flip_bits[i]);
+            dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_store.u_ram.flip_bit(tb_backdoor::flip_addr, tb_backdoor::flip_bits[i]);
           tb_backdoor::flip_req = 1'b0;
         end
       end
@@ -198,11 +198,11 @@ module tb_switch #(
         out = dut.u_sw_alloc.u_commit.i_match[p].out;
         tb_cycle_stats::sample_out(
             p, tx_valid[p] === 1'b1, tx_ready[p] === 1'b1,
-            dut.g_port[p].u_port.u_tx_link.out_r.packet === 1'b1,
-            dut.g_port[p].u_port.u_tx_link.out_r.last === 1'b1,
+            dut.g_port[p].u_port.u_tx_link.u_out.out_r.packet === 1'b1,
+            dut.g_port[p].u_port.u_tx_link.u_out.out_r.last === 1'b1,
             dut.u_sw_alloc.u_queues.owner_r[p] != '0,
-            dut.u_xbar.occ_r[p] != 0 || dut.g_port[p].u_port.u_tx_link.p_valid_r === 1'b1 ||
-                dut.g_port[p].u_port.u_tx_link.fifo_empty !== 1'b1,
+            dut.u_xbar.occ_r[p] != 0 || dut.g_port[p].u_port.u_tx_link.u_out.p_valid_r === 1'b1 ||
+                dut.g_port[p].u_port.u_tx_link.u_out.fifo_empty !== 1'b1,
             int'(dut.u_sw_alloc.u_queues.out_cnt_r[p]));
         tb_cycle_stats::sample_in(
             p, dut.row_valid[p] === 1'b1, dut.u_sw_alloc.u_queues.st_cnt_r[p] != '0,

@@ -2,6 +2,7 @@ rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/iw_pkg.sv
+rtl/iw_tx_pkg.sv
 rtl/iw_crc32.sv
 rtl/iw_fifo.sv
 rtl/iw_secded_enc.sv
@@ -11,7 +12,9 @@ rtl/iw_ram_1rw.sv
 rtl/iw_rx_link.sv
 rtl/iw_tx_credit.sv
 rtl/iw_tx_ctl.sv
+rtl/iw_tx_out.sv
 rtl/iw_tx_link.sv
+rtl/iw_tx_replay_store.sv
 rtl/iw_tx_replay.sv
 +incdir+dv/unit/link_pair
 dv/unit/link_pair/tb_link_pair.sv

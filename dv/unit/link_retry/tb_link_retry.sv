@@ -854,10 +854,10 @@ module tb_link_retry;
       automatic int b0 = rand_range(0, WORD_CODE - 1);
       automatic int b1 = (b0 + rand_range(1, WORD_CODE - 1)) % WORD_CODE;
       if (ecc_double_on && rand_range(0, 3) == 0) begin
-        u_a_tx.g_replay.u_replay.u_ram.flip_bit(addr, word * WORD_CODE + b0);
-        u_a_tx.g_replay.u_replay.u_ram.flip_bit(addr, word * WORD_CODE + b1);
+        u_a_tx.g_replay.u_replay.u_store.u_ram.flip_bit(addr, word * WORD_CODE + b0);
+        u_a_tx.g_replay.u_replay.u_store.u_ram.flip_bit(addr, word * WORD_CODE + b1);
       end else if (ecc_single_on) begin
-        u_a_tx.g_replay.u_replay.u_ram.flip_bit(addr, word * WORD_CODE + b0);
+        u_a_tx.g_replay.u_replay.u_store.u_ram.flip_bit(addr, word * WORD_CODE + b0);
       end
     end
   end
@@ -869,9 +869,9 @@ module tb_link_retry;
   bit stored_start[REPLAY_BEATS];
 
   always @(posedge i_clk) begin
-    if (u_a_tx.g_replay.u_replay.u_ram.i_en && u_a_tx.g_replay.u_replay.u_ram.i_we) begin
-      stored_start[int'(u_a_tx.g_replay.u_replay.u_ram.i_addr)] =
-          u_a_tx.g_replay.u_replay.u_ram.i_wdata[SIDE_START];
+    if (u_a_tx.g_replay.u_replay.u_store.u_ram.i_en && u_a_tx.g_replay.u_replay.u_store.u_ram.i_we) begin
+      stored_start[int'(u_a_tx.g_replay.u_replay.u_store.u_ram.i_addr)] =
+          u_a_tx.g_replay.u_replay.u_store.u_ram.i_wdata[SIDE_START];
     end
   end
 
@@ -882,8 +882,8 @@ module tb_link_retry;
       if (held > 0) begin
         automatic int addr = (tail + rand_range(0, held - 1)) % REPLAY_BEATS;
         if (stored_start[addr]) begin
-          u_a_tx.g_replay.u_replay.u_ram.flip_bit(addr, 3);
-          u_a_tx.g_replay.u_replay.u_ram.flip_bit(addr, 40);
+          u_a_tx.g_replay.u_replay.u_store.u_ram.flip_bit(addr, 3);
+          u_a_tx.g_replay.u_replay.u_store.u_ram.flip_bit(addr, 40);
           header_hits++;
         end
       end

@@ -1,0 +1,339 @@
+// Transmit beat pipeline to the PCS
+module iw_tx_out
+  import iw_pkg::*;
+  import iw_tx_pkg::*;
+#(
+    parameter int PORT = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_link_ok,
+    input logic i_down,
+    input logic i_flush,
+
+    // Sender
+    input  logic                   i_issue,
+    input  tx_beat_t               i_beat,
+    input  logic     [BYTES_W-1:0] i_crc_bytes,
+    output logic                   o_room,
+    output logic                   o_empty,
+
+    // Beats of first transmissions, to the replay buffer
+    output logic     o_wr_valid,
+    output tx_beat_t o_wr_beat,
+
+    // PCS transmit
+    output logic               o_tx_valid,
+    output logic               o_tx_start,
+    output logic               o_tx_end,
+    output logic [BYTES_W-1:0] o_tx_bytes,
+    output logic [ BEAT_W-1:0] o_tx_data,
+    input  logic               i_tx_ready,
+
+    // Flush events
+    input  logic                i_flush_sender,
+    input  logic                i_flush_replay,
+    input  logic [REPLAY_W-1:0] i_flush_replay_count,
+    output logic                o_early,
+    output logic                o_flush_evt,
+
+    // Packets sent
+    output logic              o_tx_pkt,
+    output logic [LANE_W-1:0] o_tx_pkt_lane
+);
+
+  localparam int DEPTH = TX_DEPTH;
+  localparam int COUNT_W = TX_COUNT_W;
+  localparam int WORD_BYTES = 4;
+  localparam int WORD_BITS = 8 * WORD_BYTES;
+  localparam int BEAT_WORDS = BEAT_BYTES / WORD_BYTES;
+  localparam int WORD_LSB = $clog2(WORD_BYTES);
+  localparam int FLUSH_W = REPLAY_W + 2;
+
+  // Pipeline register, feeding the CRC and the beat FIFO
+  logic                   p_valid_r;
+  tx_beat_t               p_beat_r;
+  logic     [BYTES_W-1:0] p_crc_bytes_r;
+  logic     [COUNT_W-1:0] fifo_count;
+
+  assign o_room = (COUNT_W'(p_valid_r) + fifo_count) < COUNT_W'(DEPTH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p_valid_r <= 1'b0;
+    end else begin
+      p_valid_r <= i_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_issue) begin
+      p_beat_r      <= i_beat;
+      p_crc_bytes_r <= i_crc_bytes;
+    end
+  end
+
+  assign o_wr_valid = p_valid_r && p_beat_r.stored;
+  assign o_wr_beat  = p_beat_r;
+
+  // CRC over the outgoing bytes
+  logic             crc_valid;
+  logic [CRC_W-1:0] crc_value;
+
+  iw_crc32 u_crc (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(p_valid_r),
+      .i_start(p_beat_r.start),
+      .i_end  (p_beat_r.last),
+      .i_bytes(p_crc_bytes_r),
+      .i_data (p_beat_r.data),
+      .o_valid(crc_valid),
+      .o_crc  (crc_value)
+  );
+
+  // Beats wait here, and a last beat waits for its CRC
+  // Every beat stays CRC_LAT cycles, so a short packet's last beat meets its
+  // CRC at the head and packets leave back to back. A count of entries that
+  // are old enough stands in for a time stamp per entry.
+  localparam int AGE = CRC_LAT - 1;
+
+  logic     [    AGE-1:0] pushed_r;
+  logic     [COUNT_W-1:0] aged_r;
+  logic                   head_aged;
+  tx_beat_t               head;
+  logic                   fifo_empty;
+  logic                   fifo_full;
+  logic                   head_ok;
+  logic                   out_load;
+
+  iw_fifo #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(tx_beat_t))
+  ) u_beats (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (p_valid_r),
+      .i_wdata(p_beat_r),
+      .i_pop  (out_load),
+      .o_rdata(head),
+      .o_empty(fifo_empty),
+      .o_full (fifo_full),
+      .o_count(fifo_count)
+  );
+
+  logic               crc_q_empty;
+  logic               crc_q_full;
+  logic [COUNT_W-1:0] crc_q_count;
+  logic [  CRC_W-1:0] crc_q_head;
+  logic               crc_avail;
+  logic               crc_use;
+  logic [  CRC_W-1:0] crc_word;
+
+  // A CRC that arrives as its beat leaves bypasses the queue
+  assign crc_avail = !crc_q_empty || crc_valid;
+  assign crc_word  = crc_q_empty ? crc_value : crc_q_head;
+  assign crc_use   = out_load && head.last;
+
+  iw_fifo #(
+      .DEPTH(DEPTH),
+      .WIDTH(CRC_W)
+  ) u_crcs (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (crc_valid && !(crc_use && crc_q_empty)),
+      .i_wdata(crc_value),
+      .i_pop  (crc_use && !crc_q_empty),
+      .o_rdata(crc_q_head),
+      .o_empty(crc_q_empty),
+      .o_full (crc_q_full),
+      .o_count(crc_q_count)
+  );
+
+  // Place the CRC, stomped if the packet is bad
+  tx_beat_t out_nxt;
+
+  always_comb begin
+    out_nxt = head;
+    if (head.last) begin
+      for (int w = 0; w < BEAT_WORDS; w++) begin
+        if (head.bytes[BYTES_W-1:WORD_LSB] == (BYTES_W - WORD_LSB)'(w + 1)) begin
+          out_nxt.data[w*WORD_BITS+:WORD_BITS] = crc_word ^ (head.stomp ? CRC_STOMP : '0);
+        end
+      end
+    end
+  end
+
+  // PCS output register
+  // While DOWN every beat is dropped here without waiting for the PCS.
+  logic     out_valid_r;
+  tx_beat_t out_r;
+  logic     out_take;
+  logic     out_sent;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pushed_r <= '0;
+      aged_r   <= '0;
+    end else begin
+      pushed_r <= {pushed_r[AGE-2:0], p_valid_r};
+      aged_r   <= aged_r + COUNT_W'(pushed_r[AGE-1]) - COUNT_W'(out_load);
+    end
+  end
+
+  assign head_aged = aged_r != '0;
+  assign head_ok   = !fifo_empty && head_aged && (!head.last || crc_avail);
+  assign out_sent  = o_tx_valid && i_tx_ready;
+  assign out_take  = out_valid_r && (out_sent || i_down);
+  assign out_load  = head_ok && (!out_valid_r || out_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (out_load) begin
+      out_valid_r <= 1'b1;
+    end else if (out_take) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_load) begin
+      out_r <= out_nxt;
+    end
+  end
+
+  assign o_tx_valid = out_valid_r && i_link_ok && !i_down;
+  assign o_tx_start = out_r.start;
+  assign o_tx_end   = out_r.last;
+  assign o_tx_bytes = out_r.bytes;
+  assign o_tx_data  = out_r.data;
+  assign o_empty    = !p_valid_r && fifo_empty && !out_valid_r;
+
+  // Count packets sent per lane
+  logic              tx_pkt_r;
+  logic [LANE_W-1:0] tx_pkt_lane_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_pkt_r <= 1'b0;
+    end else begin
+      tx_pkt_r <= out_sent && out_r.last && out_r.packet;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_sent && out_r.last) begin
+      tx_pkt_lane_r <= out_r.lane;
+    end
+  end
+
+  assign o_tx_pkt      = tx_pkt_r;
+  assign o_tx_pkt_lane = tx_pkt_lane_r;
+
+  // Count the beats issued before the last flush
+  // They leave the PCS register first, and a packet of theirs that held an LSN
+  // was counted by that flush.
+  localparam int PIPE_W = $clog2(DEPTH + 3);
+
+  logic [PIPE_W-1:0] pipe_count;
+  logic [PIPE_W-1:0] stale_r;
+  logic              out_stale;
+
+  assign pipe_count = PIPE_W'(p_valid_r) + PIPE_W'(fifo_count) + PIPE_W'(out_valid_r);
+  assign out_stale  = stale_r != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_r <= '0;
+    end else if (i_flush) begin
+      stale_r <= pipe_count + PIPE_W'(i_issue) - PIPE_W'(out_take);
+    end else if (out_take && out_stale) begin
+      stale_r <= stale_r - PIPE_W'(1);
+    end
+  end
+
+  // Count flushed packets, one pulse each
+  // A packet dropped at the sender and one whose last beat is dropped at the
+  // PCS register can fall in the same cycle, so the pulses queue in a count.
+  // A first transmission that loses its last beat at the PCS register is
+  // counted here, also when it holds an LSN, and the replay buffer leaves it
+  // out of its next flush. A replayed packet is left to that flush, because
+  // its first copy reached the partner whole.
+  logic               out_drop;
+  logic               out_counted;
+  logic               flush_output;
+  logic [FLUSH_W-1:0] flush_r;
+  logic [FLUSH_W-1:0] flush_sum;
+  logic               flush_evt_r;
+
+  assign out_drop = out_take && i_down && out_r.last && out_r.packet && out_r.first;
+  assign out_counted = out_r.gone || (out_r.held && (out_stale || i_flush));
+  assign o_early = out_drop && !out_counted && out_r.held;
+  assign flush_output = out_drop && !out_counted;
+  assign flush_sum    = flush_r + FLUSH_W'(i_flush_sender) + FLUSH_W'(flush_output) +
+      (i_flush_replay ? FLUSH_W'(i_flush_replay_count) : '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r     <= '0;
+      flush_evt_r <= 1'b0;
+    end else begin
+      flush_evt_r <= flush_sum != '0;
+      flush_r     <= (flush_sum != '0) ? flush_sum - FLUSH_W'(1) : '0;
+    end
+  end
+
+  assign o_flush_evt = flush_evt_r;
+
+  // Fields not read here
+  logic unused_fields;
+  assign unused_fields = ^{out_r.stomp, out_r.stored, fifo_full, crc_q_full, crc_q_count};
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic check_on;
+  assign check_on = i_rst_n;
+
+  a_pcs_hold :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    o_tx_valid && !i_tx_ready && i_link_ok |=> o_tx_valid && $stable(
+      {o_tx_start, o_tx_end, o_tx_bytes, o_tx_data}
+  ) || !i_link_ok)
+  else $error("port %0d: PCS beat changed while not ready", PORT);
+
+  a_beat_room :
+  assert property (@(posedge i_clk) disable iff (!check_on) p_valid_r |-> !fifo_full || out_load)
+  else $error("port %0d: beat FIFO overflow", PORT);
+
+  a_aged_in_fifo :
+  assert property (@(posedge i_clk) disable iff (!check_on) aged_r <= fifo_count)
+  else $error("port %0d: %0d aged beats counted in a FIFO of %0d", PORT, aged_r, fifo_count);
+
+  a_crc_room :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    crc_valid && !(crc_use && crc_q_empty) |-> !crc_q_full || crc_use)
+  else $error("port %0d: CRC queue overflow", PORT);
+
+  a_flush_count_room :
+  assert property (@(posedge i_clk) disable iff (!check_on) flush_sum != '1)
+  else $error("port %0d: flush event count saturated", PORT);
+
+  // One end beat for every start beat on the PCS
+  // DOWN cuts a packet short without its end beat, as a reset does.
+  logic pcs_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_link_ok || i_down) begin
+      pcs_open_r <= 1'b0;
+    end else if (out_sent) begin
+      pcs_open_r <= !o_tx_end;
+    end
+  end
+
+  a_pcs_framing :
+  assert property (@(posedge i_clk) disable iff (!check_on) out_sent |-> o_tx_start == !pcs_open_r)
+  else $error("port %0d: PCS start beat inside a packet or beat outside one", PORT);
+`endif
+
+endmodule
