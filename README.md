@@ -194,6 +194,11 @@ or a weakness found by reasoning or review. The tests named here are listed in
   layer with retry on its input paths (453.3 ps). These figures were taken on
   sources before some of this release's changes (see the results). The whole
   switch has not been synthesized, and nothing has been placed or routed.
+- Found by reasoning: with retry, an outstanding packet that had left whole
+  once is counted only by the replay flush at the next link init, also when
+  the partner had refused that copy and a replay was requested or running at
+  the drop. While the link stays down such a packet is counted nowhere. The
+  tests drop links only on clean wires, so none has shown it.
 - The specification does not bound how many packets one link drop may abort
   at an output, so the testbench's per-port DISC_FLUSH bound at a dropped
   output is loose, and only the total over all ports is exact.
