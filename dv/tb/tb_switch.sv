@@ -93,6 +93,7 @@ module tb_switch #(
   end
 
   // Transmit rule: the outputs hold while the PCS is not ready
+  // A link drop ends the rule, because a DOWN port offers nothing.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_tx_check
     logic held;
     logic [BEAT_W+BYTES_W+1:0] last_beat;
@@ -100,7 +101,8 @@ module tb_switch #(
       if (!apb_if.rst_n) begin
         held <= 1'b0;
       end else begin
-        if (held && (tx_valid[p] !== 1'b1 || {tx_start[p], tx_end[p], tx_bytes[p], tx_data[p]} !== last_beat)) begin
+        if (held && link_up[p] === 1'b1 &&
+            (tx_valid[p] !== 1'b1 || {tx_start[p], tx_end[p], tx_bytes[p], tx_data[p]} !== last_beat)) begin
           tb_report::fail($sformatf("port %0d changed its offered beat while i_tx_ready was low", p
                           ));
         end
@@ -119,17 +121,17 @@ module tb_switch #(
     if (RETRY_EN) begin : g_replay
       always @(posedge clk) begin
         if (tb_backdoor::spy_on && tb_backdoor::spy_port == p &&
-            dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_ram.i_en &&
-            dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_ram.i_we) begin
-          tb_backdoor::note_write(RAM_REPLAY, int'(dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_ram.i_addr),
-                                  SPY_DATA_W'(dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_ram.i_wdata));
+            dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_store.u_ram.i_en &&
+            dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_store.u_ram.i_we) begin
+          tb_backdoor::note_write(RAM_REPLAY, int'(dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_store.u_ram.i_addr),
+                                  SPY_DATA_W'(dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_store.u_ram.i_wdata));
         end
       end
       always @(posedge clk) begin
         if (tb_backdoor::flip_req && tb_backdoor::flip_port == p && tb_backdoor::flip_ram == RAM_REPLAY &&
             $time > tb_backdoor::flip_after) begin
           foreach (tb_backdoor::flip_bits[i])
-            dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_ram.flip_bit(tb_backdoor::flip_addr, tb_backdoor::flip_bits[i]);
+            dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_store.u_ram.flip_bit(tb_backdoor::flip_addr, tb_backdoor::flip_bits[i]);
           tb_backdoor::flip_req = 1'b0;
         end
       end
@@ -196,11 +198,11 @@ module tb_switch #(
         out = dut.u_sw_alloc.u_commit.i_match[p].out;
         tb_cycle_stats::sample_out(
             p, tx_valid[p] === 1'b1, tx_ready[p] === 1'b1,
-            dut.g_port[p].u_port.u_tx_link.out_r.packet === 1'b1,
-            dut.g_port[p].u_port.u_tx_link.out_r.last === 1'b1,
+            dut.g_port[p].u_port.u_tx_link.u_out.out_r.packet === 1'b1,
+            dut.g_port[p].u_port.u_tx_link.u_out.out_r.last === 1'b1,
             dut.u_sw_alloc.u_queues.owner_r[p] != '0,
-            dut.u_xbar.occ_r[p] != 0 || dut.g_port[p].u_port.u_tx_link.p_valid_r === 1'b1 ||
-                dut.g_port[p].u_port.u_tx_link.fifo_empty !== 1'b1,
+            dut.u_xbar.occ_r[p] != 0 || dut.g_port[p].u_port.u_tx_link.u_out.p_valid_r === 1'b1 ||
+                dut.g_port[p].u_port.u_tx_link.u_out.fifo_empty !== 1'b1,
             int'(dut.u_sw_alloc.u_queues.out_cnt_r[p]));
         tb_cycle_stats::sample_in(
             p, dut.row_valid[p] === 1'b1, dut.u_sw_alloc.u_queues.st_cnt_r[p] != '0,
@@ -212,6 +214,17 @@ module tb_switch #(
             dut.u_sw_alloc.u_commit.round_fit[p] === 1'b1,
             RETRY_EN && out < PORT_W'(NUM_PORTS) &&
                 dut.replay_room[out%NUM_PORTS] < dut.u_sw_alloc.u_commit.i_match[p].pkt.beats);
+      end
+    end
+  end
+
+  // Note commits to each output and the falls of its link
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_commit_probe
+    always @(posedge clk) begin
+      if (apb_if.rst_n === 1'b1) begin
+        tb_cycle_stats::note_output(p, apb_if.cycle,
+                                    dut.u_sw_alloc.out_push[p] === 1'b1 || dut.u_sw_alloc.o_charge[p].valid === 1'b1,
+                                    link_up[p] === 1'b1);
       end
     end
   end
@@ -299,6 +312,10 @@ module tb_switch #(
       end
       "recovery": begin
         automatic tb_test_recovery t = new(name, env);
+        test = t;
+      end
+      "drop_unsent": begin
+        automatic tb_test_drop_unsent t = new(name, env);
         test = t;
       end
       "strand_four": begin
