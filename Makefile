@@ -111,7 +111,7 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # Synthesis settings
 SYN_FILES := rtl/iw_switch.f
-SYN_SDC := syn/iw_switch.sdc
+SYN_SDC = $(firstword $(wildcard syn/$(UNIT).sdc) syn/iw_switch.sdc)
 SYN_RESET := i_rst_n
 SYN_THREADS ?= 4
 UNIT_PARAMS ?=

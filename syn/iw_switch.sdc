@@ -11,6 +11,28 @@ create_clock -name i_clk -period $clock_period [get_ports i_clk]
 set port_delay_max [expr {0.5 * $clock_period}]
 set port_delay_min 20
 
+# Unit boundary figures
+# The unit files use these in place of the budget where the neighbour's side
+# of a boundary is known. An output that a register drives arrives after the
+# register's clock-to-output time (148 ps for DFFHQNx1 into 11.5 fF at the slow
+# corner), and one that a register drives through a short decode or a compare
+# with a constant after a few gates more. A signal that runs between two units
+# of the switch, rather than inside one port, also crosses the die, and the
+# crossing figure stands for that wire until layout gives one.
+set register_delay 150
+set register_logic_delay 300
+set crossing_delay 250
+
+# Link-up gating
+# The top level ANDs i_link_up with the port's init flag and the fatal flag
+# before a port sees it.
+set gating_delay 60
+
+# Staging pop
+# The crossbar needs this long from a column's pop to its occupancy count and
+# read pointer, so the port must send the pop this much before the edge.
+set staging_pop_delay 400
+
 # Inputs
 # The reset is synchronous and reaches the registers only through their data
 # pins, so i_rst_n is timed as data, with the same delays as every other input.
