@@ -1,6 +1,7 @@
 rtl/iw_pkg.sv
 rtl/iw_alloc_pkg.sv
 rtl/iw_regs_pkg.sv
+rtl/iw_rx_pkg.sv
 rtl/iw_alloc_accept.sv
 rtl/iw_alloc_commit.sv
 rtl/iw_alloc_grant.sv
@@ -37,7 +38,9 @@ rtl/iw_regs_mrx.sv
 rtl/iw_regs_mtx.sv
 rtl/iw_regs_port.sv
 rtl/iw_rr_arb.sv
+rtl/iw_rx_frame.sv
 rtl/iw_rx_link.sv
+rtl/iw_rx_verdict.sv
 rtl/iw_secded_dec.sv
 rtl/iw_secded_enc.sv
 rtl/iw_sw_alloc.sv

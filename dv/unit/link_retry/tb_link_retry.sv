@@ -674,15 +674,15 @@ module tb_link_retry;
     if (i_rst_n) begin
       automatic int v = rand_range(0, 7);
       if (occ[v] > 0 && rand_range(0, 2) != 0) occ[v] = occ[v] - 1;
-      if (u_b_rx.last_item.inc) begin
-        occ[u_b_rx.last_item.inc_vl] += int'(u_b_rx.last_item.inc_credits);
+      if (u_b_rx.u_verdict.last_item.inc) begin
+        occ[u_b_rx.u_verdict.last_item.inc_vl] += int'(u_b_rx.u_verdict.last_item.inc_credits);
       end
       // A packet with a corrupted LEN may look larger until its verdict drops it
-      if (u_b_rx.judged && !u_b_rx.accept) begin
-        occ[u_b_rx.judged_vl] -= int'(u_b_rx.last_item.credits);
+      if (u_b_rx.u_verdict.judged && !u_b_rx.u_verdict.accept) begin
+        occ[u_b_rx.u_verdict.judged_vl] -= int'(u_b_rx.u_verdict.last_item.credits);
       end
-      if (u_b_rx.judged && u_b_rx.accept && occ[u_b_rx.judged_vl] > CAP) begin
-        fail($sformatf("packet found no credit on VL %0d", u_b_rx.judged_vl));
+      if (u_b_rx.u_verdict.judged && u_b_rx.u_verdict.accept && occ[u_b_rx.u_verdict.judged_vl] > CAP) begin
+        fail($sformatf("packet found no credit on VL %0d", u_b_rx.u_verdict.judged_vl));
       end
     end
   end
