@@ -13,16 +13,18 @@ set port_delay_min 20
 
 # Unit boundary figures
 # The unit files use these in place of the budget where the neighbour's side
-# of a boundary is known. An output that a register drives is there after the
-# clock tree's latency, which the layout estimate puts at about 250 ps in the
-# larger units, the register's clock-to-output time (about 100 ps for DFFHQNx1
-# at the slow corner) and a port buffer. One that a register drives through a
-# short decode or a compare with a constant takes a few gates more. A signal
+# of a boundary is known. The layout estimate launches a register after the
+# clock tree's latency (253 ps in the register file) but times a port against
+# the edge there, so a registered output is given that latency, the
+# register's clock-to-output time (about 100 ps for DFFHQNx1 at the slow
+# corner), an inverter and a port buffer. The unit that reads it gets the
+# latency back at its own registers. An output that a register drives through
+# a short decode or a compare with a constant takes a few gates more. A signal
 # that runs between two units of the switch, rather than inside one port, also
 # crosses the die, and the crossing figure stands for that wire until layout
 # gives one.
-set register_delay 400
-set register_logic_delay 550
+set register_delay 450
+set register_logic_delay 600
 set crossing_delay 250
 
 # Link-up gating
