@@ -33,9 +33,11 @@ set crossing_delay 250
 set gating_delay 60
 
 # Staging pop
-# The crossbar needs this long from a column's pop to its occupancy count and
-# read pointer, so the port must send the pop this much before the edge.
-set staging_pop_delay 400
+# A column's pop reaches the write enables of its staging FIFO, 8 x 1,045
+# flops, because the FIFO takes a push into a full FIFO only beside a pop. The
+# crossbar needs this long from the pop to those flops, so the port must send
+# the pop this much before the edge.
+set staging_pop_delay 650
 
 # Inputs
 # The reset is synchronous and reaches the registers only through their data
