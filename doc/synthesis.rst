@@ -28,6 +28,7 @@ You synthesize one unit with ``make synth-unit``, naming the module in
     make synth-unit UNIT=iw_sw_alloc UNIT_PARAMS=NUM_PORTS=8
 
 The sources are those of ``rtl/iw_switch.f``, and the constraints are
+the unit's file in ``syn/`` or, for a unit without one,
 ``syn/iw_switch.sdc``. The results go to ``build/syn/<unit>/``, or to a folder
 that names the parameters, such as ``build/syn/iw_sw_alloc.NUM_PORTS-8/``.
 Synthesis runs on four threads (``SYN_THREADS``). The folder holds these
@@ -148,9 +149,9 @@ Three units need settings of their own, in the Makefile:
   is past the 4,096 bits above which synthesis expects an array to be a RAM
   macro, so the limit is raised to 8,360 bits for ``iw_xbar``
   (``SYN_MEMORY_BITS_iw_xbar``).
-- The transmit link layer of each port keeps a FIFO of 6 beats of 1,040 bits
-  in flops, so the limit is raised to 6,240 bits for ``iw_port``
-  (``SYN_MEMORY_BITS_iw_port``).
+- The transmit link layer of each port keeps a FIFO of 6 beats of 1,041 bits
+  in flops, so the limit is raised to 6,246 bits for ``iw_port`` and
+  ``iw_tx_link`` (``SYN_MEMORY_BITS_iw_port``, ``SYN_MEMORY_BITS_iw_tx_link``).
 - The allocator's repeated modules (``iw_alloc_req``, ``iw_alloc_grant``,
   ``iw_alloc_accept`` and ``iw_vl_arb``) are each built once for all their
   places, and logic is not optimized across their ports
@@ -161,45 +162,127 @@ Three units need settings of their own, in the Makefile:
 Constraints
 -----------
 
-``syn/iw_switch.sdc`` serves the top level and any unit that is synthesized
-alone, because every unit has the ports ``i_clk`` and ``i_rst_n``. It uses
-only commands that OpenROAD reads, so layout can take the same file.
+``syn/iw_switch.sdc`` holds the clock and the port budget, and it serves the
+top level and every unit without a file of its own. A unit that has one,
+``syn/<unit>.sdc``, reads ``iw_switch.sdc`` first and then gives some of its
+ports the delays of the unit on the other side. ``make synth-unit`` takes the
+unit's file when there is one (``SYN_SDC``). The files use only commands that
+OpenROAD reads, so layout can take them too.
 
 ==================  =========================  ======================================
 Constraint          Value                      Ports
 ==================  =========================  ======================================
 Clock ``i_clk``     2,222 ps                   ``i_clk``
-Input delay, max    1,111 ps                   Every input but ``i_clk``
+Input delay, max    1,111 ps                   Every input but ``i_clk``, unless a
+                                               unit file sets it
 Input delay, min    20 ps                      Every input but ``i_clk``
 Driving cell        ``BUFx2_ASAP7_75t_R``      Every input but ``i_clk``
-Output delay, max   1,111 ps                   Every output
+Output delay, max   1,111 ps                   Every output, unless a unit file
+                                               sets it
 Output delay, min   -20 ps                     Every output
 Load                3.9 fF                     Every output
 ==================  =========================  ======================================
 
-The port delays are a budget. A signal that crosses from one unit to another
-gets half the cycle in each, and it never changes within 20 ps of the edge,
-which the clock-to-output time of the launching register covers. Note that a
-path that runs from an input to an output without a register has no time
-left under this budget. Such a path must be timed where both its ends are, in
-the synthesis of the top level.
+Port budget
+~~~~~~~~~~~
 
-Because the switch is synthesized unit by unit, a path between two units is
-timed in two halves, each in its own unit, from a register to the boundary
-and from the boundary to a register. It counts as met when both halves meet
-under the budget. The top level (``iw_switch``) adds only the link-up gating
-between the units (an AND of the ports' init flags with ``i_link_up``, the
-fatal flags and the port resets), which no unit run times. A unit whose output is driven
-straight from a register leaves the rest of the cycle to the unit that reads
-it, so the budget is pessimistic for such a path but never optimistic.
+The switch's own ports (the PCS, ``i_link_up`` and the APB) keep the budget
+of half the cycle on each side, and a signal never changes within 20 ps of
+the edge, which the clock-to-output time of the launching register covers.
+A port of a unit whose neighbour is not yet known keeps the same budget. A
+path between two units is then timed in two halves, each in its own unit,
+and counts as met when both halves meet. A path that runs from an input to
+an output without a register has no time left under the budget, so such a
+path must be given real delays at both ends or be timed in the top level.
+
+Unit boundaries
+~~~~~~~~~~~~~~~
+
+A unit synthesized alone gets most of its inputs from registers of another
+unit, and under the budget such an input would arrive half a cycle late. The
+unit files therefore give each traced boundary the delay of its neighbour,
+built from the named figures of ``iw_switch.sdc``:
+
+========================  ========  ==================================================
+Figure                    Value     Meaning
+========================  ========  ==================================================
+``register_delay``        450 ps    Output driven straight from a register
+``register_logic_delay``  600 ps    Output driven from a register through a short
+                                    decode or a compare with a constant
+``crossing_delay``        250 ps    Wire between two units of the switch, outside a
+                                    port, until layout gives a figure
+``gating_delay``          60 ps     The top level's AND of ``i_link_up`` with the
+                                    port's init flag and the fatal flag
+``staging_pop_delay``     650 ps    Time the crossbar needs from a column's pop to
+                                    its staging FIFO
+========================  ========  ==================================================
+
+The register figures must hold for both slacks of a run. The layout estimate
+launches every register after the clock tree's latency, which it puts at
+253 ps in the register file, and times a port against the edge at the port.
+A registered output is thus given that latency, the register's
+clock-to-output time (about 100 ps for ``DFFHQNx1`` at the slow corner), an
+inverter and a port buffer. The unit that reads the signal gets the same
+latency back at its own registers. The crossbar's pop goes to the write
+enables of all 8 x 1,045 flops of a staging FIFO, because the FIFO takes a
+push into a full FIFO only beside a pop, and that fan-out took about 510 ps
+in the crossbar run.
+
+Both ends of a boundary use the same figure. The unit that drives the signal
+gets an output delay of the cycle less the figure, and the unit that reads it
+gets the figure as its input delay, plus the crossing where the signal
+leaves the port. Each set port is listed below.
+
+==============  ==================================================  ==================================
+Unit            Ports                                               Delay, max
+==============  ==================================================  ==================================
+``iw_tx_link``  ``i_port_rst``, ``i_ctl_valid``, ``i_ctl``,         ``register_delay`` (input)
+                ``i_ack_lsn``, ``i_nak_req``, ``i_nak_lsn``,
+                ``i_limit``
+``iw_tx_link``  ``i_charge``, ``i_refund``, ``i_mtx_valid``,        ``register_delay`` +
+                ``i_mtx_data``, ``i_mtx_bytes``                     ``crossing_delay`` (input)
+``iw_tx_link``  ``i_cfg``                                           ``register_logic_delay`` +
+                                                                    ``crossing_delay`` (input)
+``iw_tx_link``  ``i_link_up``                                       1,111 ps + ``gating_delay``
+                                                                    (input)
+``iw_tx_link``  ``o_st_pop``                                        ``staging_pop_delay`` +
+                                                                    ``crossing_delay`` (output)
+``iw_tx_link``  ``o_link_state``, ``o_link_confirm``,               cycle - ``register_logic_delay``
+                ``o_link_restart``                                  (output)
+``iw_rx_link``  ``i_port_rst``                                      ``register_delay`` (input)
+``iw_rx_link``  ``i_link_state``, ``i_link_confirm``,               ``register_logic_delay`` (input)
+                ``i_link_restart``
+``iw_rx_link``  ``i_cfg``, ``i_link_up``                            as for ``iw_tx_link``
+``iw_rx_link``  ``o_ctl_valid``, ``o_ctl``, ``o_ack_lsn``,          cycle - ``register_delay``
+                ``o_nak_req``, ``o_nak_lsn``                        (output)
+``iw_port``     ``i_charge``, ``i_refund``, ``i_mtx_*``,            as for ``iw_tx_link``
+                ``i_cfg``, ``i_link_up``, ``o_st_pop``
+``iw_regs``     ``o_mtx_valid``, ``o_mtx_data``, ``o_mtx_bytes``    cycle - ``register_delay``
+                                                                    (output)
+``iw_regs``     ``o_cfg``                                           cycle - ``register_logic_delay``
+                                                                    (output)
+``iw_xbar``     ``i_col_pop``                                       cycle - ``staging_pop_delay``
+                                                                    (input)
+``iw_sw_alloc``  ``o_charge``, ``o_refund``                         cycle - ``register_delay``
+                                                                    (output)
+==============  ==================================================  ==================================
+
+Every other port keeps the budget. The head beat of a staging FIFO
+(``i_st_valid``, ``i_st_data``, ``i_st_sb``) comes through the crossbar's read
+multiplexer, which takes most of its half, and the transmit link's
+``o_link_active_nxt`` and the input buffer's ``o_wr_refused`` are logic. The
+other ports of the port, the input buffer, the allocator and the monitor have
+not been traced, so their budget is pessimistic where the neighbour is a
+register. Note that the top level's link-up gating is counted in the figures
+but not synthesized.
 
 The reset is synchronous and reaches the registers only through their data
-pins, so ``i_rst_n`` is timed as data, with the same delays as every other
-input. Before placement only data pins are timed, and the design has no
-asynchronous set or clear pin that would be left out. Synthesis builds the
+pins, so ``i_rst_n`` is timed as data, with the budget of every other
+external input. Before placement only data pins are timed, and the design has
+no asynchronous set or clear pin that would be left out. Synthesis builds the
 reset's buffer tree, which layout builds again after placement.
 
-The file holds no timing exception. One that is added must carry its reason.
+The files hold no timing exception. One that is added must carry its reason.
 
 Results
 -------
@@ -208,33 +291,105 @@ Each unit was synthesized under the make target in the first column. The
 worst slack is that of the timing report, with an ideal clock and nets not yet
 buffered, and the estimated slack adds the wires, clock tree and buffers of
 layout. The column "Sources" says whether the run read the sources of this
-release or earlier ones.
+release or earlier ones. The rows of this release were run one at a time
+with ``SYN_THREADS=2``, on sources whose digest in ``summary.txt`` is
+``bb54d9662446`` (the receive link already split), and under the unit files
+of the constraints above. The other rows were timed under the port budget at
+every port.
 
 ==================================================================  ==========  ==========  ============  ===========
 Make target                                                         Worst       Estimated   Cells         Sources
                                                                     slack (ps)  slack (ps)
 ==================================================================  ==========  ==========  ============  ===========
-``make synth-unit UNIT=iw_regs``                                    +235.4      +31         191,370       this release
+``make synth-unit UNIT=iw_regs``                                    +163.7      +3          185,985       this release
+``make synth-unit UNIT=iw_err_mon``                                 +260.4      +48         134,655       this release
+``make synth-unit UNIT=iw_rx_link``                                 +124.1      +22         21,887        this release
+``make synth-unit UNIT=iw_xbar``                                    +73.8       -217        1,897,498     this release
+``make synth-unit UNIT=iw_tx_link``                                 -437.5      -40         65,465        this release
 ``make synth-unit UNIT=iw_alloc_queues UNIT_PARAMS=NUM_PORTS=8``    -165.9      -53                       this release
 ``make synth-unit UNIT=iw_port``                                    -2,709.2    -287        210,327       before the replay and credit changes
 ``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        before the last lane queue and credit changes
-``make synth-unit UNIT=iw_xbar``                                    +127.7      +7          1,891,762     before the commit-order starts
-``make synth-unit UNIT=iw_err_mon``                                 +258.9      +51         134,928       previous release
 ``make synth-unit UNIT=iw_sw_alloc``                                -747.3      -554        3,330,511     before express chaining
-``make synth-unit UNIT=iw_rx_link``                                 +138.0      +7          21,806        previous release
 ``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``          -129.3      -86                       previous release
-``make synth-unit UNIT=iw_tx_link``                                 -453.3      -166        62,489        this release
 ==================================================================  ==========  ==========  ============  ===========
 
-The runs were made on a shared machine with a load of 40 to 75 on 8 cores.
-``make synth`` was started on the sources of this release and ran the
-registers and the monitor. Its crossbar run was stopped by the machine's lack
-of memory, and the port and the 32-port allocator were then not run. The
-crossbar was then synthesized alone, with a peak of 4.6 GB and 410 s of CPU
-time. In that run the make target was stopped after synthesis had written
-every report but before the summary, so its figures are read from the
-reports (``results.rpt`` and the estimate). Its latest path by the estimate
-runs from a staging FIFO's read pointer to a column's output data.
+The worst paths of the runs of this release are these. Each run's
+``critical_path.rpt`` and ``estimate.rpt`` hold them cell by cell.
+
+==============  =======================================  =============================================  =====================================
+Unit            Start                                    End                                            Latest path by the estimate
+==============  =======================================  =============================================  =====================================
+``iw_regs``     ``i_mtx_done[4]``                        ``u_mtx.valid_r[15]``, 12 cells                ``u_global.ctl_interval_r`` to
+                                                                                                        ``o_cfg``
+``iw_err_mon``  ``i_rst_n``                              ``g_port[18].u_port.rdata_r[30]``, 10 cells    not read
+``iw_rx_link``  ``u_verdict.pipe_r``                     ``u_verdict.blocks_r[95]``, 27 cells           not read
+``iw_xbar``     ``i_col_pop[20]``                        ``g_col[20].u_stage.mem_r[3][54]``, 7 cells    ``group_valid_r[25]`` to
+                                                                                                        ``o_discard[27]``, -217 ps
+``iw_tx_link``  ``i_ctl[3]``                             ``g_replay.u_replay.win_count_r[11]``,         see below
+                                                         34 cells
+==============  =======================================  =============================================  =====================================
+
+The runs were made on a shared machine with a load of about 40 on 8 cores.
+The crossbar took 191 s and 4.2 GB, and each other unit under 80 s and
+700 MB. The crossbar meets the clock by the timing report, but its estimate
+misses by 217 ps on the discard flags, which leave it under the budget of
+half a cycle (``o_discard``, read by the allocator). The register file meets
+the clock by 3 ps on its estimate, on the clamped control interval of
+``o_cfg``, which the ports read after ``register_logic_delay``.
+
+Transmit link layer
+~~~~~~~~~~~~~~~~~~~
+
+With its inputs at their neighbours' delays, the transmit link layer with
+retry still misses the clock, by 437.5 ps by the timing report and by 40 ps
+by the estimate, with 211 failing endpoints. Under the budget at every input,
+on the sources before the split of the receive link, which leaves the
+transmit link as it is, it missed by 412.3 ps. The failing groups are these:
+
+===============================  ==============================================  =========  ==========
+Start                            End                                             Endpoints  Slack (ps)
+===============================  ==============================================  =========  ==========
+``i_ctl``                        ``g_replay.u_replay.win_count_r``               10         -437.5
+``i_st_valid``                   ``g_replay.u_replay.room_r``                    4          -285.5
+``i_st_data``                    ``g_replay.u_replay.room_r``                    5          -239.7
+``i_link_up``                    ``flush_r``                                     12         -162.1
+``i_link_up``                    ``u_credit.credit_r``                           27         -146.6
+``i_link_up``                    ``u_crcs.mem_r``                                150        -115.5
+``i_link_up``                    ``flush_evt_r``                                 1          -114.4
+``i_link_up``                    ``o_tx_valid``                                  1          -112.4
+``i_link_up``                    ``o_link_active_nxt``                           1          -110.6
+===============================  ==============================================  =========  ==========
+
+The three paths are in the RTL and not in the constraints:
+
+- ACK window. A control beat's LSN (``i_ctl``, a register of the receive
+  link) is chosen between the ACK and the NAK field in ``iw_tx_ctl``, taken
+  from the window front (``distance = i_seq_lsn - front_lsn_r``), compared
+  with ``win_count_r`` (``in_window``), and the result ``seq_ok`` then selects
+  the next ``win_count_r`` in ``iw_tx_replay``, in front of the adder of
+  ``issue_new``. That is three carry chains in series after a multiplexer
+  with a fan-out of 12.
+- Replay room. A first beat taken from the staging FIFO (``i_st_valid`` and
+  the beat's length in ``i_st_data``, both behind the crossbar's read
+  multiplexer) sets ``issue_new`` and ``i_issue_beats``. In ``iw_tx_replay``
+  they feed ``pkts_used_nxt``, ``entries_nxt`` and ``cum_nxt``, then
+  ``held_nxt`` and ``room_nxt``, the minimum ``shown_nxt`` and
+  ``beats_nxt``, all before ``room_r``.
+- Link up. ``i_link_up`` comes from the switch's PCS port through the top
+  level's gating, and ``link_ok`` reaches the drop decision of the sender,
+  then the adder of ``flush_sum`` into ``flush_r``, the credit counters, the
+  CRC FIFO's write and, without a register, ``o_tx_valid`` and
+  ``o_link_active_nxt``.
+
+An earlier run on the sources before that split, with the register figures
+at 150 ps, missed by 301.6 ps from the charge count ``cum_r`` to ``room_r`` through
+``held``, ``room_now``, ``o_mgmt_grant``, ``pend_nxt`` and ``room_nxt``.
+Registering ``room_now`` as the last cycle's ``room_nxt`` removes the first
+two carry chains of that path. A trial of that change, run on a copy of
+``iw_tx_replay.sv`` outside the repository, left the ACK window as the worst
+path at -403.5 ps, and ``room_r`` at -218.4 ps from ``i_st_data``, so the
+replay room needs the issue terms moved off its chain as well. The fix of
+each path is the owner's, and no fix has been made in this release.
 
 Allocator
 ~~~~~~~~~
@@ -344,22 +499,26 @@ into the credit limits are not changed.
 Registers
 ~~~~~~~~~
 
-The registers meet the clock, with 235.4 ps to spare by the timing report and
-31 ps by the estimate. The worst path now runs from ``i_mtx_done`` to the
-valid flags of the management transmit queue (``u_mtx.valid_r``), 12 cells
-deep. The paths from the registered APB address (``addr_r``) into the
+The registers meet the clock, with 163.7 ps to spare by the timing report and
+3 ps by the estimate. The worst path runs from ``i_mtx_done`` to the valid
+flags of the management transmit queue (``u_mtx.valid_r``), 12 cells deep,
+and the latest by the estimate from the control interval register to its
+clamp on ``o_cfg``. The paths from the registered APB address (``addr_r``) into the
 management receive queue's slot registers and macros are gone, because the
 queue applies ``MRX_POP`` in the cycle after its write.
 
 What was not run
 ----------------
 
-- ``make synth`` has not been run whole on the sources of this release, and
-  the allocator, the port, the crossbar, the monitor and the receive link
-  layer have figures only from earlier sources (see the table).
-- The transmit link layer with retry misses the clock only on paths from its
-  input ports, which the unit run times from half the cycle. It has not been
-  timed inside the port on this release's sources.
+- ``make synth`` has not been run whole on the sources of this release. The
+  registers, the monitor, the crossbar and both link layers were run one at a
+  time, and the allocator, the port and the input buffer have figures only
+  from earlier sources (see the table).
+- The transmit link layer with retry misses the clock on the three paths
+  above. It has not been timed inside the port on this release's sources.
+- The ports of the port, the input buffer, the allocator and the monitor
+  that are not in the table of unit boundaries have not been traced, and the
+  crossing and gating figures are allowances until layout gives figures.
 - The top level (``iw_switch``) has not been synthesized, so the link-up
   gating between the units is not timed.
 - Nothing has been placed or routed, and no equivalence check has been run.
