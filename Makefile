@@ -120,12 +120,14 @@ space := $(subst ,, )
 
 # Largest array built from flops, per unit
 # The crossbar keeps each staging FIFO (8 beats of 1,045 bits) in flops, past
-# the 4,096 bits above which arrays go to RAM macros, and so does the transmit
-# link layer with its beat FIFO (6 beats of 1,041 bits) in each port.
+# the 4,096 bits above which arrays go to RAM macros, and so do the transmit
+# link layer with its beat FIFO (6 beats of 1,041 bits) and the input buffer
+# with its read output FIFO (4 beats of 1,051 bits) in each port.
 SYN_MEMORY_BITS = $(SYN_MEMORY_BITS_$(UNIT))
 SYN_MEMORY_BITS_iw_xbar := 8360
 SYN_MEMORY_BITS_iw_port := 6246
 SYN_MEMORY_BITS_iw_tx_link := 6246
+SYN_MEMORY_BITS_iw_ibuf := 4204
 
 # Modules built once for all their places
 # The flat 32-port allocator was stopped past 19 GB of memory.
