@@ -94,10 +94,10 @@ Memory macros
 
 Every RAM wrapper over 4,096 bits is built from the platform's memory
 macros, which the wrappers instantiate themselves, so synthesis finds no
-array to map. The macros' Liberty files (``lib/NLDM``) are read after the
-cells', and their LEF files with the cell LEF. Their timing is that of the
-platform's macros, which are placeholders (``fakeram``) and not a real
-memory compiler's.
+array to map. The macros are named in the Makefile (``SYN_MACROS``), which
+reads their Liberty files (``lib/NLDM``) after the cells' and their LEF
+files with the cell LEF. Their timing is that of the platform's macros,
+which are placeholders (``fakeram``) and not a real memory compiler's.
 
 =================================  ===========================  ===================
 Wrapper                            Macro                        Tiling
@@ -114,22 +114,55 @@ eight of them into one 64-bit macro word and writes one of them under the
 macro's write mask, so that the forwarding table's 12-bit entries fill 48 of
 the 64 bits. Only the addressed row of macros is enabled, so the other rows
 keep their outputs, and a register of the row last read picks the output.
-One port uses these macros:
+Every wrapper of the switch at its default sizes is over 4,096 bits, so each
+one maps to macros:
 
-=============================  ===============  ==============================
-Memory                         Words x bits     Macros
-=============================  ===============  ==============================
-Input buffer cells, 2 banks    512 x 1,152      2 x 10 ``fakeram7_256x256``
-Forwarding table, 4 banks      4,096 x 12       4 x 8 ``fakeregfile_128x64``
-Lane descriptors               1,024 x 110      16 ``fakeregfile_128x64``
-Lane links                     1,024 x 15       2 ``fakeregfile_128x64``
-Walk links                     1,024 x 29       4 ``fakeregfile_128x64``
-Start commands, 2 banks        512 x 15         2 x 1 ``fakeregfile_128x64``
-=============================  ===============  ==============================
+==============================  ===============  ======================================
+Memory                          Words x bits     Macros
+==============================  ===============  ======================================
+Input buffer cells, 2 banks     512 x 1,152      2 x 10 ``fakeram7_256x256``
+Replay buffer beats             512 x 1,165      10 ``fakeram7_256x256``
+Forwarding table, 4 banks       4,096 x 12       4 x 8 ``fakeregfile_128x64``
+Lane descriptors                1,024 x 110      16 ``fakeregfile_128x64``
+Lane links                      1,024 x 15       2 ``fakeregfile_128x64``
+Walk links                      1,024 x 29       4 ``fakeregfile_128x64``
+Start commands, 2 banks         512 x 15         2 x 1 ``fakeregfile_128x64``
+Replay start table              512 x 33         4 ``fakeregfile_128x64``
+Management receive queue        16 x 1,024       16 ``fakeregfile_64x64``
+==============================  ===============  ======================================
 
-The registers' management receive queue (16 x 1,024 bits) takes 16
-``fakeregfile_64x64``. The whole switch thus has 640 ``fakeram7_256x256``,
-1,792 ``fakeregfile_128x64`` and 16 ``fakeregfile_64x64``.
+All but the last are in each port, so one port holds 30
+``fakeram7_256x256`` and 60 ``fakeregfile_128x64``, and the whole switch 960
+``fakeram7_256x256``, 1,920 ``fakeregfile_128x64`` and 16
+``fakeregfile_64x64``. The sizes were read from the default build by
+elaborating one port and the registers in the simulator, and the macro
+counts follow from the tiling above. The cell counts of this release's runs
+agree for the replay buffer (10 and 4 macros in ``make synth-unit
+UNIT=iw_tx_link``) and for the management receive queue (16 in ``make
+synth-unit UNIT=iw_regs``). The input buffer and the forwarding table have
+not been synthesized on this release's sources, so their counts are not
+confirmed by a run.
+
+The FIFOs (``iw_fifo``) stay in flops. Each one puts its oldest entry on its
+output straight from the array, without a read cycle, which a macro's
+registered read port cannot do, and none is deeper than 16 entries, while
+the smallest macro has 64 words. Synthesis
+expects an array over 4,096 bits to be a macro, so the units that hold a
+larger FIFO raise that limit (see below). These arrays stay in flops:
+
+===================================  ==============  ======  ================================
+FIFO                                 Entries x bits  Bits    Units
+===================================  ==============  ======  ================================
+Crossbar staging, 33 columns         8 x 1,045       8,360   ``iw_xbar``
+Transmit beats                       6 x 1,041       6,246   ``iw_tx_link``, ``iw_port``
+Input buffer read output             4 x 1,051       4,204   ``iw_ibuf``, ``iw_port``
+Replay prefetch                      3 x 1,036       3,108   ``iw_tx_link``, ``iw_port``
+Transmit CRCs                        6 x 32          192     ``iw_tx_link``, ``iw_port``
+Walk items                           4 x 44          176     ``iw_ibuf``, ``iw_port``
+Start queue                          6 x 27          162     ``iw_ibuf``, ``iw_port``
+Release drops                        16 x 10         160     ``iw_ibuf``, ``iw_port``
+Start command output                 2 x 10          20      ``iw_ibuf``, ``iw_port``
+===================================  ==============  ======  ================================
 
 The platform gives the macros no behavior, so the models in ``rtl/macros/``
 are the team's own. They assume that a read port keeps its output until the
@@ -143,7 +176,7 @@ bit in whichever macro holds it.
 Other settings
 ~~~~~~~~~~~~~~
 
-Three units need settings of their own, in the Makefile:
+Four units need settings of their own, in the Makefile:
 
 - The crossbar keeps each staging FIFO (8 beats of 1,045 bits) in flops. That
   is past the 4,096 bits above which synthesis expects an array to be a RAM
@@ -152,6 +185,9 @@ Three units need settings of their own, in the Makefile:
 - The transmit link layer of each port keeps a FIFO of 6 beats of 1,041 bits
   in flops, so the limit is raised to 6,246 bits for ``iw_port`` and
   ``iw_tx_link`` (``SYN_MEMORY_BITS_iw_port``, ``SYN_MEMORY_BITS_iw_tx_link``).
+- The input buffer's read output FIFO (4 beats of 1,051 bits) is in flops
+  too, so the limit is raised to 4,204 bits for ``iw_ibuf``
+  (``SYN_MEMORY_BITS_iw_ibuf``). The port's limit already covers it.
 - The allocator's repeated modules (``iw_alloc_req``, ``iw_alloc_grant``,
   ``iw_alloc_accept`` and ``iw_vl_arb``) are each built once for all their
   places, and logic is not optimized across their ports
