@@ -132,11 +132,11 @@ Figures from the team simulator unless the row says otherwise.
 | Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build, measured on an earlier start path; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
 | Allocator at 450 MHz, slow corner, 32 ports | met | missed by 747.3 ps (-554 ps estimated), on the previous release's sources | `make synth-unit UNIT=iw_sw_alloc` |
 | One port at 450 MHz, slow corner, 32 ports | met | missed by 2,709.2 ps (-287 ps estimated), on the sources before this release's replay buffer and credit changes | `make synth-unit UNIT=iw_port` |
-| Transmit link layer with retry at 450 MHz, slow corner | met | missed by 453.3 ps (-166 ps estimated), only on paths from its input ports, which the unit run times from half the cycle | `make synth-unit UNIT=iw_tx_link` |
-| Registers at 450 MHz, slow corner, 32 ports | met | +235.4 ps, +31 ps estimated | `make synth-unit UNIT=iw_regs` |
-| Crossbar at 450 MHz, slow corner, 32 ports | met | +127.7 ps, +7 ps estimated, on sources before the commit-order starts | `make synth-unit UNIT=iw_xbar` |
-| Error monitor at 450 MHz, slow corner, 32 ports | met | +258.9 ps, +51 ps estimated, on an earlier release's sources | `make synth-unit UNIT=iw_err_mon` |
-| Receive link layer at 450 MHz, slow corner | met | +138.0 ps, +7 ps estimated, on an earlier release's sources | `make synth-unit UNIT=iw_rx_link` |
+| Transmit link layer with retry at 450 MHz, slow corner | met | missed by 437.5 ps (-40 ps estimated) with its inputs at their neighbours' delays, on this release's sources; the paths are in the RTL (ACK window, replay room, link up), as Iwate-SW synthesis, "Transmit link layer", describes | `make synth-unit UNIT=iw_tx_link` |
+| Registers at 450 MHz, slow corner, 32 ports | met | +163.7 ps, +3 ps estimated, on this release's sources | `make synth-unit UNIT=iw_regs` |
+| Crossbar at 450 MHz, slow corner, 32 ports | met | +73.8 ps by the timing report, missed by 217 ps by the estimate (discard flags under the half-cycle budget), on this release's sources | `make synth-unit UNIT=iw_xbar` |
+| Error monitor at 450 MHz, slow corner, 32 ports | met | +260.4 ps, +48 ps estimated, on this release's sources | `make synth-unit UNIT=iw_err_mon` |
+| Receive link layer at 450 MHz, slow corner | met | +124.1 ps, +22 ps estimated, on this release's sources | `make synth-unit UNIT=iw_rx_link` |
 | Mutants of the units with their own tests | every row killed, proved equivalent or one of at most two waivers | 21 of 28 rows killed, m20 proved equivalent by a sequential equivalence check, m06 and m08 waived; the allocator's four rows (m03, m19, m27, m33) undecided, because its unit test fails without a mutant | `make mutants` | `make mutants` |
 | Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.798 to 0.816 beat a cycle (seeds 1 to 3), mean 0.828 to 0.830; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry 0.9999 to 1.0001 of the offered load; the loop as first planned gives 0.774 | `make model-start` |
 | Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
