@@ -262,46 +262,46 @@ inverter and a port buffer. The unit that reads the signal gets the same
 latency back at its own registers. The crossbar's pop goes to the write
 enables of all 8 x 1,045 flops of a staging FIFO, because the FIFO takes a
 push into a full FIFO only beside a pop, and that fan-out took about 510 ps
-in the crossbar run.
+in a crossbar run with the pop at 400 ps before the edge.
 
 Both ends of a boundary use the same figure. The unit that drives the signal
 gets an output delay of the cycle less the figure, and the unit that reads it
 gets the figure as its input delay, plus the crossing where the signal
 leaves the port. Each set port is listed below.
 
-==============  ==================================================  ==================================
-Unit            Ports                                               Delay, max
-==============  ==================================================  ==================================
-``iw_tx_link``  ``i_port_rst``, ``i_ctl_valid``, ``i_ctl``,         ``register_delay`` (input)
-                ``i_ack_lsn``, ``i_nak_req``, ``i_nak_lsn``,
-                ``i_limit``
-``iw_tx_link``  ``i_charge``, ``i_refund``, ``i_mtx_valid``,        ``register_delay`` +
-                ``i_mtx_data``, ``i_mtx_bytes``                     ``crossing_delay`` (input)
-``iw_tx_link``  ``i_cfg``                                           ``register_logic_delay`` +
-                                                                    ``crossing_delay`` (input)
-``iw_tx_link``  ``i_link_up``                                       1,111 ps + ``gating_delay``
-                                                                    (input)
-``iw_tx_link``  ``o_st_pop``                                        ``staging_pop_delay`` +
-                                                                    ``crossing_delay`` (output)
-``iw_tx_link``  ``o_link_state``, ``o_link_confirm``,               cycle - ``register_logic_delay``
-                ``o_link_restart``                                  (output)
-``iw_rx_link``  ``i_port_rst``                                      ``register_delay`` (input)
-``iw_rx_link``  ``i_link_state``, ``i_link_confirm``,               ``register_logic_delay`` (input)
-                ``i_link_restart``
-``iw_rx_link``  ``i_cfg``, ``i_link_up``                            as for ``iw_tx_link``
-``iw_rx_link``  ``o_ctl_valid``, ``o_ctl``, ``o_ack_lsn``,          cycle - ``register_delay``
-                ``o_nak_req``, ``o_nak_lsn``                        (output)
-``iw_port``     ``i_charge``, ``i_refund``, ``i_mtx_*``,            as for ``iw_tx_link``
-                ``i_cfg``, ``i_link_up``, ``o_st_pop``
-``iw_regs``     ``o_mtx_valid``, ``o_mtx_data``, ``o_mtx_bytes``    cycle - ``register_delay``
-                                                                    (output)
-``iw_regs``     ``o_cfg``                                           cycle - ``register_logic_delay``
-                                                                    (output)
-``iw_xbar``     ``i_col_pop``                                       cycle - ``staging_pop_delay``
-                                                                    (input)
-``iw_sw_alloc``  ``o_charge``, ``o_refund``                         cycle - ``register_delay``
-                                                                    (output)
-==============  ==================================================  ==================================
+===============  ==================================================  ==================================
+Unit             Ports                                               Delay, max
+===============  ==================================================  ==================================
+``iw_tx_link``   ``i_port_rst``, ``i_ctl_valid``, ``i_ctl``,         ``register_delay`` (input)
+                 ``i_ack_lsn``, ``i_nak_req``, ``i_nak_lsn``,
+                 ``i_limit``
+``iw_tx_link``   ``i_charge``, ``i_refund``, ``i_mtx_valid``,        ``register_delay`` +
+                 ``i_mtx_data``, ``i_mtx_bytes``                     ``crossing_delay`` (input)
+``iw_tx_link``   ``i_cfg``                                           ``register_logic_delay`` +
+                                                                     ``crossing_delay`` (input)
+``iw_tx_link``   ``i_link_up``                                       1,111 ps + ``gating_delay``
+                                                                     (input)
+``iw_tx_link``   ``o_st_pop``                                        ``staging_pop_delay`` +
+                                                                     ``crossing_delay`` (output)
+``iw_tx_link``   ``o_link_state``, ``o_link_confirm``,               cycle - ``register_logic_delay``
+                 ``o_link_restart``                                  (output)
+``iw_rx_link``   ``i_port_rst``                                      ``register_delay`` (input)
+``iw_rx_link``   ``i_link_state``, ``i_link_confirm``,               ``register_logic_delay`` (input)
+                 ``i_link_restart``
+``iw_rx_link``   ``i_cfg``, ``i_link_up``                            as for ``iw_tx_link``
+``iw_rx_link``   ``o_ctl_valid``, ``o_ctl``, ``o_ack_lsn``,          cycle - ``register_delay``
+                 ``o_nak_req``, ``o_nak_lsn``                        (output)
+``iw_port``      ``i_charge``, ``i_refund``, ``i_mtx_*``,            as for ``iw_tx_link``
+                 ``i_cfg``, ``i_link_up``, ``o_st_pop``
+``iw_regs``      ``o_mtx_valid``, ``o_mtx_data``, ``o_mtx_bytes``    cycle - ``register_delay``
+                                                                     (output)
+``iw_regs``      ``o_cfg``                                           cycle - ``register_logic_delay``
+                                                                     (output)
+``iw_xbar``      ``i_col_pop``                                       cycle - ``staging_pop_delay``
+                                                                     (input)
+``iw_sw_alloc``  ``o_charge``, ``o_refund``                          cycle - ``register_delay``
+                                                                     (output)
+===============  ==================================================  ==================================
 
 Every other port keeps the budget. The head beat of a staging FIFO
 (``i_st_valid``, ``i_st_data``, ``i_st_sb``) comes through the crossbar's read
