@@ -305,7 +305,7 @@ Unit             Ports                                               Delay, max
 
 Every other port keeps the budget. The head beat of a staging FIFO
 (``i_st_valid``, ``i_st_data``, ``i_st_sb``) comes through the crossbar's read
-multiplexer, which takes most of its half, and the transmit link's
+multiplexer, so it keeps the budget, and the transmit link's
 ``o_link_active_nxt`` and the input buffer's ``o_wr_refused`` are logic. The
 other ports of the port, the input buffer, the allocator and the monitor have
 not been traced, so their budget is pessimistic where the neighbour is a
