@@ -600,9 +600,18 @@ in the usual weighted round-robin scheme. Each table has 16 entries of (VL,
 weight), with the weight in 64-byte units. An entry of weight 0 is skipped.
 After the high-priority table has sent ``HIGH_LIMIT`` times 4 KB while
 low-priority packets wait, one low-priority packet is sent. A ``HIGH_LIMIT``
-of 255 means no limit. Over any period in which every VL in the tables has
-packets waiting, the bytes each VL receives follow the table weights within one
-packet per table pass.
+of 255 means no limit. The weights and the limit count each packet as its
+length rounded up to whole 64-byte units, so a 65-byte packet counts as
+128 bytes.
+
+Over any period in which every VL in the tables has packets waiting, the
+64-byte units each VL receives follow the table weights within one largest
+packet of the period per table pass. For VLs with the same mix of packet sizes
+their bytes follow the weights just as closely. A pass of a table carries at
+least the sum of its weights, and the passes of the two tables are counted
+apart. A pass cut by the start or the end of the period can leave a VL short or
+ahead by up to its own weight, so each end adds the VL's weight to the
+tolerance.
 
 Discards and counters
 ---------------------

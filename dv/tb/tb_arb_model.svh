@@ -2,6 +2,8 @@
 // Every VL of the tables is taken as backlogged with packets of its mean size.
 // The high table is served while it has weight to send and, with a limit, until
 // it has sent HIGH_LIMIT times 4 KB, after which the low table sends one packet.
+// Weights and the limit count a packet as its length rounded up to 64-byte
+// units, and an entry that runs past its weight owes the excess to its next turn.
 class tb_arb_model;
   localparam int NO_LIMIT = 255;
   localparam int LIMIT_BYTES = 4096;
@@ -9,9 +11,11 @@ class tb_arb_model;
   int  vls        [           2] [$];
   int  weights    [           2] [$];
   int  entry      [           2];
-  int  left       [           2];
+  real left       [           2];
+  real owed       [           2] [$];
   int  high_limit;
   real mean_bytes [NUM_DATA_VLS];
+  real mean_charge[NUM_DATA_VLS];
 
   function new(int high_vls[$], int high_weights[$], int low_vls[$], int low_weights[$],
                int high_limit);
@@ -22,9 +26,13 @@ class tb_arb_model;
     this.high_limit = high_limit;
     foreach (entry[t]) begin
       entry[t] = -1;
-      left[t]  = 0;
+      left[t]  = 0.0;
+      foreach (weights[t][e]) owed[t].push_back(0.0);
     end
-    foreach (mean_bytes[v]) mean_bytes[v] = real'(MIN_PKT_BYTES);
+    foreach (mean_bytes[v]) begin
+      mean_bytes[v]  = real'(MIN_PKT_BYTES);
+      mean_charge[v] = real'(MIN_PKT_BYTES);
+    end
   endfunction
 
   function bit has_weight(int t);
@@ -35,12 +43,13 @@ class tb_arb_model;
   // VL of the next packet of table t, moving to the next entry with weight once the current one has sent its share
   function int next_vl(int t);
     int vl;
-    if (left[t] <= 0) begin
+    while (left[t] <= 0.0) begin
+      if (entry[t] >= 0) owed[t][entry[t]] = left[t];
       do entry[t] = (entry[t] + 1) % weights[t].size(); while (weights[t][entry[t]] == 0);
-      left[t] = 64 * weights[t][entry[t]];
+      left[t] = real'(64 * weights[t][entry[t]]) + owed[t][entry[t]];
     end
     vl = vls[t][entry[t]];
-    left[t] -= int'(mean_bytes[vl]);
+    left[t] -= mean_charge[vl];
     return vl;
   endfunction
 
@@ -57,7 +66,7 @@ class tb_arb_model;
           high_sent < real'(high_limit * LIMIT_BYTES));
       int vl = next_vl(high ? 0 : 1);
       bytes[vl] += mean_bytes[vl];
-      if (high) high_sent += mean_bytes[vl];
+      if (high) high_sent += mean_charge[vl];
       else high_sent = 0.0;
     end
   endfunction

@@ -81,12 +81,28 @@ class tb_test_vl_arb extends tb_test;
     end
   endtask
 
+  // Mean bytes that the weights charge for a packet of the current sizes, its length rounded up to 64-byte units
+  function real mean_charge();
+    real sum = 0.0;
+    int count = 0;
+    for (int b = min_bytes; b <= max_bytes; b += 4) begin
+      sum += real'(64 * ((b + 63) / 64));
+      count++;
+    end
+    return sum / real'(count);
+  endfunction
+
+  function bit in_table(int vls[$], int weights[$], int v);
+    foreach (vls[e]) if (vls[e] == v && weights[e] > 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Shares follow the arbitration model within one packet per table pass
-  // A pass carries at least the tables' weight in bytes, so the passes in the
-  // window are at most its bytes over that weight, plus one for the pass cut
-  // at each end. A cut pass can leave a VL short or ahead by up to its own
-  // weight whatever order the arbiter serves the entries in, so each end adds
-  // the VL's weight to its margin.
+  // A pass of a table carries at least the table's weight, so the passes of
+  // each table in the window are at most its VLs' charged bytes over that
+  // weight, plus one for the pass cut at each end. A cut pass can leave a VL
+  // short or ahead by up to its own weight whatever order the arbiter serves
+  // the entries in, so each end adds the VL's weight to its margin.
   task check_shares(string phase);
     tb_arb_model model = new(high_vls, high_weights, low_vls, low_weights, high_limit);
     real share[NUM_DATA_VLS];
@@ -94,20 +110,30 @@ class tb_test_vl_arb extends tb_test;
     longint bytes[NUM_DATA_VLS];
     int packets[NUM_DATA_VLS];
     longint total = 0;
-    int weight_sum = 0;
-    int passes;
+    int table_weight[2];
+    real charged[2];
+    int passes = 2;
     longint margin;
     foreach (weights[v]) weights[v] = 0;
     foreach (high_vls[e]) weights[high_vls[e]] += high_weights[e];
     foreach (low_vls[e]) weights[low_vls[e]] += low_weights[e];
-    foreach (model.mean_bytes[v]) model.mean_bytes[v] = real'(min_bytes + max_bytes) / 2.0;
+    foreach (model.mean_bytes[v]) begin
+      model.mean_bytes[v]  = real'(min_bytes + max_bytes) / 2.0;
+      model.mean_charge[v] = mean_charge();
+    end
     model.shares(share);
     measure(bytes, packets);
-    foreach (bytes[v]) begin
-      total += bytes[v];
-      weight_sum += weights[v];
+    foreach (bytes[v]) total += bytes[v];
+    table_weight = '{0, 0};
+    charged = '{0.0, 0.0};
+    foreach (high_weights[e]) table_weight[0] += high_weights[e];
+    foreach (low_weights[e]) table_weight[1] += low_weights[e];
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      if (in_table(high_vls, high_weights, v)) charged[0] += real'(packets[v]) * mean_charge();
+      if (in_table(low_vls, low_weights, v)) charged[1] += real'(packets[v]) * mean_charge();
     end
-    passes = int'((total + 64 * weight_sum - 1) / (64 * weight_sum)) + 2;
+    foreach (table_weight[t])
+      if (table_weight[t] > 0) passes += int'($ceil(charged[t] / real'(64 * table_weight[t])));
     margin = longint'(passes) * max_bytes;
     tb_report::note($sformatf("%s: %s, %0d bytes in at most %0d table passes, %0d bytes plus twice its weight allowed per VL",
                               name, phase, total, passes, margin));
@@ -127,8 +153,9 @@ class tb_test_vl_arb extends tb_test;
   endtask
 
   // With the high table's limit, one low packet follows each HIGH_LIMIT times 4 KB of high traffic
-  // The high table may pass the limit by part of a packet, so a turn carries
-  // up to one packet more than the limit.
+  // The limit counts each packet rounded up to 64-byte units, which adds less
+  // than 64 bytes a packet to the bytes sent. The high table may pass the limit
+  // by part of a packet, so a turn carries up to one packet more than the limit.
   task check_high_limit(int limit_units, int max_bytes);
     longint bytes[NUM_DATA_VLS];
     int packets[NUM_DATA_VLS];
@@ -137,8 +164,8 @@ class tb_test_vl_arb extends tb_test;
     real least;
     measure(bytes, packets);
     for (int v = 1; v < NUM_DATA_VLS; v++) low_packets += packets[v];
-    most = real'(bytes[0]) / (4096.0 * limit_units) + 1.0;
-    least = real'(bytes[0]) / (4096.0 * limit_units + max_bytes) - 1.0;
+    most = real'(bytes[0] + 63 * packets[0]) / (4096.0 * limit_units) + 1.0;
+    least = real'(bytes[0]) / (4096.0 * limit_units + 64.0 * ((max_bytes + 63) / 64)) - 1.0;
     tb_report::note($sformatf("%s: high table sent %0d bytes on VL 0, low table %0d packets (%0.1f to %0.1f turns due)",
                               name, bytes[0], low_packets, least, most));
     if (bytes[0] == 0) tb_report::fail("high table sent nothing");
