@@ -43,6 +43,8 @@ module iw_alloc_commit
     input logic     [NUM_PORTS-1:0][      PASS_W-1:0] i_pass_low,
     input logic     [NUM_PORTS-1:0][NUM_DATA_VLS-1:0] i_fresh_high,
     input logic     [NUM_PORTS-1:0][NUM_DATA_VLS-1:0] i_fresh_low,
+    input logic     [NUM_PORTS-1:0][NUM_DATA_VLS-1:0] i_renew_high,
+    input logic     [NUM_PORTS-1:0][NUM_DATA_VLS-1:0] i_renew_low,
     input logic     [NUM_PORTS-1:0]                   i_low_ok,
     input logic     [NUM_PORTS-1:0][ NUM_CLASSES-1:0] i_exp_ok,
     input arb_tag_t [NUM_PORTS-1:0][NUM_DATA_VLS-1:0] i_exp_tag,
@@ -294,6 +296,8 @@ module iw_alloc_commit
       logic    [  PASS_W-1:0] pass_low;
       logic                   fresh_high;
       logic                   fresh_low;
+      logic                   renew_high;
+      logic                   renew_low;
       logic                   low_ok;
 
       ext = i_match[i].out < PORT_W'(NUM_PORTS);
@@ -309,6 +313,8 @@ module iw_alloc_commit
       pass_low   = '0;
       fresh_high = 1'b0;
       fresh_low  = 1'b0;
+      renew_high = 1'b0;
+      renew_low  = 1'b0;
       low_ok     = 1'b0;
       for (int o = 0; o < NUM_PORTS; o++) begin
         base_room = base_room | ({ROOM_W{out_hot[o]}} & room_left_r[o]);
@@ -322,6 +328,8 @@ module iw_alloc_commit
           base       = base | ({CREDIT_W{hit}} & credit_left_r[o][v]);
           fresh_high = fresh_high | (hit & i_fresh_high[o][v]);
           fresh_low  = fresh_low | (hit & i_fresh_low[o][v]);
+          renew_high = renew_high | (hit & i_renew_high[o][v]);
+          renew_low  = renew_low | (hit & i_renew_low[o][v]);
         end
       end
 
@@ -341,9 +349,10 @@ module iw_alloc_commit
       arb_ok = 1'b1;
       if (ext && !i_match[i].forced && (i_match[i].cls != MGMT_CLASS)) begin
         if (i_match[i].tag.tbl == TBL_HIGH) begin
-          arb_ok = fresh_high || (i_match[i].tag.pass == pass_high + PASS_W'(1));
+          arb_ok = fresh_high || (renew_high && (i_match[i].tag.pass == pass_high + PASS_W'(1)));
         end else if (i_match[i].tag.tbl == TBL_LOW) begin
-          arb_ok = low_ok && (fresh_low || (i_match[i].tag.pass == pass_low + PASS_W'(1)));
+          arb_ok = low_ok &&
+              (fresh_low || (renew_low && (i_match[i].tag.pass == pass_low + PASS_W'(1))));
         end
       end
 

@@ -18,7 +18,7 @@ module iw_alloc_req
     input logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][LVL_W-1:0] i_cred_lvl,
     input logic [NUM_PORTS-1:0][  ROOM_LVL_W-1:0]            i_room_lvl,
 
-    // Classes each output would take first
+    // Classes each output would take now
     input logic [NUM_OUTS-1:0][NUM_CLASSES-1:0] i_prefer,
 
     // Reservations held against starvation
@@ -39,6 +39,9 @@ module iw_alloc_req
     output logic [NUM_OUTS-1:0][CLASS_W-1:0] o_cls,
     output logic [NUM_OUTS-1:0][ RANK_W-1:0] o_rank,
     output logic [NUM_OUTS-1:0][ CAND_W-1:0] o_cand,
+
+    // Classes with a packet for each output that its credit and room fit, whatever the booking
+    output logic [NUM_OUTS-1:0][NUM_CLASSES-1:0] o_waiting,
 
     // Lanes refused for credit or replay room
     output logic [NUM_LANES-1:0]              o_refused,
@@ -70,7 +73,6 @@ module iw_alloc_req
   logic [ NUM_OUTS-1:0][     NUM_LANES-1:0]               ok;
   logic [ NUM_OUTS-1:0][     NUM_LANES-1:0]               refusal;
   logic [ NUM_OUTS-1:0][     NUM_LANES-1:0]               pick;
-  logic [ NUM_OUTS-1:0][NUM_DATA_LANES-1:0]               data_pick;
   logic [ NUM_OUTS-1:0][NUM_DATA_LANES-1:0]               pref_pick;
   logic [ NUM_OUTS-1:0][     NUM_LANES-1:0]               preferred;
 
@@ -140,7 +142,9 @@ module iw_alloc_req
   end
 
   // Choose one lane per output: the management lane, then by the lane pointer a lane whose
-  // VL still has weight at the output, then any
+  // VL the output's arbiter would take now
+  // A lane of any other VL is held back, because its match would fail at the commit and
+  // would take the input's turn from a lane that can go.
   always_comb begin
     for (int o = 0; o < NUM_OUTS; o++) begin
       for (int l = 0; l < NUM_LANES; l++) begin
@@ -157,22 +161,13 @@ module iw_alloc_req
   for (genvar o = 0; o < NUM_OUTS; o++) begin : g_lane_pick
     iw_alloc_pick #(
         .N(NUM_DATA_LANES)
-    ) u_pick (
-        .i_req  (ok[o][NUM_DATA_LANES-1:0]),
-        .i_ptr  (i_lane_ptr),
-        .o_grant(data_pick[o])
-    );
-
-    iw_alloc_pick #(
-        .N(NUM_DATA_LANES)
     ) u_pref_pick (
         .i_req  (preferred[o][NUM_DATA_LANES-1:0]),
         .i_ptr  (i_lane_ptr),
         .o_grant(pref_pick[o])
     );
 
-    assign pick[o] = ok[o][MGMT_LANE] ? NUM_LANES'(1) << MGMT_LANE :
-        (pref_pick[o] != '0) ? {1'b0, pref_pick[o]} : {1'b0, data_pick[o]};
+    assign pick[o] = ok[o][MGMT_LANE] ? NUM_LANES'(1) << MGMT_LANE : {1'b0, pref_pick[o]};
   end
 
   // Rank the candidates of each lane by credit, then by the output pointer
@@ -216,7 +211,7 @@ module iw_alloc_req
   // Drive one request per output
   always_comb begin
     for (int o = 0; o < NUM_OUTS; o++) begin
-      o_req[o]  = ok[o] != '0;
+      o_req[o]  = pick[o] != '0;
       o_lane[o] = '0;
       o_cls[o]  = '0;
       o_rank[o] = '0;
@@ -226,6 +221,18 @@ module iw_alloc_req
         o_cls[o]  = o_cls[o] | ({CLASS_W{pick[o][l]}} & want_cls[o][l]);
         o_rank[o] = o_rank[o] | ({RANK_W{pick[o][l]}} & want_rank[o][l]);
         o_cand[o] = o_cand[o] | ({CAND_W{pick[o][l]}} & want_cand[o][l]);
+      end
+    end
+  end
+
+  // Gather the classes waiting at each output
+  always_comb begin
+    for (int o = 0; o < NUM_OUTS; o++) begin
+      o_waiting[o] = '0;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (want[o][l] && fits[o][l]) begin
+          o_waiting[o][want_cls[o][l]] = 1'b1;
+        end
       end
     end
   end

@@ -49,7 +49,8 @@ module iw_alloc_round
     output logic [NUM_PORTS-1:0][1:0] o_infl_in,
     output logic [ NUM_OUTS-1:0][1:0] o_infl_out,
 
-    // Classes requested at each output, and credits of grants and matches not yet committed
+    // Classes waiting at each output whatever the booking, and credits of grants and matches
+    // not yet committed
     output logic [NUM_OUTS-1:0][ NUM_CLASSES-1:0]             o_has,
     output logic [NUM_OUTS-1:0][NUM_DATA_VLS-1:0][INFL_W-1:0] o_infl_vl,
 
@@ -67,6 +68,7 @@ module iw_alloc_round
   typedef logic [NUM_PORTS-1:0][NUM_OUTS-1:0][RANK_W-1:0] rank_matrix_t;
   typedef logic [NUM_PORTS-1:0][NUM_OUTS-1:0][CAND_W-1:0] cand_matrix_t;
   typedef pkt_t [NUM_PORTS-1:0][NUM_LANES-1:0] pkt_matrix_t;
+  typedef logic [NUM_PORTS-1:0][NUM_OUTS-1:0][NUM_CLASSES-1:0] wait_matrix_t;
 
   // Registered window requests and forced matches
   logic         [NUM_PORTS-1:0][  NUM_LANES-1:0]                          req_valid_r;
@@ -93,6 +95,8 @@ module iw_alloc_round
   logic         [NUM_PORTS-1:0][  NUM_LANES-1:0][ CLASS_W-1:0]            s0_ref_cls;
   logic         [NUM_PORTS-1:0][   NUM_OUTS-1:0]                          force_hot;
   logic         [ NUM_OUTS-1:0]                                           force_col;
+  wait_matrix_t                                                           s0_waiting;
+  logic         [ NUM_OUTS-1:0][NUM_CLASSES-1:0]                          waiting_r;
 
   // Stage 1: first grant
   matrix_t                                                                r1_req;
@@ -109,6 +113,7 @@ module iw_alloc_round
   logic         [NUM_PORTS-1:0][  NUM_LANES-1:0][ CLASS_W-1:0]            r1_ref_cls;
   logic         [ NUM_OUTS-1:0][  NUM_PORTS-1:0]                          grant1;
   logic         [ NUM_OUTS-1:0][NUM_CLASSES-1:0]                          win1;
+  logic         [ NUM_OUTS-1:0][NUM_CLASSES-1:0]                          has1;
   arb_tag_t     [ NUM_OUTS-1:0]                                           tag1;
 
   // Stage 2: first accept
@@ -171,7 +176,7 @@ module iw_alloc_round
 
   logic                                                                   unused_bits;
 
-  assign unused_bits = ^{has2};
+  assign unused_bits = ^{has1, has2};
 
   // Index of the single set bit of a vector
   function automatic logic [PORT_W-1:0] index_of(input logic [NUM_OUTS-1:0] hot);
@@ -306,6 +311,7 @@ module iw_alloc_round
         .o_cls      (s0_cls[i]),
         .o_rank     (s0_rank[i]),
         .o_cand     (s0_cand[i]),
+        .o_waiting  (s0_waiting[i]),
         .o_refused  (s0_ref[i]),
         .o_ref_out  (s0_ref_out[i]),
         .o_ref_cand (s0_ref_cand[i]),
@@ -396,9 +402,27 @@ module iw_alloc_round
         .i_ptr   (grant_ptr_r[o]),
         .o_grant (grant1[o]),
         .o_win   (win1[o]),
-        .o_has   (o_has[o])
+        .o_has   (has1[o])
     );
   end
+
+  // Gather the classes waiting at each output for the VL arbiters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      waiting_r <= '0;
+    end else begin
+      for (int o = 0; o < NUM_OUTS; o++) begin
+        logic [NUM_CLASSES-1:0] any;
+        any = '0;
+        for (int i = 0; i < NUM_PORTS; i++) begin
+          any = any | s0_waiting[i][o];
+        end
+        waiting_r[o] <= any;
+      end
+    end
+  end
+
+  assign o_has = waiting_r;
 
   // Tag each grant with the arbiter entry that ranked its class
   always_comb begin

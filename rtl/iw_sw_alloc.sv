@@ -112,6 +112,8 @@ module iw_sw_alloc
   logic       [NUM_PORTS-1:0][       PASS_W-1:0]                               pass_low;
   logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                               fresh_high;
   logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                               fresh_low;
+  logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                               renew_high;
+  logic       [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                               renew_low;
   logic       [NUM_PORTS-1:0]                                                  low_ok;
   logic       [NUM_PORTS-1:0][  NUM_CLASSES-1:0]                               exp_ok;
   arb_tag_t   [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                               exp_tag;
@@ -280,6 +282,7 @@ module iw_sw_alloc
         .i_low        (i_port_cfg[o].arb_low),
         .i_high_limit (i_port_cfg[o].high_limit),
         .i_has        (has[o]),
+        .i_open       (avail_r[o]),
         .i_infl       (infl_vl[o]),
         .i_upd_valid  (upd_valid[o]),
         .i_upd_cls    (upd_cls[o]),
@@ -292,6 +295,8 @@ module iw_sw_alloc
         .o_pass_low   (pass_low[o]),
         .o_fresh_high (fresh_high[o]),
         .o_fresh_low  (fresh_low[o]),
+        .o_renew_high (renew_high[o]),
+        .o_renew_low  (renew_low[o]),
         .o_low_ok     (low_ok[o]),
         .o_exp_ok     (exp_ok[o]),
         .o_exp_tag    (exp_tag[o])
@@ -338,6 +343,8 @@ module iw_sw_alloc
       .i_pass_low    (pass_low),
       .i_fresh_high  (fresh_high),
       .i_fresh_low   (fresh_low),
+      .i_renew_high  (renew_high),
+      .i_renew_low   (renew_low),
       .i_low_ok      (low_ok),
       .i_exp_ok      (exp_ok),
       .i_exp_tag     (exp_tag),
@@ -439,6 +446,7 @@ module iw_sw_alloc
       .o_force_cls (force_cls),
       .o_force_pkt (force_pkt)
   );
+
 
   // Assertions
   a_stop_on_down :

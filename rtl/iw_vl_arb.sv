@@ -14,8 +14,10 @@ module iw_vl_arb
     input arb_entry_t [ARB_ENTRIES-1:0] i_low,
     input logic       [            7:0] i_high_limit,
 
-    // Classes requested at this output's first grant, and credits still in flight per VL
+    // Classes waiting at this output whatever the booking, whether the windows could offer
+    // packets to it, and credits still in flight per VL
     input logic [ NUM_CLASSES-1:0]                    i_has,
+    input logic                                       i_open,
     input logic [NUM_DATA_VLS-1:0][PKT_CREDITS_W+1:0] i_infl,
 
     // Commit of a packet to this output
@@ -24,24 +26,32 @@ module iw_vl_arb
     input arb_tag_t                     i_upd_tag,
     input logic     [PKT_CREDITS_W-1:0] i_upd_credits,
 
-    // Grant ranking: class u before class v, the classes with weight left that inputs should
-    // offer first, and the tag each data class gets
+    // Grant ranking: class u before class v, the classes that inputs may offer, and the tag
+    // each data class gets
     output logic     [ NUM_CLASSES-1:0][NUM_CLASSES-1:0] o_before,
     output logic     [ NUM_CLASSES-1:0]                  o_prefer,
     output arb_tag_t [NUM_DATA_VLS-1:0]                  o_tag,
 
-    // State for the commit checks, with this cycle's update in: pass numbers, VLs with
-    // weight left, and whether a low-table packet may go
+    // State for the commit checks, with this cycle's update in: pass numbers, VLs that may
+    // commit within the pass, VLs whose commit may start the next pass, and whether a
+    // low-table packet may go
     output logic     [      PASS_W-1:0] o_pass_high,
     output logic     [      PASS_W-1:0] o_pass_low,
     output logic     [NUM_DATA_VLS-1:0] o_fresh_high,
     output logic     [NUM_DATA_VLS-1:0] o_fresh_low,
+    output logic     [NUM_DATA_VLS-1:0] o_renew_high,
+    output logic     [NUM_DATA_VLS-1:0] o_renew_low,
     output logic                        o_low_ok,
     output logic     [ NUM_CLASSES-1:0] o_exp_ok,
     output arb_tag_t [NUM_DATA_VLS-1:0] o_exp_tag
 );
 
-  localparam int HIST = 4;
+  // Each window offers a packet again only ROUND_LAT + 2 cycles after its last offer, and
+  // offers nothing to an output without queue room, so the history of waiting VLs spans that
+  // many cycles in which the output was open. The classes arrive three cycles after the
+  // availability that the windows saw.
+  localparam int HIST = ROUND_LAT + 2;
+  localparam int OPEN_LAG = 3;
   localparam int HI_W = 14;
   localparam int TIER_W = 3;
   localparam int ROT_W = 3;
@@ -50,6 +60,8 @@ module iw_vl_arb
   localparam int BAL_W = ALLOW_W + 2;
   localparam int ALLOW_GRP = 4;
   localparam int GRP_ENTRIES = ARB_ENTRIES / ALLOW_GRP;
+  localparam int DEBT_MAX = (MAX_PKT_BYTES + BLOCK_BYTES - 1) / BLOCK_BYTES;
+  localparam logic signed [BAL_W:0] DEBT_FLOOR = (BAL_W + 1)'(-DEBT_MAX);
 
   // Tables and their sums
   arb_entry_t [ ARB_ENTRIES-1:0]                                high_r;
@@ -61,6 +73,8 @@ module iw_vl_arb
   logic       [NUM_DATA_VLS-1:0][     ALLOW_W-1:0]              allow_low_nxt;
   logic       [NUM_DATA_VLS-1:0]                                listed_high;
   logic       [NUM_DATA_VLS-1:0]                                listed_low;
+  logic       [   ALLOW_GRP-1:0][NUM_DATA_VLS-1:0][ALLOW_W-1:0] part_high_r;
+  logic       [   ALLOW_GRP-1:0][NUM_DATA_VLS-1:0][ALLOW_W-1:0] part_low_r;
 
   // Pass state: weight left to each VL, carried over up to one pass
   logic       [NUM_DATA_VLS-1:0][       BAL_W-1:0]              bal_high_r;
@@ -71,18 +85,8 @@ module iw_vl_arb
   logic       [NUM_DATA_VLS-1:0][       BAL_W-1:0]              ref_low;
   logic       [NUM_DATA_VLS-1:0]                                fresh_high_r;
   logic       [NUM_DATA_VLS-1:0]                                fresh_low_r;
-  logic                                                         upd_high;
-  logic                                                         upd_low;
-  logic       [NUM_DATA_VLS-1:0]                                upd_hot;
-  logic                                                         renew_high;
-  logic                                                         renew_low;
-  logic       [NUM_DATA_VLS-1:0]                                others_high;
-  logic       [NUM_DATA_VLS-1:0]                                others_low;
-  logic                                                         high_wait;
-  logic                                                         low_turn_nxt;
-  logic       [          HI_W:0]                                hi_need;
-  logic       [   ALLOW_GRP-1:0][NUM_DATA_VLS-1:0][ALLOW_W-1:0] part_high_r;
-  logic       [   ALLOW_GRP-1:0][NUM_DATA_VLS-1:0][ALLOW_W-1:0] part_low_r;
+  logic       [NUM_DATA_VLS-1:0]                                fresh_high;
+  logic       [NUM_DATA_VLS-1:0]                                fresh_low;
   logic       [      PASS_W-1:0]                                pass_high_r;
   logic       [      PASS_W-1:0]                                pass_low_r;
   logic       [      PASS_W-1:0]                                pass_high_nxt;
@@ -91,6 +95,31 @@ module iw_vl_arb
   logic       [        HI_W-1:0]                                hi_count_nxt;
   logic       [       ROT_W-1:0]                                rot_r;
   logic       [        HIST-1:0][ NUM_CLASSES-1:0]              hist_r;
+  logic       [    OPEN_LAG-1:0]                                open_r;
+
+  // Commit update
+  logic                                                         upd_high;
+  logic                                                         upd_low;
+  logic       [NUM_DATA_VLS-1:0]                                upd_hot;
+  logic                                                         renew_high;
+  logic                                                         renew_low;
+
+  // Commit checks
+  logic       [NUM_DATA_VLS-1:0]                                recent;
+  logic                                                         high_wait;
+  logic                                                         low_wait;
+  logic       [NUM_DATA_VLS-1:0]                                others_high;
+  logic       [NUM_DATA_VLS-1:0]                                others_low;
+  logic                                                         low_turn_nxt;
+  logic                                                         high_ok;
+  logic                                                         low_ok;
+  logic       [          HI_W:0]                                hi_need;
+  logic       [NUM_DATA_VLS-1:0]                                go_high;
+  logic       [NUM_DATA_VLS-1:0]                                go_low;
+  logic       [NUM_DATA_VLS-1:0]                                renew_ok_high;
+  logic       [NUM_DATA_VLS-1:0]                                renew_ok_low;
+  logic       [NUM_DATA_VLS-1:0]                                renew_ok_high_r;
+  logic       [NUM_DATA_VLS-1:0]                                renew_ok_low_r;
 
   // Weight left in the pass, less what rounds in flight will take
   logic       [NUM_DATA_VLS-1:0][       REM_W-1:0]              rem_high_r;
@@ -99,10 +128,11 @@ module iw_vl_arb
   logic       [NUM_DATA_VLS-1:0]                                proj_low;
 
   // Ranking
-  logic       [NUM_DATA_VLS-1:0]                                fresh_high;
-  logic       [NUM_DATA_VLS-1:0]                                fresh_low;
   logic                                                         low_turn;
-  logic       [ NUM_CLASSES-1:0]                                recent;
+  logic                                                         low_first;
+  logic                                                         low_open;
+  logic       [NUM_DATA_VLS-1:0]                                hint_high;
+  logic       [NUM_DATA_VLS-1:0]                                hint_low;
   logic       [NUM_DATA_VLS-1:0][      TIER_W-1:0]              tier;
   arb_tag_t   [NUM_DATA_VLS-1:0]                                tag_nxt;
   logic       [ NUM_CLASSES-1:0][ NUM_CLASSES-1:0]              before_nxt;
@@ -130,6 +160,25 @@ module iw_vl_arb
     sum = $signed({bal[BAL_W-1], bal}) + $signed({2'b0, allow});
     cap = $signed({2'b0, allow, 1'b0});
     return (sum > cap) ? BAL_W'(cap) : BAL_W'(sum);
+  endfunction
+
+  // Weight left after a commit
+  // The debt stops at one largest packet. A VL that starts pass after pass alone, with
+  // packets above its weight, would otherwise owe more with every pass and starve once the
+  // other VLs come back.
+  function automatic logic [BAL_W-1:0] charge(input logic [BAL_W-1:0] bal,
+                                              input logic [PKT_CREDITS_W-1:0] credits);
+    logic signed [BAL_W:0] left;
+    left = $signed({bal[BAL_W-1], bal}) - $signed((BAL_W + 1)'(credits));
+    return (left < DEBT_FLOOR) ? BAL_W'(DEBT_FLOOR) : BAL_W'(left);
+  endfunction
+
+  // Weight left within twice the weight, for tables written since the last pass
+  function automatic logic [BAL_W-1:0] capped(input logic [BAL_W-1:0] bal,
+                                              input logic [ALLOW_W-1:0] allow);
+    logic signed [BAL_W:0] cap;
+    cap = $signed({2'b0, allow, 1'b0});
+    return ($signed({bal[BAL_W-1], bal}) > cap) ? BAL_W'(cap) : bal;
   endfunction
 
   // Balance above zero, and above a commit's credits
@@ -222,10 +271,10 @@ module iw_vl_arb
       bal_high_nxt[v] = renew_high ? ref_high[v] : bal_high_r[v];
       bal_low_nxt[v]  = renew_low ? ref_low[v] : bal_low_r[v];
       if (upd_high && upd_hot[v]) begin
-        bal_high_nxt[v] = bal_high_nxt[v] - BAL_W'(i_upd_credits);
+        bal_high_nxt[v] = charge(bal_high_nxt[v], i_upd_credits);
       end
       if (upd_low && upd_hot[v]) begin
-        bal_low_nxt[v] = bal_low_nxt[v] - BAL_W'(i_upd_credits);
+        bal_low_nxt[v] = charge(bal_low_nxt[v], i_upd_credits);
       end
     end
     hi_count_nxt = hi_count_r;
@@ -273,42 +322,45 @@ module iw_vl_arb
       hi_count_r   <= '0;
       rot_r        <= '0;
       hist_r       <= '0;
+      open_r       <= '0;
     end else begin
-      bal_high_r   <= bal_high_nxt;
-      bal_low_r    <= bal_low_nxt;
-      fresh_high_r <= fresh_high;
-      fresh_low_r  <= fresh_low;
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        bal_high_r[v] <= capped(bal_high_nxt[v], allow_high_r[v]);
+        bal_low_r[v]  <= capped(bal_low_nxt[v], allow_low_r[v]);
+      end
+      fresh_high_r <= fresh_high & listed_high;
+      fresh_low_r  <= fresh_low & listed_low;
       pass_high_r  <= pass_high_nxt;
       pass_low_r   <= pass_low_nxt;
       hi_count_r   <= hi_count_nxt;
       rot_r        <= rot_r + ROT_W'(1);
-      hist_r       <= {hist_r[HIST-2:0], i_has};
+      open_r       <= {open_r[OPEN_LAG-2:0], i_open};
+      if (open_r[OPEN_LAG-1]) begin
+        hist_r <= {hist_r[HIST-2:0], i_has};
+      end
     end
   end
 
-  // Find the VLs with weight left that have been requested lately, which hold up an express
-  // commit that would start a new pass, and the high-table VLs that wait
+  // Find the VLs waiting lately, and per VL whether another VL of its table with weight left
+  // waits
   always_comb begin
     recent = '0;
     for (int h = 0; h < HIST; h++) begin
-      recent = recent | hist_r[h];
+      recent = recent | hist_r[h][NUM_DATA_VLS-1:0];
     end
-    high_wait = 1'b0;
+    high_wait = (listed_high & recent) != '0;
+    low_wait  = (listed_low & recent) != '0;
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      others_high[v] = 1'b0;
-      others_low[v]  = 1'b0;
-      for (int u = 0; u < NUM_DATA_VLS; u++) begin
-        if ((u != v) && recent[u]) begin
-          others_high[v] = others_high[v] || fresh_high[u];
-          others_low[v]  = others_low[v] || fresh_low[u];
-        end
-      end
-      high_wait = high_wait || (listed_high[v] && recent[v]);
+      logic [NUM_DATA_VLS-1:0] rest;
+      rest = recent;
+      rest[v] = 1'b0;
+      others_high[v] = (rest & listed_high & fresh_high) != '0;
+      others_low[v] = (rest & listed_low & fresh_low) != '0;
     end
   end
 
-  // Let a low-table packet go when no high-table VL waits, or once the high table has sent
-  // its limit, so exactly one goes per turn
+  // Give the low table its turn once the high table has sent its limit since the last
+  // low-table packet
   always_comb begin
     hi_need = (HI_W + 1)'({high_limit_r, 6'b0}) - (HI_W + 1)'(hi_count_r);
     if (high_limit_r == NO_LIMIT) begin
@@ -319,6 +371,53 @@ module iw_vl_arb
       low_turn_nxt = hi_need[HI_W] || ((HI_W + 1)'(i_upd_credits) >= hi_need);
     end else begin
       low_turn_nxt = (hi_count_r != '0) && (hi_need[HI_W] || (hi_need == '0));
+    end
+  end
+
+  // Let a low-table packet go while no high-table VL waits, or on its turn, and hold the high
+  // table while a low-table VL waits for its turn
+  assign low_ok  = low_turn_nxt || !high_wait;
+  assign high_ok = !(low_turn_nxt && low_wait);
+
+  always_comb begin
+    go_high       = fresh_high & listed_high & {NUM_DATA_VLS{high_ok}};
+    go_low        = fresh_low & listed_low;
+    renew_ok_high = listed_high & ~others_high & {NUM_DATA_VLS{high_ok}};
+    renew_ok_low  = listed_low & ~others_low;
+  end
+
+  // Allow an express commit within the pass, or one that renews the pass
+  always_comb begin
+    exp_ok_nxt = '0;
+    exp_ok_nxt[MGMT_CLASS] = 1'b1;
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      if (go_high[v]) begin
+        exp_ok_nxt[v]  = 1'b1;
+        exp_tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_nxt};
+      end else if (go_low[v]) begin
+        exp_ok_nxt[v]  = low_ok;
+        exp_tag_nxt[v] = '{tbl: TBL_LOW, pass: pass_low_nxt};
+      end else if (listed_high[v]) begin
+        exp_ok_nxt[v]  = renew_ok_high[v];
+        exp_tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_nxt + PASS_W'(1)};
+      end else if (listed_low[v]) begin
+        exp_ok_nxt[v]  = renew_ok_low[v] && low_ok;
+        exp_tag_nxt[v] = '{tbl: TBL_LOW, pass: pass_low_nxt + PASS_W'(1)};
+      end else begin
+        exp_ok_nxt[v]  = 1'b1;
+        exp_tag_nxt[v] = '{tbl: TBL_NONE, pass: '0};
+      end
+    end
+  end
+
+  // Keep the renewal checks for the assertions
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      renew_ok_high_r <= '0;
+      renew_ok_low_r  <= '0;
+    end else begin
+      renew_ok_high_r <= renew_ok_high;
+      renew_ok_low_r  <= renew_ok_low;
     end
   end
 
@@ -342,40 +441,63 @@ module iw_vl_arb
   // A VL counts as fresh for ranking only if its weight outlasts the rounds in flight
   always_comb begin
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      proj_high[v] = i_infl[v] < rem_high_r[v];
-      proj_low[v]  = i_infl[v] < rem_low_r[v];
+      proj_high[v] = listed_high[v] && (i_infl[v] < rem_high_r[v]);
+      proj_low[v]  = listed_low[v] && (i_infl[v] < rem_low_r[v]);
     end
   end
 
-  // Give the low table a turn once the high table has sent its limit
-  // The ranking works from registered state only, so that no commit reaches the ranking
-  // registers in the cycle it is charged.
+  // Find which table goes first, from registered state only
+  // The ranking never sees a commit in the cycle it is charged, so that the ranking registers
+  // stay off the commit path.
   assign low_turn = (high_limit_r != NO_LIMIT) && (hi_count_r != '0) &&
       (hi_count_r >= {high_limit_r, 6'b0});
+  assign low_first = low_turn && low_wait;
+  assign low_open = low_turn || !high_wait;
 
-  // Tier of each data VL: high table first unless the low table has its turn
+  // Hint which VLs could start a new pass: no other waiting VL of the table outlasts the
+  // rounds in flight
   always_comb begin
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      if (!low_turn && proj_high[v]) begin
-        tier[v]    = TIER_W'(1);
-        tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_r};
-      end else if (!low_turn && listed_high[v]) begin
-        tier[v]    = TIER_W'(2);
-        tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_r + PASS_W'(1)};
-      end else if (proj_low[v]) begin
-        tier[v]    = low_turn ? TIER_W'(1) : TIER_W'(3);
-        tag_nxt[v] = '{tbl: TBL_LOW, pass: pass_low_r};
-      end else if (listed_low[v]) begin
-        tier[v]    = low_turn ? TIER_W'(2) : TIER_W'(4);
-        tag_nxt[v] = '{tbl: TBL_LOW, pass: pass_low_r + PASS_W'(1)};
-      end else if (proj_high[v]) begin
-        tier[v]    = TIER_W'(3);
-        tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_r};
-      end else if (listed_high[v]) begin
-        tier[v]    = TIER_W'(4);
-        tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_r + PASS_W'(1)};
+      logic [NUM_DATA_VLS-1:0] rest;
+      rest = recent;
+      rest[v] = 1'b0;
+      hint_high[v] = (rest & proj_high) == '0;
+      hint_low[v] = (rest & proj_low) == '0;
+    end
+  end
+
+  // Tier of each data VL: what can commit within a pass, then what can start a pass, with
+  // the high table first unless the low table has its turn, then what the commit will refuse
+  always_comb begin
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      logic     [TIER_W-1:0] high_tier;
+      logic     [TIER_W-1:0] low_tier;
+      arb_tag_t              high_tag;
+      arb_tag_t              low_tag;
+      high_tag = '{tbl: TBL_HIGH, pass: proj_high[v] ? pass_high_r : pass_high_r + PASS_W'(1)};
+      low_tag  = '{tbl: TBL_LOW, pass: proj_low[v] ? pass_low_r : pass_low_r + PASS_W'(1)};
+      if (!listed_high[v]) begin
+        high_tier = TIER_W'(7);
+      end else if (low_first || !(proj_high[v] || hint_high[v])) begin
+        high_tier = TIER_W'(5);
       end else begin
-        tier[v]    = TIER_W'(5);
+        high_tier = proj_high[v] ? TIER_W'(1) : TIER_W'(2);
+      end
+      if (!listed_low[v]) begin
+        low_tier = TIER_W'(7);
+      end else if (!low_open || !(proj_low[v] || hint_low[v])) begin
+        low_tier = TIER_W'(6);
+      end else begin
+        low_tier = (proj_low[v] ? TIER_W'(1) : TIER_W'(2)) + (low_first ? TIER_W'(0) : TIER_W'(2));
+      end
+      if (listed_high[v] && (high_tier <= low_tier)) begin
+        tier[v]    = high_tier;
+        tag_nxt[v] = high_tag;
+      end else if (listed_low[v]) begin
+        tier[v]    = low_tier;
+        tag_nxt[v] = low_tag;
+      end else begin
+        tier[v]    = TIER_W'(7);
         tag_nxt[v] = '{tbl: TBL_NONE, pass: '0};
       end
     end
@@ -399,31 +521,8 @@ module iw_vl_arb
     end
   end
 
-  // Allow an express commit within the pass, or one that renews the pass
-  always_comb begin
-    exp_ok_nxt = '0;
-    exp_ok_nxt[MGMT_CLASS] = 1'b1;
-    for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      if (fresh_high[v]) begin
-        exp_ok_nxt[v]  = 1'b1;
-        exp_tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_nxt};
-      end else if (fresh_low[v]) begin
-        exp_ok_nxt[v]  = o_low_ok;
-        exp_tag_nxt[v] = '{tbl: TBL_LOW, pass: pass_low_nxt};
-      end else if (listed_high[v]) begin
-        exp_ok_nxt[v]  = !others_high[v];
-        exp_tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_nxt + PASS_W'(1)};
-      end else if (listed_low[v]) begin
-        exp_ok_nxt[v]  = !others_low[v] && o_low_ok;
-        exp_tag_nxt[v] = '{tbl: TBL_LOW, pass: pass_low_nxt + PASS_W'(1)};
-      end else begin
-        exp_ok_nxt[v]  = 1'b1;
-        exp_tag_nxt[v] = '{tbl: TBL_NONE, pass: '0};
-      end
-    end
-  end
-
-  // Register the ranking
+  // Register the ranking, and the VLs the windows' lanes may offer: those that can commit, and
+  // those in neither table
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_before <= fixed_order();
@@ -431,17 +530,22 @@ module iw_vl_arb
       o_tag    <= '0;
     end else begin
       o_before <= before_nxt;
-      o_prefer <= {1'b1, proj_high | proj_low};
-      o_tag    <= tag_nxt;
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        o_prefer[v] <= (tier[v] <= TIER_W'(4)) || (tier[v] == TIER_W'(7));
+      end
+      o_prefer[MGMT_CLASS] <= 1'b1;
+      o_tag <= tag_nxt;
     end
   end
 
   // Hand the commit checks the state with this cycle's update in
   assign o_pass_high  = pass_high_nxt;
   assign o_pass_low   = pass_low_nxt;
-  assign o_fresh_high = fresh_high;
-  assign o_fresh_low  = fresh_low;
-  assign o_low_ok     = low_turn_nxt || !high_wait;
+  assign o_fresh_high = go_high;
+  assign o_fresh_low  = go_low;
+  assign o_renew_high = renew_ok_high;
+  assign o_renew_low  = renew_ok_low;
+  assign o_low_ok     = low_ok;
   assign o_exp_ok     = exp_ok_nxt;
   assign o_exp_tag    = exp_tag_nxt;
 
@@ -456,6 +560,8 @@ module iw_vl_arb
       end
     end
   end
+
+
 
   // Assertions
   a_update_known :
@@ -489,5 +595,18 @@ module iw_vl_arb
       (i_upd_tag.pass != pass_low_r + PASS_W'(1)) |->
       !bal_low_r[i_upd_cls[2:0]][BAL_W-1] && (bal_low_r[i_upd_cls[2:0]] != '0))
   else $error("VL %0d committed past its low-table weight", i_upd_cls);
+
+  // A new pass only when no other VL of the table with weight left waited
+  a_renew_high_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && renew_high |-> renew_ok_high_r[i_upd_cls[2:0]])
+  else
+    $error("VL %0d started a high-table pass while another VL with weight left waited", i_upd_cls);
+
+  a_renew_low_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && renew_low |-> renew_ok_low_r[i_upd_cls[2:0]])
+  else
+    $error("VL %0d started a low-table pass while another VL with weight left waited", i_upd_cls);
 
 endmodule
