@@ -310,14 +310,15 @@ vl_arb               8     Every VL of one output backlogged from five inputs:  
                            byte shares follow the arbitration model within one
                            packet per table pass, on the low table with
                            single-beat, 4,160-byte and mixed packets; one low
-                           packet per 4 KB of the high table under HIGH_LIMIT 1, a
-                           turn overrunning by at most one packet; two high VLs
-                           under HIGH_LIMIT 2 beside six low ones with mixed
-                           packets; new weights take effect in mid-traffic. A pass
-                           carries at least the tables' weight, so the window
-                           holds at most its bytes over that weight plus two
-                           passes, and each cut pass at its ends may leave a VL
-                           off by its own weight.
+                           packet per 4 KB of the high table under HIGH_LIMIT 1,
+                           counted in 64-byte units, a turn overrunning by at
+                           most one packet; two high VLs under HIGH_LIMIT 2
+                           beside six low ones with mixed packets; new weights
+                           take effect in mid-traffic. A pass carries at least
+                           its table's weight, so each table's passes in the
+                           window are at most its charged bytes over that weight,
+                           two more are allowed for the cut ends, and each cut
+                           pass may leave a VL off by its own weight.
 dep_order            8     On three VLs, a 4,160-byte packet held by an output      Packets of the other block
                            that grants 8 blocks of credit, between single-beat      that left while the packet
                            packets of one input to that output: one ahead of it     was held

@@ -160,9 +160,8 @@ or a weakness found by reasoning or review. The tests named here are listed in
   enforced), the slow-packet mark and mask, RD_UNDERRUN, the one-hot crossbar
   without column turns, 64-beat staging FIFOs with admission counted by
   booking, discards of committed packets counted as DISC_FLUSH at the output,
-  the replay room of unsent beats returned at a short packet's last beat, the
-  output VL arbiter's rule that a new pass waits for requested VLs with weight
-  left, and the reset rules that go with them. The second review of the
+  the replay room of unsent beats returned at a short packet's last beat, and
+  the reset rules that go with them. The second review of the
   design has three high, two medium and five low cases, all open (see the
   design review).
 - Throughput misses its target by more than half: 159.8 Gb/s at the weakest
@@ -171,7 +170,7 @@ or a weakness found by reasoning or review. The tests named here are listed in
   64% with its next packet started but not yet at the output, because with
   commit-order starts each packet waits in commit order for the slower of its
   input and its output. The scheduled starts above are the replacement, not
-  yet built. The allocator's own 32-port throughput phase reaches 0.3422 beat
+  yet built. The allocator's own 32-port throughput phase reaches 0.3609 beat
   a cycle against the 0.477 of the earlier commit-queue model (`sw_alloc`).
 - One flow of 128-byte packets commits every other cycle, so it reaches half
   the beat rate (`sw_alloc_flow`) and the 32-port line-rate test misses. Express
@@ -218,11 +217,15 @@ or a weakness found by reasoning or review. The tests named here are listed in
   freed, the credit promised on its VL can exceed the free cells by those
   cells. The buffer's checks that credit is backed by free cells are built
   only without retry.
-- Output VL arbitration does not follow the low table's weights when every
-  VL of an output is backlogged with single-beat packets, and the high
-  table's VL is not served beside the low table (`vl_arb`). A fix that holds a
-  new pass for VLs seen waiting cost the allocator's 32-port throughput
-  phase, so it is not in this release.
+- The output VL arbiter sees a VL waiting only through the windows' round
+  offers, which come again ROUND_LAT + 2 cycles apart, so it keeps the VLs
+  offered over that many cycles in which the output had room, where the
+  specification names four cycles. A lane that follows its last commit with
+  express requests is not seen at all, so such a VL can let another VL start
+  a new pass while it still has weight left, which it then carries over (found
+  by reasoning, no test). A packet that its output's credit or replay room
+  does not fit does not count as waiting, so that a VL without credit does not
+  hold up the others (`vl_blocked`).
 - In the team simulator `+seed` seeds only the testbench's initial thread,
   and the processes that draw random numbers keep the simulator's own seed,
   which the make rules do not pass. Two seeds of `link_pair`'s random run
@@ -244,8 +247,7 @@ or a weakness found by reasoning or review. The tests named here are listed in
   does not say whether such a packet counts (`early_end_reset`).
 - The top-level tests added for the scheduled starts fail on this release as
   listed (`rx_idle_limit`, `early_end_link`, `early_end_reset`,
-  `bank_pressure`, and `vl_arb` with its expectations from the
-  specification); `dep_order` passes on both builds. The 32-port
+  `bank_pressure`); `dep_order` and `vl_arb` pass on both builds. The 32-port
   `throughput`, `throughput_saturated` and `line_rate` were extended and have
   not been run on this release.
 - A packet with more than MAX_RX_IDLE idle cycles after its commit leaves
