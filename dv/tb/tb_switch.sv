@@ -309,6 +309,34 @@ module tb_switch #(
         automatic tb_test_strand t = new(name, env);
         test = t;
       end
+      "strand_retire_cycle": begin
+        automatic tb_test_strand_retire t = new(name, env);
+        test = t;
+      end
+      "strand_retire_twice": begin
+        automatic tb_test_strand_twice t = new(name, env);
+        test = t;
+      end
+      "strand_port_reset": begin
+        automatic tb_test_strand_reset t = new(name, env);
+        test = t;
+      end
+      "strand_widened": begin
+        automatic tb_test_strand_widened t = new(name, env);
+        test = t;
+      end
+      "strand_commit", "strand_late": begin
+        automatic tb_test_strand_fall t = new(name, env);
+        test = t;
+      end
+      "strand_verdict": begin
+        automatic tb_test_strand_verdict t = new(name, env);
+        test = t;
+      end
+      "strand_all_32": begin
+        automatic tb_test_strand_all t = new(name, env);
+        test = t;
+      end
       "hoq_discard": begin
         automatic tb_test_timeouts t = new(name, env);
         test = t;

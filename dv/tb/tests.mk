@@ -19,6 +19,13 @@ TOP_TESTS := \
 	retry_link_drop \
 	strand_four \
 	strand_masks \
+	strand_retire_cycle \
+	strand_retire_twice \
+	strand_widened \
+	strand_late \
+	strand_commit \
+	strand_verdict \
+	strand_port_reset \
 	hoq_discard \
 	lifetime \
 	link_flap \
@@ -52,7 +59,8 @@ TOP_TESTS := \
 TOP_TESTS_32 := \
 	latency \
 	latency_idle \
-	recovery
+	recovery \
+	strand_all_32
 
 # Runs of TOP_TESTS_32 that make targets takes instead of make test
 # The default build's recovery run misses its deadline and then slows until the
