@@ -1,6 +1,7 @@
 // Base of the stranded-group case tests
 class tb_strand_case extends tb_failure_test;
   localparam int MARGIN = 64;
+  localparam int LOOKUP_SETTLE = 16;
 
   string phase;
   int phase_failures;
@@ -61,7 +62,7 @@ class tb_strand_case extends tb_failure_test;
     return pkt;
   endfunction
 
-  // Wait until every queued packet of the phase has reached the switch
+  // Wait until every queued packet of the phase has reached the switch and been looked up
   task wait_sent(int limit = 5000);
     int waited = 0;
     forever begin
@@ -78,6 +79,7 @@ class tb_strand_case extends tb_failure_test;
         break;
       end
     end
+    env.wait_cycles(LOOKUP_SETTLE);
   endtask
 
   // Wait for the first beat of a packet to reach the switch

@@ -50,8 +50,17 @@ class tb_test_strand_fall extends tb_strand_case;
     // A restart flushes OUT's replay buffer, which the reconciliation allows for
     raise(OUT);
     env.wait_cycles(2 * MARGIN);
-    if (late) reconcile(0, '{DISC_STRANDED, DISC_HOQ, DISC_DOWN});
-    else reconcile(0, '{DISC_STRANDED, DISC_HOQ, DISC_DOWN, DISC_FLUSH});
+    if (late) begin
+      reconcile(0, '{DISC_STRANDED, DISC_HOQ, DISC_DOWN});
+    end else begin
+      int at_inputs;
+      reconcile(0, '{DISC_STRANDED, DISC_HOQ, DISC_DOWN, DISC_FLUSH});
+
+      // The testbench takes DISC_FLUSH at the input too, so this is reported and not failed
+      read_reason('{IN, OTHER_IN}, DISC_FLUSH, at_inputs);
+      if (at_inputs != 0)
+        note($sformatf("the inputs count %0d DISC_FLUSH, which the interface counts at the downed output", at_inputs));
+    end
     end_phase();
   endtask
 

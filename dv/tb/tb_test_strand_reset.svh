@@ -4,10 +4,10 @@ class tb_test_strand_reset extends tb_strand_case;
   localparam int IN = 2;
   localparam int OUT = 5;
   localparam int BLOCKER_OUT = 6;
-  localparam int BLOCKERS = 4;
+  localparam int BLOCKERS = 8;
   localparam int QUEUED = 40;
   localparam int RESET_CYCLES = 200;
-  localparam int LOOKUP_SETTLE = 8;
+  localparam int RESET_SETTLE = 8;
 
   function new(string name, tb_env env);
     super.new(name, env);
@@ -17,11 +17,11 @@ class tb_test_strand_reset extends tb_strand_case;
   task reset_input();
     env.host[IN].allow_cut = 1'b1;
     env.apb.write(REG_PORT_RESET, 32'(1 << IN));
-    env.model.note_link(IN, 1'b0, env.apb.last_cycle + LOOKUP_SETTLE);
+    env.model.note_link(IN, 1'b0, env.apb.last_cycle + RESET_SETTLE);
     note($sformatf("input %0d in reset at cycle %0d", IN, env.apb.last_cycle));
     env.wait_cycles(RESET_CYCLES);
     env.apb.write(REG_PORT_RESET, 32'h0);
-    env.model.note_link(IN, 1'b1, env.apb.last_cycle + LOOKUP_SETTLE);
+    env.model.note_link(IN, 1'b1, env.apb.last_cycle + RESET_SETTLE);
     for (int waited = 0; waited < 20000 && env.host[IN].state != HOST_ACTIVE; waited += 8) env.wait_cycles(8);
     if (env.host[IN].state != HOST_ACTIVE) fail($sformatf("port %0d did not come back from its reset", IN));
     env.wait_cycles(600);
@@ -68,6 +68,11 @@ class tb_test_strand_reset extends tb_strand_case;
     strand(stranded, fall);
     wait_counted('{IN}, '{DISC_STRANDED}, QUEUED, HOQ_TICKS + 4 * MARGIN, seen, counted, after);
     check_deadline("retire before the reset", counted, QUEUED, fall, seen, after, HOQ_TICKS + MARGIN);
+    begin
+      int hoq;
+      read_reason('{IN}, DISC_HOQ, hoq);
+      if (hoq > BLOCKERS - 4) fail("the counted packets may have left the lane before the reset, so the case was missed");
+    end
     reset_input();
     check_counts(stranded);
     end_phase();
@@ -83,6 +88,27 @@ class tb_test_strand_reset extends tb_strand_case;
       end_phase();
       raise(OUT);
     end
+
+    // Hold the output in reset past the limit, so its packets strand as for a link down
+    begin_phase("output reset past the limit");
+    stranded.delete();
+    for (int i = 0; i < BLOCKERS; i++) void'(send(IN, lid_of(BLOCKER_OUT), MIN_PKT_BYTES));
+    for (int i = 0; i < QUEUED; i++) stranded.push_back(send(IN, lid_of(OUT), MIN_PKT_BYTES));
+    wait_sent();
+    env.wait_cycles(100);
+    env.host[OUT].allow_cut = 1'b1;
+    env.apb.write(REG_PORT_RESET, 32'(1 << OUT));
+    fall = env.apb.last_cycle;
+    env.model.note_link(OUT, 1'b0, fall + RESET_SETTLE);
+    wait_counted('{IN}, '{DISC_STRANDED}, QUEUED, HOQ_TICKS + 4 * MARGIN, seen, counted, after);
+    check_deadline("packets for the output in reset", counted, QUEUED, fall, seen, after, HOQ_TICKS + MARGIN);
+    env.apb.write(REG_PORT_RESET, 32'h0);
+    env.model.note_link(OUT, 1'b1, env.apb.last_cycle + RESET_SETTLE);
+    for (int waited = 0; waited < 20000 && env.host[OUT].state != HOST_ACTIVE; waited += 8) env.wait_cycles(8);
+    env.wait_cycles(BLOCKERS * HOQ_TICKS);
+    env.host[OUT].allow_cut = 1'b0;
+    check_counts(stranded);
+    end_phase();
 
     give_credit(BLOCKER_OUT);
     finish_cases();

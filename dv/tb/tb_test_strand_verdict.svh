@@ -59,8 +59,16 @@ class tb_test_strand_verdict extends tb_strand_case;
         env.wait_cycles(offsets[i]);
         fall = env.cycle;
         drop(OUT);
-        note($sformatf("link down at cycle %0d, the bad packet's last beat due about cycle %0d", fall,
-                       bad.arrival_cycle + MAX_PKT_BEATS * (MAX_RX_IDLE + 1)));
+        begin
+          longint seen, after;
+          int counted;
+          longint last_beat = bad.arrival_cycle + MAX_PKT_BEATS * (MAX_RX_IDLE + 1);
+          wait_counted('{IN}, '{DISC_STRANDED, DISC_BAD_PKT, DISC_SEQ}, 1, HOQ_TICKS + 4 * MARGIN, seen, counted,
+                       after);
+          if (seen < 0) note("the bad packet was not counted within the limit of the drop");
+          else note($sformatf("link down at cycle %0d, the bad packet counted at cycles %0d to %0d, its last beat due about cycle %0d",
+                              fall, after, seen, last_beat));
+        end
         settle();
         end_phase();
       end
