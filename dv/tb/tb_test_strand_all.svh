@@ -10,9 +10,10 @@ class tb_test_strand_all extends tb_strand_case;
   virtual task run();
     int expected[MAX_PORTS];
     longint done_at[MAX_PORTS];
+    longint read_at[MAX_PORTS];
     longint fall, last_done = -1;
-    longint sweep_start, sweep_cycles = 0;
-    int left;
+    int left, first;
+    int proven = 0, late = 0, unknown = 0;
     tb_report::cycle_limit = 200000;
 
     // No output gives credit, so every packet waits in its input
@@ -29,8 +30,6 @@ class tb_test_strand_all extends tb_strand_case;
         int q = (p + 1 + i) % env.num_ports;
         void'(send(p, lid_of(q) + (i % 4), MIN_PKT_BYTES));
       end
-      expected[p] = PER_INPUT;
-      done_at[p] = -1;
     end
     wait_sent();
 
@@ -46,36 +45,44 @@ class tb_test_strand_all extends tb_strand_case;
     note($sformatf("%0d links dropped at cycle %0d with %0d packets queued", env.num_ports, fall,
                    phase_pkts.size()));
 
-    // Sweep the inputs' counters from just before the limit until each input has counted its packets
+    // Take the heads' DISC_HOQ, which comes before the drain, then sweep DISC_STRANDED from the drain on
+    // Reads take several cycles, so only the inputs read before the deadline can show that they met it. The
+    // sweep starts at a random input, so that other seeds prove other inputs.
     env.wait_cycles(HOQ_TICKS - 2 * MARGIN);
+    foreach (env.host[p]) begin
+      int hoq;
+      read_reason('{p}, DISC_HOQ, hoq);
+      expected[p] = PER_INPUT - hoq;
+      done_at[p] = -1;
+      read_at[p] = env.cycle;
+    end
+    while (env.cycle < fall + HOQ_TICKS) env.wait_cycles(1);
+    first = $urandom_range(env.num_ports - 1, 0);
     left = env.num_ports;
     while (left != 0 && env.cycle < fall + 4 * HOQ_TICKS) begin
-      sweep_start = env.cycle;
-      foreach (env.host[p]) begin
-        int counted, value;
+      for (int i = 0; i < env.num_ports; i++) begin
+        int p = (first + i) % env.num_ports;
+        int counted;
         if (done_at[p] >= 0) continue;
         read_reason('{p}, DISC_STRANDED, counted);
-        read_reason('{p}, DISC_HOQ, value);
-        counted += value;
         if (counted >= expected[p]) begin
           done_at[p] = env.apb.last_cycle;
           left--;
+          if (done_at[p] - fall <= HOQ_TICKS + MARGIN) proven++;
+          else if (read_at[p] - fall > HOQ_TICKS + MARGIN) late++;
+          else unknown++;
           if (done_at[p] > last_done) last_done = done_at[p];
         end
+        read_at[p] = env.apb.last_cycle;
       end
-      if (env.cycle - sweep_start > sweep_cycles) sweep_cycles = env.cycle - sweep_start;
     end
-
-    // A sweep reads the inputs one after another, so a count can be seen up to one sweep late
-    if (left != 0) begin
-      fail($sformatf("%0d inputs had not counted their packets %0d cycles after the drop", left, env.cycle - fall));
-    end else begin
-      note($sformatf("every input counted its packets by cycle %0d, %0d cycles after the drop (limit %0d, sweeps of %0d cycles)",
-                     last_done, last_done - fall, HOQ_TICKS + MARGIN, sweep_cycles));
-      if (last_done - fall > HOQ_TICKS + MARGIN + sweep_cycles)
-        fail($sformatf("last input's packets seen counted %0d cycles after the drop, over %0d plus a sweep of %0d",
-                       last_done - fall, HOQ_TICKS + MARGIN, sweep_cycles));
-    end
+    if (left != 0) fail($sformatf("%0d inputs had not counted their packets %0d cycles after the drop", left,
+                                  env.cycle - fall));
+    note($sformatf("inputs from %0d on: %0d seen counted within %0d cycles of the drop, %0d seen only later with an earlier read after the limit, %0d that the reads cannot place; last seen %0d cycles after the drop",
+                   first, proven, HOQ_TICKS + MARGIN, late, unknown, last_done - fall));
+    if (late != 0) fail($sformatf("%0d inputs counted their packets after the limit of %0d cycles", late,
+                                  HOQ_TICKS + MARGIN));
+    if (proven == 0) fail("no input was read before the deadline, so the limit was not checked");
     env.wait_cycles(2 * MARGIN);
     reconcile(0, '{DISC_STRANDED, DISC_HOQ});
     end_phase();
