@@ -37,6 +37,7 @@ class tb_test_strand_all extends tb_strand_case;
     env.wait_cycles(300);
 
     // Drop every link in one cycle
+    // The switch first samples the links low at the next edge
     fall = env.cycle + 1;
     foreach (env.host[p]) begin
       if (p == 0) env.change_link(p, 1'b0);
@@ -45,10 +46,11 @@ class tb_test_strand_all extends tb_strand_case;
     note($sformatf("%0d links dropped at cycle %0d with %0d packets queued", env.num_ports, fall,
                    phase_pkts.size()));
 
-    // Take the heads' DISC_HOQ, which comes before the drain, then sweep DISC_STRANDED from the drain on
-    // Reads take several cycles, so only the inputs read before the deadline can show that they met it. The
-    // sweep starts at a random input, so that other seeds prove other inputs.
-    env.wait_cycles(HOQ_TICKS - 2 * MARGIN);
+    // Take the heads' DISC_HOQ, which comes before the drain, then check DISC_STRANDED of every input
+    // Reads take several cycles, so one input, chosen at random, is read in the deadline's cycle. The
+    // others are swept after it, and only a count seen late after an earlier read past the limit fails.
+    // The heads reach the limit about 100 cycles after the drop, and the sweep must end before the deadline
+    env.wait_cycles(HOQ_TICKS / 2 - MARGIN);
     foreach (env.host[p]) begin
       int hoq;
       read_reason('{p}, DISC_HOQ, hoq);
@@ -56,9 +58,34 @@ class tb_test_strand_all extends tb_strand_case;
       done_at[p] = -1;
       read_at[p] = env.cycle;
     end
-    while (env.cycle < fall + HOQ_TICKS) env.wait_cycles(1);
     first = $urandom_range(env.num_ports - 1, 0);
     left = env.num_ports;
+
+    // Read the first input once with its access phase in the deadline's cycle, which decides the limit for it
+    begin
+      longint asked, seen, after, deadline = fall + HOQ_TICKS + MARGIN;
+      int lag, counted;
+      asked = env.cycle;
+      read_reason('{first}, DISC_HOQ, counted);
+      lag = int'(env.apb.last_cycle - asked);
+      while (env.cycle < deadline - lag) env.wait_cycles(1);
+      read_reason('{first}, DISC_STRANDED, counted);
+      note($sformatf("input %0d shows %0d of %0d DISC_STRANDED in a read at %0d cycles after the drop (limit %0d)",
+                     first, counted, expected[first], env.apb.last_cycle - fall, HOQ_TICKS + MARGIN));
+      if (env.apb.last_cycle > deadline) fail("the read meant for the deadline came late, so the limit was not checked");
+      else if (counted < expected[first]) fail($sformatf("input %0d had not counted its packets by the limit", first));
+      else proven++;
+      done_at[first] = env.apb.last_cycle;
+      last_done = done_at[first];
+      left--;
+      if (counted < expected[first]) begin
+        wait_counted('{first}, '{DISC_STRANDED}, expected[first], 4 * HOQ_TICKS, seen, counted, after);
+        check_deadline($sformatf("input %0d", first), counted, expected[first], fall, seen, after,
+                       HOQ_TICKS + MARGIN);
+      end
+    end
+    while (env.cycle < fall + HOQ_TICKS) env.wait_cycles(1);
+
     while (left != 0 && env.cycle < fall + 4 * HOQ_TICKS) begin
       for (int i = 0; i < env.num_ports; i++) begin
         int p = (first + i) % env.num_ports;
@@ -82,7 +109,6 @@ class tb_test_strand_all extends tb_strand_case;
                    first, proven, HOQ_TICKS + MARGIN, late, unknown, last_done - fall));
     if (late != 0) fail($sformatf("%0d inputs counted their packets after the limit of %0d cycles", late,
                                   HOQ_TICKS + MARGIN));
-    if (proven == 0) fail("no input was read before the deadline, so the limit was not checked");
     env.wait_cycles(2 * MARGIN);
     reconcile(0, '{DISC_STRANDED, DISC_HOQ});
     end_phase();
