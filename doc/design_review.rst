@@ -297,37 +297,37 @@ with the packets lost in each phase. ``H`` is ``HOQ_LIMIT`` ticks in cycles.
      - high
      - State when a packet leaves its group's count (window entry, commit, HOQ, lifetime or verdict drop), report the retire net of that cycle's exits, and let the window drop a slot of a flipped epoch silently.
      - ``strand_retire_cycle`` drops output 5 at 4 to 15 cycles after the first of 10 packets reaches input 2, so the drain begins on either side of the cycle in which the lane head reaches ``H``; also ``strand_four``, ``recovery``
-     - test written, passes on both builds: each of the 10 packets is counted once in every phase, at most one as DISC_HOQ, and within ``H`` plus 64 cycles; not checked against the RTL
+     - test written, passes on both builds: each of the 10 packets is counted once in every phase, at most one as DISC_HOQ, and within ``H`` plus 64 cycles (make test); not checked against the RTL
    * - Output 5 drains and its group retires while 200 counted packets wait behind a blocked head. Output 5 comes up, falls and drains again before they reach the head. The second retire flips the epoch back, so the 200 look live again and are counted again or sent.
      - high
      - Retire once per drain episode, keep a count of counted packets still queued per epoch value, and never flip an epoch or reuse a group while packets of the other value remain.
      - ``strand_retire_twice``: 40 packets for output 5 wait on input 2 behind 8 blockers that hold the window, output 5 drains, comes up for 100 cycles and drains again while 6 blockers remain, with output 5 down, then up, when the counted packets reach the head, and a phase with 10 fresh packets queued between the drains
-     - test written, passes on both builds: the counted packets are counted once and never sent, and only the fresh packets are counted by the second retire
+     - test written, passes on both builds: the counted packets are counted once and never sent, and only the fresh packets are counted by the second retire (make test)
    * - Packets of the set {1, 2} in a group widened to {1, 2, 3} are counted by the window as they reach it while 3 is up. When 3 drains later, the group retires with a count that still holds them.
      - medium
      - Let the window's stranded discard take the packet off its group's count.
      - ``strand_widened``: seven sets and {1, 2, 3} (covering), or seven sets and {3, 4} (widened), fill the eight shared groups on input 0, then 10 packets of {1, 2} queue; 1 and 2 drain, the window counts the 10, and the rest of the group drains later
-     - test written, passes on the default build: the 10 are counted once, and the later retire adds nothing; the test cannot see which group a packet joined. The base build has no adaptive routing, so there it checks single-output groups only
+     - test written, passes on the default build: the 10 are counted once, and the later retire adds nothing; the test cannot see which group a packet joined (make test). The base build has no adaptive routing, so there it checks single-output groups only
    * - A packet for output 5 alone is queued after its group has retired in this drain, and only the window counts it, after the limit if its lane head is blocked.
      - medium
      - Count a packet queued with all its candidates drained at once and queue it as removed.
      - ``strand_late``: input 2 streams 64-byte packets to output 5 behind 4 blockers, and output 5 falls 0 to 3 cycles after ``HOQ_LIMIT`` is set to 2 to 16 ticks, so packets looked up before the fall are queued after the retire
-     - test written, passes on both builds: every packet is counted once, the last within ``H`` plus 64 cycles plus one limit per blocker
+     - test written, passes on both builds: every packet is counted once, the last within ``H`` plus 64 cycles plus one limit per blocker (make test)
    * - The allocator may still commit to output 5 up to 4 cycles after its link falls, so a packet can be committed in the cycle its group retires, and counted both as stranded and as DISC_FLUSH.
      - medium
      - Take a packet off its group at commit and report the retire net of that cycle's commits, or retire only after the drain state has held for 4 cycles.
      - ``strand_commit``: inputs 2 and 3 stream 256-byte packets to output 5, which falls 0 to 3 cycles after ``HOQ_LIMIT`` is set to 1 to 6 ticks, so the retire comes while the allocator may still commit
-     - test written, fails on the default build: 10 of 20 phases count 49 discards for 48 lost packets, one extra DISC_STRANDED at input 2 (listed in the known failures). The base build passes
+     - test written, fails on the default build: 10 of 20 phases count 49 discards for 48 lost packets, and input 2 counts one DISC_STRANDED more than the base build does in the same phase (make test, listed in the known failures). The base build passes
    * - A long packet for output 5 is still arriving when its group retires, then fails its CRC and is also counted as DISC_BAD_PKT, and with retry the packet behind it as DISC_SEQ.
      - medium
      - Count nothing at the verdict drop of a packet whose group has retired.
      - ``strand_verdict``: a 4,160-byte packet for output 5 with a CRC error arrives over about 300 cycles behind 24 blockers, output 5 falls 16, 64 or 160 cycles after its first beat with ``H`` of 16 ticks, with and without a packet behind it
-     - test written, every phase passes on both builds: the bad packet is counted once, as DISC_STRANDED before its last beat, and the packet behind it, looked up after the fall, once as DISC_DOWN. The default build's final check fails on two expectations of the testbench (listed in the known failures). The variant in which the packet behind is in the retired group was not aimed at, because it is looked up only after the bad packet's last beat
+     - test written, every phase passes on both builds: the bad packet is counted once, as DISC_STRANDED before its last beat, and the packet behind it, looked up after the fall, once as DISC_DOWN (make test). The default build's final check fails on two expectations of the testbench (listed in the known failures). The variant in which the packet behind is in the retired group was not aimed at, because it is looked up only after the bad packet's last beat
    * - PORT_RESET of an input that holds counted packets not yet removed counts them again as DISC_RESET. A fatal ECC stop leaves the same question open.
      - medium
      - Leave counted packets out of the DISC_RESET count, clear the groups with the port reset, and allow no retire in reset or after a stop.
      - ``strand_port_reset``: input 2 is reset after its group for output 5 retired with the 40 counted packets still queued, and at -6 to 6 cycles from the drain's first cycle; output 5 is also held in reset past the limit; also ``port_reset_input``
-     - test written, passes on both builds: every packet is counted once, as DISC_STRANDED, DISC_HOQ or DISC_RESET. The fatal ECC stop is not tested
+     - test written, passes on both builds: every packet is counted once, as DISC_STRANDED, DISC_HOQ or DISC_RESET (make test). The fatal ECC stop is not tested
    * - A shared group keeps a widened mask while it is not empty, so packets of an exact set can miss the limit after the ninth set has left.
      - low
      - Say when a shared group becomes free and its mask clears, and phrase the known issue for covering and widened groups.
@@ -337,7 +337,7 @@ with the packets lost in each phase. ``H`` is ``HOQ_LIMIT`` ticks in cycles.
      - low
      - Give the cycles from the drain state to the counters against the 64-cycle margin.
      - ``strand_all_32`` drops all 32 links in one cycle with 8 packets queued at every input for 8 other outputs; also ``recovery``
-     - test written, passes on both builds: all 256 packets are counted once. A read of one input placed in the cycle of the limit shows its count, 464 cycles after the first edge that samples the links low with ``H`` of 400, so the count uses the whole 64-cycle margin; an earlier run placed the same count 464 to 470 cycles after it. The other 31 inputs are read after the limit, so only their counts are checked
+     - test written, passes on both builds: all 256 packets are counted once (make test). A read of input 21 in the cycle of the limit, 464 cycles after the first edge that samples the links low with ``H`` of 400, shows its count, but an earlier version of the test saw it only in a read 6 cycles later, so the count lands in about the last cycle of the 64-cycle margin. The other 31 inputs are read after the limit, so only their counts are checked
    * - The specification's limit covers every packet queued for a drained port alone, and the text does not say whether packets of several candidates that miss it deviate from the specification.
      - low
      - Say that single-output groups always meet the limit and state the deviation.
