@@ -46,10 +46,7 @@ class tb_test_strand_all extends tb_strand_case;
     note($sformatf("%0d links dropped at cycle %0d with %0d packets queued", env.num_ports, fall,
                    phase_pkts.size()));
 
-    // Take the heads' DISC_HOQ, which comes before the drain, then check DISC_STRANDED of every input
-    // Reads take several cycles, so one input, chosen at random, is read in the deadline's cycle. The
-    // others are swept after it, and only a count seen late after an earlier read past the limit fails.
-    // The heads reach the limit about 100 cycles after the drop, and the sweep must end before the deadline
+    // Take each input's DISC_HOQ for its head, which reaches the limit about 100 cycles after the drop
     env.wait_cycles(HOQ_TICKS / 2 - MARGIN);
     foreach (env.host[p]) begin
       int hoq;
@@ -61,7 +58,10 @@ class tb_test_strand_all extends tb_strand_case;
     first = $urandom_range(env.num_ports - 1, 0);
     left = env.num_ports;
 
-    // Read the first input once with its access phase in the deadline's cycle, which decides the limit for it
+    // Read one input, chosen at random, with the access phase in the deadline's cycle
+    // Reads take several cycles, so only this read can decide the limit. The
+    // other inputs are swept after it, and fail only if seen late after an
+    // earlier read past the limit.
     begin
       longint asked, seen, after, deadline = fall + HOQ_TICKS + MARGIN;
       int lag, counted;
