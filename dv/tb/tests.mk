@@ -20,6 +20,13 @@ TOP_TESTS := \
 	drop_unsent \
 	strand_four \
 	strand_masks \
+	strand_retire_cycle \
+	strand_retire_twice \
+	strand_widened \
+	strand_late \
+	strand_commit \
+	strand_verdict \
+	strand_port_reset \
 	hoq_discard \
 	lifetime \
 	link_flap \
@@ -53,7 +60,8 @@ TOP_TESTS := \
 TOP_TESTS_32 := \
 	latency \
 	latency_idle \
-	recovery
+	recovery \
+	strand_all_32
 
 # Runs of TOP_TESTS_32 that make targets takes instead of make test
 TOP32_LONG :=
