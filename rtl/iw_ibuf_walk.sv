@@ -83,9 +83,23 @@ module iw_ibuf_walk
   localparam int ITEM_W = $bits(item_t);
 
   // A link is readable once the next beat of its packet, or the tail, has been written
+  function automatic logic open_ready(input logic open_valid, input logic [CELL_W-1:0] open_head,
+                                      input logic [BEATS_W-1:0] open_count,
+                                      input logic [CELL_W-1:0] head,
+                                      input logic [BEATS_W-1:0] index);
+    return !(open_valid && (open_head == head))
+        || ((BEATS_W + 1)'(index) + (BEATS_W + 1)'(1) < (BEATS_W + 1)'(open_count));
+  endfunction
+
+  // Links reach the RAM a cycle after the writer gives them, so the open
+  // packet of the last cycle must allow the read as well as the current one.
+  logic               open_valid_r;
+  logic [ CELL_W-1:0] open_head_r;
+  logic [BEATS_W-1:0] open_count_r;
+
   function automatic logic readable(input logic [CELL_W-1:0] head, input logic [BEATS_W-1:0] index);
-    return !(i_open_valid && (i_open_head == head))
-        || ((BEATS_W + 1)'(index) + (BEATS_W + 1)'(1) < (BEATS_W + 1)'(i_open_count));
+    return open_ready(i_open_valid, i_open_head, i_open_count, head, index) &&
+        open_ready(open_valid_r, open_head_r, open_count_r, head, index);
   endfunction
 
   // Link RAM
@@ -118,14 +132,39 @@ module iw_ibuf_walk
       .o_code(wr_code)
   );
 
+  // Register the encoded link and write it in the next cycle
+  // The writer's tail flag selects every field of a link write, and the
+  // encoder's outputs each drive several macros, so the two are kept in
+  // separate cycles.
+  logic                   link_we_r;
+  logic [     CELL_W-1:0] link_addr_r;
+  logic [LINK_CODE_W-1:0] link_code_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_we_r    <= 1'b0;
+      open_valid_r <= 1'b0;
+    end else begin
+      link_we_r    <= i_link_we;
+      open_valid_r <= i_open_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    link_addr_r  <= i_link_addr;
+    link_code_r  <= wr_code;
+    open_head_r  <= i_open_head;
+    open_count_r <= i_open_count;
+  end
+
   iw_ram_1r1w #(
       .DEPTH(NUM_CELLS),
       .WIDTH(LINK_CODE_W)
   ) u_link_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (i_link_we),
-      .i_wr_addr(i_link_addr),
-      .i_wr_data(wr_code),
+      .i_wr_en  (link_we_r),
+      .i_wr_addr(link_addr_r),
+      .i_wr_data(link_code_r),
       .i_rd_en  (rd_en),
       .i_rd_addr(rd_addr),
       .o_rd_data(rd_code)
