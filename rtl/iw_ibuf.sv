@@ -80,9 +80,6 @@ module iw_ibuf
   localparam int NUM_FREES = 4;
   localparam int INIT_CYCLES = 4;
   localparam int INIT_W = $clog2(INIT_CYCLES + 1);
-  localparam int PENDING_W = COUNT_W + 1;
-  localparam int START_DEPTH = RD_STARTS;
-  localparam int HALT_STARTS_W = $clog2(RD_STARTS + 1);
   localparam int SHARED_GROUPS = 8;
   localparam int NUM_GROUPS = NUM_PORTS + SHARED_GROUPS;
   localparam int TAG_W = $clog2(NUM_GROUPS) + 2;
@@ -427,10 +424,11 @@ module iw_ibuf
       .o_ecc_double  (cmd_ecc_double)
   );
 
-  // Walkers
-  start_t               start;
+  // Walkers, fed in start order
+  start_t               walk_start;
+  logic                 start_valid;
+  logic   [ CELL_W-1:0] start_head;
   logic                 start_run;
-  logic                 start_halt;
   logic                 walk_idle;
   logic                 item_valid;
   logic   [ CELL_W-1:0] item_cell;
@@ -446,46 +444,26 @@ module iw_ibuf
   logic                 freer_idle;
   logic                 walk_ecc_single;
   logic                 walk_ecc_double;
+  logic                 rd_busy;
+  logic                 halt_done;
+  logic                 halt_busy;
 
-  always_comb begin
-    start       = i_start;
-    start.valid = i_start.valid && run_rst_n && init_done_r;
-  end
-
-  assign start_run  = start.valid && !halt_r;
-  assign start_halt = start.valid && halt_r;
-
-  // Hold started packets until the walker is free, in start order
-  // A start goes straight to an idle walker, so the queue adds no cycle.
-  start_t                             walk_start;
-  start_t                             start_head;
-  logic                               start_held;
-  logic                               start_empty;
-  logic                               start_full;
-  logic                               start_take;
-  logic   [$clog2(START_DEPTH+1)-1:0] start_count;
-
-  assign start_take = !start_empty && walk_idle && !halt_r;
-  assign start_held = start_run && !(start_empty && walk_idle);
-
-  always_comb begin
-    walk_start       = start_empty ? start : start_head;
-    walk_start.valid = (start_run || !start_empty) && walk_idle && !halt_r;
-  end
-
-  iw_fifo #(
-      .DEPTH(START_DEPTH),
-      .WIDTH($bits(start_t))
-  ) u_starts (
-      .i_clk  (i_clk),
-      .i_rst_n(run_rst_n),
-      .i_push (start_held),
-      .i_wdata(start),
-      .i_pop  (start_take),
-      .o_rdata(start_head),
-      .o_empty(start_empty),
-      .o_full (start_full),
-      .o_count(start_count)
+  iw_ibuf_start #(
+      .PORT(PORT)
+  ) u_start (
+      .i_clk        (i_clk),
+      .i_rst_n      (run_rst_n),
+      .i_init_done  (init_done_r),
+      .i_halt       (halt_r),
+      .i_start      (i_start),
+      .o_start_valid(start_valid),
+      .o_start_head (start_head),
+      .o_start_run  (start_run),
+      .i_walk_idle  (walk_idle),
+      .o_walk_start (walk_start),
+      .i_rd_busy    (rd_busy),
+      .o_halt_done  (halt_done),
+      .o_halt_busy  (halt_busy)
   );
 
   assign query_head[0] = freer_head;
@@ -535,7 +513,6 @@ module iw_ibuf
   logic rd_ecc_double;
   logic rd_done;
   logic rd_quiet;
-  logic rd_busy;
 
   iw_ibuf_rd #(
       .PORT     (PORT),
@@ -576,25 +553,8 @@ module iw_ibuf
       .o_ecc_double (rd_ecc_double)
   );
 
-  // Answer starts given while halted
-  // Each reports done with no beat, one a cycle after the packets started
-  // before the halt, so the allocator's count stays exact. The packet stays
-  // held and is discarded at the port reset.
-  logic [HALT_STARTS_W-1:0] halt_starts_r;
-  logic                     halt_done;
-
-  assign halt_done = (halt_starts_r != '0) && !rd_busy;
-
-  always_ff @(posedge i_clk) begin
-    if (clear) begin
-      halt_starts_r <= '0;
-    end else begin
-      halt_starts_r <= halt_starts_r + HALT_STARTS_W'(start_halt) - HALT_STARTS_W'(halt_done);
-    end
-  end
-
   assign o_rd_done = rd_done || halt_done;
-  assign o_busy    = rd_busy || (halt_starts_r != '0);
+  assign o_busy    = rd_busy || halt_busy;
 
   // Halt after an uncorrectable pointer or descriptor
   // Admission, the lane queues and both walkers stop, and the read engine closes
@@ -611,69 +571,45 @@ module iw_ibuf
     end
   end
 
-  // Retired group reports
-  logic                 strand_valid_r;
-  logic [     CELL_W:0] strand_count_r;
+  // Held packets and discard events
+  iw_ibuf_held #(
+      .PORT(PORT)
+  ) u_held (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_port_rst    (i_port_rst),
+      .i_accept      (accept),
+      .i_accept_head (accept_head),
+      .i_discard     (lkp_discard),
+      .i_discard_head(arr_head),
+      .i_drop_count  (lkp_drop_count),
+      .i_drop_reason (arr_reason),
+      .i_window_free (window_free),
+      .i_window_head (i_free_head),
+      .i_drop        (drop_in),
+      .i_drop_head   (i_drop_head),
+      .i_start_valid (start_valid),
+      .i_start_run   (start_run),
+      .i_start_head  (start_head),
+      .i_dead_take   (dead_take),
+      .i_dead_head   (dead_head),
+      .i_retire_valid(retire_valid),
+      .i_retire_count(retire_count),
+      .i_rd_quiet    (rd_quiet),
+      .o_strand_valid(o_strand_valid),
+      .o_strand_count(o_strand_count),
+      .o_disc_evt    (o_disc_evt)
+  );
 
-  // Count packets held, to discard them on a port reset
-  // Each packet is counted once: at its lookup if dropped on arrival, when a
-  // port reset finds it queued or started while halted, or when the read engine
-  // closes a started packet that sent no beat.
-  logic [  COUNT_W-1:0] live_r;
-  logic [  COUNT_W-1:0] live_nxt;
-  logic [PENDING_W-1:0] reset_pend_r;
-  logic [PENDING_W-1:0] reset_add;
-  logic                 port_rst_r;
-  logic                 reset_entry;
-
-  // A retired group leaves the count in the cycle after it retires, from the
-  // registered report, and a port reset in that cycle leaves it out.
-  logic [  COUNT_W-1:0] retired_now;
-
-  assign retired_now = strand_valid_r ? strand_count_r[COUNT_W-1:0] : '0;
-
-  always_comb begin
-    live_nxt = live_r + COUNT_W'(accept) - COUNT_W'(lkp_discard) - COUNT_W'(window_free)
-        - COUNT_W'(drop_in) - COUNT_W'(start_run) - retired_now;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (clear) begin
-      live_r <= '0;
-    end else begin
-      live_r <= live_nxt;
-    end
-  end
-
-  assign reset_entry = i_rst_n && i_port_rst && !port_rst_r;
-  assign reset_add   = (reset_entry ? PENDING_W'(live_r - retired_now) : '0)
-      + PENDING_W'(lkp_drop_count && (arr_reason == DISC_RESET)) + PENDING_W'(rd_quiet);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      port_rst_r   <= 1'b0;
-      reset_pend_r <= '0;
-    end else begin
-      port_rst_r   <= i_port_rst;
-      reset_pend_r <= reset_pend_r - PENDING_W'(reset_pend_r != '0) + reset_add;
-    end
-  end
-
-  // Events
+  // Check bit events
   // A double-bit error in a pointer or descriptor is reported as fatal alone, so
   // the monitor counts it once.
-  logic     [NUM_DISC-1:0] disc_r;
-  ecc_evt_t                ecc_r;
+  ecc_evt_t ecc_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      disc_r <= '0;
-      ecc_r  <= '0;
+      ecc_r <= '0;
     end else begin
-      disc_r <= '0;
-      disc_r[DISC_NO_CREDIT] <= lkp_drop_count && (arr_reason == DISC_NO_CREDIT);
-      disc_r[DISC_MGMT_FULL] <= lkp_drop_count && (arr_reason == DISC_MGMT_FULL);
-      disc_r[DISC_RESET] <= reset_pend_r != '0;
       ecc_r <= '0;
       ecc_r.buf_single <= run_rst_n && rd_ecc_single;
       ecc_r.ptr_single <= run_rst_n && (walk_ecc_single || q_ecc_single || cmd_ecc_single);
@@ -682,30 +618,14 @@ module iw_ibuf
     end
   end
 
-  // Report a retired group with its count
-  // The report survives a port reset that starts in the next cycle, because the
-  // packets it counts no longer count as held.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      strand_valid_r <= 1'b0;
-      strand_count_r <= '0;
-    end else begin
-      strand_valid_r <= retire_valid && run_rst_n;
-      strand_count_r <= retire_valid ? retire_count : '0;
-    end
-  end
-
-  assign o_strand_valid = strand_valid_r;
-  assign o_strand_count = strand_count_r;
-  assign o_disc_evt     = disc_r;
-  assign o_ecc          = ecc_r;
-  assign o_init_done    = init_done_r;
+  assign o_ecc       = ecc_r;
+  assign o_init_done = init_done_r;
 
   // Port configuration fields that other units use
   logic unused_inputs;
   assign unused_inputs = ^{i_port_cfg.sl2vl, i_port_cfg.vl_enable, i_port_cfg.arb_high,
                            i_port_cfg.arb_low, i_port_cfg.high_limit, i_lkp.corrected,
-                           start_count, freer_idle, open_need, free_vis};
+                           freer_idle, open_need, free_vis};
 
   // Assertions
 `ifndef SYNTHESIS
@@ -737,85 +657,10 @@ module iw_ibuf
     else $error("port %0d: %0d cells free, %0d promised or set aside", PORT, free_vis, needed_all);
   end
 
-  // Every head freed, dropped or started names a packet held once
-  logic [NUM_CELLS-1:0] live_head_r;
-
-  always_ff @(posedge i_clk) begin
-    if (clear) begin
-      live_head_r <= '0;
-    end else begin
-      if (accept) begin
-        live_head_r[accept_head] <= 1'b1;
-      end
-      if (lkp_discard) begin
-        live_head_r[arr_head] <= 1'b0;
-      end
-      if (window_free) begin
-        live_head_r[i_free_head] <= 1'b0;
-      end
-      if (dead_take) begin
-        live_head_r[dead_head] <= 1'b0;
-      end
-      if (drop_in) begin
-        live_head_r[i_drop_head] <= 1'b0;
-      end
-      if (start_run) begin
-        live_head_r[start.head] <= 1'b0;
-      end
-    end
-  end
-
-  a_free_live :
-  assert property (@(posedge i_clk) disable iff (clear) window_free |-> live_head_r[i_free_head])
-  else $error("port %0d: window frees head %0d, which holds no packet", PORT, i_free_head);
-
-  a_drop_live :
-  assert property (@(posedge i_clk) disable iff (clear) drop_in |-> live_head_r[i_drop_head])
-  else $error("port %0d: allocator drops head %0d, which holds no packet", PORT, i_drop_head);
-
-  a_start_live :
-  assert property (@(posedge i_clk) disable iff (clear) start.valid |-> live_head_r[start.head])
-  else $error("port %0d: start of head %0d, which holds no packet", PORT, start.head);
-
-  a_start_room :
-  assert property (@(posedge i_clk) disable iff (clear) start_held |-> !start_full)
-  else $error("port %0d: more starts waiting than the walker queue holds", PORT);
-
-  a_halt_starts_room :
-  assert property (@(posedge i_clk) disable iff (clear) start_halt |-> halt_starts_r != '1)
-  else $error("port %0d: too many starts while halted", PORT);
-
   a_halt_quiet :
   assert property (@(posedge i_clk) disable iff (clear)
     halt_r |-> !walk_start.valid && free == '0 && !cmd_pop && o_q_valid == '0 && !accept)
   else $error("port %0d: halted buffer still moves packets", PORT);
-
-  // Retired packets hold their heads until freed but no longer count as held
-  logic [COUNT_W-1:0] retired_r;
-
-  always_ff @(posedge i_clk) begin
-    if (clear) begin
-      retired_r <= '0;
-    end else begin
-      retired_r <= retired_r + retired_now - COUNT_W'(dead_take);
-    end
-  end
-
-  a_live_count :
-  assert property (@(posedge i_clk) disable iff (clear) live_r + retired_r == COUNT_W'($countones(
-      live_head_r
-  )))
-  else
-    $error(
-        "port %0d: live count %0d and %0d retired do not match the held heads",
-        PORT,
-        live_r,
-        retired_r
-    );
-
-  a_dead_live :
-  assert property (@(posedge i_clk) disable iff (clear) dead_take |-> live_head_r[dead_head])
-  else $error("port %0d: retired head %0d holds no packet", PORT, dead_head);
 `endif
 
 endmodule
