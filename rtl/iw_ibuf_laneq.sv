@@ -97,7 +97,7 @@ module iw_ibuf_laneq
   logic    [                CELL_W-1:0]                  desc_addr_r;
   logic                                                  link_wr_r;
   logic    [                CELL_W-1:0]                  link_addr_r;
-  logic    [                CELL_W-1:0]                  link_next_r;
+  logic    [           LINK_CODE_W-1:0]                  link_code_r;
   logic                                                  hold_r;
   logic    [            LANE_IDX_W-1:0]                  hold_lane_r;
 
@@ -341,10 +341,22 @@ module iw_ibuf_laneq
     push_stored.tag      = tag_t'(i_push_tag);
   end
 
-  // Register the list writes, and encode them in the next cycle
-  // A list that held at most one packet before the push has its first descriptor
-  // or link in that write, so its refill waits a cycle, because a read of the
-  // word being written returns the old word.
+  // Register the list writes
+  // The link is encoded ahead of its register, so that the list macros' write
+  // pins see only a register. The descriptor is encoded in the next cycle,
+  // because its group tag arrives late. A list that held at most one packet
+  // before the push has its first descriptor or link in that write, so its
+  // refill waits a cycle, because a read of the word being written returns the
+  // old word.
+  logic [LINK_CODE_W-1:0] push_link_code;
+
+  iw_secded_enc #(
+      .DATA_W(CELL_W)
+  ) u_link_enc (
+      .i_data(i_push_desc.head),
+      .o_code(push_link_code)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       desc_wr_r <= 1'b0;
@@ -362,7 +374,7 @@ module iw_ibuf_laneq
       desc_addr_r   <= i_push_desc.head;
       desc_stored_r <= push_stored;
       link_addr_r   <= push_last;
-      link_next_r   <= i_push_desc.head;
+      link_code_r   <= push_link_code;
       hold_lane_r   <= push_lane;
     end
   end
@@ -374,14 +386,8 @@ module iw_ibuf_laneq
       .o_code(desc_wr_code)
   );
 
-  iw_secded_enc #(
-      .DATA_W(CELL_W)
-  ) u_link_enc (
-      .i_data(link_next_r),
-      .o_code(link_wr_code)
-  );
-
   assign desc_wr_en   = desc_wr_r;
+  assign link_wr_code = link_code_r;
   assign link_wr_en   = link_wr_r;
   assign link_wr_addr = link_addr_r;
 
