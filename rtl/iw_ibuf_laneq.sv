@@ -343,11 +343,9 @@ module iw_ibuf_laneq
 
   // Register the list writes
   // The link is encoded ahead of its register, so that the list macros' write
-  // pins see only a register. The descriptor is encoded in the next cycle,
-  // because its group tag arrives late. A list that held at most one packet
-  // before the push has its first descriptor or link in that write, so its
-  // refill waits a cycle, because a read of the word being written returns the
-  // old word.
+  // pins see only a register. A list that held at most one packet before the
+  // push has its first descriptor or link in that write, so its refill waits a
+  // cycle, because a read of the word being written returns the old word.
   logic [LINK_CODE_W-1:0] push_link_code;
 
   iw_secded_enc #(
@@ -379,17 +377,51 @@ module iw_ibuf_laneq
     end
   end
 
+  // Encode the descriptor in two parts
+  // The group tag arrives late in the push cycle, so the check bits of every
+  // other field are computed ahead of the register and the tag's share is
+  // added in the next cycle. The code is linear, so the sum is the check bits
+  // of the whole word.
+  localparam int STORED_PAR_W = STORED_CODE_W - STORED_W;
+
+  stored_t                     push_untagged;
+  stored_t                     tag_only;
+  logic    [STORED_CODE_W-1:0] push_untagged_code;
+  logic    [STORED_CODE_W-1:0] tag_only_code;
+  logic    [ STORED_PAR_W-1:0] untagged_check_r;
+
+  always_comb begin
+    push_untagged     = push_stored;
+    push_untagged.tag = '0;
+    tag_only          = '0;
+    tag_only.tag      = desc_stored_r.tag;
+  end
+
   iw_secded_enc #(
       .DATA_W(STORED_W)
   ) u_desc_enc (
-      .i_data(desc_stored_r),
-      .o_code(desc_wr_code)
+      .i_data(push_untagged),
+      .o_code(push_untagged_code)
   );
 
-  assign desc_wr_en   = desc_wr_r;
-  assign link_wr_code = link_code_r;
-  assign link_wr_en   = link_wr_r;
+  iw_secded_enc #(
+      .DATA_W(STORED_W)
+  ) u_tag_enc (
+      .i_data(tag_only),
+      .o_code(tag_only_code)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (push_list) begin
+      untagged_check_r <= push_untagged_code[STORED_CODE_W-1:STORED_W];
+    end
+  end
+
+  assign desc_wr_en = desc_wr_r;
+  assign desc_wr_code = {untagged_check_r ^ tag_only_code[STORED_CODE_W-1:STORED_W], desc_stored_r};
+  assign link_wr_en = link_wr_r;
   assign link_wr_addr = link_addr_r;
+  assign link_wr_code = link_code_r;
 
   // Update the lists
   always_comb begin
