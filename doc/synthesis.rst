@@ -216,7 +216,7 @@ Make target                                                         Worst       
 ==================================================================  ==========  ==========  ============  ===========
 ``make synth-unit UNIT=iw_regs``                                    +235.4      +31         191,370       this release
 ``make synth-unit UNIT=iw_alloc_queues UNIT_PARAMS=NUM_PORTS=8``    -165.9      -53                       this release
-``make synth-unit UNIT=iw_port``                                    -464.3      -234        208,829       this release
+``make synth-unit UNIT=iw_port``                                    -396.7      -246        210,352       this release
 ``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        before the last lane queue and credit changes
 ``make synth-unit UNIT=iw_xbar``                                    +127.7      +7          1,891,762     before the commit-order starts
 ``make synth-unit UNIT=iw_err_mon``                                 +258.9      +51         134,928       previous release
@@ -264,43 +264,55 @@ which miss by about 600 ps, have not been split.
 One port
 ~~~~~~~~
 
-On the sources of this release, one port misses the clock by 464.3 ps by the
-timing report and by 234 ps by the estimate, with 3,510 failing endpoints and
-208,829 cells. The worst groups by start and end are these:
+On the sources of this release, one port misses the clock by 396.7 ps by the
+timing report and by 246 ps by the estimate, with 2,078 failing endpoints and
+210,352 cells. The worst groups by start and end are these:
 
 =============================================  ============================  ==========
 Start                                          End                           Slack (ps)
 =============================================  ============================  ==========
-``u_ibuf.u_laneq.desc_stored_r``               write data of the lane        -464.3
-                                               descriptor macros
-``u_ibuf.u_laneq.front_tag_r``                 ``u_order_window.g_lane[*]``  -448.0
-                                               ``.u_lane.expired_r``
-``i_time``                                     ``u_order_window.g_lane[*]``  -405.9
+``i_time``                                     ``u_order_window.g_lane[*]``  -396.7
                                                ``.u_lane.hoq_r``
-``i_charge``                                   ``u_tx_link.g_replay``        -360.2
+``i_cfg``                                      ``u_tx_link.g_replay``        -383.7
                                                ``.u_replay.room_r``
-``i_charge``                                   ``u_tx_link.u_credit``        -315.7
-                                               ``.credit_r``
+``u_ibuf.u_laneq.front_tag_r``                 ``u_order_window.g_lane[*]``  -361.8
+                                               ``.u_lane.expired_r``
+``i_time``                                     ``u_order_window.g_lane[*]``  -328.5
+                                               ``.u_lane.expired_r``
+``i_xb_ready``                                 ``o_rd_done``                 -266.0
 =============================================  ============================  ==========
 
-The worst path runs from the registered descriptor through the SECDED encoder
-to the descriptor macros. Its last full adder drives eight macro pins before
-any buffer is placed and takes 1,411 ps of the path. The estimate's worst path
-runs from ``i_xb_ready`` to ``o_rd_done`` (-233.5 ps) without a register.
+The worst path runs from the time input, which the unit run times from half
+the cycle, through the order window's adders to its head-of-queue timers. The
+estimate's worst path runs from ``i_xb_ready`` to ``o_rd_done`` (-246.4 ps)
+without a register.
 
-No path into the write data of the walk link or lane list macros fails any
-more. The walk link is written from a register a cycle after the writer gives
-it, so the writer's tail flag, which selects every field of a link write, and
-the link encoder end at that register. Readers wait a cycle longer for the
-links of a packet that is still being written. The lane list link is encoded
-ahead of its register, which changes no cycle. Before these two changes the
-same target on this release's sources missed by 891.4 ps (222 ps estimated,
-209,810 cells). Its worst path then ran from the walker's item FIFO read
-pointer through the writer's bank choice and the link encoder to the walk link
-macros, and the paths from the tail flag (``u_ibuf.u_wr.tail_pend_r``) missed
-by 472.0 ps. An earlier run, on the sources before the replay and credit
-changes, missed by 2,709.2 ps on the tail flag's path. The run before that,
-described below, missed by 4,010.4 ps (205 ps estimated).
+No path into the write data of the input buffer's link, lane list or
+descriptor macros fails any more. Three changes removed them:
+
+- The walk link is written from a register a cycle after the writer gives it,
+  so the writer's tail flag, which selects every field of a link write, and
+  the link encoder end at that register. Readers wait a cycle longer for the
+  links of a packet that is still being written. The 32-port latency test of
+  ``make test`` (``latency.default``) still gives every packet the latency it
+  had before, at most 33 cycles, where 40 are allowed.
+- The lane list link is encoded ahead of its register, which changes no cycle.
+- The descriptor's check bits are computed ahead of its register from every
+  field but the group tag, and the tag's share is added in the write cycle,
+  which changes no cycle either.
+
+Before these changes the same target on this release's sources missed by
+891.4 ps (222 ps estimated, 209,810 cells). Its worst path then ran from the
+walker's item FIFO read pointer through the writer's bank choice and the link
+encoder to the walk link macros, and the paths from the tail flag
+(``u_ibuf.u_wr.tail_pend_r``) missed by 472.0 ps. With the first change alone
+the port missed by 764.0 ps, from the lane list's registered link into the
+list macros, and with the first two by 464.3 ps, from the registered
+descriptor into the descriptor macros. In each of these paths the last cell
+drives eight macro pins before any buffer is placed and takes about 1,400 ps.
+An earlier run, on the sources before the replay and credit changes, missed
+by 2,709.2 ps on the tail flag's path. The run before that, described below,
+missed by 4,010.4 ps (205 ps estimated).
 
 On the earlier sources, one port misses the clock. Its 6,722 failing endpoints
 fall into 61 groups by start and end, and the worst are these:

@@ -131,7 +131,7 @@ Figures from the team simulator unless the row says otherwise.
 | Line rate, 128-byte packets, 32 ports, a permutation on one VL | every output within 1% of the offered 400 Gb/s | missed: one flow of single-beat packets commits every other cycle in this release (`sw_alloc_flow`); with express chaining, which is not in this release, every output carried 341.7 Gb/s because the inputs' buffers filled, and the single-flow phase was not reached | `make targets` (`line_rate.default`) |
 | Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build, measured on an earlier start path; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
 | Allocator at 450 MHz, slow corner, 32 ports | met | missed by 747.3 ps (-554 ps estimated), on the previous release's sources | `make synth-unit UNIT=iw_sw_alloc` |
-| One port at 450 MHz, slow corner, 32 ports | met | missed by 464.3 ps (-234 ps estimated), on this release's sources | `make synth-unit UNIT=iw_port` |
+| One port at 450 MHz, slow corner, 32 ports | met | missed by 396.7 ps (-246 ps estimated), on this release's sources | `make synth-unit UNIT=iw_port` |
 | Transmit link layer with retry at 450 MHz, slow corner | met | missed by 453.3 ps (-166 ps estimated), only on paths from its input ports, which the unit run times from half the cycle | `make synth-unit UNIT=iw_tx_link` |
 | Registers at 450 MHz, slow corner, 32 ports | met | +235.4 ps, +31 ps estimated | `make synth-unit UNIT=iw_regs` |
 | Crossbar at 450 MHz, slow corner, 32 ports | met | +127.7 ps, +7 ps estimated, on sources before the commit-order starts | `make synth-unit UNIT=iw_xbar` |
@@ -190,9 +190,8 @@ or a weakness found by reasoning or review. The tests named here are listed in
   not been run.
 - Timing at 450 MHz is missed by the allocator (747.3 ps at 32 ports, in its
   port reset into the commit queues, its request stage and its accept
-  stages), by one port (464.3 ps, worst from the input buffer's registered
-  descriptor through its check bit encoder into the descriptor RAM's write
-  data, before buffering) and by the transmit link
+  stages), by one port (396.7 ps, worst from the time input into the order
+  window's head-of-queue timers, before buffering) and by the transmit link
   layer with retry on its input paths (453.3 ps). These figures were taken on
   sources before some of this release's changes (see the results). The whole
   switch has not been synthesized, and nothing has been placed or routed.
