@@ -417,6 +417,11 @@ module iw_ibuf_laneq
     end
   end
 
+  // Only the check bits of the two parts are used
+  logic unused_part_data;
+
+  assign unused_part_data = ^{push_untagged_code[STORED_W-1:0], tag_only_code[STORED_W-1:0]};
+
   assign desc_wr_en = desc_wr_r;
   assign desc_wr_code = {untagged_check_r ^ tag_only_code[STORED_CODE_W-1:STORED_W], desc_stored_r};
   assign link_wr_en = link_wr_r;
