@@ -378,10 +378,8 @@ module iw_ibuf_laneq
   end
 
   // Encode the descriptor in two parts
-  // The group tag arrives late in the push cycle, so the check bits of every
-  // other field are computed ahead of the register and the tag's share is
-  // added in the next cycle. The code is linear, so the sum is the check bits
-  // of the whole word.
+  // The group tag arrives late, so the other fields' check bits are registered
+  // and the tag's share is added next cycle. The code is linear, so they sum.
   localparam int STORED_PAR_W = STORED_CODE_W - STORED_W;
 
   stored_t                     push_untagged;
@@ -419,7 +417,6 @@ module iw_ibuf_laneq
 
   // Only the check bits of the two parts are used
   logic unused_part_data;
-
   assign unused_part_data = ^{push_untagged_code[STORED_W-1:0], tag_only_code[STORED_W-1:0]};
 
   assign desc_wr_en = desc_wr_r;
