@@ -97,7 +97,7 @@ module iw_ibuf_laneq
   logic    [                CELL_W-1:0]                  desc_addr_r;
   logic                                                  link_wr_r;
   logic    [                CELL_W-1:0]                  link_addr_r;
-  logic    [                CELL_W-1:0]                  link_next_r;
+  logic    [           LINK_CODE_W-1:0]                  link_code_r;
   logic                                                  hold_r;
   logic    [            LANE_IDX_W-1:0]                  hold_lane_r;
 
@@ -341,10 +341,20 @@ module iw_ibuf_laneq
     push_stored.tag      = tag_t'(i_push_tag);
   end
 
-  // Register the list writes, and encode them in the next cycle
-  // A list that held at most one packet before the push has its first descriptor
-  // or link in that write, so its refill waits a cycle, because a read of the
-  // word being written returns the old word.
+  // Register the list writes
+  // The link is encoded ahead of its register, so that the list macros' write
+  // pins see only a register. A list that held at most one packet before the
+  // push has its first descriptor or link in that write, so its refill waits a
+  // cycle, because a read of the word being written returns the old word.
+  logic [LINK_CODE_W-1:0] push_link_code;
+
+  iw_secded_enc #(
+      .DATA_W(CELL_W)
+  ) u_link_enc (
+      .i_data(i_push_desc.head),
+      .o_code(push_link_code)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       desc_wr_r <= 1'b0;
@@ -362,28 +372,58 @@ module iw_ibuf_laneq
       desc_addr_r   <= i_push_desc.head;
       desc_stored_r <= push_stored;
       link_addr_r   <= push_last;
-      link_next_r   <= i_push_desc.head;
+      link_code_r   <= push_link_code;
       hold_lane_r   <= push_lane;
     end
+  end
+
+  // Encode the descriptor in two parts
+  // The group tag arrives late, so the other fields' check bits are registered
+  // and the tag's share is added next cycle. The code is linear, so they sum.
+  localparam int STORED_PAR_W = STORED_CODE_W - STORED_W;
+
+  stored_t                     push_untagged;
+  stored_t                     tag_only;
+  logic    [STORED_CODE_W-1:0] push_untagged_code;
+  logic    [STORED_CODE_W-1:0] tag_only_code;
+  logic    [ STORED_PAR_W-1:0] untagged_check_r;
+
+  always_comb begin
+    push_untagged     = push_stored;
+    push_untagged.tag = '0;
+    tag_only          = '0;
+    tag_only.tag      = desc_stored_r.tag;
   end
 
   iw_secded_enc #(
       .DATA_W(STORED_W)
   ) u_desc_enc (
-      .i_data(desc_stored_r),
-      .o_code(desc_wr_code)
+      .i_data(push_untagged),
+      .o_code(push_untagged_code)
   );
 
   iw_secded_enc #(
-      .DATA_W(CELL_W)
-  ) u_link_enc (
-      .i_data(link_next_r),
-      .o_code(link_wr_code)
+      .DATA_W(STORED_W)
+  ) u_tag_enc (
+      .i_data(tag_only),
+      .o_code(tag_only_code)
   );
 
-  assign desc_wr_en   = desc_wr_r;
-  assign link_wr_en   = link_wr_r;
+  always_ff @(posedge i_clk) begin
+    if (push_list) begin
+      untagged_check_r <= push_untagged_code[STORED_CODE_W-1:STORED_W];
+    end
+  end
+
+  // Only the check bits of the two parts are used
+  logic unused_part_data;
+  assign unused_part_data = ^{push_untagged_code[STORED_W-1:0], tag_only_code[STORED_W-1:0]};
+
+  assign desc_wr_en = desc_wr_r;
+  assign desc_wr_code = {untagged_check_r ^ tag_only_code[STORED_CODE_W-1:STORED_W], desc_stored_r};
+  assign link_wr_en = link_wr_r;
   assign link_wr_addr = link_addr_r;
+  assign link_wr_code = link_code_r;
 
   // Update the lists
   always_comb begin
