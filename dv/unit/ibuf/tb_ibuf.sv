@@ -69,6 +69,12 @@ module tb_ibuf #(
   logic                                        strand_valid;
   logic      [         CELL_W:0]               strand_count;
 
+  // Seed of the run and of each random process
+  int                                          seed;
+  bit                                          drive_seeded;
+  bit                                          check_seeded;
+  bit                                          squeeze_seeded;
+
   iw_ibuf #(
       .PORT     (PORT),
       .NUM_PORTS(NUM_PORTS),
@@ -718,6 +724,10 @@ module tb_ibuf #(
   endtask
 
   always @(negedge clk) begin
+    if (!drive_seeded) begin
+      process::self().srandom(seed * 16 + 1);
+      drive_seeded = 1'b1;
+    end
     if (rst_n) begin
       drive_idle();
       time_now = TIME_W'(cyc);
@@ -924,6 +934,10 @@ module tb_ibuf #(
   endtask
 
   always @(posedge clk) begin
+    if (!check_seeded) begin
+      process::self().srandom(seed * 16 + 2);
+      check_seeded = 1'b1;
+    end
     if (rst_n) begin
       if (q_pop) take_pop();
       if (ecc.fatal && !fatal_mode) enter_halt();
@@ -1306,7 +1320,6 @@ module tb_ibuf #(
   // ---------------------------------------------------------------------------
   // Test sequence
   initial begin
-    int seed;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -1832,6 +1845,10 @@ module tb_ibuf #(
 
   // Show one bank without a free cell for a few cycles
   always @(negedge clk) begin
+    if (!squeeze_seeded) begin
+      process::self().srandom(seed * 16 + 3);
+      squeeze_seeded = 1'b1;
+    end
     if (squeeze_left != 0) begin
       squeeze_left--;
       if (squeeze_left == 0) release u_dut.cand_valid;

@@ -256,6 +256,11 @@ module tb_link_pair #(
   string failed_tests[$];
   int tests_run = 0;
   bit trace = 1'b0;
+
+  // Seed of the run and of each random process
+  int seed = 1;
+  bit drive_seeded = 1'b0;
+  bit watch_seeded = 1'b0;
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] last_blocks_shown[SIDES];
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] last_credit_shown[SIDES];
 
@@ -690,6 +695,10 @@ module tb_link_pair #(
   // ---------------------------------------------------------------------
   // Drive the ports at the falling edge
   always @(negedge clk) begin
+    if (!drive_seeded) begin
+      process::self().srandom(seed * 16 + 1);
+      drive_seeded = 1'b1;
+    end
     for (int s = 0; s < SIDES; s++) begin
       automatic int x;
       x = 1 - s;
@@ -779,6 +788,10 @@ module tb_link_pair #(
   // ---------------------------------------------------------------------
   // Watch the ports at the rising edge
   always @(posedge clk) begin
+    if (!watch_seeded) begin
+      process::self().srandom(seed * 16 + 2);
+      watch_seeded = 1'b1;
+    end
     cycle++;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
     if (test_deadline > 0 && cycle > test_deadline && !abort) begin
@@ -1446,10 +1459,8 @@ module tb_link_pair #(
 
   // ---------------------------------------------------------------------
   initial begin
-    automatic int seed;
     automatic int packets;
     automatic string only;
-    seed = 1;
     packets = 9000;
     only = "";
     void'($value$plusargs("seed=%d", seed));

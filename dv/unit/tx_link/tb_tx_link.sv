@@ -131,6 +131,13 @@ module tb_tx_link;
   int cycle = 0;
   int errors = 0;
 
+  // Seed of the run and of each random process
+  int seed = 1;
+  bit drive_seeded = 1'b0;
+  bit deliver_seeded = 1'b0;
+  bit expect_seeded = 1'b0;
+  bit partner_seeded = 1'b0;
+
   // Test knobs, changed by phase
   int ready_pct = 70;
   int gap_pct = 15;
@@ -352,6 +359,10 @@ module tb_tx_link;
   // ---------------------------------------------------------------------
   // Allocator, staging and management drivers, at the falling edge
   always @(negedge i_clk) begin
+    if (!drive_seeded) begin
+      process::self().srandom(seed * 16 + 1);
+      drive_seeded = 1'b1;
+    end
     i_charge = '0;
     i_refund = '0;
     if (i_rst_n) begin
@@ -434,6 +445,10 @@ module tb_tx_link;
 
   // Deliver the partner's control beats
   always @(negedge i_clk) begin
+    if (!deliver_seeded) begin
+      process::self().srandom(seed * 16 + 2);
+      deliver_seeded = 1'b1;
+    end
     i_ctl_valid = 1'b0;
     if (chan.size() > 0 && chan[0].due <= cycle) begin
       automatic chan_t c = chan.pop_front();
@@ -745,6 +760,10 @@ module tb_tx_link;
 
   // Expected DUT state and credit
   always @(posedge i_clk) begin
+    if (!expect_seeded) begin
+      process::self().srandom(seed * 16 + 3);
+      expect_seeded = 1'b1;
+    end
     if (trace_from >= 0 && cycle >= trace_from && cycle < trace_from + 80) begin
       $display(
           "[%0d] up %0b st %s rs %0b ctl %0b i%0b a%0b lim0 %0d | pred %0d got %0d | m %s wait %0b seen %0b chg0 %0d",
@@ -834,6 +853,10 @@ module tb_tx_link;
 
   // Partner: drains its buffer and sends control beats through a lossy channel
   always @(posedge i_clk) begin
+    if (!partner_seeded) begin
+      process::self().srandom(seed * 16 + 4);
+      partner_seeded = 1'b1;
+    end
     if (i_rst_n) begin
       begin
         automatic int v = $urandom_range(0, 7);
@@ -920,7 +943,6 @@ module tb_tx_link;
   endtask
 
   initial begin
-    automatic int seed = 1;
     automatic int sum_tx = 0;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("trace=%d", trace_from));
