@@ -144,6 +144,7 @@ module tb_fabric #(
       env.run();
     join_none
     test.run();
+    $display("traffic signature %08h over %0d packets", env.sb.signature, env.sb.signed_packets);
     if (tb_report::errors != 0) $fatal(1, "TEST %s FAILED with %0d errors", name, tb_report::errors);
     $display("TEST %s PASSED", name);
     $finish;

@@ -54,6 +54,7 @@ class tb_fabric_sb extends tb_scoreboard;
     if (pending.exists(pkt.id)) fail($sformatf("%s injected twice", pkt.describe()));
     pkt.tx_cycle = cycle;
     pending[pkt.id] = pkt;
+    sign(pkt, cycle);
     enter_switch(pkt, switch_of(pkt.src), port_of(pkt.src), pkt.hdr.vl);
     pkt.order_seq = hop_seq[pkt.id];
     injected[pkt.src]++;

@@ -58,6 +58,10 @@ class tb_scoreboard;
   int          total_injected;
   bit          quiet;
 
+  // Hash of every first transmission, which shows whether two runs offered the same traffic
+  int unsigned signature;
+  int          signed_packets;
+
   function new(tb_ref_model model, int num_ports);
     this.model = model;
     this.num_ports = num_ports;
@@ -65,6 +69,8 @@ class tb_scoreboard;
     retry = 1'b0;
     quiet = 1'b0;
     track_passing = 1'b0;
+    signature = 32'h811C_9DC5;
+    signed_packets = 0;
     clear_totals();
   endfunction
 
@@ -106,6 +112,20 @@ class tb_scoreboard;
     return (longint'(src) << 40) | (longint'(vl) << 32) | (longint'(block) << 8) | longint'(out + 1);
   endfunction
 
+  // Fold a packet's source, header, size, first data word and cycle into the signature
+  function void sign(tb_packet pkt, longint cycle);
+    bit [31:0] words[$] = '{
+        32'(pkt.src),
+        pkt.hdr[31:0],
+        pkt.hdr[63:32],
+        32'(pkt.num_bytes),
+        32'(cycle)
+    };
+    if (pkt.beat.size() != 0) words.push_back(pkt.beat[0][HDR_W+:32]);
+    foreach (words[i]) signature = (signature ^ words[i]) * 32'h0100_0193;
+    signed_packets++;
+  endfunction
+
   // First transmission of a packet by its host
   virtual function void note_injected(tb_packet pkt, longint cycle);
     longint key = order_key(pkt.src, pkt.hdr.vl, model.block_of(pkt.hdr.dlid), -1);
@@ -114,6 +134,7 @@ class tb_scoreboard;
     pkt.order_seq = order_next[key]++;
     pkt.tx_cycle = cycle;
     pending[pkt.id] = pkt;
+    sign(pkt, cycle);
     injected[pkt.src]++;
     injected_vl[pkt.src][vl_lane(pkt.hdr.vl)]++;
     total_injected++;
