@@ -17,6 +17,7 @@ class tb_channel;
   longint            out_due             [$];
   longint            out_cycle           [$];
   longint            last_in_due;
+  tb_beat_t          next_beat;
   bit                in_packet;
   bit                out_bad;
   longint            driving_id;
@@ -59,6 +60,7 @@ class tb_channel;
     ready_pct = 100;
     up = 1'b0;
     last_in_due = 0;
+    next_beat = '0;
     in_packet = 1'b0;
     out_bad = 1'b0;
     driving_id = -1;
@@ -282,6 +284,7 @@ class tb_channel;
         logged_start.push_back(beat.start);
       end
     end
+    next_beat = beat;
     vif.rx_valid <= beat.valid;
     vif.rx_start <= beat.start;
     vif.rx_end   <= beat.last;

@@ -183,13 +183,14 @@ class tb_env;
                                   sb.pending.exists(cut_id) ? {": ", sb.pending[cut_id].describe()} : ""));
       end
 
-      // The beat on the pins is for the next edge, where the switch already sees
-      // the link down and ignores it. The packet in progress is cut short if that
-      // beat continues it, or if the pins idle inside it. A packet that would
+      // The beat driven at this edge is for the next one, where the switch already
+      // sees the link down and ignores it. The packet in progress is cut short if
+      // that beat continues it, or if the pins idle inside it. A packet that would
       // start on that beat never arrives.
-      if (chan[p].vif.rx_valid === 1'b1) begin
-        cut = chan[p].vif.rx_start !== 1'b1;
-        if (chan[p].vif.rx_start === 1'b1 && chan[p].vif.rx_data[0] == KIND_DATA) ids.push_back(chan[p].vif.rx_data[95:64]);
+      if (chan[p].next_beat.valid) begin
+        cut = !chan[p].next_beat.start;
+        if (chan[p].next_beat.start && chan[p].next_beat.data[0] == KIND_DATA)
+          ids.push_back(chan[p].next_beat.data[95:64]);
       end else begin
         cut = chan[p].driving_id >= 0;
       end
@@ -237,6 +238,9 @@ class tb_env;
   endfunction
 
   // Drop or raise a link from a test, after the hosts have taken this edge's beats
+  // The testbench sets no time unit, so the delay may round to zero and the
+  // pins may still show the beat of this edge. The drop therefore reads the
+  // beat that the channel drove for the next edge, and not the pins.
   task change_link(int p, bit up);
     #1ps;
     set_link(p, up);
