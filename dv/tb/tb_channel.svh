@@ -38,6 +38,7 @@ class tb_channel;
 
   // Switch output counts
   longint            tx_beats;
+  longint            tx_data_beats;
   longint            tx_first_beat_cycle;
 
   // ACK_LSN of the host's control beats as the switch took them, and the LSN of
@@ -75,6 +76,7 @@ class tb_channel;
     drop_naks_out = 0;
     drop_ctl_in = 1'b0;
     tx_beats = 0;
+    tx_data_beats = 0;
     tx_first_beat_cycle = -1;
     log_beats = 1'b0;
     last_tx_lsn = -1;
@@ -302,6 +304,7 @@ class tb_channel;
       beat.bytes = vif.tx_bytes;
       beat.data  = vif.tx_data;
       tx_beats++;
+      if (!(beat.start && beat.last && beat.data[0] == KIND_CTL)) tx_data_beats++;
       if (beat.start && beat.last && beat.data[0] == KIND_CTL) begin
         ctl_t c = beat.data[CTL_OFFSET+:$bits(ctl_t)];
         if (c.flags.nak_vld && drop_naks_out > 0) begin

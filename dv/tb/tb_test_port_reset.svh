@@ -26,7 +26,7 @@ class tb_test_port_reset extends tb_failure_test;
   // control beats are lost, and with them every ACK
   // REPLAY_TIMEOUT is 4,096 cycles, so no replay starts within the blackout.
   task check_replay_room(int port);
-    longint beats_before, ctl_before;
+    longint data_before;
     int data_beats;
     if (!env.retry_en) begin
       tb_report::note($sformatf("%s: replay room not checked, the build has no retry", name));
@@ -40,11 +40,13 @@ class tb_test_port_reset extends tb_failure_test;
       source.budget = FILL_PACKETS;
       env.host[p].source = source;
     end
-    beats_before = env.chan[port].tx_beats;
-    ctl_before = env.host[port].ctl_rcvd;
+    // Count the data beats at the port's output
+    // All beats less the control beats that the host took is off by one when a
+    // control beat is on the link at either end of the blackout.
+    data_before = env.chan[port].tx_data_beats;
     env.chan[port].drop_ctl_in = 1'b1;
     env.wait_cycles(BLACKOUT);
-    data_beats = int'(env.chan[port].tx_beats - beats_before - (env.host[port].ctl_rcvd - ctl_before));
+    data_beats = int'(env.chan[port].tx_data_beats - data_before);
     env.chan[port].drop_ctl_in = 1'b0;
 
     // Fewer than 512 packets are ever outstanding, so 511 single-beat packets fill it

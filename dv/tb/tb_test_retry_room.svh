@@ -10,7 +10,7 @@ class tb_test_retry_room extends tb_test;
     int n = env.num_ports;
     int dst = n - 1;
     bit retry = env.host[0].retry;
-    longint beats_before, ctl_before;
+    longint data_before;
     int data_beats;
     tb_random_traffic sources[];
     tb_report::cycle_limit = 500000;
@@ -29,11 +29,10 @@ class tb_test_retry_room extends tb_test;
     env.wait_cycles(1000);
 
     // Withhold the host's control beats, and with them its ACKs
-    beats_before = env.chan[dst].tx_beats;
-    ctl_before = env.host[dst].ctl_rcvd;
+    data_before = env.chan[dst].tx_data_beats;
     env.chan[dst].drop_ctl_in = 1'b1;
     env.wait_cycles(BLACKOUT);
-    data_beats = int'(env.chan[dst].tx_beats - beats_before - (env.host[dst].ctl_rcvd - ctl_before));
+    data_beats = int'(env.chan[dst].tx_data_beats - data_before);
     env.chan[dst].drop_ctl_in = 1'b0;
     tb_report::note($sformatf("%s: %0d data beats sent to host %0d in %0d cycles without ACKs, retry %0d", name,
                               data_beats, dst, BLACKOUT, retry));
