@@ -17,6 +17,7 @@ class tb_channel;
   longint            out_due             [$];
   longint            out_cycle           [$];
   longint            last_in_due;
+  tb_beat_t          next_beat;
   bit                in_packet;
   bit                out_bad;
   longint            driving_id;
@@ -37,6 +38,7 @@ class tb_channel;
 
   // Switch output counts
   longint            tx_beats;
+  longint            tx_data_beats;
   longint            tx_first_beat_cycle;
 
   // ACK_LSN of the host's control beats as the switch took them, and the LSN of
@@ -59,6 +61,7 @@ class tb_channel;
     ready_pct = 100;
     up = 1'b0;
     last_in_due = 0;
+    next_beat = '0;
     in_packet = 1'b0;
     out_bad = 1'b0;
     driving_id = -1;
@@ -73,6 +76,7 @@ class tb_channel;
     drop_naks_out = 0;
     drop_ctl_in = 1'b0;
     tx_beats = 0;
+    tx_data_beats = 0;
     tx_first_beat_cycle = -1;
     log_beats = 1'b0;
     last_tx_lsn = -1;
@@ -282,6 +286,7 @@ class tb_channel;
         logged_start.push_back(beat.start);
       end
     end
+    next_beat = beat;
     vif.rx_valid <= beat.valid;
     vif.rx_start <= beat.start;
     vif.rx_end   <= beat.last;
@@ -299,6 +304,7 @@ class tb_channel;
       beat.bytes = vif.tx_bytes;
       beat.data  = vif.tx_data;
       tx_beats++;
+      if (!(beat.start && beat.last && beat.data[0] == KIND_CTL)) tx_data_beats++;
       if (beat.start && beat.last && beat.data[0] == KIND_CTL) begin
         ctl_t c = beat.data[CTL_OFFSET+:$bits(ctl_t)];
         if (c.flags.nak_vld && drop_naks_out > 0) begin
