@@ -225,17 +225,19 @@ or a weakness found by reasoning or review. The tests named here are listed in
   by reasoning, no test). A packet that its output's credit or replay room
   does not fit does not count as waiting, so that a VL without credit does not
   hold up the others (`vl_blocked`).
-- In the team simulator `+seed` seeds only the testbench's initial thread,
-  and the processes that draw random numbers keep the simulator's own seed,
-  which the make rules do not pass. Two seeds of `link_pair`'s random run
-  gave identical runs. Verilator runs take the seed. A change that seeds
-  every process of `tb_switch` from `+seed`, which is not in this release,
-  gave the tests new traffic and found two faults: after a port reset one
-  port sent 512 single-beat packets without an ACK, where fewer than 512 may
-  be outstanding (`port_reset_input`, default build), and `link_rejoin` on
-  the base build counted one discard fewer at port 3 than the testbench
-  predicts (577 over all ports where 578 to 579 were expected). Neither has
-  been traced.
+- With a seed other than 1, `link_pair`'s random phase reports "port 0
+  repeated a NAK after 2 cycles" (seed 2). The second NAK is for a bad packet
+  that was out of sequence at its first beat, which the specification NAKs at
+  once, and the testbench clears its record of that packet at the first NAK
+  beat on the wire, although that beat was issued two cycles before the
+  packet's request. The check is at fault, not the design, and is not yet
+  fixed. CI runs seed 1.
+- `retry_link_drop` and `adaptive_no_credit` drop links with a direct call
+  from the test thread, which can run before the hosts' step of the same
+  edge, so the beat that the test judges the drop by may be off by one. Both
+  pass at seed 1, and other seeds were not tried.
+- The testbench sets no time unit, so the team simulator rounds delays under
+  a nanosecond to zero. Cycle-based results are not affected.
 - RD_UNDERRUN, the read underrun counter of the specification, is not built.
   The four tests that read it (`rx_idle_limit`, `early_end_link`,
   `early_end_reset`, `bank_pressure`) fail on it, and the other top-level
