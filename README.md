@@ -122,7 +122,7 @@ Figures from the team simulator unless the row says otherwise.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Uncontended latency, first beat in to first beat out, 32 ports | at most 40 cycles | 32 cycles on both builds, the default build with retry, also for a 4,160-byte packet arriving at 400 Gb/s; 40 cycles with MAX_RX_IDLE idle cycles in one stretch after the first beat and 32 with them spread | `make test` (`latency`, `latency_idle`, both builds) |
+| Uncontended latency, first beat in to first beat out, 32 ports | at most 40 cycles | 32 cycles on both builds, the default build with retry, and 33 cycles for a 4,160-byte packet arriving at 400 Gb/s; 40 cycles with MAX_RX_IDLE idle cycles in one stretch after the first beat and 32 with them spread | `make test` (`latency`, `latency_idle`, both builds) |
 | Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | default build: all 166 stranded packets counted between 933 and 1,068 cycles after the drop, 4 of them at the dropped port; base build: all 213 counted between 933 and 1,068 cycles, 3 of them at the dropped port | `make test` (`recovery.default`, `recovery.base`) |
 | Stranded packets of 56 candidate sets on one input, 8 ports | within HOQ limit + 64 cycles (1,088) | all 300 counted 1,063 cycles after the drop | `make test` (`strand_masks.default`) |
 | Allocation to a downed port | stops within 4 cycles | last commit to the port 0 cycles after `i_link_up` fell on the default build and 2 cycles before it on the base build; the allocator asserts the limit of 4 cycles on every port in every test | `make test` (`recovery.default`, `recovery.base`) |
