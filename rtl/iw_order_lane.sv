@@ -460,53 +460,56 @@ module iw_order_lane
     else $error("port %0d lane %0d: slot %0d still live after its commit", i_port, i_lane, j);
 
     // Check the order rule on commits with the blocks themselves
-    for (genvar i = 0; i < SLOTS; i++) begin : g_pair
-      if (i != j) begin : g_other
-        a_order_commit :
-        assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-            commit_at[j] && !adaptive_r[j] && live_r[i] && older_r[i][j] |->
-            block_r[i] != block_r[j])
-        else
-          $error(
-              "port %0d lane %0d: deterministic slot %0d committed past slot %0d",
-              i_port,
-              i_lane,
-              j,
-              i
-          );
+    logic [SLOTS-1:0] ahead_same;
+    logic [SLOTS-1:0] unordered;
 
-        a_order_request :
-        assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-            req_r.valid && (req_r.slot == SLOT_W'(j)) && !req_r.adaptive && live_r[i] &&
-            older_r[i][j] |-> block_r[i] != block_r[j])
-        else
-          $error(
-              "port %0d lane %0d: deterministic request for slot %0d past slot %0d",
-              i_port,
-              i_lane,
-              j,
-              i
-          );
-
-        a_order_express :
-        assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-            exp_pick[j] && !adaptive_r[j] && live_r[i] && older_r[i][j] |->
-            block_r[i] != block_r[j])
-        else
-          $error(
-              "port %0d lane %0d: deterministic express for slot %0d past slot %0d",
-              i_port,
-              i_lane,
-              j,
-              i
-          );
-
-        a_order_total :
-        assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-            live_r[i] && live_r[j] |-> older_r[i][j] != older_r[j][i])
-        else $error("port %0d lane %0d: slots %0d and %0d unordered", i_port, i_lane, i, j);
+    always_comb begin
+      for (int i = 0; i < SLOTS; i++) begin
+        ahead_same[i] = (i != j) && live_r[i] && older_r[i][j] && (block_r[i] == block_r[j]);
+        unordered[i]  = (i != j) && live_r[i] && live_r[j] && (older_r[i][j] == older_r[j][i]);
       end
     end
+
+    a_order_commit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+        commit_at[j] && !adaptive_r[j] |-> ahead_same == '0)
+    else
+      $error(
+          "port %0d lane %0d: deterministic slot %0d committed past slots %b",
+          i_port,
+          i_lane,
+          j,
+          ahead_same
+      );
+
+    a_order_request :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+        req_r.valid && (req_r.slot == SLOT_W'(j)) && !req_r.adaptive |-> ahead_same == '0)
+    else
+      $error(
+          "port %0d lane %0d: deterministic request for slot %0d past slots %b",
+          i_port,
+          i_lane,
+          j,
+          ahead_same
+      );
+
+    a_order_express :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+        exp_pick[j] && !adaptive_r[j] |-> ahead_same == '0)
+    else
+      $error(
+          "port %0d lane %0d: deterministic express for slot %0d past slots %b",
+          i_port,
+          i_lane,
+          j,
+          ahead_same
+      );
+
+    a_order_total :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst) unordered == '0)
+    else
+      $error("port %0d lane %0d: slot %0d unordered with slots %b", i_port, i_lane, j, unordered);
   end
 
   a_request_current :

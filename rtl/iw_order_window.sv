@@ -2,13 +2,15 @@
 module iw_order_window
   import iw_pkg::*;
 #(
-    parameter int PORT = 0,
-    parameter int NUM_PORTS = 32,
+    parameter int NUM_PORTS   = 32,
     parameter bit ADAPTIVE_EN = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_port_rst,
+
+    // Position of this port, for the checks
+    input logic [PORT_W-1:0] i_port,
 
     // Configuration and time base
     input cfg_t              i_cfg,
@@ -45,13 +47,11 @@ module iw_order_window
   localparam int ALL_IDX_W = $clog2(ALL_SLOTS);
 
   if (NUM_PORTS < 2 || NUM_PORTS > MAX_PORTS) begin : g_ports_check
-    $error(
-        "port %0d: iw_order_window needs NUM_PORTS of 2 to %0d, not %0d", PORT, MAX_PORTS, NUM_PORTS
-    );
+    $error("iw_order_window needs NUM_PORTS of 2 to %0d, not %0d", MAX_PORTS, NUM_PORTS);
   end
 
   if (SLOTS != 2 ** SLOT_W) begin : g_slots_check
-    $error("port %0d: iw_order_window needs SLOTS to fill SLOT_W", PORT);
+    $error("iw_order_window needs SLOTS to fill SLOT_W");
   end
 
   logic                                              rst_n;
@@ -129,7 +129,7 @@ module iw_order_window
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_port_rst   (i_port_rst),
-        .i_port       (PORT_W'(PORT)),
+        .i_port       (i_port),
         .i_lane       (LANE_W'(l)),
         .i_hoq_limit  (i_cfg.hoq_limit),
         .i_lifetime   (i_cfg.lifetime),
@@ -260,42 +260,42 @@ module iw_order_window
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!rst_n)
       o_q_pop |-> (o_q_pop_lane < LANE_W'(NUM_LANES)) && i_q_valid[o_q_pop_lane])
-  else $error("port %0d: pop of an empty lane queue", PORT);
+  else $error("port %0d: pop of an empty lane queue", i_port);
 
   a_pop_room :
   assert property (@(posedge i_clk) disable iff (!rst_n)
       o_q_pop |-> has_free[o_q_pop_lane[LANE_IDX_W-1:0]])
-  else $error("port %0d: pop for a lane without a free slot", PORT);
+  else $error("port %0d: pop for a lane without a free slot", i_port);
 
   a_pop_not_idle :
   assert property (@(posedge i_clk) disable iff (!rst_n) (fill_req != '0) |-> o_q_pop)
-  else $error("port %0d: lane waiting with room and no pop", PORT);
+  else $error("port %0d: lane waiting with room and no pop", i_port);
 
   a_commit_lane :
   assert property (@(posedge i_clk) disable iff (!rst_n)
       i_commit.valid |-> i_commit.lane < LANE_W'(NUM_LANES))
-  else $error("port %0d: commit for lane %0d", PORT, i_commit.lane);
+  else $error("port %0d: commit for lane %0d", i_port, i_commit.lane);
 
   a_commit_live :
   assert property (@(posedge i_clk) disable iff (!rst_n)
       commit_ok |-> lane_live[i_commit.lane[LANE_IDX_W-1:0]][i_commit.slot])
-  else $error("port %0d: commit of a slot that is not live", PORT);
+  else $error("port %0d: commit of a slot that is not live", i_port);
 
   a_express_lane :
   assert property (@(posedge i_clk) disable iff (!rst_n) exp_req.valid |-> exp_pend_r)
-  else $error("port %0d: express request without a commit in the cycle before", PORT);
+  else $error("port %0d: express request without a commit in the cycle before", i_port);
 
   a_free_event :
   assert property (@(posedge i_clk) disable iff (!rst_n)
       o_free_valid == (o_disc_evt != '0) && $onehot0(
       o_disc_evt
   ))
-  else $error("port %0d: free without exactly one discard reason", PORT);
+  else $error("port %0d: free without exactly one discard reason", i_port);
 
   a_window_reasons :
   assert property (@(posedge i_clk) disable iff (!rst_n)
       (o_disc_evt & ~(NUM_DISC'(1) << DISC_BAD_PKT | NUM_DISC'(1) << DISC_HOQ |
                       NUM_DISC'(1) << DISC_LIFETIME | NUM_DISC'(1) << DISC_STRANDED)) == '0)
-  else $error("port %0d: window raised a reason it does not own", PORT);
+  else $error("port %0d: window raised a reason it does not own", i_port);
 
 endmodule

@@ -12,6 +12,9 @@ module iw_port
     input  logic i_port_rst,
     output logic o_port_rst,
 
+    // Position of this port, tied by the parent
+    input logic [PORT_W-1:0] i_port,
+
     // PCS receive
     input logic               i_rx_valid,
     input logic               i_rx_start,
@@ -326,13 +329,13 @@ module iw_port
 
   // Ordering window
   iw_order_window #(
-      .PORT       (PORT),
       .NUM_PORTS  (NUM_PORTS),
       .ADAPTIVE_EN(ADAPTIVE_EN)
   ) u_order_window (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_port_rst  (port_rst_r[RST_WINDOW]),
+      .i_port      (i_port),
       .i_cfg       (i_cfg),
       .i_time      (i_time),
       .i_q_valid   (q_valid),

@@ -145,6 +145,7 @@ module iw_switch
         .i_rst_n       (i_rst_n),
         .i_port_rst    (port_rst[p]),
         .o_port_rst    (port_in_rst[p]),
+        .i_port        (PORT_W'(p)),
         .i_rx_valid    (i_rx_valid[p]),
         .i_rx_start    (i_rx_start[p]),
         .i_rx_end      (i_rx_end[p]),

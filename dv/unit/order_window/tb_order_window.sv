@@ -53,13 +53,13 @@ module tb_order_window;
   logic [NUM_DISC-1:0] disc_evt;
 
   iw_order_window #(
-      .PORT       (5),
       .NUM_PORTS  (NUM_PORTS),
       .ADAPTIVE_EN(ADAPTIVE_EN)
   ) u_window (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_port_rst  (port_rst),
+      .i_port      (PORT_W'(5)),
       .i_cfg       (cfg),
       .i_time      (time_now),
       .i_q_valid   (q_valid),
