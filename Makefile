@@ -135,15 +135,33 @@ SYN_KEEP_iw_sw_alloc := iw_alloc_req iw_alloc_grant iw_alloc_accept iw_vl_arb
 RUN_TEST = scripts/run_test $(TEST_DIR) $(TIMEOUT)
 SUMMARY = scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING) $(SIM)
 
-.PHONY: all lint test test-sim targets elab synth synth-unit mutants coverage model model-start check-tools clean FORCE
+.PHONY: all ci lint test test-sim targets elab synth synth-unit mutants coverage model model-start check-tools clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab mutants
 
+# Run every step of CI from one pool of JOBS slots, then the totals of each simulator
+# Make starts the steps in the order listed whenever a slot is free. The team
+# simulator's tests come first, because they hold the longest runs and order
+# them longest first, and each lint, elab and the mutant table take a slot
+# beside them. The mutant table runs MUTANT_JOBS rows at once in its one slot.
+CI_STEPS := test-in-$(SIM) $(BUILDS:%=lint-%) mutants $(filter-out test-in-$(SIM),$(TEST_SIMS:%=test-in-%)) \
+	$(BUILDS:%=elab-%)
+
+ci:
+	@rm -f $(TEST_SIMS:%=build/test/%/totals.txt)
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(CI_STEPS) || status=1; \
+	echo; \
+	for sim in $(TEST_SIMS); do \
+	  echo "SIM=$$sim: $$(tail -n 1 build/test/$$sim/totals.txt 2> /dev/null || echo 'no totals')"; \
+	done; \
+	exit $$status
+
 # Lint each build
-# Both builds run at once, because each takes minutes
+# The builds share the caller's job slots, because each holds about 4 GB.
 lint:
-	@$(MAKE) --no-print-directory -j2 $(BUILDS:%=lint-%)
+	@$(MAKE) --no-print-directory $(BUILDS:%=lint-%)
 
 lint-%:
 	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
@@ -173,12 +191,12 @@ test-in-%:
 	@$(MAKE) --no-print-directory test-sim SIM=$* TEST_JOBS_FLAG=
 
 # Run every test in one simulator, then the summary
-# The 32-port tests and the allocator's unit tests take longest, so they start
+# The allocator's unit tests and the 32-port tests take longest, so they start
 # first, then the top-level tests, whose builds are the longest in Verilator.
 TEST_JOBS_FLAG ?= -j$(JOBS)
 LONG_UNITS := sw_alloc sw_alloc_flow
 LONG_RESULTS := $(filter $(LONG_UNITS:%=$(TEST_DIR)/%.result),$(UNIT_RESULTS))
-TEST_ORDER := $(TOP32_RESULTS) $(LONG_RESULTS) $(FABRIC_RESULTS) $(TOP_RESULTS) $(filter-out $(LONG_RESULTS),$(UNIT_RESULTS))
+TEST_ORDER := $(LONG_RESULTS) $(TOP32_RESULTS) $(FABRIC_RESULTS) $(TOP_RESULTS) $(filter-out $(LONG_RESULTS),$(UNIT_RESULTS))
 
 test-sim:
 	@rm -f $(TEST_DIR)/*.result $(TEST_DIR)/totals.txt
