@@ -143,9 +143,10 @@ all: lint test elab mutants
 # Run every step of CI from one pool of JOBS slots, then the totals of each simulator
 # Make starts the steps in the order listed whenever a slot is free. The team
 # simulator's tests come first, because they hold the longest runs and order
-# them longest first, and each lint, elab and the mutant table take a slot
-# beside them. The mutant table runs MUTANT_JOBS rows at once in its one slot.
-CI_STEPS := test-in-$(SIM) $(BUILDS:%=lint-%) mutants $(filter-out test-in-$(SIM),$(TEST_SIMS:%=test-in-%)) \
+# them longest first, then the mutant table, whose rows run one after another
+# in MUTANT_JOBS chains in its one slot, then each lint beside the tests,
+# Verilator's tests and elab.
+CI_STEPS := test-in-$(SIM) mutants $(BUILDS:%=lint-%) $(filter-out test-in-$(SIM),$(TEST_SIMS:%=test-in-%)) \
 	$(BUILDS:%=elab-%)
 
 ci:
