@@ -473,19 +473,38 @@ Add ``-GADAPTIVE_EN=0 -GRETRY_EN=0`` for the base build.
 What runs in CI
 ---------------
 
-``.ci/run`` installs the packages it needs, checks the tools and runs the
-steps of ``make lint test elab mutants``. Lint takes about ten minutes on one
-core per build, and the mutant table runs one or two unit tests at a time, so
-both run in the background while ``make -k test elab`` takes the other cores.
-Their logs are printed when all are done. The ``-k`` lets every step run and report even
-when an earlier one fails, and the run ends with the test totals of each
+``.ci/run`` installs the packages it needs, checks the tools and runs
+``make -k ci``, which runs the steps of ``make lint test elab mutants`` from
+one pool of job slots. Make starts the steps in the order they are listed
+whenever a slot is free: the team simulator's tests first, because they hold
+the longest runs, then the mutant table, each lint, Verilator's tests and each
+elab. Within each simulator the longest tests start first, so the lints and
+the mutant table run beside the tests and not after them. The output of each
+step is printed when the step ends. The ``-k`` lets every step run and report
+even when an earlier one fails, and the run ends with the test totals of each
 simulator.
+
+The mutant table runs ``MUTANT_JOBS`` rows at once in its one slot, each
+chain of rows one after another, and ``.ci/run`` gives the pool that many
+slots fewer, less the one the table takes. The table gets about three eighths
+of the cores and at least two chains, so below 8 cores the cores are
+oversubscribed on purpose, because a single chain would finish long after the
+rest. ``.ci/run`` counts a cgroup's CPU quota as well as the cores that
+``nproc`` reports.
+
+=======  ==============  ===================
+Cores    ``JOBS`` slots  ``MUTANT_JOBS``
+=======  ==============  ===================
+2        2               2
+4        3               2
+8        6               3
+=======  ==============  ===================
 
 =============  =============================================================
 Target         What it runs
 =============  =============================================================
 ``lint``       Verilator ``-Wall`` and slang on the default and base builds
-               at 32 ports, both builds at once
+               at 32 ports, in the caller's job slots
 ``test``       The team simulator and Verilator at once, sharing ``JOBS``
                slots. The team simulator runs every unit test,
                ``TOP_TESTS`` on both builds at 8 ports, ``FABRIC_TESTS`` on
@@ -496,7 +515,7 @@ Target         What it runs
 ``mutants``    Every row of the mutant table whose test is a unit test
 =============  =============================================================
 
-Within each simulator the 32-port tests and the allocator's unit tests start
+Within each simulator the allocator's unit tests and the 32-port tests start
 first and the top-level tests next, because they take longest, so the other
 unit tests fill the slots that are left. Each testbench is built once per
 simulator and build, and every test of that build shares it.
@@ -509,6 +528,49 @@ before its reset fails in one or the other. A test that fails in one simulator
 alone is listed in ``dv/tests/known_failing.txt`` as ``<sim>:<test>`` with its
 reason. The hosts run link-level retry on the default build and not on the
 base build. Other seeds are run by hand and not in CI.
+
+CI cost
+~~~~~~~
+
+The table gives the CPU time and peak memory of each step of ``make ci``,
+measured on the build machine while other jobs loaded it (a load average of
+24 to 50 on 8 cores). The team simulator runs several threads, and its CPU
+time grows with the load: ``single_packet`` on the default build took 22 s
+of CPU on a lighter machine and 29 to 32 s with the simulator held to one
+thread at a load of 45. The figures of the team simulator are those of each
+run alone, without its testbench's build, as ``make test`` ran them in the
+team simulator.
+
+======================================  =====  ===========  ============  ==============================
+Step                                    Runs   CPU (min)    Memory (GB)   Target
+======================================  =====  ===========  ============  ==============================
+Verilator lint, default build           1      6.3          4.6           ``make lint-default``
+8-port top-level tests, default build   44     25.3         1.8           ``make test``
+8-port top-level tests, base build      30     43.5         1.9           ``make test``
+32-port tests                           5      14.6         3.5           ``make test``
+Two-switch tests                        2      6.0          3.4           ``make test``
+``sw_alloc``                            1      11.7         2.0           ``make test``
+``sw_alloc_flow``                       1      2.7          1.3           ``make test``
+``order_window`` in Verilator           1      1.2          0.4           ``make unit-order_window``
+                                                                          ``SIM=verilator``
+======================================  =====  ===========  ============  ==============================
+
+The lint figure is Verilator's step alone, on the sources before the ordering
+window took its port as an input, on a quiet machine. The base build's row
+holds 30 of its 44 tests, which ran at the heaviest load. These steps were not
+measured: the other 14 tests of the base build, the other unit tests in both
+simulators, slang, elab and the mutant table by row. In the last full CI run
+the mutant table took 41 minutes with two rows at a time beside the rest.
+
+The steps measured come to about 111 CPU-minutes. With the base build's
+other tests at the mean of its measured ones (20 minutes), Verilator's other
+13 unit tests at about a minute each, the second lint as the first, and the
+mutant table at twice its 41 minutes, CI needs about 235 CPU-minutes at this
+machine's load, leaving out the team simulator's other unit tests, slang and
+elab. That is about 120 minutes on 2 cores and 30 minutes on 8
+cores, so CI does not yet meet its aim of under 100 minutes on 2 cores. The
+mutant table and the base build's top-level tests are the largest parts, and
+the team simulator's threads inflate both under load.
 
 Verilator builds
 ~~~~~~~~~~~~~~~~
@@ -551,6 +613,12 @@ undefined value in synthesis. Built alone with the Verilator flags of ``make tes
 64 data bits gives 47 KB of C++ where it gave 103 KB, and a FIFO of 8 entries
 of 1,045 bits gives 79 KB where it gave 144 KB.
 
+The ordering window and its lanes take their port as an input (``i_port``),
+which the switch ties, and a lane checks its order rule with one assertion per
+slot over a mask of the other slots. Built alone as above at
+``NUM_PORTS=8``, a lane gives 0.54 MB of C++ where it gave 0.58 MB, and the
+window with its nine lanes 4.1 MB where it gave 4.4 MB.
+
 The models of the register-file macros write a masked word whole, because a
 write bit by bit gave another 26 MB. A testbench flip made while the clock is
 high waits for the falling edge, so a masked write beside it cannot undo it.
@@ -565,9 +633,10 @@ minutes and up to 1.7 GB for the 8-port ``tb_switch``, as the load of the
 build machine varied.
 
 A module placed many times could be compiled once as a Verilator hierarchical
-block, but two things prevent it today. First, the port, its lanes and the
-allocator's request stages take their position as a parameter (``PORT``,
-``LANE``, ``INPUT``), so no two instances are alike. These parameters also
+block, but two things prevent it today. First, the port and most of its units take their position as a parameter
+(``PORT``), so no two ports are alike. The ordering window takes it as an
+input, and the input buffer, the lookup and the link layers do not yet. These
+parameters also
 make Verilator copy and check the port once for each port, in lint and in
 every build. On a copy that left them at their defaults, Verilator's own step
 for the 8-port ``tb_switch`` spent 193 s in its stages, where the design as it
