@@ -545,6 +545,8 @@ team simulator.
 Step                                    Runs   CPU (min)    Memory (GB)   Target
 ======================================  =====  ===========  ============  ==============================
 Verilator lint, default build           1      6.3          4.6           ``make lint-default``
+Lint of the default build, loaded       1      8.6          4.6           ``make lint-default``
+Lint of the base build, loaded          1      8.9          4.6           ``make lint-base``
 8-port top-level tests, default build   44     25.3         1.8           ``make test``
 8-port top-level tests, base build      30     43.5         1.9           ``make test``
 32-port tests                           5      14.6         3.5           ``make test``
@@ -555,19 +557,21 @@ Two-switch tests                        2      6.0          3.4           ``make
                                                                           ``SIM=verilator``
 ======================================  =====  ===========  ============  ==============================
 
-The lint figure is Verilator's step alone, on the sources before the ordering
-window took its port as an input, on a quiet machine. The base build's row
+The first lint figure is Verilator's step alone, on the sources before the
+ordering window took its port as an input, on a quiet machine. The two loaded
+lints, Verilator and slang, ran at once on the present sources at a load of
+about 45, so their CPU time is inflated. The base build's row
 holds 30 of its 44 tests, which ran at the heaviest load. These steps were not
 measured: the other 14 tests of the base build, the other unit tests in both
-simulators, slang, elab and the mutant table by row. In the last full CI run
+simulators, elab and the mutant table by row. In the last full CI run
 the mutant table took 41 minutes with two rows at a time beside the rest.
 
-The steps measured come to about 111 CPU-minutes. With the base build's
-other tests at the mean of its measured ones (20 minutes), Verilator's other
-13 unit tests at about a minute each, the second lint as the first, and the
-mutant table at twice its 41 minutes, CI needs about 235 CPU-minutes at this
-machine's load, leaving out the team simulator's other unit tests, slang and
-elab. That is about 120 minutes on 2 cores and 30 minutes on 8
+The steps measured, with the two loaded lints in place of the quiet one, come
+to about 122 CPU-minutes. With the base build's other tests at the mean of its
+measured ones (20 minutes), Verilator's other 13 unit tests at about a minute
+each and the mutant table at twice its 41 minutes, CI needs about 240 CPU-
+minutes at this machine's load, leaving out the team simulator's other unit
+tests and elab. That is about 120 minutes on 2 cores and 30 minutes on 8
 cores, so CI does not yet meet its aim of under 100 minutes on 2 cores. The
 mutant table and the base build's top-level tests are the largest parts, and
 the team simulator's threads inflate both under load.
