@@ -569,9 +569,9 @@ the mutant table took 41 minutes with two rows at a time beside the rest.
 The steps measured, with the two loaded lints in place of the quiet one, come
 to about 122 CPU-minutes. With the base build's other tests at the mean of its
 measured ones (20 minutes), Verilator's other 13 unit tests at about a minute
-each and the mutant table at twice its 41 minutes, CI needs about 240 CPU-
-minutes at this machine's load, leaving out the team simulator's other unit
-tests and elab. That is about 120 minutes on 2 cores and 30 minutes on 8
+each and the mutant table at twice its 41 minutes, CI needs about 240
+CPU-minutes at this machine's load, leaving out the team simulator's other
+unit tests and elab. That is about 120 minutes on 2 cores and 30 minutes on 8
 cores, so CI does not yet meet its aim of under 100 minutes on 2 cores. The
 mutant table and the base build's top-level tests are the largest parts, and
 the team simulator's threads inflate both under load.
