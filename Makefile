@@ -154,7 +154,7 @@ CI_STEPS := test-in-$(SIM) mutants $(BUILDS:%=lint-%) $(filter-out test-in-$(SIM
 ci:
 	@rm -f $(TEST_SIMS:%=build/test/%/totals.txt)
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(CI_STEPS) || status=1; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=line $(CI_STEPS) || status=1; \
 	echo; \
 	for sim in $(TEST_SIMS); do \
 	  echo "SIM=$$sim: $$(tail -n 1 build/test/$$sim/totals.txt 2> /dev/null || echo 'no totals')"; \

@@ -91,20 +91,23 @@ The tools that run each step, and their versions, are listed in
 The test command is:
 
 ```
-make lint test elab mutants
+make ci
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the default build and on the
-base build. `make test` runs both simulators at once from one pool of jobs.
-The team simulator runs every unit test and every top-level test on both
-builds: the 8-port tests of `tb_switch`, the two-switch test of `tb_fabric`,
-the 32-port latency and recovery tests on both builds. Verilator runs every unit test except the two allocator
-testbenches. Each simulator ends with a line `N passed, N failed`. Tests
-listed in `dv/tests/known_failing.txt` are reported as known issues and do not
-fail the target. `make elab` runs the synthesis lint with chip rules on both
-builds. `make mutants` runs the mutant table, each row on its own copy of
-`rtl/` against its unit test. `.ci/run` installs what the run needs and calls
-the test command, with lint and mutants beside the rest.
+`make ci` runs `make lint test elab mutants` from one pool of job slots, the
+longest steps first, and ends with the totals of each simulator. `make lint`
+runs Verilator `-Wall` and slang on the default build and on the base build.
+`make test` runs both simulators at once from one pool of jobs. The team
+simulator runs every unit test and every top-level test on both builds: the
+8-port tests of `tb_switch`, the two-switch test of `tb_fabric`, and the
+32-port latency, recovery and stranded-packet tests. Verilator runs every
+unit test except the allocator's testbenches. Each simulator ends with a line
+`N passed, N failed`. Tests listed in `dv/tests/known_failing.txt` are
+reported as known issues and do not fail the target. `make elab` runs the
+synthesis lint with chip rules on both builds. `make mutants` runs the mutant
+table, each row on its own copy of `rtl/` against its test, and prints the
+count of each outcome. `.ci/run` installs what the run needs and calls
+`make -k ci`, sized to the cores it is given.
 
 Other targets, outside CI:
 
