@@ -183,34 +183,55 @@ module iw_tx_replay
   logic [POS_W-1:0] all_pos_r;
   logic [CUM_W-1:0] all_cum_r;
   logic [LSN_W-1:0] front_lsn_r;
+  logic [LSN_W-1:0] end_lsn_r;
   logic [LSN_W-1:0] win_count_r;
   logic [LSN_W-1:0] out_count_r;
   logic [LSN_W-1:0] distance;
   logic             issue_new;
+  logic             wrapped;
   logic             in_window;
   logic             seq_ok;
+  logic [LSN_W-1:0] ack_count;
+  logic [LSN_W-1:0] keep_count;
+  logic [LSN_W-1:0] win_count_nxt;
   logic             ctl_bad_r;
 
-  assign issue_new    = i_issue && i_issue_first;
-  assign distance     = i_seq_lsn - front_lsn_r;
-  assign in_window    = distance <= win_count_r;
-  assign seq_ok       = i_seq_valid && in_window && !flush;
-  assign slot_rd      = i_seq_valid;
+  assign issue_new = i_issue && i_issue_first;
+  assign distance = i_seq_lsn - front_lsn_r;
+  assign slot_rd = i_seq_valid;
   assign slot_rd_addr = i_seq_lsn[ADDR_W-1:0];
+
+  // Test the LSN against both ends of the window at once
+  // end_lsn_r copies next_lsn_r. Two compares in parallel replace the
+  // difference from the front and its compare with the count, which were two
+  // carry chains in series on the control beat's path.
+  assign wrapped = end_lsn_r < front_lsn_r;
+  assign in_window = wrapped ? (i_seq_lsn >= front_lsn_r) || (i_seq_lsn <= end_lsn_r) :
+      (i_seq_lsn >= front_lsn_r) && (i_seq_lsn <= end_lsn_r);
+  assign seq_ok = i_seq_valid && in_window && !flush;
+
+  // Build the next count both ways and choose with seq_ok last
+  always_comb begin
+    ack_count = issue_new ? end_lsn_r + LSN_W'(1) - i_seq_lsn : end_lsn_r - i_seq_lsn;
+    keep_count = issue_new ? win_count_r + LSN_W'(1) : win_count_r;
+    win_count_nxt = seq_ok ? ack_count : keep_count;
+  end
 
   // Count the packets past the window front and past the oldest kept
   always_ff @(posedge i_clk) begin
     if (clear || flush) begin
       front_lsn_r <= '0;
+      end_lsn_r   <= '0;
       win_count_r <= '0;
       out_count_r <= '0;
     end else begin
       if (seq_ok) begin
         front_lsn_r <= i_seq_lsn;
-        win_count_r <= next_lsn_r + LSN_W'(issue_new) - i_seq_lsn;
-      end else begin
-        win_count_r <= win_count_r + LSN_W'(issue_new);
       end
+      if (issue_new) begin
+        end_lsn_r <= end_lsn_r + LSN_W'(1);
+      end
+      win_count_r <= win_count_nxt;
       out_count_r <= out_count_r + LSN_W'(issue_new) - (ack_b_r ? ack_dist_r : '0);
     end
   end
@@ -236,9 +257,9 @@ module iw_tx_replay
 
   always_ff @(posedge i_clk) begin
     if (i_seq_valid) begin
-      ack_all_r  <= distance == win_count_r;
+      ack_all_r  <= i_seq_lsn == end_lsn_r;
       ack_nak_r  <= i_seq_nak;
-      ack_rel_r  <= distance != '0;
+      ack_rel_r  <= i_seq_lsn != front_lsn_r;
       ack_lsn_r  <= i_seq_lsn;
       ack_dist_r <= distance;
       all_pos_r  <= head_r;
@@ -395,11 +416,8 @@ module iw_tx_replay
   logic [ROOM_W-1:0] pend_up;
   logic [ROOM_W-1:0] pend_down;
   logic [ROOM_W-1:0] pend_nxt;
-  logic [ CUM_W-1:0] held;
-  logic [ROOM_W-1:0] room_now;
-  logic [ CUM_W-1:0] cum_nxt;
+  logic [ROOM_W-1:0] room_now_r;
   logic [ CUM_W-1:0] cum_tail_nxt;
-  logic [ CUM_W-1:0] held_nxt;
   logic [ROOM_W-1:0] room_nxt;
   logic              hide_r;
   logic              hide_nxt;
@@ -410,10 +428,8 @@ module iw_tx_replay
   assign refund_in    = i_refund.valid ? ROOM_W'(i_refund.beats) : '0;
   assign dec_in       = i_pend_dec ? ROOM_W'(i_pend_beats) : '0;
   assign mgmt_in      = ROOM_W'(i_mgmt_beats);
-  assign held         = cum_r - cum_tail_r;
-  assign room_now     = FULL_ROOM - pend_r - ROOM_W'(held);
 
-  assign o_mgmt_grant = i_mgmt_wait && hide_r && (room_now >= charge_in + mgmt_in) && slot_free;
+  assign o_mgmt_grant = i_mgmt_wait && hide_r && (room_now_r >= charge_in + mgmt_in) && slot_free;
   assign hide_nxt     = i_mgmt_wait && !o_mgmt_grant;
 
   always_comb begin
@@ -425,20 +441,14 @@ module iw_tx_replay
     end
   end
 
-  // Next values of the charge counters, as the registers above take them
+  // Next value of the released charge, as cum_tail_r takes it
   always_comb begin
-    cum_nxt = cum_r;
-    if (i_issue && i_issue_first) begin
-      cum_nxt = cum_r + CUM_W'(i_issue_beats);
-    end
     cum_tail_nxt = cum_tail_r;
     if (flush) begin
       cum_tail_nxt = cum_r;
     end else if (ack_b_r) begin
       cum_tail_nxt = ack_all_r ? all_cum_r : slot_rd_data.cum;
     end
-    held_nxt = cum_nxt - cum_tail_nxt;
-    room_nxt = FULL_ROOM - pend_nxt - ROOM_W'(held_nxt);
   end
 
   // Count the packets charged and not yet sent
@@ -452,11 +462,6 @@ module iw_tx_replay
   logic [ROOM_W-1:0] pend_pkts_up;
   logic [ROOM_W-1:0] pend_pkts_down;
   logic [ROOM_W-1:0] pend_pkts_nxt;
-  logic [ LSN_W-1:0] pkts_used_nxt;
-  logic              slot_free_nxt;
-  logic [ROOM_W-1:0] entries_nxt;
-  logic [ROOM_W-1:0] shown_nxt;
-  logic [ROOM_W-1:0] beats_nxt;
   logic [ LSN_W-1:0] pkts_used;
 
   // A management packet also needs an entry beside a commit in its cycle
@@ -470,23 +475,50 @@ module iw_tx_replay
     if (!i_link_ok || i_down) begin
       pend_pkts_nxt = '0;
     end
-    pkts_used_nxt = LSN_W'(pend_pkts_nxt) + out_count_r + LSN_W'(issue_new);
-    slot_free_nxt = pkts_used_nxt < MAX_PKTS;
   end
 
   // Show no more beats than free entries
   // The allocator makes up to three commits against one value of the room and
   // takes each commit's beats off it. A packet has at least one beat, so a room
   // of at most the free entries keeps those commits within the table.
+  // Both outcomes of a new packet's issue are worked out, and issue_new, which
+  // comes late through the crossbar, picks one at the end.
+  logic [       1:0][ROOM_W-1:0] room_opt;
+  logic [       1:0][ROOM_W-1:0] beats_opt;
+  logic [ CUM_W-1:0]             cum_opt;
+  logic [ CUM_W-1:0]             held_opt;
+  logic [ LSN_W-1:0]             pkts_opt;
+  logic [ROOM_W-1:0]             entries_opt;
+  logic [ROOM_W-1:0]             shown_opt;
+
   always_comb begin
-    entries_nxt = slot_free_nxt ? ROOM_W'(MAX_PKTS - pkts_used_nxt) : '0;
-    shown_nxt   = (room_nxt < entries_nxt) ? room_nxt : entries_nxt;
-    if (!hide_nxt) begin
-      beats_nxt = shown_nxt;
-    end else if (shown_nxt > mgmt_in) begin
-      beats_nxt = shown_nxt - mgmt_in;
+    for (int n = 0; n < 2; n++) begin
+      cum_opt     = (n == 1) ? cum_r + CUM_W'(i_issue_beats) : cum_r;
+      held_opt    = cum_opt - cum_tail_nxt;
+      room_opt[n] = FULL_ROOM - pend_nxt - ROOM_W'(held_opt);
+      pkts_opt    = LSN_W'(pend_pkts_nxt) + out_count_r + LSN_W'(n);
+      entries_opt = (pkts_opt < MAX_PKTS) ? ROOM_W'(MAX_PKTS - pkts_opt) : '0;
+      shown_opt   = (room_opt[n] < entries_opt) ? room_opt[n] : entries_opt;
+      if (!hide_nxt) begin
+        beats_opt[n] = shown_opt;
+      end else if (shown_opt > mgmt_in) begin
+        beats_opt[n] = shown_opt - mgmt_in;
+      end else begin
+        beats_opt[n] = '0;
+      end
+    end
+  end
+
+  assign room_nxt = issue_new ? room_opt[1] : room_opt[0];
+
+  // Keep the room for the management grant
+  // room_now_r is the room left by the previous cycle's charges, so the grant
+  // does not wait on the counters' subtractions.
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      room_now_r <= FULL_ROOM;
     end else begin
-      beats_nxt = '0;
+      room_now_r <= room_nxt;
     end
   end
 
@@ -500,7 +532,7 @@ module iw_tx_replay
       pend_r      <= pend_nxt;
       pend_pkts_r <= pend_pkts_nxt;
       hide_r      <= hide_nxt;
-      room_r      <= beats_nxt;
+      room_r      <= issue_new ? beats_opt[1] : beats_opt[0];
     end
   end
 
@@ -533,8 +565,10 @@ module iw_tx_replay
 
   // Assertions
 `ifndef SYNTHESIS
-  logic check_on;
+  logic             check_on;
+  logic [CUM_W-1:0] held;
   assign check_on = !clear;
+  assign held     = cum_r - cum_tail_r;
 
   a_room_not_negative :
   assert property (@(posedge i_clk) disable iff (!check_on)
@@ -561,6 +595,21 @@ module iw_tx_replay
         front_lsn_r,
         next_lsn_r
     );
+
+  a_room_now :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    room_now_r == FULL_ROOM - pend_r - ROOM_W'(held))
+  else
+    $error(
+        "port %0d: room kept as %0d, counters give %0d",
+        PORT,
+        room_now_r,
+        FULL_ROOM - pend_r - ROOM_W'(held)
+    );
+
+  a_window_end :
+  assert property (@(posedge i_clk) disable iff (!check_on) end_lsn_r == next_lsn_r)
+  else $error("port %0d: window end %0d, next LSN %0d", PORT, end_lsn_r, next_lsn_r);
 
   a_table_address :
   assert property (@(posedge i_clk) disable iff (!check_on) slot_wr_addr_r == next_lsn_r[ADDR_W-1:0])
