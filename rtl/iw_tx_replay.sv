@@ -441,7 +441,7 @@ module iw_tx_replay
     end
   end
 
-  // Next value of the released charge, as cum_tail_r takes it
+  // Work out the released charge as cum_tail_r takes it
   always_comb begin
     cum_tail_nxt = cum_tail_r;
     if (flush) begin
@@ -481,35 +481,83 @@ module iw_tx_replay
   // The allocator makes up to three commits against one value of the room and
   // takes each commit's beats off it. A packet has at least one beat, so a room
   // of at most the free entries keeps those commits within the table.
-  // Both outcomes of a new packet's issue are worked out, and issue_new, which
-  // comes late through the crossbar, picks one at the end.
-  logic [       1:0][ROOM_W-1:0] room_opt;
-  logic [       1:0][ROOM_W-1:0] beats_opt;
-  logic [ CUM_W-1:0]             cum_opt;
-  logic [ CUM_W-1:0]             held_opt;
-  logic [ LSN_W-1:0]             pkts_opt;
-  logic [ROOM_W-1:0]             entries_opt;
-  logic [ROOM_W-1:0]             shown_opt;
+  // Every term of the room is worked out for both values of issue_new and of
+  // the management grant, and those late signals choose among the results at
+  // the end. A charge, refund or issue then passes through one sum, a compare
+  // and a few multiplexers. The clamps at zero of the pending counts and of
+  // the shown room become choices between sums that are formed beside them.
+  // The sums are exact while the counts stay within the buffer, which the
+  // assertions below check.
+  localparam int SUM_W = LSN_W + 2;
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  logic                                     keep;
+  logic [CUM_W-1:0]                         held_now;
+  logic [      1:0][ROOM_W-1:0]             base_room;
+  logic [      1:0][       1:0][ROOM_W-1:0] room_opt;
+  logic [      1:0][       1:0][ROOM_W-1:0] beats_opt;
+  sum_t                                     pend_in;
+  sum_t                                     pkts_in;
+  sum_t                                     hide_in;
+  sum_t                                     full_room;
+  sum_t                                     pend_room;
+  sum_t                                     full_entries;
+  sum_t                                     pend_entries;
+  logic                                     pend_over;
+  logic                                     pkts_over;
+  logic                                     room_first;
+  sum_t                                     shown;
+
+  assign keep = i_link_ok && !i_down;
+
+  assign held_now = cum_r - cum_tail_nxt;
 
   always_comb begin
     for (int n = 0; n < 2; n++) begin
-      cum_opt     = (n == 1) ? cum_r + CUM_W'(i_issue_beats) : cum_r;
-      held_opt    = cum_opt - cum_tail_nxt;
-      room_opt[n] = FULL_ROOM - pend_nxt - ROOM_W'(held_opt);
-      pkts_opt    = LSN_W'(pend_pkts_nxt) + out_count_r + LSN_W'(n);
-      entries_opt = (pkts_opt < MAX_PKTS) ? ROOM_W'(MAX_PKTS - pkts_opt) : '0;
-      shown_opt   = (room_opt[n] < entries_opt) ? room_opt[n] : entries_opt;
-      if (!hide_nxt) begin
-        beats_opt[n] = shown_opt;
-      end else if (shown_opt > mgmt_in) begin
-        beats_opt[n] = shown_opt - mgmt_in;
-      end else begin
-        beats_opt[n] = '0;
+      // Take the unreleased charge off the full buffer
+      base_room[n] = FULL_ROOM - ROOM_W'(held_now) - ROOM_W'(n == 1 ? i_issue_beats : '0);
+
+      for (int g = 0; g < 2; g++) begin
+        // Find whether the pending counts stay above zero
+        pend_in = sum_t'(pend_r) + sum_t'(charge_in) + sum_t'(g == 1 ? mgmt_in : '0);
+        pkts_in = sum_t'(pend_pkts_r) + sum_t'(i_charge.valid) + sum_t'(g);
+        pend_over = keep && (pend_in > sum_t'(refund_in) + sum_t'(dec_in));
+        pkts_over = keep && (pkts_in > sum_t'(i_refund.valid) + sum_t'(i_pend_dec));
+        hide_in = sum_t'((g == 0 && i_mgmt_wait) ? mgmt_in : '0);
+
+        // Form the room and the free entries with and without the pending counts
+        full_room = sum_t'(base_room[n]) - hide_in;
+        pend_room = sum_t'(base_room[n]) - sum_t'(pend_r) - sum_t'(charge_in) -
+            sum_t'(g == 1 ? mgmt_in : '0) + sum_t'(refund_in) + sum_t'(dec_in) - hide_in;
+        full_entries = sum_t'(MAX_PKTS) - sum_t'(out_count_r) - sum_t'(n) - hide_in;
+        pend_entries = sum_t'(MAX_PKTS) - sum_t'(out_count_r) - sum_t'(n) - sum_t'(pend_pkts_r) -
+            sum_t'(i_charge.valid) - sum_t'(g) + sum_t'(i_refund.valid) + sum_t'(i_pend_dec) -
+            hide_in;
+
+        // Compare each pair of room and entries
+        case ({
+          pend_over, pkts_over
+        })
+          2'b11:   room_first = pend_room < pend_entries;
+          2'b10:   room_first = pend_room < full_entries;
+          2'b01:   room_first = full_room < pend_entries;
+          default: room_first = full_room < full_entries;
+        endcase
+
+        // Take the smaller, clamped at zero
+        if (room_first) begin
+          shown = pend_over ? pend_room : full_room;
+        end else begin
+          shown = pkts_over ? pend_entries : full_entries;
+        end
+        beats_opt[n][g] = (shown < 0) ? '0 : ROOM_W'(shown);
+        room_opt[n][g]  = pend_over ? ROOM_W'(pend_room + hide_in) : base_room[n];
       end
     end
   end
 
-  assign room_nxt = issue_new ? room_opt[1] : room_opt[0];
+  assign room_nxt = room_opt[issue_new][o_mgmt_grant];
 
   // Keep the room for the management grant
   // room_now_r is the room left by the previous cycle's charges, so the grant
@@ -532,7 +580,7 @@ module iw_tx_replay
       pend_r      <= pend_nxt;
       pend_pkts_r <= pend_pkts_nxt;
       hide_r      <= hide_nxt;
-      room_r      <= issue_new ? beats_opt[1] : beats_opt[0];
+      room_r      <= beats_opt[issue_new][o_mgmt_grant];
     end
   end
 
