@@ -341,7 +341,7 @@ Make target                                                         Worst       
 ``make synth-unit UNIT=iw_err_mon``                                 +260.4      +48         134,655       this release
 ``make synth-unit UNIT=iw_rx_link``                                 +124.1      +22         21,887        this release
 ``make synth-unit UNIT=iw_xbar``                                    +73.8       -217        1,897,498     this release
-``make synth-unit UNIT=iw_tx_link``                                 -437.5      -40         65,465        this release
+``make synth-unit UNIT=iw_tx_link``                                 -236.3      -58         63,691        see below
 ``make synth-unit UNIT=iw_alloc_queues UNIT_PARAMS=NUM_PORTS=8``    -165.9      -53                       this release
 ``make synth-unit UNIT=iw_port``                                    -2,709.2    -287        210,327       before the replay and credit changes
 ``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        before the last lane queue and credit changes
@@ -361,8 +361,7 @@ Unit            Start                                    End                    
 ``iw_rx_link``  ``u_verdict.pipe_r``                     ``u_verdict.blocks_r[95]``, 27 cells           not read
 ``iw_xbar``     ``i_col_pop[20]``                        ``g_col[20].u_stage.mem_r[3][54]``, 7 cells    ``group_valid_r[25]`` to
                                                                                                         ``o_discard[27]``, -217 ps
-``iw_tx_link``  ``i_ctl[3]``                             ``g_replay.u_replay.win_count_r[11]``,         see below
-                                                         34 cells
+``iw_tx_link``  ``i_st_data[13]``                        ``g_replay.u_replay.room_r[7]``, 31 cells      see below
 ==============  =======================================  =============================================  =====================================
 
 The runs were made on a shared machine with a load of about 40 on 8 cores.
@@ -377,55 +376,65 @@ Transmit link layer
 ~~~~~~~~~~~~~~~~~~~
 
 With its inputs at their neighbours' delays, the transmit link layer with
-retry still misses the clock, by 437.5 ps by the timing report and by 40 ps
-by the estimate, with 211 failing endpoints. Under the budget at every input,
-on the sources before the split of the receive link, which leaves the
-transmit link as it is, it missed by 412.3 ps. The failing groups are these:
+retry misses the clock by 236.3 ps by the timing report and by 58 ps by the
+estimate, with 65 failing endpoints and 63,691 cells. The run was made with
+``SYN_THREADS=2`` on sources whose digest in ``summary.txt`` is
+``879cca4f86ee``. It names a memory limit of 6,264 bits on the command line
+(``SYN_MEMORY_BITS_iw_tx_link=6264``), because the transmit beat FIFO now
+holds 6 beats of 1,044 bits and the Makefile's limit of 6,246 bits stops the
+run before synthesis. The failing groups are these:
 
 ===============================  ==============================================  =========  ==========
 Start                            End                                             Endpoints  Slack (ps)
 ===============================  ==============================================  =========  ==========
-``i_ctl``                        ``g_replay.u_replay.win_count_r``               10         -437.5
-``i_st_valid``                   ``g_replay.u_replay.room_r``                    4          -285.5
-``i_st_data``                    ``g_replay.u_replay.room_r``                    5          -239.7
-``i_link_up``                    ``flush_r``                                     12         -162.1
-``i_link_up``                    ``u_credit.credit_r``                           27         -146.6
-``i_link_up``                    ``u_crcs.mem_r``                                150        -115.5
-``i_link_up``                    ``flush_evt_r``                                 1          -114.4
-``i_link_up``                    ``o_tx_valid``                                  1          -112.4
-``i_link_up``                    ``o_link_active_nxt``                           1          -110.6
+``i_st_data``                    ``g_replay.u_replay.room_r``                    8          -236.3
+``i_st_valid``                   ``g_replay.u_replay.room_r``                    1          -220.4
+``i_charge``                     ``g_replay.u_replay.pend_pkts_r``               11         -119.4
+``i_link_up``                    ``u_credit.credit_r``                           24         -119.1
+``i_link_up``                    ``o_link_active_nxt``                           1          -117.5
+``i_st_sb``                      ``g_replay.u_replay.win_count_r``               3          -115.0
+``i_link_up``                    ``o_tx_valid``                                  1          -109.4
+``i_st_sb``                      ``g_replay.u_replay.out_count_r``               2          -81.2
+``i_link_up``                    ``u_out.flush_r``                               10         -61.6
+``i_st_data``                    ``g_replay.u_replay.room_now_r``                1          -24.9
+``i_st_valid``                   ``g_replay.u_replay.room_now_r``                2          -17.8
+``i_link_up``                    ``u_out.flush_evt_r``                           1          -10.4
 ===============================  ==============================================  =========  ==========
 
-The three paths are in the RTL and not in the constraints:
+The ACK window no longer fails from ``i_ctl``. Its check compares the LSN
+with the window front (``front_lsn_r``) and with a copy of the next LSN
+(``end_lsn_r``) in parallel, and a compare of those two registers, which
+says whether the window wraps, chooses how the results combine. Both
+candidates of the next ``win_count_r`` are built, and ``seq_ok`` chooses
+between them last. The ACK latency is unchanged. The three endpoints of
+``win_count_r`` that still fail start at the staging FIFO's sideband, which
+sets ``issue_new`` late.
 
-- ACK window. A control beat's LSN (``i_ctl``, a register of the receive
-  link) is chosen between the ACK and the NAK field in ``iw_tx_ctl``, taken
-  from the window front (``distance = i_seq_lsn - front_lsn_r``), compared
-  with ``win_count_r`` (``in_window``), and the result ``seq_ok`` then selects
-  the next ``win_count_r`` in ``iw_tx_replay``, in front of the adder of
-  ``issue_new``. That is three carry chains in series after a multiplexer
-  with a fan-out of 12.
-- Replay room. A first beat taken from the staging FIFO (``i_st_valid`` and
-  the beat's length in ``i_st_data``, both behind the crossbar's read
-  multiplexer) sets ``issue_new`` and ``i_issue_beats``. In ``iw_tx_replay``
-  they feed ``pkts_used_nxt``, ``entries_nxt`` and ``cum_nxt``, then
-  ``held_nxt`` and ``room_nxt``, the minimum ``shown_nxt`` and
-  ``beats_nxt``, all before ``room_r``.
-- Link up. ``i_link_up`` comes from the switch's PCS port through the top
-  level's gating, and ``link_ok`` reaches the drop decision of the sender,
-  then the adder of ``flush_sum`` into ``flush_r``, the credit counters, the
-  CRC FIFO's write and, without a register, ``o_tx_valid`` and
-  ``o_link_active_nxt``.
+The replay room keeps ``room_now`` in a register (``room_now_r``), loaded
+with the previous cycle's ``room_nxt`` and reset to the full buffer. The
+shown room is worked out for both values of ``issue_new`` and of the
+management grant, which choose the result last, and the clamps at zero of
+the pending counts become choices between sums formed beside them. The worst
+path now starts at the length field of the staging FIFO's head beat
+(``i_st_data``), which arrives through the crossbar's read multiplexer. The
+conversion of the length to beats takes about 400 ps of it, and a compare of
+the room with the free entries takes most of the rest.
 
-An earlier run on the sources before that split, with the register figures
-at 150 ps, missed by 301.6 ps from the charge count ``cum_r`` to ``room_r`` through
-``held``, ``room_now``, ``o_mgmt_grant``, ``pend_nxt`` and ``room_nxt``.
-Registering ``room_now`` as the last cycle's ``room_nxt`` removes the first
-two carry chains of that path. A trial of that change, run on a copy of
-``iw_tx_replay.sv`` outside the repository, left the ACK window as the worst
-path at -403.5 ps, and ``room_r`` at -218.4 ps from ``i_st_data``, so the
-replay room needs the issue terms moved off its chain as well. The fix of
-each path is the owner's, and no fix has been made in this release.
+With the register and the choice by ``issue_new`` alone, and the room still
+formed in series, the same run on sources digest ``d0985cc8f129`` missed by
+281.6 ps (-39 ps estimated, 63,856 cells), worst from ``i_charge`` to
+``room_r``. The sums improve the timing report by 45.3 ps and leave the
+estimate 19 ps worse.
+
+Link up still feeds ``link_ok`` without a register, and its paths into
+``o_tx_valid``, ``o_link_active_nxt`` and the credit counters fail. The path
+from ``i_link_up`` to ``o_tx_valid`` cannot meet its budgets without a
+register, because the input arrives after 1,111 ps plus ``gating_delay`` and
+the output must leave 1,111 ps before the edge. A register was tried in the
+transmit link and failed the transmit link's unit test, which holds the rules
+of the specification that a port offers nothing while ``i_link_up`` is low and that
+it is DOWN from the next cycle. Meeting these paths needs those rules to
+allow one more cycle after the fall.
 
 Allocator
 ~~~~~~~~~

@@ -131,7 +131,7 @@ Figures from the team simulator unless the row says otherwise.
 | Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build, measured on an earlier start path; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
 | Allocator at 450 MHz, slow corner, 32 ports | met | missed by 747.3 ps (-554 ps estimated), on the previous release's sources | `make synth-unit UNIT=iw_sw_alloc` |
 | One port at 450 MHz, slow corner, 32 ports | met | missed by 2,709.2 ps (-287 ps estimated), on the sources before this release's replay buffer and credit changes | `make synth-unit UNIT=iw_port` |
-| Transmit link layer with retry at 450 MHz, slow corner | met | missed by 437.5 ps (-40 ps estimated) with its inputs at their neighbours' delays, on this release's sources; the paths are in the RTL (ACK window, replay room, link up), as Iwate-SW synthesis, "Transmit link layer", describes | `make synth-unit UNIT=iw_tx_link` |
+| Transmit link layer with retry at 450 MHz, slow corner | met | missed by 236.3 ps (-58 ps estimated, 63,691 cells) with its inputs at their neighbours' delays, on this release's sources with the memory limit raised to 6,264 bits; the ACK window meets the clock, and the replay room (from the staging head beat's length to `room_r`) and link up still fail, as Iwate-SW synthesis, "Transmit link layer", describes | `make synth-unit UNIT=iw_tx_link` |
 | Registers at 450 MHz, slow corner, 32 ports | met | +163.7 ps, +3 ps estimated, on this release's sources | `make synth-unit UNIT=iw_regs` |
 | Crossbar at 450 MHz, slow corner, 32 ports | met | +73.8 ps by the timing report, missed by 217 ps by the estimate (discard flags under the half-cycle budget), on this release's sources | `make synth-unit UNIT=iw_xbar` |
 | Error monitor at 450 MHz, slow corner, 32 ports | met | +260.4 ps, +48 ps estimated, on this release's sources | `make synth-unit UNIT=iw_err_mon` |
@@ -191,8 +191,13 @@ or a weakness found by reasoning or review. The tests named here are listed in
   port reset into the commit queues, its request stage and its accept
   stages), by one port (2,709.2 ps, worst from the buffer writer's tail flag
   into the link RAM's write data, before buffering) and by the transmit link
-  layer with retry on its input paths (453.3 ps). These figures were taken on
-  sources before some of this release's changes (see the results). The whole
+  layer with retry (236.3 ps from the staging head beat's length to the
+  replay room register, 119.1 ps from `i_link_up` to the credit counters and
+  109.4 ps from `i_link_up` to `o_tx_valid`, which cannot meet its budgets
+  without a register that the specification's link-drop rules do not
+  allow). The allocator and port figures
+  were taken on sources before some of this release's changes (see the
+  results). The whole
   switch has not been synthesized, and nothing has been placed or routed.
 - Found by reasoning: with retry, an outstanding packet that had left whole
   once is counted only by the replay flush at the next link init, also when
