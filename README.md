@@ -191,14 +191,30 @@ or a weakness found by reasoning or review. The tests named here are listed in
   port reset into the commit queues, its request stage and its accept
   stages), by one port (2,709.2 ps, worst from the buffer writer's tail flag
   into the link RAM's write data, before buffering) and by the transmit link
-  layer with retry (236.3 ps from the staging head beat's length to the
-  replay room register, 119.1 ps from `i_link_up` to the credit counters and
-  109.4 ps from `i_link_up` to `o_tx_valid`, which cannot meet its budgets
-  without a register that the specification's link-drop rules do not
-  allow). The allocator and port figures
+  layer with retry (236.3 ps, see the next item). The allocator and port figures
   were taken on sources before some of this release's changes (see the
   results). The whole
   switch has not been synthesized, and nothing has been placed or routed.
+- The transmit link layer with retry misses 450 MHz by 236.3 ps (-58 ps
+  estimated, `make synth-unit UNIT=iw_tx_link`). These paths of the current
+  sources fail:
+  - the staging head beat's length (`i_st_data`) to the replay room register
+    `room_r`, -236.3 ps
+  - the allocator's charge to `pend_pkts_r`, -119.4 ps
+  - `i_link_up` to the credit counters (-119.1 ps), `o_link_active_nxt`
+    (-117.5 ps), `o_tx_valid` (-109.4 ps) and the flush count (-61.6 ps)
+  - the staging sideband, through `issue_new`, to `win_count_r` (-115.0 ps)
+    and `out_count_r` (-81.2 ps)
+
+  The path from `i_link_up` to `o_tx_valid` cannot meet its input and output
+  budgets without a register. A register breaks the specification's rules
+  that a port offers nothing and is DOWN while `i_link_up` is low, which the
+  transmit link's unit test checks cycle by cycle.
+- `make synth-unit UNIT=iw_tx_link` stops at the memory limit unless it is
+  raised on the command line (`SYN_MEMORY_BITS_iw_tx_link=6264`), because the
+  transmit beat FIFO holds 6 beats of 1,044 bits, above the Makefile's limit
+  of 6,246 bits. The memory table of Iwate-SW synthesis still gives 1,041
+  bits a beat.
 - Found by reasoning: with retry, an outstanding packet that had left whole
   once is counted only by the replay flush at the next link init, also when
   the partner had refused that copy and a replay was requested or running at
