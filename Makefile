@@ -121,12 +121,12 @@ space := $(subst ,, )
 # Largest array built from flops, per unit
 # The crossbar keeps each staging FIFO (8 beats of 1,045 bits) in flops, past
 # the 4,096 bits above which arrays go to RAM macros, and so do the transmit
-# link layer with its beat FIFO (6 beats of 1,041 bits) and the input buffer
+# link layer with its beat FIFO (6 beats of 1,044 bits) and the input buffer
 # with its read output FIFO (4 beats of 1,051 bits) in each port.
 SYN_MEMORY_BITS = $(SYN_MEMORY_BITS_$(UNIT))
 SYN_MEMORY_BITS_iw_xbar := 8360
-SYN_MEMORY_BITS_iw_port := 6246
-SYN_MEMORY_BITS_iw_tx_link := 6246
+SYN_MEMORY_BITS_iw_port := 6264
+SYN_MEMORY_BITS_iw_tx_link := 6264
 SYN_MEMORY_BITS_iw_ibuf := 4204
 
 # Modules built once for all their places

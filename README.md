@@ -134,7 +134,7 @@ Figures from the team simulator unless the row says otherwise.
 | Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build, measured on an earlier start path; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
 | Allocator at 450 MHz, slow corner, 32 ports | met | missed by 747.3 ps (-554 ps estimated), on the previous release's sources | `make synth-unit UNIT=iw_sw_alloc` |
 | One port at 450 MHz, slow corner, 32 ports | met | missed by 396.7 ps (-246 ps estimated), with every input at half the cycle (before the per-unit boundary delays), on this release's sources; the worst paths run from `i_time` into the order window's timers | `make synth-unit UNIT=iw_port` |
-| Transmit link layer with retry at 450 MHz, slow corner | met | missed by 437.5 ps (-40 ps estimated) with its inputs at their neighbours' delays, on this release's sources; the paths are in the RTL (ACK window, replay room, link up), as Iwate-SW synthesis, "Transmit link layer", describes | `make synth-unit UNIT=iw_tx_link` |
+| Transmit link layer with retry at 450 MHz, slow corner | met | missed by 236.3 ps (-58 ps estimated, 63,691 cells) with its inputs at their neighbours' delays, on this release's sources; the ACK window meets the clock, and the replay room (from the staging head beat's length to `room_r`) and link up still fail, as Iwate-SW synthesis, "Transmit link layer", describes | `make synth-unit UNIT=iw_tx_link` |
 | Registers at 450 MHz, slow corner, 32 ports | met | +163.7 ps, +3 ps estimated, on this release's sources | `make synth-unit UNIT=iw_regs` |
 | Crossbar at 450 MHz, slow corner, 32 ports | met | +73.8 ps by the timing report, missed by 217 ps by the estimate (discard flags under the half-cycle budget), on this release's sources | `make synth-unit UNIT=iw_xbar` |
 | Error monitor at 450 MHz, slow corner, 32 ports | met | +260.4 ps, +48 ps estimated, on this release's sources | `make synth-unit UNIT=iw_err_mon` |
@@ -193,9 +193,25 @@ or a weakness found by reasoning or review. The tests named here are listed in
   port reset into the commit queues, its request stage and its accept
   stages), by one port (396.7 ps, worst from the time input into the order
   window's head-of-queue timers, before buffering) and by the transmit link
-  layer with retry on its input paths (453.3 ps). These figures were taken on
-  sources before some of this release's changes (see the results). The whole
+  layer with retry (236.3 ps, see the next item). The allocator figure was
+  taken on sources before some of this release's changes (see the results).
+  The whole
   switch has not been synthesized, and nothing has been placed or routed.
+- The transmit link layer with retry misses 450 MHz by 236.3 ps (-58 ps
+  estimated, `make synth-unit UNIT=iw_tx_link`). These paths of the current
+  sources fail:
+  - the staging head beat's length (`i_st_data`) to the replay room register
+    `room_r`, -236.3 ps
+  - the allocator's charge to `pend_pkts_r`, -119.4 ps
+  - `i_link_up` to the credit counters (-119.1 ps), `o_link_active_nxt`
+    (-117.5 ps), `o_tx_valid` (-109.4 ps) and the flush count (-61.6 ps)
+  - the staging sideband, through `issue_new`, to `win_count_r` (-115.0 ps)
+    and `out_count_r` (-81.2 ps)
+
+  The path from `i_link_up` to `o_tx_valid` cannot meet its input and output
+  budgets without a register. A register breaks the specification's rules
+  that a port offers nothing and is DOWN while `i_link_up` is low, which the
+  transmit link's unit test checks cycle by cycle.
 - Found by reasoning: with retry, an outstanding packet that had left whole
   once is counted only by the replay flush at the next link init, also when
   the partner had refused that copy and a replay was requested or running at
