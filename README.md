@@ -220,15 +220,23 @@ or a weakness found by reasoning or review. The tests named here are listed in
 - The specification does not bound how many packets one link drop may abort
   at an output, so the testbench's per-port DISC_FLUSH bound at a dropped
   output is loose, and only the total over all ports is exact.
-- The review of the input buffer's stranded-packet groups found two cases of
-  high severity in the architecture text, not yet checked against the RTL or
-  tested: a packet counted by its group's retire may also be counted by the
-  window or at HOQ in the same cycle, and a group that retires a second time
-  while packets counted by its first retire are still queued may count or send
-  them again. Five medium cases are open as well (see the design review).
-  Packets of a candidate set folded into a covering or widened group are
-  counted only when they reach the window if just the outputs of their own
-  set drain, and can miss the limit of HOQ plus 64 cycles.
+- The cases of the review of the input buffer's stranded-packet groups each
+  have a directed test (`strand_retire_cycle`, `strand_retire_twice`,
+  `strand_widened`, `strand_late`, `strand_commit`, `strand_verdict`,
+  `strand_port_reset`, and `strand_all_32` at 32 ports), seed 1 only. On the
+  default build `strand_commit` counts one packet twice in 10 of its 20 phases
+  (a packet committed to the output as it falls, counted as stranded and as
+  DISC_FLUSH), and `strand_verdict` fails on the testbench's own end-of-test
+  retry bounds, while every phase reconciles exactly. On both builds inputs
+  count DISC_FLUSH for packets committed to a downed output, where the
+  specification counts these at the output, and the testbench tolerates it.
+  With every link of 32 ports falling at once, one input's stranded count
+  lands in about the last cycle of the 64-cycle margin. `strand_widened`
+  cannot see which group a packet joined, `strand_commit` checks exact counts
+  but not the deadline, and the fatal ECC stop with a port reset is not
+  tested. Packets of a candidate set folded into a covering or widened group
+  are counted only when they reach the window if just the outputs of their
+  own set drain, and can miss the limit of HOQ plus 64 cycles.
 - Packets dropped for sequence at their verdict after they were written are
   counted as DISC_BAD_PKT instead of DISC_SEQ (found by reasoning, no test).
 - Found by reasoning: with retry, until a dropped packet's own cells are
