@@ -49,7 +49,7 @@ per_build = $(foreach b,$(BUILDS),$(1:%=$(TEST_DIR)/%.$(b).result))
 # Verilator leaves out the allocator's testbenches, which build a whole 32-port
 # allocator, because no Verilator build of them has been completed on the build
 # machine within CI's time.
-VERILATOR_SKIP_UNITS := sw_alloc sw_alloc_flow
+VERILATOR_SKIP_UNITS := sw_alloc sw_alloc_flow sw_alloc_rate
 sim_units := $(if $(filter verilator,$(SIM)),$(filter-out $(VERILATOR_SKIP_UNITS),$(UNITS)),$(UNITS))
 UNIT_RESULTS := $(sim_units:%=$(TEST_DIR)/%.result)
 TOP_RESULTS := $(if $(skip_top),,$(call per_build,$(TOP_TESTS)))
@@ -176,7 +176,7 @@ test-in-%:
 # The 32-port tests and the allocator's unit tests take longest, so they start
 # first, then the top-level tests, whose builds are the longest in Verilator.
 TEST_JOBS_FLAG ?= -j$(JOBS)
-LONG_UNITS := sw_alloc sw_alloc_flow
+LONG_UNITS := sw_alloc sw_alloc_flow sw_alloc_rate
 LONG_RESULTS := $(filter $(LONG_UNITS:%=$(TEST_DIR)/%.result),$(UNIT_RESULTS))
 TEST_ORDER := $(TOP32_RESULTS) $(LONG_RESULTS) $(FABRIC_RESULTS) $(TOP_RESULTS) $(filter-out $(LONG_RESULTS),$(UNIT_RESULTS))
 

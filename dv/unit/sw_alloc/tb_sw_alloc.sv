@@ -12,7 +12,8 @@ module tb_sw_alloc;
   logic [CASES-1:0] done;
   int unsigned errors[CASES];
 
-  // Default build at full size, with the throughput target
+  // Default build at full size
+  // Its throughput phase runs in its own test, sw_alloc_rate.
   tb_sw_alloc_case #(
       .NUM_PORTS     (32),
       .ADAPTIVE_EN   (1),
@@ -21,7 +22,7 @@ module tb_sw_alloc;
       .RANDOM_CYCLES (12_000),
       .RUN_WEIGHTS   (0),
       .RUN_EDGES     (0),
-      .RUN_THROUGHPUT(1)
+      .RUN_THROUGHPUT(0)
   ) full (
       .i_clk   (clk),
       .i_start (start),
