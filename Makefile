@@ -259,7 +259,8 @@ synth-unit:
 	$(if $(UNIT),,$(error name the unit, for example make synth-unit UNIT=iw_sw_alloc))
 	@$(call SYNTH_UNIT,$(UNIT),$(SYN_FILES),$(UNIT_PARAMS),$(SYN_DIR))
 
-# Run the mutant table, each row on its own copy of rtl/ against its unit test
+# Run the mutant table, each row on its own copy of rtl/ against its unit test or
+# its 8-port top-level test on the default build
 # A run ends at its first error, because one failed check kills the row.
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_TIMEOUT ?= 2400
@@ -268,8 +269,9 @@ MUTANT_OUT ?= build/mutants
 
 mutants:
 	@scripts/mutants_run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --out $(MUTANT_OUT) $(MUTANT_IDS) \
+	  --switch-files '$(MODEL_FILES) $(FILES_default) $(TOP_TB_FILES)' \
 	  --build '$(call SIM_BUILD,@WORK@,@TOP@,@FILES@)' \
-	  --run '$(call SIM_RUN,@WORK@,@TOP@,@FILES@,,+seed=$(SEED) $(SIM_FIRST_ERROR))'
+	  --run '$(call SIM_RUN,@WORK@,@TOP@,@FILES@,,+seed=$(SEED) @ARGS@ $(SIM_FIRST_ERROR))'
 
 # Measure line and branch coverage in Verilator over the unit tests and the
 # 8-port top-level tests, then report it per RTL file
