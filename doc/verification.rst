@@ -491,7 +491,7 @@ Target         What it runs
                ``TOP_TESTS`` on both builds at 8 ports, ``FABRIC_TESTS`` on
                two 20-port switches and ``TOP_TESTS_32`` at 32 ports (latency
                on both builds, recovery on the base build). Verilator runs
-               every unit test but the two allocator testbenches.
+               every unit test but the three allocator testbenches.
 ``elab``       The synthesis lint with the chip rules on both builds
 ``mutants``    Every row of the mutant table whose test is a unit test
 =============  =============================================================
@@ -590,7 +590,7 @@ These checks are not in CI:
 - The 32-port and two-switch tests in Verilator. A 32-port build holds four
   times the port logic of the 8-port one and sixteen times the allocator's
   request stages, so its C++ would be several times the 190 MB above.
-- The allocator's two unit testbenches in Verilator, which build a 32-port
+- The allocator's three unit testbenches in Verilator, which build a 32-port
   allocator. Verilator's own step for ``tb_sw_alloc`` passed 5.7 GB after 3
   CPU-minutes and was stopped. On a copy of the allocator whose request stage
   takes its input as a port, a build with that stage named as a
@@ -738,11 +738,18 @@ start, while its input owns the column. You run it with
 Case                      Phases
 ========================= ========================================================
 32 ports, default build   Random traffic with link drops, port resets and window
-                          discards, starvation, weights, one flow, throughput
+                          discards, starvation, weights, one flow
 8 ports, base build       Random traffic, starvation, weights, single-beat
                           weights, high limit, one flow
 8 ports, default build    Reset edges, discard edges
 ========================= ========================================================
+
+The 32-port throughput phase runs in a testbench of its own,
+``dv/unit/sw_alloc_rate`` (``make unit-sw_alloc_rate``), on the same case
+model. It is kept apart because it misses its bar (a known failure), and
+``sw_alloc`` must pass unmutated for the allocator's mutant rows to be
+decided. The single-flow phase with 128-byte packets runs in
+``dv/unit/sw_alloc_flow``.
 
 The throughput phase offers 256-byte packets to uniform random outputs on
 eight VLs at 400 Gb/s, with the tables as they reset. Every output must carry

@@ -99,7 +99,7 @@ base build. `make test` runs both simulators at once from one pool of jobs.
 The team simulator runs every unit test and every top-level test on both
 builds: the 8-port tests of `tb_switch`, the two-switch test of `tb_fabric`,
 the 32-port latency test on both builds and the 32-port recovery test on the
-base build. Verilator runs every unit test except the two allocator
+base build. Verilator runs every unit test except the three allocator
 testbenches. Each simulator ends with a line `N passed, N failed`. Tests
 listed in `dv/tests/known_failing.txt` are reported as known issues and do not
 fail the target. `make elab` runs the synthesis lint with chip rules on both
@@ -172,7 +172,7 @@ or a weakness found by reasoning or review. The tests named here are listed in
   commit-order starts each packet waits in commit order for the slower of its
   input and its output. The scheduled starts above are the replacement, not
   yet built. The allocator's own 32-port throughput phase reaches 0.3422 beat
-  a cycle against the 0.477 of the earlier commit-queue model (`sw_alloc`).
+  a cycle against the 0.477 of the earlier commit-queue model (`sw_alloc_rate`).
 - One flow of 128-byte packets commits every other cycle, so it reaches half
   the beat rate (`sw_alloc_flow`) and the 32-port line-rate test misses. Express
   chaining, reworked after its first review and reviewed twice more, made one
@@ -267,7 +267,7 @@ or a weakness found by reasoning or review. The tests named here are listed in
   `retry_errors.default` on the build without its testbench fix, which then
   passed on the later build, and the first 13 default-build tests of the later
   build passed. The base
-  build's tests, the allocator's two unit testbenches and every 32-port test
+  build's tests, the allocator's three unit testbenches and every 32-port test
   have not been run in Verilator: the allocator testbenches and the 32-port
   builds are too large for the build machine.
 - The allocator's mutant m19 survived its unit test in an earlier run, and
