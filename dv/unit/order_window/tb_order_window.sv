@@ -5,6 +5,7 @@ module tb_order_window;
   parameter int NUM_PORTS = 8;
   parameter bit ADAPTIVE_EN = 1;
   parameter int CYCLES = 60_000;
+  parameter string NAME = "order_window";
 
   localparam int CLOCK_HALF = 5;
   localparam longint WATCHDOG_CYCLES = 200_000;
@@ -866,7 +867,7 @@ module tb_order_window;
       exp_lat = 0;
     end
     void'($urandom(seed));
-    $display("tb_order_window: seed %0d, %0d ports, adaptive %0d, express commit after %0d", seed,
+    $display("tb_%s: seed %0d, %0d ports, adaptive %0d, express commit after %0d", NAME, seed,
              NUM_PORTS, ADAPTIVE_EN, exp_lat);
 
     cycle = 0;
@@ -986,7 +987,7 @@ module tb_order_window;
     if (errors != 0) begin
       $fatal(1, "tb_order_window: %0d errors", errors);
     end
-    $display("TEST order_window PASSED");
+    $display("TEST %s PASSED", NAME);
     $finish;
   end
 

@@ -1,0 +1,6 @@
+rtl/iw_pkg.sv
+rtl/iw_rr_arb.sv
+rtl/iw_order_lane.sv
+rtl/iw_order_window.sv
+dv/unit/order_window/tb_order_window.sv
+dv/unit/order_window_base/tb_order_window_base.sv
