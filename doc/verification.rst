@@ -475,7 +475,7 @@ What runs in CI
 
 ``.ci/run`` installs the packages it needs, checks the tools and runs the
 steps of ``make lint test elab mutants``. Lint takes about ten minutes on one
-core per build, and the mutant table runs one or two unit tests at a time, so
+core per build, and the mutant table runs one or two tests at a time, so
 both run in the background while ``make -k test elab`` takes the other cores.
 Their logs are printed when all are done. The ``-k`` lets every step run and report even
 when an earlier one fails, and the run ends with the test totals of each
@@ -493,7 +493,7 @@ Target         What it runs
                on both builds, recovery on the base build). Verilator runs
                every unit test but the three allocator testbenches.
 ``elab``       The synthesis lint with the chip rules on both builds
-``mutants``    Every row of the mutant table whose test is a unit test
+``mutants``    Every row of the mutant table, then the count of each verdict
 =============  =============================================================
 
 Within each simulator the 32-port tests and the allocator's unit tests start
@@ -651,34 +651,110 @@ the hosts and without the NAK losses.
 Mutants
 ~~~~~~~
 
-``dv/mutants/table.tsv`` holds a fixed draw of single-line faults in the
-RTL, half in control and half in data. ``make mutants`` copies the RTL once
-per row, applies the row's one line to its copy and runs the row's unit test
-on it in the team simulator. A row passes when the test fails on its own
-checks or its cycle watchdog, and the run ends at its first error. A build
-error or a wall-clock time-out is not a kill, and every unit must pass
-unmutated first.
+``dv/mutants/table.tsv`` holds a fixed draw of single-line faults in the RTL,
+half in control and half in data. They are deliberate test bugs: each is
+applied to a copy of the RTL and never to the design itself. ``make mutants``
+copies the RTL once per row, applies the row's one line to its copy and runs
+the row's test on it in the team simulator. The test is a unit test, or for
+the crossbar, port and switch files an 8-port top-level test of ``tb_switch``
+on the default build, named as ``<test>.default`` (for example
+``single_packet.default``), which costs one build and one run. A row is
+killed when the test fails on its own checks, an assertion or its cycle
+watchdog, and the run ends at its first error. A build error or a wall-clock
+time-out is not a kill. Every test named in the table first runs once without
+a mutant and must pass, or its rows are not decided.
 
-A row whose status is ``equivalent`` is proved instead: both copies of the
-row's module are read by Yosys at the parameters the status names and
-compared by sequential equivalence from reset (ABC's ``dsec``). The row
-passes only when the proof ends with the two equivalent. At most two rows may
-be waived, each with its reason in the table. Rows whose test is
-``top-level`` do not run yet. ``make mutants MUTANT_IDS="m02 m05"`` runs some
-rows, and ``scripts/mutants_run --record`` writes the results into the
-table.
+A row whose status is ``equivalent`` is proved instead. Both copies are read
+by Yosys and compared by sequential equivalence from reset with ABC's
+``dsec``, at the parameters that the status names and in the module that it
+names, or else in the module of the row's file (for example ``equivalent in
+iw_sw_alloc at NUM_PORTS=2: <reason>``). The proof starts both designs from
+the same all-zero state with the reset as a free input. The row passes only
+when the proof ends with the two equivalent. A proof by ``dsec`` is not one by
+eqy or mcy. At most two rows may be waived, each with its reason in the table.
 
-The rows m05, m12 and m16 left the table because their lines in the allocator
-are gone, and a third draw added m32, m33 and m34 in their place, so the table
-still holds 15 rows of each class. Of the 30 rows, 28 have a unit test. On the
-sources of this release ``make mutants`` killed the 21 rows of the units
-other than the allocator, proved m20 equivalent at ``NUM_PORTS=4``, and m06
-and m08 survived as the two waivers, with their reasons in the table. The
-allocator's four rows (m03, m19, m27 and m33) run only when the allocator's
-unmutated test passes. In an earlier run m03, m27 and m33 were killed and m19
-survived, so m19 needs a new test and is listed as a known issue. The rows of
-``top-level`` (m01, m07) do not run. Note that m20 is proved by ABC's
-sequential equivalence (``dsec``), not by eqy or mcy.
+``make mutants`` prints one line per row and closes with the count of each
+verdict::
+
+    mutants: 30 rows, 27 killed, 0 survived, 2 equivalent, 1 waived, 0 known, 0 undecided
+
+It fails when a row survives or is not decided (a build error, a time-out, a
+failed baseline or an unfinished proof), unless the row is listed in
+``dv/tests/known_failing.txt`` as ``mutant:<id>`` with its reason. You run
+some rows with ``make mutants MUTANT_IDS="m02 m07" MUTANT_JOBS=1``, and
+``scripts/mutants_run --record`` writes the results into the table.
+
+History of the table
+^^^^^^^^^^^^^^^^^^^^
+
+Four rows have left the table, and none of them had been shown to survive:
+
+====  =====================================  ======================================
+Row   Fault                                  Why it left
+====  =====================================  ======================================
+m05   ``o_upd_valid[o]`` set to 0 in the     Its line in ``iw_alloc_commit.sv`` went
+      commit stage                           when the allocator's commit was
+                                             registered. It had never run to a
+                                             verdict, because the allocator's unit
+                                             test did not finish in that run.
+m12   ``o_commit[i].valid`` inverted         As m05
+m16   ``o_evt_gen[i]`` inverted              As m05
+m28   ``o_vrd`` of the receive link          It does not build: the simulator
+      inverted                               refuses the inverted verdict without a
+                                             cast to its enum type. Its line is still
+                                             in the design, so the row was taken
+                                             back and run again, and left again when
+                                             its build failed.
+====  =====================================  ======================================
+
+A third draw added m32, m33 and m34 for m05, m12 and m16, so the table holds
+15 rows of each class. No fault has been rewritten. The rows follow their
+lines as they move, m08 followed a change of spacing, and m07 followed its
+line when ``{NUM_PORTS{init_done}}`` became ``port_init_done``, with the same
+operator at the same place. The tests of four rows changed:
+
+- m01 (crossbar) and m07 (link up) had been out of scope without a unit test.
+  m01 now runs ``single_packet.default`` and m07 ``link_flap.default``, which
+  stops at the first beat that port 3 offers while its link is down.
+  ``single_packet.default`` does not kill m07.
+- m06 was waived on the argument that its line acts only with
+  ``ADAPTIVE_EN=0`` and cannot reach the outputs. It runs
+  ``order_window_base``, the window's unit test on the base build, which
+  fails in cycle 3 on candidate 1 of a request.
+- The allocator's rows run ``sw_alloc``, which now holds every phase but the
+  32-port throughput phase. That phase is ``sw_alloc_rate``, a known failure,
+  so the rows are decided.
+
+Results
+^^^^^^^
+
+``make mutants`` (team simulator, ``MUTANT_JOBS=1``, 37 minutes on the loaded
+build machine) ran all 30 rows of this release and closed with::
+
+    mutants: 30 rows, 27 killed, 0 survived, 1 equivalent, 1 waived, 1 known, 0 undecided
+
+Every test passed without a mutant first. m20 was proved equivalent at
+``NUM_PORTS=4``, m08 survived as a waiver and m19 survived as a known issue.
+Seven rows stopped first at an assertion in the RTL and not at a check of the
+testbench: m01, m03, m09, m22, m25, m30 and m34. The run does not show whether
+the testbench would have failed on its own.
+
+=====  ==========================================================================
+Row    Why it is not killed
+=====  ==========================================================================
+m08    The reset value of ``exp_pend_r`` acts only in the first cycle after a
+       reset, when every lane is empty, so no express request is offered
+       either way. ``dsec`` at ``NUM_PORTS=2`` did not finish in 30 minutes.
+       Waived.
+m19    The inverted sum drops the forced outputs of odd inputs from
+       ``force_col``, which masks the forced output from the other inputs'
+       requests. In the cycle a forced match reaches the request stage, the
+       reservation behind it already holds the output for every class
+       (``o_res_all``), so no other input can request it, and the mask acts
+       on nothing. No test can reach the difference, so none was written.
+       ``dsec`` on ``iw_sw_alloc`` at ``NUM_PORTS=2`` did not finish in 30
+       minutes. Listed as a known issue.
+=====  ==========================================================================
 
 Limits
 ------

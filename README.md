@@ -104,8 +104,9 @@ testbenches. Each simulator ends with a line `N passed, N failed`. Tests
 listed in `dv/tests/known_failing.txt` are reported as known issues and do not
 fail the target. `make elab` runs the synthesis lint with chip rules on both
 builds. `make mutants` runs the mutant table, each row on its own copy of
-`rtl/` against its unit test. `.ci/run` installs what the run needs and calls
-the test command, with lint and mutants beside the rest.
+`rtl/` against its unit test or an 8-port top-level test, and ends with the
+count of each verdict. `.ci/run` installs what the run needs and calls the
+test command, with lint and mutants beside the rest.
 
 Other targets, outside CI:
 
@@ -137,7 +138,7 @@ Figures from the team simulator unless the row says otherwise.
 | Crossbar at 450 MHz, slow corner, 32 ports | met | +127.7 ps, +7 ps estimated, on sources before the commit-order starts | `make synth-unit UNIT=iw_xbar` |
 | Error monitor at 450 MHz, slow corner, 32 ports | met | +258.9 ps, +51 ps estimated, on an earlier release's sources | `make synth-unit UNIT=iw_err_mon` |
 | Receive link layer at 450 MHz, slow corner | met | +138.0 ps, +7 ps estimated, on an earlier release's sources | `make synth-unit UNIT=iw_rx_link` |
-| Mutants of the units with their own tests | every row killed, proved equivalent or one of at most two waivers | 21 of 28 rows killed, m20 proved equivalent by a sequential equivalence check, m06 and m08 waived; the allocator's four rows (m03, m19, m27, m33) undecided, because its unit test fails without a mutant | `make mutants` | `make mutants` |
+| Mutant table, 30 single-line faults | every row killed, proved equivalent or one of at most two waivers | 27 of 30 killed, m20 proved equivalent at 4 ports, m08 waived, m19 survived (argued equivalent, listed) | `make mutants` |
 | Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.798 to 0.816 beat a cycle (seeds 1 to 3), mean 0.828 to 0.830; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry 0.9999 to 1.0001 of the offered load; the loop as first planned gives 0.774 | `make model-start` |
 | Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
 | Link pipeline model | no error, no deadlock | 414,440 states, all properties hold | `make model` |
@@ -270,8 +271,11 @@ or a weakness found by reasoning or review. The tests named here are listed in
   build's tests, the allocator's three unit testbenches and every 32-port test
   have not been run in Verilator: the allocator testbenches and the 32-port
   builds are too large for the build machine.
-- The allocator's mutant m19 survived its unit test in an earlier run, and
-  the allocator's four rows are not decided while its unit test fails.
+- Mutant m19 survives the allocator's unit test and is not proved
+  equivalent: the sequential equivalence check did not finish. By reasoning
+  no test can reach it (Iwate-SW verification, Mutants).
+  Mutant m08 is waived on an argument, not a proof, and seven kills stop first
+  at an RTL assertion.
 - Coverage has a target (`make coverage`) that is not in CI and has not been
   run over the top-level tests. Formal proofs are not started.
 - CI takes far longer than its ten-minute aim: `.ci/run` on a fresh clone
