@@ -665,18 +665,22 @@ time-out is not a kill. Every test named in the table first runs once without
 a mutant and must pass, or its rows are not decided.
 
 A row whose status is ``equivalent`` is proved instead. Both copies are read
-by Yosys and compared by sequential equivalence from reset with ABC's
-``dsec``, at the parameters that the status names and in the module that it
+by Yosys at the parameters that the status names and in the module that it
 names, or else in the module of the row's file (for example ``equivalent in
-iw_sw_alloc at NUM_PORTS=2: <reason>``). The proof starts both designs from
-the same all-zero state with the reset as a free input. The row passes only
-when the proof ends with the two equivalent. A proof by ``dsec`` is not one by
-eqy or mcy. At most two rows may be waived, each with its reason in the table.
+iw_sw_alloc at NUM_PORTS=2: <reason>``). A module that joins RTL modules for
+a proof is kept in ``dv/mutants/proof``. The proof starts both designs from
+the same all-zero state with the reset as a free input. ABC's ``dsec`` tries
+first for two minutes. If it does not decide, signal correspondence
+(``scorr``) reduces the miter of the two designs by induction, and a SAT check
+(``iprove``) of what is left must find the miter's output never set. A miter
+that keeps registers is not decided. The row passes only when the proof ends
+with the two equivalent. These are ABC's proofs, not eqy's or mcy's. At most
+two rows may be waived, each with its reason in the table.
 
 ``make mutants`` prints one line per row and closes with the count of each
 verdict::
 
-    mutants: 30 rows, 27 killed, 0 survived, 2 equivalent, 1 waived, 0 known, 0 undecided
+    mutants: 30 rows, 27 killed, 0 survived, 2 equivalent, 0 waived, 1 known, 0 undecided
 
 It fails when a row survives or is not decided (a build error, a time-out, a
 failed baseline or an unfinished proof), unless the row is listed in
@@ -745,7 +749,10 @@ Row    Why it is not killed
 m08    The reset value of ``exp_pend_r`` acts only in the first cycle after a
        reset, when every lane is empty, so no express request is offered
        either way. ``dsec`` at ``NUM_PORTS=2`` did not finish in 30 minutes.
-       Waived.
+       Waived in that run. Signal correspondence on the miter at
+       ``NUM_PORTS=2`` then proved it equivalent (15 minutes, run by hand
+       with the commands of ``scripts/mutants_run``), and the table now
+       claims the proof.
 m19    The inverted sum drops the forced outputs of odd inputs from
        ``force_col``, which masks the forced output from the other inputs'
        requests. In the cycle a forced match reaches the request stage, the

@@ -172,7 +172,7 @@ or a weakness found by reasoning or review. The tests named here are listed in
   64% with its next packet started but not yet at the output, because with
   commit-order starts each packet waits in commit order for the slower of its
   input and its output. The scheduled starts above are the replacement, not
-  yet built. The allocator's own 32-port throughput phase reaches 0.3422 beat
+  yet built. The allocator's own 32-port throughput phase reaches 0.3378 beat
   a cycle against the 0.477 of the earlier commit-queue model (`sw_alloc_rate`).
 - One flow of 128-byte packets commits every other cycle, so it reaches half
   the beat rate (`sw_alloc_flow`) and the 32-port line-rate test misses. Express
