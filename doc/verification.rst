@@ -678,9 +678,8 @@ with the two equivalent. These are ABC's proofs, not eqy's or mcy's. At most
 two rows may be waived, each with its reason in the table.
 
 ``make mutants`` prints one line per row and closes with the count of each
-verdict::
-
-    mutants: 30 rows, 27 killed, 0 survived, 2 equivalent, 0 waived, 1 known, 0 undecided
+verdict, in the form ``mutants: <n> rows, <n> killed, <n> survived, <n>
+equivalent, <n> waived, <n> known, <n> undecided``.
 
 It fails when a row survives or is not decided (a build error, a time-out, a
 failed baseline or an unfinished proof), unless the row is listed in
