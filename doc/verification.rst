@@ -667,8 +667,7 @@ a mutant and must pass, or its rows are not decided.
 A row whose status is ``equivalent`` is proved instead. Both copies are read
 by Yosys at the parameters that the status names and in the module that it
 names, or else in the module of the row's file (for example ``equivalent in
-iw_sw_alloc at NUM_PORTS=2: <reason>``). A module that joins RTL modules for
-a proof is kept in ``dv/mutants/proof``. The proof starts both designs from
+iw_sw_alloc at NUM_PORTS=2: <reason>``). The proof starts both designs from
 the same all-zero state with the reset as a free input. ABC's ``dsec`` tries
 first for two minutes. If it does not decide, signal correspondence
 (``scorr``) reduces the miter of the two designs by induction, and a SAT check
@@ -759,7 +758,12 @@ m19    The inverted sum drops the forced outputs of odd inputs from
        (``o_res_all``), so no other input can request it, and the mask acts
        on nothing. No test can reach the difference, so none was written.
        ``dsec`` on ``iw_sw_alloc`` at ``NUM_PORTS=2`` did not finish in 30
-       minutes. Listed as a known issue.
+       minutes. A module that joined only the trackers and the rounds, with
+       the rest of the allocator as free inputs, was not decided either:
+       ``dsec`` ran out of its 25 minutes, and signal correspondence left
+       5,827 registers, because the proof needs the reservation's hold as an
+       invariant and not only as an equivalence. Listed as a known issue in
+       that run, and waived since, as the one waiver of the table.
 =====  ==========================================================================
 
 Limits

@@ -138,7 +138,7 @@ Figures from the team simulator unless the row says otherwise.
 | Crossbar at 450 MHz, slow corner, 32 ports | met | +127.7 ps, +7 ps estimated, on sources before the commit-order starts | `make synth-unit UNIT=iw_xbar` |
 | Error monitor at 450 MHz, slow corner, 32 ports | met | +258.9 ps, +51 ps estimated, on an earlier release's sources | `make synth-unit UNIT=iw_err_mon` |
 | Receive link layer at 450 MHz, slow corner | met | +138.0 ps, +7 ps estimated, on an earlier release's sources | `make synth-unit UNIT=iw_rx_link` |
-| Mutant table, 30 single-line faults | every row killed, proved equivalent or one of at most two waivers | 27 of 30 killed, m20 proved equivalent at 4 ports, m08 waived, m19 survived (argued equivalent, listed) | `make mutants` |
+| Mutant table, 30 single-line faults | every row killed, proved equivalent or one of at most two waivers | 27 of 30 killed, m20 proved equivalent at 4 ports and m08 at 2 ports, m19 waived (argued equivalent, not proved) | `make mutants` |
 | Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.798 to 0.816 beat a cycle (seeds 1 to 3), mean 0.828 to 0.830; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry 0.9999 to 1.0001 of the offered load; the loop as first planned gives 0.774 | `make model-start` |
 | Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
 | Link pipeline model | no error, no deadlock | 414,440 states, all properties hold | `make model` |
@@ -271,11 +271,10 @@ or a weakness found by reasoning or review. The tests named here are listed in
   build's tests, the allocator's three unit testbenches and every 32-port test
   have not been run in Verilator: the allocator testbenches and the 32-port
   builds are too large for the build machine.
-- Mutant m19 survives the allocator's unit test and is not proved
-  equivalent: the sequential equivalence check did not finish. By reasoning
-  no test can reach it (Iwate-SW verification, Mutants).
-  Mutant m08 is waived on an argument, not a proof, and seven kills stop first
-  at an RTL assertion.
+- Mutant m19 survives the allocator's unit test and is waived on an
+  argument, not a proof: the sequential equivalence checks did not decide it.
+  By reasoning no test can reach it (Iwate-SW verification, Mutants). Seven
+  mutant kills stop first at an RTL assertion, not at a testbench check.
 - Coverage has a target (`make coverage`) that is not in CI and has not been
   run over the top-level tests. Formal proofs are not started.
 - CI takes far longer than its ten-minute aim: `.ci/run` on a fresh clone
