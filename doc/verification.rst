@@ -667,7 +667,7 @@ a mutant and must pass, or its rows are not decided.
 A row whose status is ``equivalent`` is proved instead. Both copies are read
 by Yosys at the parameters that the status names and in the module that it
 names, or else in the module of the row's file (for example ``equivalent in
-iw_sw_alloc at NUM_PORTS=2: <reason>``). The proof starts both designs from
+<module> at NUM_PORTS=2: <reason>``). The proof starts both designs from
 the same all-zero state with the reset as a free input. ABC's ``dsec`` tries
 first for two minutes. If it does not decide, signal correspondence
 (``scorr``) reduces the miter of the two designs by induction, and a SAT check
@@ -713,15 +713,16 @@ A third draw added m32, m33 and m34 for m05, m12 and m16, so the table holds
 15 rows of each class. No fault has been rewritten. The rows follow their
 lines as they move, m08 followed a change of spacing, and m07 followed its
 line when ``{NUM_PORTS{init_done}}`` became ``port_init_done``, with the same
-operator at the same place. The tests of four rows changed:
+operator at the same place. The tests of three rows changed, and so did the
+allocator's unit test:
 
 - m01 (crossbar) and m07 (link up) had been out of scope without a unit test.
   m01 now runs ``single_packet.default`` and m07 ``link_flap.default``, which
   stops at the first beat that port 3 offers while its link is down.
   ``single_packet.default`` does not kill m07.
 - m06 was waived on the argument that its line acts only with
-  ``ADAPTIVE_EN=0`` and cannot reach the outputs. It runs
-  ``order_window_base``, the window's unit test on the base build, which
+  ``ADAPTIVE_EN=0`` and cannot reach the outputs. The argument was wrong: it
+  runs ``order_window_base``, the window's unit test on the base build, which
   fails in cycle 3 on candidate 1 of a request.
 - The allocator's rows run ``sw_alloc``, which now holds every phase but the
   32-port throughput phase. That phase is ``sw_alloc_rate``, a known failure,
