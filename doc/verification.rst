@@ -749,9 +749,9 @@ m08    The reset value of ``exp_pend_r`` acts only in the first cycle after a
        reset, when every lane is empty, so no express request is offered
        either way. ``dsec`` at ``NUM_PORTS=2`` did not finish in 30 minutes.
        Waived in that run. Signal correspondence on the miter at
-       ``NUM_PORTS=2`` then proved it equivalent (15 minutes, run by hand
-       with the commands of ``scripts/mutants_run``), and the table now
-       claims the proof.
+       ``NUM_PORTS=2`` then proved it equivalent, first by hand and then with
+       ``make mutants MUTANT_IDS=m08`` (6 minutes, ``dsec`` stopped after
+       two), and the table now claims the proof.
 m19    The inverted sum drops the forced outputs of odd inputs from
        ``force_col``, which masks the forced output from the other inputs'
        requests. In the cycle a forced match reaches the request stage, the
