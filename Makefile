@@ -49,7 +49,7 @@ per_build = $(foreach b,$(BUILDS),$(1:%=$(TEST_DIR)/%.$(b).result))
 # Verilator leaves out the allocator's testbenches, which build a whole 32-port
 # allocator, because no Verilator build of them has been completed on the build
 # machine within CI's time.
-VERILATOR_SKIP_UNITS := sw_alloc sw_alloc_flow
+VERILATOR_SKIP_UNITS := sw_alloc sw_alloc_flow sw_alloc_rate
 sim_units := $(if $(filter verilator,$(SIM)),$(filter-out $(VERILATOR_SKIP_UNITS),$(UNITS)),$(UNITS))
 UNIT_RESULTS := $(sim_units:%=$(TEST_DIR)/%.result)
 TOP_RESULTS := $(if $(skip_top),,$(call per_build,$(TOP_TESTS)))
@@ -197,7 +197,7 @@ test-in-%:
 # The allocator's unit tests and the 32-port tests take longest, so they start
 # first, then the top-level tests, whose builds are the longest in Verilator.
 TEST_JOBS_FLAG ?= -j$(JOBS)
-LONG_UNITS := sw_alloc sw_alloc_flow
+LONG_UNITS := sw_alloc sw_alloc_flow sw_alloc_rate
 LONG_RESULTS := $(filter $(LONG_UNITS:%=$(TEST_DIR)/%.result),$(UNIT_RESULTS))
 TEST_ORDER := $(LONG_RESULTS) $(TOP32_RESULTS) $(FABRIC_RESULTS) $(TOP_RESULTS) $(filter-out $(LONG_RESULTS),$(UNIT_RESULTS))
 
@@ -280,7 +280,8 @@ synth-unit:
 	$(if $(UNIT),,$(error name the unit, for example make synth-unit UNIT=iw_sw_alloc))
 	@$(call SYNTH_UNIT,$(UNIT),$(SYN_FILES),$(UNIT_PARAMS),$(SYN_DIR))
 
-# Run the mutant table, each row on its own copy of rtl/ against its unit test
+# Run the mutant table, each row on its own copy of rtl/ against its unit test or
+# its 8-port top-level test on the default build
 # A run ends at its first error, because one failed check kills the row.
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_TIMEOUT ?= 2400
@@ -289,8 +290,9 @@ MUTANT_OUT ?= build/mutants
 
 mutants:
 	@scripts/mutants_run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --out $(MUTANT_OUT) $(MUTANT_IDS) \
+	  --switch-files '$(MODEL_FILES) $(FILES_default) $(TOP_TB_FILES)' \
 	  --build '$(call SIM_BUILD,@WORK@,@TOP@,@FILES@)' \
-	  --run '$(call SIM_RUN,@WORK@,@TOP@,@FILES@,,+seed=$(SEED) $(SIM_FIRST_ERROR))'
+	  --run '$(call SIM_RUN,@WORK@,@TOP@,@FILES@,,+seed=$(SEED) @ARGS@ $(SIM_FIRST_ERROR))'
 
 # Measure line and branch coverage in Verilator over the unit tests and the
 # 8-port top-level tests, then report it per RTL file

@@ -105,8 +105,8 @@ unit test except the allocator's testbenches. Each simulator ends with a line
 `N passed, N failed`. Tests listed in `dv/tests/known_failing.txt` are
 reported as known issues and do not fail the target. `make elab` runs the
 synthesis lint with chip rules on both builds. `make mutants` runs the mutant
-table, each row on its own copy of `rtl/` against its test, and prints the
-count of each outcome. `.ci/run` installs what the run needs and calls
+table, each row on its own copy of `rtl/` against its unit test or an 8-port
+top-level test, and prints the count of each outcome. `.ci/run` installs what the run needs and calls
 `make -k ci`, sized to the cores it is given.
 
 Other targets, outside CI:
@@ -139,7 +139,7 @@ Figures from the team simulator unless the row says otherwise.
 | Crossbar at 450 MHz, slow corner, 32 ports | met | +73.8 ps by the timing report, missed by 217 ps by the estimate (discard flags under the half-cycle budget), on this release's sources | `make synth-unit UNIT=iw_xbar` |
 | Error monitor at 450 MHz, slow corner, 32 ports | met | +260.4 ps, +48 ps estimated, on this release's sources | `make synth-unit UNIT=iw_err_mon` |
 | Receive link layer at 450 MHz, slow corner | met | +124.1 ps, +22 ps estimated, on this release's sources | `make synth-unit UNIT=iw_rx_link` |
-| Mutants of the units with their own tests | every row killed, proved equivalent or one of at most two waivers | 21 of 28 rows killed, m20 proved equivalent by a sequential equivalence check, m06 and m08 waived; the allocator's four rows (m03, m19, m27, m33) undecided, because its unit test fails without a mutant | `make mutants` | `make mutants` |
+| Mutant table, 30 single-line faults | every row killed, proved equivalent or one of at most two waivers | 27 of 30 killed, m20 proved equivalent at 4 ports and m08 at 2 ports, m19 waived (argued equivalent, not proved) | `make mutants` |
 | Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.798 to 0.816 beat a cycle (seeds 1 to 3), mean 0.828 to 0.830; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry 0.9999 to 1.0001 of the offered load; the loop as first planned gives 0.774 | `make model-start` |
 | Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
 | Link pipeline model | no error, no deadlock | 414,440 states, all properties hold | `make model` |
@@ -172,8 +172,9 @@ or a weakness found by reasoning or review. The tests named here are listed in
   64% with its next packet started but not yet at the output, because with
   commit-order starts each packet waits in commit order for the slower of its
   input and its output. The scheduled starts above are the replacement, not
-  yet built. The allocator's own 32-port throughput phase reaches 0.3609 beat
-  a cycle against the 0.477 of the earlier commit-queue model (`sw_alloc`).
+  yet built. The allocator's own 32-port throughput test reaches 0.3378 to
+  0.3609 beat a cycle against the 0.477 of the earlier commit-queue model
+  (`sw_alloc_rate`).
 - One flow of 128-byte packets commits every other cycle, so it reaches half
   the beat rate (`sw_alloc_flow`) and the 32-port line-rate test misses. Express
   chaining, reworked after its first review and reviewed twice more, made one
@@ -297,11 +298,13 @@ or a weakness found by reasoning or review. The tests named here are listed in
   `retry_errors.default` on the build without its testbench fix, which then
   passed on the later build, and the first 13 default-build tests of the later
   build passed. The base
-  build's tests, the allocator's two unit testbenches and every 32-port test
+  build's tests, the allocator's three unit testbenches and every 32-port test
   have not been run in Verilator: the allocator testbenches and the 32-port
   builds are too large for the build machine.
-- The allocator's mutant m19 survived its unit test in an earlier run, and
-  the allocator's four rows are not decided while its unit test fails.
+- Mutant m19 survives the allocator's unit test and is waived on an
+  argument, not a proof: the sequential equivalence checks did not decide it.
+  By reasoning no test can reach it (Iwate-SW verification, Mutants). Seven
+  mutant kills stop first at an RTL assertion, not at a testbench check.
 - Coverage has a target (`make coverage`) that is not in CI and has not been
   run over the top-level tests. Formal proofs are not started.
 - CI takes far longer than its ten-minute aim: `.ci/run` on a fresh clone
