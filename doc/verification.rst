@@ -794,7 +794,9 @@ A third draw added m32, m33 and m34 for m05, m12 and m16, so the table holds
 15 rows of each class. No fault has been rewritten. The rows follow their
 lines as they move, m08 followed a change of spacing, and m07 followed its
 line when ``{NUM_PORTS{init_done}}`` became ``port_init_done``, with the same
-operator at the same place. The tests of three rows changed, and so did the
+operator at the same place. When the receive link was split, m18 and m31
+moved with their unchanged lines into ``iw_rx_frame.sv``, and the table names
+that file and the lines where the moved rows now stand. The tests of three rows changed, and so did the
 allocator's unit test:
 
 - m01 (crossbar) and m07 (link up) had been out of scope without a unit test.
