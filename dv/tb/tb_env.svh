@@ -374,6 +374,11 @@ class tb_env;
         counted += data;
         apb.read(port_reg(p, PREG_DISC_COUNT + 20'(4 * DISC_SEQ)), data);
         counted += data;
+
+        // A bad copy whose group retired before its verdict was counted once, as
+        // DISC_STRANDED, so every stranded count not predicted for a good packet may be one
+        apb.read(port_reg(p, PREG_DISC_COUNT + 20'(4 * DISC_STRANDED)), data);
+        if (int'(data) > exact[p][DISC_STRANDED]) counted += int'(data) - exact[p][DISC_STRANDED];
         if (counted < bad_copies) begin
           tb_report::fail($sformatf("port %0d counts %0d bad or out-of-sequence packets for %0d damaged ones",
                                     p, counted, bad_copies));
@@ -381,6 +386,10 @@ class tb_env;
         slack[p][DISC_BAD_PKT] += 1_000_000;
         slack[p][DISC_SEQ] += 1_000_000;
         lossy[p] += 1_000_000;
+
+        // A replayed copy is a new arrival, so one that finds its output drained is
+        // counted again at lookup as DISC_DOWN
+        slack[p][DISC_DOWN] += host[p].replays;
       end
     end
     // A packet aborted in flight by a link drop or a port reset is counted at its output
