@@ -227,8 +227,11 @@ or a weakness found by reasoning or review. The tests named here are listed in
   `strand_port_reset`, and `strand_all_32` at 32 ports), seed 1 only. On the
   default build `strand_commit` counts one packet twice in 10 of its 20 phases
   (a packet committed to the output as it falls, counted as stranded and as
-  DISC_FLUSH), and `strand_verdict` fails on the testbench's own end-of-test
-  retry bounds, while every phase reconciles exactly. On both builds inputs
+  DISC_FLUSH). With retry the final check allows a bad copy discarded before
+  its verdict only DISC_STRANDED, and a replayed copy a second count only as
+  DISC_DOWN, where the specification also allows other reasons that no test
+  exercises, and both bounds are loose by the copies that a test marks as
+  possibly lost. On both builds inputs
   count DISC_FLUSH for packets committed to a downed output, where the
   specification counts these at the output, and the testbench tolerates it.
   With every link of 32 ports falling at once, one input's stranded count
