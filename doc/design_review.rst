@@ -317,7 +317,7 @@ with the packets lost in each phase. ``H`` is ``HOQ_LIMIT`` ticks in cycles.
      - medium
      - Take a packet off its group at commit and report the retire net of that cycle's commits, or retire only after the drain state has held for 4 cycles.
      - ``strand_commit``: inputs 2 and 3 stream 256-byte packets to output 5, which falls 0 to 3 cycles after ``HOQ_LIMIT`` is set to 1 to 6 ticks, so the retire comes while the allocator may still commit
-     - test written, fails on the default build: 10 of 20 phases count 49 discards for 48 lost packets, and input 2 counts one DISC_STRANDED more than the base build does in the same phase (make test, listed in the known failures). The base build passes
+     - test written, passes on both builds: the 48 packets of each of the 20 phases are counted once (make test). The extra count that the test first found in 10 phases was at output 5 and not at the retire. With retry, a first transmission cut by the drop was counted as DISC_FLUSH when its closing beat was dropped at the PCS register, and again by the replay flush at the next link init. The transmit link now counts such a packet at the drop and leaves it out of the flush. A commit takes a packet only from a window slot, and the packet left its group's count when it entered the window, so the commit and the retire cannot both count it (read in the RTL, not aimed at by a test)
    * - A long packet for output 5 is still arriving when its group retires, then fails its CRC and is also counted as DISC_BAD_PKT, and with retry the packet behind it as DISC_SEQ.
      - medium
      - Count nothing at the verdict drop of a packet whose group has retired.
