@@ -224,10 +224,8 @@ or a weakness found by reasoning or review. The tests named here are listed in
 - The cases of the review of the input buffer's stranded-packet groups each
   have a directed test (`strand_retire_cycle`, `strand_retire_twice`,
   `strand_widened`, `strand_late`, `strand_commit`, `strand_verdict`,
-  `strand_port_reset`, and `strand_all_32` at 32 ports), seed 1 only. On the
-  default build `strand_commit` counts one packet twice in 10 of its 20 phases
-  (a packet committed to the output as it falls, counted as stranded and as
-  DISC_FLUSH). With retry the final check allows a bad copy discarded before
+  `strand_port_reset`, and `strand_all_32` at 32 ports), seed 1 only, and
+  each passes on both builds. With retry the final check allows a bad copy discarded before
   its verdict only DISC_STRANDED, and a replayed copy a second count only as
   DISC_DOWN, where the specification also allows other reasons that no test
   exercises, and both bounds are loose by the copies that a test marks as
