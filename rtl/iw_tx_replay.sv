@@ -520,16 +520,16 @@ module iw_tx_replay
 
       for (int g = 0; g < 2; g++) begin
         // Find whether the pending counts stay above zero
-        pend_in = sum_t'(pend_r) + sum_t'(charge_in) + sum_t'(g == 1 ? mgmt_in : '0);
+        pend_in = sum_t'(pend_r) + sum_t'(charge_in) + ((g == 1) ? sum_t'(mgmt_in) : '0);
         pkts_in = sum_t'(pend_pkts_r) + sum_t'(i_charge.valid) + sum_t'(g);
         pend_over = keep && (pend_in > sum_t'(refund_in) + sum_t'(dec_in));
         pkts_over = keep && (pkts_in > sum_t'(i_refund.valid) + sum_t'(i_pend_dec));
-        hide_in = sum_t'((g == 0 && i_mgmt_wait) ? mgmt_in : '0);
+        hide_in = (g == 0 && i_mgmt_wait) ? sum_t'(mgmt_in) : '0;
 
         // Form the room and the free entries with and without the pending counts
         full_room = sum_t'(base_room[n]) - hide_in;
         pend_room = sum_t'(base_room[n]) - sum_t'(pend_r) - sum_t'(charge_in) -
-            sum_t'(g == 1 ? mgmt_in : '0) + sum_t'(refund_in) + sum_t'(dec_in) - hide_in;
+            ((g == 1) ? sum_t'(mgmt_in) : '0) + sum_t'(refund_in) + sum_t'(dec_in) - hide_in;
         full_entries = sum_t'(MAX_PKTS) - sum_t'(out_count_r) - sum_t'(n) - hide_in;
         pend_entries = sum_t'(MAX_PKTS) - sum_t'(out_count_r) - sum_t'(n) - sum_t'(pend_pkts_r) -
             sum_t'(i_charge.valid) - sum_t'(g) + sum_t'(i_refund.valid) + sum_t'(i_pend_dec) -
