@@ -172,9 +172,9 @@ or a weakness found by reasoning or review. The tests named here are listed in
   64% with its next packet started but not yet at the output, because with
   commit-order starts each packet waits in commit order for the slower of its
   input and its output. The scheduled starts above are the replacement, not
-  yet built. The allocator's own 32-port throughput test reaches 0.3378 to
-  0.3609 beat a cycle against the 0.477 of the earlier commit-queue model
-  (`sw_alloc_rate`).
+  yet built. The allocator's own 32-port throughput test reaches 0.3645 beat
+  a cycle at the least loaded output against the 0.477 of the earlier
+  commit-queue model (`sw_alloc_rate`).
 - One flow of 128-byte packets commits every other cycle, so it reaches half
   the beat rate (`sw_alloc_flow`) and the 32-port line-rate test misses. Express
   chaining, reworked after its first review and reviewed twice more, made one
