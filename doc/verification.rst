@@ -586,6 +586,11 @@ cores, so CI does not yet meet its aim of under 100 minutes on 2 cores. The
 mutant table and the base build's top-level tests are the largest parts, and
 the team simulator's threads inflate both under load.
 
+The whole of ``.ci/run``, on a fresh clone with an empty HOME and with each
+team simulator run held to one thread, took 2,367 s on 8 cores and 311
+CPU-minutes (user and system time of every process it started). On 2 cores
+it therefore needs at least 155 minutes, and it has not been run there.
+
 Verilator builds
 ~~~~~~~~~~~~~~~~
 

@@ -308,10 +308,11 @@ or a weakness found by reasoning or review. The tests named here are listed in
   mutant kills stop first at an RTL assertion, not at a testbench check.
 - Coverage has a target (`make coverage`) that is not in CI and has not been
   run over the top-level tests. Formal proofs are not started.
-- CI takes far longer than its ten-minute aim: `.ci/run` on a fresh clone
-  took 42 minutes on 8 cores, with Verilator lint of the two 32-port builds
-  (31 minutes, 4.9 GB each) and the mutants (41 minutes beside the rest) the
-  longest steps.
+- CI is over its aims. `.ci/run` on a fresh clone with an empty HOME passed
+  in 39.5 minutes on 8 cores and used 311 CPU-minutes, so on 2 cores it needs
+  at least 155 minutes, more than the 100 minutes allowed there. It was not
+  run on 2 cores. The team simulator's top-level tests of both builds and the
+  mutant table hold most of the time (Iwate-SW verification, "CI cost").
 - The memory macros' simulation models assume that a read output holds until
   the next read and that a read of the word being written returns the old
   word.
