@@ -322,7 +322,7 @@ with the packets lost in each phase. ``H`` is ``HOQ_LIMIT`` ticks in cycles.
      - medium
      - Count nothing at the verdict drop of a packet whose group has retired.
      - ``strand_verdict``: a 4,160-byte packet for output 5 with a CRC error arrives over about 300 cycles behind 24 blockers, output 5 falls 16, 64 or 160 cycles after its first beat with ``H`` of 16 ticks, with and without a packet behind it
-     - test written, every phase passes on both builds: the bad packet is counted once, as DISC_STRANDED before its last beat, and the packet behind it, looked up after the fall, once as DISC_DOWN (make test). The end-of-test check with retry takes a bad copy counted as DISC_STRANDED in place of DISC_BAD_PKT or DISC_SEQ, and allows each replayed copy one more DISC_DOWN at lookup, so the default build also passes it (``make build/test/poppy/strand_verdict.default.result``). The variant in which the packet behind is in the retired group was not aimed at, because it is looked up only after the bad packet's last beat
+     - test written, every phase passes on both builds: the bad packet is counted once, as DISC_STRANDED before its last beat, and the packet behind it, looked up after the fall, once as DISC_DOWN (make test). The end-of-test check with retry takes a bad copy counted as DISC_STRANDED in place of DISC_BAD_PKT or DISC_SEQ, and allows each replayed copy one more DISC_DOWN at lookup, so the default build also passes it (make test). The variant in which the packet behind is in the retired group was not aimed at, because it is looked up only after the bad packet's last beat
    * - PORT_RESET of an input that holds counted packets not yet removed counts them again as DISC_RESET. A fatal ECC stop leaves the same question open.
      - medium
      - Leave counted packets out of the DISC_RESET count, clear the groups with the port reset, and allow no retire in reset or after a stop.
