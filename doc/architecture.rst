@@ -551,6 +551,60 @@ commit one cycle later, one flow of 128-byte packets would carry 0.800 beat a
 cycle. The staging FIFOs never overflowed, also with the transmit side not
 ready one cycle in eight.
 
+Start path signals
+------------------
+
+The units of the start path meet at the signals below. Cycle t is the cycle in
+which the window presents a request, and S = t + ``RESOLVE_LAT`` is the cycle
+in which its commit, start and charge are visible, all three registered by the
+allocator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Signal
+     - Path
+     - Meaning
+   * - ``o_req[lane]``
+     - window to allocator
+     - One registered request per lane (``req_t``). ``dep`` marks a dependent request and ``pred_slot`` names its predecessor in the same lane. Iteration 1 reads it directly.
+   * - ``o_slot_gen``, ``o_slot_live``
+     - window to allocator
+     - Generation and live flag of every slot, for the commit's slot check.
+   * - ``o_commit``
+     - allocator to window
+     - Lane, slot and candidate of a commit (``commit_t``), in S.
+   * - ``o_start``
+     - allocator to buffer
+     - Head cell, booked beats, output (``NUM_PORTS`` for the management column) and mapped VL, in S.
+   * - ``o_charge``, ``o_refund``
+     - allocator to transmit link
+     - Credit and replay room charged at a commit, and given back for a packet cancelled by its input's reset.
+   * - ``o_xb_valid``, ``o_xb_data``, ``o_xb_sb``, ``o_xb_sel``
+     - buffer to crossbar
+     - Beat k of a start in S, registered, in cycle S + ``START_LAT`` + k, with a one-hot column select of ``NUM_PORTS`` + 1 bits.
+   * - ``o_stage_occ``
+     - crossbar to allocator
+     - Registered occupancy of each staging FIFO. A beat on a row in cycle n is counted from n + ``XBAR_LAT``, and a pop in cycle n leaves it from n + 1.
+   * - ``o_col_valid``, ``o_col_data``, ``o_col_sb``, ``i_col_pop``
+     - crossbar to transmit link
+     - Head beat of the staging FIFO, shown ahead, and its pop.
+   * - ``o_out_ready``
+     - transmit link to allocator
+     - The output is ACTIVE and not replaying.
+   * - ``o_slow_valid``, ``o_slow_head``
+     - buffer to window
+     - A packet past ``MAX_RX_IDLE`` idle cycles, held until its tail verdict.
+   * - ``o_underrun``
+     - buffer to monitor
+     - One pulse per packet cut short by an underrun, counted as RD_UNDERRUN.
+
+Both the buffer and the allocator see the port's registered reset in the same
+cycle R. The allocator cancels the starts S with S + ``START_LAT`` at or after
+R, and the buffer sends nothing for exactly those starts and counts them with
+its queued packets as DISC_RESET.
+
 Latency budget
 --------------
 

@@ -75,6 +75,20 @@ package iw_pkg;
   localparam int LKP_LAT = 6;
   localparam int ROUND_LAT = 7;
 
+  // Scheduled starts
+  localparam int RESOLVE_LAT = 2;
+  localparam int START_LAT = 5;
+  localparam int XBAR_LAT = 3;
+  localparam int STAGE_DEPTH = 64;
+  localparam int STAGE_W = 7;
+  localparam int MAX_RX_IDLE = 8;
+
+  // Input buffer banks and the credit pool
+  localparam int NUM_BANKS = 8;
+  localparam int BANK_CELLS = 128;
+  localparam int BANK_W = 3;
+  localparam int POOL_CELLS = 896;
+
   // Packet kind
   typedef enum logic {
     KIND_DATA = 1'b0,
@@ -193,9 +207,11 @@ package iw_pkg;
     logic                     bad;
   } desc_t;
 
-  // Allocator request from one window lane, or an express request
+  // Allocator request from one window lane, normal or dependent on a pending packet
   typedef struct packed {
     logic                     valid;
+    logic                     dep;
+    logic [SLOT_W-1:0]        pred_slot;
     logic [SLOT_W-1:0]        slot;
     logic [GEN_W-1:0]         gen;
     cand_t [NUM_CAND-1:0]     cand;
@@ -211,7 +227,6 @@ package iw_pkg;
     logic [LANE_W-1:0] lane;
     logic [SLOT_W-1:0] slot;
     logic [CAND_W-1:0] cand;
-    logic              express;
   } commit_t;
 
   // Start of a committed packet at its input
