@@ -509,7 +509,7 @@ def run_flows(args):
 
 def main():
     parser = argparse.ArgumentParser(description="Cycle-level model of scheduled starts")
-    parser.add_argument("--cycles", type=int, default=10000, help="measured cycles a run")
+    parser.add_argument("--cycles", type=int, default=50000, help="measured cycles a run")
     parser.add_argument("--warmup", type=int, default=1000)
     parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3])
     parser.add_argument("--no-variations", action="store_true")
