@@ -4,80 +4,72 @@ module iw_alloc_accept
   import iw_alloc_pkg::*;
 #(
     parameter  int NUM_PORTS = 32,
-    localparam int NUM_OUTS  = NUM_PORTS + 1
+    localparam int NUM_OUTS  = NUM_PORTS + 1,
+    localparam int OUT_W     = $clog2(NUM_OUTS)
 ) (
-    input logic [NUM_OUTS-1:0]             i_grant,
-    input logic [NUM_OUTS-1:0][LANE_W-1:0] i_lane,
-    input logic [NUM_OUTS-1:0][RANK_W-1:0] i_rank,
-    input logic [         2:0]             i_lane_ptr,
+    input logic [ NUM_OUTS-1:0]             i_grant,
+    input logic [ NUM_OUTS-1:0][LANE_W-1:0] i_lane,
+    input logic [ NUM_OUTS-1:0][RANK_W-1:0] i_rank,
+    input logic [NUM_LANES-1:0]             i_tier_lane,
+    input logic [    OUT_W-1:0]             i_ptr,
 
-    output logic [ NUM_OUTS-1:0] o_accept,
-    output logic [NUM_LANES-1:0] o_lane
+    output logic [NUM_OUTS-1:0] o_accept
 );
 
-  localparam int NUM_DATA_LANES = NUM_LANES - 1;
-  localparam int NUM_RANKS = 2 ** RANK_W;
+  localparam int NUM_TIERS = 4;
 
-  logic [      NUM_OUTS-1:0][NUM_LANES-1:0] lane_hot;
-  logic [     NUM_LANES-1:0]                granted;
-  logic [NUM_DATA_LANES-1:0]                data_pick;
-  logic [      NUM_OUTS-1:0]                sel;
-  logic [     NUM_RANKS-1:0]                rank_any;
-  logic [     NUM_RANKS-1:0]                rank_pick;
+  logic [NUM_TIERS-1:0][NUM_OUTS-1:0] tier;
+  logic [NUM_TIERS-2:0]               tier_any;
+  logic [ NUM_OUTS-1:0]               elig;
 
-  // Find the lanes with grants
+  // Sort the grants into tiers: management lane, favoured lane, best credit, the rest
   always_comb begin
-    granted = '0;
     for (int o = 0; o < NUM_OUTS; o++) begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        lane_hot[o][l] = i_grant[o] && (i_lane[o] == LANE_W'(l));
-      end
-      granted = granted | lane_hot[o];
+      logic mgmt;
+      logic favoured;
+      mgmt = i_lane[o] == LANE_W'(MGMT_LANE);
+      favoured = i_tier_lane[i_lane[o]];
+      tier[0][o] = i_grant[o] && mgmt;
+      tier[1][o] = i_grant[o] && !mgmt && favoured;
+      tier[2][o] = i_grant[o] && !mgmt && !favoured && (i_rank[o] == '0);
+      tier[3][o] = i_grant[o] && !mgmt && !favoured && (i_rank[o] != '0);
+    end
+    for (int t = 0; t < NUM_TIERS - 1; t++) begin
+      tier_any[t] = tier[t] != '0;
     end
   end
 
-  // Take the management lane, then the lane the pointer favours
+  // Take the first tier with a grant, then rotate over the outputs
+  always_comb begin
+    if (tier_any[0]) begin
+      elig = tier[0];
+    end else if (tier_any[1]) begin
+      elig = tier[1];
+    end else if (tier_any[2]) begin
+      elig = tier[2];
+    end else begin
+      elig = tier[3];
+    end
+  end
+
   iw_alloc_pick #(
-      .N(NUM_DATA_LANES)
-  ) u_lane_pick (
-      .i_req  (granted[NUM_DATA_LANES-1:0]),
-      .i_ptr  (i_lane_ptr),
-      .o_grant(data_pick)
+      .N(NUM_OUTS)
+  ) u_pick (
+      .i_req  (elig),
+      .i_ptr  (i_ptr),
+      .o_grant(o_accept)
   );
-
-  assign o_lane = granted[MGMT_LANE] ? NUM_LANES'(1) << MGMT_LANE : {1'b0, data_pick};
-
-  // Among that packet's grants, take the best ranked candidate
-  always_comb begin
-    rank_any = '0;
-    for (int o = 0; o < NUM_OUTS; o++) begin
-      sel[o] = (lane_hot[o] & o_lane) != '0;
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        rank_any[r] = rank_any[r] || (sel[o] && (i_rank[o] == RANK_W'(r)));
-      end
-    end
-    rank_pick = rank_any & ~(rank_any << 1) & ~(rank_any << 2) & ~(rank_any << 3);
-    for (int o = 0; o < NUM_OUTS; o++) begin
-      o_accept[o] = sel[o] && rank_pick[i_rank[o]];
-    end
-  end
 
   // Output checks
   always_comb begin
     a_accept_granted :
-    assert final ($isunknown(
-        {i_grant, i_lane, i_rank, i_lane_ptr}
-    ) || ($onehot0(
-        o_accept
-    ) && ((o_accept & ~i_grant) == '0) && $onehot0(
-        o_lane
-    )))
+    assert final ($isunknown({i_grant, i_lane, i_rank, i_tier_lane, i_ptr}) ||
+                  ($onehot0(o_accept) && ((o_accept & ~i_grant) == '0)))
     else $error("accept %b is not a single grant of %b", o_accept, i_grant);
 
     a_accept_when_granted :
-    assert final ($isunknown(
-        {i_grant, i_lane, i_rank, i_lane_ptr}
-    ) || (i_grant == '0) || (o_accept != '0))
+    assert final ($isunknown({i_grant, i_lane, i_rank, i_tier_lane, i_ptr}) ||
+                  (i_grant == '0) || (o_accept != '0))
     else $error("grants %b but no accept", i_grant);
   end
 

@@ -5,49 +5,26 @@ module iw_alloc_grant
     parameter  int NUM_PORTS = 32,
     localparam int IN_W      = $clog2(NUM_PORTS)
 ) (
-    input logic                                    i_rst_n,
-    input logic [  NUM_PORTS-1:0]                  i_req,
-    input logic [  NUM_PORTS-1:0][    CLASS_W-1:0] i_cls,
-    input logic [NUM_CLASSES-1:0][NUM_CLASSES-1:0] i_before,
-    input logic [       IN_W-1:0]                  i_ptr,
+    input logic [  NUM_PORTS-1:0]              i_req,
+    input logic [  NUM_PORTS-1:0][CLASS_W-1:0] i_cls,
+    input logic [NUM_CLASSES-1:0]              i_class,
+    input logic [       IN_W-1:0]              i_ptr,
 
-    output logic [  NUM_PORTS-1:0] o_grant,
-    output logic [NUM_CLASSES-1:0] o_win,
-    output logic [NUM_CLASSES-1:0] o_has
+    output logic [NUM_PORTS-1:0] o_grant
 );
 
-  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] cls_hot;
-  logic [NUM_PORTS-1:0]                  elig;
+  logic [NUM_PORTS-1:0] in_class;
+  logic [NUM_PORTS-1:0] elig;
 
-  // Find the classes with requests
-  always_comb begin
-    o_has = '0;
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        cls_hot[i][c] = i_req[i] && (i_cls[i] == CLASS_W'(c));
-      end
-      o_has = o_has | cls_hot[i];
-    end
-  end
-
-  // Take the class that no other requested class ranks before
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      o_win[c] = o_has[c];
-      for (int u = 0; u < NUM_CLASSES; u++) begin
-        if (o_has[u] && i_before[u][c]) begin
-          o_win[c] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Grant the first input of that class in rotating order
+  // Find the requests on the chosen class
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      elig[i] = (cls_hot[i] & o_win) != '0;
+      in_class[i] = i_req[i] && i_class[i_cls[i]];
     end
   end
+
+  // Grant in rotating order on the chosen class, or on any class if none asks on it
+  assign elig = (in_class != '0) ? in_class : i_req;
 
   iw_alloc_pick #(
       .N(NUM_PORTS)
@@ -58,23 +35,14 @@ module iw_alloc_grant
   );
 
   // Output checks
-  // The class order holds random values until the first reset edge, and an
-  // order with a cycle can leave no class to win, so the checks wait for reset.
   always_comb begin
     a_grant_requested :
-    assert final (!i_rst_n || $isunknown(
-        {i_req, i_cls, i_before, i_ptr}
-    ) || ($onehot0(
-        o_grant
-    ) && ((o_grant & ~i_req) == '0) && $onehot0(
-        o_win
-    )))
-    else $error("grant %b or class %b is not a single request", o_grant, o_win);
+    assert final ($isunknown({i_req, i_cls, i_class, i_ptr}) ||
+                  ($onehot0(o_grant) && ((o_grant & ~i_req) == '0)))
+    else $error("grant %b is not a single request of %b", o_grant, i_req);
 
     a_grant_when_requested :
-    assert final (!i_rst_n || $isunknown(
-        {i_req, i_cls, i_before, i_ptr}
-    ) || (i_req == '0) || (o_grant != '0))
+    assert final ($isunknown({i_req, i_cls, i_class, i_ptr}) || (i_req == '0) || (o_grant != '0))
     else $error("requests %b but no grant", i_req);
   end
 

@@ -14,6 +14,9 @@ package iw_alloc_pkg;
   localparam int ROOM_LVL_W = 7;
   localparam int RANK_W = 2;
 
+  // Booking counts, cycles until a port is free
+  localparam int BOOK_W = BEATS_W;
+
   // VL arbiter table and pass number
   localparam int PASS_W = 3;
   localparam int ARB_ENTRIES = 16;
@@ -30,8 +33,10 @@ package iw_alloc_pkg;
     logic [PASS_W-1:0] pass;
   } arb_tag_t;
 
-  // Packet fields carried from request to commit
+  // Packet fields held from the request to the commit
   typedef struct packed {
+    logic                     dep;
+    logic [SLOT_W-1:0]        pred_slot;
     logic [SLOT_W-1:0]        slot;
     logic [GEN_W-1:0]         gen;
     logic [CELL_W-1:0]        head;
@@ -39,10 +44,18 @@ package iw_alloc_pkg;
     logic [PKT_CREDITS_W-1:0] credits;
   } pkt_t;
 
-  // Match of one input in a round
+  // Request of one input at one output, after the lane choice
   typedef struct packed {
     logic               valid;
-    logic               forced;
+    logic [LANE_W-1:0]  lane;
+    logic [CAND_W-1:0]  cand;
+    logic [CLASS_W-1:0] cls;
+    logic [RANK_W-1:0]  rank;
+  } out_req_t;
+
+  // Match of one input in an iteration
+  typedef struct packed {
+    logic               valid;
     logic [PORT_W-1:0]  out;
     logic [LANE_W-1:0]  lane;
     logic [CAND_W-1:0]  cand;
@@ -50,21 +63,6 @@ package iw_alloc_pkg;
     arb_tag_t           tag;
     pkt_t               pkt;
   } match_t;
-
-  // Commit queue entries
-  typedef struct packed {
-    logic [PORT_W-1:0]  out;
-    logic [CELL_W-1:0]  head;
-    logic [BEATS_W-1:0] beats;
-    logic [VL_W-1:0]    vl;
-  } in_entry_t;
-
-  typedef struct packed {
-    logic [PORT_W-1:0]        src;
-    logic [VL_W-1:0]          vl;
-    logic [PKT_CREDITS_W-1:0] credits;
-    logic [BEATS_W-1:0]       beats;
-  } out_entry_t;
 
   // Credit level: exact below 128, then steps of 16 up to 2,160
   function automatic logic [LVL_W-1:0] credit_level(input logic [CREDIT_W-1:0] credit);

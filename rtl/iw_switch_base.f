@@ -7,10 +7,9 @@ rtl/iw_alloc_accept.sv
 rtl/iw_alloc_commit.sv
 rtl/iw_alloc_grant.sv
 rtl/iw_alloc_pick.sv
-rtl/iw_alloc_queues.sv
+rtl/iw_alloc_refund.sv
 rtl/iw_alloc_req.sv
 rtl/iw_alloc_round.sv
-rtl/iw_alloc_starve.sv
 rtl/iw_crc32.sv
 rtl/iw_err_mon.sv
 rtl/iw_err_mon_port.sv

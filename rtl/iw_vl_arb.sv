@@ -14,10 +14,10 @@ module iw_vl_arb
     input arb_entry_t [ARB_ENTRIES-1:0] i_low,
     input logic       [            7:0] i_high_limit,
 
-    // Classes waiting at this output whatever the booking, whether the windows could offer
-    // packets to it, and credits still in flight per VL
+    // Classes waiting at this output whatever the booking, classes requested in this round,
+    // and credits of the round just ahead's match per VL
     input logic [ NUM_CLASSES-1:0]                    i_has,
-    input logic                                       i_open,
+    input logic [ NUM_CLASSES-1:0]                    i_req_cls,
     input logic [NUM_DATA_VLS-1:0][PKT_CREDITS_W+1:0] i_infl,
 
     // Commit of a packet to this output
@@ -26,32 +26,24 @@ module iw_vl_arb
     input arb_tag_t                     i_upd_tag,
     input logic     [PKT_CREDITS_W-1:0] i_upd_credits,
 
-    // Grant ranking: class u before class v, the classes that inputs may offer, and the tag
-    // each data class gets
-    output logic     [ NUM_CLASSES-1:0][NUM_CLASSES-1:0] o_before,
-    output logic     [ NUM_CLASSES-1:0]                  o_prefer,
-    output arb_tag_t [NUM_DATA_VLS-1:0]                  o_tag,
+    // Class the next round's grant follows, and the tag each data class gets
+    output logic     [ NUM_CLASSES-1:0] o_class,
+    output arb_tag_t [NUM_DATA_VLS-1:0] o_tag,
 
     // State for the commit checks, with this cycle's update in: pass numbers, VLs that may
     // commit within the pass, VLs whose commit may start the next pass, and whether a
     // low-table packet may go
-    output logic     [      PASS_W-1:0] o_pass_high,
-    output logic     [      PASS_W-1:0] o_pass_low,
-    output logic     [NUM_DATA_VLS-1:0] o_fresh_high,
-    output logic     [NUM_DATA_VLS-1:0] o_fresh_low,
-    output logic     [NUM_DATA_VLS-1:0] o_renew_high,
-    output logic     [NUM_DATA_VLS-1:0] o_renew_low,
-    output logic                        o_low_ok,
-    output logic     [ NUM_CLASSES-1:0] o_exp_ok,
-    output arb_tag_t [NUM_DATA_VLS-1:0] o_exp_tag
+    output logic [      PASS_W-1:0] o_pass_high,
+    output logic [      PASS_W-1:0] o_pass_low,
+    output logic [NUM_DATA_VLS-1:0] o_fresh_high,
+    output logic [NUM_DATA_VLS-1:0] o_fresh_low,
+    output logic [NUM_DATA_VLS-1:0] o_renew_high,
+    output logic [NUM_DATA_VLS-1:0] o_renew_low,
+    output logic                    o_low_ok
 );
 
-  // Each window offers a packet again only ROUND_LAT + 2 cycles after its last offer, and
-  // offers nothing to an output without queue room, so the history of waiting VLs spans that
-  // many cycles in which the output was open. The classes arrive three cycles after the
-  // availability that the windows saw.
-  localparam int HIST = ROUND_LAT + 2;
-  localparam int OPEN_LAG = 3;
+  // A VL counts as waiting for four cycles after its last request
+  localparam int HIST = 4;
   localparam int HI_W = 14;
   localparam int TIER_W = 3;
   localparam int ROT_W = 3;
@@ -95,7 +87,6 @@ module iw_vl_arb
   logic       [        HI_W-1:0]                                hi_count_nxt;
   logic       [       ROT_W-1:0]                                rot_r;
   logic       [        HIST-1:0][ NUM_CLASSES-1:0]              hist_r;
-  logic       [    OPEN_LAG-1:0]                                open_r;
 
   // Commit update
   logic                                                         upd_high;
@@ -136,8 +127,8 @@ module iw_vl_arb
   logic       [NUM_DATA_VLS-1:0][      TIER_W-1:0]              tier;
   arb_tag_t   [NUM_DATA_VLS-1:0]                                tag_nxt;
   logic       [ NUM_CLASSES-1:0][ NUM_CLASSES-1:0]              before_nxt;
-  logic       [ NUM_CLASSES-1:0]                                exp_ok_nxt;
-  arb_tag_t   [NUM_DATA_VLS-1:0]                                exp_tag_nxt;
+  logic       [ NUM_CLASSES-1:0][ NUM_CLASSES-1:0]              before_r;
+  logic       [ NUM_CLASSES-1:0]                                class_nxt;
   logic                                                         order_bad;
 
   // Fixed order used out of reset: management, then VL number
@@ -322,7 +313,6 @@ module iw_vl_arb
       hi_count_r   <= '0;
       rot_r        <= '0;
       hist_r       <= '0;
-      open_r       <= '0;
     end else begin
       for (int v = 0; v < NUM_DATA_VLS; v++) begin
         bal_high_r[v] <= capped(bal_high_nxt[v], allow_high_r[v]);
@@ -334,10 +324,7 @@ module iw_vl_arb
       pass_low_r   <= pass_low_nxt;
       hi_count_r   <= hi_count_nxt;
       rot_r        <= rot_r + ROT_W'(1);
-      open_r       <= {open_r[OPEN_LAG-2:0], i_open};
-      if (open_r[OPEN_LAG-1]) begin
-        hist_r <= {hist_r[HIST-2:0], i_has};
-      end
+      hist_r       <= {hist_r[HIST-2:0], i_has};
     end
   end
 
@@ -384,30 +371,6 @@ module iw_vl_arb
     go_low        = fresh_low & listed_low;
     renew_ok_high = listed_high & ~others_high & {NUM_DATA_VLS{high_ok}};
     renew_ok_low  = listed_low & ~others_low;
-  end
-
-  // Allow an express commit within the pass, or one that renews the pass
-  always_comb begin
-    exp_ok_nxt = '0;
-    exp_ok_nxt[MGMT_CLASS] = 1'b1;
-    for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      if (go_high[v]) begin
-        exp_ok_nxt[v]  = 1'b1;
-        exp_tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_nxt};
-      end else if (go_low[v]) begin
-        exp_ok_nxt[v]  = low_ok;
-        exp_tag_nxt[v] = '{tbl: TBL_LOW, pass: pass_low_nxt};
-      end else if (listed_high[v]) begin
-        exp_ok_nxt[v]  = renew_ok_high[v];
-        exp_tag_nxt[v] = '{tbl: TBL_HIGH, pass: pass_high_nxt + PASS_W'(1)};
-      end else if (listed_low[v]) begin
-        exp_ok_nxt[v]  = renew_ok_low[v] && low_ok;
-        exp_tag_nxt[v] = '{tbl: TBL_LOW, pass: pass_low_nxt + PASS_W'(1)};
-      end else begin
-        exp_ok_nxt[v]  = 1'b1;
-        exp_tag_nxt[v] = '{tbl: TBL_NONE, pass: '0};
-      end
-    end
   end
 
   // Keep the renewal checks for the assertions
@@ -521,20 +484,35 @@ module iw_vl_arb
     end
   end
 
-  // Register the ranking, and the VLs the windows' lanes may offer: those that can commit, and
-  // those in neither table
+  // Register the ranking
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_before <= fixed_order();
-      o_prefer <= '1;
+      before_r <= fixed_order();
       o_tag    <= '0;
     end else begin
-      o_before <= before_nxt;
-      for (int v = 0; v < NUM_DATA_VLS; v++) begin
-        o_prefer[v] <= (tier[v] <= TIER_W'(4)) || (tier[v] == TIER_W'(7));
+      before_r <= before_nxt;
+      o_tag    <= tag_nxt;
+    end
+  end
+
+  // Choose the class the next round's grant follows: the requested class that no other
+  // requested class ranks before
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_nxt[c] = i_req_cls[c];
+      for (int u = 0; u < NUM_CLASSES; u++) begin
+        if (i_req_cls[u] && before_r[u][c]) begin
+          class_nxt[c] = 1'b0;
+        end
       end
-      o_prefer[MGMT_CLASS] <= 1'b1;
-      o_tag <= tag_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_class <= '0;
+    end else begin
+      o_class <= class_nxt;
     end
   end
 
@@ -546,15 +524,13 @@ module iw_vl_arb
   assign o_renew_high = renew_ok_high;
   assign o_renew_low  = renew_ok_low;
   assign o_low_ok     = low_ok;
-  assign o_exp_ok     = exp_ok_nxt;
-  assign o_exp_tag    = exp_tag_nxt;
 
   // Check that the ranking is total and antisymmetric
   always_comb begin
     order_bad = 1'b0;
     for (int u = 0; u < NUM_CLASSES; u++) begin
       for (int v = 0; v < NUM_CLASSES; v++) begin
-        if ((u == v) ? o_before[u][v] : (o_before[u][v] == o_before[v][u])) begin
+        if ((u == v) ? before_r[u][v] : (before_r[u][v] == before_r[v][u])) begin
           order_bad = 1'b1;
         end
       end
@@ -576,6 +552,10 @@ module iw_vl_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && i_upd_valid |-> i_upd_cls <= MGMT_CLASS)
   else $error("commit of class %0d", i_upd_cls);
+
+  a_class_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> $onehot0(o_class))
+  else $error("more than one class chosen: %b", o_class);
 
   a_before_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> !order_bad)
