@@ -84,6 +84,8 @@ module iw_alloc_commit
   logic     [NUM_PORTS-1:0][NUM_LANES-1:0][    SLOTS-1:0]        done_r;
   logic     [NUM_PORTS-1:0][NUM_LANES-1:0][    SLOTS-1:0][GEN_W-1:0] done_gen_r;
   logic     [NUM_PORTS-1:0][NUM_LANES-1:0][    SLOTS-1:0]        done;
+  logic     [NUM_PORTS-1:0][NUM_LANES-1:0][    SLOTS-1:0]        done_last_r;
+  logic     [NUM_PORTS-1:0][NUM_LANES-1:0][    SLOTS-1:0]        pred_done;
 
   // Credit and room after the commit of the cycle before
   logic     [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][CREDIT_W-1:0]      credit_left;
@@ -219,7 +221,19 @@ module iw_alloc_commit
     end
   end
 
-  assign o_committed = done;
+  // Keep a committed predecessor for one cycle after its slot is refilled
+  // The window refills a slot in the cycle its commit arrives, and the requests it
+  // presents in that cycle can still name the committed packet as a predecessor.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_last_r <= '0;
+    end else begin
+      done_last_r <= done;
+    end
+  end
+
+  assign pred_done   = done | done_last_r;
+  assign o_committed = pred_done;
 
   // Check every lane's packet: same packet in its slot, not committed, and its predecessor
   // committed
@@ -228,7 +242,7 @@ module iw_alloc_commit
       for (int l = 0; l < NUM_LANES; l++) begin
         slot_ok[i][l] = i_slot_live[i][l][i_pkt[i][l].slot] &&
             (i_slot_gen[i][l][i_pkt[i][l].slot] == i_pkt[i][l].gen) &&
-            !done[i][l][i_pkt[i][l].slot] && (!i_pkt[i][l].dep || done[i][l][i_pkt[i][l].pred_slot]);
+            !done[i][l][i_pkt[i][l].slot] && (!i_pkt[i][l].dep || pred_done[i][l][i_pkt[i][l].pred_slot]);
       end
     end
   end
