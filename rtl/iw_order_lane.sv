@@ -20,21 +20,19 @@ module iw_order_lane
     input logic [NUM_PORTS-1:0] i_drain,
     input logic [  NUM_PORTS:0] i_out_avail,
 
+    // Slow packet of the buffer
+    input logic              i_slow_valid,
+    input logic [CELL_W-1:0] i_slow_head,
+
     // Refill
     output logic  o_has_free,
     input  logic  i_fill,
     input  desc_t i_fill_desc,
 
     // Commit
-    input  logic              i_commit,
-    input  logic [SLOT_W-1:0] i_commit_slot,
-    input  logic [CAND_W-1:0] i_commit_cand,
-    output logic [PORT_W-1:0] o_commit_port,
-
-    // Express request after a commit of this lane
-    input  logic              i_exp_valid,
-    input  logic [PORT_W-1:0] i_exp_port,
-    output req_t              o_exp,
+    input logic              i_commit,
+    input logic [SLOT_W-1:0] i_commit_slot,
+    input logic [CAND_W-1:0] i_commit_cand,
 
     // Request
     output req_t o_req,
@@ -52,9 +50,7 @@ module iw_order_lane
 );
 
   localparam int PORT_SLOTS = 2 ** PORT_W;
-  localparam int FLIGHT_W = $clog2(ROUND_LAT + 2);
-  localparam logic [FLIGHT_W-1:0] ROUND_HOLD = FLIGHT_W'(ROUND_LAT + 1);
-  localparam logic [FLIGHT_W-1:0] EXPRESS_HOLD = FLIGHT_W'(2);
+  localparam int REQ_W = $bits(req_t);
 
   // Slot contents
   logic  [     SLOTS-1:0]                    live_r;
@@ -70,7 +66,7 @@ module iw_order_lane
   logic  [     SLOTS-1:0][       TIME_W-1:0] head_time_r;
   logic  [     SLOTS-1:0][       TIME_W-1:0] head_time_nxt;
 
-  // Order among the slots
+  // Order among the slots, row j naming the slots older than j and those of its block
   logic  [     SLOTS-1:0][        SLOTS-1:0] older_r;
   logic  [     SLOTS-1:0][        SLOTS-1:0] older_nxt;
   logic  [     SLOTS-1:0][        SLOTS-1:0] same_r;
@@ -80,6 +76,7 @@ module iw_order_lane
 
   // Refill target
   desc_t                                     fill_desc;
+  logic  [     SLOTS-1:0]                    free_now;
   logic  [     SLOTS-1:0]                    fill_at;
 
   // Discard state
@@ -94,25 +91,35 @@ module iw_order_lane
   cand_t [     SLOTS-1:0][     NUM_CAND-1:0] cand_nxt;
   logic  [     SLOTS-1:0][       TIME_W-1:0] arrival_nxt;
 
-  // In-flight hold
-  logic  [     SLOTS-1:0][     FLIGHT_W-1:0] flight_r;
-  logic  [     SLOTS-1:0][     FLIGHT_W-1:0] flight_nxt;
-  logic  [     SLOTS-1:0]                    in_flight;
+  // Presentations in this cycle, the cycle before, and the one whose outcome is known now
+  logic  [     SLOTS-1:0]                    shown_r;
+  logic  [     SLOTS-1:0]                    shown_prev_r;
+  logic  [     SLOTS-1:0]                    resolve_r;
+  logic  [     SLOTS-1:0][        SLOTS-1:0] pred_r;
+  logic  [     SLOTS-1:0][        SLOTS-1:0] pred_nxt;
+  logic  [     SLOTS-1:0]                    broken_r;
+  logic  [     SLOTS-1:0]                    broken_now;
+  logic  [     SLOTS-1:0]                    broken_nxt;
+  logic  [     SLOTS-1:0]                    pending;
+  logic  [     SLOTS-1:0]                    failed;
 
   // Request choice
   logic  [PORT_SLOTS-1:0]                    avail_port;
   logic  [     SLOTS-1:0][     NUM_CAND-1:0] avail;
-  logic  [     SLOTS-1:0]                    blocked;
-  logic  [     SLOTS-1:0]                    eligible;
+  logic  [     SLOTS-1:0]                    slow;
+  logic  [     SLOTS-1:0]                    remain;
+  logic  [     SLOTS-1:0][        SLOTS-1:0] ahead;
+  logic  [     SLOTS-1:0][        SLOTS-1:0] pred_sel;
+  logic  [     SLOTS-1:0]                    link;
+  logic  [     SLOTS-1:0]                    paced;
+  logic  [     SLOTS-1:0]                    normal_ok;
+  logic  [     SLOTS-1:0]                    dep_ok;
   logic  [     SLOTS-1:0]                    offer_ok;
   logic  [     SLOTS-1:0]                    pick;
+  logic  [     SLOTS-1:0]                    pick_pred;
+  req_t  [     SLOTS-1:0]                    slot_req;
   req_t                                      req_r;
   req_t                                      req_nxt;
-
-  // Express choice
-  logic  [  NUM_CAND-1:0]                    exp_match;
-  logic  [     SLOTS-1:0]                    exp_pick;
-  req_t                                      exp_req;
 
   // Commit and discard targets
   logic  [     SLOTS-1:0]                    commit_at;
@@ -151,71 +158,56 @@ module iw_order_lane
     end
   end
 
-  // Fill the lowest free slot
-  always_comb begin
-    fill_at = '0;
-    for (int j = SLOTS - 1; j >= 0; j--) begin
-      if (!live_r[j]) begin
-        fill_at = '0;
-        fill_at[j] = i_fill;
-      end
-    end
-  end
-
-  assign o_has_free = !(&live_r);
-
-  // Decode commit and discard
+  // Decode commit, discard and the slow mark
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
       commit_at[j] = i_commit && (i_commit_slot == SLOT_W'(j));
       disc_at[j]   = i_disc && (i_disc_slot == SLOT_W'(j));
+      slow[j]      = i_slow_valid && (head_r[j] == i_slow_head);
     end
   end
 
-  assign o_commit_port = cand_r[i_commit_slot][i_commit_cand].port;
+  // Count a slot committed now as gone
+  assign remain     = live_r & ~commit_at;
+  assign free_now   = ~remain;
+  assign o_has_free = (free_now != '0);
+
+  // Fill the lowest free slot, which can be the one committed now
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) begin
+      fill_at[j] = i_fill && free_now[j] && ((free_now & ((SLOTS'(1) << j) - SLOTS'(1))) == '0);
+    end
+  end
 
   // Find the head, now and after this cycle
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
-      is_head[j] = live_r[j];
-      for (int i = 0; i < SLOTS; i++) begin
-        if (i != j && live_r[i] && older_r[i][j]) begin
-          is_head[j] = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int j = 0; j < SLOTS; j++) begin
-      live_nxt[j] = (live_r[j] && !commit_at[j] && !disc_at[j]) || fill_at[j];
+      is_head[j]  = live_r[j] && ((live_r & older_r[j]) == '0);
+      live_nxt[j] = (remain[j] && !disc_at[j]) || fill_at[j];
     end
   end
 
   // Order the refilled slot after every other slot
   always_comb begin
-    older_nxt = older_r;
-    same_nxt  = same_r;
     for (int j = 0; j < SLOTS; j++) begin
+      older_nxt[j] = older_r[j] & ~fill_at;
+      same_nxt[j]  = same_r[j] & ~fill_at;
       if (fill_at[j]) begin
+        older_nxt[j] = ~(SLOTS'(1) << j);
         for (int i = 0; i < SLOTS; i++) begin
-          older_nxt[i][j] = (i != j);
-          older_nxt[j][i] = 1'b0;
-          same_nxt[i][j]  = (i != j) && (block_r[i] == fill_desc.block);
-          same_nxt[j][i]  = (i != j) && (block_r[i] == fill_desc.block);
+          same_nxt[j][i] = (i != j) && (block_r[i] == fill_desc.block);
         end
       end
+    end
+    for (int j = 0; j < SLOTS; j++) begin
+      same_nxt[j] = same_nxt[j] | (fill_at & {SLOTS{(block_r[j] == fill_desc.block)}});
+      same_nxt[j][j] = 1'b0;
     end
   end
 
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
-      head_nxt[j] = live_nxt[j];
-      for (int i = 0; i < SLOTS; i++) begin
-        if (i != j && live_nxt[i] && older_nxt[i][j]) begin
-          head_nxt[j] = 1'b0;
-        end
-      end
+      head_nxt[j] = live_nxt[j] && ((live_nxt & older_nxt[j]) == '0);
     end
   end
 
@@ -230,6 +222,8 @@ module iw_order_lane
   end
 
   // Flag discards for the contents of the next cycle
+  // A slot refilled in the cycle of its commit was head with its old packet, so the refill
+  // keeps the old stamp out of the head-of-queue check.
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
       cand_nxt[j] = fill_at[j] ? fill_desc.cand : cand_r[j];
@@ -237,12 +231,13 @@ module iw_order_lane
       stranded_nxt[j] = live_nxt[j] && all_drained(cand_nxt[j], i_drain);
       expired_nxt[j] = live_nxt[j] && (i_lifetime != '0) &&
           (age(i_time, arrival_nxt[j]) >= i_lifetime);
-      hoq_nxt[j] = live_nxt[j] && head_nxt[j] && is_head[j] && (i_hoq_limit != '0) &&
-          (age(i_time, head_time_r[j]) >= i_hoq_limit);
+      hoq_nxt[j] = live_nxt[j] && !fill_at[j] && head_nxt[j] && is_head[j] &&
+          (i_hoq_limit != '0) && (age(i_time, head_time_r[j]) >= i_hoq_limit);
     end
   end
 
   // Rank the discard reasons
+  // A slot is kept while it is shown or its outcome is due, so a commit never meets a discard.
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
       o_disc_reason[j] = DISC_NONE;
@@ -256,57 +251,25 @@ module iw_order_lane
         o_disc_reason[j] = DISC_HOQ;
       end
       doomed[j]      = live_r[j] && (bad_r[j] || stranded_r[j] || expired_r[j] || hoq_r[j]);
-      in_flight[j]   = (flight_r[j] != '0);
-      o_disc_req[j]  = doomed[j] && !in_flight[j];
+      o_disc_req[j]  = doomed[j] && !pending[j] && !resolve_r[j];
       o_slot_head[j] = head_r[j];
     end
   end
 
-  // Apply the order rule
+  // Track presentations and broken chains
+  // A dependent whose predecessor failed can only fail too, so it stops being a link.
+  assign pending = shown_r | shown_prev_r;
+  assign failed  = resolve_r & ~commit_at;
+
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
-      blocked[j] = 1'b0;
-      for (int i = 0; i < SLOTS; i++) begin
-        if (i != j && live_r[i] && older_r[i][j] && same_r[i][j]) begin
-          blocked[j] = !adaptive_r[j];
-        end
-      end
-      eligible[j] = live_r[j] && !blocked[j];
+      broken_now[j] = broken_r[j] || ((pred_r[j] & failed) != '0);
     end
-  end
-
-  // Offer the express request for the head
-  always_comb begin
-    exp_match = '0;
-    exp_pick  = '0;
-    exp_req   = '0;
     for (int j = 0; j < SLOTS; j++) begin
-      if (is_head[j]) begin
-        for (int k = NUM_CAND - 1; k >= 0; k--) begin
-          if (cand_r[j][k].valid && (cand_r[j][k].port == i_exp_port)) begin
-            exp_match    = '0;
-            exp_match[k] = 1'b1;
-          end
-        end
-        if (i_exp_valid && eligible[j] && !doomed[j] && (exp_match != '0)) begin
-          exp_pick[j]      = 1'b1;
-          exp_req.valid    = 1'b1;
-          exp_req.slot     = SLOT_W'(j);
-          exp_req.gen      = gen_r[j];
-          exp_req.adaptive = adaptive_r[j];
-          exp_req.head     = head_r[j];
-          exp_req.beats    = beats_r[j];
-          exp_req.credits  = credits_r[j];
-          for (int k = 0; k < NUM_CAND; k++) begin
-            exp_req.cand[k]       = cand_r[j][k];
-            exp_req.cand[k].valid = exp_match[k];
-          end
-        end
-      end
+      broken_nxt[j] = shown_r[j] && (broken_now[j] || ((pred_r[j] & broken_now) != '0));
+      pred_nxt[j]   = pick[j] ? (pred_sel[j] & {SLOTS{!normal_ok[j]}}) : pred_r[j];
     end
   end
-
-  assign o_exp = exp_req;
 
   // Mark the candidates whose output is available
   always_comb begin
@@ -318,77 +281,106 @@ module iw_order_lane
     end
   end
 
+  // Find the older packets of each block that are not committed
+  // An adaptive packet links a chain only as the oldest of its block, because it bids on its own.
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) begin
+      ahead[j] = remain & older_r[j] & same_r[j];
+    end
+    for (int j = 0; j < SLOTS; j++) begin
+      link[j]  = pending[j] && !broken_r[j] && (!adaptive_r[j] || (ahead[j] == '0));
+      paced[j] = (shown_r[j] && (beats_r[j] <= BEATS_W'(1))) ||
+          (shown_prev_r[j] && (beats_r[j] <= BEATS_W'(2)));
+    end
+  end
+
+  // Name the youngest of them as the predecessor
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        pred_sel[j][i] = ahead[j][i] && ((ahead[j] & ~older_r[i]) == (SLOTS'(1) << i));
+      end
+    end
+  end
+
+  // Apply the order rule, normal or behind a chain of pending packets
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) begin
+      normal_ok[j] = adaptive_r[j] || (ahead[j] == '0);
+      dep_ok[j] = !adaptive_r[j] && ((ahead[j] & ~link) == '0) && ((pred_sel[j] & paced) != '0);
+      offer_ok[j] = remain[j] && !pending[j] && !doomed[j] && !slow[j] && (avail[j] != '0) &&
+          (normal_ok[j] || dep_ok[j]);
+    end
+  end
+
   // Pick the oldest packet that can bid
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
-      offer_ok[j] = eligible[j] && !doomed[j] && !in_flight[j] && (avail[j] != '0) && !exp_pick[j];
+      pick[j] = offer_ok[j] && ((offer_ok & older_r[j]) == '0);
     end
+  end
+
+  // Select the request with one-hot AND-OR
+  always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
-      pick[j] = offer_ok[j];
-      for (int i = 0; i < SLOTS; i++) begin
-        if (i != j && offer_ok[i] && older_r[i][j]) begin
-          pick[j] = 1'b0;
-        end
+      slot_req[j]          = '0;
+      slot_req[j].valid    = 1'b1;
+      slot_req[j].slot     = SLOT_W'(j);
+      slot_req[j].gen      = gen_r[j];
+      slot_req[j].cand     = cand_r[j];
+      slot_req[j].adaptive = adaptive_r[j];
+      slot_req[j].head     = head_r[j];
+      slot_req[j].beats    = beats_r[j];
+      slot_req[j].credits  = credits_r[j];
+      for (int k = 0; k < NUM_CAND; k++) begin
+        slot_req[j].cand[k].valid = avail[j][k];
       end
     end
   end
 
   always_comb begin
-    req_nxt = '0;
+    req_nxt   = '0;
+    pick_pred = '0;
     for (int j = 0; j < SLOTS; j++) begin
-      if (pick[j]) begin
-        req_nxt.valid    = 1'b1;
-        req_nxt.slot     = SLOT_W'(j);
-        req_nxt.gen      = gen_r[j];
-        req_nxt.adaptive = adaptive_r[j];
-        req_nxt.head     = head_r[j];
-        req_nxt.beats    = beats_r[j];
-        req_nxt.credits  = credits_r[j];
-        for (int k = 0; k < NUM_CAND; k++) begin
-          req_nxt.cand[k]       = cand_r[j][k];
-          req_nxt.cand[k].valid = avail[j][k];
-        end
-      end
+      req_nxt   = req_t'(req_nxt | (slot_req[j] & {REQ_W{pick[j]}}));
+      pick_pred = pick_pred | (pred_nxt[j] & {SLOTS{pick[j]}});
     end
-  end
-
-  // Hold an offered slot until its commit can have come back
-  always_comb begin
-    for (int j = 0; j < SLOTS; j++) begin
-      flight_nxt[j] = in_flight[j] ? flight_r[j] - FLIGHT_W'(1) : '0;
-      if (pick[j]) begin
-        flight_nxt[j] = ROUND_HOLD;
-      end else if (exp_pick[j] && flight_nxt[j] < EXPRESS_HOLD) begin
-        flight_nxt[j] = EXPRESS_HOLD;
-      end
-      if (!live_nxt[j] || fill_at[j]) begin
-        flight_nxt[j] = '0;
-      end
+    req_nxt.dep = (pick_pred != '0);
+    for (int i = 0; i < SLOTS; i++) begin
+      req_nxt.pred_slot = req_nxt.pred_slot | (SLOT_W'(i) & {SLOT_W{pick_pred[i]}});
     end
   end
 
   // Register control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_port_rst) begin
-      live_r     <= '0;
-      gen_r      <= '0;
-      older_r    <= '0;
-      same_r     <= '0;
-      flight_r   <= '0;
-      bad_r      <= '0;
-      stranded_r <= '0;
-      expired_r  <= '0;
-      hoq_r      <= '0;
-      req_r      <= '0;
+      live_r       <= '0;
+      gen_r        <= '0;
+      older_r      <= '0;
+      same_r       <= '0;
+      shown_r      <= '0;
+      shown_prev_r <= '0;
+      resolve_r    <= '0;
+      pred_r       <= '0;
+      broken_r     <= '0;
+      bad_r        <= '0;
+      stranded_r   <= '0;
+      expired_r    <= '0;
+      hoq_r        <= '0;
+      req_r        <= '0;
     end else begin
-      live_r     <= live_nxt;
-      older_r    <= older_nxt;
-      same_r     <= same_nxt;
-      flight_r   <= flight_nxt;
-      stranded_r <= stranded_nxt;
-      expired_r  <= expired_nxt;
-      hoq_r      <= hoq_nxt;
-      req_r      <= req_nxt;
+      live_r       <= live_nxt;
+      older_r      <= older_nxt;
+      same_r       <= same_nxt;
+      shown_r      <= pick;
+      shown_prev_r <= shown_r;
+      resolve_r    <= shown_prev_r;
+      pred_r       <= pred_nxt;
+      broken_r     <= broken_nxt;
+      stranded_r   <= stranded_nxt;
+      expired_r    <= expired_nxt;
+      hoq_r        <= hoq_nxt;
+      req_r        <= req_nxt;
       for (int j = 0; j < SLOTS; j++) begin
         if (fill_at[j]) begin
           gen_r[j] <= gen_r[j] + GEN_W'(1);
@@ -422,15 +414,26 @@ module iw_order_lane
 
   // Assertions
   for (genvar j = 0; j < SLOTS; j++) begin : g_slot_check
+    logic [SLOTS-1:0] ahead_same;
+    logic [SLOTS-1:0] unordered;
+
+    always_comb begin
+      for (int i = 0; i < SLOTS; i++) begin
+        ahead_same[i] = (i != j) && live_r[i] && older_r[j][i] && (block_r[i] == block_r[j]);
+        unordered[i]  = (i != j) && live_r[i] && live_r[j] && (older_r[j][i] == older_r[i][j]);
+      end
+    end
+
     a_commit_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-        commit_at[j] |-> live_r[j] && (in_flight[j] || exp_pick[j]))
+        commit_at[j] |-> live_r[j] && resolve_r[j])
     else
       $error(
-          "port %0d lane %0d: commit of slot %0d that is empty or was not offered",
+          "port %0d lane %0d: commit of slot %0d that is empty or not shown %0d cycles ago",
           i_port,
           i_lane,
-          j
+          j,
+          RESOLVE_LAT
       );
 
     a_commit_cand :
@@ -449,26 +452,15 @@ module iw_order_lane
         disc_at[j] |-> o_disc_req[j])
     else $error("port %0d lane %0d: discard of slot %0d without a reason", i_port, i_lane, j);
 
-    a_fill_empty :
+    a_fill_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-        fill_at[j] |-> !live_r[j])
+        fill_at[j] |-> !live_r[j] || commit_at[j])
     else $error("port %0d lane %0d: refill of live slot %0d", i_port, i_lane, j);
 
     a_committed_slot_freed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-        commit_at[j] |=> !live_r[j])
+        commit_at[j] && !fill_at[j] |=> !live_r[j])
     else $error("port %0d lane %0d: slot %0d still live after its commit", i_port, i_lane, j);
-
-    // Check the order rule on commits with the blocks themselves
-    logic [SLOTS-1:0] ahead_same;
-    logic [SLOTS-1:0] unordered;
-
-    always_comb begin
-      for (int i = 0; i < SLOTS; i++) begin
-        ahead_same[i] = (i != j) && live_r[i] && older_r[i][j] && (block_r[i] == block_r[j]);
-        unordered[i]  = (i != j) && live_r[i] && live_r[j] && (older_r[i][j] == older_r[j][i]);
-      end
-    end
 
     a_order_commit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
@@ -484,25 +476,30 @@ module iw_order_lane
 
     a_order_request :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-        req_r.valid && (req_r.slot == SLOT_W'(j)) && !req_r.adaptive |-> ahead_same == '0)
+        req_r.valid && (req_r.slot == SLOT_W'(j)) && !req_r.adaptive && !req_r.dep |->
+        ahead_same == '0)
     else
       $error(
-          "port %0d lane %0d: deterministic request for slot %0d past slots %b",
+          "port %0d lane %0d: normal request for slot %0d past slots %b",
           i_port,
           i_lane,
           j,
           ahead_same
       );
 
-    a_order_express :
+    a_order_dependent :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-        exp_pick[j] && !adaptive_r[j] |-> ahead_same == '0)
+        req_r.valid && (req_r.slot == SLOT_W'(j)) && req_r.dep |->
+        !req_r.adaptive && ((ahead_same & ~(shown_prev_r | resolve_r)) == '0) &&
+        ahead_same[req_r.pred_slot] && ((ahead_same & ~older_r[req_r.pred_slot]) ==
+        (SLOTS'(1) << req_r.pred_slot)))
     else
       $error(
-          "port %0d lane %0d: deterministic express for slot %0d past slots %b",
+          "port %0d lane %0d: dependent request for slot %0d on slot %0d past slots %b",
           i_port,
           i_lane,
           j,
+          req_r.pred_slot,
           ahead_same
       );
 
@@ -511,6 +508,13 @@ module iw_order_lane
     else
       $error("port %0d lane %0d: slot %0d unordered with slots %b", i_port, i_lane, j, unordered);
   end
+
+  a_dependent_paced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+      req_r.valid && req_r.dep |->
+      (shown_prev_r[req_r.pred_slot] && (beats_r[req_r.pred_slot] <= BEATS_W'(1))) ||
+      (resolve_r[req_r.pred_slot] && (beats_r[req_r.pred_slot] <= BEATS_W'(2))))
+  else $error("port %0d lane %0d: dependent request ahead of its predecessor's beats", i_port, i_lane);
 
   a_request_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
@@ -523,11 +527,12 @@ module iw_order_lane
       req_r.cand[3].valid)
   else $error("port %0d lane %0d: request without a candidate", i_port, i_lane);
 
-  a_express_one_cand :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst) exp_req.valid |-> $onehot(
-      {exp_req.cand[3].valid, exp_req.cand[2].valid, exp_req.cand[1].valid, exp_req.cand[0].valid}
-  ))
-  else $error("port %0d lane %0d: express request without exactly one candidate", i_port, i_lane);
+  a_two_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+      $onehot0(shown_r) && $onehot0(shown_prev_r) && $onehot0(resolve_r) &&
+      ((shown_r & shown_prev_r) == '0) && ((shown_r & resolve_r) == '0) &&
+      ((shown_prev_r & resolve_r) == '0))
+  else $error("port %0d lane %0d: slot shown twice within its round", i_port, i_lane);
 
   a_fill_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)

@@ -16,6 +16,10 @@ module iw_order_window
     input cfg_t              i_cfg,
     input logic [TIME_W-1:0] i_time,
 
+    // Slow packet of the input buffer
+    input logic              i_slow_valid,
+    input logic [CELL_W-1:0] i_slow_head,
+
     // Lane queues of the input buffer
     input  logic  [NUM_LANES-1:0] i_q_valid,
     input  desc_t [NUM_LANES-1:0] i_q_desc,
@@ -24,8 +28,6 @@ module iw_order_window
 
     // Allocator requests and slot state
     output req_t [NUM_LANES-1:0]                       o_req,
-    output req_t                                       o_exp,
-    output logic [   LANE_W-1:0]                       o_exp_lane,
     output logic [NUM_LANES-1:0][SLOTS-1:0][GEN_W-1:0] o_slot_gen,
     output logic [NUM_LANES-1:0][SLOTS-1:0]            o_slot_live,
 
@@ -63,17 +65,11 @@ module iw_order_window
   logic  [   LANE_IDX_W-1:0]                         fill_idx;
   logic                                              fill_any;
 
-  // Commit and express
+  // Time base and commit
+  logic  [       TIME_W-1:0]                         time_r;
   logic                                              commit_ok;
-  logic  [    NUM_LANES-1:0][PORT_W-1:0]             commit_port;
-  logic  [       PORT_W-1:0]                         lane_port;
-  logic                                              exp_pend_r;
-  logic  [       LANE_W-1:0]                         exp_lane_r;
-  logic  [       PORT_W-1:0]                         exp_port_r;
-  req_t  [    NUM_LANES-1:0]                         lane_exp;
   req_t  [    NUM_LANES-1:0]                         lane_req;
   logic  [    NUM_LANES-1:0][ SLOTS-1:0]             lane_live;
-  req_t                                              exp_req;
 
   // Discard
   logic  [    NUM_LANES-1:0][ SLOTS-1:0]             disc_req;
@@ -97,7 +93,14 @@ module iw_order_window
   assign rst_n = i_rst_n && !i_port_rst;
 
   // Mark the settings and grant vectors left unread
-  assign unused_bits = ^{i_cfg, i_commit.express, fill_grant};
+  assign unused_bits = ^{i_cfg, fill_grant};
+
+  // Register the time base
+  // The time base crosses the chip, so its register keeps it off the window's timer paths. Every
+  // stamp and age uses the registered value, so ages are exact and one cycle late.
+  always_ff @(posedge i_clk) begin
+    time_r <= i_time;
+  end
 
   // Refill one slot a cycle, rotating over lanes with room and a packet
   assign fill_req    = has_free & i_q_valid;
@@ -133,19 +136,17 @@ module iw_order_window
         .i_lane       (LANE_W'(l)),
         .i_hoq_limit  (i_cfg.hoq_limit),
         .i_lifetime   (i_cfg.lifetime),
-        .i_time       (i_time),
+        .i_time       (time_r),
         .i_drain      (i_drain),
         .i_out_avail  (i_out_avail),
+        .i_slow_valid (i_slow_valid),
+        .i_slow_head  (i_slow_head),
         .o_has_free   (has_free[l]),
         .i_fill       (fill_any && (fill_idx == LANE_IDX_W'(l))),
         .i_fill_desc  (i_q_desc[l]),
         .i_commit     (commit_ok && (i_commit.lane == LANE_W'(l))),
         .i_commit_slot(i_commit.slot),
         .i_commit_cand(i_commit.cand),
-        .o_commit_port(commit_port[l]),
-        .i_exp_valid  (exp_pend_r && (exp_lane_r == LANE_W'(l))),
-        .i_exp_port   (exp_port_r),
-        .o_exp        (lane_exp[l]),
         .o_req        (lane_req[l]),
         .o_slot_gen   (o_slot_gen[l]),
         .o_slot_live  (lane_live[l]),
@@ -157,53 +158,14 @@ module iw_order_window
     );
   end
 
-  // Take the output of the committed candidate
-  always_comb begin
-    lane_port = '0;
-    for (int l = 0; l < NUM_LANES; l++) begin
-      if (i_commit.lane == LANE_W'(l)) begin
-        lane_port = lane_port | commit_port[l];
-      end
-    end
-  end
-
-  // Remember the lane and output of each commit for the next cycle
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      exp_pend_r <= 1'b0;
-      exp_lane_r <= '0;
-      exp_port_r <= '0;
-    end else begin
-      exp_pend_r <= commit_ok;
-      if (commit_ok) begin
-        exp_lane_r <= i_commit.lane;
-        exp_port_r <= lane_port;
-      end
-    end
-  end
-
-  // Forward the express request of the remembered lane
-  always_comb begin
-    exp_req = '0;
-    for (int l = 0; l < NUM_LANES; l++) begin
-      if (exp_pend_r && (exp_lane_r == LANE_W'(l))) begin
-        exp_req = lane_exp[l];
-      end
-    end
-  end
-
   // Offer nothing in the first cycle of a port reset
   always_comb begin
     o_req = lane_req;
-    o_exp = exp_req;
     for (int l = 0; l < NUM_LANES; l++) begin
       o_req[l].valid = lane_req[l].valid && !i_port_rst;
     end
-    o_exp.valid = exp_req.valid && !i_port_rst;
     o_slot_live = i_port_rst ? '0 : lane_live;
   end
-
-  assign o_exp_lane = exp_lane_r;
 
   // Discard one slot a cycle, rotating over every slot with a reason
   assign disc_flat  = disc_req;
@@ -280,10 +242,6 @@ module iw_order_window
   assert property (@(posedge i_clk) disable iff (!rst_n)
       commit_ok |-> lane_live[i_commit.lane[LANE_IDX_W-1:0]][i_commit.slot])
   else $error("port %0d: commit of a slot that is not live", i_port);
-
-  a_express_lane :
-  assert property (@(posedge i_clk) disable iff (!rst_n) exp_req.valid |-> exp_pend_r)
-  else $error("port %0d: express request without a commit in the cycle before", i_port);
 
   a_free_event :
   assert property (@(posedge i_clk) disable iff (!rst_n)
