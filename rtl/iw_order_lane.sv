@@ -50,85 +50,110 @@ module iw_order_lane
 );
 
   localparam int PORT_SLOTS = 2 ** PORT_W;
-  localparam int REQ_W = $bits(req_t);
+  localparam int CAND_BITS = $bits(cand_t) * NUM_CAND;
 
   // Slot contents
-  logic  [     SLOTS-1:0]                    live_r;
-  logic  [     SLOTS-1:0]                    live_nxt;
-  logic  [     SLOTS-1:0][        GEN_W-1:0] gen_r;
-  cand_t [     SLOTS-1:0][     NUM_CAND-1:0] cand_r;
-  logic  [     SLOTS-1:0]                    adaptive_r;
-  logic  [     SLOTS-1:0][        LID_W-1:0] block_r;
-  logic  [     SLOTS-1:0][       CELL_W-1:0] head_r;
-  logic  [     SLOTS-1:0][      BEATS_W-1:0] beats_r;
-  logic  [     SLOTS-1:0][PKT_CREDITS_W-1:0] credits_r;
-  logic  [     SLOTS-1:0][       TIME_W-1:0] arrival_r;
-  logic  [     SLOTS-1:0][       TIME_W-1:0] head_time_r;
-  logic  [     SLOTS-1:0][       TIME_W-1:0] head_time_nxt;
+  logic  [        SLOTS-1:0]                    live_r;
+  logic  [        SLOTS-1:0]                    live_nxt;
+  logic  [        SLOTS-1:0][        GEN_W-1:0] gen_r;
+  cand_t [     NUM_CAND-1:0]                    cand_r        [SLOTS];
+  logic  [        SLOTS-1:0]                    adaptive_r;
+  logic  [        SLOTS-1:0][        LID_W-1:0] block_r;
+  logic  [        SLOTS-1:0][       CELL_W-1:0] head_r;
+  logic  [        SLOTS-1:0][      BEATS_W-1:0] beats_r;
+  logic  [        SLOTS-1:0][PKT_CREDITS_W-1:0] credits_r;
+  logic  [       TIME_W-1:0]                    arrival_r     [SLOTS];
+  logic  [       TIME_W-1:0]                    head_time_r   [SLOTS];
+  logic  [       TIME_W-1:0]                    head_time_nxt [SLOTS];
 
   // Order among the slots, row j naming the slots older than j and those of its block
-  logic  [     SLOTS-1:0][        SLOTS-1:0] older_r;
-  logic  [     SLOTS-1:0][        SLOTS-1:0] older_nxt;
-  logic  [     SLOTS-1:0][        SLOTS-1:0] same_r;
-  logic  [     SLOTS-1:0][        SLOTS-1:0] same_nxt;
-  logic  [     SLOTS-1:0]                    is_head;
-  logic  [     SLOTS-1:0]                    head_nxt;
+  logic  [        SLOTS-1:0][        SLOTS-1:0] older_r;
+  logic  [        SLOTS-1:0][        SLOTS-1:0] older_nxt;
+  logic  [        SLOTS-1:0][        SLOTS-1:0] same_r;
+  logic  [        SLOTS-1:0][        SLOTS-1:0] same_nxt;
+  logic  [        SLOTS-1:0]                    is_head;
+  logic  [        SLOTS-1:0]                    head_nxt;
 
   // Refill target
-  desc_t                                     fill_desc;
-  logic  [     SLOTS-1:0]                    free_now;
-  logic  [     SLOTS-1:0]                    fill_at;
+  desc_t                                        fill_desc;
+  cand_t [     NUM_CAND-1:0]                    fill_cand;
+  logic  [        LID_W-1:0]                    fill_block;
+  logic  [       TIME_W-1:0]                    fill_arrival;
+  logic  [        SLOTS-1:0]                    free_now;
+  logic  [        SLOTS-1:0]                    fill_at;
+  logic  [        SLOTS-1:0]                    fill_same;
 
   // Discard state
-  logic  [     SLOTS-1:0]                    bad_r;
-  logic  [     SLOTS-1:0]                    stranded_r;
-  logic  [     SLOTS-1:0]                    stranded_nxt;
-  logic  [     SLOTS-1:0]                    expired_r;
-  logic  [     SLOTS-1:0]                    expired_nxt;
-  logic  [     SLOTS-1:0]                    hoq_r;
-  logic  [     SLOTS-1:0]                    hoq_nxt;
-  logic  [     SLOTS-1:0]                    doomed;
-  cand_t [     SLOTS-1:0][     NUM_CAND-1:0] cand_nxt;
-  logic  [     SLOTS-1:0][       TIME_W-1:0] arrival_nxt;
+  logic  [        SLOTS-1:0]                    bad_r;
+  logic  [        SLOTS-1:0]                    stranded_r;
+  logic  [        SLOTS-1:0]                    stranded_nxt;
+  logic  [        SLOTS-1:0]                    expired_r;
+  logic  [        SLOTS-1:0]                    expired_nxt;
+  logic  [        SLOTS-1:0]                    hoq_r;
+  logic  [        SLOTS-1:0]                    hoq_nxt;
+  logic  [        SLOTS-1:0]                    doomed;
+  cand_t [     NUM_CAND-1:0]                    cand_nxt      [SLOTS];
+  logic  [       TIME_W-1:0]                    arrival_nxt   [SLOTS];
 
   // Presentations in this cycle, the cycle before, and the one whose outcome is known now
-  logic  [     SLOTS-1:0]                    shown_r;
-  logic  [     SLOTS-1:0]                    shown_prev_r;
-  logic  [     SLOTS-1:0]                    resolve_r;
-  logic  [     SLOTS-1:0][        SLOTS-1:0] pred_r;
-  logic  [     SLOTS-1:0][        SLOTS-1:0] pred_nxt;
-  logic  [     SLOTS-1:0]                    broken_r;
-  logic  [     SLOTS-1:0]                    broken_now;
-  logic  [     SLOTS-1:0]                    broken_nxt;
-  logic  [     SLOTS-1:0]                    pending;
-  logic  [     SLOTS-1:0]                    failed;
+  logic  [        SLOTS-1:0]                    shown_r;
+  logic  [        SLOTS-1:0]                    shown_prev_r;
+  logic  [        SLOTS-1:0]                    resolve_r;
+  logic  [        SLOTS-1:0][        SLOTS-1:0] pred_r;
+  logic  [        SLOTS-1:0][        SLOTS-1:0] pred_nxt;
+  logic  [        SLOTS-1:0]                    broken_r;
+  logic  [        SLOTS-1:0]                    broken_now;
+  logic  [        SLOTS-1:0]                    broken_nxt;
+  logic  [        SLOTS-1:0]                    pending;
+  logic  [        SLOTS-1:0]                    failed;
 
   // Request choice
-  logic  [PORT_SLOTS-1:0]                    avail_port;
-  logic  [     SLOTS-1:0][     NUM_CAND-1:0] avail;
-  logic  [     SLOTS-1:0]                    slow;
-  logic  [     SLOTS-1:0]                    remain;
-  logic  [     SLOTS-1:0][        SLOTS-1:0] ahead;
-  logic  [     SLOTS-1:0][        SLOTS-1:0] pred_sel;
-  logic  [     SLOTS-1:0]                    link;
-  logic  [     SLOTS-1:0]                    paced;
-  logic  [     SLOTS-1:0]                    normal_ok;
-  logic  [     SLOTS-1:0]                    dep_ok;
-  logic  [     SLOTS-1:0]                    offer_ok;
-  logic  [     SLOTS-1:0]                    pick;
-  logic  [     SLOTS-1:0]                    pick_pred;
-  req_t  [     SLOTS-1:0]                    slot_req;
-  req_t                                      req_r;
-  req_t                                      req_nxt;
+  logic  [   PORT_SLOTS-1:0]                    avail_port;
+  logic  [        SLOTS-1:0][     NUM_CAND-1:0] avail;
+  logic  [        SLOTS-1:0]                    slow;
+  logic  [        SLOTS-1:0]                    remain;
+  logic  [        SLOTS-1:0][        SLOTS-1:0] ahead;
+  logic  [        SLOTS-1:0]                    link;
+  logic  [        SLOTS-1:0]                    one_beat;
+  logic  [        SLOTS-1:0]                    two_beats;
+  logic                                         pace_last;
+  logic                                         pace_prev;
+  logic  [        SLOTS-1:0]                    behind_last;
+  logic                                         pick_dep;
+  logic                                         pick_last;
+  logic  [        SLOTS-1:0]                    normal_ok;
+  logic  [        SLOTS-1:0]                    dep_ok;
+  logic  [        SLOTS-1:0]                    offer_ok;
+  logic  [        SLOTS-1:0]                    pick;
+  logic  [        SLOTS-1:0]                    pick_pred;
+  cand_t [     NUM_CAND-1:0]                    avail_cand    [SLOTS];
+  logic  [        GEN_W-1:0]                    pick_gen;
+  cand_t [     NUM_CAND-1:0]                    pick_cand;
+  logic                                         pick_adaptive;
+  logic  [       CELL_W-1:0]                    pick_head;
+  logic  [      BEATS_W-1:0]                    pick_beats;
+  logic  [PKT_CREDITS_W-1:0]                    pick_credits;
+  req_t                                         req_r;
+  req_t                                         req_nxt;
 
   // Commit and discard targets
-  logic  [     SLOTS-1:0]                    commit_at;
-  logic  [     SLOTS-1:0]                    disc_at;
+  logic  [        SLOTS-1:0]                    commit_at;
+  logic  [        SLOTS-1:0]                    disc_at;
 
   // Age of a time stamp in ticks
   function automatic logic [TIME_W-1:0] age(input logic [TIME_W-1:0] now,
                                             input logic [TIME_W-1:0] stamp);
     return now - stamp;
+  endfunction
+
+  // Number of the set bit of a one-hot slot vector
+  function automatic logic [SLOT_W-1:0] encode(input logic [SLOTS-1:0] onehot);
+    logic [SLOT_W-1:0] result;
+    result = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      result = result | (SLOT_W'(i) & {SLOT_W{onehot[i]}});
+    end
+    return result;
   endfunction
 
   // Check that every candidate output drains
@@ -157,6 +182,10 @@ module iw_order_lane
       end
     end
   end
+
+  assign fill_cand    = fill_desc.cand;
+  assign fill_block   = fill_desc.block;
+  assign fill_arrival = fill_desc.arrival;
 
   // Decode commit, discard and the slow mark
   always_comb begin
@@ -189,19 +218,13 @@ module iw_order_lane
 
   // Order the refilled slot after every other slot
   always_comb begin
-    for (int j = 0; j < SLOTS; j++) begin
-      older_nxt[j] = older_r[j] & ~fill_at;
-      same_nxt[j]  = same_r[j] & ~fill_at;
-      if (fill_at[j]) begin
-        older_nxt[j] = ~(SLOTS'(1) << j);
-        for (int i = 0; i < SLOTS; i++) begin
-          same_nxt[j][i] = (i != j) && (block_r[i] == fill_desc.block);
-        end
-      end
+    for (int i = 0; i < SLOTS; i++) begin
+      fill_same[i] = (block_r[i] == fill_block);
     end
     for (int j = 0; j < SLOTS; j++) begin
-      same_nxt[j] = same_nxt[j] | (fill_at & {SLOTS{(block_r[j] == fill_desc.block)}});
-      same_nxt[j][j] = 1'b0;
+      older_nxt[j] = fill_at[j] ? ~(SLOTS'(1) << j) : (older_r[j] & ~fill_at);
+      same_nxt[j] = fill_at[j] ? (fill_same & ~(SLOTS'(1) << j)) :
+          ((same_r[j] & ~fill_at) | (fill_at & {SLOTS{fill_same[j]}}));
     end
   end
 
@@ -226,8 +249,8 @@ module iw_order_lane
   // keeps the old stamp out of the head-of-queue check.
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
-      cand_nxt[j] = fill_at[j] ? fill_desc.cand : cand_r[j];
-      arrival_nxt[j] = fill_at[j] ? fill_desc.arrival : arrival_r[j];
+      cand_nxt[j] = fill_at[j] ? fill_cand : cand_r[j];
+      arrival_nxt[j] = fill_at[j] ? fill_arrival : arrival_r[j];
       stranded_nxt[j] = live_nxt[j] && all_drained(cand_nxt[j], i_drain);
       expired_nxt[j] = live_nxt[j] && (i_lifetime != '0) &&
           (age(i_time, arrival_nxt[j]) >= i_lifetime);
@@ -267,7 +290,6 @@ module iw_order_lane
     end
     for (int j = 0; j < SLOTS; j++) begin
       broken_nxt[j] = shown_r[j] && (broken_now[j] || ((pred_r[j] & broken_now) != '0));
-      pred_nxt[j]   = pick[j] ? (pred_sel[j] & {SLOTS{!normal_ok[j]}}) : pred_r[j];
     end
   end
 
@@ -275,39 +297,32 @@ module iw_order_lane
   always_comb begin
     avail_port = PORT_SLOTS'(i_out_avail);
     for (int j = 0; j < SLOTS; j++) begin
+      avail_cand[j] = cand_r[j];
       for (int k = 0; k < NUM_CAND; k++) begin
         avail[j][k] = cand_r[j][k].valid && avail_port[cand_r[j][k].port];
-      end
-    end
-  end
-
-  // Find the older packets of each block that are not committed
-  // An adaptive packet links a chain only as the oldest of its block, because it bids on its own.
-  always_comb begin
-    for (int j = 0; j < SLOTS; j++) begin
-      ahead[j] = remain & older_r[j] & same_r[j];
-    end
-    for (int j = 0; j < SLOTS; j++) begin
-      link[j]  = pending[j] && !broken_r[j] && (!adaptive_r[j] || (ahead[j] == '0));
-      paced[j] = (shown_r[j] && (beats_r[j] <= BEATS_W'(1))) ||
-          (shown_prev_r[j] && (beats_r[j] <= BEATS_W'(2)));
-    end
-  end
-
-  // Name the youngest of them as the predecessor
-  always_comb begin
-    for (int j = 0; j < SLOTS; j++) begin
-      for (int i = 0; i < SLOTS; i++) begin
-        pred_sel[j][i] = ahead[j][i] && ((ahead[j] & ~older_r[i]) == (SLOTS'(1) << i));
+        avail_cand[j][k].valid = avail[j][k];
       end
     end
   end
 
   // Apply the order rule, normal or behind a chain of pending packets
+  // The packets of an unbroken chain were shown in lane order, so the youngest of them is the one
+  // shown last. An adaptive packet links a chain only as the oldest of its block, because it bids
+  // on its own.
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
+      ahead[j]     = remain & older_r[j] & same_r[j];
+      one_beat[j]  = (beats_r[j] <= BEATS_W'(1));
+      two_beats[j] = (beats_r[j] <= BEATS_W'(2));
+      link[j]      = pending[j] && !broken_r[j] && (!adaptive_r[j] || (ahead[j] == '0));
+    end
+    pace_last = ((shown_r & one_beat) != '0);
+    pace_prev = ((shown_prev_r & two_beats) != '0);
+    for (int j = 0; j < SLOTS; j++) begin
+      behind_last[j] = ((ahead[j] & shown_r) != '0);
       normal_ok[j] = adaptive_r[j] || (ahead[j] == '0);
-      dep_ok[j] = !adaptive_r[j] && ((ahead[j] & ~link) == '0) && ((pred_sel[j] & paced) != '0);
+      dep_ok[j] = !normal_ok[j] && ((ahead[j] & ~link) == '0) &&
+          (behind_last[j] ? pace_last : pace_prev);
       offer_ok[j] = remain[j] && !pending[j] && !doomed[j] && !slow[j] && (avail[j] != '0) &&
           (normal_ok[j] || dep_ok[j]);
     end
@@ -318,37 +333,44 @@ module iw_order_lane
     for (int j = 0; j < SLOTS; j++) begin
       pick[j] = offer_ok[j] && ((offer_ok & older_r[j]) == '0);
     end
+    pick_dep  = ((pick & ~normal_ok) != '0);
+    pick_last = ((pick & behind_last) != '0);
+    pick_pred = pick_dep ? (pick_last ? shown_r : shown_prev_r) : '0;
+    for (int j = 0; j < SLOTS; j++) begin
+      pred_nxt[j] = pick[j] ? pick_pred : pred_r[j];
+    end
   end
 
   // Select the request with one-hot AND-OR
   always_comb begin
+    pick_gen      = '0;
+    pick_cand     = '0;
+    pick_adaptive = 1'b0;
+    pick_head     = '0;
+    pick_beats    = '0;
+    pick_credits  = '0;
     for (int j = 0; j < SLOTS; j++) begin
-      slot_req[j]          = '0;
-      slot_req[j].valid    = 1'b1;
-      slot_req[j].slot     = SLOT_W'(j);
-      slot_req[j].gen      = gen_r[j];
-      slot_req[j].cand     = cand_r[j];
-      slot_req[j].adaptive = adaptive_r[j];
-      slot_req[j].head     = head_r[j];
-      slot_req[j].beats    = beats_r[j];
-      slot_req[j].credits  = credits_r[j];
-      for (int k = 0; k < NUM_CAND; k++) begin
-        slot_req[j].cand[k].valid = avail[j][k];
-      end
+      pick_gen      = pick_gen | (gen_r[j] & {GEN_W{pick[j]}});
+      pick_cand     = pick_cand | (avail_cand[j] & {CAND_BITS{pick[j]}});
+      pick_adaptive = pick_adaptive | (adaptive_r[j] & pick[j]);
+      pick_head     = pick_head | (head_r[j] & {CELL_W{pick[j]}});
+      pick_beats    = pick_beats | (beats_r[j] & {BEATS_W{pick[j]}});
+      pick_credits  = pick_credits | (credits_r[j] & {PKT_CREDITS_W{pick[j]}});
     end
   end
 
   always_comb begin
-    req_nxt   = '0;
-    pick_pred = '0;
-    for (int j = 0; j < SLOTS; j++) begin
-      req_nxt   = req_t'(req_nxt | (slot_req[j] & {REQ_W{pick[j]}}));
-      pick_pred = pick_pred | (pred_nxt[j] & {SLOTS{pick[j]}});
-    end
-    req_nxt.dep = (pick_pred != '0);
-    for (int i = 0; i < SLOTS; i++) begin
-      req_nxt.pred_slot = req_nxt.pred_slot | (SLOT_W'(i) & {SLOT_W{pick_pred[i]}});
-    end
+    req_nxt           = '0;
+    req_nxt.valid     = (pick != '0);
+    req_nxt.dep       = pick_dep;
+    req_nxt.pred_slot = encode(pick_pred);
+    req_nxt.slot      = encode(pick);
+    req_nxt.gen       = pick_gen;
+    req_nxt.cand      = pick_cand;
+    req_nxt.adaptive  = pick_adaptive;
+    req_nxt.head      = pick_head;
+    req_nxt.beats     = pick_beats;
+    req_nxt.credits   = pick_credits;
   end
 
   // Register control state
@@ -396,13 +418,13 @@ module iw_order_lane
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < SLOTS; j++) begin
       if (fill_at[j]) begin
-        cand_r[j]     <= fill_desc.cand;
+        cand_r[j]     <= fill_cand;
         adaptive_r[j] <= fill_desc.adaptive;
-        block_r[j]    <= fill_desc.block;
+        block_r[j]    <= fill_block;
         head_r[j]     <= fill_desc.head;
         beats_r[j]    <= fill_desc.beats;
         credits_r[j]  <= fill_desc.credits;
-        arrival_r[j]  <= fill_desc.arrival;
+        arrival_r[j]  <= fill_arrival;
       end
       head_time_r[j] <= head_time_nxt[j];
     end
@@ -413,108 +435,97 @@ module iw_order_lane
   assign o_slot_live = live_r;
 
   // Assertions
-  for (genvar j = 0; j < SLOTS; j++) begin : g_slot_check
-    logic [SLOTS-1:0] ahead_same;
-    logic [SLOTS-1:0] unordered;
+  logic [SLOTS-1:0][SLOTS-1:0] ahead_same;
+  logic [SLOTS-1:0]            unordered;
 
-    always_comb begin
+  // Check the order rule with the blocks themselves
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) begin
+      unordered[j] = 1'b0;
       for (int i = 0; i < SLOTS; i++) begin
-        ahead_same[i] = (i != j) && live_r[i] && older_r[j][i] && (block_r[i] == block_r[j]);
-        unordered[i]  = (i != j) && live_r[i] && live_r[j] && (older_r[j][i] == older_r[i][j]);
+        ahead_same[j][i] = live_r[i] && older_r[j][i] && (block_r[i] == block_r[j]);
+        if (i != j && live_r[i] && live_r[j] && (older_r[j][i] == older_r[i][j])) begin
+          unordered[j] = 1'b1;
+        end
       end
     end
-
-    a_commit_live :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-        commit_at[j] |-> live_r[j] && resolve_r[j])
-    else
-      $error(
-          "port %0d lane %0d: commit of slot %0d that is empty or not shown %0d cycles ago",
-          i_port,
-          i_lane,
-          j,
-          RESOLVE_LAT
-      );
-
-    a_commit_cand :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-        commit_at[j] |-> cand_r[j][i_commit_cand].valid)
-    else
-      $error("port %0d lane %0d: commit of slot %0d names an empty candidate", i_port, i_lane, j);
-
-    a_commit_not_discarded :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-        !(commit_at[j] && disc_at[j]))
-    else $error("port %0d lane %0d: slot %0d committed and discarded together", i_port, i_lane, j);
-
-    a_discard_doomed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-        disc_at[j] |-> o_disc_req[j])
-    else $error("port %0d lane %0d: discard of slot %0d without a reason", i_port, i_lane, j);
-
-    a_fill_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-        fill_at[j] |-> !live_r[j] || commit_at[j])
-    else $error("port %0d lane %0d: refill of live slot %0d", i_port, i_lane, j);
-
-    a_committed_slot_freed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-        commit_at[j] && !fill_at[j] |=> !live_r[j])
-    else $error("port %0d lane %0d: slot %0d still live after its commit", i_port, i_lane, j);
-
-    a_order_commit :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-        commit_at[j] && !adaptive_r[j] |-> ahead_same == '0)
-    else
-      $error(
-          "port %0d lane %0d: deterministic slot %0d committed past slots %b",
-          i_port,
-          i_lane,
-          j,
-          ahead_same
-      );
-
-    a_order_request :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-        req_r.valid && (req_r.slot == SLOT_W'(j)) && !req_r.adaptive && !req_r.dep |->
-        ahead_same == '0)
-    else
-      $error(
-          "port %0d lane %0d: normal request for slot %0d past slots %b",
-          i_port,
-          i_lane,
-          j,
-          ahead_same
-      );
-
-    a_order_dependent :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-        req_r.valid && (req_r.slot == SLOT_W'(j)) && req_r.dep |->
-        !req_r.adaptive && ((ahead_same & ~(shown_prev_r | resolve_r)) == '0) &&
-        ahead_same[req_r.pred_slot] && ((ahead_same & ~older_r[req_r.pred_slot]) ==
-        (SLOTS'(1) << req_r.pred_slot)))
-    else
-      $error(
-          "port %0d lane %0d: dependent request for slot %0d on slot %0d past slots %b",
-          i_port,
-          i_lane,
-          j,
-          req_r.pred_slot,
-          ahead_same
-      );
-
-    a_order_total :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst) unordered == '0)
-    else
-      $error("port %0d lane %0d: slot %0d unordered with slots %b", i_port, i_lane, j, unordered);
   end
+
+  a_commit_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+      i_commit |-> live_r[i_commit_slot] && resolve_r[i_commit_slot])
+  else
+    $error(
+        "port %0d lane %0d: commit of slot %0d that is empty or not shown %0d cycles ago",
+        i_port,
+        i_lane,
+        i_commit_slot,
+        RESOLVE_LAT
+    );
+
+  a_commit_cand :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+      i_commit |-> cand_r[i_commit_slot][i_commit_cand].valid)
+  else $error("port %0d lane %0d: commit names an empty candidate", i_port, i_lane);
+
+  a_commit_not_discarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+      !(i_commit && i_disc && (i_commit_slot == i_disc_slot)))
+  else $error("port %0d lane %0d: slot committed and discarded together", i_port, i_lane);
+
+  a_discard_doomed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+      i_disc |-> o_disc_req[i_disc_slot])
+  else $error("port %0d lane %0d: discard of a slot without a reason", i_port, i_lane);
+
+  a_fill_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+      (fill_at & ~free_now) == '0)
+  else $error("port %0d lane %0d: refill of a live slot", i_port, i_lane);
+
+  a_committed_slot_freed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+      (commit_at & ~fill_at) != '0 |=> (live_r & $past(
+      commit_at
+  )) == '0)
+  else $error("port %0d lane %0d: slot still live after its commit", i_port, i_lane);
+
+  a_order_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+      i_commit && !adaptive_r[i_commit_slot] |-> ahead_same[i_commit_slot] == '0)
+  else $error("port %0d lane %0d: deterministic slot committed past an older one", i_port, i_lane);
+
+  a_order_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+      req_r.valid && !req_r.adaptive && !req_r.dep |-> ahead_same[req_r.slot] == '0)
+  else $error("port %0d lane %0d: normal request past an older slot", i_port, i_lane);
+
+  a_order_dependent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+      req_r.valid && req_r.dep |-> !req_r.adaptive &&
+      ((ahead_same[req_r.slot] & ~(shown_prev_r | resolve_r)) == '0) &&
+      ((ahead_same[req_r.slot] & ~older_r[req_r.pred_slot]) == (SLOTS'(1) << req_r.pred_slot)))
+  else
+    $error(
+        "port %0d lane %0d: dependent request for slot %0d on slot %0d past slots %b",
+        i_port,
+        i_lane,
+        req_r.slot,
+        req_r.pred_slot,
+        ahead_same[req_r.slot]
+    );
+
+  a_order_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst) unordered == '0)
+  else $error("port %0d lane %0d: slots %b unordered", i_port, i_lane, unordered);
 
   a_dependent_paced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
       req_r.valid && req_r.dep |->
       (shown_prev_r[req_r.pred_slot] && (beats_r[req_r.pred_slot] <= BEATS_W'(1))) ||
       (resolve_r[req_r.pred_slot] && (beats_r[req_r.pred_slot] <= BEATS_W'(2))))
-  else $error("port %0d lane %0d: dependent request ahead of its predecessor's beats", i_port, i_lane);
+  else
+    $error("port %0d lane %0d: dependent request ahead of its predecessor's beats", i_port, i_lane);
 
   a_request_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
@@ -528,9 +539,13 @@ module iw_order_lane
   else $error("port %0d lane %0d: request without a candidate", i_port, i_lane);
 
   a_two_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-      $onehot0(shown_r) && $onehot0(shown_prev_r) && $onehot0(resolve_r) &&
-      ((shown_r & shown_prev_r) == '0) && ((shown_r & resolve_r) == '0) &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst) $onehot0(
+      shown_r
+  ) && $onehot0(
+      shown_prev_r
+  ) && $onehot0(
+      resolve_r
+  ) && ((shown_r & shown_prev_r) == '0) && ((shown_r & resolve_r) == '0) &&
       ((shown_prev_r & resolve_r) == '0))
   else $error("port %0d lane %0d: slot shown twice within its round", i_port, i_lane);
 

@@ -56,38 +56,38 @@ module iw_order_window
     $error("iw_order_window needs SLOTS to fill SLOT_W");
   end
 
-  logic                                              rst_n;
+  logic                                             rst_n;
 
   // Refill
-  logic  [    NUM_LANES-1:0]                         has_free;
-  logic  [    NUM_LANES-1:0]                         fill_req;
-  logic  [    NUM_LANES-1:0]                         fill_grant;
-  logic  [   LANE_IDX_W-1:0]                         fill_idx;
-  logic                                              fill_any;
+  logic  [    NUM_LANES-1:0]                        has_free;
+  logic  [    NUM_LANES-1:0]                        fill_req;
+  logic  [    NUM_LANES-1:0]                        fill_grant;
+  logic  [   LANE_IDX_W-1:0]                        fill_idx;
+  logic                                             fill_any;
 
   // Time base and commit
-  logic  [       TIME_W-1:0]                         time_r;
-  logic                                              commit_ok;
-  req_t  [    NUM_LANES-1:0]                         lane_req;
-  logic  [    NUM_LANES-1:0][ SLOTS-1:0]             lane_live;
+  logic  [       TIME_W-1:0]                        time_r;
+  logic                                             commit_ok;
+  req_t  [    NUM_LANES-1:0]                        lane_req;
+  logic  [    NUM_LANES-1:0][SLOTS-1:0]             lane_live;
 
   // Discard
-  logic  [    NUM_LANES-1:0][ SLOTS-1:0]             disc_req;
-  disc_e [    NUM_LANES-1:0][ SLOTS-1:0]             disc_reason;
-  logic  [    NUM_LANES-1:0][ SLOTS-1:0][CELL_W-1:0] slot_head;
-  logic  [    ALL_SLOTS-1:0]                         disc_flat;
-  logic  [    ALL_SLOTS-1:0]                         disc_grant;
-  logic  [    ALL_IDX_W-1:0]                         disc_idx;
-  logic                                              disc_any;
-  logic  [   LANE_IDX_W-1:0]                         disc_lane;
-  logic  [       SLOT_W-1:0]                         disc_slot;
-  logic  [       CELL_W-1:0]                         disc_head;
-  logic  [$bits(disc_e)-1:0]                         disc_why;
-  logic                                              free_valid_r;
-  logic  [       CELL_W-1:0]                         free_head_r;
-  logic  [     NUM_DISC-1:0]                         disc_evt_r;
+  logic  [    NUM_LANES-1:0][SLOTS-1:0]             disc_req;
+  disc_e [    NUM_LANES-1:0][SLOTS-1:0]             disc_reason;
+  logic  [    NUM_LANES-1:0][SLOTS-1:0][CELL_W-1:0] slot_head;
+  logic  [    ALL_SLOTS-1:0]                        disc_flat;
+  logic  [    ALL_SLOTS-1:0]                        disc_grant;
+  logic  [    ALL_IDX_W-1:0]                        disc_idx;
+  logic                                             disc_any;
+  logic  [   LANE_IDX_W-1:0]                        disc_lane;
+  logic  [       SLOT_W-1:0]                        disc_slot;
+  logic  [       CELL_W-1:0]                        disc_head;
+  logic  [$bits(disc_e)-1:0]                        disc_why;
+  logic                                             free_valid_r;
+  logic  [       CELL_W-1:0]                        free_head_r;
+  logic  [     NUM_DISC-1:0]                        disc_evt_r;
 
-  logic                                              unused_bits;
+  logic                                             unused_bits;
 
   // Treat a per-port reset as a reset of the whole window
   assign rst_n = i_rst_n && !i_port_rst;
@@ -103,7 +103,7 @@ module iw_order_window
   end
 
   // Refill one slot a cycle, rotating over lanes with room and a packet
-  assign fill_req    = has_free & i_q_valid;
+  assign fill_req = has_free & i_q_valid;
 
   iw_rr_arb #(
       .N(NUM_LANES)
@@ -168,7 +168,7 @@ module iw_order_window
   end
 
   // Discard one slot a cycle, rotating over every slot with a reason
-  assign disc_flat  = disc_req;
+  assign disc_flat = disc_req;
 
   iw_rr_arb #(
       .N(ALL_SLOTS)
