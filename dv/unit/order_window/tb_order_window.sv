@@ -12,18 +12,19 @@ module tb_order_window;
   localparam int IDS = 2 ** CELL_W;
   localparam int MAX_LIVE_IDS = IDS - 64;
   localparam int HIST = 16;
-  localparam int EXPRESS_HOLD = 2;
-  localparam int DOOM_BOUND = NUM_LANES * SLOTS + ROUND_LAT + 4;
+  localparam int DOOM_BOUND = NUM_LANES * SLOTS + RESOLVE_LAT + 4;
   localparam longint NEVER = -1000;
   localparam int TIME_START = 2 ** TIME_W - 3000;
+  localparam int NONE = -1;
+  localparam int BLOCKED = -2;
+  localparam int FLOW_WARMUP = 100;
+  localparam int FLOW_CYCLES = 400;
 
   // Packet states
   localparam int ST_FREE = 0;
   localparam int ST_QUEUED = 1;
   localparam int ST_WINDOW = 2;
   localparam int ST_COMMITTED = 3;
-  localparam int ST_DISCARDED = 4;
-  localparam int ST_RESET = 5;
 
   // Clock and reset
   logic clk;
@@ -32,18 +33,17 @@ module tb_order_window;
   longint cycle;
   int unsigned seed;
   int unsigned errors;
-  int exp_lat;
 
   // Window ports
   cfg_t cfg;
   logic [TIME_W-1:0] time_now;
+  logic slow_valid;
+  logic [CELL_W-1:0] slow_head;
   logic [NUM_LANES-1:0] q_valid;
   desc_t [NUM_LANES-1:0] q_desc;
   logic q_pop;
   logic [LANE_W-1:0] q_pop_lane;
   req_t [NUM_LANES-1:0] req;
-  req_t exp_req;
-  logic [LANE_W-1:0] exp_lane;
   logic [NUM_LANES-1:0][SLOTS-1:0][GEN_W-1:0] slot_gen;
   logic [NUM_LANES-1:0][SLOTS-1:0] slot_live;
   commit_t commit;
@@ -63,13 +63,13 @@ module tb_order_window;
       .i_port      (PORT_W'(5)),
       .i_cfg       (cfg),
       .i_time      (time_now),
+      .i_slow_valid(slow_valid),
+      .i_slow_head (slow_head),
       .i_q_valid   (q_valid),
       .i_q_desc    (q_desc),
       .o_q_pop     (q_pop),
       .o_q_pop_lane(q_pop_lane),
       .o_req       (req),
-      .o_exp       (exp_req),
-      .o_exp_lane  (exp_lane),
       .o_slot_gen  (slot_gen),
       .o_slot_live (slot_live),
       .i_commit    (commit),
@@ -84,19 +84,25 @@ module tb_order_window;
   typedef struct {
     int state;
     desc_t desc;
+    longint serial;
     int lane;
     int slot;
     logic [GEN_W-1:0] gen;
-    longint last_round;
-    longint last_express;
+    longint last_shown;
     longint head_from;
     logic [TIME_W-1:0] head_stamp;
     longint doom_since;
-    longint commit_cycle;
   } pkt_t;
 
   pkt_t pk[IDS];
   int live_ids;
+  longint next_serial;
+
+  // Presentations by packet serial: cycle, predecessor serial and that predecessor's cycle
+  longint shown_of[longint];
+  longint pred_of[longint];
+  longint pred_shown_of[longint];
+  longint commit_of[longint];
 
   // Lane queues of the buffer model, and the window in arrival order
   int queue[NUM_LANES][$];
@@ -113,14 +119,12 @@ module tb_order_window;
   logic [TIME_W-1:0] hoq_hist[HIST];
   logic [TIME_W-1:0] life_hist[HIST];
 
-  // Allocator model
+  // Allocator model: requests by cycle and the packets they name
   req_t req_hist[HIST][NUM_LANES];
-  req_t exp_prev;
-  logic [LANE_W-1:0] exp_lane_prev;
-  bit last_commit_valid;
-  int last_commit_lane;
-  int last_commit_port;
+  longint req_serial[HIST][NUM_LANES];
+  longint req_pred[HIST][NUM_LANES];
   int expect_pick[NUM_LANES];
+  int expect_pred[NUM_LANES];
   bit expect_valid;
 
   // Traffic settings of the current phase
@@ -129,27 +133,36 @@ module tb_order_window;
   int bad_pct;
   int old_pct;
   int commit_pct;
-  int express_pct;
+  int slow_pct;
+  int short_pct;
   int blocks;
   int pool[$];
   int prescale;
   int tick_count;
   bit flushing;
+  int flow_beats;
+  int slow_left;
+  bit stepping;
+  bit reset_req;
 
   // Statistics
   longint n_gen;
   longint n_pop;
   longint n_commit;
-  longint n_express;
-  longint n_stale;
   longint n_req;
-  longint n_exp_req;
+  longint n_dep_req;
+  longint n_dep_commit;
+  longint n_chain_deep;
+  longint n_pred_fail;
+  longint n_broken;
+  longint n_paced;
+  longint n_slow_masked;
+  longint n_slow_commit;
   longint n_disc[NUM_DISC];
   longint n_reset_drop;
   longint n_blocked;
-  longint n_chain;
-  bit last_commit_express;
   longint n_adaptive_commit;
+  longint n_flow_commit;
 
   // Report a mismatch
   task automatic fail(input string what);
@@ -170,11 +183,14 @@ module tb_order_window;
     return now - stamp;
   endfunction
 
-  // Discard reason held by the window in cycle c (flags from the inputs of c - 1)
+  // Discard reason held by the window in cycle c
+  // Flags are registered from the inputs of c - 1, and the window's time lags i_time by a cycle.
   function automatic disc_e reason_at(input int id, input longint c);
     int h;
+    int ht;
     bit stranded;
-    h = hidx(c - 1);
+    h  = hidx(c - 1);
+    ht = hidx(c - 2);
     if (pk[id].desc.bad) begin
       return DISC_BAD_PKT;
     end
@@ -189,42 +205,35 @@ module tb_order_window;
     if (stranded) begin
       return DISC_STRANDED;
     end
-    if (life_hist[h] != 0 && age(time_hist[h], pk[id].desc.arrival) >= life_hist[h]) begin
+    if (life_hist[h] != 0 && age(time_hist[ht], pk[id].desc.arrival) >= life_hist[h]) begin
       return DISC_LIFETIME;
     end
     if (hoq_hist[h] != 0 && pk[id].head_from != NEVER && pk[id].head_from <= c - 1 && age(
-            time_hist[h], pk[id].head_stamp
+            time_hist[ht], pk[id].head_stamp
         ) >= hoq_hist[h]) begin
       return DISC_HOQ;
     end
     return DISC_NONE;
   endfunction
 
-  // Offered and not yet back from its round or express hold at decision cycle c
-  function automatic bit in_flight(input int id, input longint c);
-    return (c - pk[id].last_round <= ROUND_LAT) || (c - pk[id].last_express <= EXPRESS_HOLD);
+  // Shown in c or c - 1, so its outcome is not yet known in c
+  function automatic bit pending(input int id, input longint c);
+    return c - pk[id].last_shown < RESOLVE_LAT;
   endfunction
 
-  // Check the order rule for a packet against the older packets of its lane
-  function automatic bit blocked_by_older(input int id, input longint c);
-    int l;
-    l = pk[id].lane;
-    if (pk[id].desc.adaptive) begin
+  // A presentation that depends on a failed one can only fail
+  function automatic bit broken(input longint s, input longint c);
+    longint p;
+    longint ps;
+    if (!pred_of.exists(s) || pred_of[s] < 0) begin
       return 0;
     end
-    for (int i = 0; i < win[l].size(); i++) begin
-      int o;
-      o = win[l][i];
-      if (o == id) begin
-        return 0;
-      end
-      if ((pk[o].state == ST_WINDOW || (pk[o].state == ST_COMMITTED &&
-                                        pk[o].commit_cycle == c)) &&
-          pk[o].desc.block == pk[id].desc.block) begin
-        return 1;
-      end
+    p  = pred_of[s];
+    ps = pred_shown_of[s];
+    if (ps + RESOLVE_LAT <= c) begin
+      return !(commit_of.exists(p) && commit_of[p] == ps + RESOLVE_LAT);
     end
-    return 0;
+    return broken(p, c);
   endfunction
 
   function automatic bit has_avail(input int id, input logic [NUM_PORTS:0] avail);
@@ -263,7 +272,8 @@ module tb_order_window;
     d = '0;
     d.lane = LANE_W'(lane);
     d.head = CELL_W'(id);
-    d.beats = BEATS_W'($urandom_range(33, 1));
+    d.beats = ($urandom_range(99) < short_pct) ? BEATS_W'($urandom_range(2, 1)) :
+        BEATS_W'($urandom_range(33, 1));
     d.credits = PKT_CREDITS_W'($urandom_range(65, 1));
     d.block = LID_W'($urandom_range(blocks - 1) * 4);
     d.bad = ($urandom_range(99) < bad_pct);
@@ -306,6 +316,26 @@ module tb_order_window;
     return -1;
   endfunction
 
+  // Queue a new packet on a lane
+  task automatic add_packet(input int lane, input desc_t d, input int id);
+    pk[id] = '{
+        state: ST_QUEUED,
+        desc: d,
+        serial: next_serial,
+        lane: lane,
+        slot: -1,
+        gen: '0,
+        last_shown: NEVER,
+        head_from: NEVER,
+        head_stamp: '0,
+        doom_since: NEVER
+    };
+    next_serial++;
+    queue[lane].push_back(id);
+    live_ids++;
+    n_gen++;
+  endtask
+
   // Drop every packet of the port on a port reset
   task automatic drop_all();
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -330,6 +360,7 @@ module tb_order_window;
       win[l].delete();
       pending_fill[l] = -1;
       pop_wait[l] = 0;
+      expect_pick[l] = -1;
       for (int s = 0; s < SLOTS; s++) begin
         slot_pkt[l][s] = -1;
         slot_gen_seen[l][s] = '0;
@@ -340,8 +371,6 @@ module tb_order_window;
         req_hist[h][l] = '0;
       end
     end
-    exp_prev = '0;
-    last_commit_valid = 0;
     expect_valid = 0;
   endtask
 
@@ -353,7 +382,8 @@ module tb_order_window;
     bad_pct = $urandom_range(3);
     old_pct = $urandom_range(5);
     commit_pct = $urandom_range(100, 10);
-    express_pct = $urandom_range(100, 30);
+    slow_pct = $urandom_range(3) * 5;
+    short_pct = $urandom_range(100);
     blocks = $urandom_range(8, 1);
     prescale = $urandom_range(3);
     cfg.hoq_limit = ($urandom_range(99) < 30) ? '0 : TIME_W'($urandom_range(500, 5));
@@ -382,9 +412,27 @@ module tb_order_window;
     end
     out_avail[NUM_PORTS] = 1'b1;
     $display(
-        "tb_order_window: phase %0d at cycle %0d: load %0d%%, adaptive %0d%%, %0d blocks, %0d outputs, drain %b, hoq %0d, lifetime %0d",
-        phase, cycle, gen_pct, adaptive_pct, blocks, pool.size(), drain, cfg.hoq_limit,
-        cfg.lifetime);
+        "tb_order_window: phase %0d at cycle %0d: load %0d%%, adaptive %0d%%, short %0d%%, %0d blocks, %0d outputs, commit %0d%%, slow %0d%%, drain %b, hoq %0d, lifetime %0d",
+        phase, cycle, gen_pct, adaptive_pct, short_pct, blocks, pool.size(), commit_pct, slow_pct,
+        drain, cfg.hoq_limit, cfg.lifetime);
+  endtask
+
+  // Set up one flow on lane 0 that never meets a discard
+  task automatic flow_phase(input int beats);
+    gen_pct = 0;
+    adaptive_pct = 0;
+    bad_pct = 0;
+    old_pct = 0;
+    commit_pct = 100;
+    slow_pct = 0;
+    blocks = 1;
+    cfg.hoq_limit = '0;
+    cfg.lifetime = '0;
+    drain = '0;
+    out_avail = '1;
+    pool.delete();
+    pool.push_back(2);
+    flow_beats = beats;
   endtask
 
   // Clock
@@ -413,7 +461,7 @@ module tb_order_window;
 
     // Outputs must be quiet during a port reset
     if (reset_now) begin
-      if (q_pop || free_valid || disc_evt != '0 || slot_live != '0 || exp_req.valid) begin
+      if (q_pop || free_valid || disc_evt != '0 || slot_live != '0) begin
         fail("window active during a port reset");
       end
       for (int l = 0; l < NUM_LANES; l++) begin
@@ -436,11 +484,10 @@ module tb_order_window;
           fail($sformatf(
                "packet %0d discarded with events %b, expected reason %0d", id, disc_evt, want));
         end
-        if (in_flight(id, cycle - 1)) begin
-          fail($sformatf("packet %0d discarded while in flight", id));
+        if (cycle - 1 - pk[id].last_shown <= RESOLVE_LAT) begin
+          fail($sformatf("packet %0d discarded before the outcome of its request", id));
         end
         n_disc[want]++;
-        pk[id].state = ST_DISCARDED;
         slot_pkt[pk[id].lane][pk[id].slot] = -1;
         for (int i = 0; i < win[pk[id].lane].size(); i++) begin
           if (win[pk[id].lane][i] == id) begin
@@ -496,7 +543,7 @@ module tb_order_window;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (win[l].size() > 0 && pk[win[l][0]].head_from == NEVER) begin
         pk[win[l][0]].head_from  = cycle;
-        pk[win[l][0]].head_stamp = time_hist[hidx(cycle-1)];
+        pk[win[l][0]].head_stamp = time_hist[hidx(cycle-2)];
       end
     end
 
@@ -515,10 +562,16 @@ module tb_order_window;
     end
 
     // Check each request against the pick of the previous cycle
-    for (int l = 0; l < NUM_LANES && !reset_now; l++) begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      req_hist[h][l] = '0;
+      if (reset_now) begin
+        continue;
+      end
       if (expect_valid && expect_pick[l] >= 0) begin
         int id;
-        id = expect_pick[l];
+        int pred;
+        id   = expect_pick[l];
+        pred = expect_pred[l];
         if (!req[l].valid) begin
           fail($sformatf("lane %0d: no request, expected packet %0d", l, id));
         end else begin
@@ -532,65 +585,37 @@ module tb_order_window;
               fail($sformatf("lane %0d request: candidate %0d wrong", l, k));
             end
           end
-          if (cycle - pk[id].last_round <= ROUND_LAT) begin
-            fail($sformatf("lane %0d: packet %0d offered again inside its round", l, id));
+          if (req[l].dep != (pred >= 0) || (pred >= 0 && req[l].pred_slot != SLOT_W'(pk[pred].slot)))
+          begin
+            fail($sformatf(
+                 "lane %0d request for packet %0d: dep %0d on slot %0d, expected predecessor %0d",
+                 l,
+                 id,
+                 req[l].dep,
+                 req[l].pred_slot,
+                 pred
+                 ));
           end
-          pk[id].last_round = cycle;
+          pk[id].last_shown = cycle;
+          shown_of[pk[id].serial] = cycle;
+          pred_of[pk[id].serial] = (pred >= 0) ? pk[pred].serial : -1;
+          pred_shown_of[pk[id].serial] = (pred >= 0) ? pk[pred].last_shown : NEVER;
+          req_hist[h][l] = req[l];
+          req_serial[h][l] = pk[id].serial;
+          req_pred[h][l] = (pred >= 0) ? pk[pred].serial : -1;
           n_req++;
+          if (pred >= 0) begin
+            n_dep_req++;
+            if (pred_of[pk[pred].serial] >= 0 && pending(pred, cycle - 1)) begin
+              n_chain_deep++;
+            end
+          end
         end
       end else if (req[l].valid) begin
         int id;
         id = slot_pkt[l][req[l].slot];
         fail($sformatf(
              "lane %0d: request for slot %0d (packet %0d), none expected", l, req[l].slot, id));
-      end
-    end
-
-    // Check the express request after the commit of the previous cycle
-    if (!reset_now) begin
-      int want_id;
-      int want_k;
-      want_id = -1;
-      want_k  = -1;
-      if (last_commit_valid && win[last_commit_lane].size() > 0) begin
-        int id;
-        id = win[last_commit_lane][0];
-        if (reason_at(id, cycle) == DISC_NONE) begin
-          for (int k = NUM_CAND - 1; k >= 0; k--) begin
-            if (pk[id].desc.cand[k].valid && int'(pk[id].desc.cand[k].port) == last_commit_port)
-            begin
-              want_k = k;
-            end
-          end
-          if (want_k >= 0) begin
-            want_id = id;
-          end
-        end
-      end
-      if (want_id >= 0) begin
-        if (!exp_req.valid || int'(exp_lane) != last_commit_lane) begin
-          fail($sformatf("no express request for packet %0d of lane %0d", want_id, last_commit_lane
-               ));
-        end else begin
-          check_req_fields("express", exp_req, want_id);
-          for (int k = 0; k < NUM_CAND; k++) begin
-            if (exp_req.cand[k].valid != (k == want_k)) begin
-              fail($sformatf("express candidate %0d wrong", k));
-            end
-          end
-          if (exp_req.cand[want_k].port != pk[want_id].desc.cand[want_k].port ||
-              exp_req.cand[want_k].vl != pk[want_id].desc.cand[want_k].vl) begin
-            fail("express candidate fields wrong");
-          end
-          if (!pk[want_id].desc.adaptive && blocked_by_older(want_id, cycle)) begin
-            fail("express request breaks the order rule");
-          end
-          pk[want_id].last_express = cycle;
-          n_exp_req++;
-        end
-      end else if (exp_req.valid) begin
-        fail($sformatf(
-             "express request for lane %0d slot %0d, none expected", exp_lane, exp_req.slot));
       end
     end
 
@@ -619,7 +644,7 @@ module tb_order_window;
       end
     end
 
-    // Drive the inputs of this cycle: time, drain, availability
+    // Drive the inputs of this cycle: time, drain, availability, slow mark
     if (!reset_now && !flushing && $urandom_range(999) < 5) begin
       out_avail[$urandom_range(NUM_PORTS-1)] = ($urandom_range(99) < 70);
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -633,74 +658,73 @@ module tb_order_window;
       tick_count = 0;
       time_now   = time_now + TIME_W'(1);
     end
+    if (slow_left > 0) begin
+      slow_left--;
+    end else begin
+      slow_valid = 1'b0;
+      if ($urandom_range(99) < slow_pct) begin
+        int l;
+        l = $urandom_range(NUM_LANES - 1);
+        if (win[l].size() > 0) begin
+          slow_valid = 1'b1;
+          slow_head  = CELL_W'(win[l][$urandom_range(win[l].size()-1)]);
+          slow_left  = $urandom_range(60, 3);
+        end else if (queue[l].size() > 0) begin
+          slow_valid = 1'b1;
+          slow_head  = CELL_W'(queue[l][0]);
+          slow_left  = $urandom_range(60, 3);
+        end
+      end
+    end
     time_hist[h] = time_now;
     drain_hist[h] = drain;
     avail_hist[h] = out_avail;
     hoq_hist[h] = cfg.hoq_limit;
     life_hist[h] = cfg.lifetime;
 
-    // Commit a round match, else the express request
+    // Commit one request of RESOLVE_LAT cycles ago, a dependent only after its predecessor
     commit = '0;
     did_commit = 0;
-    if (!reset_now && $urandom_range(99) < commit_pct) begin
-      int   lanes[$];
-      int   l;
-      req_t r;
-      for (int i = 0; i < NUM_LANES; i++) begin
-        if (req_hist[hidx(cycle-ROUND_LAT)][i].valid) begin
-          lanes.push_back(i);
+    if (!reset_now) begin
+      int hr;
+      int lanes[$];
+      hr = hidx(cycle - RESOLVE_LAT);
+      for (int l = 0; l < NUM_LANES; l++) begin
+        req_t r;
+        r = req_hist[hr][l];
+        if (r.valid) begin
+          if (!slot_live[l][r.slot] || slot_gen[l][r.slot] != r.gen) begin
+            fail($sformatf("lane %0d: slot %0d of a request changed before its outcome", l, r.slot
+                 ));
+          end else if (r.dep && !(commit_of.exists(
+                  req_pred[hr][l]
+              ) && commit_of[req_pred[hr][l]] < cycle)) begin
+            n_pred_fail++;
+          end else begin
+            lanes.push_back(l);
+          end
         end
       end
-      if (lanes.size() > 0) begin
-        int choices[$];
+      if (lanes.size() > 0 && $urandom_range(99) < commit_pct) begin
+        int   l;
+        int   choices[$];
+        req_t r;
         l = lanes[$urandom_range(lanes.size()-1)];
-        r = req_hist[hidx(cycle-ROUND_LAT)][l];
-        if (!slot_live[l][r.slot] || slot_gen[l][r.slot] != r.gen) begin
-          n_stale++;
-        end else begin
-          for (int k = 0; k < NUM_CAND; k++) begin
-            if (r.cand[k].valid) begin
-              choices.push_back(k);
-            end
+        r = req_hist[hr][l];
+        for (int k = 0; k < NUM_CAND; k++) begin
+          if (r.cand[k].valid) begin
+            choices.push_back(k);
           end
-          commit.valid = 1'b1;
-          commit.lane = LANE_W'(l);
-          commit.slot = r.slot;
-          commit.cand = CAND_W'(choices[$urandom_range(choices.size()-1)]);
-          commit.express = 1'b0;
-          did_commit = 1;
         end
+        commit.valid = 1'b1;
+        commit.lane  = LANE_W'(l);
+        commit.slot  = r.slot;
+        commit.cand  = CAND_W'(choices[$urandom_range(choices.size()-1)]);
+        did_commit   = 1;
       end
     end
-    if (!reset_now && !did_commit) begin
-      req_t r;
-      int   l;
-      r = (exp_lat == 0) ? exp_req : exp_prev;
-      l = (exp_lat == 0) ? int'(exp_lane) : int'(exp_lane_prev);
-      if (r.valid && $urandom_range(99) < express_pct) begin
-        if (!slot_live[l][r.slot] || slot_gen[l][r.slot] != r.gen) begin
-          n_stale++;
-        end else begin
-          commit.valid = 1'b1;
-          commit.lane = LANE_W'(l);
-          commit.slot = r.slot;
-          commit.express = 1'b1;
-          for (int k = 0; k < NUM_CAND; k++) begin
-            if (r.cand[k].valid) begin
-              commit.cand = CAND_W'(k);
-            end
-          end
-          did_commit = 1;
-          n_express++;
-          n_chain += last_commit_valid && last_commit_express;
-        end
-      end
-    end
-    exp_prev = exp_req;
-    exp_lane_prev = exp_lane;
 
     // Apply the commit to the model and check the order rule
-    last_commit_valid = 0;
     if (did_commit) begin
       int l;
       int id;
@@ -720,41 +744,38 @@ module tb_order_window;
           end
           n_blocked += pk[id].desc.adaptive && pk[o].desc.block == pk[id].desc.block;
         end
+        if (slow_valid && slow_head == CELL_W'(id)) begin
+          n_slow_commit++;
+        end
         pk[id].state = ST_COMMITTED;
-        pk[id].commit_cycle = cycle;
+        commit_of[pk[id].serial] = cycle;
         slot_pkt[l][commit.slot] = -1;
         committed_id = id;
         n_commit++;
+        n_flow_commit++;
+        n_dep_commit += commit.valid && req_hist[hidx(cycle-RESOLVE_LAT)][l].dep;
         n_adaptive_commit += pk[id].desc.adaptive;
-        last_commit_valid = 1;
-        last_commit_express = commit.express;
-        last_commit_lane = l;
-        last_commit_port = int'(pk[id].desc.cand[commit.cand].port);
       end
     end
 
     // Generate new packets and present the lane queues
     if (!reset_now && !flushing) begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        if ($urandom_range(99) < gen_pct && live_ids < MAX_LIVE_IDS) begin
+      if (flow_beats > 0) begin
+        if (queue[0].size() < 4 && live_ids < MAX_LIVE_IDS) begin
           int id;
+          desc_t d;
           id = new_id();
-          pk[id] = '{
-              state: ST_QUEUED,
-              desc: new_desc(l, id),
-              lane: l,
-              slot: -1,
-              gen: '0,
-              last_round: NEVER,
-              last_express: NEVER,
-              head_from: NEVER,
-              head_stamp: '0,
-              doom_since: NEVER,
-              commit_cycle: NEVER
-          };
-          queue[l].push_back(id);
-          live_ids++;
-          n_gen++;
+          d = new_desc(0, id);
+          d.beats = BEATS_W'(flow_beats);
+          add_packet(0, d, id);
+        end
+      end else begin
+        for (int l = 0; l < NUM_LANES; l++) begin
+          if ($urandom_range(99) < gen_pct && live_ids < MAX_LIVE_IDS) begin
+            int id;
+            id = new_id();
+            add_packet(l, new_desc(l, id), id);
+          end
         end
       end
     end
@@ -763,20 +784,15 @@ module tb_order_window;
       q_desc[l]  = q_valid[l] ? pk[queue[l][0]].desc : '0;
     end
 
-    // Record requests for the rounds
-    for (int l = 0; l < NUM_LANES; l++) begin
-      req_hist[h][l] = reset_now ? '0 : req[l];
-    end
-
     // Let the pop settle, then take it
     #1;
     if (!reset_now) begin
       int room[NUM_LANES];
       for (int l = 0; l < NUM_LANES; l++) begin
-        room[l] = SLOTS - win[l].size();
+        room[l] = SLOTS;
         for (int i = 0; i < win[l].size(); i++) begin
-          if (pk[win[l][i]].state != ST_WINDOW && pk[win[l][i]].commit_cycle != cycle) begin
-            room[l]++;
+          if (pk[win[l][i]].state == ST_WINDOW) begin
+            room[l]--;
           end
         end
       end
@@ -814,23 +830,58 @@ module tb_order_window;
     end
 
     // Work out the request the window must present next cycle
+    // Walk each lane in arrival order, carrying per block the end of the pending chain.
     expect_valid = !reset_now;
     for (int l = 0; l < NUM_LANES; l++) begin
+      int chain_end[int];
+      chain_end.delete();
       expect_pick[l] = -1;
+      expect_pred[l] = -1;
       for (int i = 0; i < win[l].size(); i++) begin
         int id;
+        int blk;
+        int prior;
         id = win[l][i];
-        if (pk[id].state == ST_WINDOW && expect_pick[l] < 0 && !blocked_by_older(
+        if (pk[id].state != ST_WINDOW) begin
+          continue;
+        end
+        blk   = int'(pk[id].desc.block);
+        prior = chain_end.exists(blk) ? chain_end[blk] : NONE;
+        if (pending(id, cycle)) begin
+          if (prior != BLOCKED && broken(pk[id].serial, cycle)) begin
+            n_broken++;
+          end
+          if (prior != BLOCKED && !broken(
+                  pk[id].serial, cycle
+              ) && (!pk[id].desc.adaptive || prior == NONE)) begin
+            chain_end[blk] = id;
+          end else begin
+            chain_end[blk] = BLOCKED;
+          end
+          continue;
+        end
+        chain_end[blk] = BLOCKED;
+        if (expect_pick[l] >= 0 || reason_at(
                 id, cycle
-            ) && reason_at(
-                id, cycle
-            ) == DISC_NONE && !in_flight(
-                id, cycle
-            ) && has_avail(
+            ) != DISC_NONE || !has_avail(
                 id, out_avail
             )) begin
-          expect_pick[l] = id;
+          continue;
         end
+        if (!pk[id].desc.adaptive && prior == BLOCKED) begin
+          continue;
+        end
+        if (!pk[id].desc.adaptive && prior >= 0 &&
+            cycle + 1 < pk[prior].last_shown + longint'(pk[prior].desc.beats)) begin
+          n_paced++;
+          continue;
+        end
+        if (slow_valid && slow_head == CELL_W'(id)) begin
+          n_slow_masked++;
+          continue;
+        end
+        expect_pick[l] = id;
+        expect_pred[l] = pk[id].desc.adaptive ? -1 : prior;
       end
     end
 
@@ -854,36 +905,98 @@ module tb_order_window;
     end
   endtask
 
-  // Run the phases, the resets and the final flush
+  // Step the testbench at every falling edge once the run has started
+  // The step has a single caller, because the open simulator copies a task into every caller.
+  always @(negedge clk) begin
+    if (stepping) begin
+      step(reset_req);
+      cycle++;
+    end
+  end
+
+  // Let one cycle run, with or without a port reset
+  task automatic tick(input bit reset_now);
+    reset_req = reset_now;
+    @(posedge clk);
+    #2;
+  endtask
+
+  // Wait until every packet has left
+  task automatic drain_all(input string what);
+    longint start;
+    flow_beats = 0;
+    flushing = 1;
+    commit_pct = 100;
+    drain = '0;
+    out_avail = '1;
+    cfg.hoq_limit = '0;
+    slow_pct = 0;
+    start = cycle;
+    while (live_ids > 0) begin
+      tick(0);
+      if (cycle - start > 20000) begin
+        fail($sformatf("%0d packets left after %s", live_ids, what));
+        break;
+      end
+    end
+    flushing = 0;
+  endtask
+
+  // Run one flow and count its commits
+  task automatic run_flow(input int beats);
+    longint want;
+    flow_phase(beats);
+    $display("tb_order_window: flow of %0d-beat packets at cycle %0d", beats, cycle);
+    repeat (FLOW_WARMUP) tick(0);
+    n_flow_commit = 0;
+    repeat (FLOW_CYCLES) tick(0);
+    want = FLOW_CYCLES / beats;
+    $display("tb_order_window: flow of %0d-beat packets: %0d commits in %0d cycles, %0d due",
+             beats, n_flow_commit, FLOW_CYCLES, want);
+    if (n_flow_commit < want) begin
+      fail($sformatf(
+           "flow of %0d-beat packets: %0d commits in %0d cycles, %0d due",
+           beats,
+           n_flow_commit,
+           FLOW_CYCLES,
+           want
+           ));
+    end
+    drain_all("the flow");
+  endtask
+
+  // Run the flows, the phases, the resets and the final flush
   initial begin
     int phase;
     bit reset_now;
     longint reset_at[$];
-    longint flush_start;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
-    if (!$value$plusargs("exp_lat=%d", exp_lat)) begin
-      exp_lat = 0;
-    end
     void'($urandom(seed));
-    $display("tb_%s: seed %0d, %0d ports, adaptive %0d, express commit after %0d", NAME, seed,
-             NUM_PORTS, ADAPTIVE_EN, exp_lat);
+    $display("tb_%s: seed %0d, %0d ports, adaptive %0d", NAME, seed, NUM_PORTS, ADAPTIVE_EN);
 
     cycle = 0;
     errors = 0;
     live_ids = 0;
+    next_serial = 0;
     rst_n = 1'b0;
     port_rst = 1'b0;
     cfg = '0;
     time_now = TIME_W'(TIME_START);
+    slow_valid = 1'b0;
+    slow_head = '0;
+    slow_left = 0;
     q_valid = '0;
     q_desc = '0;
     commit = '0;
     out_avail = '1;
     drain = '0;
     flushing = 0;
+    flow_beats = 0;
     tick_count = 0;
+    stepping = 0;
+    reset_req = 0;
     for (int i = 0; i < IDS; i++) begin
       pk[i].state = ST_FREE;
     end
@@ -907,6 +1020,14 @@ module tb_order_window;
         end
       end
     end
+    @(posedge clk);
+    #2;
+    stepping = 1;
+
+    // Single flows, which an allocator that takes every request commits back to back
+    run_flow(1);
+    run_flow(2);
+    new_phase(0);
 
     // Port resets at fixed points in the run
     reset_at = '{CYCLES / 5, CYCLES / 2, (4 * CYCLES) / 5};
@@ -925,10 +1046,9 @@ module tb_order_window;
       end
       if (c % 5000 == 0) begin
         $display(
-            "tb_order_window: cycle %0d, %0d packets, %0d commits (%0d express), %0d discards, %0d stale",
-            c, n_gen, n_commit, n_express,
-            n_disc[DISC_BAD_PKT] + n_disc[DISC_HOQ] + n_disc[DISC_LIFETIME] + n_disc[DISC_STRANDED],
-            n_stale);
+            "tb_order_window: cycle %0d, %0d packets, %0d commits (%0d dependent), %0d discards",
+            c, n_gen, n_commit, n_dep_commit,
+            n_disc[DISC_BAD_PKT] + n_disc[DISC_HOQ] + n_disc[DISC_LIFETIME] + n_disc[DISC_STRANDED]);
       end
       // Check the generations right after each port reset
       if (!reset_now && port_rst) begin
@@ -942,34 +1062,23 @@ module tb_order_window;
           end
         end
       end
-      step(reset_now);
-      @(negedge clk);
-      cycle++;
+      tick(reset_now);
     end
 
-    // Flush: everything available, commit every match
-    flushing = 1;
-    commit_pct = 100;
-    express_pct = 100;
-    drain = '0;
-    out_avail = '1;
-    cfg.hoq_limit = '0;
-    flush_start = cycle;
-    while (live_ids > 0) begin
-      step(0);
-      @(negedge clk);
-      cycle++;
-      if (cycle - flush_start > 20000) begin
-        fail($sformatf("%0d packets left after the flush", live_ids));
-        break;
-      end
-    end
+    // Flush: everything available, commit every request that can commit
+    drain_all("the flush");
 
+    $display("tb_order_window: %0d packets, %0d popped, %0d commits, %0d of them dependent", n_gen,
+             n_pop, n_commit, n_dep_commit);
     $display(
-        "tb_order_window: %0d packets, %0d popped, %0d commits, %0d express (%0d after an express)",
-        n_gen, n_pop, n_commit, n_express, n_chain);
-    $display("tb_order_window: %0d requests, %0d express requests, %0d stale matches dropped",
-             n_req, n_exp_req, n_stale);
+        "tb_order_window: %0d requests, %0d dependent, %0d on a pending dependent, %0d on a failed predecessor",
+        n_req, n_dep_req, n_chain_deep, n_pred_fail);
+    $display(
+        "tb_order_window: %0d pending packets kept out of chains as broken, %0d waits for a predecessor's beats",
+        n_broken, n_paced);
+    $display(
+        "tb_order_window: %0d requests masked as slow, %0d commits of packets marked slow after their request",
+        n_slow_masked, n_slow_commit);
     $display(
         "tb_order_window: discards bad %0d, hoq %0d, lifetime %0d, stranded %0d, reset drops %0d",
         n_disc[DISC_BAD_PKT], n_disc[DISC_HOQ], n_disc[DISC_LIFETIME], n_disc[DISC_STRANDED],
@@ -978,10 +1087,10 @@ module tb_order_window;
              n_adaptive_commit, n_blocked);
 
     // Require that every path was taken
-    if (n_commit == 0 || n_express == 0 || n_chain == 0 || n_stale == 0 ||
-        n_disc[DISC_BAD_PKT] == 0 || n_disc[DISC_HOQ] == 0 || n_disc[DISC_LIFETIME] == 0 ||
-        n_disc[DISC_STRANDED] == 0 || n_reset_drop == 0 ||
-        (ADAPTIVE_EN && (n_adaptive_commit == 0 || n_blocked == 0))) begin
+    if (n_commit == 0 || n_dep_commit == 0 || n_chain_deep == 0 || n_pred_fail == 0 ||
+        n_paced == 0 || n_slow_masked == 0 || n_disc[DISC_BAD_PKT] == 0 ||
+        n_disc[DISC_HOQ] == 0 || n_disc[DISC_LIFETIME] == 0 || n_disc[DISC_STRANDED] == 0 ||
+        n_reset_drop == 0 || (ADAPTIVE_EN && (n_adaptive_commit == 0 || n_blocked == 0))) begin
       fail("a path was never taken");
     end
     if (errors != 0) begin
