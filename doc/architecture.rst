@@ -253,6 +253,30 @@ any depth. With four slots per lane and the slot refilled in the cycle its
 commit arrives, one flow of single-beat packets commits every cycle, and one
 flow of 2-beat packets every other cycle.
 
+A lane presents at most one request a cycle, so at most two of its packets are
+pending at once, those presented in the current and in the previous cycle. The
+window learns the outcome of a presentation from ``o_commit`` in the cycle
+``RESOLVE_LAT`` after it, and a presentation without a commit in that cycle
+has failed. A committed packet leaves its slot in that cycle, and the slot can
+take the lane's next descriptor in the same cycle, so the pop towards the
+buffer depends on the commit of that cycle. A slot is never discarded while
+its packet is pending or its outcome is due, so a commit never meets a
+discard and the slot named by a dependent request holds its predecessor until
+the dependent's own outcome is known.
+
+Because the outcome is known two cycles after a presentation, pacing lets a
+dependent request follow a predecessor of one beat presented in the cycle
+before, or one of at most two beats presented two cycles before. A packet
+behind a longer predecessor waits for the predecessor's commit and then bids as
+a normal request. The packets of an unbroken chain were presented in lane
+order, so the predecessor is the pending packet of the block presented last.
+When a predecessor fails, the window marks the dependent that was presented
+after it as broken. A broken packet ends every chain until its own outcome is
+due, even if the failed predecessor is presented again in the meantime.
+
+The window registers the time base before its head-of-queue and lifetime
+checks, so every stamp and age in the window lags ``i_time`` by one cycle.
+
 Commit
 ~~~~~~
 
@@ -307,6 +331,13 @@ exceed ``MAX_RX_IDLE``, it marks the packet slow (``o_slow_valid`` with the
 head cell in ``o_slow_head``) until the packet's tail verdict. The window
 presents no request for a slow packet, so a slow packet that is not yet
 committed waits for its tail and is then forwarded from the buffer.
+
+The window compares the head cell of every slot with ``o_slow_head`` in the
+cycle in which it chooses the request that it registers, so the mark holds back
+every request registered from the cycle in which it first appears. A request
+registered before the mark is not withdrawn. If it commits, the packet is read
+like any committed packet whose writer falls behind, as described below. A
+slow packet that is pending still counts as a link of its block's chain.
 
 The writer of a committed packet can still fall behind its reader. If the cell
 due in a booked cycle has not been written, or the packet's last beat is due
