@@ -2,13 +2,13 @@
 module iw_ibuf
   import iw_pkg::*;
 #(
-    parameter int PORT = 0,
     parameter int NUM_PORTS = 32,
-    parameter bit RETRY_EN = 1
+    parameter bit RETRY_EN  = 1
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_port_rst,
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic              i_port_rst,
+    input logic [PORT_W-1:0] i_port,
 
     input port_cfg_t              i_port_cfg,
     input logic      [TIME_W-1:0] i_time,
@@ -50,8 +50,6 @@ module iw_ibuf
     // Packets to free
     input logic              i_free_valid,
     input logic [CELL_W-1:0] i_free_head,
-    input logic              i_drop_valid,
-    input logic [CELL_W-1:0] i_drop_head,
 
     // Packet start
     input start_t i_start,
@@ -60,11 +58,14 @@ module iw_ibuf
     output logic                   o_xb_valid,
     output logic     [ BEAT_W-1:0] o_xb_data,
     output beat_sb_t               o_xb_sb,
-    output logic     [ PORT_W-1:0] o_xb_dest,
-    input  logic     [NUM_PORTS:0] i_xb_ready,
+    output logic     [NUM_PORTS:0] o_xb_sel,
+
+    // Packet past the idle limit, until its verdict
+    output logic              o_slow_valid,
+    output logic [CELL_W-1:0] o_slow_head,
 
     // Status and events
-    output logic                    o_rd_done,
+    output logic                    o_underrun,
     output logic                    o_strand_valid,
     output logic     [    CELL_W:0] o_strand_count,
     output logic                    o_busy,
@@ -74,11 +75,10 @@ module iw_ibuf
 );
 
 
-  localparam int NUM_BANKS = 2;
-  localparam int BANK_COUNT_W = CELL_W;
+  localparam int BANK_COUNT_W = CELL_W - BANK_W + 1;
   localparam int COUNT_W = CELL_W + 1;
   localparam int NUM_FREES = 4;
-  localparam int INIT_CYCLES = 4;
+  localparam int INIT_CYCLES = NUM_DATA_VLS + 4;
   localparam int INIT_W = $clog2(INIT_CYCLES + 1);
   localparam int SHARED_GROUPS = 8;
   localparam int NUM_GROUPS = NUM_PORTS + SHARED_GROUPS;
@@ -96,19 +96,47 @@ module iw_ibuf
   logic [NUM_DATA_VLS-1:0][CELL_W-1:0] shared_max_r;
   logic [      CELL_W-1:0]             mgmt_cells_r;
 
+  // Fit the reservations into the pool after reset
+  // MGMT_CELLS is taken first and then RESERVED from VL 0 up, one a cycle,
+  // each cut to what is left of POOL_CELLS. A configuration within the
+  // specification's limit passes unchanged.
+  logic [INIT_W-1:0] init_count_r;
+  logic              init_done_r;
+  logic              halt_r;
+  logic [COUNT_W-1:0] pool_left_r;
+  logic [COUNT_W-1:0] fit_want;
+  logic [COUNT_W-1:0] fit_take;
+
+  always_comb begin
+    fit_want = COUNT_W'(mgmt_cells_r);
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      if (init_count_r == INIT_W'(v + 1)) begin
+        fit_want = COUNT_W'(reserved_r[v]);
+      end
+    end
+    fit_take = (fit_want < pool_left_r) ? fit_want : pool_left_r;
+  end
+
   always_ff @(posedge i_clk) begin
     if (clear) begin
       reserved_r   <= i_port_cfg.reserved;
       shared_max_r <= i_port_cfg.shared_max;
       mgmt_cells_r <= i_port_cfg.mgmt_cells;
+      pool_left_r  <= COUNT_W'(POOL_CELLS);
+    end else if (init_count_r <= INIT_W'(NUM_DATA_VLS)) begin
+      pool_left_r <= pool_left_r - fit_take;
+      if (init_count_r == '0) begin
+        mgmt_cells_r <= CELL_W'(fit_take);
+      end
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        if (init_count_r == INIT_W'(v + 1)) begin
+          reserved_r[v] <= CELL_W'(fit_take);
+        end
+      end
     end
   end
 
   // Wait for the pool size after reset
-  logic [INIT_W-1:0] init_count_r;
-  logic              init_done_r;
-  logic              halt_r;
-
   always_ff @(posedge i_clk) begin
     if (clear) begin
       init_count_r <= '0;
@@ -144,6 +172,7 @@ module iw_ibuf
   // Credit
   logic [ NUM_DATA_VLS-1:0][COUNT_W-1:0] promised;
   logic [      COUNT_W-1:0]              mgmt_held;
+  logic [    COUNT_W+3:0]                pool_used;
   logic                                  adm_valid;
   logic                                  accept;
   logic [       CELL_W-1:0]              accept_head;
@@ -186,13 +215,13 @@ module iw_ibuf
       .i_blocks_rcvd (i_blocks_rcvd),
       .o_limit       (o_limit),
       .o_promised    (promised),
-      .o_mgmt_held   (mgmt_held)
+      .o_mgmt_held   (mgmt_held),
+      .o_pool_used   (pool_used)
   );
 
   // Writer
-  logic                                       rd_req;
+  logic                                       rd_en;
   logic  [       CELL_W-1:0]                  rd_cell;
-  logic                                       rd_go;
   logic  [    NUM_BANKS-1:0][CELL_CODE_W-1:0] bank_rdata;
   logic  [      COUNT_W-1:0]                  free_vis;
   logic                                       link_we;
@@ -220,11 +249,10 @@ module iw_ibuf
   logic  [              1:0][     CELL_W-1:0] query_head;
   logic  [              1:0]                  query_pend;
 
-  iw_ibuf_wr #(
-      .PORT(PORT)
-  ) u_wr (
+  iw_ibuf_wr u_wr (
       .i_clk         (i_clk),
       .i_rst_n       (run_rst_n),
+      .i_port        (i_port),
       .i_init_done   (init_done_r),
       .i_halt        (halt_r),
       .i_mgmt_cells  (mgmt_cells_r),
@@ -259,10 +287,11 @@ module iw_ibuf
       .o_tail_drop   (tail_drop),
       .o_tail_lane   (tail_lane),
       .o_tail_credits(tail_credits),
-      .i_rd_req      (rd_req),
+      .i_rd_en       (rd_en),
       .i_rd_cell     (rd_cell),
-      .o_rd_go       (rd_go),
       .o_rdata       (bank_rdata),
+      .o_slow_valid  (o_slow_valid),
+      .o_slow_head   (o_slow_head),
       .o_link_we     (link_we),
       .o_link_addr   (link_addr),
       .o_link_next   (link_next),
@@ -393,7 +422,6 @@ module iw_ibuf
 
   // Release commands
   logic              window_free;
-  logic              drop_in;
   logic              cmd_valid;
   logic [CELL_W-1:0] cmd_head;
   logic              cmd_pop;
@@ -401,19 +429,15 @@ module iw_ibuf
   logic              cmd_ecc_double;
 
   assign window_free = i_free_valid && run_rst_n;
-  assign drop_in     = i_drop_valid && run_rst_n;
 
-  iw_ibuf_release #(
-      .PORT(PORT)
-  ) u_release (
+  iw_ibuf_release u_release (
       .i_clk         (i_clk),
       .i_rst_n       (run_rst_n),
+      .i_port        (i_port),
       .i_window_free (window_free),
       .i_window_head (i_free_head),
       .i_discard     (lkp_discard),
       .i_discard_head(arr_head),
-      .i_drop        (drop_in),
-      .i_drop_head   (i_drop_head),
       .i_dead_valid  (dead_valid),
       .i_dead_head   (dead_head),
       .o_dead_take   (dead_take),
@@ -424,50 +448,26 @@ module iw_ibuf
       .o_ecc_double  (cmd_ecc_double)
   );
 
-  // Walkers, fed in start order
-  start_t               walk_start;
-  logic                 start_valid;
-  logic   [ CELL_W-1:0] start_head;
-  logic                 start_run;
-  logic                 walk_idle;
-  logic                 item_valid;
-  logic   [ CELL_W-1:0] item_cell;
-  logic                 item_first;
-  logic                 item_last;
-  logic   [BYTES_W-1:0] item_bytes;
-  logic   [ LANE_W-1:0] item_lane;
-  logic   [ CELL_W-1:0] item_head;
-  logic   [   VL_W-1:0] item_vl;
-  logic   [ PORT_W-1:0] item_dest;
-  logic                 item_pop;
-  logic   [ CELL_W-1:0] freer_head;
-  logic                 freer_idle;
-  logic                 walk_ecc_single;
-  logic                 walk_ecc_double;
-  logic                 rd_busy;
-  logic                 halt_done;
-  logic                 halt_busy;
-
-  iw_ibuf_start #(
-      .PORT(PORT)
-  ) u_start (
-      .i_clk        (i_clk),
-      .i_rst_n      (run_rst_n),
-      .i_init_done  (init_done_r),
-      .i_halt       (halt_r),
-      .i_start      (i_start),
-      .o_start_valid(start_valid),
-      .o_start_head (start_head),
-      .o_start_run  (start_run),
-      .i_walk_idle  (walk_idle),
-      .o_walk_start (walk_start),
-      .i_rd_busy    (rd_busy),
-      .o_halt_done  (halt_done),
-      .o_halt_busy  (halt_busy)
-  );
-
-  assign query_head[0] = freer_head;
-  assign query_head[1] = item_head;
+  // Links and freer
+  logic               link_en;
+  logic [ CELL_W-1:0] link_cell;
+  logic [ CELL_W-1:0] link_head_q;
+  logic [BEATS_W-1:0] link_index;
+  logic               link_ready;
+  logic [ CELL_W-1:0] link_rd_next;
+  logic               link_rd_last;
+  logic [BYTES_W-1:0] link_rd_bytes;
+  logic [ LANE_W-1:0] link_rd_lane;
+  logic               link_rd_single;
+  logic               link_rd_double;
+  logic               rest_valid;
+  logic [ CELL_W-1:0] rest_cell;
+  logic [ CELL_W-1:0] rest_head;
+  logic [BEATS_W-1:0] rest_index;
+  logic [ CELL_W-1:0] freer_head;
+  logic               freer_idle;
+  logic               walk_ecc_single;
+  logic               walk_ecc_double;
 
   iw_ibuf_walk u_walk (
       .i_clk       (i_clk),
@@ -482,21 +482,24 @@ module iw_ibuf
       .i_open_valid(open_valid),
       .i_open_head (open_head),
       .i_open_count(open_count),
-      .i_start     (walk_start),
-      .o_idle      (walk_idle),
-      .o_item_valid(item_valid),
-      .o_item_cell (item_cell),
-      .o_item_first(item_first),
-      .o_item_last (item_last),
-      .o_item_bytes(item_bytes),
-      .o_item_lane (item_lane),
-      .o_item_head (item_head),
-      .o_item_vl   (item_vl),
-      .o_item_dest (item_dest),
-      .i_item_pop  (item_pop),
+      .i_rd_en     (link_en),
+      .i_rd_cell   (link_cell),
+      .i_rd_head   (link_head_q),
+      .i_rd_index  (link_index),
+      .o_rd_ready  (link_ready),
+      .o_rd_next   (link_rd_next),
+      .o_rd_last   (link_rd_last),
+      .o_rd_bytes  (link_rd_bytes),
+      .o_rd_lane   (link_rd_lane),
+      .o_rd_single (link_rd_single),
+      .o_rd_double (link_rd_double),
       .i_cmd_valid (cmd_valid),
       .i_cmd_head  (cmd_head),
       .o_cmd_pop   (cmd_pop),
+      .i_rest_valid(rest_valid),
+      .i_rest_cell (rest_cell),
+      .i_rest_head (rest_head),
+      .i_rest_index(rest_index),
       .o_free_head (freer_head),
       .i_free_pend (query_pend[0]),
       .o_free      (free[3:2]),
@@ -507,61 +510,72 @@ module iw_ibuf
       .o_ecc_double(walk_ecc_double)
   );
 
-  // Data read and crossbar row
-  // A halted buffer closes its packets as a port reset does.
-  logic rd_ecc_single;
-  logic rd_ecc_double;
-  logic rd_done;
-  logic rd_quiet;
+  assign query_head[0] = freer_head;
+
+  // Read engine
+  // A start while halted is sent as its head cell alone.
+  start_t start;
+  logic   rd_ecc_single;
+  logic   rd_ecc_double;
+  logic   rd_busy;
+  logic   [2:0] cancel_count;
+
+  always_comb begin
+    start       = i_start;
+    start.valid = i_start.valid && run_rst_n && init_done_r;
+  end
 
   iw_ibuf_rd #(
-      .PORT     (PORT),
       .NUM_PORTS(NUM_PORTS)
   ) u_rd (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_flush      (i_port_rst || halt_r),
-      .i_item_valid (item_valid),
-      .i_item_cell  (item_cell),
-      .i_item_first (item_first),
-      .i_item_last  (item_last),
-      .i_item_bytes (item_bytes),
-      .i_item_lane  (item_lane),
-      .i_item_head  (item_head),
-      .i_item_vl    (item_vl),
-      .i_item_dest  (item_dest),
-      .o_item_pop   (item_pop),
-      .i_pend       (query_pend[1]),
-      .i_head_bad   (bad[item_head]),
-      .o_rd_req     (rd_req),
-      .o_rd_cell    (rd_cell),
-      .i_rd_go      (rd_go),
-      .i_rdata      (bank_rdata),
-      .o_free       (free[1:0]),
-      .o_free_cell  (free_cell[1:0]),
-      .o_free_lane  (free_lane[1:0]),
-      .i_start_valid(start_run),
-      .o_xb_valid   (o_xb_valid),
-      .o_xb_data    (o_xb_data),
-      .o_xb_sb      (o_xb_sb),
-      .o_xb_dest    (o_xb_dest),
-      .i_xb_ready   (i_xb_ready),
-      .o_rd_done    (rd_done),
-      .o_rd_quiet   (rd_quiet),
-      .o_busy       (rd_busy),
-      .o_ecc_single (rd_ecc_single),
-      .o_ecc_double (rd_ecc_double)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_port_rst    (i_port_rst),
+      .i_port        (i_port),
+      .i_halt        (halt_r),
+      .i_start       (start),
+      .o_link_en     (link_en),
+      .o_link_cell   (link_cell),
+      .o_link_head   (link_head_q),
+      .o_link_index  (link_index),
+      .i_link_ready  (link_ready),
+      .i_link_next   (link_rd_next),
+      .i_link_last   (link_rd_last),
+      .i_link_bytes  (link_rd_bytes),
+      .i_link_lane   (link_rd_lane),
+      .i_link_double (link_rd_double),
+      .o_query_head  (query_head[1]),
+      .i_pend        (query_pend[1]),
+      .i_head_bad    (bad[query_head[1]]),
+      .o_rd_en       (rd_en),
+      .o_rd_cell     (rd_cell),
+      .i_rdata       (bank_rdata),
+      .o_free        (free[1:0]),
+      .o_free_cell   (free_cell[1:0]),
+      .o_free_lane   (free_lane[1:0]),
+      .o_rest_valid  (rest_valid),
+      .o_rest_cell   (rest_cell),
+      .o_rest_head   (rest_head),
+      .o_rest_index  (rest_index),
+      .o_xb_valid    (o_xb_valid),
+      .o_xb_data     (o_xb_data),
+      .o_xb_sb       (o_xb_sb),
+      .o_xb_sel      (o_xb_sel),
+      .o_underrun    (o_underrun),
+      .o_cancel_count(cancel_count),
+      .o_busy        (rd_busy),
+      .o_ecc_single  (rd_ecc_single),
+      .o_ecc_double  (rd_ecc_double)
   );
 
-  assign o_rd_done = rd_done || halt_done;
-  assign o_busy    = rd_busy || halt_busy;
+  assign o_busy = rd_busy;
 
   // Halt after an uncorrectable pointer or descriptor
   // Admission, the lane queues and both walkers stop, and the read engine closes
   // its packets. Only a reset of the port clears it.
   logic meta_double;
 
-  assign meta_double = q_ecc_double || cmd_ecc_double || walk_ecc_double;
+  assign meta_double = q_ecc_double || cmd_ecc_double || walk_ecc_double || link_rd_double;
 
   always_ff @(posedge i_clk) begin
     if (clear) begin
@@ -572,12 +586,11 @@ module iw_ibuf
   end
 
   // Held packets and discard events
-  iw_ibuf_held #(
-      .PORT(PORT)
-  ) u_held (
+  iw_ibuf_held u_held (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_port_rst    (i_port_rst),
+      .i_port        (i_port),
       .i_accept      (accept),
       .i_accept_head (accept_head),
       .i_discard     (lkp_discard),
@@ -586,16 +599,13 @@ module iw_ibuf
       .i_drop_reason (arr_reason),
       .i_window_free (window_free),
       .i_window_head (i_free_head),
-      .i_drop        (drop_in),
-      .i_drop_head   (i_drop_head),
-      .i_start_valid (start_valid),
-      .i_start_run   (start_run),
-      .i_start_head  (start_head),
+      .i_start_valid (start.valid),
+      .i_start_head  (start.head),
       .i_dead_take   (dead_take),
       .i_dead_head   (dead_head),
       .i_retire_valid(retire_valid),
       .i_retire_count(retire_count),
-      .i_rd_quiet    (rd_quiet),
+      .i_cancel_count(cancel_count),
       .o_strand_valid(o_strand_valid),
       .o_strand_count(o_strand_count),
       .o_disc_evt    (o_disc_evt)
@@ -612,7 +622,8 @@ module iw_ibuf
     end else begin
       ecc_r <= '0;
       ecc_r.buf_single <= run_rst_n && rd_ecc_single;
-      ecc_r.ptr_single <= run_rst_n && (walk_ecc_single || q_ecc_single || cmd_ecc_single);
+      ecc_r.ptr_single <= run_rst_n && (walk_ecc_single || link_rd_single || q_ecc_single
+                                        || cmd_ecc_single);
       ecc_r.buf_double <= run_rst_n && rd_ecc_double;
       ecc_r.fatal <= run_rst_n && meta_double;
     end
@@ -625,42 +636,20 @@ module iw_ibuf
   logic unused_inputs;
   assign unused_inputs = ^{i_port_cfg.sl2vl, i_port_cfg.vl_enable, i_port_cfg.arb_high,
                            i_port_cfg.arb_low, i_port_cfg.high_limit, i_lkp.corrected,
-                           freer_idle, open_need, free_vis};
+                           freer_idle, open_need, free_vis, promised};
 
   // Assertions
 `ifndef SYNTHESIS
-  // Cells seen free cover the cells still to write, every promise and the
-  // management region. The buffer configuration must leave a pool of 0 or more.
-  // With retry a replay's credit is promised again while the dropped packet
-  // still holds its cells, so the bound holds only without retry. The writer's
-  // own check that every admitted beat finds a cell still runs.
-  if (!RETRY_EN) begin : g_promise_check
-    logic [COUNT_W+3:0] promised_all;
-    logic [COUNT_W+3:0] needed_all;
-    logic [COUNT_W+3:0] config_all;
-
-    always_comb begin
-      promised_all = '0;
-      config_all   = (COUNT_W + 4)'(mgmt_cells_r);
-      for (int v = 0; v < NUM_DATA_VLS; v++) begin
-        promised_all = promised_all + (COUNT_W + 4)'(promised[v]);
-        config_all   = config_all + (COUNT_W + 4)'(reserved_r[v]);
-      end
-      needed_all = promised_all + (COUNT_W + 4)'(mgmt_cells_r) - (COUNT_W + 4)'(mgmt_held)
-          + (COUNT_W + 4)'(open_need);
-    end
-
-    a_promise_backed :
-    assert property (@(posedge i_clk) disable iff (clear)
-      init_done_r && (config_all <= (COUNT_W + 4)'(NUM_CELLS)) && (mgmt_held <= COUNT_W'(mgmt_cells_r))
-      |-> (COUNT_W + 4)'(free_vis) >= needed_all)
-    else $error("port %0d: %0d cells free, %0d promised or set aside", PORT, free_vis, needed_all);
-  end
+  a_pool_rule :
+  assert property (@(posedge i_clk) disable iff (clear)
+    init_done_r |-> pool_used <= (COUNT_W + 4)'(POOL_CELLS))
+  else $error("port %0d: %0d cells held and credit promised, past the pool of %0d", i_port,
+              pool_used, POOL_CELLS);
 
   a_halt_quiet :
   assert property (@(posedge i_clk) disable iff (clear)
-    halt_r |-> !walk_start.valid && free == '0 && !cmd_pop && o_q_valid == '0 && !accept)
-  else $error("port %0d: halted buffer still moves packets", PORT);
+    halt_r |-> free == '0 && !cmd_pop && o_q_valid == '0 && !accept)
+  else $error("port %0d: halted buffer still moves packets", i_port);
 `endif
 
 endmodule

@@ -48,7 +48,8 @@ module iw_ibuf_credit
 
     // State for admission and checks
     output logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] o_promised,
-    output logic [     COUNT_W-1:0]              o_mgmt_held
+    output logic [     COUNT_W-1:0]              o_mgmt_held,
+    output logic [  COUNT_W+3:0]                 o_pool_used
 );
 
   localparam int USE_W = COUNT_W + 2;
@@ -89,9 +90,12 @@ module iw_ibuf_credit
   // A packet takes one credit per block but one cell per two blocks. The spare
   // cells of a stored packet stay set aside until its verdict. When the receive
   // link drops the packet at its verdict, it takes the blocks back out of blocks
-  // received, and the replay will need the credit again. The credit is promised
-  // again at once, so the limit never moves back. The replay finds its cells
-  // among the spare ones, while the dropped packet's own cells come back later.
+  // received, and the replay will need the credit again. The limit takes the
+  // whole credit back at once, so it never moves back, but only the credit of
+  // the spare cells is promised then. The rest is owed, and the grants pay it
+  // as the dropped packet's own cells return, so cells held plus credit
+  // promised stay within the pool. A replay that comes before then finds too
+  // little credit and is refused.
   // A refused packet is left out of blocks received, so it uses no credit and
   // gives none back. Counting it would raise the limit by its blocks with no
   // cell behind them, and a replay refused again and again would run the limit
@@ -102,6 +106,10 @@ module iw_ibuf_credit
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] rej_promise;
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] spare_add;
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] spare_free;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] owed_r;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] owed_nxt;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] owed_add;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] owed_pay;
 
   always_comb begin
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
@@ -109,11 +117,13 @@ module iw_ibuf_credit
       rej_promise[v] = '0;
       spare_add[v]   = '0;
       spare_free[v]  = '0;
+      owed_add[v]    = '0;
       if (RETRY_EN && i_tail_valid && i_tail_stored && (i_tail_lane == LANE_W'(v))) begin
         spare_free[v] = COUNT_W'(i_tail_credits >> 1);
         if (i_tail_drop) begin
           rej_add[v]     = CREDIT_W'(i_tail_credits);
-          rej_promise[v] = COUNT_W'(i_tail_credits);
+          rej_promise[v] = COUNT_W'(i_tail_credits >> 1);
+          owed_add[v]    = COUNT_W'(i_tail_credits) - COUNT_W'(i_tail_credits >> 1);
         end
       end
       if (RETRY_EN && i_adm_valid && i_adm_store && (i_adm_lane == LANE_W'(v))) begin
@@ -188,9 +198,11 @@ module iw_ibuf_credit
       end
     end
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      owed_pay[v]       = (grant[v] < owed_r[v]) ? grant[v] : owed_r[v];
+      owed_nxt[v]       = owed_r[v] - owed_pay[v] + owed_add[v];
       spare_nxt[v]      = spare_r[v] + spare_add[v] - spare_free[v];
       promised_nxt[v]   = promised_r[v] + grant[v] + rej_promise[v];
-      limit_part_nxt[v] = limit_part_r[v] + grant[v] + COUNT_W'(rej_add[v]);
+      limit_part_nxt[v] = limit_part_r[v] + grant[v] - owed_pay[v] + COUNT_W'(rej_add[v]);
       if (use_now.valid && (use_now.vl == VL_IDX_W'(v))) begin
         promised_nxt[v] = promised_nxt[v] - COUNT_W'(use_now.credits);
       end
@@ -206,11 +218,13 @@ module iw_ibuf_credit
       promised_r   <= '0;
       limit_part_r <= '0;
       spare_r      <= '0;
+      owed_r       <= '0;
     end else begin
       held_r       <= held_nxt;
       promised_r   <= promised_nxt;
       limit_part_r <= limit_part_nxt;
       spare_r      <= spare_nxt;
+      owed_r       <= owed_nxt;
     end
   end
 
@@ -229,7 +243,7 @@ module iw_ibuf_credit
         + SUM_W'(i_reserved[2]) + SUM_W'(i_reserved[3]);
     reserved_hi_r <= SUM_W'(i_reserved[4]) + SUM_W'(i_reserved[5]) + SUM_W'(i_reserved[6])
         + SUM_W'(i_reserved[7]);
-    pool_size_r <= (reserved_all < SUM_W'(NUM_CELLS)) ? USE_W'(SUM_W'(NUM_CELLS) - reserved_all)
+    pool_size_r <= (reserved_all < SUM_W'(POOL_CELLS)) ? USE_W'(SUM_W'(POOL_CELLS) - reserved_all)
         : '0;
   end
 
@@ -339,6 +353,15 @@ module iw_ibuf_credit
     end
   end
 
+  // Cells held plus credit promised, with the management region in full
+  always_comb begin
+    o_pool_used = (COUNT_W + 4)'(i_mgmt_cells);
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      o_pool_used = o_pool_used + (COUNT_W + 4)'(held_r[v]) + (COUNT_W + 4)'(promised_r[v])
+          + (COUNT_W + 4)'(spare_r[v]);
+    end
+  end
+
   assign o_limit     = limit_r;
   assign o_promised  = promised_r;
   assign o_mgmt_held = held_r[MGMT_LANE];
@@ -368,20 +391,16 @@ module iw_ibuf_credit
       use_now.valid && (use_now.vl == VL_IDX_W'(v)) |-> COUNT_W'(use_now.credits) <= promised_r[v])
     else $error("VL %0d: credit used beyond the promise", v);
 
-    // With retry a replay's credit is promised again while the dropped packet
-    // still holds its cells, so the bound holds only without retry.
-    if (!RETRY_EN) begin : g_max_check
-      a_within_vl_maximum :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        USE_W'(held_r[v]) + USE_W'(promised_r[v]) <= USE_W'(i_reserved[v]) + USE_W'(i_shared_max[v]))
-      else
-        $error(
-            "VL %0d: %0d cells held and %0d promised, past reserved plus shared maximum",
-            v,
-            held_r[v],
-            promised_r[v]
-        );
-    end
+    a_within_vl_maximum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      USE_W'(held_r[v]) + USE_W'(promised_r[v]) <= USE_W'(i_reserved[v]) + USE_W'(i_shared_max[v]))
+    else
+      $error(
+          "VL %0d: %0d cells held and %0d promised, past reserved plus shared maximum",
+          v,
+          held_r[v],
+          promised_r[v]
+      );
 
     a_limit_forward :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,9 +3,7 @@ module iw_ibuf_free
   import iw_pkg::*;
 #(
     parameter  int NUM_FREES  = 4,
-    localparam int NUM_BANKS  = 2,
-    localparam int BANK_CELLS = NUM_CELLS / NUM_BANKS,
-    localparam int BANK_IDX_W = CELL_W - 1,
+    localparam int BANK_IDX_W = CELL_W - BANK_W,
     localparam int COUNT_W    = BANK_IDX_W + 1
 ) (
     input logic i_clk,
@@ -63,7 +61,7 @@ module iw_ibuf_free
       free_mask[b] = '0;
       returned = '0;
       for (int f = 0; f < NUM_FREES; f++) begin
-        if (i_free[f] && (i_free_cell[f][CELL_W-1] == 1'(b))) begin
+        if (i_free[f] && (i_free_cell[f][CELL_W-1-:BANK_W] == BANK_W'(b))) begin
           free_mask[b][i_free_cell[f][BANK_IDX_W-1:0]] = 1'b1;
           returned = returned + COUNT_W'(1);
         end
@@ -109,7 +107,7 @@ module iw_ibuf_free
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      o_cand[b] = {1'(b), cand_r[b]};
+      o_cand[b] = {BANK_W'(b), cand_r[b]};
     end
   end
 
@@ -145,7 +143,7 @@ module iw_ibuf_free
   for (genvar f = 0; f < NUM_FREES; f++) begin : g_free_checks
     a_free_of_used_cell :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_free[f] |-> !map_r[i_free_cell[f][CELL_W-1]][i_free_cell[f][BANK_IDX_W-1:0]])
+      i_free[f] |-> !map_r[i_free_cell[f][CELL_W-1-:BANK_W]][i_free_cell[f][BANK_IDX_W-1:0]])
     else $error("cell %0d freed while free", i_free_cell[f]);
 
     for (genvar g = f + 1; g < NUM_FREES; g++) begin : g_pair

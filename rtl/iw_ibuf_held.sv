@@ -2,13 +2,13 @@
 module iw_ibuf_held
   import iw_pkg::*;
 #(
-    parameter  int PORT      = 0,
     localparam int COUNT_W   = CELL_W + 1,
     localparam int PENDING_W = COUNT_W + 1
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_port_rst,
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic              i_port_rst,
+    input logic [PORT_W-1:0] i_port,
 
     // Packets taken in
     input logic              i_accept,
@@ -20,21 +20,18 @@ module iw_ibuf_held
     input logic               i_drop_count,
     input disc_e              i_drop_reason,
 
-    // Packets freed, dropped, started or retired
+    // Packets freed, started or retired
     input logic              i_window_free,
     input logic [CELL_W-1:0] i_window_head,
-    input logic              i_drop,
-    input logic [CELL_W-1:0] i_drop_head,
     input logic              i_start_valid,
-    input logic              i_start_run,
     input logic [CELL_W-1:0] i_start_head,
     input logic              i_dead_take,
     input logic [CELL_W-1:0] i_dead_head,
     input logic              i_retire_valid,
     input logic [  CELL_W:0] i_retire_count,
 
-    // Started packet closed with no beat sent
-    input logic i_rd_quiet,
+    // Starts cancelled by the port reset, in its first cycle
+    input logic [2:0] i_cancel_count,
 
     // Retired group reports and discard events
     output logic                o_strand_valid,
@@ -53,9 +50,8 @@ module iw_ibuf_held
   logic [     CELL_W:0] strand_count_r;
 
   // Count packets held, to discard them on a port reset
-  // Each packet is counted once: at its lookup if dropped on arrival, when a
-  // port reset finds it queued or started while halted, or when the read engine
-  // closes a started packet that sent no beat.
+  // Each packet is counted once: at its lookup if dropped on arrival, or when a
+  // port reset finds it queued or cancels its start.
   logic [  COUNT_W-1:0] live_r;
   logic [  COUNT_W-1:0] live_nxt;
   logic [PENDING_W-1:0] reset_pend_r;
@@ -71,7 +67,7 @@ module iw_ibuf_held
 
   always_comb begin
     live_nxt = live_r + COUNT_W'(i_accept) - COUNT_W'(i_discard) - COUNT_W'(i_window_free)
-        - COUNT_W'(i_drop) - COUNT_W'(i_start_run) - retired_now;
+        - COUNT_W'(i_start_valid) - retired_now;
   end
 
   always_ff @(posedge i_clk) begin
@@ -84,7 +80,7 @@ module iw_ibuf_held
 
   assign reset_entry = i_rst_n && i_port_rst && !port_rst_r;
   assign reset_add   = (reset_entry ? PENDING_W'(live_r - retired_now) : '0)
-      + PENDING_W'(i_drop_count && (i_drop_reason == DISC_RESET)) + PENDING_W'(i_rd_quiet);
+      + PENDING_W'(i_drop_count && (i_drop_reason == DISC_RESET)) + PENDING_W'(i_cancel_count);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -148,10 +144,7 @@ module iw_ibuf_held
       if (i_dead_take) begin
         live_head_r[i_dead_head] <= 1'b0;
       end
-      if (i_drop) begin
-        live_head_r[i_drop_head] <= 1'b0;
-      end
-      if (i_start_run) begin
+      if (i_start_valid) begin
         live_head_r[i_start_head] <= 1'b0;
       end
     end
@@ -159,15 +152,11 @@ module iw_ibuf_held
 
   a_free_live :
   assert property (@(posedge i_clk) disable iff (clear) i_window_free |-> live_head_r[i_window_head])
-  else $error("port %0d: window frees head %0d, which holds no packet", PORT, i_window_head);
-
-  a_drop_live :
-  assert property (@(posedge i_clk) disable iff (clear) i_drop |-> live_head_r[i_drop_head])
-  else $error("port %0d: allocator drops head %0d, which holds no packet", PORT, i_drop_head);
+  else $error("port %0d: window frees head %0d, which holds no packet", i_port, i_window_head);
 
   a_start_live :
   assert property (@(posedge i_clk) disable iff (clear) i_start_valid |-> live_head_r[i_start_head])
-  else $error("port %0d: start of head %0d, which holds no packet", PORT, i_start_head);
+  else $error("port %0d: start of head %0d, which holds no packet", i_port, i_start_head);
 
   // Retired packets hold their heads until freed but no longer count as held
   logic [COUNT_W-1:0] retired_r;
@@ -187,14 +176,14 @@ module iw_ibuf_held
   else
     $error(
         "port %0d: live count %0d and %0d retired do not match the held heads",
-        PORT,
+        i_port,
         live_r,
         retired_r
     );
 
   a_dead_live :
   assert property (@(posedge i_clk) disable iff (clear) i_dead_take |-> live_head_r[i_dead_head])
-  else $error("port %0d: retired head %0d holds no packet", PORT, i_dead_head);
+  else $error("port %0d: retired head %0d holds no packet", i_port, i_dead_head);
 `endif
 
 endmodule

@@ -2,13 +2,14 @@
 module iw_ibuf_wr
   import iw_pkg::*;
 #(
-    parameter  int PORT       = 0,
-    localparam int NUM_BANKS  = 2,
     localparam int COUNT_W    = CELL_W + 1,
-    localparam int BANK_CNT_W = CELL_W
+    localparam int BANK_CNT_W = CELL_W - BANK_W + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
+
+    // Port position, for messages
+    input logic [PORT_W-1:0] i_port,
 
     // Admission state
     input logic                                 i_init_done,
@@ -58,11 +59,14 @@ module iw_ibuf_wr
     output logic [       LANE_W-1:0] o_tail_lane,
     output logic [PKT_CREDITS_W-1:0] o_tail_credits,
 
-    // Data read, refused in a cycle the write needs the bank
-    input  logic                                  i_rd_req,
+    // Data read, never refused
+    input  logic                                  i_rd_en,
     input  logic [   CELL_W-1:0]                  i_rd_cell,
-    output logic                                  o_rd_go,
     output logic [NUM_BANKS-1:0][CELL_CODE_W-1:0] o_rdata,
+
+    // Packet past the idle limit, until its verdict
+    output logic              o_slow_valid,
+    output logic [CELL_W-1:0] o_slow_head,
 
     // Link writes
     output logic               o_link_we,
@@ -99,8 +103,8 @@ module iw_ibuf_wr
     output logic [1:0]             o_query_pend
 );
 
-  localparam int BANK_CELLS = NUM_CELLS / NUM_BANKS;
-  localparam int BANK_IDX_W = CELL_W - 1;
+  localparam int BANK_IDX_W = CELL_W - BANK_W;
+  localparam int IDLE_W = $clog2(MAX_RX_IDLE + 2);
   localparam int NUM_WORDS = BEAT_W / ECC_WORD_W;
   localparam int WORD_CODE_W = ECC_WORD_W + ECC_PAR_W;
 
@@ -124,6 +128,7 @@ module iw_ibuf_wr
     logic [LANE_W-1:0]        lane;
     logic [PKT_CREDITS_W-1:0] credits;
     logic                     counted;
+    logic                     cut;
   } tail_t;
 
   // Verdict still to come: the packet is open or its tail is in the verdict pipe
@@ -153,6 +158,7 @@ module iw_ibuf_wr
   logic  [       LANE_W-1:0] wr_lane_r;
   logic  [PKT_CREDITS_W-1:0] wr_credits_r;
   logic                      wr_counted_r;
+  logic                      wr_cut_r;
   logic                      tail_pend_r;
   logic  [       CELL_W-1:0] tail_cell_r;
   logic  [      BYTES_W-1:0] tail_bytes_r;
@@ -172,7 +178,13 @@ module iw_ibuf_wr
   disc_e                     drop_reason;
   logic  [      COUNT_W-1:0] free_vis;
 
-  assign free_vis     = COUNT_W'(i_count_vis[0]) + COUNT_W'(i_count_vis[1]);
+  always_comb begin
+    free_vis = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      free_vis = free_vis + COUNT_W'(i_count_vis[b]);
+    end
+  end
+
   assign beat         = i_wr_valid && i_rst_n;
   assign start_beat   = beat && i_wr_start;
   assign cells_needed = BEATS_W'((COUNT_W'(i_wr_credits) + COUNT_W'(1)) >> 1);
@@ -197,35 +209,60 @@ module iw_ibuf_wr
     end
   end
 
+  // Rank the banks for every bank that may be read, and for no read
+  // The ranking uses last cycle's counts, so it can name a bank that has just
+  // run out. The write then takes the lowest other bank with a free cell.
+  logic [NUM_BANKS:0][BANK_W-1:0] best_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r <= NUM_BANKS; r++) begin
+      logic [    BANK_W-1:0] pick;
+      logic [BANK_CNT_W-1:0] most;
+      logic                  found;
+      pick  = '0;
+      most  = '0;
+      found = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if ((b != r) && (!found || (i_count_vis[b] > most))) begin
+          pick  = BANK_W'(b);
+          most  = i_count_vis[b];
+          found = 1'b1;
+        end
+      end
+      best_r[r] <= pick;
+    end
+  end
+
   // Steer the write away from the bank being read
-  // When that bank has no free cell the write takes the read's bank and the read
-  // waits a cycle, because a write cannot wait.
-  logic              rd_go;
-  logic              rd_bank;
-  logic              wr_bank;
-  logic              store_want;
-  logic              store;
-  logic [CELL_W-1:0] wr_cell;
-  logic              pkt_stored;
+  logic [   BANK_W-1:0] rd_bank;
+  logic [   BANK_W-1:0] wr_bank;
+  logic [   BANK_W-1:0] preferred;
+  logic [NUM_BANKS-1:0] open_banks;
+  logic                 store_want;
+  logic                 store;
+  logic [   CELL_W-1:0] wr_cell;
+  logic                 pkt_stored;
 
   assign pkt_stored = i_wr_start ? accept : wr_store_r;
   assign store_want = beat && (i_wr_start ? accept : (wr_store_r && (wr_count_r < wr_max_r)));
-  assign rd_bank    = i_rd_cell[CELL_W-1];
+  assign rd_bank    = i_rd_cell[CELL_W-1-:BANK_W];
 
   always_comb begin
-    if (i_rd_req) begin
-      if (i_cand_valid[!rd_bank]) begin
-        wr_bank = !rd_bank;
-        rd_go   = 1'b1;
-      end else begin
-        wr_bank = rd_bank;
-        rd_go   = !store_want;
-      end
-    end else begin
-      wr_bank = !(i_cand_valid[0] && (!i_cand_valid[1] || (i_count_vis[0] >= i_count_vis[1])));
-      rd_go   = 1'b0;
+    open_banks = i_cand_valid;
+    preferred  = best_r[NUM_BANKS];
+    if (i_rd_en) begin
+      open_banks[rd_bank] = 1'b0;
+      preferred = best_r[rd_bank];
     end
-    store = store_want && i_cand_valid[wr_bank];
+    wr_bank = preferred;
+    if (!open_banks[preferred]) begin
+      for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+        if (open_banks[b]) begin
+          wr_bank = BANK_W'(b);
+        end
+      end
+    end
+    store = store_want && open_banks[wr_bank];
     wr_cell = i_cand[wr_bank];
     o_alloc = '0;
     o_alloc[wr_bank] = store;
@@ -247,8 +284,8 @@ module iw_ibuf_wr
     logic bank_wr;
     logic bank_rd;
 
-    assign bank_wr = store && (wr_bank == 1'(b));
-    assign bank_rd = i_rd_req && rd_go && (rd_bank == 1'(b));
+    assign bank_wr = store && (wr_bank == BANK_W'(b));
+    assign bank_rd = i_rd_en && (rd_bank == BANK_W'(b));
 
     iw_ram_1rw #(
         .DEPTH(BANK_CELLS),
@@ -268,7 +305,10 @@ module iw_ibuf_wr
   logic [BEATS_W-1:0] count_after;
   logic [ LANE_W-1:0] pkt_lane;
 
+  logic beat_past_len;
+
   assign last_beat = beat && i_wr_last && (i_wr_start || wr_open_r);
+  assign beat_past_len = beat && !i_wr_start && wr_store_r && (wr_count_r >= wr_max_r);
   assign count_after = (i_wr_start ? '0 : wr_count_r) + BEATS_W'(store);
   assign pkt_lane = i_wr_start ? i_wr_lane : wr_lane_r;
   assign o_ret_valid = last_beat && pkt_stored
@@ -305,6 +345,7 @@ module iw_ibuf_wr
     end
     if (beat && (i_wr_start || wr_open_r)) begin
       wr_count_r <= count_after;
+      wr_cut_r   <= !i_wr_start && (wr_cut_r || beat_past_len);
     end
     if (store) begin
       wr_prev_r       <= wr_cell;
@@ -369,6 +410,7 @@ module iw_ibuf_wr
     tail_in.lane       = pkt_lane;
     tail_in.credits    = i_wr_start ? i_wr_credits : wr_credits_r;
     tail_in.counted    = (i_wr_start || wr_counted_r) && !i_link_restart;
+    tail_in.cut        = !i_wr_start && (wr_cut_r || beat_past_len);
   end
 
   always_ff @(posedge i_clk) begin
@@ -399,7 +441,8 @@ module iw_ibuf_wr
   logic [NUM_CELLS-1:0] bad_r;
   logic                 vrd_bad;
 
-  assign vrd_bad = tail_out.valid && tail_out.stored && (i_vrd != VRD_GOOD);
+  // A packet cut at its LEN counts as bad whatever its verdict
+  assign vrd_bad = tail_out.valid && tail_out.stored && ((i_vrd != VRD_GOOD) || tail_out.cut);
 
   always_ff @(posedge i_clk) begin
     if (clear) begin
@@ -414,13 +457,43 @@ module iw_ibuf_wr
     end
   end
 
+  // Count idle cycles inside the packet being written
+  logic [IDLE_W-1:0] idle_r;
+  logic              idle_beat;
+  logic              slow_r;
+  logic [CELL_W-1:0] slow_head_r;
+
+  assign idle_beat = wr_open_r && wr_store_r && !beat;
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      idle_r      <= '0;
+      slow_r      <= 1'b0;
+      slow_head_r <= '0;
+    end else begin
+      if (start_beat) begin
+        idle_r <= '0;
+      end else if (idle_beat && (idle_r <= IDLE_W'(MAX_RX_IDLE))) begin
+        idle_r <= idle_r + IDLE_W'(1);
+      end
+      if (idle_beat && (idle_r == IDLE_W'(MAX_RX_IDLE)) && !slow_r) begin
+        slow_r      <= 1'b1;
+        slow_head_r <= wr_head_r;
+      end else if (tail_out.valid && (tail_out.head == slow_head_r)) begin
+        slow_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_slow_valid = slow_r;
+  assign o_slow_head  = slow_head_r;
+
   // Outputs
   assign o_free_vis = free_vis;
   assign o_adm_valid = start_beat;
   assign o_accept = accept;
   assign o_accept_head = wr_cell;
   assign o_adm_cells = cells_needed;
-  assign o_rd_go = rd_go;
   assign o_arr_valid = arrival_out.valid;
   assign o_arr_stored = arrival_out.stored;
   assign o_arr_reason = arrival_out.reason;
@@ -443,42 +516,42 @@ module iw_ibuf_wr
 `ifndef SYNTHESIS
   a_lookup_in_step :
   assert property (@(posedge i_clk) disable iff (clear) i_lkp_valid == arrival_out.valid)
-  else $error("port %0d: lookup result out of step with start beats", PORT);
+  else $error("port %0d: lookup result out of step with start beats", i_port);
 
   a_verdict_in_step :
   assert property (@(posedge i_clk) disable iff (clear) i_vrd_valid == tail_out.valid)
-  else $error("port %0d: verdict out of step with last beats", PORT);
+  else $error("port %0d: verdict out of step with last beats", i_port);
 
   a_one_link_write :
   assert property (@(posedge i_clk) disable iff (clear) !(store && !i_wr_start && tail_pend_r))
-  else $error("port %0d: beat link and tail link in one cycle", PORT);
+  else $error("port %0d: beat link and tail link in one cycle", i_port);
 
   a_write_finds_cell :
-  assert property (@(posedge i_clk) disable iff (clear) store_want |-> i_cand_valid[wr_bank])
-  else $error("port %0d: admitted beat finds no free cell", PORT);
+  assert property (@(posedge i_clk) disable iff (clear) store_want |-> open_banks[wr_bank])
+  else $error("port %0d: admitted beat finds no free cell outside the bank being read", i_port);
+
+  a_one_slow :
+  assert property (@(posedge i_clk) disable iff (clear)
+    idle_beat && (idle_r == IDLE_W'(MAX_RX_IDLE)) |-> !slow_r)
+  else $error("port %0d: two slow packets at once", i_port);
 
   a_beats_in_packet :
   assert property (@(posedge i_clk) disable iff (clear)
     beat && !i_wr_start |-> wr_open_r && !tail_pend_r)
-  else $error("port %0d: beat outside a packet", PORT);
+  else $error("port %0d: beat outside a packet", i_port);
 
   a_start_closed :
   assert property (@(posedge i_clk) disable iff (clear) start_beat |-> !wr_open_r)
-  else $error("port %0d: start beat inside a packet", PORT);
-
-  a_beats_in_len :
-  assert property (@(posedge i_clk) disable iff (clear)
-    beat && !i_wr_start && wr_store_r |-> wr_count_r < wr_max_r)
-  else $error("port %0d: more beats than LEN allows", PORT);
+  else $error("port %0d: start beat inside a packet", i_port);
 
   a_lane_valid :
   assert property (@(posedge i_clk) disable iff (clear) start_beat |-> lane_data || lane_mgmt)
-  else $error("port %0d: start beat on lane %0d", PORT, i_wr_lane);
+  else $error("port %0d: start beat on lane %0d", i_port, i_wr_lane);
 
   a_one_bank_access :
   assert property (@(posedge i_clk) disable iff (clear)
-    store && i_rd_req && rd_go |-> wr_bank != rd_bank)
-  else $error("port %0d: read and write in one bank", PORT);
+    store && i_rd_en |-> wr_bank != rd_bank)
+  else $error("port %0d: read and write in one bank", i_port);
 
   logic new_head_pending;
 
@@ -486,7 +559,7 @@ module iw_ibuf_wr
 
   a_head_verdict_once :
   assert property (@(posedge i_clk) disable iff (clear) accept |-> !new_head_pending)
-  else $error("port %0d: head %0d reused before its verdict", PORT, wr_cell);
+  else $error("port %0d: head %0d reused before its verdict", i_port, wr_cell);
 `endif
 
 endmodule

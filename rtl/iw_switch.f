@@ -24,7 +24,6 @@ rtl/iw_ibuf_held.sv
 rtl/iw_ibuf_laneq.sv
 rtl/iw_ibuf_rd.sv
 rtl/iw_ibuf_release.sv
-rtl/iw_ibuf_start.sv
 rtl/iw_ibuf_strand.sv
 rtl/iw_ibuf_walk.sv
 rtl/iw_ibuf_wr.sv

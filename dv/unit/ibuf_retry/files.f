@@ -14,7 +14,6 @@ rtl/iw_ibuf_strand.sv
 rtl/iw_ibuf_laneq.sv
 rtl/iw_ibuf_cmdq.sv
 rtl/iw_ibuf_release.sv
-rtl/iw_ibuf_start.sv
 rtl/iw_ibuf_held.sv
 rtl/iw_ibuf_walk.sv
 rtl/iw_ibuf_rd.sv
