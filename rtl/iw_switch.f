@@ -55,4 +55,5 @@ rtl/iw_tx_link.sv
 rtl/iw_tx_replay_store.sv
 rtl/iw_tx_replay.sv
 rtl/iw_vl_arb.sv
+rtl/iw_stage.sv
 rtl/iw_xbar.sv

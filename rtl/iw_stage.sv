@@ -1,0 +1,282 @@
+// Output staging FIFO
+module iw_stage
+  import iw_pkg::*;
+#(
+    parameter int DEPTH = STAGE_DEPTH
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Beat from the crossbar, written in the next cycle
+    input logic                  i_valid,
+    input logic     [BEAT_W-1:0] i_data,
+    input beat_sb_t              i_sb,
+
+    // Head beat and its pop
+    output logic                  o_valid,
+    output logic     [BEAT_W-1:0] o_data,
+    output beat_sb_t              o_sb,
+    input  logic                  i_pop,
+
+    output logic [STAGE_W-1:0] o_occ,
+    output logic               o_ecc_single,
+    output logic               o_ecc_double
+);
+
+  localparam int SB_W = $bits(beat_sb_t);
+  localparam int LANE_BITS = BEAT_W + SB_W;
+  localparam int WORDS = BEAT_W / ECC_WORD_W;
+  localparam int WORD_CODE_W = ECC_WORD_W + ECC_PAR_W;
+  localparam int DATA_CODE_W = WORDS * WORD_CODE_W;
+  localparam int SB_CODE_W = SB_W + secded_par_w(SB_W);
+  localparam int CODE_W = DATA_CODE_W + SB_CODE_W;
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+  localparam int HEAD_DEPTH = 3;
+  localparam int HEAD_W = $clog2(HEAD_DEPTH + 1);
+
+  typedef logic [LANE_BITS-1:0] lane_t;
+
+  // Check the sizes
+  if (DEPTH < 2 || DEPTH != 2 ** ADDR_W) begin : g_depth_check
+    $error("iw_stage needs a DEPTH that is a power of two, not %0d", DEPTH);
+  end
+  if (DEPTH + HEAD_DEPTH >= 2 ** STAGE_W) begin : g_occ_check
+    $error("iw_stage DEPTH %0d does not fit STAGE_W", DEPTH);
+  end
+
+  // Encode the beat
+  logic [CODE_W-1:0] code;
+
+  for (genvar w = 0; w < WORDS; w++) begin : g_enc
+    iw_secded_enc #(
+        .DATA_W(ECC_WORD_W)
+    ) u_enc (
+        .i_data(i_data[w*ECC_WORD_W+:ECC_WORD_W]),
+        .o_code(code[w*WORD_CODE_W+:WORD_CODE_W])
+    );
+  end
+
+  iw_secded_enc #(
+      .DATA_W(SB_W)
+  ) u_sb_enc (
+      .i_data(i_sb),
+      .o_code(code[DATA_CODE_W+:SB_CODE_W])
+  );
+
+  // Write stage
+  logic               wr_valid_r;
+  logic  [CODE_W-1:0] wr_code_r;
+  lane_t              wr_lane;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_valid_r <= 1'b0;
+    end else begin
+      wr_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      wr_code_r <= code;
+    end
+  end
+
+  always_comb begin
+    wr_lane[LANE_BITS-1:BEAT_W] = wr_code_r[DATA_CODE_W+:SB_W];
+    for (int w = 0; w < WORDS; w++) begin
+      wr_lane[w*ECC_WORD_W+:ECC_WORD_W] = wr_code_r[w*WORD_CODE_W+:ECC_WORD_W];
+    end
+  end
+
+  // Steer the beat past the RAM or into it, and refill the head
+  // The head takes a beat past the RAM only when the RAM and its read are
+  // empty, which keeps the order. The refill does not look at the pop, so the
+  // pop reaches no RAM pin in its own cycle.
+  logic [COUNT_W-1:0] ram_count_r;
+  logic [ ADDR_W-1:0] wr_addr_r;
+  logic [ ADDR_W-1:0] rd_addr_r;
+  logic               rd_pending_r;
+  logic [ HEAD_W-1:0] head_count;
+  logic               bypass;
+  logic               ram_write;
+  logic               ram_read;
+
+  assign bypass = wr_valid_r && (ram_count_r == '0) && !rd_pending_r
+      && (head_count < HEAD_W'(HEAD_DEPTH));
+  assign ram_write = wr_valid_r && !bypass;
+  assign ram_read = (ram_count_r != '0)
+      && (head_count + HEAD_W'(rd_pending_r) < HEAD_W'(HEAD_DEPTH));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ram_count_r  <= '0;
+      wr_addr_r    <= '0;
+      rd_addr_r    <= '0;
+      rd_pending_r <= 1'b0;
+    end else begin
+      ram_count_r  <= ram_count_r + COUNT_W'(ram_write) - COUNT_W'(ram_read);
+      wr_addr_r    <= wr_addr_r + ADDR_W'(ram_write);
+      rd_addr_r    <= rd_addr_r + ADDR_W'(ram_read);
+      rd_pending_r <= ram_read;
+    end
+  end
+
+  // Store
+  logic [CODE_W-1:0] rd_code;
+
+  iw_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(CODE_W)
+  ) u_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (ram_write),
+      .i_wr_addr(wr_addr_r),
+      .i_wr_data(wr_code_r),
+      .i_rd_en  (ram_read),
+      .i_rd_addr(rd_addr_r),
+      .o_rd_data(rd_code)
+  );
+
+  // Check and correct the read beat
+  lane_t           rd_lane;
+  logic  [WORDS:0] word_single;
+  logic  [WORDS:0] word_double;
+  logic            rd_single;
+  logic            rd_double;
+
+  for (genvar w = 0; w < WORDS; w++) begin : g_dec
+    // The syndrome is not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [ECC_PAR_W-1:0] syndrome;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    iw_secded_dec #(
+        .DATA_W(ECC_WORD_W)
+    ) u_dec (
+        .i_code    (rd_code[w*WORD_CODE_W+:WORD_CODE_W]),
+        .o_data    (rd_lane[w*ECC_WORD_W+:ECC_WORD_W]),
+        .o_single  (word_single[w]),
+        .o_double  (word_double[w]),
+        .o_syndrome(syndrome)
+    );
+  end
+
+  // The syndrome is not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SB_CODE_W-SB_W-1:0] sb_syndrome;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  iw_secded_dec #(
+      .DATA_W(SB_W)
+  ) u_sb_dec (
+      .i_code    (rd_code[DATA_CODE_W+:SB_CODE_W]),
+      .o_data    (rd_lane[LANE_BITS-1:BEAT_W]),
+      .o_single  (word_single[WORDS]),
+      .o_double  (word_double[WORDS]),
+      .o_syndrome(sb_syndrome)
+  );
+
+  assign rd_double = rd_pending_r && (|word_double);
+  assign rd_single = rd_pending_r && (|word_single) && !(|word_double);
+
+  // Stomp the packet's last beat after an uncorrectable error
+  logic     bad_r;
+  logic     head_push;
+  lane_t    push_lane;
+  beat_sb_t push_sb;
+
+  assign head_push = bypass || rd_pending_r;
+
+  always_comb begin
+    push_lane = bypass ? wr_lane : rd_lane;
+    push_sb = beat_sb_t'(push_lane[LANE_BITS-1:BEAT_W]);
+    push_sb.stomp = push_sb.stomp || (push_sb.last && (bad_r || rd_double));
+    push_lane[LANE_BITS-1:BEAT_W] = push_sb;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bad_r <= 1'b0;
+    end else if (head_push) begin
+      bad_r <= !push_sb.last && (bad_r || rd_double);
+    end
+  end
+
+  // Report ECC events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ecc_single <= 1'b0;
+      o_ecc_double <= 1'b0;
+    end else begin
+      o_ecc_single <= rd_single;
+      o_ecc_double <= rd_double;
+    end
+  end
+
+  // Head beats in flops
+  lane_t head_lane;
+  logic  head_empty;
+  logic  head_full;
+  logic  pop;
+
+  assign pop = i_pop && !head_empty;
+
+  iw_fifo #(
+      .DEPTH(HEAD_DEPTH),
+      .WIDTH(LANE_BITS)
+  ) u_head (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (head_push),
+      .i_wdata(push_lane),
+      .i_pop  (pop),
+      .o_rdata(head_lane),
+      .o_empty(head_empty),
+      .o_full (head_full),
+      .o_count(head_count)
+  );
+
+  assign o_valid = !head_empty;
+  assign o_data  = head_lane[BEAT_W-1:0];
+  assign o_sb    = beat_sb_t'(head_lane[LANE_BITS-1:BEAT_W]);
+
+  // Count a beat from its write cycle and a pop until its own cycle ends
+  logic [STAGE_W-1:0] occ_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      occ_r <= '0;
+    end else begin
+      occ_r <= occ_r + STAGE_W'(i_valid) - STAGE_W'(pop);
+    end
+  end
+
+  assign o_occ = occ_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_r <= STAGE_W'(DEPTH))
+  else $error("staging FIFO holds %0d beats, more than %0d", occ_r, DEPTH);
+
+  a_occ_parts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(occ_r) == 32'(wr_valid_r) + 32'(ram_count_r) + 32'(rd_pending_r) + 32'(head_count))
+  else $error("staging occupancy %0d does not match the beats held", occ_r);
+
+  a_head_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_push |-> !head_full)
+  else $error("staging head full at a push");
+
+  a_ram_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_count_r <= COUNT_W'(DEPTH))
+  else $error("staging RAM past its depth");
+
+  a_pop_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_pop))
+  else $error("staging pop unknown");
+`endif
+
+endmodule
