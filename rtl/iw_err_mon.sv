@@ -15,13 +15,15 @@ module iw_err_mon
 
     // Events
     input logic     [NUM_PORTS-1:0][NUM_DISC-1:0] i_disc_evt,
-    input logic     [NUM_PORTS-1:0]               i_alloc_flush,
     input logic     [NUM_PORTS-1:0]               i_strand_valid,
     input logic     [NUM_PORTS-1:0][    CELL_W:0] i_strand_count,
     input logic                                   i_mrx_drop,
     input logic     [   PORT_W-1:0]               i_mrx_drop_port,
     input rx_err_t  [NUM_PORTS-1:0]               i_rx_err,
     input ecc_evt_t [NUM_PORTS-1:0]               i_ecc,
+    input logic     [  NUM_PORTS:0]               i_stage_single,
+    input logic     [  NUM_PORTS:0]               i_stage_double,
+    input logic     [NUM_PORTS-1:0]               i_rd_underrun,
     input logic                                   i_mrx_nonempty,
     input logic                                   i_mtx_done,
 
@@ -74,13 +76,15 @@ module iw_err_mon
   logic     [      NUM_PORTS-1:0]                   link_up_r;
   logic     [      NUM_PORTS-1:0]                   port_rst_r;
   logic     [      NUM_PORTS-1:0][    NUM_DISC-1:0] disc_r;
-  logic     [      NUM_PORTS-1:0]                   flush_r;
   logic     [      NUM_PORTS-1:0]                   strand_valid_r;
   logic     [      NUM_PORTS-1:0][        CELL_W:0] strand_count_r;
   logic                                             mrx_drop_r;
   logic     [         PORT_W-1:0]                   mrx_drop_port_r;
   rx_err_t  [      NUM_PORTS-1:0]                   rx_err_r;
   ecc_evt_t [      NUM_PORTS-1:0]                   ecc_r;
+  logic     [        NUM_PORTS:0]                   stage_single_r;
+  logic     [        NUM_PORTS:0]                   stage_double_r;
+  logic     [      NUM_PORTS-1:0]                   underrun_r;
   logic                                             mrx_nonempty_r;
   logic                                             mtx_done_r;
 
@@ -111,6 +115,7 @@ module iw_err_mon
   logic                                             crc_clear;
   logic     [      NUM_PORTS-1:0]                   ecc_double;
   logic     [      NUM_PORTS-1:0][LOG_SOURCE_W-1:0] ecc_source;
+  logic     [      NUM_PORTS-1:0]                   ecc_any;
 
   // Register access
   target_e                                          target;
@@ -146,26 +151,30 @@ module iw_err_mon
       link_up_r       <= '0;
       port_rst_r      <= '0;
       disc_r          <= '0;
-      flush_r         <= '0;
       strand_valid_r  <= '0;
       strand_count_r  <= '0;
       mrx_drop_r      <= 1'b0;
       mrx_drop_port_r <= '0;
       rx_err_r        <= '0;
       ecc_r           <= '0;
+      stage_single_r  <= '0;
+      stage_double_r  <= '0;
+      underrun_r      <= '0;
       mrx_nonempty_r  <= 1'b0;
       mtx_done_r      <= 1'b0;
     end else begin
       link_up_r       <= i_link_up;
       port_rst_r      <= i_port_rst;
       disc_r          <= i_disc_evt;
-      flush_r         <= i_alloc_flush;
       strand_valid_r  <= i_strand_valid;
       strand_count_r  <= i_strand_count;
       mrx_drop_r      <= i_mrx_drop;
       mrx_drop_port_r <= i_mrx_drop_port;
       rx_err_r        <= i_rx_err;
       ecc_r           <= i_ecc;
+      stage_single_r  <= i_stage_single;
+      stage_double_r  <= i_stage_double;
+      underrun_r      <= i_rd_underrun;
       mrx_nonempty_r  <= i_mrx_nonempty;
       mtx_done_r      <= i_mtx_done;
     end
@@ -247,12 +256,14 @@ module iw_err_mon
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
         .i_disc        (disc_r[p]),
-        .i_flush       (flush_r[p]),
         .i_strand_valid(strand_valid_r[p]),
         .i_strand_count(strand_count_r[p]),
         .i_local_full  (local_full[p]),
         .i_rx_err      (rx_err_r[p]),
         .i_ecc         (ecc_r[p]),
+        .i_stage_single(stage_single_r[p]),
+        .i_stage_double(stage_double_r[p]),
+        .i_rd_underrun (underrun_r[p]),
         .i_rd_en       (dec_valid_r && !dec_write_r && rd_counter_r && dec_port_r[p]),
         .i_index       (dec_index_r),
         .o_rdata       (port_rdata[p])
@@ -269,8 +280,10 @@ module iw_err_mon
           | ecc_r[p].replay_double | ecc_r[p].fatal;
       irq_set[IRQ_FATAL] |= ecc_r[p].fatal;
       irq_set[IRQ_CRC] |= rx_err_r[p].crc_err;
-      irq_set[IRQ_DISCARD] |= (|disc_r[p][NUM_DISC-1:1]) | flush_r[p] | strand_valid_r[p];
+      irq_set[IRQ_DISCARD] |= (|disc_r[p][NUM_DISC-1:1]) | strand_valid_r[p];
     end
+    irq_set[IRQ_ECC_SINGLE] |= |stage_single_r;
+    irq_set[IRQ_ECC_DOUBLE] |= |stage_double_r;
     irq_set[IRQ_LINK_DOWN] = |(up_r & down);
     irq_set[IRQ_MRX]       = mrx_nonempty_r;
     irq_set[IRQ_MTX_DONE]  = mtx_done_r;
@@ -302,19 +315,28 @@ module iw_err_mon
     crc_found = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       ecc_double[p] = ecc_r[p].fatal | ecc_r[p].table_double | ecc_r[p].buf_double
-          | ecc_r[p].replay_double;
+          | ecc_r[p].replay_double | stage_double_r[p];
+      ecc_any[p] = (ecc_r[p] != '0) || stage_single_r[p] || stage_double_r[p];
       if (ecc_r[p].fatal || (!ecc_double[p] && ecc_r[p].ptr_single)) begin
         ecc_source[p] = SOURCE_POINTER;
       end else if (ecc_r[p].table_double || (!ecc_double[p] && ecc_r[p].table_single)) begin
         ecc_source[p] = SOURCE_TABLE;
       end else if (ecc_r[p].buf_double || (!ecc_double[p] && ecc_r[p].buf_single)) begin
         ecc_source[p] = SOURCE_BUFFER;
-      end else begin
+      end else if (ecc_r[p].replay_double || (!ecc_double[p] && ecc_r[p].replay_single)) begin
         ecc_source[p] = SOURCE_REPLAY;
+      end else begin
+        ecc_source[p] = SOURCE_STAGING;
       end
     end
+    if (stage_single_r[NUM_PORTS] || stage_double_r[NUM_PORTS]) begin
+      ecc_found.valid = 1'b1;
+      ecc_found.double_bit = stage_double_r[NUM_PORTS];
+      ecc_found.source = SOURCE_STAGING;
+      ecc_found.port = PORT_W'(NUM_PORTS);
+    end
     for (int p = NUM_PORTS - 1; p >= 0; p--) begin
-      if (ecc_r[p] != '0) begin
+      if (ecc_any[p]) begin
         ecc_found.valid = 1'b1;
         ecc_found.double_bit = ecc_double[p];
         ecc_found.source = ecc_source[p];

@@ -8,12 +8,14 @@ module iw_err_mon_port
 
     // Registered events of this port
     input logic     [NUM_DISC-1:0] i_disc,
-    input logic                    i_flush,
     input logic                    i_strand_valid,
     input logic     [    CELL_W:0] i_strand_count,
     input logic                    i_local_full,
     input rx_err_t                 i_rx_err,
     input ecc_evt_t                i_ecc,
+    input logic                    i_stage_single,
+    input logic                    i_stage_double,
+    input logic                    i_rd_underrun,
 
     // Register read
     input  logic                       i_rd_en,
@@ -39,15 +41,15 @@ module iw_err_mon_port
     for (int r = 1; r < NUM_DISC; r++) begin
       inc[r] = INC_W'(i_disc[r]);
     end
-    inc[DISC_FLUSH]      = INC_W'(i_disc[DISC_FLUSH]) + INC_W'(i_flush);
     inc[DISC_LOCAL_FULL] = INC_W'(i_disc[DISC_LOCAL_FULL]) + INC_W'(i_local_full);
     for (int e = 0; e < RX_ERRS; e++) begin
       inc[ERR_BASE+e] = INC_W'(rx_bits[e]);
     end
     inc[ERR_BASE+ERR_ECC_SINGLE] = INC_W'(i_ecc.table_single) + INC_W'(i_ecc.buf_single)
-        + INC_W'(i_ecc.replay_single) + INC_W'(i_ecc.ptr_single);
+        + INC_W'(i_ecc.replay_single) + INC_W'(i_ecc.ptr_single) + INC_W'(i_stage_single);
     inc[ERR_BASE+ERR_ECC_DOUBLE] = INC_W'(i_ecc.table_double) + INC_W'(i_ecc.buf_double)
-        + INC_W'(i_ecc.replay_double) + INC_W'(i_ecc.fatal);
+        + INC_W'(i_ecc.replay_double) + INC_W'(i_ecc.fatal) + INC_W'(i_stage_double);
+    inc[ERR_BASE+ERR_RD_UNDERRUN] = INC_W'(i_rd_underrun);
   end
 
   // Add stranded packets counted in one step by the input buffer

@@ -61,7 +61,7 @@ package iw_regs_pkg;
   localparam int MRX_SLOT_W = 3;
   localparam int MRX_COUNT_W = 4;
   localparam int MGMT_LEN_W = 9;
-  localparam int NUM_ERR = 9;
+  localparam int NUM_ERR = 10;
   localparam int NUM_COUNTERS = 16 + NUM_ERR;
   localparam int COUNTER_W = 32;
   localparam int COUNTER_INDEX_W = 5;
@@ -69,6 +69,7 @@ package iw_regs_pkg;
   // Error counter indices
   localparam int ERR_ECC_SINGLE = 7;
   localparam int ERR_ECC_DOUBLE = 8;
+  localparam int ERR_RD_UNDERRUN = 9;
 
   // Interrupt causes
   localparam int NUM_IRQ = 8;
@@ -92,6 +93,7 @@ package iw_regs_pkg;
   localparam logic [LOG_SOURCE_W-1:0] SOURCE_BUFFER = 3'd1;
   localparam logic [LOG_SOURCE_W-1:0] SOURCE_REPLAY = 3'd2;
   localparam logic [LOG_SOURCE_W-1:0] SOURCE_POINTER = 3'd3;
+  localparam logic [LOG_SOURCE_W-1:0] SOURCE_STAGING = 3'd4;
 
   // Forwarding-table register fields
   localparam int FT_COPY_LSB = 16;

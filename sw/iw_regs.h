@@ -134,7 +134,8 @@ enum iw_err_index {
   IW_ERR_STOMP_RCVD = 5,
   IW_ERR_CTL_BAD = 6,
   IW_ERR_ECC_SINGLE = 7,
-  IW_ERR_ECC_DOUBLE = 8
+  IW_ERR_ECC_DOUBLE = 8,
+  IW_ERR_RD_UNDERRUN = 9
 };
 
 #endif

@@ -22,7 +22,7 @@ module tb_regs;
   localparam longint WATCHDOG_CYCLES = 3_000_000;
   localparam int ERROR_LIMIT = 100;
   localparam int APB_TIMEOUT = 5000;
-  localparam int NUM_ERR = 9;
+  localparam int NUM_ERR = 10;
   localparam int MRX_SLOTS = 8;
   localparam int MGMT_WORDS = 64;
   localparam int HISTORY = 64;
@@ -112,7 +112,8 @@ module tb_regs;
   // Forced single events
   typedef enum int {
     EV_DISC,
-    EV_FLUSH,
+    EV_UNDERRUN,
+    EV_STAGE,
     EV_RX_ERR,
     EV_ECC,
     EV_RX_PKT,
@@ -169,7 +170,9 @@ module tb_regs;
   logic        [  NUM_PORTS-1:0]                                 tx_pkt;
   logic        [  NUM_PORTS-1:0][      LANE_W-1:0]               tx_pkt_lane;
   logic        [  NUM_PORTS-1:0][    NUM_DISC-1:0]               disc_evt;
-  logic        [  NUM_PORTS-1:0]                                 alloc_flush;
+  logic        [  NUM_PORTS-1:0]                                 rd_underrun;
+  logic        [    NUM_PORTS:0]                                 stage_single;
+  logic        [    NUM_PORTS:0]                                 stage_double;
   logic        [  NUM_PORTS-1:0]                                 strand_valid;
   logic        [  NUM_PORTS-1:0][        CELL_W:0]               strand_count;
   rx_err_t     [  NUM_PORTS-1:0]                                 rx_err;
@@ -267,13 +270,15 @@ module tb_regs;
       .i_link_up      (link_up),
       .i_port_rst     (port_rst),
       .i_disc_evt     (disc_evt),
-      .i_alloc_flush  (alloc_flush),
       .i_strand_valid (strand_valid),
       .i_strand_count (strand_count),
       .i_mrx_drop     (mrx_drop),
       .i_mrx_drop_port(mrx_drop_port),
       .i_rx_err       (rx_err),
       .i_ecc          (ecc),
+      .i_stage_single (stage_single),
+      .i_stage_double (stage_double),
+      .i_rd_underrun  (rd_underrun),
       .i_mrx_nonempty (mrx_nonempty),
       .i_mtx_done     (mtx_done_evt),
       .o_time         (time_now),
@@ -334,6 +339,7 @@ module tb_regs;
   int unsigned                                 disc_local_full;
   int unsigned                                 err_ecc_single;
   int unsigned                                 err_ecc_double;
+  int unsigned                                 err_rd_underrun;
 
   // Per-port offsets from the header, keyed by offset
   reg_info_t                                   port_map             [int unsigned];
@@ -372,7 +378,9 @@ module tb_regs;
   int unsigned                                 hot_lane;
   force_t                                      forced               [         $];
   logic        [  NUM_PORTS-1:0][NUM_DISC-1:0] cur_disc;
-  logic        [  NUM_PORTS-1:0]               cur_flush;
+  logic        [  NUM_PORTS-1:0]               cur_underrun;
+  logic        [    NUM_PORTS:0]               cur_stage_single;
+  logic        [    NUM_PORTS:0]               cur_stage_double;
   logic        [  NUM_PORTS-1:0]               cur_strand;
   logic        [  NUM_PORTS-1:0][    CELL_W:0] cur_strand_count;
   rx_err_t     [  NUM_PORTS-1:0]               cur_rx_err;
@@ -586,6 +594,7 @@ module tb_regs;
     disc_local_full      = header_const("IW_DISC_LOCAL_FULL");
     err_ecc_single       = header_const("IW_ERR_ECC_SINGLE");
     err_ecc_double       = header_const("IW_ERR_ECC_DOUBLE");
+    err_rd_underrun      = header_const("IW_ERR_RD_UNDERRUN");
 
     // Global registers: kinds, masks and reset values of the specification
     port_mask            = (NUM_PORTS == 32) ? 32'hFFFF_FFFF : ((32'd1 << NUM_PORTS) - 1);
@@ -789,8 +798,8 @@ module tb_regs;
           counter_events++;
         end
       end
-      if (cur_flush[p]) begin
-        disc_count[p][disc_flush]++;
+      if (cur_underrun[p]) begin
+        err_count[p][err_rd_underrun]++;
         counter_events++;
       end
       if (cur_strand[p]) begin
@@ -808,9 +817,9 @@ module tb_regs;
         end
       end
       err_count[p][err_ecc_single] += 32'(cur_ecc[p].table_single) + 32'(cur_ecc[p].buf_single)
-          + 32'(cur_ecc[p].replay_single);
+          + 32'(cur_ecc[p].replay_single) + 32'(cur_stage_single[p]);
       err_count[p][err_ecc_double] += 32'(cur_ecc[p].table_double) + 32'(cur_ecc[p].buf_double)
-          + 32'(cur_ecc[p].replay_double) + 32'(cur_ecc[p].fatal);
+          + 32'(cur_ecc[p].replay_double) + 32'(cur_ecc[p].fatal) + 32'(cur_stage_double[p]);
       if (cur_rx_pkt[p]) begin
         rx_count[p][cur_rx_lane[p]]++;
         counter_events++;
@@ -840,7 +849,9 @@ module tb_regs;
   function automatic void choose_events();
     force_t f;
     cur_disc         = '0;
-    cur_flush        = '0;
+    cur_underrun     = '0;
+    cur_stage_single = '0;
+    cur_stage_double = '0;
     cur_strand       = '0;
     cur_strand_count = '0;
     cur_rx_err       = '0;
@@ -854,7 +865,7 @@ module tb_regs;
         for (int r = 1; r < NUM_DISC; r++) begin
           cur_disc[p][r] = ($urandom_range(999) < gen_percent * 3);
         end
-        cur_flush[p] = ($urandom_range(999) < gen_percent * 5);
+        cur_underrun[p] = ($urandom_range(999) < gen_percent * 5);
         cur_strand[p] = ($urandom_range(999) < gen_percent);
         cur_strand_count[p] = (CELL_W + 1)'($urandom_range(1024));
         cur_rx_err[p] = rx_err_t'(($urandom_range(999) < gen_percent * 3) ? $urandom() : 0);
@@ -864,10 +875,17 @@ module tb_regs;
         cur_tx_pkt[p] = ($urandom_range(99) < gen_percent * 3);
         cur_tx_lane[p] = LANE_W'($urandom_range(NUM_LANES - 1));
       end
+      for (int c = 0; c <= NUM_PORTS; c++) begin
+        if ($urandom_range(999) < gen_percent * 3) begin
+          cur_stage_single[c] = $urandom_range(1);
+          cur_stage_double[c] = !cur_stage_single[c];
+        end
+      end
     end
     if (hot_on) begin
       cur_disc[hot_port][hot_reason] = 1'b1;
-      cur_flush[hot_port]            = 1'b1;
+      cur_underrun[hot_port]         = 1'b1;
+      cur_stage_single[hot_port]     = 1'b1;
       cur_disc[hot_port][disc_flush] = 1'b1;
       cur_rx_pkt[hot_port]           = 1'b1;
       cur_rx_lane[hot_port]          = LANE_W'(hot_lane);
@@ -883,7 +901,11 @@ module tb_regs;
       forced.delete(k);
       case (f.kind)
         EV_DISC:   cur_disc[f.port][f.index] = 1'b1;
-        EV_FLUSH:  cur_flush[f.port] = 1'b1;
+        EV_UNDERRUN: cur_underrun[f.port] = 1'b1;
+        EV_STAGE: begin
+          if (f.index == 0) cur_stage_single[f.port] = 1'b1;
+          else cur_stage_double[f.port] = 1'b1;
+        end
         EV_RX_ERR: cur_rx_err[f.port][f.index] = 1'b1;
         EV_ECC:    cur_ecc[f.port][f.index] = 1'b1;
         EV_RX_PKT: begin
@@ -1276,7 +1298,9 @@ module tb_regs;
     link_up      <= link_drive;
     init_done    <= init_drive;
     disc_evt     <= cur_disc;
-    alloc_flush  <= cur_flush;
+    rd_underrun  <= cur_underrun;
+    stage_single <= cur_stage_single;
+    stage_double <= cur_stage_double;
     strand_valid <= cur_strand;
     strand_count <= cur_strand_count;
     rx_err       <= cur_rx_err;
@@ -1866,6 +1890,7 @@ module tb_regs;
       check_read(header_addr("TX_PKTS", hot_port, hot_lane), data);
       check_read(header_addr("ERR_COUNT", hot_port, 0), data);
       check_read(header_addr("ERR_COUNT", hot_port, err_ecc_single), data);
+      check_read(header_addr("ERR_COUNT", hot_port, err_rd_underrun), data);
     end
     gen_on = 1'b1;
     counter_reads(100);
@@ -2242,8 +2267,14 @@ module tb_regs;
         port     = $urandom_range(NUM_PORTS - 1);
         expected = 1 << irq_bit[cause];
         case (cause)
-          0: force_event(EV_ECC, port, 2 * $urandom_range(2));
-          1: force_event(EV_ECC, port, 2 * $urandom_range(2) + 1);
+          0: begin
+            if (pass == 0) force_event(EV_ECC, port, 2 * $urandom_range(2));
+            else force_event(EV_STAGE, $urandom_range(NUM_PORTS), 0);
+          end
+          1: begin
+            if (pass == 0) force_event(EV_ECC, port, 2 * $urandom_range(2) + 1);
+            else force_event(EV_STAGE, $urandom_range(NUM_PORTS), 1);
+          end
           2: begin
             force_event(EV_ECC, port, 6);
             expected |= 1 << irq_bit[1];
@@ -2348,6 +2379,31 @@ module tb_regs;
         write_ok(a_port_reset, 0);
       end
     end
+
+    // Staging FIFOs, after replay, and the management column after every port
+    force_event(EV_STAGE, high_port, 0);
+    idle(4);
+    expect_read("ECC_LOG of a staging FIFO", a_ecc_log,
+                (1 << log_valid_bit) | (4 << 16) | high_port);
+    write_ok(a_ecc_log, 1 << log_valid_bit);
+    force_event(EV_STAGE, high_port, 1);
+    force_event(EV_ECC, high_port, 4);
+    idle(4);
+    expect_read("ECC_LOG of a staging double beside a replay single", a_ecc_log,
+                (1 << log_valid_bit) | (1 << log_double_bit) | (4 << 16) | high_port);
+    write_ok(a_ecc_log, 1 << log_valid_bit);
+    force_event(EV_STAGE, NUM_PORTS, 1);
+    idle(4);
+    expect_read("ECC_LOG of the management column", a_ecc_log,
+                (1 << log_valid_bit) | (1 << log_double_bit) | (4 << 16) | NUM_PORTS);
+    write_ok(a_ecc_log, 1 << log_valid_bit);
+    force_event(EV_STAGE, NUM_PORTS, 1);
+    force_event(EV_STAGE, high_port, 0);
+    idle(4);
+    expect_read("ECC_LOG of a port beside the management column", a_ecc_log,
+                (1 << log_valid_bit) | (4 << 16) | high_port);
+    write_ok(a_ecc_log, 1 << log_valid_bit);
+
     force_event(EV_RX_ERR, high_port, 0);
     idle(4);
     expect_read("CRC_LOG of one port", a_crc_log, (1 << log_valid_bit) | high_port);
