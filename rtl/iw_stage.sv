@@ -107,7 +107,7 @@ module iw_stage
       && (head_count < HEAD_W'(HEAD_DEPTH));
   assign ram_write = wr_valid_r && !bypass;
   assign ram_read = (ram_count_r != '0)
-      && (head_count + HEAD_W'(rd_pending_r) < HEAD_W'(HEAD_DEPTH));
+      && ((HEAD_W + 1)'(head_count) + (HEAD_W + 1)'(rd_pending_r) < (HEAD_W + 1)'(HEAD_DEPTH));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -269,6 +269,11 @@ module iw_stage
   a_head_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_push |-> !head_full)
   else $error("staging head full at a push");
+
+  a_head_booked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(head_count) + 32'(rd_pending_r) <= HEAD_DEPTH)
+  else $error("staging head and read past %0d beats", HEAD_DEPTH);
 
   a_ram_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_count_r <= COUNT_W'(DEPTH))
