@@ -181,26 +181,68 @@ module iw_stage
   assign rd_double = rd_pending_r && (|word_double);
   assign rd_single = rd_pending_r && (|word_single) && !(|word_double);
 
-  // Stomp the packet's last beat after an uncorrectable error
-  logic     bad_r;
-  logic     head_push;
-  lane_t    push_lane;
-  beat_sb_t push_sb;
+  // Close the packet at an uncorrectable error
+  // A bad data word stomps the packet's last beat. A bad sideband word leaves
+  // the framing unknown, so that beat ends the open packet, stomped, with the
+  // packet's own VL and source, and the beats up to the next start are dropped.
+  logic                  bad_r;
+  logic                  in_packet_r;
+  logic                  dropping_r;
+  logic     [  VL_W-1:0] packet_vl_r;
+  logic     [PORT_W-1:0] packet_src_r;
+  logic                  arrive;
+  logic                  sb_double;
+  logic                  drop;
+  logic                  head_push;
+  lane_t                 arrive_lane;
+  beat_sb_t              arrive_sb;
+  beat_sb_t              push_sb;
+  lane_t                 push_lane;
 
-  assign head_push = bypass || rd_pending_r;
+  assign arrive = bypass || rd_pending_r;
+  assign sb_double = rd_pending_r && word_double[WORDS];
+  assign arrive_lane = bypass ? wr_lane : rd_lane;
+  assign arrive_sb = beat_sb_t'(arrive_lane[LANE_BITS-1:BEAT_W]);
+  assign drop = arrive && dropping_r && (sb_double || !arrive_sb.start);
+  assign head_push = arrive && !drop;
 
   always_comb begin
-    push_lane = bypass ? wr_lane : rd_lane;
-    push_sb = beat_sb_t'(push_lane[LANE_BITS-1:BEAT_W]);
-    push_sb.stomp = push_sb.stomp || (push_sb.last && (bad_r || rd_double));
-    push_lane[LANE_BITS-1:BEAT_W] = push_sb;
+    push_sb = arrive_sb;
+    if (sb_double) begin
+      push_sb.start = !in_packet_r;
+      push_sb.last  = 1'b1;
+      push_sb.bytes = BYTES_W'(BEAT_BYTES);
+      push_sb.stomp = 1'b1;
+      if (in_packet_r) begin
+        push_sb.vl  = packet_vl_r;
+        push_sb.src = packet_src_r;
+      end
+    end else if (push_sb.last && (bad_r || rd_double)) begin
+      push_sb.stomp = 1'b1;
+    end
+    push_lane = {push_sb, arrive_lane[BEAT_W-1:0]};
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bad_r <= 1'b0;
-    end else if (head_push) begin
-      bad_r <= !push_sb.last && (bad_r || rd_double);
+      bad_r       <= 1'b0;
+      in_packet_r <= 1'b0;
+      dropping_r  <= 1'b0;
+    end else begin
+      if (head_push) begin
+        bad_r       <= !push_sb.last && (bad_r || rd_double);
+        in_packet_r <= !push_sb.last;
+      end
+      if (arrive) begin
+        dropping_r <= sb_double || (dropping_r && !arrive_sb.start);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (head_push && push_sb.start) begin
+      packet_vl_r  <= push_sb.vl;
+      packet_src_r <= push_sb.src;
     end
   end
 
@@ -242,14 +284,14 @@ module iw_stage
   assign o_data  = head_lane[BEAT_W-1:0];
   assign o_sb    = beat_sb_t'(head_lane[LANE_BITS-1:BEAT_W]);
 
-  // Count a beat from its write cycle and a pop until its own cycle ends
+  // Count a beat from its write cycle until the end of its pop or drop cycle
   logic [STAGE_W-1:0] occ_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       occ_r <= '0;
     end else begin
-      occ_r <= occ_r + STAGE_W'(i_valid) - STAGE_W'(pop);
+      occ_r <= occ_r + STAGE_W'(i_valid) - STAGE_W'(pop) - STAGE_W'(drop);
     end
   end
 

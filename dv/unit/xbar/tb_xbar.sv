@@ -11,7 +11,9 @@ module tb_xbar;
   localparam int SB_W = $bits(beat_sb_t);
   localparam int WORDS = BEAT_W / ECC_WORD_W;
   localparam int WORD_CODE_W = ECC_WORD_W + ECC_PAR_W;
-  localparam int CODE_W = WORDS * WORD_CODE_W + SB_W + secded_par_w(SB_W);
+  localparam int SB_CODE_LSB = WORDS * WORD_CODE_W;
+  localparam int SB_CODE_W = SB_W + secded_par_w(SB_W);
+  localparam int CODE_W = SB_CODE_LSB + SB_CODE_W;
   localparam int RAM_ADDR_W = $clog2(STAGE_DEPTH);
   localparam int CODE_INDEX_W = $clog2(CODE_W);
   localparam int HISTORY = 4;
@@ -33,7 +35,9 @@ module tb_xbar;
 
   typedef struct {
     bit                double_bit;
+    bit                framing;
     logic [BEAT_W-1:0] toggle;
+    logic [SB_W-1:0]   sb_toggle;
   } flip_t;
 
   logic                                     clk;
@@ -75,21 +79,30 @@ module tb_xbar;
   );
 
   // Reference state
-  beat_t       expected      [NUM_COLS]     [          $];
-  longint      driven        [NUM_COLS];
-  longint      popped        [NUM_COLS];
-  bit          recent        [NUM_COLS]     [    HISTORY];
-  longint      last_pop      [NUM_COLS];
-  bit          in_packet     [NUM_COLS];
-  bit          bad_packet    [NUM_COLS];
-  int unsigned peak_occ      [NUM_COLS];
-  flip_t       flips         [int unsigned];
-  int unsigned singles_made  [NUM_COLS];
-  int unsigned doubles_made  [NUM_COLS];
-  int unsigned singles_popped[NUM_COLS];
-  int unsigned doubles_popped[NUM_COLS];
-  int unsigned singles_seen  [NUM_COLS];
-  int unsigned doubles_seen  [NUM_COLS];
+  beat_t       expected       [NUM_COLS]     [          $];
+  longint      driven         [NUM_COLS];
+  longint      popped         [NUM_COLS];
+  bit          recent         [NUM_COLS]     [    HISTORY];
+  longint      last_pop       [NUM_COLS];
+  bit          in_packet      [NUM_COLS];
+  bit          bad_packet     [NUM_COLS];
+  bit          open_packet    [NUM_COLS];
+  beat_sb_t    packet_sb      [NUM_COLS];
+  bit          dropping       [NUM_COLS];
+  bit          relaxed        [NUM_COLS];
+  bit          framing_out    [NUM_COLS];
+  longint      dropped        [NUM_COLS];
+  longint      episode_dropped[NUM_COLS];
+  int unsigned framing_made;
+  longint      dropped_total;
+  int unsigned peak_occ       [NUM_COLS];
+  flip_t       flips          [int unsigned];
+  int unsigned singles_made   [NUM_COLS];
+  int unsigned doubles_made   [NUM_COLS];
+  int unsigned singles_popped [NUM_COLS];
+  int unsigned doubles_popped [NUM_COLS];
+  int unsigned singles_seen   [NUM_COLS];
+  int unsigned doubles_seen   [NUM_COLS];
   int unsigned stomps_forced;
   int unsigned serial;
   int unsigned phase;
@@ -98,8 +111,8 @@ module tb_xbar;
   bit          running;
 
   // Stored beats of each column's RAM, by the tag in data bits 31:0
-  int unsigned ram_tag       [NUM_COLS]     [STAGE_DEPTH];
-  bit          ram_live      [NUM_COLS]     [STAGE_DEPTH];
+  int unsigned ram_tag        [NUM_COLS]     [STAGE_DEPTH];
+  bit          ram_live       [NUM_COLS]     [STAGE_DEPTH];
 
   initial begin
     clk = 1'b0;
@@ -123,17 +136,34 @@ module tb_xbar;
     return data;
   endfunction
 
+  // Take out the beats that the FIFO drops after a bad sideband, up to the next start
+  // A beat leaves the reference in its write cycle, and the FIFO drops it then or later.
+  function automatic void skip_dropped(input int c);
+    while (dropping[c] && expected[c].size() != 0 && !expected[c][0].sb.start
+        && expected[c][0].row_cycle + longint'(XBAR_LAT) <= cycle) begin
+      void'(expected[c].pop_front());
+      dropped[c]++;
+      episode_dropped[c]++;
+      dropped_total++;
+    end
+    if (dropping[c] && expected[c].size() != 0 && expected[c][0].sb.start) dropping[c] = 1'b0;
+  endfunction
+
   // Check the occupancy against the rows three cycles back and the pops before this cycle
+  // After a bad sideband the FIFO drops beats in cycles that the reference does
+  // not follow, so until the next beat is popped the count is only held under
+  // the count without the drops.
   task automatic check_occupancy(input int c);
     longint counted;
-    counted = driven[c] - popped[c];
+    counted = driven[c] - popped[c] - dropped[c];
     for (int k = 0; k < XBAR_LAT; k++) counted -= longint'(recent[c][slot_of(cycle-longint'(k))]);
     checks++;
-    if (longint'(stage_occ[c]) != counted) begin
+    if (relaxed[c] ? longint'(stage_occ[c]) > counted + episode_dropped[c]
+        : longint'(stage_occ[c]) != counted) begin
       fail($sformatf("column %0d occupancy %0d, expected %0d", c, stage_occ[c], counted));
     end
     if (counted > longint'(STAGE_DEPTH)) fail($sformatf("column %0d holds %0d beats", c, counted));
-    if (counted > longint'(peak_occ[c])) peak_occ[c] = int unsigned'(counted);
+    if (counted > longint'(peak_occ[c])) peak_occ[c] = 32'(counted);
   endtask
 
   // Check when the head beat may and must be shown
@@ -152,7 +182,7 @@ module tb_xbar;
     if (col_valid[c] && cycle < written + 1) begin
       fail($sformatf("column %0d shows beat %0h before its write", c, expected[c][0].data[31:0]));
     end
-    if (!col_valid[c] && cycle >= due) begin
+    if (!col_valid[c] && cycle >= due && !relaxed[c]) begin
       fail($sformatf(
            "column %0d head empty, beat %0h due in cycle %0d", c, expected[c][0].data[31:0], due));
     end
@@ -164,21 +194,43 @@ module tb_xbar;
     beat_sb_t              want_sb;
     logic     [BEAT_W-1:0] want_data;
     bit                    double_bit;
+    bit                    framing;
+    if (relaxed[c] && framing_out[c]) begin
+      relaxed[c]     = 1'b0;
+      framing_out[c] = 1'b0;
+    end
     beat = expected[c].pop_front();
     want_data = beat.data;
     want_sb = beat.sb;
     double_bit = 1'b0;
+    framing = 1'b0;
     if (flips.exists(beat.data[31:0])) begin
       double_bit = flips[beat.data[31:0]].double_bit;
+      framing = flips[beat.data[31:0]].framing;
       want_data ^= flips[beat.data[31:0]].toggle;
+      want_sb = beat_sb_t'(want_sb ^ flips[beat.data[31:0]].sb_toggle);
       if (double_bit) doubles_popped[c]++;
       else singles_popped[c]++;
     end
-    if (want_sb.last && (bad_packet[c] || double_bit) && !want_sb.stomp) begin
+    if (framing) begin
+      want_sb.start = !open_packet[c];
+      want_sb.last  = 1'b1;
+      want_sb.bytes = BYTES_W'(BEAT_BYTES);
+      want_sb.stomp = 1'b1;
+      if (open_packet[c]) begin
+        want_sb.vl  = packet_sb[c].vl;
+        want_sb.src = packet_sb[c].src;
+      end
+      dropping[c]        = 1'b1;
+      framing_out[c]     = 1'b1;
+      episode_dropped[c] = 0;
+    end else if (want_sb.last && (bad_packet[c] || double_bit) && !want_sb.stomp) begin
       want_sb.stomp = 1'b1;
       stomps_forced++;
     end
-    bad_packet[c] = !want_sb.last && (bad_packet[c] || double_bit);
+    bad_packet[c]  = !want_sb.last && (bad_packet[c] || double_bit);
+    open_packet[c] = !want_sb.last;
+    if (want_sb.start) packet_sb[c] = want_sb;
     checks++;
     if (col_data[c] !== want_data) begin
       fail($sformatf(
@@ -211,7 +263,7 @@ module tb_xbar;
       beat_t    beat;
       row_valid[r] <= 1'b0;
       row_sel[r]   <= NUM_COLS'($urandom());
-      row_data[r]  <= {BEAT_W / 32{$urandom()}};
+      row_data[r]  <= random_data($urandom());
       row_sb[r]    <= beat_sb_t'($urandom());
       if ($urandom_range(99) >= load) continue;
       c = $urandom_range(NUM_COLS - 1);
@@ -249,6 +301,7 @@ module tb_xbar;
         singles_seen[c] += int'(ecc_single[c]);
         doubles_seen[c] += int'(ecc_double[c]);
         if (ecc_single[c] && ecc_double[c]) fail($sformatf("column %0d both ECC events", c));
+        skip_dropped(c);
         check_occupancy(c);
         check_head_time(c);
         if (col_pop[c] && col_valid[c]) check_pop(c);
@@ -292,8 +345,26 @@ module tb_xbar;
           end
         end
         if (addr >= 0) begin
-          flip.toggle = '0;
-          if ($urandom_range(9) < 7) begin
+          flip.toggle    = '0;
+          flip.sb_toggle = '0;
+          flip.framing   = 1'b0;
+          if (!relaxed[c] && $urandom_range(19) == 0) begin
+            int unsigned first;
+            int unsigned second;
+            first = $urandom_range(SB_CODE_W - 1);
+            second = (first + 1 + $urandom_range(SB_CODE_W - 2)) % SB_CODE_W;
+            flip.double_bit = 1'b1;
+            flip.framing    = 1'b1;
+            if (first < SB_W) flip.sb_toggle[first] = 1'b1;
+            if (second < SB_W) flip.sb_toggle[second] = 1'b1;
+            u_dut.g_col[c].u_stage.u_ram.flip_bit(RAM_ADDR_W'(addr),
+                                                  CODE_INDEX_W'(SB_CODE_LSB + first));
+            u_dut.g_col[c].u_stage.u_ram.flip_bit(RAM_ADDR_W'(addr),
+                                                  CODE_INDEX_W'(SB_CODE_LSB + second));
+            relaxed[c] = 1'b1;
+            doubles_made[c]++;
+            framing_made++;
+          end else if ($urandom_range(9) < 7) begin
             int unsigned index;
             index = $urandom_range(CODE_W - 1);
             flip.double_bit = 1'b0;
@@ -343,33 +414,42 @@ module tb_xbar;
     checks        = 0;
     serial        = 0;
     stomps_forced = 0;
+    framing_made  = 0;
+    dropped_total = 0;
     running       = 1'b0;
     flips_on      = 1'b0;
     phase         = 0;
     for (int c = 0; c < NUM_COLS; c++) begin
-      driven[c]         = 0;
-      popped[c]         = 0;
-      last_pop[c]       = -1;
-      in_packet[c]      = 1'b0;
-      bad_packet[c]     = 1'b0;
-      peak_occ[c]       = 0;
-      singles_made[c]   = 0;
-      doubles_made[c]   = 0;
-      singles_popped[c] = 0;
-      doubles_popped[c] = 0;
-      singles_seen[c]   = 0;
-      doubles_seen[c]   = 0;
+      driven[c]          = 0;
+      popped[c]          = 0;
+      last_pop[c]        = -1;
+      in_packet[c]       = 1'b0;
+      bad_packet[c]      = 1'b0;
+      open_packet[c]     = 1'b0;
+      packet_sb[c]       = '0;
+      dropping[c]        = 1'b0;
+      relaxed[c]         = 1'b0;
+      framing_out[c]     = 1'b0;
+      dropped[c]         = 0;
+      episode_dropped[c] = 0;
+      peak_occ[c]        = 0;
+      singles_made[c]    = 0;
+      doubles_made[c]    = 0;
+      singles_popped[c]  = 0;
+      doubles_popped[c]  = 0;
+      singles_seen[c]    = 0;
+      doubles_seen[c]    = 0;
       for (int k = 0; k < HISTORY; k++) recent[c][k] = 1'b0;
       for (int a = 0; a < STAGE_DEPTH; a++) ram_live[c][a] = 1'b0;
     end
     row_valid = '0;
     row_sel   = '0;
-    row_data  = '0;
-    row_sb    = '0;
-    col_pop   = '0;
+    for (int r = 0; r < NUM_PORTS; r++) row_data[r] = '0;
+    row_sb  = '0;
+    col_pop = '0;
 
     // Reset
-    rst_n = 1'b0;
+    rst_n   = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -422,10 +502,12 @@ module tb_xbar;
     end
     $display("tb_xbar: %0d beats, %0d checks, %0d single and %0d double flips, %0d stomps set",
              serial, checks, total_singles, total_doubles, stomps_forced);
+    $display("tb_xbar: %0d double flips in the sideband, %0d beats dropped after them",
+             framing_made, dropped_total);
     $display("tb_xbar: %0d of %0d columns filled to %0d beats", full_columns, NUM_COLS,
              STAGE_DEPTH);
-    if (total_singles == 0 || total_doubles == 0 || stomps_forced == 0) begin
-      fail("no single flip, double flip or forced stomp was exercised");
+    if (total_singles == 0 || total_doubles == 0 || stomps_forced == 0 || framing_made == 0) begin
+      fail("no single flip, double flip, sideband double flip or forced stomp was exercised");
     end
     if (full_columns == 0) fail("no column was filled");
     if (errors != 0) $fatal(1, "tb_xbar: %0d errors", errors);
