@@ -119,12 +119,12 @@ SYN_DIR ?= build/syn/$(UNIT)$(subst $(space),,$(foreach param,$(UNIT_PARAMS),.$(
 space := $(subst ,, )
 
 # Largest array built from flops, per unit
-# The crossbar keeps each staging FIFO (8 beats of 1,045 bits) in flops, past
-# the 4,096 bits above which arrays go to RAM macros, and so do the transmit
-# link layer with its beat FIFO (6 beats of 1,044 bits) and the input buffer
-# with its read output FIFO (4 beats of 1,051 bits) in each port.
+# The transmit link layer keeps its beat FIFO (6 beats of 1,044 bits) in flops,
+# past the 4,096 bits above which arrays go to RAM macros, and so does the input
+# buffer with its read output FIFO (4 beats of 1,051 bits) in each port. The
+# crossbar needs no limit, because its staging FIFOs are RAMs and their heads
+# (3 beats of 1,045 bits) fit under it.
 SYN_MEMORY_BITS = $(SYN_MEMORY_BITS_$(UNIT))
-SYN_MEMORY_BITS_iw_xbar := 8360
 SYN_MEMORY_BITS_iw_port := 6264
 SYN_MEMORY_BITS_iw_tx_link := 6264
 SYN_MEMORY_BITS_iw_ibuf := 4204

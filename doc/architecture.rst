@@ -336,6 +336,12 @@ that select it. The schedule lets at most one row select a column in a cycle,
 and an assertion checks it. The crossbar is a fixed pipeline of ``XBAR_LAT``
 cycles from the row to the staging FIFO write, and it never stalls.
 
+The rows of each column are gathered in groups of eight in the first cycle
+and the groups in the second. The third cycle computes the check bits, and
+the beat is written into the staging FIFO in cycle n + ``XBAR_LAT`` for a beat
+on its row in cycle n. A row whose valid is low is ignored whatever its select
+holds, and a valid row must select exactly one column.
+
 The stomp bit travels with the last beat. It is set when the tail verdict is
 bad, when any beat of the packet had an uncorrectable ECC error, when the
 packet underran, when it was cut at its LEN, or when it was cut short by a
@@ -350,6 +356,44 @@ its column delivers. The transmit link pops it when the PCS is ready and no
 control beat, management packet or replay is being sent. The management
 receive queue pops its column's FIFO every cycle and drops a packet it has no
 room for, counting it as DISC_LOCAL_FULL.
+
+Each beat is stored as 16 words of 64 data bits and one word of the 21
+sideband bits, each with its own SECDED check bits, in a RAM of 64 words of
+1,179 bits. Data word w takes bits 72w to 72w + 71 of the RAM word (data
+first, then the check bits), and the sideband word takes bits 1,152 to
+1,178. The head of the FIFO is a queue of three beats in flops, which shows
+its oldest beat on ``o_col_valid``, ``o_col_data`` and ``o_col_sb``. A beat
+written while the RAM and its read are empty goes straight into this queue
+when it has room, so a beat written into an empty FIFO in cycle w is at the
+head in w + 1. Otherwise the beat goes into the RAM, and the queue is refilled
+from the RAM whenever it and the read under way leave room, which keeps one
+beat a cycle flowing with the pop asserted every cycle. The refill does not
+look at the pop of its own cycle, so the pop reaches no RAM pin. Unless beats
+ahead of it are dropped (see below), a beat reaches the head at most three
+cycles after its write or after the pop of the beat ahead of it, whichever is
+later. A pop while ``o_col_valid`` is low is
+ignored.
+
+The beats read from the RAM are checked and corrected on their way into the
+queue. A beat with a single-bit error in any of its words pulses
+``o_ecc_single`` of its column once, and a beat with an uncorrectable word
+pulses ``o_ecc_double`` once instead, two cycles after the read. An
+uncorrectable data word sets stomp on the last beat of its packet, which can be
+the beat itself. An uncorrectable sideband word leaves the beat's framing
+unknown, so the beat is shown as the last beat of the open packet, with stomp
+set, a full byte count, and the VL and source of the packet's first beat. If
+no packet is open, it is shown as a packet of one beat with its sideband as
+read. The FIFO then drops every beat up to the next beat with start set,
+because those beats belong to the packet that was closed. A beat that bypasses
+the RAM is never stored and is not checked.
+
+The FIFO's occupancy ``o_stage_occ`` is registered. In cycle t it counts the
+beats that were on a row for the column in cycles up to t - ``XBAR_LAT``,
+less the pops taken (``i_col_pop`` with ``o_col_valid``) and the beats
+dropped in cycles up to t - 1. A beat on a row in cycle n is therefore counted
+from n + ``XBAR_LAT``, and a pop in cycle n leaves the count from n + 1. A
+dropped beat leaves the count in the same way, one cycle after it reaches the
+head queue, which it never enters.
 
 The allocator admits a packet of B beats to output o only if the FIFO's
 registered occupancy, plus the beats booked to o and not yet written into its

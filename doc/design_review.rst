@@ -455,7 +455,7 @@ groups, the retry receiver or the loop's timing.
      - medium
      - A double-bit error in staged data stomps its packet. One in the sideband ends the packet there with a stomped CRC and drops the beats up to the next start. Both count as ECC_DOUBLE with their own ECC_LOG source.
      - ``stage_ecc`` (to be written); crossbar unit test
-     - open
+     - built in the crossbar (its unit test ``xbar`` flips one and two bits of stored beats, in data and sideband), ``stage_ecc`` not written
    * - Packets cancelled by an input reset keep the VL arbiter weight they were charged, so a VL can lose up to five packets in one table pass.
      - low
      - Stated as an exception of the arbitration rules: cancelled packets are not returned to the pass.

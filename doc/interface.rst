@@ -682,12 +682,22 @@ allows. Beats beyond that are dropped and the packet is bad.
 ECC
 ~~~
 
-Forwarding-table entries, input-buffer cells, next pointers, descriptors and
-replay-buffer beats carry SECDED check bits. A single-bit error is corrected,
-counted and logged. A double-bit error in a table entry removes that candidate.
-A double-bit error in buffer or replay data stomps the packet, except in the
-parts of a replayed beat that carry its header or framing, which restart the
-link (see `Link-level retry`_).
+Forwarding-table entries, input-buffer cells, next pointers, descriptors,
+replay-buffer beats and staging-FIFO beats carry SECDED check bits. A
+single-bit error is corrected, counted and logged. A double-bit error in a
+table entry removes that candidate. A double-bit error in buffer, staging or
+replay data stomps the packet, except in the parts of a replayed beat that
+carry its header or framing, which restart the link (see `Link-level retry`_).
+
+Each output has a staging FIFO between the crossbar and its transmit side, and
+the local management port has one more. A beat read from a staging FIFO with
+errors is counted once, as ECC_SINGLE or ECC_DOUBLE of the output port, and
+logged with SOURCE 4. The management port's FIFO has no counters, so its
+errors are logged with PORT ``NUM_PORTS`` and raise the interrupt causes
+without being counted. A double-bit error in a staging FIFO stomps the
+packet. If it falls in the bits that carry the beat's framing, length, VL or
+source, the packet ends at that beat with a stomped CRC, and the rest of it is
+not sent.
 
 A double-bit error in a next pointer, free list or descriptor is fatal for the
 port, because its buffer can no longer trust its lists. The pointer read with
@@ -868,7 +878,8 @@ Offset  Name              Type  Reset        Fields
                                              [9] UNCORRECTABLE.
 0x200   ECC_LOG           RW    0            First ECC error: [31] VALID (write 1 to clear),
                                              [30] DOUBLE, [18:16] SOURCE (0 table, 1 buffer,
-                                             2 replay, 3 pointer or descriptor), [5:0] PORT.
+                                             2 replay, 3 pointer or descriptor, 4 staging),
+                                             [5:0] PORT.
 0x210   CRC_LOG           RW    0            First receive CRC error: [31] VALID (write 1 to
                                              clear), [5:0] PORT.
 0x300   MRX_STATUS        RO    0            [3:0] packets queued, [24:16] length in bytes of
@@ -883,6 +894,11 @@ Offset  Name              Type  Reset        Fields
                                              least significant byte first.
 0x500   MTX_DATA[64]      RW    0            Transmit packet bytes, same layout.
 ======= ================= ===== ============ =======================================================
+
+When several ECC errors arrive in one cycle, ``ECC_LOG`` takes the lowest
+port, and within a port a double-bit error before a single-bit one and the
+sources in the order pointer, table, buffer, replay, staging. An error of the
+management port's staging FIFO comes after those of every port.
 
 Interrupt causes (``IRQ_STATUS`` and ``IRQ_ENABLE``): [0] ECC single-bit error,
 [1] ECC double-bit error, [2] fatal port error, [3] receive CRC error, [4] a

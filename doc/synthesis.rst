@@ -129,11 +129,12 @@ Walk links                      1,024 x 29       4 ``fakeregfile_128x64``
 Start commands, 2 banks         512 x 15         2 x 1 ``fakeregfile_128x64``
 Replay start table              512 x 33         4 ``fakeregfile_128x64``
 Management receive queue        16 x 1,024       16 ``fakeregfile_64x64``
+Staging FIFOs, 33               64 x 1,179       33 x 19 ``fakeregfile_64x64``
 ==============================  ===============  ======================================
 
-All but the last are in each port, so one port holds 30
+All but the last two are in each port, so one port holds 30
 ``fakeram7_256x256`` and 60 ``fakeregfile_128x64``, and the whole switch 960
-``fakeram7_256x256``, 1,920 ``fakeregfile_128x64`` and 16
+``fakeram7_256x256``, 1,920 ``fakeregfile_128x64`` and 643
 ``fakeregfile_64x64``. The sizes were read from the default build by
 elaborating one port and the registers in the simulator, and the macro
 counts follow from the tiling above. The cell counts of this release's runs
@@ -176,12 +177,10 @@ bit in whichever macro holds it.
 Other settings
 ~~~~~~~~~~~~~~
 
-Four units need settings of their own, in the Makefile:
+Three units need settings of their own, in the Makefile. The crossbar needs
+none, because the head of each staging FIFO (3 beats of 1,045 bits, 3,135
+bits) is its largest array in flops and stays under the 4,096-bit limit.
 
-- The crossbar keeps each staging FIFO (8 beats of 1,045 bits) in flops. That
-  is past the 4,096 bits above which synthesis expects an array to be a RAM
-  macro, so the limit is raised to 8,360 bits for ``iw_xbar``
-  (``SYN_MEMORY_BITS_iw_xbar``).
 - The transmit link layer of each port keeps a FIFO of 6 beats of 1,044 bits
   in flops, so the limit is raised to 6,264 bits for ``iw_port`` and
   ``iw_tx_link`` (``SYN_MEMORY_BITS_iw_port``, ``SYN_MEMORY_BITS_iw_tx_link``).
