@@ -357,11 +357,11 @@ module iw_port
 
   // Transmit link layer
   iw_tx_link #(
-      .PORT    (PORT),
       .RETRY_EN(RETRY_EN)
   ) u_tx_link (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_port           (i_port),
       .i_port_rst       (port_rst_r[RST_TX]),
       .i_link_up        (i_link_up),
       .i_cfg            (i_cfg),
