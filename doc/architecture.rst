@@ -322,8 +322,15 @@ last beat and a bad verdict), when its input is reset, or when it underran.
 It then ends with a stomped CRC. The rest of its booking stays idle, and every
 count kept by booking treats the missing beats as gone in their booked
 cycles, so nothing leaks. The transmit link returns the replay room of the
-beats that it did not send when it sends the packet's last beat. The credit
-charged at commit stays charged, because both ends count credit from LEN.
+beats that it did not send in the cycle after it sends the packet's last beat.
+The credit charged at commit stays charged, because both ends count credit
+from LEN.
+
+The replay room shown to the allocator is a register, and it leaves out the
+packet whose first beat leaves the staging FIFO in that cycle. That start
+moves the packet's beats from pending to held, which leaves the room
+unchanged, and a packet discarded at its start gives its room back one cycle
+late. The staging head therefore does not reach the room register.
 
 Crossbar and staging
 --------------------
@@ -376,7 +383,23 @@ after the link falls (4 cycles to stop, then ``START_LAT``, 33 beats and
 ``XBAR_LAT``). A port stays DOWN for its quiet time after the link comes back
 up or its reset ends, and the quiet time must be at least 48 cycles, so every
 packet committed in one link session is discarded before the next session
-begins.
+begins. The transmit link takes a ``LINK_QUIET`` below 48 as 48. It also
+counts the packets committed to it whose first beat has not yet reached its
+staging head (charges, less refunds, less first beats taken), and DOWN lasts
+until that count is zero.
+
+A restart from ACTIVE does not pass through DOWN. The packets still due when
+the port leaves ACTIVE belong to the session that ends, and their credit was
+charged in it. The transmit link keeps their number, and it discards each of
+them when its first beat reaches the staging head, also after the port is
+ACTIVE again, counting it as DISC_FLUSH. A refund comes within a few cycles
+of its commit, long before the handshake can make the port ACTIVE again, so
+a refund in ACTIVE always belongs to the new session.
+
+With retry, the transmit link flushes its replay buffer in the first cycle of
+DOWN and counts every outstanding packet then. Nothing is stored or
+acknowledged while the port is DOWN, so the restart that ends DOWN flushes an
+empty buffer.
 
 Input and output resets
 ~~~~~~~~~~~~~~~~~~~~~~~

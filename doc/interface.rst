@@ -247,7 +247,10 @@ its replay buffer (counted as DISC_FLUSH), sets its next LSN and its committed
 and speculative expected LSNs to zero, zeroes its credit, its blocks received
 and its SENT counts, and leaves the NAK state. The input buffer keeps its
 packets on a restart from ACTIVE, and they drain as usual. A reset discards
-them (DISC_RESET).
+them (DISC_RESET). Packets committed to the port before it left ACTIVE still
+reach its transmit side after the restart. Each of them is discarded there and
+counted as DISC_FLUSH, also when the port is ACTIVE again by then, because
+their credit was charged in the session that ended.
 
 A port leaves DOWN for INIT once ``i_link_up`` has been high, and the reset
 released, for the quiet time. The quiet time must be at least the round trip
@@ -258,7 +261,9 @@ reset, and every beat that the partner sent before it took those, has then
 arrived or been lost. The quiet time is therefore a per-link value that
 software must be able to raise for long links. It must also be at least 48
 cycles, so that every packet committed to the port before it went DOWN has
-reached it and been discarded (see `Failover and lifetime`_).
+reached it and been discarded (see `Failover and lifetime`_). The port takes a
+``LINK_QUIET`` below 48 as 48, and it also stays DOWN until every packet
+committed to it has reached its transmit side.
 
 Control beats are sent in INIT and CONFIRM at least every ``CTL_INTERVAL``
 cycles, and in ACTIVE as described under Flow control. A port that enters
@@ -326,7 +331,9 @@ Sender
    beats, and when a management packet is queued. A commit is made only if
    its beats fit in the room free at the start of its cycle. Beats returned
    by an ACK in a cycle can be charged from the next cycle. A packet is
-   charged for the beats of its LEN even when it is cut short. A management
+   charged for the beats of its LEN. When a packet is cut short, the room of
+   the beats it did not send is returned in the cycle after its last beat is
+   sent, and its credit stays charged. A management
    packet from ``MTX_DATA`` is charged for the beats of its ``MTX_CTRL``
    length while it waits to be sent. The start of each outstanding packet is
    kept in a table of 512 entries indexed by LSN, so the room offered to the
@@ -370,10 +377,11 @@ Sender
 #. SENT[v] counts the blocks of first transmissions on VL v since the port
    restarted, up to the control beat. RESYNC_TAG is the LSN that the next new
    data packet will get.
-#. A restart, and a ``PORT_RESET``, flush the replay buffer. Every packet that
-   was outstanding is counted once as DISC_FLUSH, in one count that reaches
-   ``DISC_COUNT`` one packet a cycle. A packet already counted at a link drop
-   is left out (see `Failover and lifetime`_).
+#. A restart, a ``PORT_RESET`` and the first cycle of DOWN flush the replay
+   buffer. Every packet that was outstanding is counted once as DISC_FLUSH, in
+   one count that reaches ``DISC_COUNT`` one packet a cycle. Nothing is stored
+   or acknowledged while the port is DOWN, so the flush at the restart that
+   ends DOWN finds the buffer empty (see `Failover and lifetime`_).
 
 Receiver
 ~~~~~~~~
@@ -459,9 +467,9 @@ SENT[v]        Blocks of first transmissions on VL v since the sender restarted,
 Notes for verification
 ~~~~~~~~~~~~~~~~~~~~~~
 
-DISC_FLUSH counts every packet flushed from the replay buffer at a restart.
-Some of them may have been accepted by the partner, when the packet or its
-ACK was in flight at the restart, so DISC_FLUSH is an upper bound on the
+DISC_FLUSH counts every packet flushed from the replay buffer at a restart or
+when the port enters DOWN. Some of them may have been accepted by the
+partner, when the packet or its ACK was in flight at the flush, so DISC_FLUSH is an upper bound on the
 packets lost at a restart. No packet is lost without being counted there.
 DISC_FLUSH also counts the packets discarded at a port that is DOWN (see
 `Failover and lifetime`_), and each of those is lost.
@@ -645,9 +653,10 @@ Reason Name               Event
 11     DISC_LIFETIME      The packet was in the switch for longer than ``LIFETIME``.
 12     DISC_STRANDED      Every candidate of the packet is in the drain state.
 13     DISC_FLUSH         A packet flushed at an output: aborted in flight by a link drop,
-                          flushed from the replay buffer at link init, or committed to the
-                          output and discarded there because the port was DOWN when it
-                          arrived. Counted at the output port.
+                          flushed from the replay buffer at a link drop or a restart, or
+                          committed to the output and discarded there because the port was
+                          DOWN when it arrived or had restarted since the commit. Counted at
+                          the output port.
 14     DISC_RESET         A queued or committed packet discarded by a reset of its input
                           port before its first beat left the input.
 15     DISC_LOCAL_FULL    The management receive queue was full.
@@ -717,14 +726,15 @@ Every packet dropped or discarded this way is counted once as DISC_FLUSH at
 this port, and none of them is sent after the link comes back. Adaptive
 packets keep their other candidates.
 
-With retry, the same holds for a packet whose first transmission had started
-and whose last beat had not reached the pins when the link fell, although it
-holds an LSN in the replay buffer. It is counted within ``HOQ_LIMIT`` ticks
-plus 64 cycles of the link going down, whether or not the link returns, and
-the replay buffer leaves it out of the flush at the next link init. An outstanding packet that had left
-whole at least once is counted only by that flush, because the partner may
-hold it. A replayed copy cut short by the drop is therefore not counted at the
-drop.
+With retry, the replay buffer is flushed in the first cycle of DOWN, and
+every packet that holds an LSN is counted then: a first transmission cut
+short by the drop, a packet that left whole and waits for its ACK, and a
+packet whose replay was requested or running. The count reaches
+``DISC_COUNT`` one packet a cycle from that cycle, whether or not the link
+returns. The flush at the next link init finds the buffer empty and counts
+nothing, so every packet lost at the drop is counted exactly once. A packet
+that the partner accepted but whose ACK had not arrived is counted as well,
+as at any flush.
 
 The time base counts ticks of ``TIME_PRESCALE + 1`` cycles. A port whose link
 has been down for ``HOQ_LIMIT`` ticks enters the drain state. Every packet
