@@ -1,11 +1,10 @@
 // Transmit credit counters
 module iw_tx_credit
   import iw_pkg::*;
-#(
-    parameter int PORT = 0
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
+    input logic [PORT_W-1:0] i_port,
     input logic i_clear,
     input logic i_restart,
     input logic i_active,
@@ -151,14 +150,14 @@ module iw_tx_credit
   a_charge_within_credit :
   assert property (@(posedge i_clk) disable iff (!check_on)
     charge_data |-> CREDIT_W'(i_charge.credits) <= credit_r[charge_idx])
-  else $error("port %0d: charge beyond credit on VL %0d", PORT, i_charge.vl);
+  else $error("port %0d: charge beyond credit on VL %0d", i_port, i_charge.vl);
 
   // Credit never goes below zero, which modulo 4,096 shows as a wrap
   for (genvar v = 0; v < NUM_DATA_VLS; v++) begin : g_credit_checks
     a_credit_not_negative :
     assert property (@(posedge i_clk) disable iff (!check_on)
       credit_r[v] < CREDIT_W'(1 << (CREDIT_W - 1)))
-    else $error("port %0d: credit of VL %0d wrapped below zero (%0d)", PORT, v, credit_r[v]);
+    else $error("port %0d: credit of VL %0d wrapped below zero (%0d)", i_port, v, credit_r[v]);
   end
 `endif
 

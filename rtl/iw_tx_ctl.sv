@@ -1,12 +1,13 @@
 // Link init handshake and control beat scheduling
 module iw_tx_ctl
   import iw_pkg::*;
+  import iw_tx_pkg::*;
 #(
-    parameter int PORT = 0,
     parameter bit RETRY_EN = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic [PORT_W-1:0] i_port,
     input logic i_clear,
     input logic i_link_ok,
     input logic i_drained,
@@ -67,11 +68,15 @@ module iw_tx_ctl
 
   // Quiet time in DOWN with the link up
   // It covers a round trip, so beats sent before the restart by either end
-  // have arrived before INIT starts.
+  // have arrived before INIT starts. A LINK_QUIET below QUIET_MIN is taken as
+  // QUIET_MIN, because packets committed before the drop still reach the
+  // staging FIFO for that long.
   logic      [15:0] quiet_r;
+  logic      [15:0] quiet_limit;
   logic             quiet_done;
 
-  assign quiet_done = quiet_r >= i_cfg.link_quiet;
+  assign quiet_limit = (i_cfg.link_quiet < 16'(QUIET_MIN)) ? 16'(QUIET_MIN) : i_cfg.link_quiet;
+  assign quiet_done  = quiet_r >= quiet_limit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || !i_link_ok || (state_r != HS_DOWN)) begin
@@ -292,23 +297,23 @@ module iw_tx_ctl
 
   a_issue_requested :
   assert property (@(posedge i_clk) disable iff (!check_on) i_ctl_issue |-> o_ctl_req)
-  else $error("port %0d: control beat issued without a request", PORT);
+  else $error("port %0d: control beat issued without a request", i_port);
 
   a_restart_leaves_active :
   assert property (@(posedge i_clk) disable iff (!check_on)
     o_restart |-> (state_r == HS_INIT) || (state_r == HS_CONFIRM))
-  else $error("port %0d: restart pulse outside INIT and CONFIRM", PORT);
+  else $error("port %0d: restart pulse outside INIT and CONFIRM", i_port);
 
   if (RETRY_EN) begin : g_nak_check
     a_nak_kept :
     assert property (@(posedge i_clk) disable iff (!check_on)
       i_nak_req && !i_ctl_issue && (state_r == HS_ACTIVE) && (state_nxt == HS_ACTIVE) |=> nak_pend_r)
-    else $error("port %0d: NAK request lost", PORT);
+    else $error("port %0d: NAK request lost", i_port);
   end
 
   a_down_without_link :
   assert property (@(posedge i_clk) disable iff (!check_on) !i_link_ok |=> o_state == LINK_DOWN)
-  else $error("port %0d: link state not DOWN after the link fell", PORT);
+  else $error("port %0d: link state not DOWN after the link fell", i_port);
 `endif
 
 endmodule

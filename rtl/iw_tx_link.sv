@@ -3,11 +3,11 @@ module iw_tx_link
   import iw_pkg::*;
   import iw_tx_pkg::*;
 #(
-    parameter int PORT = 0,
     parameter bit RETRY_EN = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic [PORT_W-1:0] i_port,
     input logic i_port_rst,
     input logic i_link_up,
     input cfg_t i_cfg,
@@ -95,6 +95,38 @@ module iw_tx_link
 
   assign boundary = !s_data_r && !s_drop_r && !s_mgmt_r && !s_rp_r;
 
+  // Count committed packets not yet at the staging head
+  // Every commit reaches the staging FIFO unless a refund cancels it. The
+  // packets due when the port leaves ACTIVE belong to the session that ends,
+  // and they are discarded when they arrive, also after the port is ACTIVE
+  // again. DOWN lasts until none is due.
+  localparam int DUE_W = REPLAY_W + 1;
+
+  logic             st_first;
+  logic [DUE_W-1:0] due_r;
+  logic [DUE_W-1:0] due_nxt;
+  logic [DUE_W-1:0] stale_r;
+  logic             stale;
+  logic             st_take;
+
+  assign st_first = st_take && boundary && i_st_sb.start;
+  assign due_nxt  = due_r + DUE_W'(i_charge.valid) - DUE_W'(i_refund.valid) - DUE_W'(st_first);
+  assign stale    = stale_r != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      due_r   <= '0;
+      stale_r <= '0;
+    end else begin
+      due_r <= due_nxt;
+      if (!active) begin
+        stale_r <= due_nxt;
+      end else if (stale && st_first) begin
+        stale_r <= stale_r - DUE_W'(1);
+      end
+    end
+  end
+
   // Replay buffer outputs
   logic               rp_block;
   logic               rp_valid;
@@ -120,7 +152,6 @@ module iw_tx_link
   logic               data_abort;
   logic               rp_issue;
   logic               rp_abort;
-  logic               st_take;
   logic [   VL_W-1:0] st_vl;
   hdr_t               st_hdr;
 
@@ -167,7 +198,7 @@ module iw_tx_link
     end else if (i_st_valid) begin
       if (!i_st_sb.start) begin
         data_drop = 1'b1;
-      end else if (active) begin
+      end else if (active && !stale) begin
         data_issue = room;
       end else begin
         data_drop = 1'b1;
@@ -212,6 +243,8 @@ module iw_tx_link
   // not kept.
   logic pkt_store_r;
   logic pkt_gone_r;
+  logic down_r;
+  logic drop_now;
   logic s_store;
   logic s_first_start;
   logic s_more;
@@ -231,10 +264,24 @@ module iw_tx_link
     end
   end
 
+  // Flush the replay buffer in the first cycle of DOWN
+  // The partner may already hold some of the packets, so the count is an
+  // upper bound, but it comes whether or not the link returns, and the flush
+  // at the next restart finds the buffer empty.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      down_r <= 1'b1;
+    end else begin
+      down_r <= down;
+    end
+  end
+
+  assign drop_now      = down && !down_r;
+
   // Mark a packet whose LSN a flush has already counted
   // Its later beats, the closing beat of an abort included, must not count it
   // again at the PCS register.
-  assign flush_now     = RETRY_EN && (restart_now || i_port_rst);
+  assign flush_now     = RETRY_EN && (restart_now || i_port_rst || drop_now);
   assign s_first_start = mgmt_issue || (data_issue && i_st_sb.start);
   assign s_more        = mgmt_second || (data_issue && !i_st_sb.start) || data_abort;
 
@@ -344,7 +391,6 @@ module iw_tx_link
   logic                    out_empty;
   logic                    wr_valid;
   tx_beat_t                wr_beat;
-  logic                    out_early;
   logic                    flush_sender;
   logic                    flush_replay;
   logic     [REPLAY_W-1:0] flush_replay_count;
@@ -354,11 +400,10 @@ module iw_tx_link
       rp_abort;
   assign flush_sender = data_drop && boundary && i_st_sb.start;
 
-  iw_tx_out #(
-      .PORT(PORT)
-  ) u_out (
+  iw_tx_out u_out (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
+      .i_port              (i_port),
       .i_link_ok           (link_ok),
       .i_down              (down),
       .i_flush             (flush_now),
@@ -378,7 +423,6 @@ module iw_tx_link
       .i_flush_sender      (flush_sender),
       .i_flush_replay      (flush_replay),
       .i_flush_replay_count(flush_replay_count),
-      .o_early             (out_early),
       .o_flush_evt         (flush_evt),
       .o_tx_pkt            (o_tx_pkt),
       .o_tx_pkt_lane       (o_tx_pkt_lane)
@@ -399,17 +443,15 @@ module iw_tx_link
   logic [       LSN_W-1:0]               seq_lsn;
   logic                                  rp_fault;
 
-  // DOWN also waits for the staging FIFO to run dry. Its packets were committed
-  // in the session before, and their charges are gone, so none may be sent in
-  // the next one.
-  assign drained = out_empty && boundary && !i_st_valid;
+  // DOWN also waits until every packet committed before it has been discarded
+  assign drained = out_empty && boundary && !i_st_valid && (due_r == '0);
 
   iw_tx_ctl #(
-      .PORT    (PORT),
       .RETRY_EN(RETRY_EN)
   ) u_ctl (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_port       (i_port),
       .i_clear      (i_port_rst),
       .i_link_ok    (link_ok),
       .i_drained    (drained),
@@ -439,11 +481,10 @@ module iw_tx_link
   );
 
   // Credit counters
-  iw_tx_credit #(
-      .PORT(PORT)
-  ) u_credit (
+  iw_tx_credit u_credit (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_port        (i_port),
       .i_clear       (i_port_rst),
       .i_restart     (restart_now),
       .i_active      (active),
@@ -471,6 +512,11 @@ module iw_tx_link
     logic               mgmt_grant;
     logic               ecc_single;
     logic               ecc_double;
+    logic [BEATS_W-1:0] pkt_booked_r;
+    logic [BEATS_W-1:0] pkt_sent_r;
+    logic [BEATS_W-1:0] pkt_unsent;
+    logic               ret_valid_r;
+    logic [BEATS_W-1:0] ret_beats_r;
 
     // Charge a management packet once, while it waits
     // The request stays up until the cycle after its last beat, so the
@@ -482,66 +528,87 @@ module iw_tx_link
     assign mgmt_beats  = mgmt_two ? BEATS_W'(2) : BEATS_W'(1);
     assign issue_first = s_store && s_beat.start;
     assign issue_beats = mgmt_issue ? mgmt_beats : len_beats(st_hdr.len);
-    assign pend_dec    = (st_take && boundary && i_st_sb.start) || mgmt_issue;
-    assign pend_beats  = mgmt_issue ? mgmt_beats : len_beats(st_hdr.len);
+    assign pend_dec    = st_first;
+    assign pend_beats  = len_beats(st_hdr.len);
 
-    iw_tx_replay #(
-        .PORT(PORT)
-    ) u_replay (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_clear      (i_port_rst),
-        .i_restart    (restart_now),
-        .i_link_ok    (link_ok),
-        .i_down       (down),
-        .i_cfg        (i_cfg),
-        .i_issue      (s_store),
-        .i_issue_first(issue_first),
-        .i_issue_beats(issue_beats),
-        .i_pend_dec   (pend_dec),
-        .i_pend_beats (pend_beats),
-        .i_boundary   (boundary),
-        .o_lsn        (next_lsn),
-        .o_block      (rp_block),
-        .i_wr_valid   (wr_valid),
-        .i_wr_start   (wr_beat.start),
-        .i_wr_last    (wr_beat.last),
-        .i_wr_stomp   (wr_beat.stomp),
-        .i_wr_bytes   (wr_beat.bytes),
-        .i_wr_data    (wr_beat.data),
-        .o_rp_valid   (rp_valid),
-        .o_rp_start   (rp_start),
-        .o_rp_last    (rp_last),
-        .o_rp_stomp   (rp_stomp),
-        .o_rp_bytes   (rp_bytes),
-        .o_rp_data    (rp_data),
-        .i_rp_pop     (rp_issue),
-        .i_seq_valid  (seq_valid),
-        .i_seq_nak    (seq_nak),
-        .i_seq_lsn    (seq_lsn),
-        .o_ctl_bad    (o_ctl_bad),
-        .i_charge     (i_charge),
-        .i_refund     (i_refund),
-        .i_mgmt_wait  (mgmt_wait),
-        .i_mgmt_beats (mgmt_beats),
-        .o_mgmt_grant (mgmt_grant),
-        .o_room       (o_replay_room),
-        .i_early      (out_early),
-        .o_flush_valid(flush_replay),
-        .o_flush_count(flush_replay_count),
-        .o_ecc_single (ecc_single),
-        .o_ecc_double (ecc_double),
-        .o_fault      (rp_fault)
-    );
-
-    // Hold the management charge until the packet goes
+    // Count the beats of a first transmission against its booking
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n || i_port_rst || mgmt_issue) begin
-        mgmt_charged_r <= 1'b0;
-      end else if (mgmt_grant) begin
-        mgmt_charged_r <= 1'b1;
+      if (data_issue && i_st_sb.start) begin
+        pkt_booked_r <= len_beats(st_hdr.len);
+        pkt_sent_r   <= BEATS_W'(1);
+      end else if (data_issue) begin
+        pkt_sent_r <= pkt_sent_r + BEATS_W'(1);
       end
     end
+
+    // Return the room of the beats a short packet did not send
+    // The packet's LEN charged them, and the return follows its last beat by a
+    // cycle.
+    assign pkt_unsent = i_st_sb.start ? len_beats(
+        st_hdr.len
+    ) - BEATS_W'(1) : pkt_booked_r - pkt_sent_r - BEATS_W'(1);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ret_valid_r <= 1'b0;
+      end else begin
+        ret_valid_r <= s_store && data_issue && i_st_sb.last && (pkt_unsent != '0);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      ret_beats_r <= pkt_unsent;
+    end
+
+    iw_tx_replay u_replay (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_port        (i_port),
+        .i_clear       (i_port_rst),
+        .i_flush       (RETRY_EN && (restart_now || drop_now)),
+        .i_cfg         (i_cfg),
+        .i_issue       (s_store),
+        .i_issue_first (issue_first),
+        .i_issue_beats (issue_beats),
+        .i_pend_dec    (pend_dec),
+        .i_pend_beats  (pend_beats),
+        .i_ret_valid   (ret_valid_r),
+        .i_ret_beats   (ret_beats_r),
+        .i_mgmt_issue  (mgmt_issue),
+        .i_boundary    (boundary),
+        .o_lsn         (next_lsn),
+        .o_block       (rp_block),
+        .i_wr_valid    (wr_valid),
+        .i_wr_start    (wr_beat.start),
+        .i_wr_last     (wr_beat.last),
+        .i_wr_stomp    (wr_beat.stomp),
+        .i_wr_bytes    (wr_beat.bytes),
+        .i_wr_data     (wr_beat.data),
+        .o_rp_valid    (rp_valid),
+        .o_rp_start    (rp_start),
+        .o_rp_last     (rp_last),
+        .o_rp_stomp    (rp_stomp),
+        .o_rp_bytes    (rp_bytes),
+        .o_rp_data     (rp_data),
+        .i_rp_pop      (rp_issue),
+        .i_seq_valid   (seq_valid),
+        .i_seq_nak     (seq_nak),
+        .i_seq_lsn     (seq_lsn),
+        .o_ctl_bad     (o_ctl_bad),
+        .i_charge      (i_charge),
+        .i_refund      (i_refund),
+        .i_mgmt_wait   (mgmt_wait),
+        .i_mgmt_beats  (mgmt_beats),
+        .o_mgmt_grant  (mgmt_grant),
+        .o_mgmt_charged(mgmt_charged_r),
+        .o_room        (o_replay_room),
+        .o_flush_valid (flush_replay),
+        .o_flush_count (flush_replay_count),
+        .o_ecc_single  (ecc_single),
+        .o_ecc_double  (ecc_double),
+        .o_fault       (rp_fault)
+    );
+
 
     always_comb begin
       o_ecc               = '0;
@@ -550,7 +617,14 @@ module iw_tx_link
     end
 
     logic unused_seq;
-    assign unused_seq = ^{i_nak_lsn};
+    assign unused_seq = ^{i_nak_lsn, mgmt_grant};
+
+`ifndef SYNTHESIS
+    a_sent_within_booking :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      data_issue && !i_st_sb.start |-> pkt_sent_r < pkt_booked_r)
+    else $error("port %0d: packet sent past its LEN", i_port);
+`endif
   end else begin : g_no_replay
     // Without retry the replay buffer never limits the allocator
     assign next_lsn           = '0;
@@ -570,7 +644,7 @@ module iw_tx_link
     assign o_ecc              = '0;
 
     logic unused_seq;
-    assign unused_seq = ^{i_nak_lsn, seq_valid, seq_nak, seq_lsn, s_store, out_early};
+    assign unused_seq = ^{i_nak_lsn, seq_valid, seq_nak, seq_lsn, s_store, drop_now};
   end
 
   // Inputs and fields not read here
@@ -585,31 +659,40 @@ module iw_tx_link
   a_inner_full :
   assert property (@(posedge i_clk) disable iff (!check_on)
     i_st_valid && !i_st_sb.last |-> i_st_sb.bytes == FULL_BEAT)
-  else $error("port %0d: staging beat before the last is not full", PORT);
+  else $error("port %0d: staging beat before the last is not full", i_port);
 
   a_bytes_words :
   assert property (@(posedge i_clk) disable iff (!check_on)
     i_st_valid |-> i_st_sb.bytes[WORD_LSB-1:0] == '0 && i_st_sb.bytes <= FULL_BEAT)
-  else $error("port %0d: staging byte count %0d", PORT, i_st_sb.bytes);
+  else $error("port %0d: staging byte count %0d", i_port, i_st_sb.bytes);
 
   a_start_at_boundary :
   assert property (@(posedge i_clk) disable iff (!check_on)
     i_st_valid && boundary |-> i_st_sb.start)
-  else $error("port %0d: staging beat outside a packet", PORT);
+  else $error("port %0d: staging beat outside a packet", i_port);
 
   a_mgmt_length :
   assert property (@(posedge i_clk) disable iff (!check_on)
     i_mtx_valid |-> i_mtx_bytes >= 9'(MIN_PKT_BYTES) && i_mtx_bytes <= 9'(MGMT_MAX_BYTES))
-  else $error("port %0d: management packet of %0d bytes", PORT, i_mtx_bytes);
+  else $error("port %0d: management packet of %0d bytes", i_port, i_mtx_bytes);
 
   a_no_new_before_ctl :
   assert property (@(posedge i_clk) disable iff (!check_on)
     (data_issue && i_st_sb.start) || mgmt_issue || (rp_issue && rp_start) |-> !ctl_hold)
-  else $error("port %0d: packet started before the first control beat of ACTIVE", PORT);
+  else $error("port %0d: packet started before the first control beat of ACTIVE", i_port);
+
+  a_no_stale_sent :
+  assert property (@(posedge i_clk) disable iff (!check_on) data_issue && i_st_sb.start |-> !stale)
+  else $error("port %0d: packet of an earlier session started", i_port);
+
+  a_due_not_negative :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    due_r + DUE_W'(i_charge.valid) >= DUE_W'(i_refund.valid) + DUE_W'(st_first))
+  else $error("port %0d: packet started or refunded with none committed", i_port);
 
   a_no_data_unless_active :
   assert property (@(posedge i_clk) disable iff (!check_on) data_issue && i_st_sb.start |-> active)
-  else $error("port %0d: data packet started outside ACTIVE", PORT);
+  else $error("port %0d: data packet started outside ACTIVE", i_port);
 `endif
 
 endmodule

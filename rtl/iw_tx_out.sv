@@ -2,11 +2,10 @@
 module iw_tx_out
   import iw_pkg::*;
   import iw_tx_pkg::*;
-#(
-    parameter int PORT = 0
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
+    input logic [PORT_W-1:0] i_port,
     input logic i_link_ok,
     input logic i_down,
     input logic i_flush,
@@ -34,7 +33,6 @@ module iw_tx_out
     input  logic                i_flush_sender,
     input  logic                i_flush_replay,
     input  logic [REPLAY_W-1:0] i_flush_replay_count,
-    output logic                o_early,
     output logic                o_flush_evt,
 
     // Packets sent
@@ -256,10 +254,9 @@ module iw_tx_out
   // Count flushed packets, one pulse each
   // A packet dropped at the sender and one whose last beat is dropped at the
   // PCS register can fall in the same cycle, so the pulses queue in a count.
-  // A first transmission that loses its last beat at the PCS register is
-  // counted here, also when it holds an LSN, and the replay buffer leaves it
-  // out of its next flush. A replayed packet is left to that flush, because
-  // its first copy reached the partner whole.
+  // A packet that holds an LSN is left to the replay buffer's flush, which
+  // comes with the first cycle of DOWN, so only first transmissions without
+  // an LSN are counted here.
   logic               out_drop;
   logic               out_counted;
   logic               flush_output;
@@ -269,7 +266,6 @@ module iw_tx_out
 
   assign out_drop = out_take && i_down && out_r.last && out_r.packet && out_r.first;
   assign out_counted = out_r.gone || (out_r.held && (out_stale || i_flush));
-  assign o_early = out_drop && !out_counted && out_r.held;
   assign flush_output = out_drop && !out_counted;
   assign flush_sum    = flush_r + FLUSH_W'(i_flush_sender) + FLUSH_W'(flush_output) +
       (i_flush_replay ? FLUSH_W'(i_flush_replay_count) : '0);
@@ -300,24 +296,28 @@ module iw_tx_out
     o_tx_valid && !i_tx_ready && i_link_ok |=> o_tx_valid && $stable(
       {o_tx_start, o_tx_end, o_tx_bytes, o_tx_data}
   ) || !i_link_ok)
-  else $error("port %0d: PCS beat changed while not ready", PORT);
+  else $error("port %0d: PCS beat changed while not ready", i_port);
 
   a_beat_room :
   assert property (@(posedge i_clk) disable iff (!check_on) p_valid_r |-> !fifo_full || out_load)
-  else $error("port %0d: beat FIFO overflow", PORT);
+  else $error("port %0d: beat FIFO overflow", i_port);
 
   a_aged_in_fifo :
   assert property (@(posedge i_clk) disable iff (!check_on) aged_r <= fifo_count)
-  else $error("port %0d: %0d aged beats counted in a FIFO of %0d", PORT, aged_r, fifo_count);
+  else $error("port %0d: %0d aged beats counted in a FIFO of %0d", i_port, aged_r, fifo_count);
 
   a_crc_room :
   assert property (@(posedge i_clk) disable iff (!check_on)
     crc_valid && !(crc_use && crc_q_empty) |-> !crc_q_full || crc_use)
-  else $error("port %0d: CRC queue overflow", PORT);
+  else $error("port %0d: CRC queue overflow", i_port);
+
+  a_held_counted :
+  assert property (@(posedge i_clk) disable iff (!check_on) out_drop && out_r.held |-> out_counted)
+  else $error("port %0d: packet with an LSN dropped at the PCS register before a flush", i_port);
 
   a_flush_count_room :
   assert property (@(posedge i_clk) disable iff (!check_on) flush_sum != '1)
-  else $error("port %0d: flush event count saturated", PORT);
+  else $error("port %0d: flush event count saturated", i_port);
 
   // One end beat for every start beat on the PCS
   // DOWN cuts a packet short without its end beat, as a reset does.
@@ -333,7 +333,7 @@ module iw_tx_out
 
   a_pcs_framing :
   assert property (@(posedge i_clk) disable iff (!check_on) out_sent |-> o_tx_start == !pcs_open_r)
-  else $error("port %0d: PCS start beat inside a packet or beat outside one", PORT);
+  else $error("port %0d: PCS start beat inside a packet or beat outside one", i_port);
 `endif
 
 endmodule

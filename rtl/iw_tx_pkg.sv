@@ -2,6 +2,9 @@
 package iw_tx_pkg;
   import iw_pkg::*;
 
+  // Shortest quiet time in cycles, whatever LINK_QUIET holds
+  localparam int QUIET_MIN = 48;
+
   // Beats between the sender and the PCS register
   localparam int TX_DEPTH = CRC_LAT + 3;
   localparam int TX_COUNT_W = $clog2(TX_DEPTH + 1);

@@ -1,15 +1,12 @@
 // Replay buffer and go-back-N replay
 module iw_tx_replay
   import iw_pkg::*;
-#(
-    parameter int PORT = 0
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
+    input logic [PORT_W-1:0] i_port,
     input logic i_clear,
-    input logic i_restart,
-    input logic i_link_ok,
-    input logic i_down,
+    input logic i_flush,
     input cfg_t i_cfg,
 
     // Sender issue stage
@@ -18,6 +15,9 @@ module iw_tx_replay
     input  logic [BEATS_W-1:0] i_issue_beats,
     input  logic               i_pend_dec,
     input  logic [BEATS_W-1:0] i_pend_beats,
+    input  logic               i_ret_valid,
+    input  logic [BEATS_W-1:0] i_ret_beats,
+    input  logic               i_mgmt_issue,
     input  logic               i_boundary,
     output logic [  LSN_W-1:0] o_lsn,
     output logic               o_block,
@@ -51,11 +51,10 @@ module iw_tx_replay
     input  logic                  i_mgmt_wait,
     input  logic    [BEATS_W-1:0] i_mgmt_beats,
     output logic                  o_mgmt_grant,
+    output logic                  o_mgmt_charged,
     output logic    [ REPLAY_W:0] o_room,
 
     // Events
-    // A first transmission counted when the link dropped its last beat
-    input  logic                i_early,
     output logic                o_flush_valid,
     output logic [REPLAY_W-1:0] o_flush_count,
     output logic                o_ecc_single,
@@ -85,11 +84,12 @@ module iw_tx_replay
     $error("iw_tx_replay: start table entry of %0d bits is wider than %0d", START_W, ENTRY_W);
   end
 
-  // A port reset flushes the buffer as a restart does, so its packets are counted
+  // A port reset and a link drop flush the buffer as a restart does, so its
+  // packets are counted
   logic clear;
   logic flush;
   assign clear = !i_rst_n;
-  assign flush = i_restart || i_clear;
+  assign flush = i_flush || i_clear;
 
   // Keep the sequence and position state
   // Positions count beats modulo twice the buffer, so a full buffer differs from
@@ -103,6 +103,13 @@ module iw_tx_replay
   logic [ CUM_W-1:0] cum_r;
   logic [ CUM_W-1:0] cum_tail_r;
   logic [ROOM_W-1:0] pend_r;
+
+  // Take back the unsent beats of a packet cut short
+  // The return lags the packet's last beat by a cycle, so every reader of the
+  // cumulative charge takes it from cum_now.
+  logic [ CUM_W-1:0] cum_now;
+
+  assign cum_now = cum_r - (i_ret_valid ? CUM_W'(i_ret_beats) : '0);
 
   // Count the LSNs and positions of first transmissions
   always_ff @(posedge i_clk) begin
@@ -119,9 +126,7 @@ module iw_tx_replay
       if (i_issue) begin
         head_r <= head_r + POS_W'(1);
       end
-      if (i_issue && i_issue_first) begin
-        cum_r <= cum_r + CUM_W'(i_issue_beats);
-      end
+      cum_r <= cum_now + ((i_issue && i_issue_first) ? CUM_W'(i_issue_beats) : '0);
     end
   end
 
@@ -159,7 +164,7 @@ module iw_tx_replay
       .i_clk    (i_clk),
       .i_wr_en  (i_issue && i_issue_first),
       .i_wr_addr(slot_wr_addr_r),
-      .i_wr_data(ENTRY_W'({head_r, cum_r})),
+      .i_wr_data(ENTRY_W'({head_r, cum_now})),
       .i_rd_en  (slot_rd),
       .i_rd_addr(slot_rd_addr),
       .o_rd_data(slot_rd_entry)
@@ -210,11 +215,20 @@ module iw_tx_replay
       (i_seq_lsn >= front_lsn_r) && (i_seq_lsn <= end_lsn_r);
   assign seq_ok = i_seq_valid && in_window && !flush;
 
-  // Build the next count both ways and choose with seq_ok last
+  // Add the new packet last
+  // The issue comes from the staging sideband late in the cycle, so both sums
+  // are formed beside it and it only picks one.
+  logic [LSN_W-1:0] win_base;
+  logic [LSN_W-1:0] out_base;
+  logic [LSN_W-1:0] out_count_nxt;
+
   always_comb begin
-    ack_count = issue_new ? end_lsn_r + LSN_W'(1) - i_seq_lsn : end_lsn_r - i_seq_lsn;
-    keep_count = issue_new ? win_count_r + LSN_W'(1) : win_count_r;
-    win_count_nxt = seq_ok ? ack_count : keep_count;
+    ack_count = end_lsn_r - i_seq_lsn;
+    keep_count = win_count_r;
+    win_base = seq_ok ? ack_count : keep_count;
+    win_count_nxt = issue_new ? win_base + LSN_W'(1) : win_base;
+    out_base = out_count_r - (ack_b_r ? ack_dist_r : '0);
+    out_count_nxt = issue_new ? out_base + LSN_W'(1) : out_base;
   end
 
   // Count the packets past the window front and past the oldest kept
@@ -232,7 +246,7 @@ module iw_tx_replay
         end_lsn_r <= end_lsn_r + LSN_W'(1);
       end
       win_count_r <= win_count_nxt;
-      out_count_r <= out_count_r + LSN_W'(issue_new) - (ack_b_r ? ack_dist_r : '0);
+      out_count_r <= out_count_nxt;
     end
   end
 
@@ -263,7 +277,7 @@ module iw_tx_replay
       ack_lsn_r  <= i_seq_lsn;
       ack_dist_r <= distance;
       all_pos_r  <= head_r;
-      all_cum_r  <= cum_r;
+      all_cum_r  <= cum_now;
     end
   end
 
@@ -276,7 +290,7 @@ module iw_tx_replay
     end else if (flush) begin
       old_lsn_r  <= '0;
       tail_r     <= head_r;
-      cum_tail_r <= cum_r;
+      cum_tail_r <= cum_now;
     end else if (ack_b_r) begin
       old_lsn_r  <= ack_lsn_r;
       tail_r     <= ack_all_r ? all_pos_r : slot_rd_data.pos;
@@ -364,10 +378,10 @@ module iw_tx_replay
   logic [ BEAT_W-1:0] head_data;
 
   iw_tx_replay_store #(
-      .PORT    (PORT),
       .PREFETCH(PREFETCH)
   ) u_store (
       .i_clk       (i_clk),
+      .i_port      (i_port),
       .i_clear     (clear),
       .i_rp_flush  (rp_flush),
       .i_wr_valid  (i_wr_valid),
@@ -403,41 +417,60 @@ module iw_tx_replay
   assign o_rp_data  = head_data;
 
   // Charge, refund and release replay room
-  // Room is charged at commit, and the allocator flushes the commits queued
-  // for a downed output without a refund, also for a few cycles after the link
-  // returns. Pending charges are therefore cleared for as long as the port is
-  // DOWN, which lasts at least the quiet time. A
-  // management packet is charged by hiding its beats from the allocator for a
-  // cycle first, so a commit in the cycle of its charge cannot overrun.
+  // Room is charged at commit and stays pending until the packet's first beat
+  // leaves the staging FIFO, sent or discarded. Every committed packet reaches
+  // the FIFO unless its input's reset cancels it with a refund, so the pending
+  // counts are exact and never cleared. A management packet is charged by
+  // hiding its beats from the allocator for a cycle first, so a commit in the
+  // cycle of its charge cannot overrun.
+  localparam logic [LSN_W-1:0] MAX_PKTS = LSN_W'(REPLAY_BEATS - 1);
+
   logic [ROOM_W-1:0] charge_in;
   logic [ROOM_W-1:0] refund_in;
   logic [ROOM_W-1:0] dec_in;
   logic [ROOM_W-1:0] mgmt_in;
-  logic [ROOM_W-1:0] pend_up;
-  logic [ROOM_W-1:0] pend_down;
-  logic [ROOM_W-1:0] pend_nxt;
   logic [ROOM_W-1:0] room_now_r;
   logic [ CUM_W-1:0] cum_tail_nxt;
-  logic [ROOM_W-1:0] room_nxt;
   logic              hide_r;
   logic              hide_nxt;
+  logic              mgmt_pend_r;
   logic [ROOM_W-1:0] room_r;
+  logic [ROOM_W-1:0] pend_pkts_r;
+  logic [ LSN_W-1:0] pkts_used;
   logic              slot_free;
 
-  assign charge_in    = i_charge.valid ? ROOM_W'(i_charge.beats) : '0;
-  assign refund_in    = i_refund.valid ? ROOM_W'(i_refund.beats) : '0;
-  assign dec_in       = i_pend_dec ? ROOM_W'(i_pend_beats) : '0;
-  assign mgmt_in      = ROOM_W'(i_mgmt_beats);
+  assign charge_in = i_charge.valid ? ROOM_W'(i_charge.beats) : '0;
+  assign refund_in = i_refund.valid ? ROOM_W'(i_refund.beats) : '0;
+  assign dec_in    = i_pend_dec ? ROOM_W'(i_pend_beats) : '0;
+  assign mgmt_in   = ROOM_W'(i_mgmt_beats);
 
+  // Grant a waiting management packet its charge
+  // The start table also needs an entry for it beside a commit in its cycle.
+  assign pkts_used = LSN_W'(pend_pkts_r) + out_count_r + LSN_W'(i_charge.valid);
+  assign slot_free = pkts_used < MAX_PKTS;
   assign o_mgmt_grant = i_mgmt_wait && hide_r && (room_now_r >= charge_in + mgmt_in) && slot_free;
-  assign hide_nxt     = i_mgmt_wait && !o_mgmt_grant;
+  assign hide_nxt = i_mgmt_wait && !o_mgmt_grant;
 
-  always_comb begin
-    pend_up   = pend_r + charge_in + (o_mgmt_grant ? mgmt_in : '0);
-    pend_down = refund_in + dec_in;
-    pend_nxt  = (pend_up > pend_down) ? pend_up - pend_down : '0;
-    if (!i_link_ok || i_down) begin
-      pend_nxt = '0;
+  // Hold the management charge until the packet starts
+  always_ff @(posedge i_clk) begin
+    if (clear || i_clear || i_mgmt_issue) begin
+      mgmt_pend_r <= 1'b0;
+    end else if (o_mgmt_grant) begin
+      mgmt_pend_r <= 1'b1;
+    end
+  end
+
+  assign o_mgmt_charged = mgmt_pend_r;
+
+  // Count data commits not yet started, in beats and in packets
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      pend_r      <= '0;
+      pend_pkts_r <= '0;
+    end else begin
+      pend_r <= pend_r + charge_in - refund_in - dec_in;
+      pend_pkts_r <= pend_pkts_r + ROOM_W'(i_charge.valid) - ROOM_W'(i_refund.valid) -
+          ROOM_W'(i_pend_dec);
     end
   end
 
@@ -445,119 +478,55 @@ module iw_tx_replay
   always_comb begin
     cum_tail_nxt = cum_tail_r;
     if (flush) begin
-      cum_tail_nxt = cum_r;
+      cum_tail_nxt = cum_now;
     end else if (ack_b_r) begin
       cum_tail_nxt = ack_all_r ? all_cum_r : slot_rd_data.cum;
-    end
-  end
-
-  // Count the packets charged and not yet sent
-  // The start table has one entry per LSN modulo REPLAY_BEATS, so the room
-  // shown also stops at REPLAY_BEATS - 1 packets charged or outstanding, or a
-  // run of one-beat packets would overwrite the oldest packet's entry. An ACK
-  // frees entries from the next cycle, as it does beats.
-  localparam logic [LSN_W-1:0] MAX_PKTS = LSN_W'(REPLAY_BEATS - 1);
-
-  logic [ROOM_W-1:0] pend_pkts_r;
-  logic [ROOM_W-1:0] pend_pkts_up;
-  logic [ROOM_W-1:0] pend_pkts_down;
-  logic [ROOM_W-1:0] pend_pkts_nxt;
-  logic [ LSN_W-1:0] pkts_used;
-
-  // A management packet also needs an entry beside a commit in its cycle
-  assign pkts_used = LSN_W'(pend_pkts_r) + out_count_r + LSN_W'(i_charge.valid);
-  assign slot_free = pkts_used < MAX_PKTS;
-
-  always_comb begin
-    pend_pkts_up   = pend_pkts_r + ROOM_W'(i_charge.valid) + ROOM_W'(o_mgmt_grant);
-    pend_pkts_down = ROOM_W'(i_refund.valid) + ROOM_W'(i_pend_dec);
-    pend_pkts_nxt  = (pend_pkts_up > pend_pkts_down) ? pend_pkts_up - pend_pkts_down : '0;
-    if (!i_link_ok || i_down) begin
-      pend_pkts_nxt = '0;
     end
   end
 
   // Show no more beats than free entries
   // The allocator makes up to three commits against one value of the room and
   // takes each commit's beats off it. A packet has at least one beat, so a room
-  // of at most the free entries keeps those commits within the table.
-  // Every term of the room is worked out for both values of issue_new and of
-  // the management grant, and those late signals choose among the results at
-  // the end. A charge, refund or issue then passes through one sum, a compare
-  // and a few multiplexers. The clamps at zero of the pending counts and of
-  // the shown room become choices between sums that are formed beside them.
-  // The sums are exact while the counts stay within the buffer, which the
-  // assertions below check.
+  // of at most the free entries keeps those commits within the table. The
+  // start table has one entry per LSN modulo REPLAY_BEATS, so a run of
+  // one-beat packets would otherwise overwrite the oldest packet's entry.
+  //
+  // The room leaves out the packet that starts in this cycle. Its start moves
+  // its beats from pending to held and its entry from pending to outstanding,
+  // which leaves the room unchanged, and a packet discarded at its start only
+  // returns room a cycle late. This keeps the staging head off the room.
   localparam int SUM_W = LSN_W + 2;
 
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  logic                                     keep;
-  logic [CUM_W-1:0]                         held_now;
-  logic [      1:0][ROOM_W-1:0]             base_room;
-  logic [      1:0][       1:0][ROOM_W-1:0] room_opt;
-  logic [      1:0][       1:0][ROOM_W-1:0] beats_opt;
-  sum_t                                     pend_in;
-  sum_t                                     pkts_in;
-  sum_t                                     hide_in;
-  sum_t                                     full_room;
-  sum_t                                     pend_room;
-  sum_t                                     full_entries;
-  sum_t                                     pend_entries;
-  logic                                     pend_over;
-  logic                                     pkts_over;
-  logic                                     room_first;
-  sum_t                                     shown;
+  logic [CUM_W-1:0]             held_now;
+  logic [      1:0][ROOM_W-1:0] room_opt;
+  logic [      1:0][ROOM_W-1:0] beats_opt;
+  sum_t                         mgmt_part;
+  sum_t                         hide_in;
+  sum_t                         room_sum;
+  sum_t                         entries_sum;
+  sum_t                         shown;
 
-  assign keep = i_link_ok && !i_down;
-
-  assign held_now = cum_r - cum_tail_nxt;
+  assign held_now = cum_now - cum_tail_nxt;
 
   always_comb begin
-    for (int n = 0; n < 2; n++) begin
-      // Take the unreleased charge off the full buffer
-      base_room[n] = FULL_ROOM - ROOM_W'(held_now) - ROOM_W'(n == 1 ? i_issue_beats : '0);
+    for (int g = 0; g < 2; g++) begin
+      mgmt_part = (mgmt_pend_r || (g == 1)) ? sum_t'(mgmt_in) : '0;
+      hide_in = (g == 0 && i_mgmt_wait) ? sum_t'(mgmt_in) : '0;
 
-      for (int g = 0; g < 2; g++) begin
-        // Find whether the pending counts stay above zero
-        pend_in = sum_t'(pend_r) + sum_t'(charge_in) + ((g == 1) ? sum_t'(mgmt_in) : '0);
-        pkts_in = sum_t'(pend_pkts_r) + sum_t'(i_charge.valid) + sum_t'(g);
-        pend_over = keep && (pend_in > sum_t'(refund_in) + sum_t'(dec_in));
-        pkts_over = keep && (pkts_in > sum_t'(i_refund.valid) + sum_t'(i_pend_dec));
-        hide_in = (g == 0 && i_mgmt_wait) ? sum_t'(mgmt_in) : '0;
+      // Take the held and pending charges off the full buffer
+      room_sum = sum_t'(FULL_ROOM) - sum_t'(held_now) - sum_t'(pend_r) - sum_t'(charge_in) +
+          sum_t'(refund_in) - mgmt_part;
+      entries_sum = sum_t'(MAX_PKTS) - sum_t'(out_count_r) - sum_t'(pend_pkts_r) -
+          sum_t'(i_charge.valid) + sum_t'(i_refund.valid) - sum_t'(mgmt_pend_r || (g == 1));
 
-        // Form the room and the free entries with and without the pending counts
-        full_room = sum_t'(base_room[n]) - hide_in;
-        pend_room = sum_t'(base_room[n]) - sum_t'(pend_r) - sum_t'(charge_in) -
-            ((g == 1) ? sum_t'(mgmt_in) : '0) + sum_t'(refund_in) + sum_t'(dec_in) - hide_in;
-        full_entries = sum_t'(MAX_PKTS) - sum_t'(out_count_r) - sum_t'(n) - hide_in;
-        pend_entries = sum_t'(MAX_PKTS) - sum_t'(out_count_r) - sum_t'(n) - sum_t'(pend_pkts_r) -
-            sum_t'(i_charge.valid) - sum_t'(g) + sum_t'(i_refund.valid) + sum_t'(i_pend_dec) -
-            hide_in;
-
-        // Compare each pair of room and entries
-        case ({
-          pend_over, pkts_over
-        })
-          2'b11:   room_first = pend_room < pend_entries;
-          2'b10:   room_first = pend_room < full_entries;
-          2'b01:   room_first = full_room < pend_entries;
-          default: room_first = full_room < full_entries;
-        endcase
-
-        // Take the smaller, clamped at zero
-        if (room_first) begin
-          shown = pend_over ? pend_room : full_room;
-        end else begin
-          shown = pkts_over ? pend_entries : full_entries;
-        end
-        beats_opt[n][g] = (shown < 0) ? '0 : ROOM_W'(shown);
-        room_opt[n][g]  = pend_over ? ROOM_W'(pend_room + hide_in) : base_room[n];
-      end
+      // Take the smaller, less a waiting management packet, clamped at zero
+      shown = ((room_sum < entries_sum) ? room_sum : entries_sum) - hide_in;
+      beats_opt[g] = (shown < 0) ? '0 : ROOM_W'(shown);
+      room_opt[g] = ROOM_W'(room_sum);
     end
   end
-
-  assign room_nxt = room_opt[issue_new][o_mgmt_grant];
 
   // Keep the room for the management grant
   // room_now_r is the room left by the previous cycle's charges, so the grant
@@ -565,45 +534,23 @@ module iw_tx_replay
   always_ff @(posedge i_clk) begin
     if (clear) begin
       room_now_r <= FULL_ROOM;
+      hide_r     <= 1'b0;
+      room_r     <= '0;
     end else begin
-      room_now_r <= room_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (clear) begin
-      pend_r      <= '0;
-      pend_pkts_r <= '0;
-      hide_r      <= 1'b0;
-      room_r      <= '0;
-    end else begin
-      pend_r      <= pend_nxt;
-      pend_pkts_r <= pend_pkts_nxt;
-      hide_r      <= hide_nxt;
-      room_r      <= beats_opt[issue_new][o_mgmt_grant];
+      room_now_r <= room_opt[o_mgmt_grant];
+      hide_r     <= hide_nxt;
+      room_r     <= beats_opt[o_mgmt_grant];
     end
   end
 
   assign o_room = room_r;
 
-  // Count the packets flushed at a restart
-  // Packets counted when the link dropped them are left out. None of them can
-  // be acknowledged, because none reached the partner whole, and no ACK is
-  // taken between the drop and the flush.
-  logic [LSN_W-1:0] early_r;
-  logic [LSN_W-1:0] flush_pkts;
-
-  always_ff @(posedge i_clk) begin
-    if (clear || flush) begin
-      early_r <= '0;
-    end else if (i_early) begin
-      early_r <= early_r + LSN_W'(1);
-    end
-  end
-
-  assign flush_pkts    = (win_count_r > early_r) ? win_count_r - early_r : '0;
-  assign o_flush_valid = flush && (flush_pkts != '0);
-  assign o_flush_count = REPLAY_W'(flush_pkts);
+  // Count every outstanding packet at a flush
+  // A restart, a port reset and a link drop all flush. Nothing is stored or
+  // acknowledged while the port is DOWN, so the flush at the drop takes every
+  // packet lost with the link, and the one at the next restart finds none.
+  assign o_flush_valid = flush && (win_count_r != '0);
+  assign o_flush_count = REPLAY_W'(win_count_r);
 
   logic unused_bits;
   assign unused_bits = ^{
@@ -613,32 +560,44 @@ module iw_tx_replay
 
   // Assertions
 `ifndef SYNTHESIS
-  logic             check_on;
-  logic [CUM_W-1:0] held;
+  logic              check_on;
+  logic [ CUM_W-1:0] held;
+  logic [ROOM_W-1:0] pend_all;
   assign check_on = !clear;
-  assign held     = cum_r - cum_tail_r;
+  assign held     = cum_now - cum_tail_r;
+  assign pend_all = pend_r + (mgmt_pend_r ? mgmt_in : '0);
 
   a_room_not_negative :
   assert property (@(posedge i_clk) disable iff (!check_on)
-    {1'b0, pend_r} + (ROOM_W + 1)'(held) <= (ROOM_W + 1)'(REPLAY_BEATS))
-  else $error("port %0d: replay room below zero, %0d pending and %0d held", PORT, pend_r, held);
+    {1'b0, pend_all} + (ROOM_W + 1)'(held) <= (ROOM_W + 1)'(REPLAY_BEATS))
+  else $error("port %0d: replay room below zero, %0d pending and %0d held", i_port, pend_all, held);
+
+  a_pending_beats :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    {1'b0, pend_r} + {1'b0, charge_in} >= {1'b0, refund_in} + {1'b0, dec_in})
+  else $error("port %0d: %0d beats pending, fewer than a start or refund takes", i_port, pend_r);
+
+  a_pending_packets :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    pend_pkts_r + ROOM_W'(i_charge.valid) >= ROOM_W'(i_refund.valid) + ROOM_W'(i_pend_dec))
+  else $error("port %0d: start or refund with no packet pending", i_port);
 
   a_outstanding_below_buffer :
   assert property (@(posedge i_clk) disable iff (!check_on)
     (next_lsn_r - old_lsn_r) < LSN_W'(REPLAY_BEATS))
-  else $error("port %0d: %0d packets outstanding", PORT, next_lsn_r - old_lsn_r);
+  else $error("port %0d: %0d packets outstanding", i_port, next_lsn_r - old_lsn_r);
 
   a_window_front :
   assert property (@(posedge i_clk) disable iff (!check_on)
     front_lsn_r == (ack_b_r ? ack_lsn_r : old_lsn_r))
-  else $error("port %0d: window front %0d, oldest LSN %0d", PORT, front_lsn_r, old_lsn_r);
+  else $error("port %0d: window front %0d, oldest LSN %0d", i_port, front_lsn_r, old_lsn_r);
 
   a_window_count :
   assert property (@(posedge i_clk) disable iff (!check_on) win_count_r == next_lsn_r - front_lsn_r)
   else
     $error(
         "port %0d: window of %0d packets from LSN %0d, next LSN %0d",
-        PORT,
+        i_port,
         win_count_r,
         front_lsn_r,
         next_lsn_r
@@ -646,29 +605,30 @@ module iw_tx_replay
 
   a_room_now :
   assert property (@(posedge i_clk) disable iff (!check_on)
-    room_now_r == FULL_ROOM - pend_r - ROOM_W'(held))
+    room_now_r <= FULL_ROOM - pend_all - ROOM_W'(held))
   else
     $error(
         "port %0d: room kept as %0d, counters give %0d",
-        PORT,
+        i_port,
         room_now_r,
-        FULL_ROOM - pend_r - ROOM_W'(held)
+        FULL_ROOM - pend_all - ROOM_W'(held)
     );
 
   a_window_end :
   assert property (@(posedge i_clk) disable iff (!check_on) end_lsn_r == next_lsn_r)
-  else $error("port %0d: window end %0d, next LSN %0d", PORT, end_lsn_r, next_lsn_r);
+  else $error("port %0d: window end %0d, next LSN %0d", i_port, end_lsn_r, next_lsn_r);
 
   a_table_address :
   assert property (@(posedge i_clk) disable iff (!check_on) slot_wr_addr_r == next_lsn_r[ADDR_W-1:0])
-  else $error("port %0d: start table written at %0d for LSN %0d", PORT, slot_wr_addr_r, next_lsn_r);
+  else
+    $error("port %0d: start table written at %0d for LSN %0d", i_port, slot_wr_addr_r, next_lsn_r);
 
   a_outstanding_count :
   assert property (@(posedge i_clk) disable iff (!check_on) out_count_r == next_lsn_r - old_lsn_r)
   else
     $error(
         "port %0d: %0d packets counted outstanding, next LSN %0d, oldest %0d",
-        PORT,
+        i_port,
         out_count_r,
         next_lsn_r,
         old_lsn_r
@@ -676,11 +636,11 @@ module iw_tx_replay
 
   a_room_within_entries :
   assert property (@(posedge i_clk) disable iff (!check_on)
-    LSN_W'(room_r) + LSN_W'(pend_pkts_r) + out_count_r <= MAX_PKTS)
+    LSN_W'(room_r) + LSN_W'(pend_pkts_r) + LSN_W'(mgmt_pend_r) + out_count_r <= MAX_PKTS)
   else
     $error(
         "port %0d: room of %0d beats with %0d packets charged and %0d outstanding",
-        PORT,
+        i_port,
         room_r,
         pend_pkts_r,
         out_count_r
@@ -689,47 +649,41 @@ module iw_tx_replay
   a_positions_in_buffer :
   assert property (@(posedge i_clk) disable iff (!check_on)
     (head_r - tail_r) <= POS_W'(REPLAY_BEATS))
-  else $error("port %0d: replay buffer holds %0d beats", PORT, head_r - tail_r);
+  else $error("port %0d: replay buffer holds %0d beats", i_port, head_r - tail_r);
 
   a_lsn_in_order :
   assert property (@(posedge i_clk) disable iff (!check_on)
     i_issue && i_issue_first && !flush |=> next_lsn_r == $past(
       next_lsn_r
   ) + LSN_W'(1))
-  else $error("port %0d: LSN did not advance by one", PORT);
+  else $error("port %0d: LSN did not advance by one", i_port);
 
   a_no_issue_while_blocked :
   assert property (@(posedge i_clk) disable iff (!check_on)
     i_issue && i_issue_first |-> !replaying_r && !rp_req_r)
-  else $error("port %0d: new packet sent during a replay", PORT);
+  else $error("port %0d: new packet sent during a replay", i_port);
 
   a_no_issue_at_restart :
   assert property (@(posedge i_clk) disable iff (!check_on) !(i_issue && flush))
-  else $error("port %0d: beat stored in the cycle of a restart", PORT);
+  else $error("port %0d: beat stored in the cycle of a restart", i_port);
 
   a_replay_at_boundary :
   assert property (@(posedge i_clk) disable iff (!check_on) rp_take |-> i_boundary)
-  else $error("port %0d: replay started inside a packet", PORT);
+  else $error("port %0d: replay started inside a packet", i_port);
 
   a_replay_starts_with_start :
   assert property (@(posedge i_clk) disable iff (!check_on)
     i_rp_pop && i_boundary |-> o_rp_start && o_rp_valid)
-  else $error("port %0d: replay resumed at a beat that starts no packet", PORT);
+  else $error("port %0d: replay resumed at a beat that starts no packet", i_port);
 
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!check_on) i_rp_pop |-> o_rp_valid)
-  else $error("port %0d: replay beat taken while none is ready", PORT);
+  else $error("port %0d: replay beat taken while none is ready", i_port);
 
-  a_early_in_window :
-  assert property (@(posedge i_clk) disable iff (!check_on) early_r <= win_count_r)
-  else
-    $error(
-        "port %0d: %0d packets counted at a drop in a window of %0d", PORT, early_r, win_count_r
-    );
-
-  a_no_early_at_flush :
-  assert property (@(posedge i_clk) disable iff (!check_on) !(i_early && flush))
-  else $error("port %0d: packet counted at a drop in the cycle of a flush", PORT);
+  a_return_within_charge :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    i_ret_valid |-> CUM_W'(i_ret_beats) <= cum_r - cum_tail_r)
+  else $error("port %0d: %0d unsent beats returned, more than held", i_port, i_ret_beats);
 `endif
 
 endmodule

@@ -2,10 +2,10 @@
 module iw_tx_replay_store
   import iw_pkg::*;
 #(
-    parameter int PORT = 0,
     parameter int PREFETCH = 3
 ) (
     input logic i_clk,
+    input logic [PORT_W-1:0] i_port,
     input logic i_clear,
     input logic i_rp_flush,
 
@@ -236,11 +236,11 @@ module iw_tx_replay_store
 
   a_one_port :
   assert property (@(posedge i_clk) disable iff (!check_on) !(i_wr_valid && i_rd_go))
-  else $error("port %0d: replay buffer written and read in one cycle", PORT);
+  else $error("port %0d: replay buffer written and read in one cycle", i_port);
 
   a_prefetch_room :
   assert property (@(posedge i_clk) disable iff (!check_on) rd_push |-> !fifo_full || i_pop)
-  else $error("port %0d: replay prefetch overflow", PORT);
+  else $error("port %0d: replay prefetch overflow", i_port);
 `endif
 
 endmodule

@@ -190,11 +190,11 @@ module tb_link_pair #(
     );
 
     iw_tx_link #(
-        .PORT    (s),
         .RETRY_EN(RETRY_EN)
     ) u_tx_link (
         .i_clk            (clk),
         .i_rst_n          (rst_n),
+        .i_port           (PORT_W'(s)),
         .i_port_rst       (port_rst[s]),
         .i_link_up        (link_up[s]),
         .i_cfg            (cfg),
@@ -344,8 +344,12 @@ module tb_link_pair #(
   longint absorb_until[SIDES];
   bit nak_on[SIDES];
   longint nak_off_cycle[SIDES];
-  bit bad_since_nak[SIDES];
-  int naks_owed[SIDES];
+  // Requests for a NAK not yet answered, by the cycle of their verdict or drop,
+  // and the cycles in which each port assembled the control beats still in its
+  // transmit pipeline
+  longint bad_since_nak[SIDES][$];
+  longint naks_owed[SIDES][$];
+  longint ctl_issued[SIDES][$];
   longint last_nak_cycle[SIDES];
   longint nak_due_by[SIDES];
   wpkt_t wr_cur[SIDES];
@@ -477,8 +481,9 @@ module tb_link_pair #(
       absorb_until[s] = 0;
       nak_on[s] = 1'b0;
       nak_off_cycle[s] = cycle;
-      bad_since_nak[s] = 1'b0;
-      naks_owed[s] = 0;
+      bad_since_nak[s].delete();
+      naks_owed[s].delete();
+      ctl_issued[s].delete();
       last_nak_cycle[s] = -1_000_000;
       nak_due_by[s] = 0;
       wr_open[s] = 1'b0;
@@ -786,6 +791,15 @@ module tb_link_pair #(
   end
 
   // ---------------------------------------------------------------------
+  // Note when each port assembles a control beat
+  // DOWN drops every beat in the transmit pipeline, so the record goes with it.
+  logic ctl_issue[SIDES];
+
+  for (genvar s = 0; s < SIDES; s++) begin : g_ctl_issue
+    assign ctl_issue[s] = g_port[s].u_tx_link.ctl_issue;
+  end
+
+  // ---------------------------------------------------------------------
   // Watch the ports at the rising edge
   always @(posedge clk) begin
     if (!watch_seeded) begin
@@ -802,6 +816,9 @@ module tb_link_pair #(
       automatic int x;
       x = 1 - s;
       if (!rst_n) continue;
+
+      if (link_state[s] == LINK_DOWN) ctl_issued[s].delete();
+      else if (ctl_issue[s] === 1'b1) ctl_issued[s].push_back(cycle);
 
       // Restart pulse of the port
       if (link_restart[s] === 1'b1) port_restarted(s);
@@ -937,7 +954,7 @@ module tb_link_pair #(
         disc_seq[s]++;
         if (RETRY_EN && hs[s] == HS_ACTIVE) begin
           nak_on[s] = 1'b1;
-          bad_since_nak[s] = 1'b1;
+          bad_since_nak[s].push_back(cycle);
         end
       end
       if (rx_disc[s][DISC_BAD_HDR] === 1'b1) disc_hdr[s]++;

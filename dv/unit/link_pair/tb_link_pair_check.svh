@@ -200,7 +200,7 @@ function automatic void port_restarted(int s);
   nak_on[s] = 1'b0;
   nak_off_cycle[s] = cycle;
   nak_due_by[s] = 0;
-  naks_owed[s] = 0;
+  naks_owed[s].delete();
 endfunction
 
 // Sender window
@@ -398,9 +398,14 @@ function automatic void wire_data(int s, bit [BEAT_W-1:0] beats[$], int bytes[$]
       win_t w;
       w.id = id;
       w.lsn = info.lsn;
-      w.beats = info.beats;
+      w.beats = info.sent_beats;
       w.released = 0;
       win[s].push_back(w);
+      // A packet cut short gives back the room of its unsent beats once sent
+      if (info.sent_beats < info.beats) begin
+        outstanding_beats[s] -= info.beats - info.sent_beats;
+        room_event[s] = cycle;
+      end
       snd_next_lsn[s] = lsn_add(snd_next_lsn[s], 1);
       if (snd_next_lsn[s] == 0) wraps[s]++;
     end
@@ -474,7 +479,10 @@ function automatic void wire_ctl(int s, bit [BEAT_W-1:0] d, int nbytes);
   int nb[$];
   bit lim_ok = 1'b0;
   int window = LAG + ctl_lag;
+  longint issued = cycle;
   ctl_sent[s]++;
+  if (ctl_issued[s].size() == 0) fail($sformatf("port %0d sent a control beat it never assembled", s));
+  else issued = ctl_issued[s].pop_front();
   need_active_beat[s] = c.flags.init;
   one.push_back(d);
   nb.push_back(nbytes);
@@ -523,12 +531,17 @@ function automatic void wire_ctl(int s, bit [BEAT_W-1:0] d, int nbytes);
       fail($sformatf("port %0d sent a NAK outside the NAK state", s));
 
     // Each bad or refused packet is owed a NAK of its own, unless its request met the
-    // previous one in the cycle a beat was assembled
-    if (naks_owed[s] == 0 && !bad_since_nak[s] && cycle - last_nak_cycle[s] < longint'(cfg.ctl_interval) - window)
-      fail($sformatf("port %0d repeated a NAK after %0d cycles", s, cycle - last_nak_cycle[s]));
-    if (naks_owed[s] > 0) naks_owed[s]--;
+    // previous one in the cycle a beat was assembled. A beat answers only the
+    // requests made before it was assembled, because the request lags its verdict.
+    begin
+      bit owed = naks_owed[s].size() > 0 && naks_owed[s][0] < issued;
+      bit seq = bad_since_nak[s].size() > 0 && bad_since_nak[s][0] < issued;
+      if (!owed && !seq && cycle - last_nak_cycle[s] < longint'(cfg.ctl_interval) - window)
+        fail($sformatf("port %0d repeated a NAK after %0d cycles", s, cycle - last_nak_cycle[s]));
+      if (owed) void'(naks_owed[s].pop_front());
+      while (bad_since_nak[s].size() > 0 && bad_since_nak[s][0] < issued) void'(bad_since_nak[s].pop_front());
+    end
     last_nak_cycle[s] = cycle;
-    bad_since_nak[s] = 1'b0;
   end
 endfunction
 
@@ -549,7 +562,7 @@ function automatic void verdict(int r, wpkt_t p, verdict_e v);
     if (v != VRD_SEQ) fail($sformatf("port %0d took a packet that its buffer refused, verdict %s", r, v.name()));
     if (RETRY_EN && hs[r] == HS_ACTIVE) begin
       nak_on[r] = 1'b1;
-      naks_owed[r]++;
+      naks_owed[r].push_back(cycle);
     end
     return;
   end
@@ -561,7 +574,7 @@ function automatic void verdict(int r, wpkt_t p, verdict_e v);
     bad_verdicts[r]++;
     if (RETRY_EN && hs[r] == HS_ACTIVE) begin
       nak_on[r] = 1'b1;
-      naks_owed[r]++;
+      naks_owed[r].push_back(cycle);
       if (nak_due_by[r] == 0 && cycle - last_nak_cycle[r] > LAG) nak_due_by[r] = cycle + NAK_SLACK;
     end
     return;
@@ -632,7 +645,7 @@ function automatic void verdict(int r, wpkt_t p, verdict_e v);
     nak_off_cycle[r] = cycle;
   end
   nak_due_by[r] = 0;
-  naks_owed[r] = 0;
+  naks_owed[r].delete();
 
   // Blocks received
   r_model[r][info.vl] = (r_model[r][info.vl] + blocks_of(info.len)) % LSN_MOD;

@@ -11,10 +11,12 @@ module tb_link_retry;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int CAP = 96;
   localparam int DRAIN_LIMIT = 60_000;
+  localparam int ALLOC_LAG = 3;
 
   // Packet handed to the sender, with its place in commit order
   typedef struct {
     int          id;
+    int          due;
     int          vl;
     int          len;
     bit          stomp;
@@ -145,11 +147,11 @@ module tb_link_retry;
   // ---------------------------------------------------------------------
   // Port A
   iw_tx_link #(
-      .PORT    (0),
       .RETRY_EN(1'b1)
   ) u_a_tx (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_port           (PORT_W'(0)),
       .i_port_rst       (a_port_rst),
       .i_link_up        (a_link_up),
       .i_cfg            (cfg),
@@ -233,11 +235,11 @@ module tb_link_retry;
 
   // Port B
   iw_tx_link #(
-      .PORT    (1),
       .RETRY_EN(1'b1)
   ) u_b_tx (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_port           (PORT_W'(1)),
       .i_port_rst       (b_port_rst),
       .i_link_up        (b_link_up),
       .i_cfg            (cfg),
@@ -412,7 +414,6 @@ module tb_link_retry;
   pkt_t     mgmt_pend;
   st_beat_t stq                 [$];
   int       started_n = 0;
-  int       commits_flushed = 0;
 
   function automatic pkt_t make_packet(int vl, int len);
     pkt_t p;
@@ -475,30 +476,39 @@ module tb_link_retry;
     endcase
   endfunction
 
+  // Beats committed and not yet staged, for the staging admission
+  function automatic int beats_booked();
+    int n = stq.size();
+    foreach (commit_q[i]) n += beats_of(commit_q[i].len);
+    return n;
+  endfunction
+
+  // The allocator sees the ready flag a few cycles late
+  logic [ALLOC_LAG-1:0] a_ready_seen = '0;
+
   always @(negedge i_clk) begin
     a_charge = '0;
     if (i_rst_n) begin
-      // Commit within credit and replay room, as the allocator does
-      if (traffic_on && a_ready && (rand_range(0, 99) < load_pct) && commit_q.size() < 4) begin
+      a_ready_seen = {a_ready_seen[ALLOC_LAG-2:0], a_ready};
+
+      // Commit within credit, replay room and staging room, as the allocator does
+      if (traffic_on && a_ready_seen[ALLOC_LAG-1] && (rand_range(0, 99) < load_pct)) begin
         automatic int vl = rand_range(0, 7);
         automatic int len = random_len();
-        if (int'(a_credit[vl]) >= blocks_of(len) && int'(a_room) >= beats_of(len)) begin
+        if (int'(a_credit[vl]) >= blocks_of(len) && int'(a_room) >= beats_of(len) &&
+            beats_booked() + beats_of(len) <= STAGE_DEPTH) begin
+          automatic pkt_t p = make_packet(vl, len);
           a_charge.valid = 1'b1;
           a_charge.vl = VL_W'(vl);
           a_charge.credits = PKT_CREDITS_W'(blocks_of(len));
           a_charge.beats = BEATS_W'(beats_of(len));
-          commit_q.push_back(make_packet(vl, len));
+          p.due = cycle + START_LAT + XBAR_LAT + beats_of(len);
+          commit_q.push_back(p);
         end
       end
 
-      // A downed output flushes its commits without a refund
-      if ((!a_link_up || a_port_rst) && commit_q.size() > 0) begin
-        commits_flushed += commit_q.size();
-        commit_q.delete();
-      end
-
-      // Start the oldest commit when staging has room
-      if (commit_q.size() > 0 && stq.size() < 6) begin
+      // Stage every committed packet at its booked time, link up or not
+      if (commit_q.size() > 0 && commit_q[0].due <= cycle) begin
         stage_packet(commit_q.pop_front());
       end
 
@@ -561,6 +571,7 @@ module tb_link_retry;
   wire_t ab_q[$];
   wire_t ba_q[$];
   bit    ab_drop_pkt = 1'b0;
+  bit    corrupt_next = 1'b0;
 
   // Check the CRC of every packet on the wire from A against zlib
   bit [1023:0] a_wire_beats[$];
@@ -603,7 +614,12 @@ module tb_link_retry;
         if (a_tx_start && a_tx_data[0] && rand_range(0, 999) < ctl_drop_per_mille) begin
           ctl_dropped++;
         end else if (!ab_drop_pkt) begin
-          if (rand_range(0, 999) < corrupt_per_mille) begin
+          // Break the next data packet once when asked, so that the partner NAKs it
+          if (corrupt_next && a_tx_start && !a_tx_data[0]) begin
+            w.data[200] = !w.data[200];
+            corrupt_next = 1'b0;
+            corrupted++;
+          end else if (rand_range(0, 999) < corrupt_per_mille) begin
             automatic int bit_pos = rand_range(0, 8 * int'(a_tx_bytes) - 1);
             w.data[bit_pos] = !w.data[bit_pos];
             corrupted++;
@@ -1071,6 +1087,59 @@ module tb_link_retry;
            restarts_b
            ));
     end
+    // Link drop while a NAK holds a replay, with the link down for long
+    // Every packet lost must be counted within HOQ_LIMIT ticks plus 64 cycles
+    // of the fall (HOQ_LIMIT is 0 here), and the restart must count none again.
+    begin
+      automatic int flush_before;
+      automatic int lost;
+      automatic int waited = 0;
+      automatic int at_drop;
+      automatic int at_return;
+      automatic int missing_before = (started_n - delivered) + (next_mgmt_id - mgmt_delivered);
+      corrupt_per_mille = 0;
+      drop_per_mille = 0;
+      ctl_drop_per_mille = 0;
+      load_pct = 60;
+      traffic_on = 1'b1;
+      repeat (2000) @(negedge i_clk);
+      corrupt_next = 1'b1;
+      while (!u_a_tx.g_replay.u_replay.o_block && waited < 2000) begin
+        @(negedge i_clk);
+        waited++;
+      end
+      if (!u_a_tx.g_replay.u_replay.o_block) fail("drop after NAK: no replay was requested");
+      flush_before = a_flush;
+      a_link_up = 1'b0;
+      b_link_up = 1'b0;
+      traffic_on = 1'b0;
+      resets_done++;
+      $display("[%0d] drop after NAK: link down with a replay requested", cycle);
+      repeat (64) @(negedge i_clk);
+      at_drop = a_flush - flush_before;
+      lost = (started_n - delivered) + (next_mgmt_id - mgmt_delivered - (a_mtx_valid ? 1 : 0)) -
+          missing_before;
+      $display("[%0d] drop after NAK: %0d packets lost, %0d counted within 64 cycles", cycle, lost,
+               at_drop);
+      if (at_drop < lost) begin
+        fail($sformatf("drop after NAK: %0d packets lost but %0d counted within 64 cycles", lost,
+                       at_drop));
+      end
+      repeat (1000) @(negedge i_clk);
+      if (a_flush - flush_before != at_drop) fail("drop after NAK: packets counted while DOWN");
+      at_return = a_flush;
+      ba_q.delete();
+      ab_q.delete();
+      a_link_up = 1'b1;
+      b_link_up = 1'b1;
+      wait_active(5000);
+      drain("drop after NAK");
+      if (a_flush != at_return) begin
+        fail($sformatf("drop after NAK: the restart counted %0d packets again", a_flush - at_return
+             ));
+      end
+    end
+
     begin
       automatic int missing = started_n - delivered;
       if (missing > a_flush) begin

@@ -24,6 +24,8 @@ module tb_tx_link;
     bit          mgmt;
     bit          risky;
     int          gen;
+    int          sess;
+    bit          late;
   } pkt_t;
 
   // Staging beat
@@ -82,11 +84,11 @@ module tb_tx_link;
   logic [LANE_W-1:0] o_tx_pkt_lane;
 
   iw_tx_link #(
-      .PORT    (5),
       .RETRY_EN(1'b0)
   ) dut (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_port           (PORT_W'(5)),
       .i_port_rst       (i_port_rst),
       .i_link_up        (i_link_up),
       .i_cfg            (i_cfg),
@@ -287,17 +289,24 @@ module tb_tx_link;
   int                                        charge_idx = 0;
   int                                        refunds = 0;
 
-  // Packets committed and not yet started
+  // Packets committed and not yet staged
+  // A commit belongs to the ACTIVE period it was made in, and its packet may
+  // only be sent in that period. A commit seen outside ACTIVE belongs to none.
   typedef struct {
     int vl;
     int len;
+    int at;
+    int due;
+    int gen;
+    int sess;
   } commit_t_tb;
   commit_t_tb commit_q            [$];
-  int         ready_low_for = 0;
-  int         commits_flushed = 0;
+  int         sess_now = 0;
+  bit         was_active = 1'b0;
+  bit [2:0]   ready_seen = '0;
 
   // Build a staging packet, sometimes cut short or stomped
-  function automatic void make_packet(int vl, int len);
+  function automatic void make_packet(int vl, int len, int gen, int sess);
     pkt_t p;
     int n, cut, last_bytes;
     bit [63:0] h;
@@ -340,7 +349,9 @@ module tb_tx_link;
       end
     end
     p.risky = 1'b0;
-    p.gen   = drop_gen;
+    p.gen   = gen;
+    p.sess  = sess;
+    p.late  = 1'b0;
     exp_data.push_back(p);
     pkts_in++;
   endfunction
@@ -366,37 +377,42 @@ module tb_tx_link;
     i_charge = '0;
     i_refund = '0;
     if (i_rst_n) begin
-      // Commit a packet when credit covers it, as the allocator does
-      if (traffic_on && o_ready && ($urandom_range(0, 99) < load_pct) && commit_q.size() < 8) begin
+      // Number the ACTIVE periods
+      if (was_active && o_link_state != LINK_ACTIVE) sess_now++;
+      was_active = o_link_state == LINK_ACTIVE;
+
+      // Commit a packet when credit and staging room cover it, as the allocator does
+      // The allocator sees the ready flag a few cycles late.
+      ready_seen = {ready_seen[1:0], o_ready};
+      if (traffic_on && ready_seen[2] && ($urandom_range(0, 99) < load_pct)) begin
         automatic int vl = $urandom_range(0, 7);
         automatic int len = random_len();
-        if (int'(o_credit[vl]) >= blocks_of(len)) begin
+        automatic int beats = (len * 4 + 127) / 128;
+        automatic int booked = stq.size();
+        foreach (commit_q[i]) booked += (commit_q[i].len * 4 + 127) / 128;
+        if (int'(o_credit[vl]) >= blocks_of(len) && booked + beats <= STAGE_DEPTH) begin
           i_charge.valid = 1'b1;
           i_charge.vl = VL_W'(vl);
           i_charge.credits = PKT_CREDITS_W'(blocks_of(len));
-          i_charge.beats = BEATS_W'((len * 4 + 127) / 128);
-          commit_q.push_back('{vl, len});
+          i_charge.beats = BEATS_W'(beats);
+          commit_q.push_back('{vl, len, cycle, cycle + START_LAT + XBAR_LAT + beats, drop_gen,
+                               was_active ? sess_now : -1});
         end
-      end else if (commit_q.size() > 0 && o_ready && $urandom_range(0, 49) == 0) begin
-        // Cancel a commit, as an input reset does
+      end else if (commit_q.size() > 0 && commit_q[$].at + START_LAT >= cycle &&
+                   $urandom_range(0, 9) == 0) begin
+        // Cancel a commit before its first beat leaves the input, as an input reset does
         automatic commit_t_tb r = commit_q.pop_back();
         i_refund.valid = 1'b1;
         i_refund.vl = VL_W'(r.vl);
         i_refund.credits = PKT_CREDITS_W'(blocks_of(r.len));
+        i_refund.beats = BEATS_W'((r.len * 4 + 127) / 128);
         refunds++;
       end
 
-      // Flush commits that have not started once the output leaves ACTIVE
-      ready_low_for = o_ready ? 0 : ready_low_for + 1;
-      if (ready_low_for >= 2 && commit_q.size() > 0) begin
-        commits_flushed += commit_q.size();
-        commit_q.delete();
-      end
-
-      // Start the oldest commit when staging has room
-      if (commit_q.size() > 0 && stq.size() < 8) begin
+      // Stage every commit at its booked time, whatever the link does
+      if (commit_q.size() > 0 && commit_q[0].due <= cycle) begin
         automatic commit_t_tb c = commit_q.pop_front();
-        make_packet(c.vl, c.len);
+        make_packet(c.vl, c.len, c.gen, c.sess);
       end
 
       // Offer the staging head, with gaps
@@ -657,6 +673,7 @@ module tb_tx_link;
         fail($sformatf("data CRC %h, expected %h (stomp %0b)", got, crc, e.stomp));
       end
       if (e.gen != drop_gen) fail("packet from before a link drop sent after it");
+      if (e.late) fail("packet committed before the port left ACTIVE sent after it");
       pkts_ok++;
       rx_pkt_lane_cnt[e.vl]++;
       sent_pcs[e.vl] += blocks_of(e.len);
@@ -702,8 +719,9 @@ module tb_tx_link;
             // Find the packet in the expectation queue and mark its risk
             foreach (exp_data[i]) begin
               if (exp_data[i].data[0] == b.data) begin
-                exp_data[i].risky = (o_link_state != LINK_ACTIVE) || !i_link_up || i_port_rst;
-                exp_data[i].gen   = drop_gen;
+                exp_data[i].late  = exp_data[i].sess != sess_now;
+                exp_data[i].risky = (o_link_state != LINK_ACTIVE) || !i_link_up || i_port_rst ||
+                    exp_data[i].gen != drop_gen || exp_data[i].late;
               end
             end
           end
@@ -937,7 +955,7 @@ module tb_tx_link;
     traffic_on = 1'b0;
     repeat (3000) begin
       @(negedge i_clk);
-      if (stq.size() == 0 && !i_mtx_valid) break;
+      if (stq.size() == 0 && commit_q.size() == 0 && !i_mtx_valid) break;
     end
     repeat (200) @(negedge i_clk);
   endtask
@@ -1052,8 +1070,8 @@ module tb_tx_link;
            ));
     end
     $display(
-        "%0d cycles: %0d data packets in, %0d delivered, %0d management, %0d flushed, %0d refunds, %0d commits flushed by the allocator, %0d control beats, %0d DUT restarts, %0d partner restarts",
-        cycle, pkts_in, pkts_ok, mgmt_done, flush_seen, refunds, commits_flushed, ctl_seen,
+        "%0d cycles: %0d data packets in, %0d delivered, %0d management, %0d flushed, %0d refunds, %0d control beats, %0d DUT restarts, %0d partner restarts",
+        cycle, pkts_in, pkts_ok, mgmt_done, flush_seen, refunds, ctl_seen,
         dut_restarts_seen, partner_restarts);
     if (errors == 0) begin
       $display("TEST tx_link PASSED");
