@@ -34,6 +34,7 @@ module iw_port
     // Configuration and status
     input  cfg_t                        i_cfg,
     input  port_cfg_t   [NUM_PORTS-1:0] i_port_cfg,
+    input  port_cfg_t                   i_own_cfg,
     input  logic        [NUM_PORTS-1:0] i_out_up,
     input  logic        [NUM_PORTS-1:0] i_drain,
     input  logic        [   TIME_W-1:0] i_time,
@@ -53,8 +54,6 @@ module iw_port
 
     // Allocator requests
     output req_t    [NUM_LANES-1:0]                       o_req,
-    output req_t                                          o_exp,
-    output logic    [   LANE_W-1:0]                       o_exp_lane,
     output logic    [NUM_LANES-1:0][SLOTS-1:0][GEN_W-1:0] o_slot_gen,
     output logic    [NUM_LANES-1:0][SLOTS-1:0]            o_slot_live,
     input  commit_t                                       i_commit,
@@ -67,18 +66,14 @@ module iw_port
     output logic    [      REPLAY_W:0]               o_replay_room,
     output logic                                     o_out_ready,
 
-    // Allocator starts and drops
-    input  start_t              i_start,
-    input  logic                i_drop_valid,
-    input  logic   [CELL_W-1:0] i_drop_head,
-    output logic                o_rd_done,
+    // Allocator starts
+    input start_t i_start,
 
     // Crossbar row
     output logic                   o_xb_valid,
     output logic     [ BEAT_W-1:0] o_xb_data,
     output beat_sb_t               o_xb_sb,
-    output logic     [ PORT_W-1:0] o_xb_dest,
-    input  logic     [NUM_PORTS:0] i_xb_ready,
+    output logic     [NUM_PORTS:0] o_xb_sel,
 
     // Staging column
     input  logic                  i_st_valid,
@@ -101,7 +96,8 @@ module iw_port
     output logic                    o_tx_pkt,
     output logic     [  LANE_W-1:0] o_tx_pkt_lane,
     output logic                    o_strand_valid,
-    output logic     [    CELL_W:0] o_strand_count
+    output logic     [    CELL_W:0] o_strand_count,
+    output logic                    o_underrun
 );
 
   // Receive link to buffer and lookup
@@ -149,6 +145,8 @@ module iw_port
   logic                                          free_valid;
   logic        [       CELL_W-1:0]               free_head;
   logic        [ NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit;
+  logic                                          slow_valid;
+  logic        [       CELL_W-1:0]               slow_head;
 
   // Unit events
   logic        [     NUM_DISC-1:0]               rx_disc;
@@ -279,14 +277,14 @@ module iw_port
 
   // Input buffer
   iw_ibuf #(
-      .PORT     (PORT),
       .NUM_PORTS(NUM_PORTS),
       .RETRY_EN (RETRY_EN)
   ) u_ibuf (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_port_rst    (port_rst_r[RST_BUF]),
-      .i_port_cfg    (i_port_cfg[PORT]),
+      .i_port        (i_port),
+      .i_port_cfg    (i_own_cfg),
       .i_time        (i_time),
       .i_wr_valid    (wr_valid),
       .i_wr_start    (wr_start),
@@ -309,15 +307,14 @@ module iw_port
       .i_q_pop_lane  (q_pop_lane),
       .i_free_valid  (free_valid),
       .i_free_head   (free_head),
-      .i_drop_valid  (i_drop_valid),
-      .i_drop_head   (i_drop_head),
       .i_start       (i_start),
       .o_xb_valid    (o_xb_valid),
       .o_xb_data     (o_xb_data),
       .o_xb_sb       (o_xb_sb),
-      .o_xb_dest     (o_xb_dest),
-      .i_xb_ready    (i_xb_ready),
-      .o_rd_done     (o_rd_done),
+      .o_xb_sel      (o_xb_sel),
+      .o_slow_valid  (slow_valid),
+      .o_slow_head   (slow_head),
+      .o_underrun    (o_underrun),
       .o_busy        (buf_busy),
       .o_disc_evt    (buf_disc),
       .o_ecc         (buf_ecc),
@@ -342,9 +339,9 @@ module iw_port
       .i_q_desc    (q_desc),
       .o_q_pop     (q_pop),
       .o_q_pop_lane(q_pop_lane),
+      .i_slow_valid(slow_valid),
+      .i_slow_head (slow_head),
       .o_req       (o_req),
-      .o_exp       (o_exp),
-      .o_exp_lane  (o_exp_lane),
       .o_slot_gen  (o_slot_gen),
       .o_slot_live (o_slot_live),
       .i_commit    (i_commit),
@@ -423,9 +420,6 @@ module iw_port
 
   // Assertions
 `ifndef SYNTHESIS
-  a_done_while_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_done |-> buf_busy);
-
   a_ctl_bad_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rx_err.ctl_bad && tx_ctl_bad));
 

@@ -65,8 +65,6 @@ module iw_switch
 
   // Allocator interface
   req_t        [  NUM_PORTS-1:0][   NUM_LANES-1:0]                          req;
-  req_t        [  NUM_PORTS-1:0]                                            exp_req;
-  logic        [  NUM_PORTS-1:0][      LANE_W-1:0]                          exp_lane;
   logic        [  NUM_PORTS-1:0][   NUM_LANES-1:0][   SLOTS-1:0][GEN_W-1:0] slot_gen;
   logic        [  NUM_PORTS-1:0][   NUM_LANES-1:0][   SLOTS-1:0]            slot_live;
   commit_t     [  NUM_PORTS-1:0]                                            commit;
@@ -77,24 +75,19 @@ module iw_switch
   logic        [  NUM_PORTS-1:0][      REPLAY_W:0]                          replay_room;
   logic        [  NUM_PORTS-1:0]                                            out_ready;
   start_t      [  NUM_PORTS-1:0]                                            start;
-  logic        [  NUM_PORTS-1:0]                                            drop_valid;
-  logic        [  NUM_PORTS-1:0][      CELL_W-1:0]                          drop_head;
-  logic        [  NUM_PORTS-1:0]                                            disc_flush;
-  logic        [  NUM_PORTS-1:0]                                            rd_done;
-  logic        [  NUM_PORTS-1:0][     NUM_PORTS:0]                          col_turn;
-  logic        [    NUM_PORTS:0]                                            col_flush;
-  logic        [  NUM_PORTS-1:0]                                            col_discard;
 
   // Crossbar rows and columns
   logic        [  NUM_PORTS-1:0]                                            row_valid;
   logic        [  NUM_PORTS-1:0][      BEAT_W-1:0]                          row_data;
   beat_sb_t    [  NUM_PORTS-1:0]                                            row_sb;
-  logic        [  NUM_PORTS-1:0][      PORT_W-1:0]                          row_dest;
-  logic        [    NUM_PORTS:0]                                            col_ready;
+  logic        [  NUM_PORTS-1:0][     NUM_PORTS:0]                          row_sel;
   logic        [    NUM_PORTS:0]                                            col_valid;
   logic        [    NUM_PORTS:0][      BEAT_W-1:0]                          col_data;
   beat_sb_t    [    NUM_PORTS:0]                                            col_sb;
   logic        [    NUM_PORTS:0]                                            col_pop;
+  logic        [    NUM_PORTS:0][     STAGE_W-1:0]                          stage_occ;
+  logic        [    NUM_PORTS:0]                                            stage_single;
+  logic        [    NUM_PORTS:0]                                            stage_double;
 
   // Management transmit
   logic        [  NUM_PORTS-1:0]                                            mtx_valid;
@@ -117,6 +110,7 @@ module iw_switch
   logic        [  NUM_PORTS-1:0]                                            fatal;
   logic        [  NUM_PORTS-1:0]                                            strand_valid;
   logic        [  NUM_PORTS-1:0][        CELL_W:0]                          strand_count;
+  logic        [  NUM_PORTS-1:0]                                            rd_underrun;
 
   // Register access into the error monitor
   logic                                                                     mon_req;
@@ -160,6 +154,7 @@ module iw_switch
         .i_tx_ready    (i_tx_ready[p]),
         .i_cfg         (cfg),
         .i_port_cfg    (port_cfg),
+        .i_own_cfg     (port_cfg[p]),
         .i_out_up      (out_up),
         .i_drain       (drain),
         .i_time        (time_now),
@@ -175,8 +170,6 @@ module iw_switch
         .o_ft_rd_double(ft_rd_double[p]),
         .o_init_done   (port_init_done[p]),
         .o_req         (req[p]),
-        .o_exp         (exp_req[p]),
-        .o_exp_lane    (exp_lane[p]),
         .o_slot_gen    (slot_gen[p]),
         .o_slot_live   (slot_live[p]),
         .i_commit      (commit[p]),
@@ -187,14 +180,10 @@ module iw_switch
         .o_replay_room (replay_room[p]),
         .o_out_ready   (out_ready[p]),
         .i_start       (start[p]),
-        .i_drop_valid  (drop_valid[p]),
-        .i_drop_head   (drop_head[p]),
-        .o_rd_done     (rd_done[p]),
         .o_xb_valid    (row_valid[p]),
         .o_xb_data     (row_data[p]),
         .o_xb_sb       (row_sb[p]),
-        .o_xb_dest     (row_dest[p]),
-        .i_xb_ready    (col_ready & col_turn[p]),
+        .o_xb_sel      (row_sel[p]),
         .i_st_valid    (col_valid[p]),
         .i_st_data     (col_data[p]),
         .i_st_sb       (col_sb[p]),
@@ -211,7 +200,8 @@ module iw_switch
         .o_tx_pkt      (tx_pkt[p]),
         .o_tx_pkt_lane (tx_pkt_lane[p]),
         .o_strand_valid(strand_valid[p]),
-        .o_strand_count(strand_count[p])
+        .o_strand_count(strand_count[p]),
+        .o_underrun    (rd_underrun[p])
     );
   end
 
@@ -224,8 +214,6 @@ module iw_switch
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_req        (req),
-      .i_exp        (exp_req),
-      .i_exp_lane   (exp_lane),
       .i_slot_gen   (slot_gen),
       .i_slot_live  (slot_live),
       .i_credit     (credit),
@@ -233,21 +221,13 @@ module iw_switch
       .i_out_ready  (out_ready),
       .i_link_up    (link_up),
       .i_port_rst   (port_in_rst),
-      .i_rd_done    (rd_done),
-      .i_row_valid  (row_valid),
-      .i_row_dest   (row_dest),
-      .i_col_discard(col_discard),
+      .i_stage_occ  (stage_occ),
       .i_port_cfg   (port_cfg),
       .o_commit     (commit),
       .o_out_avail  (out_avail),
       .o_charge     (charge),
       .o_refund     (refund),
-      .o_start      (start),
-      .o_drop_valid (drop_valid),
-      .o_drop_head  (drop_head),
-      .o_disc_flush (disc_flush),
-      .o_col_turn   (col_turn),
-      .o_col_flush  (col_flush)
+      .o_start      (start)
   );
 
   // Crossbar and staging
@@ -259,14 +239,14 @@ module iw_switch
       .i_row_valid(row_valid),
       .i_row_data (row_data),
       .i_row_sb   (row_sb),
-      .i_row_dest (row_dest),
-      .i_col_flush(col_flush),
-      .o_col_ready(col_ready),
-      .o_discard  (col_discard),
-      .o_col_valid(col_valid),
-      .o_col_data (col_data),
-      .o_col_sb   (col_sb),
-      .i_col_pop  (col_pop)
+      .i_row_sel   (row_sel),
+      .o_col_valid (col_valid),
+      .o_col_data  (col_data),
+      .o_col_sb    (col_sb),
+      .i_col_pop   (col_pop),
+      .o_stage_occ (stage_occ),
+      .o_ecc_single(stage_single),
+      .o_ecc_double(stage_double)
   );
 
   // Registers and management queues
@@ -335,13 +315,15 @@ module iw_switch
       .i_link_up      (link_up),
       .i_port_rst     (port_in_rst),
       .i_disc_evt     (disc_evt),
-      .i_alloc_flush  (disc_flush),
       .i_strand_valid (strand_valid),
       .i_strand_count (strand_count),
       .i_mrx_drop     (mrx_drop),
       .i_mrx_drop_port(mrx_drop_port),
       .i_rx_err       (rx_err),
       .i_ecc          (ecc),
+      .i_stage_single (stage_single),
+      .i_stage_double (stage_double),
+      .i_rd_underrun  (rd_underrun),
       .i_mrx_nonempty (mrx_nonempty),
       .i_mtx_done     (mtx_done_evt),
       .o_time         (time_now),
@@ -372,9 +354,9 @@ module iw_switch
         o_tx_end[p]
     ));
 
-    a_row_dest_range :
+    a_row_sel_onehot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      row_valid[p] |-> row_dest[p] <= PORT_W'(NUM_PORTS));
+      row_valid[p] |-> $onehot(row_sel[p]));
   end
 `endif
 
