@@ -10,13 +10,14 @@ class tb_env;
 
   tb_ref_model      model;
   tb_scoreboard     sb;
-  tb_channel        chan          [];
-  tb_host           host          [];
+  tb_channel        chan                [];
+  tb_host           host                [];
   tb_apb_driver     apb;
   tb_subnet_manager sm;
-  tb_endpoint       host_ep       [];
+  tb_endpoint       host_ep             [];
   longint           cycle;
   longint           init_low_cycle;
+  bit               underrun_unreadable;
 
   // Final checks that a test may turn off, with the reason printed
   bit               check_rx_pkts;
@@ -24,11 +25,11 @@ class tb_env;
   bit               check_credit;
   int               drain_quiet;
   int               ctl_gap_limit;
-  int               flush_slack   [MAX_PORTS];
-  int               flush_low     [MAX_PORTS];
-  int               restart_low   [MAX_PORTS];
-  int               restart_slack [MAX_PORTS];
-  int               refused_slack [MAX_PORTS];
+  int               flush_slack         [MAX_PORTS];
+  int               flush_low           [MAX_PORTS];
+  int               restart_low         [MAX_PORTS];
+  int               restart_slack       [MAX_PORTS];
+  int               refused_slack       [MAX_PORTS];
 
   function new(int num_ports, bit adaptive_en, bit retry_en, virtual tb_apb_if apb_vif);
     this.num_ports = num_ports;
@@ -37,6 +38,7 @@ class tb_env;
     this.apb_vif = apb_vif;
     cycle = 0;
     init_low_cycle = -1;
+    underrun_unreadable = 1'b0;
     check_rx_pkts = 1'b1;
     check_tx_pkts = 1'b1;
     check_credit = 1'b1;
@@ -119,7 +121,9 @@ class tb_env;
             "read of CTL_INTERVAL in the first cycle after reset gave %0d, error %0d", data, err));
       end
       if (apb.last_cycle - start > 2 + tb_apb_driver::MAX_WAIT_STATES) begin
-        tb_report::fail($sformatf("read in the first cycle after reset took %0d cycles", apb.last_cycle - start));
+        tb_report::fail(
+            $sformatf("read in the first cycle after reset took %0d cycles", apb.last_cycle - start
+            ));
       end
       apb.access(1'b0, REG_ID, 32'h0, data, err, 1'b1);
       if (err || data != ID_VALUE)
@@ -178,13 +182,22 @@ class tb_env;
       bit cut;
       int unacked_high;
       int unacked_low;
-      while (chan[p].pull_out(64'h3FFF_FFFF_FFFF_FFFF, beat, sent_cycle)) host[p].rx_beat(beat, sent_cycle);
+      while (chan[p].pull_out(
+          64'h3FFF_FFFF_FFFF_FFFF, beat, sent_cycle
+      ))
+      host[p].rx_beat(beat, sent_cycle);
       chan[p].inbound_ids(ids);
       if (host[p].rx_beats.size() != 0) begin
         int unsigned cut_id = host[p].rx_beats[0].data[95:64];
-        tb_report::note($sformatf("link %0d drops with packet %0d cut short after %0d beats toward its host%s", p,
-                                  cut_id, host[p].rx_beats.size(),
-                                  sb.pending.exists(cut_id) ? {": ", sb.pending[cut_id].describe()} : ""));
+        tb_report::note($sformatf(
+                        "link %0d drops with packet %0d cut short after %0d beats toward its host%s",
+                        p,
+                        cut_id,
+                        host[p].rx_beats.size(),
+                        sb.pending.exists(
+                            cut_id
+                        ) ? {": ", sb.pending[cut_id].describe()} : ""
+                        ));
       end
 
       // The beat driven at this edge is for the next one, where the switch already
@@ -200,16 +213,12 @@ class tb_env;
       end
       if (cut) begin
         sb.truncated[p]++;
-        tb_report::note($sformatf("link %0d drops inside a packet toward the switch, which it may count as a receive error",
-                                  p));
+        tb_report::note($sformatf(
+                        "link %0d drops inside a packet toward the switch, which it may count as a receive error",
+                        p
+                        ));
       end
       foreach (ids[i]) sb.may_lose[ids[i]] = 1'b1;
-
-      // Every packet lost toward p is counted once as DISC_FLUSH: at its input if
-      // it had not started, at p if it was in flight. The specification does not
-      // say where a started packet that had not reached the wire is counted, so
-      // every packet that may still go to p may be counted at p instead.
-      sb.aborted_max[p] += pending_toward(p);
 
       // With retry the restart at the next link init flushes the replay buffer,
       // and every packet sent whole and not acknowledged at the drop counts then
@@ -217,12 +226,13 @@ class tb_env;
       // was counted at the drop, unless it was a replayed copy.
       if (retry_en) begin
         unacked_high = chan[p].unacked_bound(cycle, ACK_SLACK);
-        unacked_low = chan[p].unacked_low(cycle);
+        unacked_low  = chan[p].unacked_low(cycle);
         if (host[p].rx_beats.size() != 0 && unacked_low > 0) unacked_low--;
-        restart_low[p] = unacked_low;
+        restart_low[p]   = unacked_low;
         restart_slack[p] = unacked_high - unacked_low;
-        tb_report::note($sformatf("link %0d drops with %0d to %0d packets unacknowledged", p, unacked_low,
-                                  unacked_high));
+        tb_report::note(
+            $sformatf(
+            "link %0d drops with %0d to %0d packets unacknowledged", p, unacked_low, unacked_high));
       end
     end
 
@@ -230,23 +240,12 @@ class tb_env;
     if (up && !chan[p].up) begin
       flush_low[p] += restart_low[p];
       flush_slack[p] += restart_slack[p];
-      restart_low[p] = 0;
+      restart_low[p]   = 0;
       restart_slack[p] = 0;
     end
     chan[p].set_link(up);
     host[p].link_change(up, cycle);
     model.note_link(p, up, cycle);
-  endfunction
-
-  // Packets taken by the switch and not yet delivered that may still leave on p
-  function int pending_toward(int p);
-    int n = 0;
-    foreach (sb.pending[id]) begin
-      tb_packet pkt = sb.pending[id];
-      if (pkt.arrival_cycle < 0) continue;
-      if (model.predict(pkt, pkt.arrival_cycle, cycle).legal[p]) n++;
-    end
-    return n;
   endfunction
 
   // Drop or raise a link from a test, after the hosts have taken this edge's beats
@@ -346,11 +345,13 @@ class tb_env;
     int slack[MAX_PORTS][NUM_DISC];
     int vague[MAX_PORTS];
     int lossy[MAX_PORTS];
+    int spread[MAX_PORTS];
+    int spread_total;
     bit [31:0] data;
     int total = 0;
     int total_low = 0;
     int total_lossy = 0;
-    sb.expected_discards(cycle, exact, slack, vague, lossy);
+    sb.expected_discards(cycle, exact, slack, vague, lossy, spread, spread_total);
 
     // A restart flushes packets that the partner may already have taken
     for (int p = 0; p < num_ports; p++) begin
@@ -380,8 +381,12 @@ class tb_env;
         apb.read(port_reg(p, PREG_DISC_COUNT + 20'(4 * DISC_STRANDED)), data);
         if (int'(data) > exact[p][DISC_STRANDED]) counted += int'(data) - exact[p][DISC_STRANDED];
         if (counted < bad_copies) begin
-          tb_report::fail($sformatf("port %0d counts %0d bad or out-of-sequence packets for %0d damaged ones",
-                                    p, counted, bad_copies));
+          tb_report::fail($sformatf(
+                          "port %0d counts %0d bad or out-of-sequence packets for %0d damaged ones",
+                          p,
+                          counted,
+                          bad_copies
+                          ));
         end
         slack[p][DISC_BAD_PKT] += 1_000_000;
         slack[p][DISC_SEQ] += 1_000_000;
@@ -392,7 +397,6 @@ class tb_env;
         slack[p][DISC_DOWN] += host[p].replays;
       end
     end
-    // A packet aborted in flight by a link drop or a port reset is counted at its output
     for (int p = 0; p < num_ports; p++) slack[p][DISC_FLUSH] += sb.aborted_max[p];
     for (int p = 0; p < num_ports; p++) begin
       int sum = 0;
@@ -423,14 +427,19 @@ class tb_env;
           print_pending(p);
         end
       end
-      low = sum_exact + vague[p] - sb.flex[p];
-      if (sum < low || sum > sum_exact + vague[p] + lossy[p] + sb.aborted_max[p]) begin
-        tb_report::fail($sformatf("port %0d counts %0d discards, expected %0d to %0d", p, sum, low,
-                                  sum_exact + vague[p] + lossy[p] + sb.aborted_max[p]));
+      low = sum_exact + vague[p];
+      if (sum < low || sum > low + lossy[p] + spread[p] + sb.aborted_max[p]) begin
+        tb_report::fail($sformatf(
+                        "port %0d counts %0d discards, expected %0d to %0d",
+                        p,
+                        sum,
+                        low,
+                        low + lossy[p] + spread[p] + sb.aborted_max[p]
+                        ));
       end
       total += sum;
       total_low += sum_exact + vague[p];
-      total_lossy += lossy[p];
+      total_lossy += lossy[p] + sb.aborted_max[p];
 
       // Receive errors: each fault counted once under one of its classes
       foreach (must[c]) begin
@@ -469,10 +478,16 @@ class tb_env;
                             ));
           end
         end else if (int'(data) != sb.ecc_expect[p][c-ERR_ECC_SINGLE]) begin
-          tb_report::fail($sformatf("port %0d ERR_COUNT[%s] reads %0d, %0d errors injected", p, index.name(),
-                                    data, sb.ecc_expect[p][c-ERR_ECC_SINGLE]));
+          tb_report::fail($sformatf(
+                          "port %0d ERR_COUNT[%s] reads %0d, %0d errors injected",
+                          p,
+                          index.name(),
+                          data,
+                          sb.ecc_expect[p][c-ERR_ECC_SINGLE]
+                          ));
         end
       end
+      check_underruns(p);
       if (errs_total < faults_total || errs_total > faults_total + sb.truncated[p] + sb.orphan_max[p]) begin
         tb_report::fail($sformatf(
                         "port %0d counts %0d receive errors for %0d faults put on its link",
@@ -535,9 +550,14 @@ class tb_env;
         end
       end
     end
+    total_low += spread_total;
     if (total < total_low || total > total_low + total_lossy) begin
-      tb_report::fail($sformatf("the switch counts %0d discards over all ports, expected %0d to %0d", total, total_low,
-                                total_low + total_lossy));
+      tb_report::fail($sformatf(
+                      "the switch counts %0d discards over all ports, expected %0d to %0d",
+                      total,
+                      total_low,
+                      total_low + total_lossy
+                      ));
     end
 
     // Control beats at least every CTL_INTERVAL cycles, allowing for the
@@ -545,23 +565,58 @@ class tb_env;
     if (ctl_gap_limit > 0) begin
       foreach (host[p]) begin
         if (host[p].max_ctl_gap > ctl_gap_limit) begin
-          tb_report::fail($sformatf("port %0d left %0d cycles between control beats, over %0d", p,
-                                    host[p].max_ctl_gap, ctl_gap_limit));
+          tb_report::fail($sformatf(
+                          "port %0d left %0d cycles between control beats, over %0d",
+                          p,
+                          host[p].max_ctl_gap,
+                          ctl_gap_limit
+                          ));
         end
       end
     end
     if (apb.slow_accesses > 1) begin
-      tb_report::note($sformatf("%0d of %0d APB register accesses had wait states", apb.slow_accesses,
-                                apb.accesses));
+      tb_report::note(
+          $sformatf(
+          "%0d of %0d APB register accesses had wait states", apb.slow_accesses, apb.accesses));
     end
     tb_report::note($sformatf("counters reconciled on %0d ports", num_ports));
     if (sb.late_stomped != 0) begin
-      tb_report::note($sformatf("%0d stale stomped copies left after their adaptive packet's good copy",
-                                sb.late_stomped));
+      tb_report::note(
+          $sformatf(
+          "%0d stale stomped copies left after their adaptive packet's good copy", sb.late_stomped
+          ));
     end
     if (sb.adaptive_delivered != 0) begin
-      tb_report::note($sformatf("%0d adaptive packets delivered, %0d on another entry than their block's first",
-                                sb.adaptive_delivered, sb.adaptive_moved));
+      tb_report::note($sformatf(
+                      "%0d adaptive packets delivered, %0d on another entry than their block's first",
+                      sb.adaptive_delivered,
+                      sb.adaptive_moved
+                      ));
+    end
+  endtask
+
+  // Only a packet sent with more than MAX_RX_IDLE idle cycles can underrun, and
+  // every such packet that left stomped did
+  task check_underruns(int p);
+    bit [31:0] data;
+    bit err;
+    if (underrun_unreadable) return;
+    apb.access(1'b0, port_reg(p, PREG_ERR_COUNT + 20'(4 * ERR_RD_UNDERRUN)), 32'h0, data, err);
+    if (err) begin
+      underrun_unreadable = 1'b1;
+      tb_report::fail($sformatf("ERR_COUNT[RD_UNDERRUN] of port %0d answers with o_pslverr", p));
+      return;
+    end
+    if (int'(data) < sb.underrun_stomped[p] || int'(data) > sb.slow_injected[p]) begin
+      tb_report::fail($sformatf(
+                      "port %0d ERR_COUNT[RD_UNDERRUN] reads %0d, expected %0d to %0d: %0d sent past MAX_RX_IDLE, %0d of them stomped",
+                      p,
+                      data,
+                      sb.underrun_stomped[p],
+                      sb.slow_injected[p],
+                      sb.slow_injected[p],
+                      sb.underrun_stomped[p]
+                      ));
     end
   endtask
 
@@ -571,18 +626,35 @@ class tb_env;
     foreach (sb.pending[id]) begin
       tb_packet pkt = sb.pending[id];
       if (pkt.src != src || shown >= 6) continue;
-      tb_report::note($sformatf("pending %s, taken at cycle %0d: %s", pkt.describe(), pkt.arrival_cycle,
-                                model.predict(pkt, pkt.arrival_cycle, cycle).describe()));
+      tb_report::note($sformatf(
+                      "pending %s, taken at cycle %0d: %s",
+                      pkt.describe(),
+                      pkt.arrival_cycle,
+                      model.predict(
+                          pkt, pkt.arrival_cycle, cycle
+                      ).describe()
+                      ));
       shown++;
     end
   endfunction
 
   function void print_hosts();
     foreach (host[p]) begin
-      tb_report::note($sformatf("host %0d: sent %0d, received %0d, out of sequence %0d, replays %0d", p,
-                                host[p].data_sent, host[p].data_rcvd, host[p].dup_dropped, host[p].replays));
-      tb_report::note($sformatf("host %0d: control beats %0d out, %0d in, widest gap %0d cycles", p,
-                                host[p].ctl_sent, host[p].ctl_rcvd, host[p].max_ctl_gap));
+      tb_report::note($sformatf(
+                      "host %0d: sent %0d, received %0d, out of sequence %0d, replays %0d",
+                      p,
+                      host[p].data_sent,
+                      host[p].data_rcvd,
+                      host[p].dup_dropped,
+                      host[p].replays
+                      ));
+      tb_report::note($sformatf(
+                      "host %0d: control beats %0d out, %0d in, widest gap %0d cycles",
+                      p,
+                      host[p].ctl_sent,
+                      host[p].ctl_rcvd,
+                      host[p].max_ctl_gap
+                      ));
     end
   endfunction
 endclass

@@ -33,6 +33,8 @@ class tb_host;
   tb_packet            txq                [   NUM_LANES] [$];
   tb_beat_t            cur                [           $];
   int                  cur_idle           [           $];
+  int                  cur_idle_count;
+  int unsigned         cur_id;
   int                  rr;
   int                  gap_pct;
   int                  load_pct;
@@ -85,7 +87,7 @@ class tb_host;
   // Faults asked of the host, for the retry tests
   int                  fault_lsn;
   int                  bad_rcvd;
-  int                  all_rcvd           [NUM_LANES];
+  int                  all_rcvd           [   NUM_LANES];
 
   // Totals
   int                  data_sent;
@@ -105,6 +107,8 @@ class tb_host;
     restart_cycle = -1;
     active_cycle = -1;
     rr = 0;
+    cur_idle_count = 0;
+    cur_id = 0;
     gap_pct = 0;
     load_pct = 100;
     pace_bytes = 0.0;
@@ -127,8 +131,8 @@ class tb_host;
     bad_rcvd = 0;
     foreach (all_rcvd[l]) all_rcvd[l] = 0;
     cut_packets = 0;
-    data_sent = 0;
-    data_rcvd = 0;
+    data_sent   = 0;
+    data_rcvd   = 0;
     dup_dropped = 0;
     foreach (grant[v]) begin
       grant[v] = 512;
@@ -210,13 +214,20 @@ class tb_host;
 
     // Continue the packet on the wire, idling inside it on request
     if (cur.size() != 0) begin
+      tb_beat_t beat;
       if (cur_idle.size() != 0 && cur_idle[0] > 0) begin
         cur_idle[0]--;
+        cur_idle_count++;
         return none;
       end
-      if (gap_pct > 0 && $urandom_range(99, 0) < gap_pct) return none;
+      if (gap_pct > 0 && $urandom_range(99, 0) < gap_pct) begin
+        cur_idle_count++;
+        return none;
+      end
       if (cur_idle.size() != 0) void'(cur_idle.pop_front());
-      return cur.pop_front();
+      beat = cur.pop_front();
+      if (cur.size() == 0 && cur_idle_count > MAX_RX_IDLE) sb.note_slow(port, cur_id);
+      return beat;
     end
 
     // Send a control beat when one is due
@@ -237,6 +248,8 @@ class tb_host;
       replays++;
       chan.wire_beats(pkt, 1'b0, cur);
       cur_idle.delete();
+      cur_idle_count = 0;
+      cur_id = pkt.id;
       return cur.pop_front();
     end
     replay_pos = -1;
@@ -293,7 +306,10 @@ class tb_host;
 
     // Plan the idle cycles inside the packet, from its second beat
     cur_idle.delete();
-    for (int b = 1; b < cur.size(); b++) cur_idle.push_back(pkt.idle_before.exists(b) ? pkt.idle_before[b] : 0);
+    cur_idle_count = 0;
+    cur_id = pkt.id;
+    for (int b = 1; b < cur.size(); b++)
+    cur_idle.push_back(pkt.idle_before.exists(b) ? pkt.idle_before[b] : 0);
     if (retry) replay_q.push_back(pkt);
     data_sent++;
   endfunction
@@ -337,8 +353,18 @@ class tb_host;
     end
     pkt  = tb_packet::make_ctl(c);
     beat = pkt.get_beat(0);
-    tb_report::trace(port, $sformatf("control out: flags %08b limit %s sent %s tag %0d ack %0d", c.flags,
-                                     counts(c.limit), counts(c.sent), c.resync_tag, c.ack_lsn));
+    tb_report::trace(port, $sformatf(
+                     "control out: flags %08b limit %s sent %s tag %0d ack %0d",
+                     c.flags,
+                     counts(
+                         c.limit
+                     ),
+                     counts(
+                         c.sent
+                     ),
+                     c.resync_tag,
+                     c.ack_lsn
+                     ));
     chan.wire_ctl(beat);
     last_ctl = cycle;
     ctl_sent++;
@@ -371,7 +397,7 @@ class tb_host;
       tb_packet pkt = tb_packet::from_beats(rx_beats);
       if (pkt.hdr.kind == KIND_DATA || pkt.num_bytes != CTL_BYTES) begin
         last_data_start = rx_first_cycle;
-        last_data_end = cycle;
+        last_data_end   = cycle;
       end
       rx_beats.delete();
       rx_packet(pkt, cycle);
@@ -384,8 +410,15 @@ class tb_host;
   function void check_framing(tb_beat_t beat);
     if (beat.start && rx_beats.size() != 0) begin
       hdr_t cut = rx_beats[0].data[HDR_W-1:0];
-      string what = $sformatf("packet %0d (LEN %0d words) ended after %0d of %0d beats",
-                              rx_beats[0].data[95:64], cut.len, rx_beats.size(), len_beats(cut.len));
+      string what = $sformatf(
+          "packet %0d (LEN %0d words) ended after %0d of %0d beats",
+          rx_beats[0].data[95:64],
+          cut.len,
+          rx_beats.size(),
+          len_beats(
+              cut.len
+          )
+      );
       if (allow_cut) begin
         cut_packets++;
         tb_report::note($sformatf("host %0d: %s, cut short", port, what));
@@ -418,7 +451,7 @@ class tb_host;
       bad_rcvd++;
       if (state == HOST_ACTIVE) begin
         nak_state = 1'b1;
-        nak_due = 1'b1;
+        nak_due   = 1'b1;
       end
       return;
     end else begin
@@ -455,8 +488,19 @@ class tb_host;
     if (rest[8*CTL_BYTES-1:0] != '0 || c.flags.rsvd != '0)
       fail("control beat with nonzero reserved bits");
     ctl_rcvd++;
-    tb_report::trace(port, $sformatf("control in: flags %08b limit %s sent %s tag %0d ack %0d nak %0d", c.flags,
-                                     counts(c.limit), counts(c.sent), c.resync_tag, c.ack_lsn, c.nak_lsn));
+    tb_report::trace(port, $sformatf(
+                     "control in: flags %08b limit %s sent %s tag %0d ack %0d nak %0d",
+                     c.flags,
+                     counts(
+                         c.limit
+                     ),
+                     counts(
+                         c.sent
+                     ),
+                     c.resync_tag,
+                     c.ack_lsn,
+                     c.nak_lsn
+                     ));
 
     // Check the spacing of the partner's control beats
     // A beat that waited for a packet under way is due at that packet's end, idle cycles included.
@@ -472,8 +516,10 @@ class tb_host;
     if (!c.flags.init && !c.flags.init_ack) fail("control beat with neither INIT nor INIT_ACK");
     if (!c.flags.limit_vld) fail("control beat without LIMIT");
     if (c.epoch != 0) fail($sformatf("control beat with EPOCH %0d", c.epoch));
-    if (retry && !c.flags.init && !c.flags.ack_vld) fail("active control beat without ACK with retry");
-    if (c.flags.nak_vld && (!c.flags.ack_vld || c.nak_lsn != c.ack_lsn)) fail("NAK without a matching ACK");
+    if (retry && !c.flags.init && !c.flags.ack_vld)
+      fail("active control beat without ACK with retry");
+    if (c.flags.nak_vld && (!c.flags.ack_vld || c.nak_lsn != c.ack_lsn))
+      fail("NAK without a matching ACK");
     if (c.flags.init && (c.flags.resync_vld || c.flags.ack_vld || c.flags.nak_vld)) begin
       fail("control beat flagged INIT with RESYNC, ACK or NAK");
     end
@@ -535,7 +581,9 @@ class tb_host;
     partner_active = 1'b1;
     foreach (limit[v]) begin
       bit [11:0] step = c.limit[v] - limit[v];
-      if (step[11]) fail($sformatf("credit limit of vl %0d moved back from %0d to %0d", v, limit[v], c.limit[v]));
+      if (step[11])
+        fail($sformatf("credit limit of vl %0d moved back from %0d to %0d", v, limit[v], c.limit[v]
+             ));
       else limit[v] = c.limit[v];
     end
     if (c.flags.resync_vld && (!retry || c.resync_tag == exp_lsn)) begin
@@ -556,13 +604,19 @@ class tb_host;
   function void take_ack(bit [11:0] lsn, longint cycle);
     bit [11:0] span;
     if (replay_q.size() == 0) begin
-      if (lsn != next_lsn) fail($sformatf("ACK or NAK of LSN %0d with nothing outstanding, next LSN %0d", lsn, next_lsn));
+      if (lsn != next_lsn)
+        fail($sformatf("ACK or NAK of LSN %0d with nothing outstanding, next LSN %0d", lsn, next_lsn
+             ));
       return;
     end
     span = lsn - replay_q[0].hdr.lsn;
     if (int'(span) > replay_q.size()) begin
-      fail($sformatf("ACK or NAK of LSN %0d outside the %0d outstanding packets from LSN %0d", lsn,
-                     replay_q.size(), replay_q[0].hdr.lsn));
+      fail($sformatf(
+           "ACK or NAK of LSN %0d outside the %0d outstanding packets from LSN %0d",
+           lsn,
+           replay_q.size(),
+           replay_q[0].hdr.lsn
+           ));
       return;
     end
     for (int i = 0; i < int'(span); i++) begin
@@ -581,14 +635,19 @@ class tb_host;
       fail($sformatf("data packet %0d while the link is not active", pkt.id));
       return;
     end
-    if (!partner_active) fail($sformatf("data packet %0d before the partner's first active control beat", pkt.id));
+    if (!partner_active)
+      fail($sformatf("data packet %0d before the partner's first active control beat", pkt.id));
     if (pkt.hdr.vl >= NUM_DATA_VLS && pkt.hdr.vl != MGMT_VL)
       fail($sformatf("data packet on vl %0d", pkt.hdr.vl));
     if (!stomped && int'(pkt.hdr.len) * 4 != pkt.num_bytes) begin
       fail($sformatf("LEN %0d words on a packet of %0d bytes", pkt.hdr.len, pkt.num_bytes));
     end
     if (stomped && pkt.num_beats() > int'(len_beats(pkt.hdr.len))) begin
-      fail($sformatf("stomped packet of %0d beats, more than its LEN %0d words allows", pkt.num_beats(), pkt.hdr.len));
+      fail($sformatf(
+           "stomped packet of %0d beats, more than its LEN %0d words allows",
+           pkt.num_beats(),
+           pkt.hdr.len
+           ));
     end
 
     // Accept in sequence
@@ -597,12 +656,17 @@ class tb_host;
         bit [11:0] ahead = pkt.hdr.lsn - exp_lsn;
         if (!ahead[11] && (!nak_state || cycle - last_nak >= ctl_interval)) begin
           nak_state = 1'b1;
-          nak_due = 1'b1;
+          nak_due   = 1'b1;
         end
         dup_dropped++;
         if (dup_dropped <= 3) begin
-          tb_report::note($sformatf("host %0d: dropped packet %0d out of sequence, LSN %0d where %0d was expected",
-                                    port, pkt.id, pkt.hdr.lsn, exp_lsn));
+          tb_report::note($sformatf(
+                          "host %0d: dropped packet %0d out of sequence, LSN %0d where %0d was expected",
+                          port,
+                          pkt.id,
+                          pkt.hdr.lsn,
+                          exp_lsn
+                          ));
         end
         return;
       end
@@ -627,8 +691,14 @@ class tb_host;
       if (!withhold[l]) limit_now[l] = rx_blocks[l] + grant[l];
     end
     data_rcvd++;
-    tb_report::trace(port, $sformatf("data in: packet %0d, %0d bytes, vl %0d, lsn %0d%s", pkt.id, pkt.num_bytes,
-                                     pkt.hdr.vl, pkt.hdr.lsn, stomped ? ", stomped" : ""));
+    tb_report::trace(port, $sformatf(
+                     "data in: packet %0d, %0d bytes, vl %0d, lsn %0d%s",
+                     pkt.id,
+                     pkt.num_bytes,
+                     pkt.hdr.vl,
+                     pkt.hdr.lsn,
+                     stomped ? ", stomped" : ""
+                     ));
     sb.note_delivered(port, pkt, stomped, rx_first_cycle);
   endfunction
 

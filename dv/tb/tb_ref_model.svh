@@ -11,8 +11,8 @@ endclass
 
 // Link changes of one output, seen by the lookup
 class tb_link_log;
-  longint cycle[$];
-  bit     up   [$];
+  longint cycle      [$];
+  bit     up         [$];
 
   // Spans in which a lookup may see the output up or down
   longint either_from[$];
@@ -30,17 +30,17 @@ class tb_ref_model;
   bit                retry_en;
   int                adaptive_bits;
   tb_entry_log       table_log[int];
-  bit          [3:0] sl2vl          [MAX_PORTS] [16];
-  bit          [7:0] vl_enable      [MAX_PORTS];
-  bit                out_up         [MAX_PORTS];
-  tb_link_log        link_log       [MAX_PORTS];
+  bit          [3:0] sl2vl           [MAX_PORTS] [16];
+  bit          [7:0] vl_enable       [MAX_PORTS];
+  bit                out_up          [MAX_PORTS];
+  tb_link_log        link_log        [MAX_PORTS];
 
   // Limits in cycles that a test has set, 0 when disabled
   longint            hoq_cycles;
   longint            lifetime_cycles;
 
   // Outputs that a test keeps without credit, whose packets may time out
-  bit                stalled        [MAX_PORTS];
+  bit                stalled         [MAX_PORTS];
 
   // Management packets may be dropped at a full management region
   bit                mgmt_may_drop;
@@ -95,7 +95,8 @@ class tb_ref_model;
 
   function bit either_in(int p, longint t0, longint t1);
     tb_link_log log = link_log[p];
-    foreach (log.either_from[i]) if (log.either_from[i] <= t1 && log.either_to[i] >= t0) return 1'b1;
+    foreach (log.either_from[i])
+    if (log.either_from[i] <= t1 && log.either_to[i] >= t0) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -275,6 +276,7 @@ class tb_ref_model;
           // it, and strands what waits for it alone once the drain state starts
           if (q < num_ports && seen(q, 1'b0, t, now)) begin
             lost = 1'b1;
+            x.flush_at[q] = 1'b1;
             if (hoq_cycles == 0 || longest_down(q, t, now) < hoq_cycles) stranded = 1'b0;
           end else begin
             stranded = 1'b0;

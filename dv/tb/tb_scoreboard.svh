@@ -15,25 +15,29 @@ class tb_scoreboard;
   int unsigned det_newest[longint];
 
   // Receive faults put on each input, by fault kind
-  int          faults                 [MAX_PORTS] [  fault_e];
-  int          stray_beats            [MAX_PORTS];
-  int          truncated              [MAX_PORTS];
-  int          orphan_max             [MAX_PORTS];
+  int          faults                      [MAX_PORTS] [  fault_e];
+  int          stray_beats                 [MAX_PORTS];
+  int          truncated                   [MAX_PORTS];
+  int          orphan_max                  [MAX_PORTS];
 
-  // Packets that a link drop or port reset may abort at an output, counted
-  // there, and packets whose discard may be counted at their output instead
-  int          aborted_max            [MAX_PORTS];
-  int          flex                   [MAX_PORTS];
+  // Packets that a test lets an output count as DISC_FLUSH beyond the model's prediction
+  int          aborted_max                 [MAX_PORTS];
 
   // Totals
-  int          injected               [MAX_PORTS];
-  int          delivered              [MAX_PORTS];
-  int          delivered_vl           [MAX_PORTS] [NUM_LANES];
-  int          delivered_from_vl      [MAX_PORTS] [NUM_LANES];
-  int          injected_vl            [MAX_PORTS] [NUM_LANES];
-  int          stomped_rx             [MAX_PORTS];
-  longint      bytes_out              [MAX_PORTS];
-  longint      bytes_vl               [MAX_PORTS] [NUM_LANES];
+  int          injected                    [MAX_PORTS];
+  int          delivered                   [MAX_PORTS];
+  int          delivered_vl                [MAX_PORTS] [NUM_LANES];
+  int          delivered_from_vl           [MAX_PORTS] [NUM_LANES];
+  int          injected_vl                 [MAX_PORTS] [NUM_LANES];
+  int          stomped_rx                  [MAX_PORTS];
+
+  // Transmissions with more than MAX_RX_IDLE idle cycles inside them, replays
+  // included, and the slow packets that left stomped, each an underrun
+  int          slow_injected               [MAX_PORTS];
+  int          underrun_stomped            [MAX_PORTS];
+  bit          slow_ids[int unsigned];
+  longint      bytes_out                   [MAX_PORTS];
+  longint      bytes_vl                    [MAX_PORTS] [NUM_LANES];
 
   // Inputs of adaptive packets delivered with retry, whose stale stomped copy may
   // still leave after them on another candidate
@@ -45,7 +49,7 @@ class tb_scoreboard;
   int          mtx_port[int unsigned];
 
   // ECC errors each port must count, single and double
-  int          ecc_expect             [MAX_PORTS] [2];
+  int          ecc_expect                  [MAX_PORTS] [        2];
   int          local_delivered;
   int          total_delivered;
   int          adaptive_delivered;
@@ -79,6 +83,8 @@ class tb_scoreboard;
       injected[p] = 0;
       delivered[p] = 0;
       stomped_rx[p] = 0;
+      slow_injected[p] = 0;
+      underrun_stomped[p] = 0;
       bytes_out[p] = 0;
       stray_beats[p] = 0;
       truncated[p] = 0;
@@ -99,7 +105,7 @@ class tb_scoreboard;
     adaptive_moved = 0;
     adaptive_passed = 0;
     late_stomped = 0;
-    total_injected  = 0;
+    total_injected = 0;
     local_delivered = 0;
   endfunction
 
@@ -155,6 +161,12 @@ class tb_scoreboard;
     faults[port][kind]++;
   endfunction
 
+  // A transmission of a packet with more than MAX_RX_IDLE idle cycles inside it
+  function void note_slow(int port, int unsigned id);
+    slow_injected[port]++;
+    slow_ids[id] = 1'b1;
+  endfunction
+
   // Every packet in the switch may be lost from here on, as in a global reset
   function void allow_loss_all();
     foreach (pending[id]) may_lose[id] = 1'b1;
@@ -194,8 +206,13 @@ class tb_scoreboard;
 
     // Output and VL
     if (!x.legal[port]) begin
-      fail($sformatf("%s, taken at cycle %0d, left on port %0d; expected %s", pkt.describe(), pkt.arrival_cycle,
-                     port, x.describe()));
+      fail($sformatf(
+           "%s, taken at cycle %0d, left on port %0d; expected %s",
+           pkt.describe(),
+           pkt.arrival_cycle,
+           port,
+           x.describe()
+           ));
     end else if (int'(rx.hdr.vl) != x.out_vl[port]) begin
       fail($sformatf(
            "%s left port %0d on vl %0d; expected vl %0d",
@@ -206,26 +223,40 @@ class tb_scoreboard;
            ));
     end
 
-    // Content, or a stomp for a packet the channel damaged
-    // With retry a damaged packet comes again intact, after any stomped copy
-    // that was cut through before its verdict.
-    // The same holds for a packet dropped out of sequence behind a bad one.
-    // A packet that a test lets be lost gets no replay, so its stomped copy is final.
-    if (retry && pkt.fault != FAULT_STOMP && stomped && !may_lose.exists(pkt.id)) begin
-      stomped_rx[pkt.src]++;
-      return;
-    end
-    if (retry && pkt.fault != FAULT_NONE && pkt.fault != FAULT_STOMP) begin
-      compare(pkt, rx, port);
-    end else if (pkt.fault != FAULT_NONE) begin
-      if (!stomped)
-        fail($sformatf("%s with fault %s left with a good CRC", pkt.describe(), pkt.fault.name()));
-      stomped_rx[pkt.src]++;
-    end else if (stomped) begin
-      if (!may_lose.exists(pkt.id)) fail($sformatf("%s left with a stomped CRC", pkt.describe()));
-      stomped_rx[pkt.src]++;
+    // A slow packet whose writer fell behind its reader leaves stomped, and
+    // with retry it is not replayed, because its input took it whole
+    if (stomped && pkt.fault == FAULT_NONE && slow_ids.exists(
+            pkt.id
+        ) && !may_lose.exists(
+            pkt.id
+        )) begin
+      if (rx.num_bytes > pkt.num_bytes)
+        fail($sformatf(
+             "%s left stomped with %0d bytes, past its length", pkt.describe(), rx.num_bytes));
+      underrun_stomped[pkt.src]++;
     end else begin
-      compare(pkt, rx, port);
+      // Content, or a stomp for a packet the channel damaged
+      // With retry a damaged packet comes again intact, after any stomped copy
+      // that was cut through before its verdict.
+      // The same holds for a packet dropped out of sequence behind a bad one.
+      // A packet that a test lets be lost gets no replay, so its stomped copy is final.
+      if (retry && pkt.fault != FAULT_STOMP && stomped && !may_lose.exists(pkt.id)) begin
+        stomped_rx[pkt.src]++;
+        return;
+      end
+      if (retry && pkt.fault != FAULT_NONE && pkt.fault != FAULT_STOMP) begin
+        compare(pkt, rx, port);
+      end else if (pkt.fault != FAULT_NONE) begin
+        if (!stomped)
+          fail($sformatf("%s with fault %s left with a good CRC", pkt.describe(), pkt.fault.name()
+               ));
+        stomped_rx[pkt.src]++;
+      end else if (stomped) begin
+        if (!may_lose.exists(pkt.id)) fail($sformatf("%s left with a stomped CRC", pkt.describe()));
+        stomped_rx[pkt.src]++;
+      end else begin
+        compare(pkt, rx, port);
+      end
     end
 
     // Deterministic order per input, VL and destination block at this output
@@ -269,10 +300,12 @@ class tb_scoreboard;
   // A management packet that software sent on a port
   function void note_mtx(int port, tb_packet rx, bit stomped);
     tb_packet pkt = mtx_pending[rx.id];
-    if (port != mtx_port[rx.id]) fail($sformatf("management packet %0d left port %0d, sent to %0d", rx.id, port,
-                                                mtx_port[rx.id]));
+    if (port != mtx_port[rx.id])
+      fail($sformatf(
+           "management packet %0d left port %0d, sent to %0d", rx.id, port, mtx_port[rx.id]));
     if (stomped) fail($sformatf("management packet %0d left with a stomped CRC", rx.id));
-    if (rx.hdr.vl != MGMT_VL) fail($sformatf("management packet %0d left on vl %0d", rx.id, rx.hdr.vl));
+    if (rx.hdr.vl != MGMT_VL)
+      fail($sformatf("management packet %0d left on vl %0d", rx.id, rx.hdr.vl));
     compare(pkt, rx, port);
     mtx_pending.delete(rx.id);
     mtx_port.delete(rx.id);
@@ -288,10 +321,12 @@ class tb_scoreboard;
       return;
     end
     pkt = pending[rx.id];
-    x = model.predict(pkt, pkt.arrival_cycle, tb_report::cycle);
-    if (!x.legal[model.num_ports]) fail($sformatf("%s reached the management receive queue; expected %s",
-                                                  pkt.describe(), x.describe()));
-    if (in_port != pkt.src) fail($sformatf("%s shows input port %0d in MRX_STATUS", pkt.describe(), in_port));
+    x   = model.predict(pkt, pkt.arrival_cycle, tb_report::cycle);
+    if (!x.legal[model.num_ports])
+      fail($sformatf(
+           "%s reached the management receive queue; expected %s", pkt.describe(), x.describe()));
+    if (in_port != pkt.src)
+      fail($sformatf("%s shows input port %0d in MRX_STATUS", pkt.describe(), in_port));
     compare(pkt, rx, model.num_ports);
     pending.delete(pkt.id);
     if (may_lose.exists(pkt.id)) may_lose.delete(pkt.id);
@@ -306,7 +341,9 @@ class tb_scoreboard;
     foreach (pending[id]) begin
       tb_packet q = pending[id];
       if (q.src == pkt.src && q.hdr.vl == pkt.hdr.vl && q.order_seq < pkt.order_seq &&
-          model.block_of(q.hdr.dlid) == block)
+          model.block_of(
+              q.hdr.dlid
+          ) == block)
         n++;
     end
     return n;
@@ -345,28 +382,45 @@ class tb_scoreboard;
   endfunction
 
   // Expected discard counts of every packet still outstanding
-  // A packet with one sure reason adds to exact. A packet with several
-  // possible reasons adds to slack for each of them and to vague once, and a
-  // packet that may be lost adds to slack for every reason and to lossy.
+  // A packet with one sure port and reason adds to exact. One with several
+  // reasons at one port adds to slack for each and to vague at that port once.
+  // One that may be counted at one of several ports, at its input or as
+  // DISC_FLUSH at an output, adds to slack and to spread at each of them and to
+  // spread_total once. A packet that may be lost adds to slack for every reason
+  // and to lossy.
   function void expected_discards(longint now, ref int exact[MAX_PORTS][NUM_DISC],
                                   ref int slack[MAX_PORTS][NUM_DISC], ref int vague[MAX_PORTS],
-                                  ref int lossy[MAX_PORTS]);
+                                  ref int lossy[MAX_PORTS], ref int spread[MAX_PORTS],
+                                  ref int spread_total);
     foreach (exact[p, r]) begin
       exact[p][r] = 0;
       slack[p][r] = 0;
     end
     foreach (vague[p]) begin
-      vague[p] = 0;
-      lossy[p] = 0;
-      flex[p]  = 0;
+      vague[p]  = 0;
+      lossy[p]  = 0;
+      spread[p] = 0;
     end
+    spread_total = 0;
     foreach (pending[id]) begin
       tb_packet pkt = pending[id];
       tb_expect x;
-      int reason;
+      int ports[$];
+      disc_e reasons[$];
+      int unique_ports[$];
+
+      // A packet that may be lost is counted at its input, or at an output it was flushed at
       if (may_lose.exists(id)) begin
-        for (int r = 1; r < NUM_DISC; r++) slack[pkt.src][r]++;
+        for (int r = 1; r < NUM_DISC; r++) if (r != int'(DISC_FLUSH)) slack[pkt.src][r]++;
         lossy[pkt.src]++;
+        if (pkt.arrival_cycle >= 0) begin
+          x = model.predict(pkt, pkt.arrival_cycle, now);
+          for (int q = 0; q < num_ports; q++) begin
+            if (!x.flush_at[q]) continue;
+            slack[q][DISC_FLUSH]++;
+            lossy[q]++;
+          end
+        end
         continue;
       end
       if (pkt.arrival_cycle < 0) begin
@@ -374,7 +428,9 @@ class tb_scoreboard;
         continue;
       end
       if (retry && pkt.fault != FAULT_NONE && pkt.fault != FAULT_STOMP) begin
-        fail($sformatf("%s with fault %s never came again after its replay", pkt.describe(), pkt.fault.name()));
+        fail($sformatf(
+             "%s with fault %s never came again after its replay", pkt.describe(), pkt.fault.name()
+             ));
         continue;
       end
       if (pkt.fault != FAULT_NONE) begin
@@ -383,16 +439,35 @@ class tb_scoreboard;
       end
       x = model.predict(pkt, pkt.arrival_cycle, now);
       if (x.must_deliver()) begin
-        fail($sformatf("%s, taken at cycle %0d, lost; expected %s", pkt.describe(), pkt.arrival_cycle, x.describe()));
+        fail($sformatf(
+             "%s, taken at cycle %0d, lost; expected %s",
+             pkt.describe(),
+             pkt.arrival_cycle,
+             x.describe()
+             ));
         continue;
       end
-      if (x.disc[DISC_FLUSH]) flex[pkt.src]++;
-      reason = x.sure_reason();
-      if (reason > 0) begin
-        exact[pkt.src][reason]++;
+      x.count_places(pkt.src, ports, reasons);
+      if (ports.size() == 0) begin
+        fail($sformatf(
+             "%s, taken at cycle %0d, lost with no port to count it; expected %s",
+             pkt.describe(),
+             pkt.arrival_cycle,
+             x.describe()
+             ));
+        continue;
+      end
+      if (ports.size() == 1) begin
+        exact[ports[0]][reasons[0]]++;
+        continue;
+      end
+      foreach (ports[i]) slack[ports[i]][reasons[i]]++;
+      unique_ports = ports.unique();
+      if (unique_ports.size() == 1) begin
+        vague[unique_ports[0]]++;
       end else begin
-        for (int r = 1; r < NUM_DISC; r++) if (x.disc[r]) slack[pkt.src][r]++;
-        vague[pkt.src]++;
+        foreach (unique_ports[i]) spread[unique_ports[i]]++;
+        spread_total++;
       end
     end
   endfunction

@@ -50,11 +50,20 @@ class tb_test_port_reset extends tb_failure_test;
     env.chan[port].drop_ctl_in = 1'b0;
 
     // Fewer than 512 packets are ever outstanding, so 511 single-beat packets fill it
-    tb_report::note($sformatf("%s: port %0d sent %0d data beats without an ACK, replay buffer of %0d beats",
-                              name, port, data_beats, REPLAY_BEATS));
+    tb_report::note($sformatf(
+                    "%s: port %0d sent %0d data beats without an ACK, replay buffer of %0d beats",
+                    name,
+                    port,
+                    data_beats,
+                    REPLAY_BEATS
+                    ));
     if (data_beats != REPLAY_BEATS - 1) begin
-      tb_report::fail($sformatf("port %0d sent %0d single-beat packets without an ACK after its reset, expected %0d",
-                                port, data_beats, REPLAY_BEATS - 1));
+      tb_report::fail($sformatf(
+                      "port %0d sent %0d single-beat packets without an ACK after its reset, expected %0d",
+                      port,
+                      data_beats,
+                      REPLAY_BEATS - 1
+                      ));
     end
     env.drain();
   endtask
@@ -110,7 +119,8 @@ class tb_test_port_reset extends tb_failure_test;
     // The port that is both is reset at its fixed point instead, which finds
     // packets of the port committed to other outputs and not started.
     if (as_output && !as_input) begin
-      for (int waited = 0; waited < 4000 && !long_packet_starting(PORT); waited++) env.wait_cycles(1);
+      for (int waited = 0; waited < 4000 && !long_packet_starting(PORT); waited++)
+      env.wait_cycles(1);
     end
 
     // Hold the port in reset; its packets in the switch are discarded or finish
@@ -131,18 +141,23 @@ class tb_test_port_reset extends tb_failure_test;
     env.apb.write(REG_PORT_RESET, 32'(1 << PORT));
     env.model.note_link(PORT, 1'b0, env.apb.last_cycle + LOOKUP_SETTLE);
     env.model.note_either(PORT, env.apb.last_cycle - LOOKUP_SETTLE, env.apb.last_cycle);
-    env.sb.aborted_max[PORT] += 2;
 
     // The reset flushes the port's replay buffer, and each packet in it counts
     // as DISC_FLUSH even when its host had taken it
     if (env.retry_en) begin
       int unacked = env.chan[PORT].unacked_bound(env.apb.last_cycle, ACK_SLACK);
       env.flush_slack[PORT] += unacked;
-      tb_report::note($sformatf("%s: port %0d may flush up to %0d packets from its replay buffer", name, PORT,
-                                unacked));
+      tb_report::note(
+          $sformatf(
+          "%s: port %0d may flush up to %0d packets from its replay buffer", name, PORT, unacked));
     end
-    tb_report::note($sformatf("%s: port %0d reset at cycle %0d with %0d of its packets in the switch", name, PORT,
-                              env.apb.last_cycle, queued_ids.size()));
+    tb_report::note($sformatf(
+                    "%s: port %0d reset at cycle %0d with %0d of its packets in the switch",
+                    name,
+                    PORT,
+                    env.apb.last_cycle,
+                    queued_ids.size()
+                    ));
     env.wait_cycles(RESET_CYCLES);
 
     // Release it; a register access in the next cycle completes at once
@@ -152,27 +167,45 @@ class tb_test_port_reset extends tb_failure_test;
     env.model.note_either(PORT, env.apb.last_cycle - LOOKUP_SETTLE, env.apb.last_cycle);
     env.apb.access(1'b0, port_reg(PORT, PREG_HIGH_LIMIT), 32'h0, data, err, 1'b1);
     if (err || data[7:0] != HIGH_LIMIT_MARK) begin
-      tb_report::fail($sformatf("HIGH_LIMIT of port %0d reads %0d after its reset, error %0d, written %0d", PORT,
-                                data[7:0], err, HIGH_LIMIT_MARK));
+      tb_report::fail($sformatf(
+                      "HIGH_LIMIT of port %0d reads %0d after its reset, error %0d, written %0d",
+                      PORT,
+                      data[7:0],
+                      err,
+                      HIGH_LIMIT_MARK
+                      ));
     end
     if (env.apb.last_cycle - start_cycle > 2 + tb_apb_driver::MAX_WAIT_STATES) begin
-      tb_report::fail($sformatf("access in the first cycle after the port reset took %0d cycles",
-                                env.apb.last_cycle - start_cycle));
+      tb_report::fail($sformatf(
+                      "access in the first cycle after the port reset took %0d cycles",
+                      env.apb.last_cycle - start_cycle
+                      ));
     end
-    tb_report::note($sformatf("%s: APB access in the first cycle after the port reset ended in %0d cycles", name,
-                              env.apb.last_cycle - start_cycle));
+    tb_report::note($sformatf(
+                    "%s: APB access in the first cycle after the port reset ended in %0d cycles",
+                    name,
+                    env.apb.last_cycle - start_cycle
+                    ));
 
     // The link comes back through the init handshake
-    for (int waited = 0; waited < 20000 && env.host[PORT].restarts == 0; waited += 8) env.wait_cycles(8);
-    if (env.host[PORT].restarts != 1) tb_report::fail($sformatf("host %0d restarted %0d times", PORT,
-                                                                env.host[PORT].restarts));
-    for (int waited = 0; waited < 20000 && env.host[PORT].state != HOST_ACTIVE; waited += 8) env.wait_cycles(8);
-    env.host[PORT].hold_tx = 1'b0;
+    for (int waited = 0; waited < 20000 && env.host[PORT].restarts == 0; waited += 8)
+      env.wait_cycles(8);
+    if (env.host[PORT].restarts != 1)
+      tb_report::fail($sformatf("host %0d restarted %0d times", PORT, env.host[PORT].restarts));
+    for (int waited = 0; waited < 20000 && env.host[PORT].state != HOST_ACTIVE; waited += 8)
+      env.wait_cycles(8);
+    env.host[PORT].hold_tx   = 1'b0;
     env.host[PORT].allow_cut = 1'b0;
-    tb_report::note($sformatf("%s: port %0d active again, %0d packets cut short at its output", name, PORT,
-                              env.host[PORT].cut_packets));
+    tb_report::note($sformatf(
+                    "%s: port %0d active again, %0d packets cut short at its output",
+                    name,
+                    PORT,
+                    env.host[PORT].cut_packets
+                    ));
     if (as_output && env.host[PORT].cut_packets == 0)
-      tb_report::note($sformatf("%s: cover point missed: no packet was leaving port %0d at its reset", name, PORT));
+      tb_report::note(
+          $sformatf(
+          "%s: cover point missed: no packet was leaving port %0d at its reset", name, PORT));
     env.wait_cycles(3000);
     for (int p = 0; p < env.num_ports; p++) begin
       if (p != PORT && env.host[p].restarts != restarts_before[p])
@@ -180,30 +213,44 @@ class tb_test_port_reset extends tb_failure_test;
     end
     if (as_output && env.sb.delivered[PORT] == sent_before)
       tb_report::fail("nothing sent to the port after its reset");
-    if (as_input && env.sb.injected[PORT] == took_before) tb_report::fail("the port sent nothing after its reset");
+    if (as_input && env.sb.injected[PORT] == took_before)
+      tb_report::fail("the port sent nothing after its reset");
 
     // Counters of the port survive its reset
     for (int l = 0; l < NUM_LANES; l++) begin
       env.apb.read(port_reg(PORT, PREG_RX_PKTS + 20'(4 * l)), data);
       rx_after += int'(data);
     end
-    if (rx_after < rx_before) tb_report::fail($sformatf("RX_PKTS of port %0d fell from %0d to %0d over its reset",
-                                                        PORT, rx_before, rx_after));
+    if (rx_after < rx_before)
+      tb_report::fail(
+          $sformatf(
+          "RX_PKTS of port %0d fell from %0d to %0d over its reset", PORT, rx_before, rx_after));
 
     // Stop, drain, and count the port's lost packets as reset discards
     stop_sources();
     env.drain();
     foreach (queued_ids[i]) left += env.sb.pending.exists(queued_ids[i]);
     read_disc(PORT, DISC_RESET, value);
-    tb_report::note($sformatf("%s: %0d of the port's %0d packets were lost, DISC_RESET counts %0d", name, left,
-                              queued_ids.size(), value - base_reset));
+    tb_report::note($sformatf(
+                    "%s: %0d of the port's %0d packets were lost, DISC_RESET counts %0d",
+                    name,
+                    left,
+                    queued_ids.size(),
+                    value - base_reset
+                    ));
     if (value - base_reset != left) begin
-      tb_report::fail($sformatf("port %0d DISC_RESET counts %0d for %0d packets lost to its reset", PORT,
-                                value - base_reset, left));
+      tb_report::fail($sformatf(
+                      "port %0d DISC_RESET counts %0d for %0d packets lost to its reset",
+                      PORT,
+                      value - base_reset,
+                      left
+                      ));
       foreach (queued_ids[i]) begin
         if (env.sb.pending.exists(queued_ids[i])) begin
           tb_packet pkt = env.sb.pending[queued_ids[i]];
-          tb_report::note($sformatf("%s: lost %s, taken at cycle %0d", name, pkt.describe(), pkt.arrival_cycle));
+          tb_report::note($sformatf(
+                          "%s: lost %s, taken at cycle %0d", name, pkt.describe(), pkt.arrival_cycle
+                          ));
         end
       end
       print_discards();

@@ -10,6 +10,9 @@ class tb_test_recovery extends tb_failure_test;
   int base_out;
   int out_flush;
 
+  // DISC_FLUSH is counted at the output only, so the inputs' counts must not move
+  int input_flush;
+
   function new(string name, tb_env env);
     super.new(name, env);
   endfunction
@@ -26,9 +29,10 @@ class tb_test_recovery extends tb_failure_test;
     flush = out_flush;
     hoq = 0;
     stranded = 0;
+    input_flush = 0;
     foreach (inputs[i]) begin
       read_disc(inputs[i], DISC_FLUSH, value);
-      flush += value - base[3*i];
+      input_flush += value - base[3*i];
     end
     foreach (inputs[i]) begin
       read_disc(inputs[i], DISC_HOQ, value);
@@ -53,8 +57,13 @@ class tb_test_recovery extends tb_failure_test;
     lost.sort(pkt) with (pkt.tx_cycle);
     foreach (lost[k]) begin
       if (k >= count) break;
-      tb_report::note($sformatf("%s: input %0d oldest lost %s, arrived at %0d", name, src, lost[k].describe(),
-                                lost[k].arrival_cycle));
+      tb_report::note($sformatf(
+                      "%s: input %0d oldest lost %s, arrived at %0d",
+                      name,
+                      src,
+                      lost[k].describe(),
+                      lost[k].arrival_cycle
+                      ));
     end
   endfunction
 
@@ -74,13 +83,26 @@ class tb_test_recovery extends tb_failure_test;
         waiting++;
         if (env.model.predict(pkt, pkt.arrival_cycle, env.cycle).legal != '0) begin
           if (live_left++ < 4)
-            tb_report::note($sformatf("%s: input %0d still holds %s, arrived at %0d", name, inputs[i], pkt.describe(),
-                                      pkt.arrival_cycle));
+            tb_report::note($sformatf(
+                            "%s: input %0d still holds %s, arrived at %0d",
+                            name,
+                            inputs[i],
+                            pkt.describe(),
+                            pkt.arrival_cycle
+                            ));
         end
       end
-      tb_report::note($sformatf("%s: input %0d lost %0d at the drop and %0d are still pending (%0d with a live candidate), counts DISC_FLUSH %0d, DISC_HOQ %0d, DISC_STRANDED %0d",
-                                name, inputs[i], lost_at[i], waiting, live_left, f - base[3*i], h - base[3*i+1],
-                                st - base[3*i+2]));
+      tb_report::note($sformatf(
+                      "%s: input %0d lost %0d at the drop and %0d are still pending (%0d with a live candidate), counts DISC_FLUSH %0d, DISC_HOQ %0d, DISC_STRANDED %0d",
+                      name,
+                      inputs[i],
+                      lost_at[i],
+                      waiting,
+                      live_left,
+                      f - base[3*i],
+                      h - base[3*i+1],
+                      st - base[3*i+2]
+                      ));
     end
   endtask
 
@@ -108,8 +130,12 @@ class tb_test_recovery extends tb_failure_test;
     longint next_note = HOQ_TICKS / 2;
     tb_report::cycle_limit = 300000;
     if (n != MAX_PORTS) begin
-      tb_report::note($sformatf("%s: %0d ports; only a run at %0d ports counts for the recovery target", name, n,
-                                MAX_PORTS));
+      tb_report::note($sformatf(
+                      "%s: %0d ports; only a run at %0d ports counts for the recovery target",
+                      name,
+                      n,
+                      MAX_PORTS
+                      ));
     end
     start(env.adaptive_en ? 2 : 0);
     set_time_limits(0, HOQ_TICKS, 0);
@@ -138,8 +164,14 @@ class tb_test_recovery extends tb_failure_test;
     end
     for (int i = 0; i < 4; i++) begin
       env.wait_cycles(1000);
-      tb_report::note($sformatf("%s: %0d injected, %0d delivered, port %0d sent %0d", name, env.sb.total_injected,
-                                env.sb.total_delivered, down_port, env.sb.delivered[down_port]));
+      tb_report::note($sformatf(
+                      "%s: %0d injected, %0d delivered, port %0d sent %0d",
+                      name,
+                      env.sb.total_injected,
+                      env.sb.total_delivered,
+                      down_port,
+                      env.sb.delivered[down_port]
+                      ));
     end
 
     // Hold the inputs so that every packet for the port is in the switch at the drop
@@ -147,7 +179,8 @@ class tb_test_recovery extends tb_failure_test;
     foreach (inputs[i]) env.host[inputs[i]].hold_tx = 1'b1;
     env.wait_cycles(2 * MAX_PKT_BEATS + 16);
     read_disc_sum(inputs, '{DISC_HOQ}, hoq_before);
-    tb_report::note($sformatf("%s: %0d packets counted as DISC_HOQ before the drop", name, hoq_before));
+    tb_report::note($sformatf(
+                    "%s: %0d packets counted as DISC_HOQ before the drop", name, hoq_before));
     moved_before = env.sb.delivered[live_a] + env.sb.delivered[live_b];
 
     // Drop the link
@@ -158,12 +191,22 @@ class tb_test_recovery extends tb_failure_test;
       string acks = "";
       int k = env.chan[down_port].ack_cycle.size();
       for (int i = (k > 6) ? k - 6 : 0; i < k; i++)
-        acks = {acks, $sformatf(" %0d@%0d", env.chan[down_port].ack_lsn[i], env.chan[down_port].ack_cycle[i] - fall)};
-      tb_report::note($sformatf("%s: port %0d sent LSN %0d last, ACKs taken before the drop (LSN@cycle):%s", name,
-                                down_port, env.chan[down_port].last_tx_lsn, acks));
+      acks = {
+        acks,
+        $sformatf(
+            " %0d@%0d", env.chan[down_port].ack_lsn[i], env.chan[down_port].ack_cycle[i] - fall
+        )
+      };
+      tb_report::note($sformatf(
+                      "%s: port %0d sent LSN %0d last, ACKs taken before the drop (LSN@cycle):%s",
+                      name,
+                      down_port,
+                      env.chan[down_port].last_tx_lsn,
+                      acks
+                      ));
     end
     env.change_link(down_port, 1'b0);
-    deadline = fall + HOQ_TICKS + MARGIN;
+    deadline   = fall + HOQ_TICKS + MARGIN;
     last_short = fall;
     fork
       watch_tx_quiet(down_port, deadline + 4000);
@@ -175,9 +218,16 @@ class tb_test_recovery extends tb_failure_test;
     end
     tb_report::note($sformatf(
                     "%s: link %0d dropped at cycle %0d with %0d packets for it alone and %0d with a live candidate queued",
-                    name, down_port, fall, lost, live));
+                    name,
+                    down_port,
+                    fall,
+                    lost,
+                    live
+                    ));
     foreach (inputs[i]) print_oldest_lost(inputs[i], 4);
-    if (lost < 50) tb_report::fail($sformatf("only %0d packets were queued for port %0d at the drop", lost, down_port));
+    if (lost < 50)
+      tb_report::fail($sformatf(
+                      "only %0d packets were queued for port %0d at the drop", lost, down_port));
 
     // Follow the counts until the read round that ends at the deadline
     env.wait_cycles(HOQ_TICKS / 2);
@@ -188,8 +238,13 @@ class tb_test_recovery extends tb_failure_test;
       if (flush + hoq + stranded >= lost && done_cycle < 0) done_cycle = round_end;
       if (flush + hoq + stranded < lost) last_short = round_end;
       if (round_end - fall >= next_note) begin
-        tb_report::note($sformatf("%s: %0d cycles after the drop, %0d of %0d stranded packets counted", name,
-                                  round_end - fall, flush + hoq + stranded, lost));
+        tb_report::note($sformatf(
+                        "%s: %0d cycles after the drop, %0d of %0d stranded packets counted",
+                        name,
+                        round_end - fall,
+                        flush + hoq + stranded,
+                        lost
+                        ));
         next_note += 128;
       end
     end
@@ -199,12 +254,23 @@ class tb_test_recovery extends tb_failure_test;
     begin
       longint round_start = env.cycle;
       read_failover(inputs, base, flush, hoq, stranded, round_end);
-      tb_report::note($sformatf("%s: deadline read round from %0d to %0d cycles after the drop (deadline %0d)", name,
-                                round_start - fall, round_end - fall, deadline - fall));
+      tb_report::note($sformatf(
+                      "%s: deadline read round from %0d to %0d cycles after the drop (deadline %0d)",
+                      name,
+                      round_start - fall,
+                      round_end - fall,
+                      deadline - fall
+                      ));
       if (round_end > deadline) tb_report::fail("the deadline read round ended after the deadline");
     end
     if (flush + hoq + stranded >= lost && done_cycle < 0) done_cycle = round_end;
     if (flush + hoq + stranded < lost) last_short = round_end;
+    if (input_flush != 0)
+      tb_report::fail($sformatf(
+                      "%s: the inputs count %0d packets as DISC_FLUSH, which only the output counts",
+                      name,
+                      input_flush
+                      ));
 
     // Follow the counts past the deadline to give the figure when they are late
     while (done_cycle < 0 && env.cycle < deadline + 4 * HOQ_TICKS) begin
@@ -214,40 +280,75 @@ class tb_test_recovery extends tb_failure_test;
       else last_short = round_end;
     end
     if (done_cycle < 0) begin
-      tb_report::fail($sformatf("%s: stranded packets not all counted %0d cycles after the drop", name,
-                                env.cycle - fall));
+      tb_report::fail(
+          $sformatf(
+          "%s: stranded packets not all counted %0d cycles after the drop", name, env.cycle - fall
+          ));
     end else begin
       tb_report::note($sformatf(
                       "%s: every stranded packet counted between %0d and %0d cycles after the drop (limit %0d)",
-                      name, last_short - fall, done_cycle - fall, HOQ_TICKS + MARGIN));
+                      name,
+                      last_short - fall,
+                      done_cycle - fall,
+                      HOQ_TICKS + MARGIN
+                      ));
     end
-    tb_report::note($sformatf("%s: at the deadline, DISC_STRANDED %0d, DISC_HOQ %0d (%0d before the drop), DISC_FLUSH %0d (%0d at port %0d)",
-                              name, stranded, hoq, hoq_before, flush, out_flush, down_port));
+    tb_report::note($sformatf(
+                    "%s: at the deadline, DISC_STRANDED %0d, DISC_HOQ %0d (%0d before the drop), DISC_FLUSH %0d (%0d at port %0d)",
+                    name,
+                    stranded,
+                    hoq,
+                    hoq_before,
+                    flush,
+                    out_flush,
+                    down_port
+                    ));
     print_failover(inputs, base, lost_at);
     if (flush + hoq + stranded < lost || flush + hoq + stranded > lost + live) begin
       int shown = 0;
-      tb_report::fail($sformatf("%s: %0d failover discards counted, expected %0d to %0d", name,
-                                flush + hoq + stranded, lost, lost + live));
+      tb_report::fail($sformatf(
+                      "%s: %0d failover discards counted, expected %0d to %0d",
+                      name,
+                      flush + hoq + stranded,
+                      lost,
+                      lost + live
+                      ));
       foreach (env.sb.pending[id]) begin
         tb_packet pkt = env.sb.pending[id];
         if (pkt.arrival_cycle < 0 || shown >= 8) continue;
         if (env.model.predict(pkt, pkt.arrival_cycle, env.cycle).legal != '0) continue;
-        tb_report::note($sformatf("%s: lost %s, sent at %0d, arrived at %0d", name, pkt.describe(), pkt.tx_cycle,
-                                  pkt.arrival_cycle));
+        tb_report::note($sformatf(
+                        "%s: lost %s, sent at %0d, arrived at %0d",
+                        name,
+                        pkt.describe(),
+                        pkt.tx_cycle,
+                        pkt.arrival_cycle
+                        ));
         shown++;
       end
     end
     if (hoq - hoq_before > NUM_INPUTS * sls.size()) begin
-      tb_report::fail($sformatf("%0d packets counted as DISC_HOQ after the drop, more than the %0d lane heads",
-                                hoq - hoq_before, NUM_INPUTS * sls.size()));
+      tb_report::fail($sformatf(
+                      "%0d packets counted as DISC_HOQ after the drop, more than the %0d lane heads",
+                      hoq - hoq_before,
+                      NUM_INPUTS * sls.size()
+                      ));
     end
     if (stranded == 0) tb_report::fail("no packet counted as DISC_STRANDED");
 
     // Follow the counts once more after the deadline
     if (done_cycle < 0) begin
       read_failover(inputs, base, flush, hoq, stranded, round_end);
-      tb_report::note($sformatf("%s: %0d cycles after the drop, DISC_STRANDED %0d, DISC_HOQ %0d, DISC_FLUSH %0d (%0d at port %0d)",
-                                name, round_end - fall, stranded, hoq, flush, out_flush, down_port));
+      tb_report::note($sformatf(
+                      "%s: %0d cycles after the drop, DISC_STRANDED %0d, DISC_HOQ %0d, DISC_FLUSH %0d (%0d at port %0d)",
+                      name,
+                      round_end - fall,
+                      stranded,
+                      hoq,
+                      flush,
+                      out_flush,
+                      down_port
+                      ));
       print_failover(inputs, base, lost_at);
       print_discards();
     end
@@ -256,21 +357,37 @@ class tb_test_recovery extends tb_failure_test;
     begin
       longint commit_at = tb_cycle_stats::last_commit[down_port];
       longint fell_at = tb_cycle_stats::link_fall[down_port];
-      tb_report::note($sformatf("%s: last commit to port %0d %0d cycles after its link fell (allocation must stop within 4)",
-                                name, down_port, commit_at - fell_at));
+      tb_report::note($sformatf(
+                      "%s: last commit to port %0d %0d cycles after its link fell (allocation must stop within 4)",
+                      name,
+                      down_port,
+                      commit_at - fell_at
+                      ));
       if (commit_at - fell_at >= 4)
-        tb_report::fail($sformatf("port %0d took a commit %0d cycles after its link fell", down_port,
-                                  commit_at - fell_at));
-      tb_report::note($sformatf("%s: %0d stranded packets, counted by %0d cycles after the drop (deadline %0d), last commit %0d cycles after the fall",
-                                name, lost, (done_cycle < 0) ? -1 : done_cycle - fall, HOQ_TICKS + MARGIN,
-                                commit_at - fell_at));
+        tb_report::fail(
+            $sformatf(
+            "port %0d took a commit %0d cycles after its link fell", down_port, commit_at - fell_at
+            ));
+      tb_report::note($sformatf(
+                      "%s: %0d stranded packets, counted by %0d cycles after the drop (deadline %0d), last commit %0d cycles after the fall",
+                      name,
+                      lost,
+                      (done_cycle < 0) ? -1 : done_cycle - fall,
+                      HOQ_TICKS + MARGIN,
+                      commit_at - fell_at
+                      ));
     end
 
     // Adaptive packets leave on their live candidates
     foreach (inputs[i]) env.host[inputs[i]].hold_tx = 1'b0;
     env.wait_cycles(2000);
-    tb_report::note($sformatf("%s: ports %0d and %0d sent %0d packets after the drop", name, live_a, live_b,
-                              env.sb.delivered[live_a] + env.sb.delivered[live_b] - moved_before));
+    tb_report::note($sformatf(
+                    "%s: ports %0d and %0d sent %0d packets after the drop",
+                    name,
+                    live_a,
+                    live_b,
+                    env.sb.delivered[live_a] + env.sb.delivered[live_b] - moved_before
+                    ));
     if (env.adaptive_en && live > 0 && env.sb.delivered[live_a] + env.sb.delivered[live_b] == moved_before)
       tb_report::fail("no adaptive packet left on a live candidate after the drop");
 
@@ -283,8 +400,14 @@ class tb_test_recovery extends tb_failure_test;
     if (env.retry_en) begin
       int value;
       read_disc(down_port, DISC_FLUSH, value);
-      tb_report::note($sformatf("%s: port %0d counts %0d DISC_FLUSH at link init, its host saw %0d to %0d packets unacknowledged at the drop",
-                                name, down_port, value - flush_before_init, unacked_low, unacked_high));
+      tb_report::note($sformatf(
+                      "%s: port %0d counts %0d DISC_FLUSH at link init, its host saw %0d to %0d packets unacknowledged at the drop",
+                      name,
+                      down_port,
+                      value - flush_before_init,
+                      unacked_low,
+                      unacked_high
+                      ));
     end
     finish();
   endtask

@@ -65,11 +65,17 @@ class tb_test_strand extends tb_failure_test;
     foreach (masks[m]) begin
       for (int k = 0; k < 4; k++) begin
         route(BLOCK_BASE + 4 * m + k, masks[m][k%masks[m].size()]);
-        if (env.adaptive_en ? (k != 0) : (k < masks[m].size())) dlids.push_back(BLOCK_BASE + 4 * m + k);
+        if (env.adaptive_en ? (k != 0) : (k < masks[m].size()))
+          dlids.push_back(BLOCK_BASE + 4 * m + k);
       end
     end
-    tb_report::note($sformatf("%s: %0d candidate sets over %0d outputs, %0d destinations", name, masks.size(),
-                              down_ports.size(), dlids.size()));
+    tb_report::note($sformatf(
+                    "%s: %0d candidate sets over %0d outputs, %0d destinations",
+                    name,
+                    masks.size(),
+                    down_ports.size(),
+                    dlids.size()
+                    ));
 
     // Queue the burst of single-beat packets on VL 0
     burst = new(env.sb);
@@ -79,22 +85,29 @@ class tb_test_strand extends tb_failure_test;
     env.host[INPUT].source = burst;
     for (int waited = 0; burst.remaining() != 0 && waited < 5000; waited += 50) env.wait_cycles(50);
     env.wait_cycles(100);
-    if (burst.remaining() != 0) tb_report::fail($sformatf("%0d packets of the burst not sent", burst.remaining()));
+    if (burst.remaining() != 0)
+      tb_report::fail($sformatf("%0d packets of the burst not sent", burst.remaining()));
 
     // Drop every candidate's link at once
     fall = env.cycle;
     foreach (down_ports[i]) env.change_link(down_ports[i], 1'b0);
     lost = pending_lost(INPUT);
-    tb_report::note($sformatf("%s: %0d links dropped at cycle %0d with %0d packets queued for them", name,
-                              down_ports.size(), fall, lost));
-    if (lost < QUEUED * 9 / 10) tb_report::fail($sformatf("only %0d of %0d packets queued at the drop", lost, QUEUED));
+    tb_report::note($sformatf(
+                    "%s: %0d links dropped at cycle %0d with %0d packets queued for them",
+                    name,
+                    down_ports.size(),
+                    fall,
+                    lost
+                    ));
+    if (lost < QUEUED * 9 / 10)
+      tb_report::fail($sformatf("only %0d of %0d packets queued at the drop", lost, QUEUED));
 
-    // Poll the input's counters until every packet is counted
+    // Poll the counters until every packet is counted, at the input or as DISC_FLUSH at an output
     while (env.cycle < fall + 4 * HOQ_TICKS + 4 * QUEUED) begin
       int stranded, flush;
       read_disc(INPUT, DISC_STRANDED, stranded);
       read_disc(INPUT, DISC_HOQ, hoq);
-      read_disc(INPUT, DISC_FLUSH, flush);
+      read_disc_sum(down_ports, '{DISC_FLUSH}, flush);
       total = stranded + hoq + flush;
       if (total >= lost) begin
         done_cycle = env.apb.last_cycle;
@@ -102,19 +115,35 @@ class tb_test_strand extends tb_failure_test;
       end
     end
     if (done_cycle < 0) begin
-      tb_report::fail($sformatf("%s: %0d of %0d packets counted %0d cycles after the drop", name, total, lost,
-                                env.cycle - fall));
+      tb_report::fail($sformatf(
+                      "%s: %0d of %0d packets counted %0d cycles after the drop",
+                      name,
+                      total,
+                      lost,
+                      env.cycle - fall
+                      ));
     end else begin
       tb_report::note($sformatf(
                       "%s: %0d packets counted %0d cycles after the drop, %0d after the drain state began (limit %0d after the drop)",
-                      name, total, done_cycle - fall, done_cycle - fall - HOQ_TICKS, HOQ_TICKS + MARGIN));
+                      name,
+                      total,
+                      done_cycle - fall,
+                      done_cycle - fall - HOQ_TICKS,
+                      HOQ_TICKS + MARGIN
+                      ));
       if (done_cycle - fall > HOQ_TICKS + MARGIN) begin
-        tb_report::fail($sformatf("%s: stranded packets counted %0d cycles after the drop, over %0d", name,
-                                  done_cycle - fall, HOQ_TICKS + MARGIN));
+        tb_report::fail($sformatf(
+                        "%s: stranded packets counted %0d cycles after the drop, over %0d",
+                        name,
+                        done_cycle - fall,
+                        HOQ_TICKS + MARGIN
+                        ));
       end
-      if (total != lost) tb_report::fail($sformatf("%0d discards counted for %0d packets", total, lost));
+      if (total != lost)
+        tb_report::fail($sformatf("%0d discards counted for %0d packets", total, lost));
     end
-    if (hoq > 1) tb_report::fail($sformatf("%0d packets counted as DISC_HOQ, more than the one head", hoq));
+    if (hoq > 1)
+      tb_report::fail($sformatf("%0d packets counted as DISC_HOQ, more than the one head", hoq));
 
     // Raise the links, return the credit and drain
     foreach (down_ports[i]) begin

@@ -21,7 +21,8 @@ class tb_test_strand_fall extends tb_strand_case;
     begin_phase($sformatf("HOQ_LIMIT %0d, drop %0d cycles after the limit is set", ticks, offset));
 
     // Stream to OUT, behind blockers when checking late queueing
-    if (late) for (int i = 0; i < BLOCKERS; i++) void'(send(IN, lid_of(BLOCKER_OUT), MIN_PKT_BYTES));
+    if (late)
+      for (int i = 0; i < BLOCKERS; i++) void'(send(IN, lid_of(BLOCKER_OUT), MIN_PKT_BYTES));
     for (int i = 0; i < STREAM; i++) begin
       tb_packet pkt = send(IN, lid_of(OUT), bytes);
       if (i == DROP_AT) marker = pkt;
@@ -39,8 +40,8 @@ class tb_test_strand_fall extends tb_strand_case;
     // Every packet is lost, those for the downed output within its limit
     // The blockers go one per limit from the write, so they lengthen the deadline.
     if (late) begin
-      wait_counted('{IN}, '{DISC_STRANDED, DISC_HOQ, DISC_DOWN}, phase_pkts.size(), 4 * (BLOCKERS + 1) * MARGIN,
-                   seen, counted, after);
+      wait_counted('{IN}, '{DISC_STRANDED, DISC_HOQ, DISC_DOWN}, phase_pkts.size(),
+                   4 * (BLOCKERS + 1) * MARGIN, seen, counted, after);
       check_deadline("packets behind the blockers", counted, phase_pkts.size(), fall, seen, after,
                      ticks + MARGIN + BLOCKERS * ticks);
     end
@@ -56,10 +57,10 @@ class tb_test_strand_fall extends tb_strand_case;
       int at_inputs;
       reconcile(0, '{DISC_STRANDED, DISC_HOQ, DISC_DOWN, DISC_FLUSH});
 
-      // The testbench takes DISC_FLUSH at the input too, so this is reported and not failed
       read_reason('{IN, OTHER_IN}, DISC_FLUSH, at_inputs);
       if (at_inputs != 0)
-        note($sformatf("the inputs count %0d DISC_FLUSH, which the interface counts at the downed output", at_inputs));
+        fail($sformatf(
+             "the inputs count %0d DISC_FLUSH, which only the downed output counts", at_inputs));
     end
     end_phase();
   endtask
@@ -80,7 +81,8 @@ class tb_test_strand_fall extends tb_strand_case;
       env.model.stalled[BLOCKER_OUT] = 1'b1;
     end
     set_time_limits(0, 0, 0);
-    foreach (limits[i]) for (int offset = 0; offset < 4; offset++) run_case(limits[i], offset, late);
+    foreach (limits[i])
+      for (int offset = 0; offset < 4; offset++) run_case(limits[i], offset, late);
 
     if (late) begin
       give_credit(OUT);
