@@ -1,56 +1,58 @@
 // Link channel between a host and a switch port
 class tb_channel;
-  int                port;
-  virtual tb_port_if vif;
-  tb_scoreboard      sb;
+  int                       port;
+  virtual tb_port_if        vif;
+  tb_scoreboard             sb;
 
   // Delay in cycles each way, and the share of cycles with i_tx_ready high
-  int                delay_in;
-  int                delay_out;
-  int                ready_pct;
-  bit                up;
+  int                       delay_in;
+  int                       delay_out;
+  int                       ready_pct;
+  bit                       up;
 
   // Beats in flight each way, with the cycle each is due
-  tb_beat_t          in_q                [$];
-  longint            in_due              [$];
-  tb_beat_t          out_q               [$];
-  longint            out_due             [$];
-  longint            out_cycle           [$];
-  longint            last_in_due;
-  tb_beat_t          next_beat;
-  bit                in_packet;
-  bit                out_bad;
-  longint            driving_id;
-  int                driving_beats;
+  tb_beat_t                 in_q                [$];
+  longint                   in_due              [$];
+  tb_beat_t                 out_q               [$];
+  longint                   out_due             [$];
+  longint                   out_cycle           [$];
+  longint                   last_in_due;
+  tb_beat_t                 next_beat;
+  bit                       in_packet;
+  bit                       out_bad;
+  longint                   driving_id;
+  int                       driving_beats;
 
   // Pending faults that are not tied to a packet
-  int                stray_beats;
-  int                ctl_faults;
+  int                       stray_beats;
+  int                       ctl_faults;
 
   // Retry faults: data packets damaged toward the host, NAKs lost each way
-  int                out_corrupt_pm;
-  int                out_corrupt_lsn;
-  int                out_damaged;
-  int                out_faults;
-  int                drop_naks_in;
-  int                drop_naks_out;
-  bit                drop_ctl_in;
+  int                       out_corrupt_pm;
+  int                       out_corrupt_lsn;
+  int                       out_damaged;
+  int                       out_faults;
+  int                       drop_naks_in;
+  int                       drop_naks_out;
+  bit                       drop_ctl_in;
 
-  // Switch output counts
-  longint            tx_beats;
-  longint            tx_data_beats;
-  longint            tx_first_beat_cycle;
+  // Switch output counts, and the cycles with nothing offered inside a data packet
+  longint                   tx_beats;
+  longint                   tx_data_beats;
+  longint                   tx_gaps;
+  bit                       tx_in_packet;
+  longint                   tx_first_beat_cycle;
 
   // ACK_LSN of the host's control beats as the switch took them, and the LSN of
   // the last data packet the switch sent
-  longint            ack_cycle           [$];
-  bit         [11:0] ack_lsn             [$];
-  int                last_tx_lsn;
+  longint                   ack_cycle           [$];
+  bit                [11:0] ack_lsn             [$];
+  int                       last_tx_lsn;
 
   // Beats taken by the switch while a test logs them, with the cycle and start flag
-  bit                log_beats;
-  longint            logged_cycle        [$];
-  bit                logged_start        [$];
+  bit                       log_beats;
+  longint                   logged_cycle        [$];
+  bit                       logged_start        [$];
 
   function new(int port, virtual tb_port_if vif, tb_scoreboard sb);
     this.port = port;
@@ -76,6 +78,8 @@ class tb_channel;
     drop_naks_out = 0;
     drop_ctl_in = 1'b0;
     tx_beats = 0;
+    tx_gaps = 0;
+    tx_in_packet = 1'b0;
     tx_data_beats = 0;
     tx_first_beat_cycle = -1;
     log_beats = 1'b0;
@@ -139,7 +143,8 @@ class tb_channel;
   function void inbound_ids(ref int unsigned ids[$]);
     ids.delete();
     if (driving_id >= 0) ids.push_back(driving_id[31:0]);
-    foreach (in_q[i]) if (in_q[i].start && in_q[i].data[0] == KIND_DATA) ids.push_back(in_q[i].data[95:64]);
+    foreach (in_q[i])
+    if (in_q[i].start && in_q[i].data[0] == KIND_DATA) ids.push_back(in_q[i].data[95:64]);
   endfunction
 
   // Raise or drop the link; a drop loses every beat in flight
@@ -156,7 +161,7 @@ class tb_channel;
       out_q.delete();
       out_due.delete();
       out_cycle.delete();
-      in_packet  = 1'b0;
+      in_packet = 1'b0;
       driving_id = -1;
       driving_beats = 0;
     end
@@ -244,7 +249,8 @@ class tb_channel;
       if (drop_ctl_in) return;
       if (c.flags.nak_vld && drop_naks_in > 0) begin
         drop_naks_in--;
-        tb_report::note($sformatf("channel %0d loses a NAK of LSN %0d toward the switch", port, c.nak_lsn));
+        tb_report::note($sformatf(
+                        "channel %0d loses a NAK of LSN %0d toward the switch", port, c.nak_lsn));
         return;
       end
     end
@@ -296,6 +302,8 @@ class tb_channel;
 
   // Take the beat the switch transferred at this edge, then set i_tx_ready
   virtual function void sample_out(longint cycle);
+    if (!up) tx_in_packet = 1'b0;
+    else if (tx_in_packet && vif.tx_valid !== 1'b1 && vif.tx_ready === 1'b1) tx_gaps++;
     if (vif.tx_valid === 1'b1 && vif.tx_ready === 1'b1) begin
       tb_beat_t beat;
       beat.valid = 1'b1;
@@ -304,20 +312,24 @@ class tb_channel;
       beat.bytes = vif.tx_bytes;
       beat.data  = vif.tx_data;
       tx_beats++;
-      if (!(beat.start && beat.last && beat.data[0] == KIND_CTL)) tx_data_beats++;
+      if (!(beat.start && beat.last && beat.data[0] == KIND_CTL)) begin
+        tx_data_beats++;
+        tx_in_packet = !beat.last;
+      end
       if (beat.start && beat.last && beat.data[0] == KIND_CTL) begin
         ctl_t c = beat.data[CTL_OFFSET+:$bits(ctl_t)];
         if (c.flags.nak_vld && drop_naks_out > 0) begin
           drop_naks_out--;
-          tb_report::note($sformatf("channel %0d loses a NAK of LSN %0d toward the host", port, c.nak_lsn));
+          tb_report::note($sformatf(
+                          "channel %0d loses a NAK of LSN %0d toward the host", port, c.nak_lsn));
           return;
         end
       end
       if (beat.start && beat.data[0] == KIND_DATA) begin
         hdr_t h = beat.data[HDR_W-1:0];
         last_tx_lsn = int'(h.lsn);
-        out_bad = (out_corrupt_pm > 0 && $urandom_range(999, 0) < out_corrupt_pm)
-            || (out_corrupt_lsn >= 0 && int'(h.lsn) == out_corrupt_lsn);
+        out_bad = (out_corrupt_pm > 0 && $urandom_range(999, 0) < out_corrupt_pm) ||
+            (out_corrupt_lsn >= 0 && int'(h.lsn) == out_corrupt_lsn);
         if (out_corrupt_lsn >= 0 && int'(h.lsn) == out_corrupt_lsn) out_corrupt_lsn = -1;
       end
       if (beat.last && out_bad && up) begin

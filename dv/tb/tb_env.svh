@@ -92,6 +92,8 @@ class tb_env;
     chan[p].sample_out(cycle);
     while (chan[p].pull_out(cycle, beat, sent_cycle)) host[p].rx_beat(beat, sent_cycle);
     beat = chan[p].up ? host[p].tx_step(cycle) : tb_beat_t'('0);
+    tb_cycle_stats::sample_in(p, beat.valid, beat.start && beat.last && beat.data[0] == KIND_CTL,
+                              host[p].cur.size() != 0, host[p].queued() != 0);
     chan[p].push_in(beat, cycle);
     chan[p].drive(cycle);
   endfunction

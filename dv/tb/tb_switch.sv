@@ -123,15 +123,18 @@ module tb_switch #(
         if (tb_backdoor::spy_on && tb_backdoor::spy_port == p &&
             dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_store.u_ram.i_en &&
             dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_store.u_ram.i_we) begin
-          tb_backdoor::note_write(RAM_REPLAY, int'(dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_store.u_ram.i_addr),
-                                  SPY_DATA_W'(dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_store.u_ram.i_wdata));
+          tb_backdoor::note_write(
+              RAM_REPLAY,
+              int'(dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_store.u_ram.i_addr),
+              SPY_DATA_W'(dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_store.u_ram.i_wdata));
         end
       end
       always @(posedge clk) begin
         if (tb_backdoor::flip_req && tb_backdoor::flip_port == p && tb_backdoor::flip_ram == RAM_REPLAY &&
             $time > tb_backdoor::flip_after) begin
           foreach (tb_backdoor::flip_bits[i])
-            dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_store.u_ram.flip_bit(tb_backdoor::flip_addr, tb_backdoor::flip_bits[i]);
+          dut.g_port[p].u_port.u_tx_link.g_replay.u_replay.u_store.u_ram.flip_bit(
+              tb_backdoor::flip_addr, tb_backdoor::flip_bits[i]);
           tb_backdoor::flip_req = 1'b0;
         end
       end
@@ -140,25 +143,34 @@ module tb_switch #(
     always @(posedge clk) begin
       if (tb_backdoor::spy_on && tb_backdoor::spy_port == p) begin
         if (dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[0].u_ram.i_en && dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[0].u_ram.i_we)
-          tb_backdoor::note_write(RAM_CELL0, int'(dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[0].u_ram.i_addr),
-                                  SPY_DATA_W'(dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[0].u_ram.i_wdata));
+          tb_backdoor::note_write(
+              RAM_CELL0, int'(dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[0].u_ram.i_addr),
+              SPY_DATA_W'(dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[0].u_ram.i_wdata));
         if (dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[1].u_ram.i_en && dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[1].u_ram.i_we)
-          tb_backdoor::note_write(RAM_CELL1, int'(dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[1].u_ram.i_addr),
-                                  SPY_DATA_W'(dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[1].u_ram.i_wdata));
+          tb_backdoor::note_write(
+              RAM_CELL1, int'(dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[1].u_ram.i_addr),
+              SPY_DATA_W'(dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[1].u_ram.i_wdata));
         if (dut.g_port[p].u_port.u_ibuf.u_laneq.u_desc_ram.i_wr_en)
-          tb_backdoor::note_write(RAM_DESC, int'(dut.g_port[p].u_port.u_ibuf.u_laneq.u_desc_ram.i_wr_addr));
+          tb_backdoor::note_write(RAM_DESC,
+                                  int'(dut.g_port[p].u_port.u_ibuf.u_laneq.u_desc_ram.i_wr_addr));
         if (dut.g_port[p].u_port.u_ibuf.u_laneq.u_list_ram.i_wr_en)
-          tb_backdoor::note_write(RAM_LIST, int'(dut.g_port[p].u_port.u_ibuf.u_laneq.u_list_ram.i_wr_addr));
+          tb_backdoor::note_write(RAM_LIST,
+                                  int'(dut.g_port[p].u_port.u_ibuf.u_laneq.u_list_ram.i_wr_addr));
         if (dut.g_port[p].u_port.u_ibuf.u_walk.u_link_ram.i_wr_en)
-          tb_backdoor::note_write(RAM_LINK, int'(dut.g_port[p].u_port.u_ibuf.u_walk.u_link_ram.i_wr_addr));
+          tb_backdoor::note_write(RAM_LINK,
+                                  int'(dut.g_port[p].u_port.u_ibuf.u_walk.u_link_ram.i_wr_addr));
         if (dut.g_port[p].u_port.u_fwd_table.g_bank[0].u_ram.i_wr_en)
-          tb_backdoor::note_write(RAM_TABLE0, int'(dut.g_port[p].u_port.u_fwd_table.g_bank[0].u_ram.i_wr_addr));
+          tb_backdoor::note_write(RAM_TABLE0,
+                                  int'(dut.g_port[p].u_port.u_fwd_table.g_bank[0].u_ram.i_wr_addr));
         if (dut.g_port[p].u_port.u_fwd_table.g_bank[1].u_ram.i_wr_en)
-          tb_backdoor::note_write(RAM_TABLE1, int'(dut.g_port[p].u_port.u_fwd_table.g_bank[1].u_ram.i_wr_addr));
+          tb_backdoor::note_write(RAM_TABLE1,
+                                  int'(dut.g_port[p].u_port.u_fwd_table.g_bank[1].u_ram.i_wr_addr));
         if (dut.g_port[p].u_port.u_fwd_table.g_bank[2].u_ram.i_wr_en)
-          tb_backdoor::note_write(RAM_TABLE2, int'(dut.g_port[p].u_port.u_fwd_table.g_bank[2].u_ram.i_wr_addr));
+          tb_backdoor::note_write(RAM_TABLE2,
+                                  int'(dut.g_port[p].u_port.u_fwd_table.g_bank[2].u_ram.i_wr_addr));
         if (dut.g_port[p].u_port.u_fwd_table.g_bank[3].u_ram.i_wr_en)
-          tb_backdoor::note_write(RAM_TABLE3, int'(dut.g_port[p].u_port.u_fwd_table.g_bank[3].u_ram.i_wr_addr));
+          tb_backdoor::note_write(RAM_TABLE3,
+                                  int'(dut.g_port[p].u_port.u_fwd_table.g_bank[3].u_ram.i_wr_addr));
       end
 
       // Flip the requested bits
@@ -185,45 +197,25 @@ module tb_switch #(
     end
   end
 
-  // Count where every output and input spends its cycles
-  // These probes name design signals, so they follow the allocator's and the
-  // transmit link's internal names.
+  // Count where every output spends its cycles
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stats
     always @(posedge clk) begin
       if (apb_if.rst_n === 1'b1) begin
-        logic request;
-        logic [PORT_W-1:0] out;
-        request = dut.exp_req[p].valid === 1'b1;
-        for (int l = 0; l < NUM_LANES; l++) request |= dut.req[p][l].valid === 1'b1;
-        out = dut.u_sw_alloc.u_commit.i_match[p].out;
         tb_cycle_stats::sample_out(
             p, tx_valid[p] === 1'b1, tx_ready[p] === 1'b1,
-            dut.g_port[p].u_port.u_tx_link.u_out.out_r.packet === 1'b1,
-            dut.g_port[p].u_port.u_tx_link.u_out.out_r.last === 1'b1,
-            dut.u_sw_alloc.u_queues.owner_r[p] != '0,
-            dut.u_xbar.occ_r[p] != 0 || dut.g_port[p].u_port.u_tx_link.u_out.p_valid_r === 1'b1 ||
-                dut.g_port[p].u_port.u_tx_link.u_out.fifo_empty !== 1'b1,
-            int'(dut.u_sw_alloc.u_queues.out_cnt_r[p]));
-        tb_cycle_stats::sample_in(
-            p, dut.row_valid[p] === 1'b1, dut.u_sw_alloc.u_queues.st_cnt_r[p] != '0,
-            int'(dut.u_sw_alloc.u_queues.in_cnt_r[p]), |dut.slot_live[p], request,
-            dut.u_sw_alloc.u_commit.i_match[p].valid === 1'b1, dut.commit[p].valid === 1'b1,
-            dut.commit[p].express === 1'b1, dut.u_sw_alloc.u_commit.round_live[p] === 1'b1,
-            dut.u_sw_alloc.u_commit.in_room[p] === 1'b1,
-            (dut.u_sw_alloc.u_commit.out_room[out] & dut.u_sw_alloc.u_commit.i_out_usable[out]) === 1'b1,
-            dut.u_sw_alloc.u_commit.round_fit[p] === 1'b1,
-            RETRY_EN && out < PORT_W'(NUM_PORTS) &&
-                dut.replay_room[out%NUM_PORTS] < dut.u_sw_alloc.u_commit.i_match[p].pkt.beats);
+            tx_start[p] === 1'b1 && tx_end[p] === 1'b1 && tx_data[p][0] === KIND_CTL,
+            tx_end[p] === 1'b1);
       end
     end
   end
 
   // Note commits to each output and the falls of its link
+  // The probe names the allocator's charge output, which the architecture
+  // gives as o_charge, because no port of the switch shows a commit.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_commit_probe
     always @(posedge clk) begin
       if (apb_if.rst_n === 1'b1) begin
-        tb_cycle_stats::note_output(p, apb_if.cycle,
-                                    dut.u_sw_alloc.out_push[p] === 1'b1 || dut.u_sw_alloc.o_charge[p].valid === 1'b1,
+        tb_cycle_stats::note_output(p, apb_if.cycle, dut.u_sw_alloc.o_charge[p].valid === 1'b1,
                                     link_up[p] === 1'b1);
       end
     end
@@ -448,6 +440,30 @@ module tb_switch #(
       end
       "bank_pressure": begin
         automatic tb_test_bank_pressure t = new(name, env);
+        test = t;
+      end
+      "pcs_stall": begin
+        automatic tb_test_pcs_stall t = new(name, env);
+        test = t;
+      end
+      "replay_in_flight": begin
+        automatic tb_test_replay_in_flight t = new(name, env);
+        test = t;
+      end
+      "reset_committed": begin
+        automatic tb_test_reset_committed t = new(name, env);
+        test = t;
+      end
+      "output_drop": begin
+        automatic tb_test_output_drop t = new(name, env);
+        test = t;
+      end
+      "single_beat_alternate": begin
+        automatic tb_test_single_beat_alternate t = new(name, env);
+        test = t;
+      end
+      "dep_fail": begin
+        automatic tb_test_dep_fail t = new(name, env);
         test = t;
       end
       default: $fatal(1, "unknown test %s", name);

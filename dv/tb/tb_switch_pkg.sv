@@ -170,5 +170,11 @@ package tb_switch_pkg;
   `include "tb_test_early_end.svh"
   `include "tb_test_rx_idle.svh"
   `include "tb_test_bank_pressure.svh"
+  `include "tb_test_pcs_stall.svh"
+  `include "tb_test_replay_in_flight.svh"
+  `include "tb_test_reset_committed.svh"
+  `include "tb_test_output_drop.svh"
+  `include "tb_test_single_beat_alternate.svh"
+  `include "tb_test_dep_fail.svh"
 
 endpackage

@@ -1,15 +1,21 @@
 // One VL without credit while another drains
 class tb_test_vl_blocked extends tb_test;
+  localparam real IDLE_LIMIT = 0.01;
+
   function new(string name, tb_env env);
     super.new(name, env);
   endfunction
 
   virtual task run();
     tb_random_traffic source;
-    int blocked_cycles = 20000;
+    int blocked_cycles = 8000;
     int vl0_before;
     int vl0_after;
     int vl0_pending;
+    longint bytes_before;
+    longint beats_before;
+    longint gaps_before;
+    real idle_share;
     bit [31:0] data;
     tb_report::cycle_limit = 300000;
 
@@ -25,7 +31,10 @@ class tb_test_vl_blocked extends tb_test;
     source.lane_bytes[0] = 256;
     env.host[0].source = source;
     env.wait_cycles(blocked_cycles / 2);
-    vl0_before = env.sb.delivered_vl[1][0];
+    vl0_before   = env.sb.delivered_vl[1][0];
+    bytes_before = env.sb.bytes_vl[1][0];
+    beats_before = env.chan[1].tx_beats;
+    gaps_before  = env.chan[1].tx_gaps;
     for (int i = 0; i < 5; i++) begin
       env.wait_cycles(blocked_cycles / 10);
       tb_report::note($sformatf(
@@ -35,7 +44,8 @@ class tb_test_vl_blocked extends tb_test;
                       env.sb.delivered_vl[1][1]
                       ));
     end
-    vl0_after = env.sb.delivered_vl[1][0];
+    vl0_after  = env.sb.delivered_vl[1][0];
+    idle_share = 1.0 - real'(env.chan[1].tx_beats - beats_before) / real'(blocked_cycles / 2);
 
     // The input must have used all its VL 1 credit without a drop
     if (env.host[0].txq[1].size() == 0 || env.host[0].credit_free(
@@ -58,11 +68,24 @@ class tb_test_vl_blocked extends tb_test;
     vl0_pending = 0;
     foreach (env.sb.pending[id]) vl0_pending += (env.sb.pending[id].hdr.vl == 0);
     tb_report::note($sformatf(
-                    "%s: VL 0 carried %.1f bytes a cycle at output 1 while VL 1 was blocked, %0d VL 0 packets in flight",
+                    "%s: VL 0 carried %.1f bytes a cycle at output 1 while VL 1 was blocked, output idle in %.2f%% of cycles, %0d cycles without a beat inside a packet, %0d VL 0 packets in flight",
                     name,
-                    real'(256 * (vl0_after - vl0_before)) / (blocked_cycles / 2),
+                    real'(env.sb.bytes_vl[1][0] - bytes_before) / (blocked_cycles / 2),
+                    100.0 * idle_share,
+                    env.chan[1].tx_gaps - gaps_before,
                     vl0_pending
                     ));
+
+    // VL 0 drains at the full beat rate, and no beat of it comes late
+    if (idle_share > IDLE_LIMIT)
+      tb_report::fail(
+          $sformatf(
+          "output 1 idled in %.2f%% of cycles with VL 0 packets waiting", 100.0 * idle_share));
+    if (env.chan[1].tx_gaps != gaps_before)
+      tb_report::fail($sformatf(
+                      "output 1 left %0d cycles without a beat inside a packet",
+                      env.chan[1].tx_gaps - gaps_before
+                      ));
     if (vl0_after == vl0_before) tb_report::fail("VL 0 stopped while VL 1 was blocked");
     if (vl0_pending > 64)
       tb_report::fail($sformatf("%0d VL 0 packets held back behind VL 1", vl0_pending));

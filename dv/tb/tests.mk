@@ -54,7 +54,13 @@ TOP_TESTS := \
 	early_end_link \
 	early_end_reset \
 	rx_idle_limit \
-	bank_pressure
+	bank_pressure \
+	pcs_stall \
+	replay_in_flight \
+	reset_committed \
+	output_drop \
+	single_beat_alternate \
+	dep_fail
 
 # Target measurements at 32 ports, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
