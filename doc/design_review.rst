@@ -27,7 +27,7 @@ Findings of the first review
    * - Column selection fixed at commit and start times predicted from length collide when a PCS stall or a receive gap stretches a packet.
      - high
      - Answered by scheduled starts (see the review of the scheduled-start change). The staging FIFO, with admission counted at commit, absorbs transmit stalls. Reads never wait, because the PCS leaves at most ``MAX_RX_IDLE`` idle cycles in a packet and a packet whose writer falls behind its reader ends with a stomped CRC.
-     - ``random_mixed``; ``rx_idle_limit``; assertions that no column is selected by two rows, that every booked beat is on its row in its cycle and that no staging FIFO overflows
+     - ``random_mixed``; ``rx_idle_limit``; ``pcs_stall``; assertions that no column is selected by two rows, that every booked beat is on its row in its cycle and that no staging FIFO overflows
      - designed, not yet built (the elastic starts of the RTL today pass ``random_mixed`` on both builds)
    * - Replay room checked against one largest packet lets two committed packets overrun the replay buffer.
      - high
@@ -47,7 +47,7 @@ Findings of the first review
    * - Bank-steered writes run one buffer bank out of cells while the other has hundreds free, and a credited packet is dropped.
      - high
      - Answered by the bank rule of the scheduled-start design. The buffer has eight banks of 128 cells, and cells held plus credit promised never exceed seven banks' worth (896 cells), so a write always finds a free cell in a bank that is not being read, and reads never wait.
-     - ``bank_pressure``; ``vl_blocked``; assertions that every write finds a free cell outside the bank being read and that cells held plus credit promised never exceed 896
+     - ``bank_pressure``; ``vl_blocked`` (VL 0 keeps its output busy in at least 99% of cycles with no cycle without a beat inside a packet); assertions that every write finds a free cell outside the bank being read and that cells held plus credit promised never exceed 896
      - designed, not yet built (the two-bank buffer of the RTL today passes ``vl_blocked`` and its own test)
    * - One-port table banks let software writes steal lookup cycles under single-beat line-rate traffic.
      - high
@@ -385,17 +385,17 @@ It also answers rows 2 and 6 of the first review differently.
    * - A 400 Gb/s PCS leaves about 5 idle cycles inside a 33-beat packet. Sending every packet with an idle cycle through store-and-forward raises its latency to about 56 cycles against 40.
      - high
      - The PCS may leave at most ``MAX_RX_IDLE`` (8) idle cycles in a packet, which the distance from first write to first read covers, so cut-through is always safe. Only a packet past the limit before its commit waits for its tail. A committed packet whose writer falls behind its reader ends with a stomped CRC and is counted as RD_UNDERRUN.
-     - ``latency`` with 33-beat packets arriving at 400 Gb/s with idle cycles; ``rx_idle_limit`` (past the limit before and after the commit)
+     - ``latency`` with 33-beat packets arriving at 400 Gb/s with idle cycles; ``rx_idle_limit`` (past the limit before and after the commit); ``pcs_stall`` (within the limit, crossing another input's stream)
      - designed, not yet built
    * - A successor offered as the next packet of its lane to the same output can pass an older packet of its own destination block in that lane that is bound elsewhere or waits without credit, so its flow leaves out of order.
      - high
      - A dependent request names a packet whose older packets of its destination block are all committed or pending in its chain. Any other older packet of the block keeps it out.
-     - ``dep_order`` (a long packet without credit between two single-beat packets of one lane to one output); the scoreboard's order check
+     - ``dep_order`` (a long packet without credit between two single-beat packets of one lane to one output); ``dep_fail`` (a chain behind a predecessor whose credit another input takes); the scoreboard's order check
      - designed, not yet built
    * - A packet that ends early (a link drop or reset at its input) leaks staging admission and replay room, so its output can never again take a largest packet. An input in reset sends no final beat and leaves its output inside a packet. A stomped short packet may be NAKed as a length error and replayed for ever.
      - high
      - Staging admission counts booked beats out in their booked cycles. The transmit link returns the replay room of unsent beats at the last beat. A reset input's read engine closes its packet with a short stomped beat in the first cycle of the reset. The receive link checks a stomped CRC before the length checks.
-     - ``early_end_link`` and ``early_end_reset`` (a drop and a reset at an input in the middle of a 33-beat packet, then back-to-back largest packets to the same output at full rate); assertion that admission counts return to zero when the output is idle
+     - ``early_end_link`` and ``early_end_reset`` (a drop and a reset at an input in the middle of a 33-beat packet, then back-to-back largest packets to the same output at full rate); ``reset_committed``; assertion that admission counts return to zero when the output is idle
      - designed, not yet built
    * - A discarded packet's credit promised again before its cells are back on a free list lets cells held plus credit promised exceed 896 during a drain, and a write can then find no cell outside the bank being read.
      - medium
@@ -415,7 +415,9 @@ alternating outputs, and a dependent request whose predecessor fails its
 commit) and recomputed the latency, staging, read-behind-write and pool
 budgets. Those cases hold except where a row below says otherwise. The
 reviewer did not read the RTL, the start path model, the stranded-packet
-groups, the retry receiver or the loop's timing.
+groups, the retry receiver or the loop's timing. The six cases are run by
+``pcs_stall``, ``replay_in_flight``, ``reset_committed``, ``output_drop``,
+``alternate_outputs`` and ``dep_fail``, in that order.
 
 .. list-table::
    :header-rows: 1
@@ -429,7 +431,7 @@ groups, the retry receiver or the loop's timing.
    * - An output's PCS holds ``i_tx_ready`` low and admission fills its staging FIFO to 64 beats. The link drops for one cycle with ``LINK_QUIET`` 48. The transmit link discards one beat a cycle, so DOWN ends with about 16 beats of an old-session packet still queued, and they are sent in the new session uncharged.
      - high
      - The transmit link leaves DOWN only once the quiet time has passed, its staging FIFO is empty and no booked beat is still due at it. An assertion checks that a port leaving DOWN has an empty FIFO.
-     - ``link_bounce_full_stage`` (to be written)
+     - ``output_drop`` (its first drop, of one cycle with the PCS held from before the drop until the link is back)
      - open
    * - A packet with a bad tail verdict is presented, its verdict lands in the presentation cycle or the next, the buffer drops it and frees its cells, and the commit decided in the next cycle still sees the old slot generation. The packet is sent and counted, and its cells are freed twice. HOQ, lifetime and stranded discards of a pending slot race the same way.
      - high
@@ -459,7 +461,7 @@ groups, the retry receiver or the loop's timing.
    * - Packets cancelled by an input reset keep the VL arbiter weight they were charged, so a VL can lose up to five packets in one table pass.
      - low
      - Stated as an exception of the arbitration rules: cancelled packets are not returned to the pass.
-     - ``vl_arb`` with an input reset
+     - ``vl_arb`` with an input reset (not written)
      - open
    * - The read-behind-write figure of 13 cycles cannot be recomputed from the document, which gives neither VRD_LAT nor the cycle of the first read inside ``START_LAT``.
      - low

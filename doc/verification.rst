@@ -83,19 +83,18 @@ the write that sets its ``PORT_RESET`` bit, and again 8 cycles after the write
 that clears it, so a packet that arrives within 8 cycles of either write may
 see the port in either state.
 
-At a link drop, every packet that can no longer leave is counted once, as
-DISC_FLUSH, DISC_HOQ or DISC_STRANDED at its input, or as DISC_FLUSH at the
-dropped port. The specification counts the packet in flight at the port and
-the packets not started at their inputs, but it does not say where a packet
-that had started toward the port and not yet reached the wire is counted. The
-testbench therefore lets the port count any packet that could still have gone
-to it, and the discards summed over all ports must still match the lost
-packets. With retry, the port's restart at link init then flushes its replay
-buffer and counts each packet sent and not acknowledged at the drop once more
-as DISC_FLUSH. That count must be at least the packets sent after the last ACK
-that reached the port before the drop, less the packet cut short on the wire,
-and at most the packets sent after the last ACK that reached it 32 cycles
-before the drop.
+At a link drop, every packet that can no longer leave is counted once. A
+packet that was committed to the port is counted as DISC_FLUSH at the port,
+and one still queued at its input is counted there as DISC_STRANDED or
+DISC_HOQ once the port drains. An input never counts DISC_FLUSH for a packet
+bound elsewhere. The model cannot tell a committed packet from a queued one,
+so a packet that may be either is allowed under both, and the discards summed
+over all ports must still match the lost packets. With retry, the port's
+restart at link init then flushes its replay buffer and counts each packet
+sent and not acknowledged at the drop once more as DISC_FLUSH. That count
+must be at least the packets sent after the last ACK that reached the port
+before the drop, less the packet cut short on the wire, and at most the
+packets sent after the last ACK that reached it 32 cycles before the drop.
 
 The beat on a host's pins when its link drops is for the next edge, at which
 the switch already sees the link down and must ignore it. The packet that the
@@ -206,12 +205,16 @@ single_beat          8     A lone 64-byte packet on the idle switch, a burst of 
 rx_errors            8     Every fault of the table above on every input, short     Faulted packets forwarded
                            and long packets, between good ones: dropped and         stomped
                            counted, or forwarded stomped once cut-through began.
+                           The giant fault of a 3,072-byte packet sends one beat
+                           beyond its LEN, and a stomped copy must end at LEN.
 no_route             8     DLIDs of 16,384 and above, invalid and unwritten         Each discard reason of the
                            entries, a disabled VL, the local port for data, and     lookup
                            adaptive blocks mixing usable and unusable candidates.
-vl_blocked           8     VL 1 of an output without credit while VL 0 streams to   VL 0 bytes a cycle while
-                           it, the input using all its VL 1 credit: no discard,     VL 1 is blocked
-                           VL 0 keeps flowing, VL 1 drains once released.
+vl_blocked           8     VL 1 of an output without credit while VL 0 streams to   VL 0 bytes a cycle and the
+                           it, the input using all its VL 1 credit: no discard,     output's idle share while
+                           VL 0 keeps the output busy in at least 99% of 4,000      VL 1 is blocked
+                           cycles with no cycle without a beat inside a packet,
+                           and VL 1 drains once released.
 vl_burst             8     Two inputs each using all their credit on all eight VLs  Packets held at full credit
                            toward outputs that return none: no discard, then a
                            full drain.
@@ -362,11 +365,55 @@ bank_pressure        8     One input reserves 440 of its 896 cells for VL 1, whi
                            VL 0 must carry 400 Gb/s within 1% and its pacing,
                            with no discard anywhere, no stomped packet and
                            RD_UNDERRUN at 0.
+pcs_stall            8     A 4,160-byte packet of one input crosses another         Latency of each stretched
+                           input's stream of largest packets to the same output,    packet, the output's idle
+                           with a stretch of 8 or 2 idle cycles before beat 1, 8,   share
+                           16, 24 or 31. It leaves whole, RD_UNDERRUN stays 0 and
+                           the output leaves no cycle without a beat inside a
+                           packet. Then the output's PCS is held for 1 to 1,000
+                           cycles inside a packet with three more committed
+                           behind it. All leave whole, and the output idles in at
+                           most 1% of 2,000 cycles before and after.
+replay_in_flight     8     Two inputs keep one output busy with packets of 64 to    Damaged packets, bad copies
+                           4,160 bytes on four VLs, and 12 times a packet a few     and replayed packets seen
+                           LSNs ahead is damaged toward the output's host, so the   by the host
+                           replay meets the packets committed behind it. Every
+                           packet leaves once, in order and unstomped. The base
+                           build has no retry and holds the output's PCS for 300
+                           cycles in place of each replay.
+reset_committed      8     One input sends a 4,160-byte packet and three 64-byte    Phases with the long packet
+                           packets to four outputs, and its PORT_RESET lands 20     under way and the three
+                           to 64 cycles after the long packet's first beat came     behind it taken
+                           in, in steps of 2. Only the long packet may leave cut
+                           and stomped, and then none behind it leaves. Lost
+                           packets taken whole are counted DISC_RESET, nothing
+                           else is counted, and the four outputs then take
+                           largest packets with their credit intact. At least one
+                           phase must reset the input with the long packet under
+                           way and the three behind it taken.
+output_drop          8     Three inputs send packets of 64 to 4,160 bytes to one    DISC_FLUSH at the output
+                           output, whose link drops seven times for 1 to 600        after each drop
+                           cycles. Its transmit side offers nothing while down,
+                           committed packets are counted DISC_FLUSH at the output
+                           and never at an input, and the output then carries
+                           largest packets back to back within 1% again.
+alternate_outputs    8     2,000 single-beat packets from one input to two          Cycles from first in to
+                           outputs in turn, on one VL and on a VL per output.       last out, worst latency
+                           Each leaves once in order, no packet takes more than
+                           40 cycles and the input never waits for credit.
+dep_fail             8     An output grants no credit on VL 2 while one input       Order in which the packets
+                           queues a 64- or 128-byte packet and another a chain of   left
+                           three 64-byte packets for it. The output then grants
+                           credit for the first input's packet and, 0 to 6 cycles
+                           later, one more credit, so one packet takes credit that
+                           another was matched for. Something leaves, nothing
+                           leaves beyond credit, and the chain leaves in order.
 recovery             32    Three inputs flood one output on four VLs with           Cycles from the drop to the
                            deterministic and adaptive packets, then its link        last count
                            drops. Its transmit side offers nothing, every packet
-                           for it alone is counted (DISC_STRANDED, DISC_HOQ or
-                           DISC_FLUSH) within HOQ_LIMIT plus 64 cycles, read at
+                           for it alone is counted (DISC_STRANDED or DISC_HOQ at
+                           its input, DISC_FLUSH at the port, never DISC_FLUSH at
+                           an input) within HOQ_LIMIT plus 64 cycles, read at
                            that deadline, and adaptive packets leave on their live
                            candidates. The last commit to the port must come
                            less than 4 cycles after its link fell.
@@ -860,8 +907,12 @@ Limits
 
 The tests leave these parts of the specification out:
 
-- A packet that a port in reset was receiving. The tests hold the port's host
-  before the reset, so no packet is cut short on its way in.
+- A packet that a port in reset was receiving, except in ``reset_committed``
+  and ``early_end_reset``. The other tests hold the port's host before the
+  reset, so no packet is cut short on its way in. A packet whose first beat
+  came in before the reset and whose last beat did not may be counted
+  DISC_RESET or not at all, because the specification does not say whether
+  it was queued.
 - Counter wrap at 2^32, which no test reaches. Counters are read-only and have
   no clear of their own. Only their return to 0 at a global reset is checked
   (``irq_causes``).
@@ -886,10 +937,12 @@ With retry, the final counter check bounds DISC_BAD_PKT and DISC_SEQ from
 below only, because the bad copies of damaged packets and the packets
 dropped behind them are not predicted one by one.
 
-RD_UNDERRUN is read by ``rx_idle_limit``, ``early_end_link``,
-``early_end_reset`` and ``bank_pressure`` only. The final counter check of
-the other tests does not read it, so an underrun in another test shows only
-as a stomped packet, which the scoreboard fails.
+The final counter check reads RD_UNDERRUN of every port. The hosts count the
+idle cycles they leave inside each packet, replays included. RD_UNDERRUN must
+be at least the packets sent with more than MAX_RX_IDLE idle cycles that left
+stomped, and at most all packets sent with more than MAX_RX_IDLE idle cycles.
+The scoreboard takes such a packet's stomped copy as final, also with retry,
+because its input received it whole.
 
 ``rx_idle_limit`` places each stretch where the specification leaves one
 outcome. A stretch past MAX_RX_IDLE that starts after the header beat is

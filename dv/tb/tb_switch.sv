@@ -458,8 +458,8 @@ module tb_switch #(
         automatic tb_test_output_drop t = new(name, env);
         test = t;
       end
-      "single_beat_alternate": begin
-        automatic tb_test_single_beat_alternate t = new(name, env);
+      "alternate_outputs": begin
+        automatic tb_test_alternate_outputs t = new(name, env);
         test = t;
       end
       "dep_fail": begin

@@ -174,7 +174,7 @@ package tb_switch_pkg;
   `include "tb_test_replay_in_flight.svh"
   `include "tb_test_reset_committed.svh"
   `include "tb_test_output_drop.svh"
-  `include "tb_test_single_beat_alternate.svh"
+  `include "tb_test_alternate_outputs.svh"
   `include "tb_test_dep_fail.svh"
 
 endpackage

@@ -3,6 +3,7 @@ class tb_test_output_drop extends tb_failure_test;
   localparam int OUT = 4;
   localparam int WINDOW = 2000;
   localparam real IDLE_LIMIT = 0.01;
+  localparam int STAGE_FILL = 300;
 
   int inputs[3] = '{0, 3, 6};
   int downs []  = '{1, 2, 5, 20, 60, 200, 600};
@@ -75,9 +76,15 @@ class tb_test_output_drop extends tb_failure_test;
     read_flush(flush_base, input_base);
 
     // Drop OUT's link at random points and hold it down for a while
+    // The first drop comes with the PCS held from before the drop until the
+    // link is back, so that the staging FIFO is full when the link bounces.
     foreach (downs[k]) begin
       longint fall;
       env.wait_cycles($urandom_range(700, 300));
+      if (k == 0) begin
+        env.chan[OUT].ready_pct = 0;
+        env.wait_cycles(STAGE_FILL);
+      end
       fall = env.cycle;
       env.change_link(OUT, 1'b0);
       fork
@@ -85,6 +92,7 @@ class tb_test_output_drop extends tb_failure_test;
       join_none
       env.wait_cycles(downs[k]);
       env.change_link(OUT, 1'b1);
+      env.chan[OUT].ready_pct = 100;
       env.wait_active();
       read_flush(flush_now, input_now);
       tb_report::note($sformatf(

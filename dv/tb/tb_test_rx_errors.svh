@@ -6,9 +6,11 @@ class tb_test_rx_errors extends tb_test;
 
   // A size that suits the fault: long ones are cut through and stomped,
   // short ones are usually dropped before they are committed
+  // A giant fault adds a beat beyond LEN, so below the largest size it is a
+  // packet longer than its LEN, which must leave cut at LEN and stomped.
   function int size_for(fault_e kind, int i);
     case (kind)
-      FAULT_GIANT: return MAX_PKT_BYTES;
+      FAULT_GIANT: return (i % 2 == 1) ? MAX_PKT_BYTES : 24 * BEAT_BYTES;
       FAULT_FRAME_BYTES, FAULT_FRAME_CUT:
       return (i % 2 == 1) ? 4 * $urandom_range(1040, 33) : 4 * $urandom_range(64, 33);
       default: return (i % 2 == 1) ? 4 * $urandom_range(1040, 512) : 4 * $urandom_range(64, 16);

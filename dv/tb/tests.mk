@@ -59,7 +59,7 @@ TOP_TESTS := \
 	replay_in_flight \
 	reset_committed \
 	output_drop \
-	single_beat_alternate \
+	alternate_outputs \
 	dep_fail
 
 # Target measurements at 32 ports, which need a build of tb_switch with these parameters

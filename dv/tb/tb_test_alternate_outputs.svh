@@ -1,5 +1,5 @@
 // Single-beat packets from one input to alternating outputs
-class tb_test_single_beat_alternate extends tb_test;
+class tb_test_alternate_outputs extends tb_test;
   localparam int SRC = 1;
   localparam int OUT_A = 2;
   localparam int OUT_B = 6;
