@@ -18,8 +18,13 @@ class tb_test_dep_fail extends tb_test;
 
   function int count_sent(tb_packet pkts[$]);
     int n = 0;
-    foreach (pkts[i]) n += !env.sb.pending.exists(pkts[i].id);
+    foreach (pkts[i]) n += (pkts[i].rx_cycle >= 0);
     return n;
+  endfunction
+
+  // Credit OUT has advertised on VL and not yet received
+  function int unused_credit();
+    return int'(env.host[OUT].limit_now[VL] - env.host[OUT].rx_blocks[VL]);
   endfunction
 
   // The rival's packet and SRC's chain wait for credit, then credit comes in two
@@ -37,6 +42,10 @@ class tb_test_dep_fail extends tb_test;
     env.host[RIVAL].enqueue(rival);
     foreach (chain[i]) env.host[SRC].enqueue(chain[i]);
     env.wait_cycles(HOLD_CYCLES);
+    if (unused_credit() != 0)
+      tb_report::fail(
+          $sformatf(
+          "port %0d holds %0d unused credits at the start of the phase", OUT, unused_credit()));
     if (count_sent(all) != 0)
       tb_report::fail($sformatf("%0d packets left without credit", count_sent(all)));
 
@@ -48,8 +57,12 @@ class tb_test_dep_fail extends tb_test;
     if (count_sent(all) == 0)
       tb_report::fail($sformatf("nothing left with %0d credits given", first_step + 1));
 
-    // Enough credit for the rest, which must leave with the chain in order
-    give_credit(first_step + 3);
+    // Exactly enough credit for the rest, which must leave with the chain in order
+    begin
+      int needed = 0;
+      foreach (all[i]) if (all[i].rx_cycle < 0) needed += all[i].credits();
+      give_credit(needed - unused_credit());
+    end
     env.wait_cycles(SETTLE_CYCLES);
     foreach (all[i]) begin
       if (env.sb.pending.exists(all[i].id))

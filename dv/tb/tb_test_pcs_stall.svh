@@ -2,28 +2,30 @@
 class tb_test_pcs_stall extends tb_failure_test;
   localparam int SRC = 1;
   localparam int OTHER = 6;
+  localparam int THIRD = 7;
+  localparam int TARGET = 40;
   localparam int OUT = 3;
   localparam int WINDOW = 2000;
   localparam real IDLE_LIMIT = 0.01;
   localparam int DELIVER_LIMIT = 4000;
 
-  tb_random_traffic background;
+  int others[2] = '{OTHER, THIRD};
+  tb_random_traffic background[2];
 
   function new(string name, tb_env env);
     super.new(name, env);
   endfunction
 
-  // Wait until none of the packets is outstanding
+  // Wait until every packet has left
   task wait_delivered(tb_packet pkts[$]);
     for (int waited = 0; waited < DELIVER_LIMIT; waited += 10) begin
       int left = 0;
-      foreach (pkts[i]) left += env.sb.pending.exists(pkts[i].id);
+      foreach (pkts[i]) left += (pkts[i].rx_cycle < 0);
       if (left == 0) break;
       env.wait_cycles(10);
     end
     foreach (pkts[i]) begin
-      if (env.sb.pending.exists(pkts[i].id))
-        tb_report::fail($sformatf("%s never left", pkts[i].describe()));
+      if (pkts[i].rx_cycle < 0) tb_report::fail($sformatf("%s never left", pkts[i].describe()));
     end
   endtask
 
@@ -53,7 +55,7 @@ class tb_test_pcs_stall extends tb_failure_test;
                       ));
   endtask
 
-  // A packet from SRC with idle cycles inside it, within MAX_RX_IDLE, crossing OTHER's stream
+  // A packet from SRC alone with idle cycles inside it, within MAX_RX_IDLE
   task input_stall(int at_beat, int idle_len);
     tb_packet pkt = tb_traffic::make(SRC, lid_of(SRC), lid_of(OUT), 1, 1, MAX_PKT_BYTES);
     longint   gaps_start = env.chan[OUT].tx_gaps;
@@ -74,6 +76,14 @@ class tb_test_pcs_stall extends tb_failure_test;
                     pkt.rx_bytes,
                     pkt.stomped ? " stomped" : ""
                     ));
+    if (pkt.rx_cycle - pkt.arrival_cycle > TARGET)
+      tb_report::fail($sformatf(
+                      "packet %0d with %0d idle cycles inside took %0d cycles, over %0d",
+                      pkt.id,
+                      idle_len,
+                      pkt.rx_cycle - pkt.arrival_cycle,
+                      TARGET
+                      ));
     if (env.chan[OUT].tx_gaps != gaps_start)
       tb_report::fail($sformatf(
                       "port %0d left %0d cycles without a beat inside a packet after an input stall of %0d",
@@ -130,29 +140,47 @@ class tb_test_pcs_stall extends tb_failure_test;
     wait_delivered(behind);
   endtask
 
+  // Largest packets to OUT from two inputs, on two VLs
+  function void start_background();
+    foreach (others[i]) begin
+      background[i] = new();
+      background[i].sizes.push_back(MAX_PKT_BYTES);
+      background[i].dlids.push_back(lid_of(OUT));
+      background[i].sls = '{2 + i};
+      env.host[others[i]].source = background[i];
+    end
+  endfunction
+
+  task stop_background();
+    foreach (background[i]) background[i].running = 1'b0;
+    for (int waited = 0; waited < DELIVER_LIMIT && env.sb.pending.num() != 0; waited += 10)
+      env.wait_cycles(10);
+  endtask
+
   virtual task run();
     int stall_beats[] = '{1, 8, 16, 24, 31};
     int holds[] = '{1, 7, 40, 200, 1000};
     tb_report::cycle_limit = 150000;
-    start(0);
 
-    // OTHER streams largest packets to OUT throughout, on another VL
-    background = new();
-    background.sizes.push_back(MAX_PKT_BYTES);
-    background.dlids.push_back(lid_of(OUT));
-    background.sls = '{0};
-    env.host[OTHER].source = background;
+    // The longest hold also holds OUT's control beats
+    env.ctl_gap_limit += holds[holds.size()-1];
+    start(0);
+    start_background();
     env.wait_cycles(500);
     check_full_rate("before the stalls");
+    stop_background();
 
-    // Input PCS stalls of MAX_RX_IDLE and of two cycles in one stretch
+    // Input PCS stalls of MAX_RX_IDLE and of two cycles in one stretch, each
+    // packet alone, so that it is cut through while it arrives
     foreach (stall_beats[i]) input_stall(stall_beats[i], MAX_RX_IDLE);
     foreach (stall_beats[i]) input_stall(stall_beats[i], 2);
 
     // Output PCS stalls inside a packet with more committed behind it
+    start_background();
+    env.wait_cycles(500);
     foreach (holds[i]) output_stall(holds[i], 4 + 6 * i);
     check_full_rate("after the stalls");
-    background.running = 1'b0;
+    stop_background();
     finish();
   endtask
 endclass

@@ -33,7 +33,7 @@ class tb_test_replay_in_flight extends tb_failure_test;
     end
     env.wait_cycles(1000);
     bad_before = env.host[OUT].bad_rcvd;
-    damaged_before = env.chan[OUT].out_damaged;
+    damaged_before = env.chan[OUT].out_faults;
     if (!retry)
       tb_report::note($sformatf(
                       "%s: this build runs no link-level retry, so port %0d's PCS is held for %0d cycles in place of each replay",
@@ -46,11 +46,11 @@ class tb_test_replay_in_flight extends tb_failure_test;
     // meets the packets committed behind it
     for (int i = 0; i < REPLAYS; i++) begin
       if (retry) begin
-        int damaged = env.chan[OUT].out_damaged;
+        int damaged = env.chan[OUT].out_faults;
         env.chan[OUT].out_corrupt_lsn = (env.chan[OUT].last_tx_lsn + 2 + i % 3) % 4096;
-        for (int waited = 0; waited < GAP && env.chan[OUT].out_damaged == damaged; waited++)
+        for (int waited = 0; waited < GAP && env.chan[OUT].out_faults == damaged; waited++)
         env.wait_cycles(1);
-        if (env.chan[OUT].out_damaged != damaged) replays_seen++;
+        if (env.chan[OUT].out_faults != damaged) replays_seen++;
         env.chan[OUT].out_corrupt_lsn = -1;
       end else begin
         env.chan[OUT].ready_pct = 0;
@@ -75,7 +75,7 @@ class tb_test_replay_in_flight extends tb_failure_test;
       tb_report::note($sformatf(
                       "%s: %0d packets damaged toward host %0d, which took %0d bad copies and %0d replayed packets",
                       name,
-                      env.chan[OUT].out_damaged - damaged_before,
+                      env.chan[OUT].out_faults - damaged_before,
                       OUT,
                       env.host[OUT].bad_rcvd - bad_before,
                       env.host[OUT].dup_dropped

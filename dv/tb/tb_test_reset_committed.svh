@@ -85,7 +85,10 @@ class tb_test_reset_committed extends tb_failure_test;
     foreach (pkts[i]) begin
       tb_packet pkt = pkts[i];
       string what;
-      if (env.sb.pending.exists(pkt.id)) begin
+      if (pkt.tx_cycle < 0) begin
+        what = "not sent";
+        tb_report::fail($sformatf("packet %0d was never sent by its host", pkt.id));
+      end else if (pkt.rx_cycle < 0) begin
         lost++;
         what = "lost";
 
@@ -115,9 +118,9 @@ class tb_test_reset_committed extends tb_failure_test;
                     ));
 
     // The packets behind one that did not start never start
-    if (env.sb.pending.exists(pkts[0].id) || pkts[0].stomped) begin
+    if (pkts[0].rx_cycle < 0 || pkts[0].stomped) begin
       for (int i = 1; i < 4; i++) begin
-        if (!env.sb.pending.exists(pkts[i].id))
+        if (pkts[i].rx_cycle >= 0)
           tb_report::fail(
               $sformatf(
               "packet %0d left after packet %0d, which its reset stopped", pkts[i].id, pkts[0].id));
