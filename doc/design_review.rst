@@ -47,7 +47,7 @@ Findings of the first review
    * - Bank-steered writes run one buffer bank out of cells while the other has hundreds free, and a credited packet is dropped.
      - high
      - Answered by the bank rule of the scheduled-start design. The buffer has eight banks of 128 cells, and cells held plus credit promised never exceed seven banks' worth (896 cells), so a write always finds a free cell in a bank that is not being read, and reads never wait.
-     - ``bank_pressure``; ``vl_blocked`` (VL 0 keeps its output busy in at least 99% of cycles with no cycle without a beat inside a packet); assertions that every write finds a free cell outside the bank being read and that cells held plus credit promised never exceed 896
+     - ``bank_pressure``; ``vl_blocked`` (VL 0 leaves as fast as its input sends it, with no cycle without a beat inside a packet); assertions that every write finds a free cell outside the bank being read and that cells held plus credit promised never exceed 896
      - designed, not yet built (the two-bank buffer of the RTL today passes ``vl_blocked`` and its own test)
    * - One-port table banks let software writes steal lookup cycles under single-beat line-rate traffic.
      - high

@@ -211,10 +211,11 @@ no_route             8     DLIDs of 16,384 and above, invalid and unwritten     
                            entries, a disabled VL, the local port for data, and     lookup
                            adaptive blocks mixing usable and unusable candidates.
 vl_blocked           8     VL 1 of an output without credit while VL 0 streams to   VL 0 bytes a cycle and the
-                           it, the input using all its VL 1 credit: no discard,     output's idle share while
-                           VL 0 keeps the output busy in at least 99% of 4,000      VL 1 is blocked
-                           cycles with no cycle without a beat inside a packet,
-                           and VL 1 drains once released.
+                           it, the input using all its VL 1 credit: no discard.     data beats in and out
+                           Over 4,000 cycles the input never waits for VL 0         while VL 1 is blocked
+                           credit, the output sends every data beat that the
+                           input sent less 64 in flight, with no cycle without a
+                           beat inside a packet, and VL 1 drains once released.
 vl_burst             8     Two inputs each using all their credit on all eight VLs  Packets held at full credit
                            toward outputs that return none: no discard, then a
                            full drain.

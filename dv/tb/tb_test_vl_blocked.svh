@@ -1,6 +1,7 @@
 // One VL without credit while another drains
 class tb_test_vl_blocked extends tb_test;
-  localparam real IDLE_LIMIT = 0.01;
+  // Beats that may be between the input's pins and the output's at either end of the window
+  localparam int IN_FLIGHT_BEATS = 64;
 
   function new(string name, tb_env env);
     super.new(name, env);
@@ -13,9 +14,10 @@ class tb_test_vl_blocked extends tb_test;
     int vl0_after;
     int vl0_pending;
     longint bytes_before;
-    longint beats_before;
+    longint stalls_before;
+    longint beats_in;
+    longint beats_out;
     longint gaps_before;
-    real idle_share;
     bit [31:0] data;
     tb_report::cycle_limit = 300000;
 
@@ -31,10 +33,12 @@ class tb_test_vl_blocked extends tb_test;
     source.lane_bytes[0] = 256;
     env.host[0].source = source;
     env.wait_cycles(blocked_cycles / 2);
-    vl0_before   = env.sb.delivered_vl[1][0];
+    vl0_before = env.sb.delivered_vl[1][0];
     bytes_before = env.sb.bytes_vl[1][0];
-    beats_before = env.chan[1].tx_beats;
-    gaps_before  = env.chan[1].tx_gaps;
+    stalls_before = env.host[0].credit_stalls;
+    tb_cycle_stats::clear();
+    tb_cycle_stats::on = 1'b1;
+    gaps_before = env.chan[1].tx_gaps;
     for (int i = 0; i < 5; i++) begin
       env.wait_cycles(blocked_cycles / 10);
       tb_report::note($sformatf(
@@ -44,8 +48,10 @@ class tb_test_vl_blocked extends tb_test;
                       env.sb.delivered_vl[1][1]
                       ));
     end
-    vl0_after  = env.sb.delivered_vl[1][0];
-    idle_share = 1.0 - real'(env.chan[1].tx_beats - beats_before) / real'(blocked_cycles / 2);
+    vl0_after = env.sb.delivered_vl[1][0];
+    tb_cycle_stats::on = 1'b0;
+    beats_in = tb_cycle_stats::in_count[0][tb_cycle_stats::IN_DATA];
+    beats_out = tb_cycle_stats::out_count[1][tb_cycle_stats::OUT_SENT];
 
     // The input must have used all its VL 1 credit without a drop
     if (env.host[0].txq[1].size() == 0 || env.host[0].credit_free(
@@ -68,19 +74,25 @@ class tb_test_vl_blocked extends tb_test;
     vl0_pending = 0;
     foreach (env.sb.pending[id]) vl0_pending += (env.sb.pending[id].hdr.vl == 0);
     tb_report::note($sformatf(
-                    "%s: VL 0 carried %.1f bytes a cycle at output 1 while VL 1 was blocked, output idle in %.2f%% of cycles, %0d cycles without a beat inside a packet, %0d VL 0 packets in flight",
+                    "%s: VL 0 carried %.1f bytes a cycle at output 1 while VL 1 was blocked, %0d data beats in and %0d out, %0d credit waits, %0d cycles without a beat inside a packet, %0d VL 0 packets in flight",
                     name,
                     real'(env.sb.bytes_vl[1][0] - bytes_before) / (blocked_cycles / 2),
-                    100.0 * idle_share,
+                    beats_in,
+                    beats_out,
+                    env.host[0].credit_stalls - stalls_before,
                     env.chan[1].tx_gaps - gaps_before,
                     vl0_pending
                     ));
 
-    // VL 0 drains at the full beat rate, and no beat of it comes late
-    if (idle_share > IDLE_LIMIT)
+    // VL 0 drains as fast as its input sends, which never waits for credit,
+    // and no beat of it comes late
+    if (env.host[0].credit_stalls != stalls_before)
       tb_report::fail(
           $sformatf(
-          "output 1 idled in %.2f%% of cycles with VL 0 packets waiting", 100.0 * idle_share));
+          "input 0 waited %0d cycles for VL 0 credit", env.host[0].credit_stalls - stalls_before));
+    if (beats_out < beats_in - IN_FLIGHT_BEATS)
+      tb_report::fail($sformatf(
+                      "output 1 sent %0d data beats while input 0 sent %0d", beats_out, beats_in));
     if (env.chan[1].tx_gaps != gaps_before)
       tb_report::fail($sformatf(
                       "output 1 left %0d cycles without a beat inside a packet",
