@@ -198,7 +198,8 @@ random_mixed         8     Random sizes (70% up to 512 bytes), all 16 SLs on all
                            eight VLs, a different SL-to-VL map on every output,     2 and 4 ports
                            adaptive blocks over several ports (A = 2 where built),
                            ``i_tx_ready`` high 75% of cycles, idle cycles in 15% of
-                           beat slots inside received packets.
+                           beat slots inside received packets, at most
+                           MAX_RX_IDLE in one packet.
 single_beat          8     A lone 64-byte packet on the idle switch, a burst of     Each packet once
                            256 back to back from one input to one output, and 256
                            to rotating outputs on every VL.

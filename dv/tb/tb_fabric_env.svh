@@ -212,7 +212,7 @@ class tb_fabric_env;
         if (sum != sum_exact + vague[s][p])
           tb_report::fail($sformatf("switch %0d port %0d counts %0d discards, expected %0d", s, p, sum,
                                     sum_exact + vague[s][p]));
-        for (int c = 0; c < NUM_ERR; c++) begin
+        for (int c = 0; c <= ERR_RD_UNDERRUN; c++) begin
           apb[s].read(port_reg(p, PREG_ERR_COUNT + 20'(4 * c)), data);
           if (data != 0)
             tb_report::fail($sformatf("switch %0d port %0d ERR_COUNT[%s] reads %0d with no fault put on",

@@ -220,7 +220,9 @@ class tb_host;
         cur_idle_count++;
         return none;
       end
-      if (gap_pct > 0 && $urandom_range(99, 0) < gap_pct) begin
+      // Random gaps keep to MAX_RX_IDLE a packet, as the PCS must, and only a
+      // planned stretch goes past it
+      if (gap_pct > 0 && cur_idle_count < MAX_RX_IDLE && $urandom_range(99, 0) < gap_pct) begin
         cur_idle_count++;
         return none;
       end
