@@ -386,7 +386,7 @@ replay_in_flight     8     Two inputs keep one output busy with packets of 64 to
 reset_committed      8     One input sends a 4,160-byte packet and three 64-byte    Phases with the long packet
                            packets to four outputs, and its PORT_RESET lands 20     under way and the three
                            to 64 cycles after the long packet's first beat came     behind it taken
-                           in, in steps of 2. Only the long packet may leave cut
+                           in, in steps of 3. Only the long packet may leave cut
                            and stomped, and then none behind it leaves. Lost
                            packets taken whole are counted DISC_RESET, nothing
                            else is counted, and the four outputs then take

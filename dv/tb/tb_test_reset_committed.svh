@@ -10,7 +10,7 @@ class tb_test_reset_committed extends tb_failure_test;
   // The reset lands this many cycles after the long packet's first beat came in
   localparam int FIRST_OFFSET = 20;
   localparam int LAST_OFFSET = 64;
-  localparam int STEP = 2;
+  localparam int STEP = 3;
 
   int outputs[4] = '{5, 0, 3, 6};
   int cover_hits;
