@@ -258,27 +258,56 @@ module iw_stage
   end
 
   // Head beats in flops
-  lane_t head_lane;
-  logic  head_empty;
-  logic  head_full;
-  logic  pop;
+  // The entries are written without regard to the pop, which comes late in
+  // the cycle, because the refill never pushes into a full queue.
+  localparam int HEAD_PTR_W = $clog2(HEAD_DEPTH);
+  localparam logic [HEAD_PTR_W-1:0] HEAD_LAST = HEAD_PTR_W'(HEAD_DEPTH - 1);
 
-  assign pop = i_pop && !head_empty;
+  lane_t                  head_r       [HEAD_DEPTH];
+  logic  [HEAD_PTR_W-1:0] head_wr_r;
+  logic  [HEAD_PTR_W-1:0] head_rd_r;
+  logic  [    HEAD_W-1:0] head_count_r;
+  lane_t                  head_lane;
+  logic                   head_empty;
+  logic                   head_full;
+  logic                   pop;
 
-  iw_fifo #(
-      .DEPTH(HEAD_DEPTH),
-      .WIDTH(LANE_BITS)
-  ) u_head (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (head_push),
-      .i_wdata(push_lane),
-      .i_pop  (pop),
-      .o_rdata(head_lane),
-      .o_empty(head_empty),
-      .o_full (head_full),
-      .o_count(head_count)
-  );
+  assign head_count = head_count_r;
+  assign head_empty = (head_count_r == '0);
+  assign head_full  = (head_count_r == HEAD_W'(HEAD_DEPTH));
+  assign pop        = i_pop && !head_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (head_push) begin
+      head_r[head_wr_r] <= push_lane;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_wr_r    <= '0;
+      head_rd_r    <= '0;
+      head_count_r <= '0;
+    end else begin
+      if (head_push) begin
+        head_wr_r <= (head_wr_r == HEAD_LAST) ? '0 : head_wr_r + HEAD_PTR_W'(1);
+      end
+      if (pop) begin
+        head_rd_r <= (head_rd_r == HEAD_LAST) ? '0 : head_rd_r + HEAD_PTR_W'(1);
+      end
+      head_count_r <= head_count_r + HEAD_W'(head_push) - HEAD_W'(pop);
+    end
+  end
+
+  // Pick the oldest entry by compare, because the depth is not a power of two
+  always_comb begin
+    head_lane = head_r[0];
+    for (int e = 1; e < HEAD_DEPTH; e++) begin
+      if (head_rd_r == HEAD_PTR_W'(e)) begin
+        head_lane = head_r[e];
+      end
+    end
+  end
 
   assign o_valid = !head_empty;
   assign o_data  = head_lane[BEAT_W-1:0];
