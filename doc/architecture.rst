@@ -368,7 +368,8 @@ when it has room, so a beat written into an empty FIFO in cycle w is at the
 head in w + 1. Otherwise the beat goes into the RAM, and the queue is refilled
 from the RAM whenever it and the read under way leave room, which keeps one
 beat a cycle flowing with the pop asserted every cycle. The refill does not
-look at the pop of its own cycle, so the pop reaches no RAM pin. Unless beats
+look at the pop of its own cycle, so the pop reaches no RAM pin and no write
+enable of the queue. Unless beats
 ahead of it are dropped (see below), a beat reaches the head at most three
 cycles after its write or after the pop of the beat ahead of it, whichever is
 later. A pop while ``o_col_valid`` is low is

@@ -15,7 +15,7 @@ unit after another: the registers (``iw_regs``), the error monitor
 (``iw_err_mon``), the crossbar (``iw_xbar``), one port (``iw_port``) and the
 allocator (``iw_sw_alloc``) with its repeated modules kept. The switch is not
 synthesized flat, because the allocator alone took 8.3 GB with its modules
-kept and was stopped at 19.8 GB flat, and the crossbar took 4.6 GB, so the
+kept and was stopped at 19.8 GB flat, and the crossbar took 3.6 GB, so the
 32-port switch would not fit in the build machine's 24 GB. The 32 ports are
 copies of one module that differ only in their port number (``PORT``), so
 port 0 stands for all of them. The target prints the worst slack of each
@@ -139,12 +139,14 @@ All but the last two are in each port, so one port holds 30
 elaborating one port and the registers in the simulator, and the macro
 counts follow from the tiling above. The cell counts of this release's runs
 agree for the replay buffer (10 and 4 macros in ``make synth-unit
-UNIT=iw_tx_link``) and for the management receive queue (16 in ``make
-synth-unit UNIT=iw_regs``). The input buffer and the forwarding table have
+UNIT=iw_tx_link``), for the management receive queue (16 in ``make
+synth-unit UNIT=iw_regs``) and for the staging FIFOs (627 in ``make
+synth-unit UNIT=iw_xbar``). The staging FIFOs' size was read from the
+crossbar's sources. The input buffer and the forwarding table have
 not been synthesized on this release's sources, so their counts are not
 confirmed by a run.
 
-The FIFOs (``iw_fifo``) stay in flops. Each one puts its oldest entry on its
+The FIFOs (``iw_fifo``) and the heads of the staging FIFOs stay in flops. Each one puts its oldest entry on its
 output straight from the array, without a read cycle, which a macro's
 registered read port cannot do, and none is deeper than 16 entries, while
 the smallest macro has 64 words. Synthesis
@@ -154,7 +156,7 @@ larger FIFO raise that limit (see below). These arrays stay in flops:
 ===================================  ==============  ======  ================================
 FIFO                                 Entries x bits  Bits    Units
 ===================================  ==============  ======  ================================
-Crossbar staging, 33 columns         8 x 1,045       8,360   ``iw_xbar``
+Staging heads, 33 columns            3 x 1,045       3,135   ``iw_xbar``
 Transmit beats                       6 x 1,044       6,264   ``iw_tx_link``, ``iw_port``
 Input buffer read output             4 x 1,051       4,204   ``iw_ibuf``, ``iw_port``
 Replay prefetch                      3 x 1,036       3,108   ``iw_tx_link``, ``iw_port``
@@ -258,10 +260,11 @@ launches every register after the clock tree's latency, which it puts at
 A registered output is thus given that latency, the register's
 clock-to-output time (about 100 ps for ``DFFHQNx1`` at the slow corner), an
 inverter and a port buffer. The unit that reads the signal gets the same
-latency back at its own registers. The crossbar's pop goes to the write
-enables of all 8 x 1,045 flops of a staging FIFO, because the FIFO takes a
-push into a full FIFO only beside a pop, and that fan-out took about 510 ps
-in a crossbar run with the pop at 400 ps before the edge.
+latency back at its own registers. The crossbar's pop steps the read pointer
+and the count of a staging FIFO's head and its occupancy. It reaches no write
+enable, because the head is never refilled when full. A crossbar run whose
+head queue still took a push into a full queue beside a pop failed by 149.9 ps
+on the pop's fan-out to its 3 x 1,045 write enables.
 
 Both ends of a boundary use the same figure. The unit that drives the signal
 gets an output delay of the cycle less the figure, and the unit that reads it
@@ -339,7 +342,7 @@ Make target                                                         Worst       
 ``make synth-unit UNIT=iw_regs``                                    +163.7      +3          185,985       this release
 ``make synth-unit UNIT=iw_err_mon``                                 +260.4      +48         134,655       this release
 ``make synth-unit UNIT=iw_rx_link``                                 +124.1      +22         21,887        this release
-``make synth-unit UNIT=iw_xbar``                                    +73.8       -217        1,897,498     this release
+``make synth-unit UNIT=iw_xbar``                                    +98.3       +1          1,652,801     this release
 ``make synth-unit UNIT=iw_tx_link``                                 -236.3      -58         63,691        see below
 ``make synth-unit UNIT=iw_alloc_queues UNIT_PARAMS=NUM_PORTS=8``    -165.9      -53                       this release
 ``make synth-unit UNIT=iw_port``                                    -396.7      -246        210,352       this release
@@ -358,16 +361,19 @@ Unit            Start                                    End                    
                                                                                                         ``o_cfg``
 ``iw_err_mon``  ``i_rst_n``                              ``g_port[18].u_port.rdata_r[30]``, 10 cells    not read
 ``iw_rx_link``  ``u_verdict.pipe_r``                     ``u_verdict.blocks_r[95]``, 27 cells           not read
-``iw_xbar``     ``i_col_pop[20]``                        ``g_col[20].u_stage.mem_r[3][54]``, 7 cells    ``group_valid_r[25]`` to
-                                                                                                        ``o_discard[27]``, -217 ps
+``iw_xbar``     ``g_col[0].u_stage.ram_count_r[4]``      ``g_col[0].u_stage.ram_count_r[6]``, 14 cells  ``g_col[18].u_stage.head_rd_r[1]``
+                                                                                                        to ``o_col_sb[384]``, +1 ps
 ``iw_tx_link``  ``i_st_data[13]``                        ``g_replay.u_replay.room_r[7]``, 31 cells      see below
 ==============  =======================================  =============================================  =====================================
 
 The runs were made on a shared machine with a load of about 40 on 8 cores.
-The crossbar took 191 s and 4.2 GB, and each other unit under 80 s and
-700 MB. The crossbar meets the clock by the timing report, but its estimate
-misses by 217 ps on the discard flags, which leave it under the budget of
-half a cycle (``o_discard``, read by the allocator). The register file meets
+Each unit other than the crossbar took under 80 s and 700 MB. The crossbar
+was run with ``SYN_THREADS=2`` on sources whose digest in ``summary.txt`` is
+``2a3fa224ccd5``, and it took 183 s and 3.6 GB. It meets the clock by both
+slacks, with 316,602 registers and 627 ``fakeregfile_64x64``. Its estimate
+leaves 1 ps on the head's read pointer to the sideband output, which the
+transmit link reads under the budget of half a cycle, and 7 ps on the read of
+a staging RAM through the sideband's check into the head. The register file meets
 the clock by 3 ps on its estimate, on the clamped control interval of
 ``o_cfg``, which the ports read after ``register_logic_delay``.
 
