@@ -796,7 +796,11 @@ m28   ``o_vrd`` of the receive link          It does not build: the simulator
 ====  =====================================  ======================================
 
 A third draw added m32, m33 and m34 for m05, m12 and m16, so the table holds
-15 rows of each class. No fault has been rewritten. The rows follow their
+15 rows of each class. One fault has been rewritten, m01, because the
+crossbar that held its line was rebuilt without the row select register. It
+now sets the reset value of the crossbar's group valid register to ones, the
+same operator on the register that takes its place, and runs the crossbar's
+unit test ``xbar``. The rows follow their
 lines as they move, m08 followed a change of spacing, and m07 followed its
 line when ``{NUM_PORTS{init_done}}`` became ``port_init_done``, with the same
 operator at the same place. When the receive link was split, m18 and m31
@@ -805,9 +809,10 @@ that file and the lines where the moved rows now stand. The tests of three rows 
 allocator's unit test:
 
 - m01 (crossbar) and m07 (link up) had been out of scope without a unit test.
-  m01 now runs ``single_packet.default`` and m07 ``link_flap.default``, which
-  stops at the first beat that port 3 offers while its link is down.
-  ``single_packet.default`` does not kill m07.
+  m01 ran ``single_packet.default`` until it was rewritten for the rebuilt
+  crossbar, and m07 runs ``link_flap.default``, which stops at the first beat
+  that port 3 offers while its link is down. ``single_packet.default`` does
+  not kill m07.
 - m06 was waived on the argument that its line acts only with
   ``ADAPTIVE_EN=0`` and cannot reach the outputs. The argument was wrong: it
   runs ``order_window_base``, the window's unit test on the base build, which
@@ -828,7 +833,12 @@ Every test passed without a mutant first. m20 was proved equivalent at
 ``NUM_PORTS=4``, m08 survived as a waiver and m19 survived as a known issue.
 Seven rows stopped first at an assertion in the RTL and not at a check of the
 testbench: m01, m03, m09, m22, m25, m30 and m34. The run does not show whether
-the testbench would have failed on its own.
+the testbench would have failed on its own. m01 was then rewritten for the
+rebuilt crossbar, and ``make mutants MUTANT_IDS=m01`` (team simulator) killed
+the new row at a check of ``xbar``, its column 0 occupancy, in cycle 8, and
+``make mutants MUTANT_IDS=m20`` proved m20 equivalent again on the monitor
+that counts RD_UNDERRUN and the staging errors. The whole table has not been
+run again since.
 
 =====  ==========================================================================
 Row    Why it is not killed
@@ -1005,3 +1015,48 @@ The review cases also need top-level tests that are not written yet: one flow
 of 128-byte packets at line rate, the recovery target with hundreds of queued
 packets for a downed port, a per-port reset with committed packets, and
 output VL arbitration weights with single-beat packets.
+
+Crossbar testbench
+------------------
+
+``dv/unit/xbar`` drives the 32-port crossbar with random rows and pops and
+checks every staging FIFO against a reference written from the architecture
+document. You run it with ``make unit-xbar``. Each cycle every row is valid
+with the load of the phase and selects a random column that no other row has
+taken in that cycle. A row is sent only while its column holds fewer than
+``STAGE_DEPTH`` beats counted from the row to the pop, as the allocator admits
+packets. Rows that are not valid carry random data and selects. The sideband
+is random, with start and last forming packets in each column and stomp set
+on some last beats. Data bits 31:0 carry a serial number of the beat.
+
+The phases run at 90, 60, 100, 90, 40 and 0 percent of the rows, with pops
+asserted at random in 50, 90, 100, 0, 70 and 100 percent of the cycles, and
+a drain of 200 cycles follows. The phase without pops fills most columns to
+64 beats, and the run fails if none is filled. The testbench checks:
+
+* every beat leaves its column's FIFO in row order with its data and
+  sideband,
+* ``o_stage_occ`` of every column in every cycle, counted as the architecture
+  document's section "Staging" gives it,
+* a beat is never shown before the cycle after its write, a beat written into
+  an empty FIFO is shown in the cycle after its write, and any beat is shown
+  within three cycles of its write or of the pop ahead of it,
+* no column ever holds more than 64 beats, and every FIFO is empty after the
+  drain.
+
+While the phases run, each column has a chance of 4 in 1,000 per cycle of a
+bit flip in a beat that is stored in its RAM and not yet read. The flips go
+through the RAM wrapper's ``flip_bit`` task. One in twenty flips two bits of
+the sideband word, while no earlier such flip of the column is still open.
+Of the rest, seven in ten flip one bit anywhere in the stored word, and the
+beat must come out unchanged with one ``o_ecc_single`` pulse, and three in ten
+flip two bits of one data word, and the beat must come out with those data
+bits flipped, one ``o_ecc_double`` pulse, and stomp set on the last beat of
+its packet. A beat with a bad sideband must come out as the architecture
+document's section "Staging" gives it, and the reference drops the beats up to
+the next start. Until the beat after it is popped, the testbench checks only
+that the occupancy does not exceed the count without drops, and it does not
+require the head to be shown in time, because the drop cycles are not
+modelled. A beat may not leave before its event has been seen, and the event
+totals must match the flips. The run fails if no single flip, data double
+flip, sideband double flip or forced stomp happened or no column filled.
