@@ -92,8 +92,10 @@ module iw_order_lane
   logic  [        SLOTS-1:0]                    hoq_r;
   logic  [        SLOTS-1:0]                    hoq_nxt;
   logic  [        SLOTS-1:0]                    doomed;
-  cand_t [     NUM_CAND-1:0]                    cand_nxt      [SLOTS];
-  logic  [       TIME_W-1:0]                    arrival_nxt   [SLOTS];
+  logic                                         fill_stranded;
+  logic                                         fill_expired;
+  logic  [        SLOTS-1:0]                    slot_stranded;
+  logic  [        SLOTS-1:0]                    slot_expired;
 
   // Presentations in this cycle, the cycle before, and the one whose outcome is known now
   logic  [        SLOTS-1:0]                    shown_r;
@@ -245,15 +247,19 @@ module iw_order_lane
   end
 
   // Flag discards for the contents of the next cycle
-  // A slot refilled in the cycle of its commit was head with its old packet, so the refill
-  // keeps the old stamp out of the head-of-queue check.
+  // The refill's descriptor is judged beside the slots and chosen after the refill decision,
+  // which keeps the lane queue and the refill arbiter off the age compares. A slot refilled in
+  // the cycle of its commit was head with its old packet, so the refill keeps the old stamp out
+  // of the head-of-queue check.
   always_comb begin
+    fill_stranded = all_drained(fill_cand, i_drain);
+    fill_expired  = (age(i_time, fill_arrival) >= i_lifetime);
     for (int j = 0; j < SLOTS; j++) begin
-      cand_nxt[j] = fill_at[j] ? fill_cand : cand_r[j];
-      arrival_nxt[j] = fill_at[j] ? fill_arrival : arrival_r[j];
-      stranded_nxt[j] = live_nxt[j] && all_drained(cand_nxt[j], i_drain);
+      slot_stranded[j] = all_drained(cand_r[j], i_drain);
+      slot_expired[j] = (age(i_time, arrival_r[j]) >= i_lifetime);
+      stranded_nxt[j] = live_nxt[j] && (fill_at[j] ? fill_stranded : slot_stranded[j]);
       expired_nxt[j] = live_nxt[j] && (i_lifetime != '0) &&
-          (age(i_time, arrival_nxt[j]) >= i_lifetime);
+          (fill_at[j] ? fill_expired : slot_expired[j]);
       hoq_nxt[j] = live_nxt[j] && !fill_at[j] && head_nxt[j] && is_head[j] &&
           (i_hoq_limit != '0) && (age(i_time, head_time_r[j]) >= i_hoq_limit);
     end
