@@ -638,6 +638,15 @@ slot over a mask of the other slots. Built alone as above at
 ``NUM_PORTS=8``, a lane gives 0.54 MB of C++ where it gave 0.58 MB, and the
 window with its nine lanes 4.1 MB where it gave 4.4 MB.
 
+With dependent requests the lane selects its request and the predecessor with
+one-hot AND-OR terms, judges a refilled descriptor beside its slots, and checks
+its commits, requests and order with one assertion each rather than one for
+every slot. Built alone as above, the window with its nine lanes now gives
+3.05 MB of C++ where the release with express requests gave 4.1 MB, and the
+Verilator build of ``make unit-order_window SIM=verilator`` 5.3 MB where it
+gave 7.8 MB. Verilator still writes the lane's logic once for each of its nine
+instances, because each instance reads its own slice of the lane queues.
+
 The models of the register-file macros write a masked word whole, because a
 write bit by bit gave another 26 MB. A testbench flip made while the clock is
 high waits for the falling edge, so a masked write beside it cannot undo it.
