@@ -645,7 +645,7 @@ module tb_order_window;
     end
 
     // Drive the inputs of this cycle: time, drain, availability, slow mark
-    if (!reset_now && !flushing && $urandom_range(999) < 5) begin
+    if (!reset_now && !flushing && flow_beats == 0 && $urandom_range(999) < 5) begin
       out_avail[$urandom_range(NUM_PORTS-1)] = ($urandom_range(99) < 70);
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (drain[p]) begin
