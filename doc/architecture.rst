@@ -261,8 +261,9 @@ has failed. A committed packet leaves its slot in that cycle, and the slot can
 take the lane's next descriptor in the same cycle, so the pop towards the
 buffer depends on the commit of that cycle. A slot is never discarded while
 its packet is pending or its outcome is due, so a commit never meets a
-discard and the slot named by a dependent request holds its predecessor until
-the dependent's own outcome is known.
+discard. Because the slot of a committed predecessor can hold a new packet
+from the next cycle, the allocator must judge a dependent's predecessor by its
+own record of the commit and not by the slot's live flag.
 
 Because the outcome is known two cycles after a presentation, pacing lets a
 dependent request follow a predecessor of one beat presented in the cycle
