@@ -291,7 +291,9 @@ class tb_scoreboard;
     if (may_lose.exists(pkt.id)) may_lose.delete(pkt.id);
     delivered[port]++;
     delivered_vl[port][vl_lane(rx.hdr.vl)]++;
-    delivered_from_vl[pkt.src][vl_lane(pkt.hdr.vl)]++;
+
+    // A stomped packet may have been cut short at its input, which then never accepted it
+    if (!stomped) delivered_from_vl[pkt.src][vl_lane(pkt.hdr.vl)]++;
     bytes_out[port] += rx.num_bytes;
     bytes_vl[port][vl_lane(rx.hdr.vl)] += rx.num_bytes;
     total_delivered++;
