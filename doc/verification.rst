@@ -123,8 +123,10 @@ Credit                             Each host counts received blocks per VL from 
                                    ``CREDIT`` of each output must equal the host's last limit minus
                                    the blocks it received.
 Link protocol at each host         Beat framing and byte counts, CRC through zlib (a stomped CRC
-                                   only where a fault was put on the packet, and then no more beats
-                                   than LEN allows), LEN against length, LSN zero without retry and
+                                   only where a fault was put on the packet, its input was cut or
+                                   reset, or it was sent with more than MAX_RX_IDLE idle cycles,
+                                   and then no more beats than LEN allows), LEN against length,
+                                   LSN zero without retry and
                                    in sequence with retry, control beat header, reserved bits and
                                    EPOCH zero, LIMIT on every beat, INIT or INIT_ACK on every beat,
                                    RESYNC (and ACK with retry) on every active beat and never on a
@@ -147,7 +149,8 @@ Receive errors                     ``ERR_COUNT`` must count each fault once, und
                                    stomped.
 Lane counters                      ``TX_PKTS`` of every output and lane equals what its host
                                    received. ``RX_PKTS`` of every input and lane lies between the
-                                   packets delivered from it and the packets it sent.
+                                   packets delivered from it with a good CRC and the packets it
+                                   sent.
 Watchdog                           A test that passes its cycle budget stops with ``$fatal``.
 ================================== ==============================================================
 
