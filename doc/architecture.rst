@@ -206,6 +206,16 @@ registered state. The candidates of each request are ranked by credit, from
 registered credit, in parallel with the grant of iteration 1 and in time for
 the accept. The window does not rank candidates.
 
+Where two lanes of one input request the same output, the lane first at or
+after the input's lane pointer is taken, over all nine lanes. The accept's
+tiers are the management lane, the lane the pointer favours, the candidates
+that rank first by credit, and then the rest, and candidates with equal credit
+levels rank alike. The favoured lane is the first lane at or after the
+pointer, as moved by iteration 1, among the lanes the window presented. The
+output's class is the best-ranked class among the requests it saw after the
+mask in the round before. The local port has no ``iw_vl_arb``, and its grant
+takes any class.
+
 The length of the loop sets the throughput, and it is the reason the loop
 holds nothing but arbitration (see Sizing for the start path model).
 
@@ -218,6 +228,10 @@ window hears of a commit only ``RESOLVE_LAT`` cycles after it presented the
 packet, so it offers the packets behind a pending packet as dependent on it. A
 packet is pending from the cycle it is presented until the window knows the
 outcome of that presentation.
+
+A predecessor counts as committed for one cycle longer than its slot holds
+it. The window refills a slot in the cycle its commit arrives, and the
+requests that it presents in that cycle can still name the committed packet.
 
 A normal request names a packet that is eligible under the order rule with
 committed packets counted as gone. A dependent request names a packet N whose
@@ -280,7 +294,9 @@ read engine, frees the window slot and updates the VL arbiter state. The
 management column takes no credit and no replay room.
 
 An output is unavailable while its link is down, its port is in reset or not
-ACTIVE, it is replaying, or its staging FIFO lacks room. An input is
+ACTIVE, it is replaying, or its staging FIFO lacks room. The allocator
+registers this as ``o_out_avail``, with room meaning room for one beat, and the
+round masks a request whose beats exceed its output's staging room. An input is
 unavailable while its port is in reset. An assertion in the allocator checks
 that it stops committing to a port within 4 cycles of the port's
 ``i_link_up`` falling.
@@ -396,6 +412,14 @@ back to its output (``o_refund``), and its booked beats leave the staging count
 in their booked cycles like any others. The buffer counts cancelled packets
 with its queued packets as DISC_RESET. The closed packet is not counted at this
 switch. Its output sends it with a stomped CRC, so the next hop counts it.
+
+The allocator keeps each output's commits of the last ``START_LAT`` + 3
+cycles, and the first cycle of an input's reset marks that input's commits
+among them with S + ``START_LAT`` at or after R. Each output gives back one
+marked commit a cycle on ``o_refund``, the oldest first, and a later one waits.
+At most ``START_LAT`` + 1 commits of one output fall in the cycles that one
+reset cancels, so every refund leaves by ``START_LAT`` + 2 cycles after its
+start, and an assertion checks that none is left behind.
 
 An output in reset takes no commits. Its transmit link discards what its
 staging FIFO holds and receives and counts it as DISC_FLUSH, as for a downed

@@ -28,7 +28,10 @@ module iw_alloc_accept
       logic mgmt;
       logic favoured;
       mgmt = i_lane[o] == LANE_W'(MGMT_LANE);
-      favoured = i_tier_lane[i_lane[o]];
+      favoured = 1'b0;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        favoured = favoured || (i_tier_lane[l] && (i_lane[o] == LANE_W'(l)));
+      end
       tier[0][o] = i_grant[o] && mgmt;
       tier[1][o] = i_grant[o] && !mgmt && favoured;
       tier[2][o] = i_grant[o] && !mgmt && !favoured && (i_rank[o] == '0);
