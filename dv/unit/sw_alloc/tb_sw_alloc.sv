@@ -2,7 +2,7 @@
 module tb_sw_alloc;
 
   localparam int CLOCK_HALF = 5;
-  localparam longint unsigned WATCHDOG_CYCLES = 400_000;
+  localparam longint unsigned WATCHDOG_CYCLES = 200_000;
   localparam int CASES = 3;
 
   logic clk;
@@ -13,16 +13,13 @@ module tb_sw_alloc;
   int unsigned errors[CASES];
 
   // Default build at full size
-  // Its throughput phase runs in its own test, sw_alloc_rate.
   tb_sw_alloc_case #(
-      .NUM_PORTS     (32),
-      .ADAPTIVE_EN   (1),
-      .RETRY_EN      (1),
-      .CASE_ID       (0),
-      .RANDOM_CYCLES (12_000),
-      .RUN_WEIGHTS   (0),
-      .RUN_EDGES     (0),
-      .RUN_THROUGHPUT(0)
+      .NUM_PORTS    (32),
+      .ADAPTIVE_EN  (1),
+      .RETRY_EN     (1),
+      .CASE_ID      (0),
+      .RANDOM_CYCLES(4_000),
+      .RUN_RESETS   (1)
   ) full (
       .i_clk   (clk),
       .i_start (start),
@@ -31,16 +28,14 @@ module tb_sw_alloc;
       .o_errors(errors[0])
   );
 
-  // Base build, eight ports, with the single-beat weight and high-limit checks
-  // The arbiter of an output does not depend on the number of ports, so these run here only.
+  // Base build, eight ports
   tb_sw_alloc_case #(
-      .NUM_PORTS     (8),
-      .ADAPTIVE_EN   (0),
-      .RETRY_EN      (0),
-      .CASE_ID       (1),
-      .RANDOM_CYCLES (30_000),
-      .RUN_EDGES     (0),
-      .RUN_THROUGHPUT(0)
+      .NUM_PORTS    (8),
+      .ADAPTIVE_EN  (0),
+      .RETRY_EN     (0),
+      .CASE_ID      (1),
+      .RANDOM_CYCLES(12_000),
+      .RUN_RESETS   (1)
   ) base (
       .i_clk   (clk),
       .i_start (start),
@@ -49,18 +44,14 @@ module tb_sw_alloc;
       .o_errors(errors[1])
   );
 
-  // Default build, eight ports, with port resets and window discards at their edges
+  // Default build, eight ports
   tb_sw_alloc_case #(
-      .NUM_PORTS     (8),
-      .ADAPTIVE_EN   (1),
-      .RETRY_EN      (1),
-      .CASE_ID       (2),
-      .RUN_RANDOM    (0),
-      .RUN_DIRECTED  (0),
-      .RUN_WEIGHTS   (0),
-      .RUN_FLOW      (0),
-      .RUN_EDGES     (1),
-      .RUN_THROUGHPUT(0)
+      .NUM_PORTS    (8),
+      .ADAPTIVE_EN  (1),
+      .RETRY_EN     (1),
+      .CASE_ID      (2),
+      .RANDOM_CYCLES(12_000),
+      .RUN_RESETS   (1)
   ) edges (
       .i_clk   (clk),
       .i_start (start),
@@ -93,6 +84,7 @@ module tb_sw_alloc;
       seed = 1;
     end
     $display("tb_sw_alloc: seed %0d", seed);
+    void'($urandom(seed));
     start = 1'b0;
     #1;
     start = 1'b1;

@@ -2,20 +2,17 @@
 module tb_sw_alloc_case
   import iw_pkg::*;
 #(
-    parameter int NUM_PORTS      = 8,
-    parameter bit ADAPTIVE_EN    = 1,
-    parameter bit RETRY_EN       = 1,
-    parameter int CASE_ID        = 0,
-    parameter int RANDOM_CYCLES  = 20_000,
-    parameter bit RUN_RANDOM     = 1,
-    parameter bit RUN_DIRECTED   = 1,
-    parameter bit RUN_WEIGHTS    = 1,
-    parameter bit RUN_FLOW       = 1,
-    parameter bit RUN_EDGES      = 0,
-    parameter int FLOW_BYTES     = 256,
-    parameter bit RUN_THROUGHPUT = 1,
-    parameter int THRU_WARMUP    = 3_000,
-    parameter int THRU_CYCLES    = 20_000
+    parameter int NUM_PORTS     = 8,
+    parameter bit ADAPTIVE_EN   = 1,
+    parameter bit RETRY_EN      = 1,
+    parameter int CASE_ID       = 0,
+    parameter int MODE          = 0,
+    parameter int RANDOM_CYCLES = 6_000,
+    parameter bit RUN_DIRECTED  = 1,
+    parameter bit RUN_RESETS    = 1,
+    parameter int FLOW_BEATS    = 1,
+    parameter int RATE_WARMUP   = 1_000,
+    parameter int RATE_CYCLES   = 10_000
 ) (
     input  logic        i_clk,
     input  logic        i_start,
@@ -27,79 +24,26 @@ module tb_sw_alloc_case
   localparam int P = NUM_PORTS;
   localparam int NO = NUM_PORTS + 1;
   localparam int NC = ADAPTIVE_EN ? NUM_CAND : 1;
-  localparam int LOG = 16;
-  localparam int DRAIN_LIMIT = 40_000;
-  localparam int INIT_DELAY = 20;
-  localparam int STOP_CYCLES = 4;
-  localparam int WAIT_BOUND = 6_000;
-  localparam int STARVE_BOUND = 2_500;
-  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
-  // Line rate: 400 Gb/s of 460.8 Gb/s beat slots
-  localparam real LINE_RATE = 400.0 / 460.8;
-  // The switch's target of 360 Gb/s an output, which the throughput phase prints only
-  localparam real SWITCH_TARGET = 0.9 * LINE_RATE;
-  // Least output of the start path queue model on this phase's traffic, the lowest of eight
-  // seeds (model/start/queues.py --in-depth 2 --round-lat 7 --start-lat 5 --cycles 23000
-  // --warmup 3000 --seeds 1 2 3 4 5 6 7 8). Its mean is 0.500 beat a cycle for every seed,
-  // because an input with two packets committed or in a round commits at most two in eight
-  // cycles.
-  localparam real THRU_BAR = 0.477;
-
-  // Commit record kept in the model queues
-  typedef struct packed {
-    logic [31:0] id;
-    logic [7:0]  src;
-    logic [7:0]  out;
-    logic [15:0] head;
-    logic [7:0]  beats;
-    logic [7:0]  credits;
-    logic [3:0]  vl;
-    logic        cancelled;
-    logic        started;
-    logic [63:0] flush_cycle;
-    logic [63:0] commit_cycle;
-    logic [31:0] epoch;
-  } rec_t;
-
-  // Credit or room return at a transmit link
-  typedef struct packed {
-    logic [63:0] due;
-    logic [31:0] epoch;
-    logic [3:0]  vl;
-    logic [7:0]  credits;
-    logic [7:0]  beats;
-  } ret_t;
-
-  // Started packet in a read engine
-  typedef struct packed {
-    rec_t        r;
-    logic [7:0]  left;
-    logic [63:0] ready;
-    logic        fed;
-    logic [31:0] epoch;
-  } eng_t;
-
-  // Packet waiting for a window slot
-  typedef struct packed {
-    logic [7:0] out;
-    logic [7:0] credits;
-    logic [7:0] beats;
-  } backlog_t;
-
-  typedef enum int {
-    PH_RANDOM,
-    PH_STARVE,
-    PH_FLOW,
-    PH_WEIGHTS,
-    PH_EDGES,
-    PH_THRU
-  } phase_e;
+  localparam int POOL = 65536;
+  localparam int RING = 128;
+  localparam int MODE_UNIT = 0;
+  localparam int MODE_FLOW = 1;
+  localparam int MODE_RATE = 2;
+  localparam int LINK_STOP = 4;
+  localparam int REFUND_LIMIT = 32;
+  localparam int DRAIN_LIMIT = 4_000;
+  localparam int BLOCKS_PER_OUT = 4;
+  localparam longint NEVER = -(64'sd1 <<< 40);
+  // Offered load of a 400 Gb/s host on the 460.8 Gb/s beat rate
+  localparam real LINE_LOAD = 400.0 / 460.8;
+  // Requirement for the least loaded output, and the start path model's range for reference
+  localparam real RATE_BAR = 0.78;
+  localparam real MODEL_LOW = 0.798;
+  localparam real MODEL_HIGH = 0.816;
 
   // DUT ports
   logic                                                         rst_n;
   req_t      [P-1:0][   NUM_LANES-1:0]                          req;
-  req_t      [P-1:0]                                            exp_req;
-  logic      [P-1:0][      LANE_W-1:0]                          exp_lane;
   logic      [P-1:0][   NUM_LANES-1:0][   SLOTS-1:0][GEN_W-1:0] slot_gen;
   logic      [P-1:0][   NUM_LANES-1:0][   SLOTS-1:0]            slot_live;
   logic      [P-1:0][NUM_DATA_VLS-1:0][CREDIT_W-1:0]            credit;
@@ -107,28 +51,13 @@ module tb_sw_alloc_case
   logic      [P-1:0]                                            out_ready;
   logic      [P-1:0]                                            link_up;
   logic      [P-1:0]                                            port_rst;
-  logic      [P-1:0]                                            rd_done;
+  logic      [  P:0][     STAGE_W-1:0]                          stage_occ;
   port_cfg_t [P-1:0]                                            port_cfg;
   commit_t   [P-1:0]                                            commit;
   logic      [  P:0]                                            out_avail;
   charge_t   [P-1:0]                                            charge;
   charge_t   [P-1:0]                                            refund;
   start_t    [P-1:0]                                            start;
-  logic      [P-1:0]                                            drop_valid;
-  logic      [P-1:0][      CELL_W-1:0]                          drop_head;
-  logic      [P-1:0]                                            disc_flush;
-  logic      [P-1:0]                                            row_valid;
-  logic      [P-1:0][      PORT_W-1:0]                          row_dest;
-  logic      [P-1:0][           P:0]                            col_turn;
-  logic      [  P:0]                                            col_flush;
-
-  // Head packet of each read engine, driven through non-blocking updates
-  logic      [P-1:0]                                            eng_has_q;
-  int                                                           eng_out_q   [P];
-  int                                                           eng_left_q  [P];
-  logic      [P-1:0]                                            eng_ready_q;
-  logic      [P-1:0]                                            eng_fed_q;
-  logic      [P-1:0]                                            stall_q;
 
   iw_sw_alloc #(
       .NUM_PORTS  (NUM_PORTS),
@@ -138,8 +67,6 @@ module tb_sw_alloc_case
       .i_clk        (i_clk),
       .i_rst_n      (rst_n),
       .i_req        (req),
-      .i_exp        (exp_req),
-      .i_exp_lane   (exp_lane),
       .i_slot_gen   (slot_gen),
       .i_slot_live  (slot_live),
       .i_credit     (credit),
@@ -147,1662 +74,1429 @@ module tb_sw_alloc_case
       .i_out_ready  (out_ready),
       .i_link_up    (link_up),
       .i_port_rst   (port_rst),
-      .i_rd_done    (rd_done),
-      .i_row_valid  (row_valid),
-      .i_row_dest   (row_dest),
-      .i_col_discard('0),
+      .i_stage_occ  (stage_occ),
       .i_port_cfg   (port_cfg),
       .o_commit     (commit),
       .o_out_avail  (out_avail),
       .o_charge     (charge),
       .o_refund     (refund),
-      .o_start      (start),
-      .o_drop_valid (drop_valid),
-      .o_drop_head  (drop_head),
-      .o_disc_flush (disc_flush),
-      .o_col_turn   (col_turn),
-      .o_col_flush  (col_flush)
+      .o_start      (start)
   );
 
-  // Read engines: the head packet issues a beat once its data is in and its input owns
-  // the column. In reset a packet that fed its column closes with one beat, and any
-  // other reports done without a beat.
-  always_comb begin
-    for (int i = 0; i < P; i++) begin
-      logic turn;
-      turn = 1'b0;
-      for (int o = 0; o <= P; o++) begin
-        if (eng_out_q[i] == o) begin
-          turn = col_turn[i][o];
-        end
-      end
-      row_dest[i] = PORT_W'(eng_out_q[i]);
-      if (port_rst[i]) begin
-        row_valid[i] = eng_has_q[i] && eng_fed_q[i] && turn;
-        rd_done[i]   = eng_has_q[i] && (!eng_fed_q[i] || turn);
-      end else begin
-        row_valid[i] = eng_has_q[i] && eng_ready_q[i] && !stall_q[i] && turn;
-        rd_done[i]   = row_valid[i] && (eng_left_q[i] == 1);
-      end
-    end
-  end
-
-  // Model state
-  longint      cyc;
-  int unsigned errors;
-  phase_e      phase;
-  string       phase_name;
+  // Packets, kept in a pool indexed by id modulo POOL
+  int          pk_src          [POOL];
+  int          pk_lane         [POOL];
+  int          pk_block        [POOL];
+  bit          pk_adapt        [POOL];
+  int          pk_ncand        [POOL];
+  int          pk_out          [POOL] [    NUM_CAND];
+  int          pk_vl           [POOL] [    NUM_CAND];
+  int          pk_beats        [POOL];
+  int          pk_credits      [POOL];
+  int          pk_head         [POOL];
+  longint      pk_enter        [POOL];
+  longint      pk_shown        [POOL];
+  longint      pk_commit       [POOL];
+  int          pk_cand         [POOL];
+  int          pk_slot         [POOL];
+  bit          pk_live         [POOL];
+  bit          pk_cancel       [POOL];
+  longint      pk_ret_at       [POOL];
+  int          next_pid;
 
   // Windows
-  bit          w_live             [           P] [   NUM_LANES] [    SLOTS];
-  int          w_gen              [           P] [   NUM_LANES] [    SLOTS];
-  int          w_id               [           P] [   NUM_LANES] [    SLOTS];
-  longint      w_seq              [           P] [   NUM_LANES] [    SLOTS];
-  int          w_ncand            [           P] [   NUM_LANES] [    SLOTS];
-  int          w_port             [           P] [   NUM_LANES] [    SLOTS] [NUM_CAND];
-  int          w_vl               [           P] [   NUM_LANES] [    SLOTS] [NUM_CAND];
-  bit          w_adapt            [           P] [   NUM_LANES] [    SLOTS];
-  int          w_block            [           P] [   NUM_LANES] [    SLOTS];
-  int          w_credits          [           P] [   NUM_LANES] [    SLOTS];
-  int          w_beats            [           P] [   NUM_LANES] [    SLOTS];
-  int          w_head             [           P] [   NUM_LANES] [    SLOTS];
-  longint      w_born             [           P] [   NUM_LANES] [    SLOTS];
-  longint      w_flight           [           P] [   NUM_LANES] [    SLOTS];
-  bit          w_had_down         [           P] [   NUM_LANES] [    SLOTS];
-  bit          w_watch            [           P] [   NUM_LANES] [    SLOTS];
-  backlog_t    backlog            [           P] [   NUM_LANES] [        $];
-  longint      next_seq;
-  int          next_id;
-  int          head_ctr           [           P];
-  bit          head_used          [           P] [        1024];
+  int          backlog         [   P] [   NUM_LANES] [           $];
+  int          win             [   P] [   NUM_LANES] [           $];
+  int          slot_pid        [   P] [   NUM_LANES] [       SLOTS];
+  int          slot_gen_r      [   P] [   NUM_LANES] [       SLOTS];
+  int          pres_pid        [   4] [           P] [   NUM_LANES];
+  int          pres_pred       [   4] [           P] [   NUM_LANES];
+  int          pres_gen        [   4] [           P] [   NUM_LANES];
+  int          pres_slot       [   4] [           P] [   NUM_LANES];
+  int          last_block_pid  [   P] [   NUM_LANES] [int];
 
-  // Offers and express requests, by cycle
-  bit          off_valid          [         LOG] [           P] [NUM_LANES];
-  int          off_slot           [         LOG] [           P] [NUM_LANES];
-  int          off_gen            [         LOG] [           P] [NUM_LANES];
-  bit          off_mask           [         LOG] [           P] [NUM_LANES] [NUM_CAND];
-  bit          exp_valid          [         LOG] [           P];
-  int          exp_lane_m         [         LOG] [           P];
-  int          exp_slot           [         LOG] [           P];
-  int          exp_gen            [         LOG] [           P];
-  int          exp_cand           [         LOG] [           P];
+  // Bookings and recent commits of each input
+  longint      in_busy         [   P];
+  longint      out_busy        [  NO];
+  int          recent          [   P] [           $];
 
-  // Last commit of each input
-  bit          last_valid         [           P];
-  int          last_lane          [           P];
-  int          last_out           [           P];
+  // Transmit side: credit, replay room and staging
+  int          cred            [   P] [NUM_DATA_VLS];
+  int          room            [   P];
+  int          ret_cred        [RING] [           P] [NUM_DATA_VLS];
+  int          ret_room        [RING] [           P];
+  int          held_cred       [   P] [NUM_DATA_VLS];
+  int          held_room       [   P];
+  int          land            [RING] [          NO];
+  int          due             [RING] [          NO];
+  int          occ             [  NO];
+  int          booked          [  NO];
+  bit          pop             [  NO];
+  int          refund_due_cred [   P] [NUM_DATA_VLS];
+  int          refund_due_beats[   P] [NUM_DATA_VLS];
+  longint      refund_deadline [   P];
 
-  // Ports
-  bit          in_rst             [           P];
-  bit          rst_live           [           P] [   NUM_LANES] [    SLOTS];
-  longint      rst_since          [           P];
-  longint      rst_until          [           P];
-  bit          up                 [           P];
-  longint      down_since         [           P];
-  longint      up_until           [           P];
-  longint      down_until         [           P];
-  int          epoch              [           P];
-  longint      init_until         [           P];
+  // Values driven in the cycle before, for the commit checks
+  int          cred_p          [   P] [NUM_DATA_VLS];
+  int          room_p          [   P];
+  int          q_p             [  NO];
+  bit          rst_p           [   P];
+  bit          link_p          [   P];
+  bit          ready_p         [   P];
+  longint      link_fell       [   P];
+  longint      ready_fell      [   P];
+  longint      link_fell_p     [   P];
+  longint      ready_fell_p    [   P];
+  charge_t     chg_p           [   P];
 
-  // Transmit links
-  int          lim                [           P] [NUM_DATA_VLS];
-  int          chg                [           P] [NUM_DATA_VLS];
-  int          init_lim           [           P] [NUM_DATA_VLS];
-  int          room_used          [           P];
-  ret_t        rets               [           P] [           $];
-  charge_t     exp_charge         [           P];
-  longint      charge_commit_cycle[           P];
-
-  // Commit queues and read engines
-  rec_t        mq_in              [           P] [           $];
-  rec_t        mq_out             [          NO] [           $];
-  eng_t        eng_q              [           P] [           $];
-  bit          stall              [           P];
-
-  // Phase settings
-  int          load_pct;
-  int          adapt_pct;
-  int          mgmt_pct;
-  int          local_pct;
-  int          big_pct;
-  int          stall_pct;
-  int          ready_pct;
-  int          discard_pm;
-  int          edge_pct;
-  bit          spare_exp_lane;
-  int          link_pm;
-  int          reset_pm;
+  // Events set by the phases
+  longint      rst_from        [   P];
+  longint      rst_to          [   P];
+  longint      down_from       [   P];
+  longint      down_to         [   P];
+  longint      busy_from       [   P];
+  longint      busy_to         [   P];
+  bit          pop_hold        [  NO];
+  bit          credit_hold     [   P];
+  int          pop_pct;
   int          ret_min;
   int          ret_max;
-  int          credit_min;
-  int          credit_max;
-  bit          spread_blocks;
-  bit          generating;
-  bit          gen_lane           [           P] [   NUM_LANES];
-  int          gen_out            [           P] [   NUM_LANES];
-  int          gen_bytes          [           P] [   NUM_LANES];
-  real         arrival_p;
+
+  // Traffic settings
+  bit          gen_on;
+  int          load_pm;
+  int          mgmt_pm;
+  int          adapt_pct;
+  int          big_pct;
+  int          max_beats;
+  int          mean_beats_x10;
+  int          fix_beats;
+  bit          gen_in          [   P];
+  real         tokens          [   P];
+  real         token_step;
 
   // Results
-  longint      beats_out          [          NO];
-  longint      meas_from;
-  longint      meas_to;
-  longint      committed;
-  longint      started;
-  longint      dropped;
-  longint      refunded;
-  longint      cancelled;
-  longint      discarded;
-  longint      expressed;
-  longint      rst_commits;
-  longint      edge_discards;
-  longint      max_wait;
-  longint      max_watch_wait;
-  longint      watch_commits;
-  longint      vl_started         [NUM_DATA_VLS];
-  bit          vl_high            [NUM_DATA_VLS];
-  longint      high_run;
-  longint      high_run_max;
-  longint      low_turns;
-  longint      low_extra;
-  bit          last_low;
+  longint      cyc;
+  int unsigned errors;
+  string       phase_name;
+  longint      n_commits;
+  longint      n_dep_req;
+  longint      n_dep_commit;
+  longint      n_requests;
+  longint      n_refunds;
+  longint      n_cancelled;
+  longint      n_mgmt;
+  longint      n_adapt;
+  int          max_occ         [  NO];
+  longint      carried         [  NO];
+  bit          measuring;
+  longint      flow_commits;
 
   // Report a failure
-  task automatic fail(input string msg);
+  function automatic void fail(input string msg);
     errors++;
-    if (errors <= 20) begin
-      $error("case %0d %s cycle %0d: %s", CASE_ID, phase_name, cyc, msg);
+    if (errors <= 30) begin
+      $display("ERROR case %0d %s cycle %0d: %s", CASE_ID, phase_name, cyc, msg);
     end
-  endtask
-
-  // Random integer in a range
-  function automatic int range(input int lo, input int hi);
-    return lo + int'($urandom_range(hi - lo));
   endfunction
 
-  function automatic bit chance_pct(input int pct);
-    return int'($urandom_range(99)) < pct;
+  function automatic int range(input int lo, input int hi);
+    return lo + int'($urandom_range(hi - lo));
   endfunction
 
   function automatic bit chance_pm(input int pm);
     return int'($urandom_range(999)) < pm;
   endfunction
 
-  // Credits and beats of a packet of some bytes
-  function automatic int bytes_credits(input int bytes);
-    return (bytes + 63) / 64;
+  function automatic int pidx(input int pid);
+    return pid % POOL;
   endfunction
 
-  function automatic int bytes_beats(input int bytes);
-    return (bytes + 127) / 128;
+  function automatic int rix(input longint c);
+    return int'(c % RING);
   endfunction
 
-  // Default arbitration tables: eight low entries of weight 4
-  task automatic default_tables();
-    for (int o = 0; o < P; o++) begin
-      port_cfg[o] = '0;
-      for (int e = 0; e < 16; e++) begin
-        port_cfg[o].arb_low[e].vl     = VL_W'(e % 8);
-        port_cfg[o].arb_low[e].weight = (e < 8) ? 8'd4 : 8'd0;
-      end
-      port_cfg[o].high_limit = 8'd0;
+  // Add a packet to an input's lane queue
+  // An output below zero asks for an adaptive packet with random candidates.
+  function automatic int add_packet(input int src, input int lane, input int out, input int beats,
+                                    input int block);
+    int id;
+    int x;
+    id = next_pid;
+    x  = pidx(id);
+    if (pk_live[x]) begin
+      fail($sformatf("packet pool wrapped onto live packet %0d", id - POOL));
     end
-  endtask
-
-  // Random tables
-  task automatic random_tables();
-    for (int o = 0; o < P; o++) begin
-      port_cfg[o] = '0;
-      for (int e = 0; e < 16; e++) begin
-        port_cfg[o].arb_low[e].vl      = VL_W'($urandom_range(7));
-        port_cfg[o].arb_low[e].weight  = chance_pct(70) ? 8'($urandom_range(1, 64)) : 8'd0;
-        port_cfg[o].arb_high[e].vl     = VL_W'($urandom_range(7));
-        port_cfg[o].arb_high[e].weight = chance_pct(20) ? 8'($urandom_range(1, 32)) : 8'd0;
-      end
-      port_cfg[o].high_limit = chance_pct(50) ? 8'($urandom_range(3)) : 8'hFF;
-    end
-  endtask
-
-  // Credit available on a link
-  function automatic int credit_of(input int o, input int v);
-    return lim[o][v] - chg[o][v];
-  endfunction
-
-  // Reset every model structure
-  task automatic model_reset();
-    next_seq = 0;
-    for (int i = 0; i < P; i++) begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        for (int s = 0; s < SLOTS; s++) begin
-          w_live[i][l][s] = 1'b0;
-          w_gen[i][l][s]  = 0;
-        end
-        backlog[i][l].delete();
-        gen_lane[i][l] = 1'b0;
-      end
-      last_valid[i] = 1'b0;
-      head_ctr[i]   = 0;
-      for (int h = 0; h < 1024; h++) begin
-        head_used[i][h] = 1'b0;
-      end
-      in_rst[i] = 1'b0;
-      rst_until[i] = 0;
-      up[i] = 1'b1;
-      down_since[i] = NEVER;
-      down_until[i] = 0;
-      up_until[i] = 0;
-      epoch[i] = 0;
-      init_until[i] = 0;
-      room_used[i] = 0;
-      rets[i].delete();
-      exp_charge[i] = '0;
-      mq_in[i].delete();
-      eng_q[i].delete();
-      stall[i] = 1'b0;
-      for (int v = 0; v < NUM_DATA_VLS; v++) begin
-        init_lim[i][v] = range(credit_min, credit_max);
-        lim[i][v] = init_lim[i][v];
-        chg[i][v] = 0;
-      end
-    end
-    for (int o = 0; o < NO; o++) begin
-      mq_out[o].delete();
-      beats_out[o] = 0;
-    end
-    for (int c = 0; c < LOG; c++) begin
-      for (int i = 0; i < P; i++) begin
-        exp_valid[c][i] = 1'b0;
-        for (int l = 0; l < NUM_LANES; l++) begin
-          off_valid[c][i][l] = 1'b0;
-        end
-      end
-    end
-    for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      vl_started[v] = 0;
-      vl_high[v] = 1'b0;
-    end
-    high_run = 0;
-    high_run_max = 0;
-    low_turns = 0;
-    low_extra = 0;
-    last_low = 1'b0;
-    committed = 0;
-    started = 0;
-    dropped = 0;
-    refunded = 0;
-    cancelled = 0;
-    discarded = 0;
-    expressed = 0;
-    rst_commits = 0;
-    edge_discards = 0;
-    max_wait = 0;
-    max_watch_wait = 0;
-    watch_commits = 0;
-    meas_from = NEVER;
-    meas_to = NEVER;
-  endtask
-
-  // Drive the DUT inputs from the model, through non-blocking updates
-  task automatic drive();
-    for (int i = 0; i < P; i++) begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        for (int s = 0; s < SLOTS; s++) begin
-          slot_live[i][l][s] <= w_live[i][l][s];
-          slot_gen[i][l][s]  <= GEN_W'(w_gen[i][l][s]);
-        end
-      end
-      link_up[i]   <= up[i];
-      port_rst[i]  <= in_rst[i];
-      out_ready[i] <= up[i] && !in_rst[i] && (cyc >= init_until[i]) && chance_pct(ready_pct);
-      for (int v = 0; v < NUM_DATA_VLS; v++) begin
-        int c;
-        c = credit_of(i, v);
-        credit[i][v] <= CREDIT_W'((c < 0) ? 0 : (c > 4095) ? 4095 : c);
-      end
-      replay_room[i] <= (REPLAY_W + 1)'(REPLAY_BEATS - room_used[i]);
-      eng_has_q[i] <= eng_q[i].size() > 0;
-      if (eng_q[i].size() > 0) begin
-        eng_out_q[i]   <= int'(eng_q[i][0].r.out);
-        eng_left_q[i]  <= int'(eng_q[i][0].left);
-        eng_ready_q[i] <= cyc >= longint'(eng_q[i][0].ready);
-        eng_fed_q[i]   <= eng_q[i][0].fed;
-      end else begin
-        eng_out_q[i]   <= 0;
-        eng_left_q[i]  <= 0;
-        eng_ready_q[i] <= 1'b0;
-        eng_fed_q[i]   <= 1'b0;
-      end
-      stall_q[i] <= stall[i];
-    end
-  endtask
-
-  // Build one request for a window slot
-  function automatic req_t make_req(input int i, input int l, input int s, input bit only_k,
-                                    input int k_only, input logic [P:0] avail);
-    req_t r;
-    r          = '0;
-    r.valid    = 1'b1;
-    r.slot     = SLOT_W'(s);
-    r.gen      = GEN_W'(w_gen[i][l][s]);
-    r.adaptive = w_adapt[i][l][s];
-    r.head     = CELL_W'(w_head[i][l][s]);
-    r.beats    = BEATS_W'(w_beats[i][l][s]);
-    r.credits  = PKT_CREDITS_W'(w_credits[i][l][s]);
-    for (int k = 0; k < w_ncand[i][l][s]; k++) begin
-      r.cand[k].port  = PORT_W'(w_port[i][l][s][k]);
-      r.cand[k].vl    = VL_W'(w_vl[i][l][s][k]);
-      r.cand[k].valid = only_k ? (k == k_only) : avail[w_port[i][l][s][k]];
-    end
-    return r;
-  endfunction
-
-  // True if a slot may bid: no older live packet of the lane has its block, unless adaptive
-  function automatic bit eligible(input int i, input int l, input int s);
-    if (w_adapt[i][l][s]) begin
-      return 1'b1;
-    end
-    for (int j = 0; j < SLOTS; j++) begin
-      if (j != s && w_live[i][l][j] && (w_seq[i][l][j] < w_seq[i][l][s]) &&
-          (w_block[i][l][j] == w_block[i][l][s])) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  // Oldest live slot of a lane, or -1
-  function automatic int lane_head(input int i, input int l);
-    int best;
-    best = -1;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (w_live[i][l][s] && (best < 0 || w_seq[i][l][s] < w_seq[i][l][best])) begin
-        best = s;
-      end
-    end
-    return best;
-  endfunction
-
-  // Fill a window slot with a new packet
-  task automatic fill_slot(input int i, input int l, input int s, input backlog_t b,
-                           input bit adaptive, input int ncand);
-    w_live[i][l][s]    = 1'b1;
-    w_gen[i][l][s]     = (w_gen[i][l][s] + 1) % 16;
-    w_id[i][l][s]      = next_id++;
-    w_seq[i][l][s]     = next_seq++;
-    w_adapt[i][l][s]   = adaptive;
-    w_credits[i][l][s] = b.credits;
-    w_beats[i][l][s]   = b.beats;
-    while (head_used[i][head_ctr[i]]) begin
-      head_ctr[i] = (head_ctr[i] + 1) % 1024;
-    end
-    head_used[i][head_ctr[i]] = 1'b1;
-    w_head[i][l][s] = head_ctr[i];
-    w_born[i][l][s] = cyc;
-    w_flight[i][l][s] = -1;
-    w_had_down[i][l][s] = 1'b0;
-    w_watch[i][l][s] = (phase == PH_STARVE) && (b.credits == 65);
-    w_ncand[i][l][s] = ncand;
-    w_block[i][l][s] = b.out;
+    next_pid++;
+    pk_src[x] = src;
+    pk_lane[x] = lane;
+    pk_beats[x] = beats;
+    pk_credits[x] = (beats * 2 > 1 && chance_pm(300)) ? beats * 2 - 1 : beats * 2;
+    pk_head[x] = range(0, NUM_CELLS - 1);
+    pk_enter[x] = NEVER;
+    pk_shown[x] = NEVER;
+    pk_commit[x] = -1;
+    pk_cand[x] = -1;
+    pk_slot[x] = -1;
+    pk_live[x] = 1'b1;
+    pk_cancel[x] = 1'b0;
+    pk_ret_at[x] = NEVER;
+    pk_adapt[x] = 1'b0;
     for (int k = 0; k < NUM_CAND; k++) begin
-      w_port[i][l][s][k] = b.out;
-      w_vl[i][l][s][k]   = (l == MGMT_LANE) ? 15 : l;
+      pk_out[x][k] = 0;
+      pk_vl[x][k]  = 0;
     end
-    if (adaptive) begin
-      w_block[i][l][s] = 1000 + int'($urandom_range(7));
-      for (int k = 1; k < ncand; k++) begin
-        w_port[i][l][s][k] = int'($urandom_range(P - 1));
-        w_vl[i][l][s][k]   = chance_pct(80) ? l : int'($urandom_range(7));
-      end
-    end else if (spread_blocks && l != MGMT_LANE) begin
-      // Many destinations behind one output, so a lane offers several packets at once
-      w_block[i][l][s] = 2000 + int'($urandom_range(999));
-    end else if (l != MGMT_LANE && chance_pct(5) && phase == PH_RANDOM) begin
-      w_vl[i][l][s][0] = int'($urandom_range(7));
-    end
-  endtask
-
-  // New packets: from the per-lane settings or random traffic
-  task automatic generate_packets();
-    for (int i = 0; i < P; i++) begin
-      if (in_rst[i]) begin
-        continue;
-      end
-      if (phase == PH_THRU && generating) begin
-        // Bernoulli arrivals at line rate, uniform destination and VL
-        if ($urandom_range(999_999) < int'(arrival_p * 1_000_000.0)) begin
-          backlog_t b;
-          int l;
-          l = int'($urandom_range(7));
-          b.out = 8'($urandom_range(P - 1));
-          b.credits = 8'(4);
-          b.beats = 8'(2);
-          backlog[i][l].push_back(b);
-        end
-      end
-      for (int l = 0; l < NUM_LANES; l++) begin
-        int free_slot;
-        free_slot = -1;
-        for (int s = SLOTS - 1; s >= 0; s--) begin
-          if (!w_live[i][l][s]) begin
-            free_slot = s;
+    if (lane == MGMT_LANE) begin
+      pk_ncand[x]  = 1;
+      pk_out[x][0] = P;
+      pk_vl[x][0]  = int'(MGMT_VL);
+      pk_block[x]  = -1;
+    end else if (out < 0) begin
+      pk_adapt[x] = 1'b1;
+      pk_ncand[x] = range(2, NC);
+      for (int k = 0; k < pk_ncand[x]; k++) begin
+        bit again;
+        do begin
+          pk_out[x][k] = range(0, P - 1);
+          again = pk_out[x][k] == src;
+          for (int j = 0; j < k; j++) begin
+            again |= pk_out[x][j] == pk_out[x][k];
           end
-        end
-        if (free_slot < 0) begin
+        end while (again);
+        pk_vl[x][k] = range(0, NUM_DATA_VLS - 1);
+      end
+      pk_block[x] = P * BLOCKS_PER_OUT + range(0, 3);
+    end else begin
+      pk_ncand[x]  = 1;
+      pk_out[x][0] = out;
+      pk_vl[x][0]  = lane;
+      pk_block[x]  = block;
+    end
+    backlog[src][lane].push_back(id);
+    return id;
+  endfunction
+
+  // Add a deterministic packet to a random block of an output
+  function automatic void add_to(input int src, input int lane, input int out, input int beats);
+    void'(add_packet(src, lane, out, beats, out * BLOCKS_PER_OUT + range(0, BLOCKS_PER_OUT - 1)));
+  endfunction
+
+  // Move queued packets into free slots in arrival order
+  function automatic void refill(input int i, input int lane);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_pid[i][lane][s] < 0 && backlog[i][lane].size() > 0) begin
+        int id;
+        id = backlog[i][lane].pop_front();
+        slot_pid[i][lane][s] = id;
+        slot_gen_r[i][lane][s] = (slot_gen_r[i][lane][s] + 1) % (1 << GEN_W);
+        pk_slot[pidx(id)] = s;
+        pk_enter[pidx(id)] = cyc;
+        win[i][lane].push_back(id);
+      end
+    end
+  endfunction
+
+  // Choose each lane's request for round r, as the window registers it in r - 1
+  // A packet is pending while the outcome of its latest presentation is unknown, that is
+  // from its presentation in t to the end of t + RESOLVE_LAT.
+  function automatic void choose_requests(input longint r);
+    int b;
+    b = int'(r % 4);
+    for (int i = 0; i < P; i++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        int older  [int];
+        int choice;
+        int pred;
+        choice = -1;
+        pred = -1;
+        req[i][l] = '0;
+        pres_pid[b][i][l] = -1;
+        pres_pred[b][i][l] = -1;
+        older.delete();
+        if (rst_p[i]) begin
           continue;
         end
-        if (phase == PH_THRU) begin
-          if (backlog[i][l].size() > 0) begin
-            fill_slot(i, l, free_slot, backlog[i][l].pop_front(), 1'b0, 1);
-          end
-        end else if (generating && gen_lane[i][l] && chance_pct(load_pct)) begin
-          backlog_t b;
-          bit adaptive;
-          int ncand;
-          int bytes;
-          adaptive = 1'b0;
-          ncand = 1;
-          if (gen_out[i][l] >= 0) begin
-            b.out = 8'(gen_out[i][l]);
-            bytes = gen_bytes[i][l];
-          end else if (l == MGMT_LANE) begin
-            b.out = chance_pct(local_pct) ? 8'(P) : 8'($urandom_range(P - 1));
-            bytes = 64 * range(1, 4);
-          end else begin
-            b.out = 8'($urandom_range(P - 1));
-            bytes = chance_pct(big_pct) ? 4160 : 64 * range(1, 16);
-            if (ADAPTIVE_EN && chance_pct(adapt_pct)) begin
-              adaptive = 1'b1;
-              ncand = range(2, NUM_CAND);
+        for (int n = 0; n < win[i][l].size(); n++) begin
+          int id;
+          int x;
+          int blk;
+          int prior;
+          id = win[i][l][n];
+          x = pidx(id);
+          blk = pk_block[x];
+          prior = older.exists(blk) ? older[blk] : -1;
+          if (pk_shown[x] > r - 1 - RESOLVE_LAT) begin
+            // Pending: chain end, unless something older blocks the chain
+            if (pk_adapt[x]) begin
+              older[blk] = (prior == -1) ? id : -2;
+            end else begin
+              older[blk] = (prior != -2) ? id : -2;
             end
-          end
-          b.credits = 8'(bytes_credits(bytes));
-          b.beats   = 8'(bytes_beats(bytes));
-          fill_slot(i, l, free_slot, b, adaptive, ncand);
-        end
-      end
-    end
-  endtask
-
-  // Offer requests and express requests for the next cycle
-  task automatic build_requests();
-    int c;
-    c = int'(cyc % LOG);
-    for (int i = 0; i < P; i++) begin
-      int ex_slot;
-      int ex_lane;
-      exp_valid[c][i] = 1'b0;
-      ex_slot = -1;
-      ex_lane = -1;
-      exp_req[i]  <= '0;
-      exp_lane[i] <= '0;
-
-      // Express request for the head of the lane just committed
-      if (!in_rst[i] && last_valid[i]) begin
-        int h;
-        h = lane_head(i, last_lane[i]);
-        if (h >= 0) begin
-          for (int k = w_ncand[i][last_lane[i]][h] - 1; k >= 0; k--) begin
-            if (k < NC && w_port[i][last_lane[i]][h][k] == last_out[i]) begin
-              ex_slot = h;
-              ex_lane = last_lane[i];
-              exp_cand[c][i] = k;
-            end
-          end
-        end
-      end
-      if (ex_slot >= 0) begin
-        exp_valid[c][i] = 1'b1;
-        exp_lane_m[c][i] = ex_lane;
-        exp_slot[c][i] = ex_slot;
-        exp_gen[c][i] = w_gen[i][ex_lane][ex_slot];
-        exp_req[i]  <= make_req(i, ex_lane, ex_slot, 1'b1, exp_cand[c][i], out_avail);
-        exp_lane[i] <= LANE_W'(ex_lane);
-        // Hold the slot as the window does, until its commit can have come back
-        if (w_flight[i][ex_lane][ex_slot] < cyc + 2) begin
-          w_flight[i][ex_lane][ex_slot] = cyc + 2;
-        end
-      end
-
-      // Round requests: the oldest eligible packet of each lane with an available candidate
-      for (int l = 0; l < NUM_LANES; l++) begin
-        int best;
-        off_valid[c][i][l] = 1'b0;
-        req[i][l] <= '0;
-        best = -1;
-        if (in_rst[i]) begin
-          continue;
-        end
-        for (int s = 0; s < SLOTS; s++) begin
-          bit any_avail;
-          any_avail = 1'b0;
-          if (!w_live[i][l][s] || (w_flight[i][l][s] >= cyc) || !eligible(
-                  i, l, s
-              ) || (l == ex_lane && s == ex_slot)) begin
             continue;
           end
-          for (int k = 0; k < w_ncand[i][l][s]; k++) begin
-            any_avail = any_avail || out_avail[w_port[i][l][s][k]];
+          older[blk] = -2;
+          if (pk_enter[x] > r - 2) begin
+            continue;
           end
-          if (any_avail && (best < 0 || w_seq[i][l][s] < w_seq[i][l][best])) begin
-            best = s;
+          if (pk_adapt[x]) begin
+            choice = id;
+            break;
           end
+          if (prior == -2) begin
+            continue;
+          end
+          if (prior >= 0 && r < pk_shown[pidx(prior)] + pk_beats[pidx(prior)]) begin
+            continue;
+          end
+          choice = id;
+          pred   = prior;
+          break;
         end
-        if (best >= 0) begin
-          req_t r;
-          r = make_req(i, l, best, 1'b0, 0, out_avail);
-          req[i][l] <= r;
-          off_valid[c][i][l] = 1'b1;
-          off_slot[c][i][l]  = best;
-          off_gen[c][i][l]   = w_gen[i][l][best];
+        if (choice >= 0) begin
+          int x;
+          x = pidx(choice);
+          pk_shown[x] = r;
+          pres_pid[b][i][l] = choice;
+          pres_pred[b][i][l] = pred;
+          pres_slot[b][i][l] = pk_slot[x];
+          pres_gen[b][i][l] = slot_gen_r[i][l][pk_slot[x]];
+          req[i][l].valid = 1'b1;
+          req[i][l].dep = pred >= 0;
+          req[i][l].pred_slot = SLOT_W'(pred >= 0 ? pk_slot[pidx(pred)] : 0);
+          req[i][l].slot = SLOT_W'(pk_slot[x]);
+          req[i][l].gen = GEN_W'(pres_gen[b][i][l]);
           for (int k = 0; k < NUM_CAND; k++) begin
-            off_mask[c][i][l][k] = r.cand[k].valid;
+            req[i][l].cand[k].valid = k < pk_ncand[x];
+            req[i][l].cand[k].port = k < pk_ncand[x] ? PORT_W'(pk_out[x][k]) : '0;
+            req[i][l].cand[k].vl = k < pk_ncand[x] ? VL_W'(pk_vl[x][k]) : '0;
           end
-          w_flight[i][l][best] = cyc + ROUND_LAT;
+          req[i][l].adaptive = pk_adapt[x];
+          req[i][l].head = CELL_W'(pk_head[x]);
+          req[i][l].beats = BEATS_W'(pk_beats[x]);
+          req[i][l].credits = PKT_CREDITS_W'(pk_credits[x]);
+          n_requests++;
+          if (pred >= 0) begin
+            n_dep_req++;
+          end
         end
       end
     end
-  endtask
+  endfunction
 
-  // Check and apply the commits of the last cycle
-  task automatic take_commits();
-    int per_out[NO];
-    longint t;
-    t = cyc - 1;
-    for (int o = 0; o < NO; o++) begin
-      per_out[o] = 0;
-    end
-    for (int i = 0; i < P; i++) begin
-      last_valid[i] = 1'b0;
-    end
-    for (int i = 0; i < P; i++) begin
-      int   l;
-      int   s;
-      int   k;
-      int   o;
-      int   c;
-      rec_t r;
-      if (!commit[i].valid) begin
-        continue;
-      end
-      l = int'(commit[i].lane);
-      s = int'(commit[i].slot);
-      k = int'(commit[i].cand);
-      if (l >= NUM_LANES) begin
-        fail($sformatf("input %0d commit names lane %0d", i, l));
-        continue;
-      end
-      // A commit decided before a port reset reaches the window in the reset's first cycle,
-      // where the window ignores it and the queues cancel it
-      if ((in_rst[i] || !w_live[i][l][s]) &&
-          !(in_rst[i] && (t == rst_since[i]) && rst_live[i][l][s])) begin
-        fail($sformatf("input %0d commit of empty slot %0d lane %0d", i, s, l));
-        continue;
-      end
-      if (in_rst[i]) begin
-        rst_commits++;
-      end
-      if (commit[i].express) begin
-        c = int'((t - 1) % LOG);
-        if (!exp_valid[c][i] || exp_lane_m[c][i] != l || exp_slot[c][i] != s ||
-            exp_gen[c][i] != w_gen[i][l][s] || exp_cand[c][i] != k) begin
-          fail($sformatf(
-               "input %0d express commit of lane %0d slot %0d gen %0d cand %0d not presented (presented %0b lane %0d slot %0d gen %0d cand %0d)",
-               i,
-               l,
-               s,
-               w_gen[i][l][s],
-               k,
-               exp_valid[c][i],
-               exp_lane_m[c][i],
-               exp_slot[c][i],
-               exp_gen[c][i],
-               exp_cand[c][i]
-               ));
-        end
-        expressed++;
-      end else begin
-        c = int'((t - ROUND_LAT) % LOG);
-        if (t < ROUND_LAT || !off_valid[c][i][l] || off_slot[c][i][l] != s ||
-            off_gen[c][i][l] != w_gen[i][l][s]) begin
-          fail($sformatf(
-               "input %0d commit of lane %0d slot %0d gen %0d not offered %0d cycles before",
-               i,
-               l,
-               s,
-               w_gen[i][l][s],
-               ROUND_LAT
-               ));
-        end else if (!off_mask[c][i][l][k]) begin
-          fail($sformatf("input %0d commit names candidate %0d that was not offered", i, k));
-        end
-      end
-      if (k >= w_ncand[i][l][s] || k >= NC) begin
-        fail($sformatf("input %0d commit names candidate %0d of %0d", i, k, w_ncand[i][l][s]));
-        k = 0;
-      end
-      o = w_port[i][l][s][k];
-      per_out[o]++;
-      if (per_out[o] > 1) begin
-        fail($sformatf("output %0d booked twice in one commit cycle", o));
-      end
-      if (o < P && (!up[o] || in_rst[o]) && (t >= down_since[o] + STOP_CYCLES)) begin
-        fail($sformatf("commit to output %0d %0d cycles after it went down", o, t - down_since[o]));
-      end
-
-      // Record the commit
-      r = '0;
-      r.id = 32'(w_id[i][l][s]);
-      r.src = 8'(i);
-      r.out = 8'(o);
-      r.head = 16'(w_head[i][l][s]);
-      r.beats = 8'(w_beats[i][l][s]);
-      r.credits = 8'(w_credits[i][l][s]);
-      r.vl = 4'(w_vl[i][l][s][k]);
-      r.flush_cycle = (o < P && (!up[o] || in_rst[o])) ? 64'(t + 1) : 64'(NEVER);
-      r.commit_cycle = 64'(t);
-      r.epoch = 32'((o < P) ? epoch[o] : 0);
-      mq_in[i].push_back(r);
-      mq_out[o].push_back(r);
-      if (o < P) begin
-        if (exp_charge[o].valid) begin
-          fail($sformatf("output %0d charged twice", o));
-        end
-        exp_charge[o] = '{
-            valid: 1'b1,
-            vl: r.vl,
-            credits: (l == MGMT_LANE) ? '0 : PKT_CREDITS_W'(r.credits),
-            beats: BEATS_W'(r.beats)
-        };
-        charge_commit_cycle[o] = t;
-      end
-
-      // Waits
-      if (!w_had_down[i][l][s] && (t - w_born[i][l][s] > max_wait)) begin
-        max_wait = t - w_born[i][l][s];
-      end
-      if (w_watch[i][l][s]) begin
-        watch_commits++;
-        if (t - w_born[i][l][s] > max_watch_wait) begin
-          max_watch_wait = t - w_born[i][l][s];
-        end
-      end
-      w_live[i][l][s] = 1'b0;
-      last_valid[i] = 1'b1;
-      last_lane[i] = l;
-      last_out[i] = o;
-      committed++;
-    end
-  endtask
-
-  // Check the charges of the last cycle against the commits before it
-  task automatic take_charges();
+  // Drive the inputs of the cycle that has just begun
+  function automatic void drive_inputs();
     for (int o = 0; o < P; o++) begin
-      if (charge[o].valid !== exp_charge[o].valid) begin
+      cred_p[o] = cred[o];
+      room_p[o] = room[o];
+      rst_p[o] = port_rst[o];
+      link_p[o] = link_up[o];
+      ready_p[o] = out_ready[o];
+      link_fell_p[o] = link_fell[o];
+      ready_fell_p[o] = ready_fell[o];
+    end
+
+    // Ports, links and readiness
+    for (int o = 0; o < P; o++) begin
+      bit down;
+      bit busy;
+      down = cyc >= down_from[o] && cyc < down_to[o];
+      busy = cyc >= busy_from[o] && cyc < busy_to[o];
+      port_rst[o] = cyc >= rst_from[o] && cyc < rst_to[o];
+      if (link_up[o] && down) begin
+        link_fell[o] = cyc;
+      end
+      link_up[o] = !down;
+      if (out_ready[o] && (down || busy || port_rst[o])) begin
+        ready_fell[o] = cyc;
+      end
+      out_ready[o] = !(down || busy || port_rst[o]);
+    end
+
+    // Requests, slots, credit, room and staging
+    choose_requests(cyc);
+    for (int i = 0; i < P; i++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          slot_live[i][l][s] = slot_pid[i][l][s] >= 0;
+          slot_gen[i][l][s]  = GEN_W'(slot_gen_r[i][l][s]);
+        end
+      end
+    end
+    for (int o = 0; o < P; o++) begin
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        credit[o][v] = CREDIT_W'(cred[o][v]);
+      end
+      replay_room[o] = (REPLAY_W + 1)'(room[o]);
+    end
+    for (int o = 0; o < NO; o++) begin
+      occ[o] = occ[o] - int'(pop[o]) + land[rix(cyc)][o];
+      land[rix(cyc)][o] = 0;
+      booked[o] -= due[rix(cyc)][o];
+      due[rix(cyc)][o] = 0;
+      if (occ[o] > STAGE_DEPTH) begin
+        fail($sformatf("staging FIFO %0d holds %0d beats", o, occ[o]));
+      end
+      if (occ[o] > max_occ[o]) begin
+        max_occ[o] = occ[o];
+      end
+      stage_occ[o] = STAGE_W'(occ[o]);
+    end
+  endfunction
+
+  // Check a commit and book it
+  function automatic int take_commit(input int i);
+    int lane;
+    int slot;
+    int cnd;
+    int id;
+    int x;
+    int pred;
+    int b;
+    int out;
+    int vl;
+    int beats;
+    int q;
+    lane = int'(commit[i].lane);
+    slot = int'(commit[i].slot);
+    cnd = int'(commit[i].cand);
+    b = int'((cyc - RESOLVE_LAT) % 4);
+    if (lane >= NUM_LANES) begin
+      fail($sformatf("input %0d commits lane %0d", i, lane));
+      return -1;
+    end
+    id = pres_pid[b][i][lane];
+    if (id < 0 || pres_slot[b][i][lane] != slot) begin
+      fail($sformatf(
+           "input %0d commits lane %0d slot %0d, which was not presented in cycle %0d",
+           i,
+           lane,
+           slot,
+           cyc - RESOLVE_LAT
+           ));
+      return -1;
+    end
+    x = pidx(id);
+    pred = pres_pred[b][i][lane];
+
+    // Slot, generation and double commits
+    if (slot_pid[i][lane][slot] != id || slot_gen_r[i][lane][slot] != pres_gen[b][i][lane]) begin
+      fail($sformatf(
+           "input %0d lane %0d slot %0d committed after its packet left the slot", i, lane, slot));
+    end
+    if (pk_commit[x] >= 0) begin
+      fail($sformatf(
+           "input %0d lane %0d packet %0d committed again (first in cycle %0d)",
+           i,
+           lane,
+           id,
+           pk_commit[x]
+           ));
+      return -1;
+    end
+    if (pred >= 0 && !(pk_commit[pidx(pred)] >= 0 && pk_commit[pidx(pred)] < cyc)) begin
+      fail($sformatf(
+           "input %0d lane %0d dependent commit before its predecessor (slot %0d)",
+           i,
+           lane,
+           pk_slot[pidx(
+               pred
+           )]
+           ));
+    end
+    if (cnd >= pk_ncand[x]) begin
+      fail($sformatf("input %0d lane %0d commits candidate %0d of %0d", i, lane, cnd, pk_ncand[x]));
+      return -1;
+    end
+    out = pk_out[x][cnd];
+    vl = pk_vl[x][cnd];
+    beats = pk_beats[x];
+
+    // Resets, links and readiness
+    if (rst_p[i]) begin
+      fail($sformatf("commit from input %0d in reset", i));
+    end
+    if (out < P) begin
+      if (rst_p[out]) begin
+        fail($sformatf("commit from input %0d to output %0d in reset", i, out));
+      end
+      if (!link_p[out] && cyc - link_fell_p[out] > LINK_STOP) begin
         fail($sformatf(
-             "output %0d charge valid %0b, expected %0b", o, charge[o].valid, exp_charge[o].valid));
-      end else if (charge[o].valid) begin
-        if (charge[o] !== exp_charge[o]) begin
-          fail($sformatf("output %0d charge %p, expected %p", o, charge[o], exp_charge[o]));
+             "commit from input %0d to output %0d, %0d cycles after its link fell",
+             i,
+             out,
+             cyc - link_fell_p[out]
+             ));
+      end
+      if (!ready_p[out] && cyc - ready_fell_p[out] > LINK_STOP) begin
+        fail($sformatf(
+             "commit from input %0d to output %0d, %0d cycles after it stopped being ready",
+             i,
+             out,
+             cyc - ready_fell_p[out]
+             ));
+      end
+    end
+
+    // Bookings
+    if (in_busy[i] > cyc) begin
+      fail($sformatf("input %0d committed in cycle %0d while booked until %0d", i, cyc, in_busy[i]
+           ));
+    end
+    if (out_busy[out] > cyc) begin
+      fail($sformatf(
+           "output %0d committed from input %0d while booked until %0d", out, i, out_busy[out]));
+    end
+
+    // Credit, replay room and staging admission
+    if (out < P) begin
+      int left;
+      left = cred_p[out][vl];
+      if (chg_p[out].valid && int'(chg_p[out].vl) == vl) begin
+        left -= int'(chg_p[out].credits);
+      end
+      if (pk_credits[x] > left) begin
+        fail($sformatf(
+             "output %0d VL %0d committed %0d credits with %0d left", out, vl, pk_credits[x], left
+             ));
+      end
+      if (RETRY_EN) begin
+        left = room_p[out];
+        if (chg_p[out].valid) begin
+          left -= int'(chg_p[out].beats);
         end
-        if (charge[o].vl != MGMT_VL) begin
-          chg[o][charge[o].vl] += int'(charge[o].credits);
+        if (beats > left) begin
+          fail($sformatf("output %0d committed %0d beats with replay room %0d", out, beats, left));
         end
-        room_used[o] += int'(charge[o].beats);
-        if (up[o] && !in_rst[o] && charge_commit_cycle[o] < down_since[o]) begin
-          if (charge[o].vl != MGMT_VL && credit_of(o, int'(charge[o].vl)) < 0) begin
+      end
+    end
+    q = q_p[out];
+    if (q + beats > STAGE_DEPTH) begin
+      fail($sformatf("output %0d admitted %0d beats with %0d held or booked", out, beats, q));
+    end
+
+    // Start
+    if (!start[i].valid || int'(start[i].head) != pk_head[x] || int'(start[i].beats) != beats
+        || int'(start[i].port) != out || (out < P && int'(start[i].vl) != vl)) begin
+      fail($sformatf(
+           "input %0d start %p does not match its commit (head %0d, %0d beats, output %0d, VL %0d)",
+           i,
+           start[i],
+           pk_head[x],
+           beats,
+           out,
+           vl
+           ));
+    end
+
+    // Charge
+    if (out < P) begin
+      if (!charge[out].valid || int'(charge[out].vl) != vl
+          || int'(charge[out].credits) != pk_credits[x] || int'(charge[out].beats) != beats) begin
+        fail($sformatf(
+             "output %0d charge %p does not match the commit of %0d credits, %0d beats on VL %0d",
+             out,
+             charge[out],
+             pk_credits[x],
+             beats,
+             vl
+             ));
+      end
+    end
+
+    // Lane order of deterministic packets
+    if (!pk_adapt[x]) begin
+      if (last_block_pid[i][lane].exists(
+              pk_block[x]
+          ) && last_block_pid[i][lane][pk_block[x]] > id) begin
+        fail($sformatf(
+             "input %0d lane %0d block %0d commits packet %0d after younger %0d",
+             i,
+             lane,
+             pk_block[x],
+             id,
+             last_block_pid[i][lane][pk_block[x]]
+             ));
+      end
+      last_block_pid[i][lane][pk_block[x]] = id;
+    end
+
+    // Book it
+    pk_commit[x] = cyc;
+    pk_cand[x] = cnd;
+    in_busy[i] = cyc + beats;
+    out_busy[out] = cyc + beats;
+    booked[out] += beats;
+    for (int k = 0; k < beats; k++) begin
+      due[rix(cyc+START_LAT+XBAR_LAT+k)][out]++;
+      land[rix(cyc+START_LAT+XBAR_LAT+k)][out]++;
+    end
+    if (out < P) begin
+      longint at;
+      at = cyc + START_LAT + XBAR_LAT + beats + range(ret_min, ret_max);
+      pk_ret_at[x] = at;
+      ret_cred[rix(at)][out][vl] += pk_credits[x];
+      ret_room[rix(at)][out] += beats;
+    end
+    recent[i].push_back(id);
+    while (recent[i].size() > 0 && pk_commit[pidx(
+        recent[i][0]
+    )] + START_LAT + MAX_PKT_BEATS + 2 < cyc) begin
+      void'(recent[i].pop_front());
+    end
+    n_commits++;
+    if (pred >= 0) begin
+      n_dep_commit++;
+    end
+    if (out == P) begin
+      n_mgmt++;
+    end
+    if (pk_adapt[x]) begin
+      n_adapt++;
+    end
+    if (measuring && i == 0) begin
+      flow_commits++;
+    end
+    return out;
+  endfunction
+
+  // Free a committed packet's slot, as the window does in the cycle its commit arrives
+  function automatic void free_slot(input int i, input int id);
+    int x;
+    int lane;
+    x = pidx(id);
+    lane = pk_lane[x];
+    slot_pid[i][lane][pk_slot[x]] = -1;
+    for (int n = 0; n < win[i][lane].size(); n++) begin
+      if (win[i][lane][n] == id) begin
+        win[i][lane].delete(n);
+        break;
+      end
+    end
+    pk_live[x] = 1'b0;
+  endfunction
+
+  // Cancel the starts of an input whose reset began in this cycle
+  function automatic void input_reset(input int i);
+    for (int n = 0; n < recent[i].size(); n++) begin
+      int id;
+      int x;
+      longint s;
+      int out;
+      id  = recent[i][n];
+      x   = pidx(id);
+      s   = pk_commit[x];
+      out = pk_out[x][pk_cand[x]];
+      for (int k = 0; k < pk_beats[x]; k++) begin
+        longint row;
+        row = s + START_LAT + k;
+        if (row >= cyc && !(s + START_LAT < cyc && row == cyc)) begin
+          land[rix(row+XBAR_LAT)][out]--;
+        end
+      end
+      if (s + START_LAT >= cyc) begin
+        n_cancelled++;
+        pk_cancel[x] = 1'b1;
+        if (out < P) begin
+          int vl;
+          vl = pk_vl[x][pk_cand[x]];
+          refund_due_cred[out][vl] += pk_credits[x];
+          refund_due_beats[out][vl] += pk_beats[x];
+          refund_deadline[out] = cyc + REFUND_LIMIT;
+          ret_cred[rix(pk_ret_at[x])][out][vl] -= pk_credits[x];
+          ret_room[rix(pk_ret_at[x])][out] -= pk_beats[x];
+        end
+      end
+    end
+    recent[i].delete();
+
+    // Drop the window and the lane queues
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int n = 0; n < win[i][l].size(); n++) begin
+        pk_live[pidx(win[i][l][n])] = 1'b0;
+      end
+      for (int n = 0; n < backlog[i][l].size(); n++) begin
+        pk_live[pidx(backlog[i][l][n])] = 1'b0;
+      end
+      win[i][l].delete();
+      backlog[i][l].delete();
+      for (int s = 0; s < SLOTS; s++) begin
+        slot_pid[i][l][s] = -1;
+      end
+    end
+  endfunction
+
+  // Check the outputs of this cycle and move the models on
+  function automatic void check_and_update();
+    bit out_seen[NO];
+
+    // Commits, starts and charges
+    for (int o = 0; o < NO; o++) begin
+      out_seen[o] = 1'b0;
+    end
+    for (int i = 0; i < P; i++) begin
+      if (commit[i].valid) begin
+        int out;
+        out = take_commit(i);
+        if (out >= 0) begin
+          if (out_seen[out]) begin
+            fail($sformatf("two commits to output %0d in one cycle", out));
+          end
+          out_seen[out] = 1'b1;
+        end
+      end else if (start[i].valid) begin
+        fail($sformatf("input %0d start without a commit", i));
+      end
+    end
+    for (int o = 0; o < P; o++) begin
+      if (charge[o].valid) begin
+        if (!out_seen[o]) begin
+          fail($sformatf("output %0d charged without a commit", o));
+        end
+      end
+      chg_p[o] = charge[o];
+    end
+
+    // Refunds
+    for (int o = 0; o < P; o++) begin
+      if (refund[o].valid) begin
+        int vl;
+        vl = int'(refund[o].vl);
+        n_refunds++;
+        if (vl >= NUM_DATA_VLS || refund_due_cred[o][vl] < int'(refund[o].credits)
+            || refund_due_beats[o][vl] < int'(refund[o].beats)) begin
+          fail($sformatf(
+               "output %0d refund %p beyond the cancelled starts (%0d credits, %0d beats due)",
+               o,
+               refund[o],
+               vl < NUM_DATA_VLS ? refund_due_cred[o][vl] : 0,
+               vl < NUM_DATA_VLS ? refund_due_beats[o][vl] : 0
+               ));
+        end else begin
+          refund_due_cred[o][vl] -= int'(refund[o].credits);
+          refund_due_beats[o][vl] -= int'(refund[o].beats);
+          cred[o][vl] += int'(refund[o].credits);
+          room[o] += int'(refund[o].beats);
+        end
+      end
+      if (cyc == refund_deadline[o]) begin
+        for (int v = 0; v < NUM_DATA_VLS; v++) begin
+          if (refund_due_cred[o][v] != 0 || refund_due_beats[o][v] != 0) begin
             fail($sformatf(
-                 "output %0d VL %0d committed beyond credit by %0d",
+                 "output %0d VL %0d still owes a refund of %0d credits, %0d beats",
                  o,
-                 charge[o].vl,
-                 -credit_of(
-                     o, int'(charge[o].vl)
-                 )
+                 v,
+                 refund_due_cred[o][v],
+                 refund_due_beats[o][v]
+                 ));
+            refund_due_cred[o][v]  = 0;
+            refund_due_beats[o][v] = 0;
+          end
+        end
+      end
+    end
+
+    // Charges, returns and staging pops
+    for (int o = 0; o < P; o++) begin
+      if (charge[o].valid && int'(charge[o].vl) < NUM_DATA_VLS) begin
+        cred[o][charge[o].vl] -= int'(charge[o].credits);
+        room[o] -= int'(charge[o].beats);
+      end
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        held_cred[o][v] += ret_cred[rix(cyc)][o][v];
+        ret_cred[rix(cyc)][o][v] = 0;
+        if (!credit_hold[o]) begin
+          cred[o][v] += held_cred[o][v];
+          held_cred[o][v] = 0;
+        end
+        if (cred[o][v] < 0 || cred[o][v] >= (1 << CREDIT_W)) begin
+          fail($sformatf("output %0d VL %0d credit model at %0d", o, v, cred[o][v]));
+          cred[o][v] = 0;
+        end
+      end
+      held_room[o] += ret_room[rix(cyc)][o];
+      ret_room[rix(cyc)][o] = 0;
+      if (!credit_hold[o]) begin
+        room[o] += held_room[o];
+        held_room[o] = 0;
+      end
+      if (room[o] < 0) begin
+        fail($sformatf("output %0d replay room model at %0d", o, room[o]));
+        room[o] = 0;
+      end
+    end
+    for (int o = 0; o < NO; o++) begin
+      bit flush;
+      flush  = o < P && (port_rst[o] || !link_up[o]);
+      pop[o] = occ[o] > 0 && (flush || !pop_hold[o] && range(0, 99) < pop_pct);
+      if (pop[o] && measuring) begin
+        carried[o]++;
+      end
+      q_p[o] = occ[o] + booked[o];
+    end
+
+    // Slots of commits, then resets
+    for (int i = 0; i < P; i++) begin
+      if (commit[i].valid && int'(commit[i].lane) < NUM_LANES) begin
+        int id;
+        id = slot_pid[i][commit[i].lane][commit[i].slot];
+        if (id >= 0 && pk_commit[pidx(id)] == cyc) begin
+          free_slot(i, id);
+        end
+      end
+    end
+    for (int i = 0; i < P; i++) begin
+      if (port_rst[i] && !rst_p[i]) begin
+        input_reset(i);
+      end
+    end
+  endfunction
+
+  // Offer new packets and refill the windows
+  function automatic void offer();
+    for (int i = 0; i < P; i++) begin
+      if (port_rst[i]) begin
+        continue;
+      end
+      if (MODE == MODE_RATE && gen_on) begin
+        tokens[i] += token_step;
+        while (tokens[i] >= 1.0) begin
+          int out;
+          int lane;
+          tokens[i] -= 1.0;
+          out  = range(0, P - 2);
+          out  = out >= i ? out + 1 : out;
+          lane = range(0, NUM_DATA_VLS - 1);
+          void'(add_packet(i, lane, out, fix_beats, out));
+        end
+      end else if (MODE == MODE_FLOW && gen_on && i == 0) begin
+        while (backlog[0][0].size() < 8) begin
+          void'(add_packet(0, 0, 1, fix_beats, 1));
+        end
+      end else if (gen_on && gen_in[i] && range(
+              0, 999_999
+          ) < load_pm * 1000 / mean_beats_x10 * 10) begin
+        int lane;
+        int beats;
+        if (chance_pm(mgmt_pm)) begin
+          void'(add_packet(i, MGMT_LANE, P, range(1, 2), -1));
+        end else begin
+          int out;
+          lane  = range(0, NUM_DATA_VLS - 1);
+          beats = range(0, 99) < big_pct ? range(2, max_beats) : range(1, 2);
+          if (ADAPTIVE_EN && range(0, 99) < adapt_pct) begin
+            void'(add_packet(i, lane, -1, beats, 0));
+          end else begin
+            out = range(0, P - 2);
+            out = out >= i ? out + 1 : out;
+            add_to(i, lane, out, beats);
+          end
+        end
+      end
+    end
+    for (int i = 0; i < P; i++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        refill(i, l);
+      end
+    end
+  endfunction
+
+  // Run one cycle
+  task automatic step();
+    @(negedge i_clk);
+    cyc++;
+    drive_inputs();
+    check_and_update();
+    offer();
+  endtask
+
+  task automatic run(input int cycles);
+    repeat (cycles) step();
+  endtask
+
+  // Count the packets still waiting in windows and lane queues
+  function automatic int waiting();
+    int n;
+    n = 0;
+    for (int i = 0; i < P; i++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        n += win[i][l].size() + backlog[i][l].size();
+      end
+    end
+    return n;
+  endfunction
+
+  // Stop offering, clear every obstacle, and require every packet to commit
+  task automatic drain(input string label);
+    longint from;
+    gen_on = 1'b0;
+    for (int o = 0; o < P; o++) begin
+      down_to[o] = 0;
+      busy_to[o] = 0;
+      credit_hold[o] = 1'b0;
+    end
+    for (int o = 0; o < NO; o++) begin
+      pop_hold[o] = 1'b0;
+    end
+    from = cyc;
+    while (waiting() > 0 && cyc - from < DRAIN_LIMIT) begin
+      step();
+    end
+    if (waiting() > 0) begin
+      for (int i = 0; i < P; i++) begin
+        for (int l = 0; l < NUM_LANES; l++) begin
+          if (win[i][l].size() > 0) begin
+            int x;
+            x = pidx(win[i][l][0]);
+            fail($sformatf(
+                 "%s: input %0d lane %0d packet %0d to output %0d (%0d beats, %0d credits) waits %0d cycles",
+                 label,
+                 i,
+                 l,
+                 win[i][l][0],
+                 pk_out[x][0],
+                 pk_beats[x],
+                 pk_credits[x],
+                 cyc - pk_enter[x]
                  ));
           end
-          if (RETRY_EN && room_used[o] > REPLAY_BEATS) begin
-            fail($sformatf(
-                 "output %0d committed beyond replay room by %0d", o, room_used[o] - REPLAY_BEATS));
-          end
         end
       end
-      exp_charge[o] = '0;
-    end
-  endtask
-
-  // Count a packet started at output 0, and the runs of high-table credits between
-  // low-table packets
-  task automatic count_start(input int vl, input int credits);
-    vl_started[vl] += credits;
-    if (vl_high[vl]) begin
-      high_run += credits;
-      last_low = 1'b0;
-    end else begin
-      if (high_run > high_run_max) begin
-        high_run_max = high_run;
-      end
-      if (last_low) begin
-        low_extra++;
-      end else begin
-        low_turns++;
-      end
-      high_run = 0;
-      last_low = 1'b1;
-    end
-  endtask
-
-  // Find a queued packet of an input by its head cell, or -1
-  function automatic int find_in(input int i, input int head);
-    for (int n = 0; n < mq_in[i].size(); n++) begin
-      if (int'(mq_in[i][n].head) == head) begin
-        return n;
-      end
-    end
-    return -1;
-  endfunction
-
-  // Find a packet in an output queue by its id, or -1
-  function automatic int find_out(input int o, input int id);
-    for (int n = 0; n < mq_out[o].size(); n++) begin
-      if (int'(mq_out[o][n].id) == id) begin
-        return n;
-      end
-    end
-    return -1;
-  endfunction
-
-  // True if an older packet of the input, whose output was not being flushed, waits
-  function automatic bit input_older(input int i, input int n, input longint t);
-    for (int m = 0; m < n; m++) begin
-      int k;
-      k = find_out(int'(mq_in[i][m].out), int'(mq_in[i][m].id));
-      if (k >= 0 && t - 1 < longint'(mq_out[mq_in[i][m].out][k].flush_cycle)) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
-  // Oldest packet of an output that is started or not cancelled, or -1
-  function automatic int column_head(input int o);
-    for (int n = 0; n < mq_out[o].size(); n++) begin
-      if (mq_out[o][n].started || !mq_out[o][n].cancelled) begin
-        return n;
-      end
-    end
-    return -1;
-  endfunction
-
-  // End the packet of a read engine; the receiver returns its credit and the ACK its room
-  // A packet cut short by an input reset ends with a stomped beat and counts the same way.
-  task automatic end_packet(input eng_t e, input longint t);
-    int o;
-    o = int'(e.r.out);
-    if (o < P) begin
-      ret_t ret;
-      ret.due = 64'(t + range(ret_min, ret_max));
-      ret.epoch = e.epoch;
-      ret.vl = e.r.vl;
-      ret.credits = (e.r.vl == 15) ? 8'd0 : e.r.credits;
-      ret.beats = e.r.beats;
-      rets[o].push_back(ret);
-    end
-  endtask
-
-  // Check refunds, starts and drops of the last cycle, and run the read engines
-  task automatic take_queue_events();
-    longint t;
-    t = cyc - 1;
-
-    // Refunds: a cancelled packet of the output whose output has not gone down since
-    for (int o = 0; o < P; o++) begin
-      int hit;
-      if (!refund[o].valid) begin
-        continue;
-      end
-      hit = -1;
-      for (int n = mq_out[o].size() - 1; n >= 0; n--) begin
-        if (mq_out[o][n].cancelled && (t - 1 < longint'(mq_out[o][n].flush_cycle)) &&
-            refund[o].vl == mq_out[o][n].vl && refund[o].beats == BEATS_W'(mq_out[o][n].beats) &&
-            refund[o].credits == ((mq_out[o][n].vl == MGMT_VL) ? '0 :
-                                  PKT_CREDITS_W'(mq_out[o][n].credits))) begin
-          hit = n;
-        end
-      end
-      if (hit < 0) begin
-        fail($sformatf("output %0d refund %p matches no cancelled packet", o, refund[o]));
-        continue;
-      end
-      if (refund[o].vl != MGMT_VL) begin
-        chg[o][refund[o].vl] -= int'(refund[o].credits);
-      end
-      room_used[o] -= int'(refund[o].beats);
-      mq_out[o].delete(hit);
-      refunded++;
-    end
-
-    // Starts, which the buffer ignores in the first cycle of a reset
-    for (int i = 0; i < P; i++) begin
-      rec_t r;
-      eng_t e;
-      int   n;
-      int   m;
-      int   o;
-      if (!start[i].valid) begin
-        continue;
-      end
-      if (in_rst[i] && t >= rst_since[i] + 1) begin
-        fail($sformatf("input %0d started a packet while in reset", i));
-        continue;
-      end
-      if (in_rst[i]) begin
-        continue;
-      end
-      n = find_in(i, int'(start[i].head));
-      if (n < 0) begin
-        fail($sformatf("input %0d start of head %0d that is not committed", i, start[i].head));
-        continue;
-      end
-      r = mq_in[i][n];
-      o = int'(r.out);
-      if (start[i].beats != BEATS_W'(r.beats) || start[i].port != PORT_W'(o) ||
-          start[i].vl != r.vl) begin
-        fail($sformatf("input %0d start %p does not match packet %0d", i, start[i], r.id));
-      end
-      m = find_out(o, int'(r.id));
-      if (m < 0) begin
-        fail($sformatf("input %0d start of packet %0d missing at output %0d", i, r.id, o));
-        mq_in[i].delete(n);
-        continue;
-      end
-      if (mq_out[o][m].cancelled) begin
-        fail($sformatf("input %0d started cancelled packet %0d", i, r.id));
-      end
-      if (t - 1 >= longint'(mq_out[o][m].flush_cycle)) begin
-        fail($sformatf("input %0d started packet %0d to output %0d after it went down", i, r.id, o
-             ));
-      end
-      if (input_older(i, n, t)) begin
-        fail($sformatf("input %0d started packet %0d ahead of an older one", i, r.id));
-      end
-      if (eng_q[i].size() >= RD_STARTS) begin
-        fail($sformatf("input %0d started packet %0d with %0d started", i, r.id, eng_q[i].size()));
-      end
-      if (o == 0 && r.vl != 4'hF && t >= meas_from && t < meas_to) begin
-        count_start(int'(r.vl), int'(r.credits));
-      end
-      mq_in[i].delete(n);
-      mq_out[o][m].started = 1'b1;
-      head_used[i][r.head] = 1'b0;
-      started++;
-      e.r     = r;
-      e.left  = r.beats;
-      e.ready = 64'(t + 4);
-      e.fed   = 1'b0;
-      // Credit comes back in the link session it was charged in
-      e.epoch = r.epoch;
-      eng_q[i].push_back(e);
-    end
-
-    // Drops
-    for (int i = 0; i < P; i++) begin
-      rec_t r;
-      int   n;
-      int   m;
-      if (disc_flush[i] !== drop_valid[i]) begin
-        fail($sformatf(
-             "input %0d flush count %0b and drop %0b differ", i, disc_flush[i], drop_valid[i]));
-      end
-      if (!drop_valid[i]) begin
-        continue;
-      end
-      n = find_in(i, int'(drop_head[i]));
-      if (n < 0) begin
-        fail($sformatf("input %0d drop of head %0d that is not committed", i, drop_head[i]));
-        continue;
-      end
-      r = mq_in[i][n];
-      mq_in[i].delete(n);
-      head_used[i][r.head] = 1'b0;
-      m = find_out(int'(r.out), int'(r.id));
-      if (m < 0) begin
-        fail($sformatf("input %0d drop of packet %0d missing at output %0d", i, r.id, r.out));
-        continue;
-      end
-      if (t - 1 < longint'(mq_out[r.out][m].flush_cycle)) begin
-        fail($sformatf(
-             "input %0d dropped packet %0d whose output %0d did not go down", i, r.id, r.out));
-      end
-      mq_out[r.out].delete(m);
-      dropped++;
-    end
-
-    // Forget cancelled packets of outputs that went down: they leave without a refund
-    for (int o = 0; o < NO; o++) begin
-      for (int n = mq_out[o].size() - 1; n >= 0; n--) begin
-        if (mq_out[o][n].cancelled && (o == P || t - 1 >= longint'(mq_out[o][n].flush_cycle))) begin
-          mq_out[o].delete(n);
-        end
-      end
-    end
-
-    // Beats and dones of the last cycle, checked against commit order at each column
-    // They come after the drops, which the queues made a cycle before reporting them.
-    for (int i = 0; i < P; i++) begin
-      eng_t e;
-      int   o;
-      int   m;
-      if (!row_valid[i] && !rd_done[i]) begin
-        continue;
-      end
-      if (eng_q[i].size() == 0) begin
-        fail($sformatf("input %0d beat or done with no started packet", i));
-        continue;
-      end
-      e = eng_q[i][0];
-      o = int'(e.r.out);
-      m = find_out(o, int'(e.r.id));
-      if (m < 0) begin
-        fail($sformatf("input %0d packet %0d not queued at output %0d", i, e.r.id, o));
-        void'(eng_q[i].pop_front());
-        continue;
-      end
-      if (row_valid[i]) begin
-        if (column_head(o) != m) begin
-          fail($sformatf("input %0d fed output %0d with packet %0d out of commit order", i, o,
-                         e.r.id));
-        end
-        e.left = e.left - 8'd1;
-        e.fed  = 1'b1;
-        if (t >= meas_from && t < meas_to) begin
-          beats_out[o]++;
-        end
-      end
-      if (rd_done[i]) begin
-        void'(eng_q[i].pop_front());
-        if (row_valid[i]) begin
-          if (!in_rst[i] && e.left != 0) begin
-            fail($sformatf("input %0d done with %0d beats of packet %0d left", i, e.left, e.r.id));
-          end
-          mq_out[o].delete(m);
-          end_packet(e, t);
-        end else begin
-          mq_out[o][m].started   = 1'b0;
-          mq_out[o][m].cancelled = 1'b1;
-        end
-      end else begin
-        eng_q[i][0] = e;
-      end
-    end
-  endtask
-
-  // Cancel the queued commits of an input in reset
-  task automatic cancel_input(input int i);
-    while (mq_in[i].size() > 0) begin
-      rec_t r;
-      r = mq_in[i].pop_front();
-      head_used[i][r.head] = 1'b0;
-      for (int n = 0; n < mq_out[r.out].size(); n++) begin
-        if (mq_out[r.out][n].id == r.id) begin
-          mq_out[r.out][n].cancelled = 1'b1;
-        end
-      end
-      cancelled++;
-    end
-  endtask
-
-  // Take a link or a port down and back up
-  task automatic port_events();
-    for (int p = 0; p < P; p++) begin
-      // Link
-      if (up[p] && !in_rst[p] && chance_pm(link_pm)) begin
-        up[p] = 1'b0;
-        down_since[p] = cyc;
-        down_until[p] = cyc + range(5, 200);
-        epoch[p]++;
-        for (int n = 0; n < mq_out[p].size(); n++) begin
-          if (mq_out[p][n].flush_cycle == 64'(NEVER)) begin
-            mq_out[p][n].flush_cycle = 64'(cyc + 1);
-          end
-        end
-      end else if (!up[p] && !in_rst[p] && cyc >= down_until[p]) begin
-        link_restart(p);
-      end
-
-      // Port reset
-      if (!in_rst[p] && up[p] && chance_pm(reset_pm)) begin
-        in_rst[p] = 1'b1;
-        rst_since[p] = cyc;
-        rst_until[p] = cyc + range(RD_STARTS + 2, 100);
-        down_since[p] = cyc;
-        epoch[p]++;
-        for (int n = 0; n < mq_out[p].size(); n++) begin
-          if (mq_out[p][n].flush_cycle == 64'(NEVER)) begin
-            mq_out[p][n].flush_cycle = 64'(cyc + 1);
-          end
-        end
-        for (int l = 0; l < NUM_LANES; l++) begin
-          backlog[p][l].delete();
-          for (int s = 0; s < SLOTS; s++) begin
-            rst_live[p][l][s] = w_live[p][l][s];
-            if (w_live[p][l][s]) begin
-              discarded++;
-              head_used[p][w_head[p][l][s]] = 1'b0;
-            end
-            w_live[p][l][s] = 1'b0;
-          end
-        end
-        last_valid[p] = 1'b0;
-      end else if (in_rst[p] && cyc == rst_since[p] + 1) begin
-        cancel_input(p);
-      end else if (in_rst[p] && cyc >= rst_until[p]) begin
-        in_rst[p] = 1'b0;
-        link_restart(p);
-      end
-    end
-  endtask
-
-  // Restart a link with fresh credit after init
-  task automatic link_restart(input int p);
-    up[p] = 1'b1;
-    down_since[p] = NEVER;
-    init_until[p] = cyc + INIT_DELAY;
-    room_used[p] = 0;
-    rets[p].delete();
-    for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      lim[p][v] = init_lim[p][v];
-      chg[p][v] = 0;
-    end
-  endtask
-
-  // Return credit and replay room that are due
-  task automatic link_returns();
-    for (int o = 0; o < P; o++) begin
-      for (int n = rets[o].size() - 1; n >= 0; n--) begin
-        if (longint'(rets[o][n].due) <= cyc) begin
-          if (int'(rets[o][n].epoch) == epoch[o]) begin
-            if (rets[o][n].vl != 4'hF) begin
-              lim[o][rets[o][n].vl] += int'(rets[o][n].credits);
-            end
-            room_used[o] -= int'(rets[o][n].beats);
-          end
-          rets[o].delete(n);
-        end
-      end
-    end
-  endtask
-
-  // Discard a few packets that are not in flight, as a window would for HOQ
-  // With edge_pct set, a slot is also discarded in the first cycle its hold allows.
-  task automatic window_discards();
-    for (int i = 0; i < P; i++) begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        for (int s = 0; s < SLOTS; s++) begin
-          bit at_edge;
-          if (!w_live[i][l][s] || w_flight[i][l][s] >= cyc ||
-              (spare_exp_lane && last_valid[i] && last_lane[i] == l)) begin
-            continue;
-          end
-          at_edge = (w_flight[i][l][s] == cyc - 1) && chance_pct(edge_pct);
-          if (at_edge || chance_pm(discard_pm)) begin
-            w_live[i][l][s] = 1'b0;
-            head_used[i][w_head[i][l][s]] = 1'b0;
-            discarded++;
-            if (at_edge) begin
-              edge_discards++;
-            end
-          end
-        end
-      end
-    end
-  endtask
-
-  // Mark packets whose candidates saw a downed port
-  task automatic mark_down();
-    for (int i = 0; i < P; i++) begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        for (int s = 0; s < SLOTS; s++) begin
-          if (w_live[i][l][s]) begin
-            for (int k = 0; k < w_ncand[i][l][s]; k++) begin
-              if (w_port[i][l][s][k] < P && (!up[w_port[i][l][s][k]] || in_rst[w_port[i][l][s][k]]))
-              begin
-                w_had_down[i][l][s] = 1'b1;
-              end
-            end
-          end
-        end
-      end
-    end
-  endtask
-
-  // One cycle of the model
-  task automatic step();
-    cyc++;
-    take_charges();
-    take_queue_events();
-    take_commits();
-    link_returns();
-    port_events();
-    mark_down();
-    window_discards();
-    generate_packets();
-    for (int i = 0; i < P; i++) begin
-      stall[i] = chance_pct(stall_pct);
-    end
-    build_requests();
-    drive();
-  endtask
-
-  // True when every packet has left
-  function automatic bit drained();
-    for (int i = 0; i < P; i++) begin
-      if (mq_in[i].size() > 0 || eng_q[i].size() > 0 || in_rst[i] || !up[i]) begin
-        return 1'b0;
-      end
-      for (int l = 0; l < NUM_LANES; l++) begin
-        if (backlog[i][l].size() > 0) begin
-          return 1'b0;
-        end
-        for (int s = 0; s < SLOTS; s++) begin
-          if (w_live[i][l][s]) begin
-            return 1'b0;
-          end
-        end
-      end
-    end
-    for (int o = 0; o < NO; o++) begin
-      if (mq_out[o].size() > 0) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  // Reset the DUT and the model for a phase
-  task automatic begin_phase(input phase_e ph, input string name);
-    phase = ph;
-    phase_name = name;
-    rst_n <= 1'b0;
-    model_reset();
-    drive();
-    for (int i = 0; i < P; i++) begin
-      req[i] <= '0;
-      exp_req[i] <= '0;
-      exp_lane[i] <= '0;
-    end
-    repeat (3) @(posedge i_clk);
-    rst_n <= 1'b1;
-    @(posedge i_clk);
-    $display("case %0d (%0d ports, adaptive %0d, retry %0d): phase %s", CASE_ID, P, ADAPTIVE_EN,
-             RETRY_EN, name);
-  endtask
-
-  // Run traffic for some cycles, then stop it and wait for every packet to leave
-  task automatic run_and_drain(input int cycles);
-    longint stop_at;
-    generating = 1'b1;
-    for (int n = 0; n < cycles; n++) begin
-      @(posedge i_clk);
-      step();
-      if (n % 5000 == 4999) begin
-        $display("case %0d %s: %0d cycles, %0d commits (%0d express), %0d starts, %0d drops",
-                 CASE_ID, phase_name, n + 1, committed, expressed, started, dropped);
-      end
-    end
-    generating = 1'b0;
-    link_pm = 0;
-    reset_pm = 0;
-    discard_pm = 0;
-    edge_pct = 0;
-    ready_pct = 100;
-    stop_at = cyc + DRAIN_LIMIT;
-    while (!drained() && cyc < stop_at) begin
-      @(posedge i_clk);
-      step();
-    end
-    repeat (ROUND_LAT + 4) begin
-      @(posedge i_clk);
-      step();
-    end
-    if (!drained()) begin
       fail($sformatf(
-           "packets left after %0d cycles of drain: %0d committed, %0d started",
-           DRAIN_LIMIT,
-           committed,
-           started
-           ));
+           "%s: %0d packets not committed within %0d cycles", label, waiting(), DRAIN_LIMIT));
     end
-
-    // Let the returns come back, then check that credit and room are whole again
-    repeat (300) begin
-      @(posedge i_clk);
-      step();
-    end
-    for (int o = 0; o < P; o++) begin
-      for (int v = 0; v < NUM_DATA_VLS; v++) begin
-        if (credit_of(o, v) != init_lim[o][v]) begin
-          fail($sformatf(
-               "output %0d VL %0d ends with credit %0d, started with %0d",
-               o,
-               v,
-               credit_of(
-                   o, v
-               ),
-               init_lim[o][v]
-               ));
-        end
-      end
-      if (room_used[o] != 0) begin
-        fail($sformatf("output %0d ends with %0d replay beats in use", o, room_used[o]));
-      end
-    end
-    $display(
-        "case %0d %s: %0d commits (%0d express), %0d starts, %0d drops, %0d cancelled, %0d refunds, %0d discarded, longest wait %0d cycles",
-        CASE_ID, phase_name, committed, expressed, started, dropped, cancelled, refunded,
-        discarded, max_wait);
+    run(START_LAT + XBAR_LAT + MAX_PKT_BEATS + REFUND_LIMIT);
   endtask
 
-  // Quiet settings: every link up, full credit, no events
-  task automatic calm_settings();
-    load_pct = 100;
+  // Settings for the next phase
+  task automatic quiet_settings();
+    gen_on = 1'b0;
+    load_pm = 0;
+    mgmt_pm = 0;
     adapt_pct = 0;
-    mgmt_pct = 0;
-    local_pct = 0;
     big_pct = 0;
-    stall_pct = 0;
-    ready_pct = 100;
-    discard_pm = 0;
-    edge_pct = 0;
-    spare_exp_lane = 1'b1;
-    link_pm = 0;
-    reset_pm = 0;
+    max_beats = 2;
+    mean_beats_x10 = 15;
+    pop_pct = 100;
     ret_min = 10;
     ret_max = 40;
-    credit_min = 1000;
-    credit_max = 2000;
-    spread_blocks = 1'b0;
-  endtask
-
-  // Phase: random traffic with events
-  task automatic phase_random();
-    calm_settings();
-    load_pct = 60;
-    adapt_pct = 40;
-    local_pct = 30;
-    big_pct = 3;
-    stall_pct = 10;
-    ready_pct = 95;
-    discard_pm = 1;
-    link_pm = 1;
-    reset_pm = 1;
-    ret_min = 5;
-    ret_max = 80;
-    credit_min = 70;
-    credit_max = 600;
-    begin_phase(PH_RANDOM, "random");
-    random_tables();
     for (int i = 0; i < P; i++) begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        gen_lane[i][l] = chance_pct(70);
-        gen_out[i][l]  = -1;
-      end
-    end
-    run_and_drain(RANDOM_CYCLES);
-    if (max_wait > WAIT_BOUND) begin
-      fail($sformatf("a packet waited %0d cycles, more than %0d", max_wait, WAIT_BOUND));
+      gen_in[i] = 1'b0;
     end
   endtask
 
-  // Phase: 4,160-byte packets against a steady supply of 64-byte packets on one VL
-  task automatic phase_starve();
-    int target;
-    // The short packets keep about 35 credits in flight, so without a reservation the
-    // credit on the VL stays below the 65 that a long packet needs
-    calm_settings();
-    ret_min = 30;
-    ret_max = 40;
-    credit_min = 80;
-    credit_max = 80;
-    begin_phase(PH_STARVE, "starve");
-    default_tables();
-    target = 1;
-    for (int i = 0; i < P; i++) begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        gen_out[i][l] = -1;
-      end
-    end
-    gen_lane[0][0]  = 1'b1;
-    gen_out[0][0]   = target;
-    gen_bytes[0][0] = 4160;
-    for (int i = 2; i < P && i < 5; i++) begin
-      gen_lane[i][0]  = 1'b1;
-      gen_out[i][0]   = target;
-      gen_bytes[i][0] = 64;
-    end
-    run_and_drain(12_000);
-    $display("case %0d starve: %0d long packets committed, longest wait %0d cycles (bound %0d)",
-             CASE_ID, watch_commits, max_watch_wait, STARVE_BOUND);
-    if (watch_commits < 3) begin
-      fail($sformatf("only %0d long packets committed", watch_commits));
-    end
-    if (max_watch_wait > STARVE_BOUND) begin
-      fail($sformatf("a long packet waited %0d cycles", max_watch_wait));
-    end
+  // Begin a phase
+  task automatic phase(input string name);
+    phase_name = name;
+    $display("case %0d: %0d ports, phase %s from cycle %0d", CASE_ID, P, name, cyc);
   endtask
 
-  // Phase: port resets against full traffic, so that round commits meet the reset's edge
-  // A commit decided in the cycle before a reset reaches the queues in its first cycle,
-  // and must be cancelled and refunded like every other entry of the input.
-  task automatic phase_reset_edges();
-    calm_settings();
-    load_pct = 100;
-    local_pct = 10;
-    reset_pm = 30;
-    ret_min = 5;
-    ret_max = 40;
-    credit_min = 200;
-    credit_max = 600;
-    begin_phase(PH_EDGES, "reset edges");
-    default_tables();
-    for (int i = 0; i < P; i++) begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        gen_lane[i][l] = 1'b1;
-        gen_out[i][l]  = -1;
-      end
-    end
-    run_and_drain(6000);
-    $display("case %0d reset edges: %0d commits pushed in the first cycle of a reset", CASE_ID,
-             rst_commits);
-    if (rst_commits < 20) begin
-      fail($sformatf("only %0d commits met the first cycle of a reset", rst_commits));
-    end
-  endtask
-
-  // Phase: window discards in the first cycle a slot's hold allows, with express flows
-  // A slot the window may discard must not reach the queues through a commit decided from
-  // the registered slot state of the cycle before.
-  task automatic phase_discard_edges();
-    calm_settings();
-    load_pct = 100;
-    edge_pct = 50;
-    discard_pm = 5;
-    spare_exp_lane = 1'b0;
-    credit_min = 60;
-    credit_max = 300;
-    begin_phase(PH_EDGES, "discard edges");
-    default_tables();
-    for (int i = 0; i < P; i++) begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        gen_lane[i][l]  = 1'b1;
-        gen_out[i][l]   = (l < 4) ? (i + 1 + l) % P : -1;
-        gen_bytes[i][l] = 64 * (1 + (l % 3));
-      end
-    end
-    run_and_drain(6000);
-    $display("case %0d discard edges: %0d slots discarded as their hold ended, %0d express commits",
-             CASE_ID, edge_discards, expressed);
-    if (edge_discards < 100 || expressed < 100) begin
-      fail($sformatf("only %0d edge discards and %0d express commits", edge_discards, expressed));
-    end
-  endtask
-
-  // Phase: one flow of packets of one size
-  task automatic phase_flow();
-    real rate;
-    calm_settings();
-    begin_phase(PH_FLOW, "flow");
-    default_tables();
-    for (int i = 0; i < P; i++) begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        gen_out[i][l] = -1;
-      end
-    end
-    gen_lane[0][3] = 1'b1;
-    gen_out[0][3] = 1;
-    gen_bytes[0][3] = FLOW_BYTES;
-    meas_from = cyc + 500;
-    meas_to = cyc + 4500;
-    run_and_drain(5000);
-    rate = real'(beats_out[1]) / real'(meas_to - meas_from);
+  // End a phase with its figures
+  task automatic phase_done(input longint commits0, input longint dep0, input longint refunds0);
     $display(
-        "case %0d flow: output 1 carried %0.3f of beat slots with %0d-byte packets (line rate %0.3f), %0d express commits",
-        CASE_ID, rate, FLOW_BYTES, LINE_RATE, expressed);
-    if (rate < LINE_RATE) begin
-      fail($sformatf(
-           "single flow of %0d-byte packets reached %0.3f of beat slots, below line rate %0.3f",
-           FLOW_BYTES,
-           rate,
-           LINE_RATE
-           ));
-    end
+        "case %0d: phase %s done at cycle %0d: %0d commits, %0d dependent, %0d refunds, %0d errors",
+        CASE_ID, phase_name, cyc, n_commits - commits0, n_dep_commit - dep0, n_refunds - refunds0,
+        errors);
   endtask
 
-  // Load every input but 0 on the given lanes towards output 0, with one packet size
-  task automatic load_output0(input bit [NUM_DATA_VLS-1:0] lanes, input int bytes);
-    for (int i = 0; i < P; i++) begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        gen_out[i][l]  = -1;
-        gen_lane[i][l] = 1'b0;
-        if (l < NUM_DATA_VLS && lanes[l] && i > 0) begin
-          gen_lane[i][l]  = 1'b1;
-          gen_out[i][l]   = 0;
-          gen_bytes[i][l] = bytes;
+  // Give a packet an exact number of credits
+  function automatic int add_exact(input int src, input int lane, input int out, input int beats,
+                                   input int credits);
+    int id;
+    id = add_packet(src, lane, out, beats, out * BLOCKS_PER_OUT);
+    pk_credits[pidx(id)] = credits;
+    return id;
+  endfunction
+
+  // Require a packet to be committed, or not yet
+  function automatic void expect_commit(input int id, input bit want, input string what);
+    bit done;
+    done = pk_commit[pidx(id)] >= 0;
+    if (done != want) begin
+      fail($sformatf("%s: packet %0d %s", what, id, want ? "not committed" : "committed"));
+    end
+  endfunction
+
+  // Keep a stream of packets queued at some inputs towards one output
+  function automatic void feed(input int out, input int beats, input int first, input int count);
+    for (int i = first; i < first + count; i++) begin
+      if (i != out && backlog[i][i%NUM_DATA_VLS].size() < 4) begin
+        add_to(i, i % NUM_DATA_VLS, out, beats);
+      end
+    end
+  endfunction
+
+  // Let earlier returns settle, then set an output's credit and room
+  task automatic settle(input int out, input int credits, input int beats);
+    run(START_LAT + XBAR_LAT + MAX_PKT_BEATS + ret_max + 2);
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      cred[out][v] = credits;
+    end
+    room[out] = beats;
+    run(2);
+  endtask
+
+  // Give an output plenty of credit and replay room again
+  task automatic restore(input int out);
+    settle(out, 400, REPLAY_BEATS);
+  endtask
+
+  task automatic run_directed();
+    longint c0;
+    longint d0;
+    longint r0;
+    int a;
+    int b;
+    int l;
+
+    // Credit short by one block, then enough
+    phase("credit");
+    c0 = n_commits;
+    d0 = n_dep_commit;
+    r0 = n_refunds;
+    credit_hold[1] = 1'b1;
+    settle(1, 7, REPLAY_BEATS);
+    a = add_exact(0, 0, 1, 4, 8);
+    run(40);
+    expect_commit(a, 1'b0, "8 credits against 7");
+    cred[1][0] += 1;
+    run(12);
+    expect_commit(a, 1'b1, "8 credits against 8");
+
+    // Present two single-beat packets to one output in consecutive rounds
+    settle(1, 3, REPLAY_BEATS);
+    a = add_exact(0, 0, 1, 1, 2);
+    step();
+    b = add_exact(2, 0, 1, 1, 2);
+    run(40);
+    if ((pk_commit[pidx(a)] >= 0) == (pk_commit[pidx(b)] >= 0)) begin
+      fail("two packets of 2 credits against 3: expected exactly one commit");
+    end
+    credit_hold[1] = 1'b0;
+    cred[1][0] += 100;
+    drain("credit");
+    restore(1);
+    phase_done(c0, d0, r0);
+
+    // Replay room short by one beat, then enough
+    if (RETRY_EN) begin
+      phase("replay room");
+      c0 = n_commits;
+      settle(1, 400, 3);
+      a = add_exact(0, 2, 1, 4, 8);
+      run(40);
+      expect_commit(a, 1'b0, "4 beats against replay room 3");
+      room[1] += 1;
+      run(12);
+      expect_commit(a, 1'b1, "4 beats against replay room 4");
+      credit_hold[1] = 1'b1;
+      settle(1, 400, 1);
+      a = add_exact(0, 0, 1, 1, 2);
+      step();
+      b = add_exact(2, 0, 1, 1, 2);
+      run(40);
+      if ((pk_commit[pidx(a)] >= 0) == (pk_commit[pidx(b)] >= 0)) begin
+        fail("two single-beat packets against replay room 1: expected exactly one commit");
+      end
+      credit_hold[1] = 1'b0;
+      room[1] += 1;
+      drain("replay room");
+      restore(1);
+      phase_done(c0, d0, r0);
+    end
+
+    // Staging admission with a blocked output, a data column and the management column
+    phase("blocked output");
+    c0 = n_commits;
+    pop_hold[1] = 1'b1;
+    pop_hold[P] = 1'b1;
+    max_occ[1] = 0;
+    max_occ[P] = 0;
+    for (int t = 0; t < 300; t++) begin
+      feed(1, 8, 0, 4);
+      for (int i = 2; i < 4; i++) begin
+        if (backlog[i][MGMT_LANE].size() < 4) begin
+          void'(add_packet(i, MGMT_LANE, P, 2, -1));
         end
       end
+      step();
     end
-  endtask
+    $display("case %0d: blocked output 1 filled to %0d beats, management column to %0d", CASE_ID,
+             max_occ[1], max_occ[P]);
+    if (max_occ[1] < STAGE_DEPTH - 8 + 1 || max_occ[P] < STAGE_DEPTH - 2 + 1) begin
+      fail("a blocked output's staging FIFO was not filled to its last packet");
+    end
+    drain("blocked output");
+    phase_done(c0, d0, r0);
 
-  // Check the credits each VL started at output 0 against one table's weights
-  // Over n passes of the table, a VL may be off its weights by one packet a pass, and by its
-  // own weight carried over at each end of the measurement.
-  task automatic check_weights(input string what, input int weight[NUM_DATA_VLS],
-                               input int pkt_credits);
-    longint total;
-    int     pass;
-    real    passes;
-    pass  = 0;
-    total = 0;
-    for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      if (weight[v] > 0) begin
-        pass += weight[v];
-        total += vl_started[v];
+    // A long packet without credit between two short ones of its block
+    phase("order");
+    c0 = n_commits;
+    credit_hold[1] = 1'b1;
+    settle(1, 10, REPLAY_BEATS);
+    a = add_exact(0, 0, 1, 1, 2);
+    l = add_exact(0, 0, 1, 33, 66);
+    b = add_exact(0, 0, 1, 1, 2);
+    run(60);
+    expect_commit(a, 1'b1, "first short packet");
+    expect_commit(l, 1'b0, "long packet without credit");
+    expect_commit(b, 1'b0, "short packet behind the long one");
+    credit_hold[1] = 1'b0;
+    cred[1][0] += 200;
+    drain("order");
+    restore(1);
+    phase_done(c0, d0, r0);
+
+    // Single flows of 1, 2 and 3 beats, and alternating outputs
+    for (int beats = 1; beats <= 3; beats++) begin
+      phase($sformatf("flow of %0d-beat packets", beats));
+      c0 = n_commits;
+      d0 = n_dep_commit;
+      for (int t = 0; t < 300; t++) begin
+        while (backlog[0][0].size() < 8) begin
+          void'(add_packet(0, 0, 1, beats, 1));
+        end
+        while (backlog[2][3].size() < 8) begin
+          void'(add_packet(2, 3, (t % 2) ? 1 : 3, beats, 5));
+        end
+        step();
+      end
+      drain("flow");
+      phase_done(c0, d0, r0);
+    end
+
+    // A link drop and a replay at an output with streams towards it
+    phase("link drop");
+    c0 = n_commits;
+    for (int n = 0; n < 4; n++) begin
+      for (int t = 0; t < 40 + n; t++) begin
+        feed(1, range(1, 4), 0, 4);
+        step();
+      end
+      down_from[1] = cyc + 1;
+      down_to[1]   = cyc + 1 + range(1, 60);
+      for (int t = 0; t < 80; t++) begin
+        feed(1, range(1, 4), 0, 4);
+        step();
+      end
+      busy_from[1] = cyc + 1;
+      busy_to[1]   = cyc + 1 + range(1, 30);
+      for (int t = 0; t < 50; t++) begin
+        feed(1, range(1, 4), 0, 4);
+        step();
       end
     end
-    passes = real'(total) / real'(pass);
-    $display("case %0d %s: %0d credits started over %0.1f passes of %0d credits", CASE_ID, what,
-             total, passes, pass);
-    if (total < 20 * pass) begin
-      fail($sformatf("%s: only %0d credits started, too few to judge the weights", what, total));
-    end
-    for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      real expected;
-      real bound;
-      if (weight[v] == 0) begin
-        continue;
+    drain("link drop");
+    phase_done(c0, d0, r0);
+
+    // Input resets with starts towards three outputs at every offset
+    phase("input reset");
+    c0 = n_commits;
+    r0 = n_refunds;
+    for (int n = 0; n < 12; n++) begin
+      for (int t = 0; t < 30 + n; t++) begin
+        if (backlog[0][0].size() < 4) begin
+          add_to(0, 0, 1 + t % 3, range(1, 3));
+        end
+        if (backlog[0][MGMT_LANE].size() < 2) begin
+          void'(add_packet(0, MGMT_LANE, P, 1, -1));
+        end
+        feed(2, 2, 1, 3);
+        step();
       end
-      expected = real'(total) * real'(weight[v]) / real'(pass);
-      bound = passes * real'(pkt_credits) + 2.0 * real'(weight[v]);
-      $display("case %0d %s: VL %0d started %0d credits, weights give %0.1f, bound %0.1f", CASE_ID,
-               what, v, vl_started[v], expected, bound);
-      if (real'(vl_started[v]) < expected - bound || real'(vl_started[v]) > expected + bound) begin
-        fail($sformatf(
-             "%s: VL %0d started %0d credits, weights give %0.1f within %0.1f",
-             what,
-             v,
-             vl_started[v],
-             expected,
-             bound
-             ));
+      rst_from[0] = cyc + 1;
+      rst_to[0]   = cyc + 1 + range(1, 8);
+      run(12);
+    end
+    drain("input reset");
+    if (n_refunds == r0) begin
+      fail("no refund in the input reset phase");
+    end
+    phase_done(c0, d0, r0);
+  endtask
+
+  // Random traffic with random obstacles
+  task automatic random_phase(input string name, input int cycles, input int reset_pm);
+    longint c0;
+    longint d0;
+    longint r0;
+    c0 = n_commits;
+    d0 = n_dep_commit;
+    r0 = n_refunds;
+    phase(name);
+    quiet_settings();
+    gen_on = 1'b1;
+    for (int i = 0; i < P; i++) begin
+      gen_in[i] = 1'b1;
+    end
+    mgmt_pm = 40;
+    adapt_pct = 30;
+    big_pct = 25;
+    max_beats = 33;
+    mean_beats_x10 = (big_pct * (20 + max_beats * 10) / 2 + (100 - big_pct) * 15) / 100;
+    for (int t = 0; t < cycles; t++) begin
+      if (t % 500 == 0) begin
+        load_pm = range(300, 1100);
+        pop_pct = range(60, 100);
       end
-    end
-  endtask
-
-  // Phase: weighted VL arbitration at one output, 256-byte packets on three VLs
-  task automatic phase_weights();
-    int weight[NUM_DATA_VLS];
-    calm_settings();
-    begin_phase(PH_WEIGHTS, "weights");
-    spread_blocks = 1'b1;
-    default_tables();
-    for (int e = 0; e < 16; e++) begin
-      port_cfg[0].arb_low[e] = '0;
-    end
-    port_cfg[0].arb_low[0] = '{vl: 4'd0, weight: 8'd16};
-    port_cfg[0].arb_low[1] = '{vl: 4'd1, weight: 8'd8};
-    port_cfg[0].arb_low[2] = '{vl: 4'd2, weight: 8'd8};
-    weight = '{16, 8, 8, 0, 0, 0, 0, 0};
-    load_output0(8'b0000_0111, 256);
-    meas_from = cyc + 300;
-    meas_to   = cyc + 6000;
-    run_and_drain(6000);
-    check_weights("weights", weight, 4);
-  endtask
-
-  // Phase: single-beat packets on all eight VLs of one output, unequal low-table weights
-  // Two entries name VL 5, so a VL's weight is the sum of its entries.
-  task automatic phase_weights_beat();
-    int weight[NUM_DATA_VLS];
-    calm_settings();
-    begin_phase(PH_WEIGHTS, "single-beat weights");
-    spread_blocks = 1'b1;
-    default_tables();
-    for (int e = 0; e < 16; e++) begin
-      port_cfg[0].arb_low[e] = '0;
-    end
-    for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      port_cfg[0].arb_low[v] = '{vl: VL_W'(v), weight: 8'(v + 1)};
-    end
-    port_cfg[0].arb_low[9] = '{vl: 4'd5, weight: 8'd3};
-    weight = '{1, 2, 3, 4, 5, 9, 7, 8};
-    load_output0(8'hFF, 64);
-    meas_from = cyc + 300;
-    meas_to   = cyc + 8000;
-    run_and_drain(8000);
-    check_weights("single-beat weights", weight, 1);
-  endtask
-
-  // Phase: high and low tables with the high-priority limit, single-beat packets
-  task automatic phase_high_limit();
-    int     weight     [NUM_DATA_VLS];
-    longint high_total;
-    longint low_total;
-    longint slack;
-    calm_settings();
-    begin_phase(PH_WEIGHTS, "high limit");
-    spread_blocks = 1'b1;
-    default_tables();
-    for (int e = 0; e < 16; e++) begin
-      port_cfg[0].arb_low[e]  = '0;
-      port_cfg[0].arb_high[e] = '0;
-    end
-    port_cfg[0].arb_high[0] = '{vl: 4'd0, weight: 8'd8};
-    port_cfg[0].arb_high[3] = '{vl: 4'd1, weight: 8'd4};
-    port_cfg[0].arb_low[0] = '{vl: 4'd2, weight: 8'd8};
-    port_cfg[0].arb_low[1] = '{vl: 4'd3, weight: 8'd8};
-    port_cfg[0].high_limit = 8'd1;
-    vl_high[0] = 1'b1;
-    vl_high[1] = 1'b1;
-    weight = '{8, 4, 0, 0, 0, 0, 0, 0};
-    load_output0(8'b0000_1111, 64);
-    meas_from = cyc + 300;
-    meas_to   = cyc + 8000;
-    run_and_drain(8000);
-    check_weights("high limit", weight, 1);
-    high_total = vl_started[0] + vl_started[1];
-    low_total = vl_started[2] + vl_started[3];
-    // The rounds in flight when the limit is reached still carry high-table packets
-    slack = ROUND_LAT + 2;
-    $display(
-        "case %0d high limit: %0d high and %0d low credits, %0d low turns, %0d extra low packets, longest high run %0d credits (limit 64)",
-        CASE_ID, high_total, low_total, low_turns, low_extra, high_run_max);
-    if (low_turns < high_total / (64 + slack)) begin
-      fail($sformatf("high limit: %0d low turns for %0d high credits", low_turns, high_total));
-    end
-    if (high_run_max > 64 + slack) begin
-      fail($sformatf("high limit: %0d high credits in a row, limit 64", high_run_max));
-    end
-    if (low_extra != 0) begin
-      fail($sformatf(
-           "high limit: %0d low packets beyond one a turn while the high table waited", low_extra));
-    end
-  endtask
-
-  // Phase: uniform random 256-byte traffic at line rate on eight VLs
-  task automatic phase_thru();
-    real rate;
-    real min_rate;
-    real sum_rate;
-    int  thru_weight;
-    calm_settings();
-    begin_phase(PH_THRU, "throughput");
-    default_tables();
-    if ($value$plusargs("thru_weight=%d", thru_weight)) begin
       for (int o = 0; o < P; o++) begin
-        for (int e = 0; e < 8; e++) begin
-          port_cfg[o].arb_low[e].weight = 8'(thru_weight);
+        if (cyc >= down_to[o] && chance_pm(2)) begin
+          down_from[o] = cyc + 1;
+          down_to[o]   = cyc + 1 + range(1, 60);
+        end
+        if (cyc >= busy_to[o] && chance_pm(3)) begin
+          busy_from[o] = cyc + 1;
+          busy_to[o]   = cyc + 1 + range(1, 40);
+        end
+        if (cyc >= rst_to[o] && chance_pm(reset_pm)) begin
+          rst_from[o] = cyc + 1;
+          rst_to[o]   = cyc + 1 + range(1, 20);
+        end
+        if (chance_pm(credit_hold[o] ? 30 : 2)) begin
+          credit_hold[o] = !credit_hold[o];
         end
       end
-    end
-    arrival_p = LINE_RATE / 2.0;
-    meas_from = cyc + THRU_WARMUP;
-    meas_to   = meas_from + THRU_CYCLES;
-    run_and_drain(THRU_WARMUP + THRU_CYCLES);
-    min_rate = 1.0;
-    sum_rate = 0.0;
-    for (int o = 0; o < P; o++) begin
-      rate = real'(beats_out[o]) / real'(THRU_CYCLES);
-      sum_rate += rate;
-      if (rate < min_rate) begin
-        min_rate = rate;
+      for (int o = 0; o < NO; o++) begin
+        if (chance_pm(pop_hold[o] ? 20 : 2)) begin
+          pop_hold[o] = !pop_hold[o];
+        end
       end
+      step();
     end
-    $display(
-        "case %0d throughput: %0d ports, 256-byte packets at %0.3f offered, outputs carry %0.4f of beat slots on average, %0.4f at the least (model %0.3f, switch target %0.4f)",
-        CASE_ID, P, LINE_RATE, sum_rate / real'(P), min_rate, THRU_BAR, SWITCH_TARGET);
-    if (min_rate < THRU_BAR) begin
-      fail($sformatf(
-           "an output carried %0.4f of beat slots, below the start path model's %0.3f",
-           min_rate,
-           THRU_BAR
-           ));
+    drain(name);
+    phase_done(c0, d0, r0);
+  endtask
+
+  task automatic run_random();
+    random_phase("random", RANDOM_CYCLES, 0);
+  endtask
+
+  task automatic run_resets();
+    longint r0;
+    longint k0;
+    r0 = n_refunds;
+    k0 = n_cancelled;
+    random_phase("random with port resets", RANDOM_CYCLES / 2, 6);
+    if (n_refunds == r0 || n_cancelled == k0) begin
+      fail("no start was cancelled and refunded in the reset phase");
     end
   endtask
 
-  // Run the phases
+  // One flow from input 0 to output 1 with every obstacle away
+  task automatic run_flow();
+    localparam int FLOW_WARMUP = 200;
+    localparam int FLOW_CYCLES = 2_000;
+    int expected;
+    phase($sformatf("one flow of %0d-beat packets", FLOW_BEATS));
+    fix_beats = FLOW_BEATS;
+    gen_on = 1'b1;
+    run(FLOW_WARMUP);
+    measuring = 1'b1;
+    run(FLOW_CYCLES);
+    measuring = 1'b0;
+    expected  = FLOW_CYCLES / FLOW_BEATS;
+    $display(
+        "case %0d: one flow of %0d-beat packets: %0d commits in %0d cycles, %0.4f beat a cycle, %0d commits required (one every %0d cycles)",
+        CASE_ID, FLOW_BEATS, flow_commits, FLOW_CYCLES,
+        real'(flow_commits * FLOW_BEATS) / real'(FLOW_CYCLES), expected, FLOW_BEATS);
+    if (flow_commits < expected - 1) begin
+      fail($sformatf(
+           "one flow of %0d-beat packets committed %0d times in %0d cycles, %0d required",
+           FLOW_BEATS,
+           flow_commits,
+           FLOW_CYCLES,
+           expected
+           ));
+    end
+    drain("flow");
+  endtask
+
+  // Uniform 256-byte traffic at 400 Gb/s from every input
+  task automatic run_rate();
+    real least;
+    real mean;
+    int  least_out;
+    phase("throughput");
+    fix_beats = 2;
+    token_step = LINE_LOAD / 2.0;
+    ret_min = 10;
+    ret_max = 20;
+    for (int o = 0; o < P; o++) begin
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        cred[o][v] = 2000;
+      end
+    end
+    gen_on = 1'b1;
+    run(RATE_WARMUP);
+    measuring = 1'b1;
+    run(RATE_CYCLES);
+    measuring = 1'b0;
+    least = 2.0;
+    mean = 0.0;
+    least_out = 0;
+    for (int o = 0; o < P; o++) begin
+      real rate;
+      rate = real'(carried[o]) / real'(RATE_CYCLES);
+      mean += rate / real'(P);
+      if (rate < least) begin
+        least = rate;
+        least_out = o;
+      end
+      $display("case %0d: output %2d carried %0d beats, %0.3f beat a cycle", CASE_ID, o,
+               carried[o], rate);
+    end
+    $display(
+        "case %0d: %0d ports, 2-beat packets to uniform outputs on 8 VLs, offered %0.3f beat a cycle, %0d cycles after %0d",
+        CASE_ID, P, LINE_LOAD, RATE_CYCLES, RATE_WARMUP);
+    $display(
+        "case %0d: least output %0d carries %0.3f beat a cycle, mean %0.3f; requirement at least %0.2f (start path model %0.3f to %0.3f)",
+        CASE_ID, least_out, least, mean, RATE_BAR, MODEL_LOW, MODEL_HIGH);
+    if (least < RATE_BAR) begin
+      fail($sformatf("least output carries %0.3f beat a cycle, below %0.2f", least, RATE_BAR));
+    end
+    gen_on = 1'b0;
+  endtask
+
+  // Initial state
+  task automatic init_state();
+    next_pid = 0;
+    cyc = 0;
+    errors = 0;
+    phase_name = "reset";
+    n_commits = 0;
+    n_dep_req = 0;
+    n_dep_commit = 0;
+    n_requests = 0;
+    n_refunds = 0;
+    n_cancelled = 0;
+    n_mgmt = 0;
+    n_adapt = 0;
+    flow_commits = 0;
+    measuring = 1'b0;
+    token_step = 0.0;
+    fix_beats = 2;
+    for (int x = 0; x < POOL; x++) begin
+      pk_live[x] = 1'b0;
+    end
+    for (int i = 0; i < P; i++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          slot_pid[i][l][s]   = -1;
+          slot_gen_r[i][l][s] = range(0, (1 << GEN_W) - 1);
+        end
+      end
+      in_busy[i] = 0;
+      rst_from[i] = 0;
+      rst_to[i] = 0;
+      down_from[i] = 0;
+      down_to[i] = 0;
+      busy_from[i] = 0;
+      busy_to[i] = 0;
+      link_fell[i] = 0;
+      ready_fell[i] = 0;
+      credit_hold[i] = 1'b0;
+      tokens[i] = real'($urandom_range(999)) / 1000.0;
+      room[i] = REPLAY_BEATS;
+      held_room[i] = 0;
+      refund_deadline[i] = -1;
+      chg_p[i] = '0;
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        cred[i][v] = range(200, 600);
+        held_cred[i][v] = 0;
+        refund_due_cred[i][v] = 0;
+        refund_due_beats[i][v] = 0;
+      end
+    end
+    for (int o = 0; o < NO; o++) begin
+      out_busy[o] = 0;
+      occ[o] = 0;
+      booked[o] = 0;
+      pop[o] = 1'b0;
+      pop_hold[o] = 1'b0;
+      q_p[o] = 0;
+      max_occ[o] = 0;
+      carried[o] = 0;
+    end
+    for (int r = 0; r < RING; r++) begin
+      for (int o = 0; o < NO; o++) begin
+        land[r][o] = 0;
+        due[r][o]  = 0;
+      end
+      for (int o = 0; o < P; o++) begin
+        ret_room[r][o] = 0;
+        for (int v = 0; v < NUM_DATA_VLS; v++) begin
+          ret_cred[r][o][v] = 0;
+        end
+      end
+    end
+    for (int b = 0; b < 4; b++) begin
+      for (int i = 0; i < P; i++) begin
+        for (int l = 0; l < NUM_LANES; l++) begin
+          pres_pid[b][i][l]  = -1;
+          pres_pred[b][i][l] = -1;
+        end
+      end
+    end
+
+    // Reset values of the tables: eight low entries of weight 4
+    for (int o = 0; o < P; o++) begin
+      port_cfg[o] = '0;
+      port_cfg[o].vl_enable = '1;
+      for (int e = 0; e < 8; e++) begin
+        port_cfg[o].arb_low[e].vl = VL_W'(e);
+        port_cfg[o].arb_low[e].weight = 8'd4;
+      end
+    end
+    req = '0;
+    slot_gen = '0;
+    slot_live = '0;
+    credit = '0;
+    replay_room = '0;
+    out_ready = '1;
+    link_up = '1;
+    port_rst = '0;
+    stage_occ = '0;
+    for (int o = 0; o < P; o++) begin
+      rst_p[o] = 1'b0;
+      link_p[o] = 1'b1;
+      ready_p[o] = 1'b1;
+      link_fell_p[o] = 0;
+      ready_fell_p[o] = 0;
+      cred_p[o] = cred[o];
+      room_p[o] = room[o];
+    end
+    quiet_settings();
+  endtask
+
   initial begin
     o_done = 1'b0;
     o_errors = 0;
-    errors = 0;
-    cyc = 0;
-    next_id = 1;
     rst_n = 1'b0;
-    calm_settings();
-    phase_name = "reset";
-    model_reset();
-    default_tables();
     wait (i_start === 1'b1);
-    process::self().srandom(i_seed * 16 + CASE_ID);
-    drive();
-    if (RUN_RANDOM) begin
-      phase_random();
+    void'($urandom(i_seed * 16 + CASE_ID));
+    init_state();
+
+    // Reset the allocator with every input quiet
+    repeat (4) @(negedge i_clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge i_clk);
+
+    if (MODE == MODE_FLOW) begin
+      run_flow();
+    end else if (MODE == MODE_RATE) begin
+      run_rate();
+    end else begin
+      if (RUN_DIRECTED) begin
+        run_directed();
+      end
+      run_random();
+      if (RUN_RESETS) begin
+        run_resets();
+      end
     end
-    if (RUN_DIRECTED) begin
-      phase_starve();
-      phase_weights();
-    end
-    if (RUN_WEIGHTS) begin
-      phase_weights_beat();
-      phase_high_limit();
-    end
-    if (RUN_EDGES) begin
-      phase_reset_edges();
-      phase_discard_edges();
-    end
-    if (RUN_FLOW) begin
-      phase_flow();
-    end
-    if (RUN_THROUGHPUT) begin
-      phase_thru();
-    end
+    $display(
+        "case %0d: %0d ports done at cycle %0d: %0d requests (%0d dependent), %0d commits (%0d dependent, %0d management, %0d adaptive), %0d cancelled, %0d refunds, %0d errors",
+        CASE_ID, P, cyc, n_requests, n_dep_req, n_commits, n_dep_commit, n_mgmt, n_adapt,
+        n_cancelled, n_refunds, errors);
     o_errors = errors;
     o_done   = 1'b1;
   end

@@ -2,32 +2,42 @@
 module tb_sw_alloc_flow;
 
   localparam int CLOCK_HALF = 5;
-  localparam longint unsigned WATCHDOG_CYCLES = 40_000;
+  localparam longint unsigned WATCHDOG_CYCLES = 20_000;
+  localparam int CASES = 2;
 
   logic clk;
   logic start;
   int unsigned seed;
   longint unsigned cycle;
-  logic done;
-  int unsigned errors;
+  logic [CASES-1:0] done;
+  int unsigned errors[CASES];
 
-  // One flow of 128-byte packets, which needs a commit in most cycles
+  // One flow of single-beat packets, which must commit every cycle
   tb_sw_alloc_case #(
-      .NUM_PORTS     (32),
-      .ADAPTIVE_EN   (1),
-      .RETRY_EN      (1),
-      .CASE_ID       (0),
-      .RUN_RANDOM    (0),
-      .RUN_DIRECTED  (0),
-      .RUN_THROUGHPUT(0),
-      .RUN_FLOW      (1),
-      .FLOW_BYTES    (128)
-  ) flow (
+      .NUM_PORTS (32),
+      .CASE_ID   (0),
+      .MODE      (1),
+      .FLOW_BEATS(1)
+  ) single (
       .i_clk   (clk),
       .i_start (start),
       .i_seed  (seed),
-      .o_done  (done),
-      .o_errors(errors)
+      .o_done  (done[0]),
+      .o_errors(errors[0])
+  );
+
+  // One flow of 2-beat packets, which must commit every other cycle
+  tb_sw_alloc_case #(
+      .NUM_PORTS (32),
+      .CASE_ID   (1),
+      .MODE      (1),
+      .FLOW_BEATS(2)
+  ) double (
+      .i_clk   (clk),
+      .i_start (start),
+      .i_seed  (seed),
+      .o_done  (done[1]),
+      .o_errors(errors[1])
   );
 
   // Clock
@@ -43,7 +53,7 @@ module tb_sw_alloc_flow;
       @(posedge clk);
       cycle++;
       if (cycle > WATCHDOG_CYCLES) begin
-        $fatal(1, "watchdog: %0d cycles", cycle);
+        $fatal(1, "watchdog: %0d cycles, done %b", cycle, done);
       end
     end
   end
@@ -56,9 +66,9 @@ module tb_sw_alloc_flow;
     start = 1'b0;
     #1;
     start = 1'b1;
-    wait (done === 1'b1);
-    if (errors != 0) begin
-      $fatal(1, "tb_sw_alloc_flow: %0d errors", errors);
+    wait (&done === 1'b1);
+    if (errors[0] + errors[1] != 0) begin
+      $fatal(1, "tb_sw_alloc_flow: %0d errors", errors[0] + errors[1]);
     end
     $display("TEST sw_alloc_flow PASSED");
     $finish;

@@ -2,7 +2,7 @@
 module tb_sw_alloc_rate;
 
   localparam int CLOCK_HALF = 5;
-  localparam longint unsigned WATCHDOG_CYCLES = 100_000;
+  localparam longint unsigned WATCHDOG_CYCLES = 20_000;
 
   logic clk;
   logic start;
@@ -11,17 +11,13 @@ module tb_sw_alloc_rate;
   logic done;
   int unsigned errors;
 
-  // Default build at full size, uniform 256-byte traffic at line rate
+  // Default build at full size, uniform 256-byte traffic at 400 Gb/s
   tb_sw_alloc_case #(
-      .NUM_PORTS     (32),
-      .ADAPTIVE_EN   (1),
-      .RETRY_EN      (1),
-      .CASE_ID       (0),
-      .RUN_RANDOM    (0),
-      .RUN_DIRECTED  (0),
-      .RUN_WEIGHTS   (0),
-      .RUN_FLOW      (0),
-      .RUN_THROUGHPUT(1)
+      .NUM_PORTS  (32),
+      .CASE_ID    (0),
+      .MODE       (2),
+      .RATE_WARMUP(1_000),
+      .RATE_CYCLES(10_000)
   ) full (
       .i_clk   (clk),
       .i_start (start),
