@@ -191,6 +191,8 @@ module tb_sw_alloc_case
   longint      carried         [  NO];
   bit          measuring;
   longint      flow_commits;
+  longint      trace_until;
+  int          trace_input;
 
   // Report a failure
   function automatic void fail(input string msg);
@@ -900,11 +902,30 @@ module tb_sw_alloc_case
     end
   endfunction
 
+  // Print the requests and commits of one input, for a case report
+  function automatic void trace(input int i);
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (req[i][l].valid) begin
+        $display("trace case %0d cycle %0d: input %0d lane %0d presents slot %0d gen %0d%s, %0d beats to output %0d",
+                 CASE_ID, cyc, i, l, req[i][l].slot, req[i][l].gen,
+                 req[i][l].dep ? $sformatf(" dependent on slot %0d", req[i][l].pred_slot) : "",
+                 req[i][l].beats, req[i][l].cand[0].port);
+      end
+    end
+    if (commit[i].valid) begin
+      $display("trace case %0d cycle %0d: input %0d commit lane %0d slot %0d candidate %0d", CASE_ID,
+               cyc, i, commit[i].lane, commit[i].slot, commit[i].cand);
+    end
+  endfunction
+
   // Run one cycle
   task automatic step();
     @(negedge i_clk);
     cyc++;
     drive_inputs();
+    if (trace_until > cyc) begin
+      trace(trace_input);
+    end
     check_and_update();
     offer();
   endtask
@@ -1371,6 +1392,12 @@ module tb_sw_alloc_case
     n_mgmt = 0;
     n_adapt = 0;
     flow_commits = 0;
+    if (!$value$plusargs("trace_until=%d", trace_until)) begin
+      trace_until = 0;
+    end
+    if (!$value$plusargs("trace_input=%d", trace_input)) begin
+      trace_input = 0;
+    end
     measuring = 1'b0;
     token_step = 0.0;
     fix_beats = 2;
