@@ -283,7 +283,8 @@ An output is unavailable while its link is down, its port is in reset or not
 ACTIVE, it is replaying, or its staging FIFO lacks room. An input is
 unavailable while its port is in reset. An assertion in the allocator checks
 that it stops committing to a port within 4 cycles of the port's
-``i_link_up`` falling.
+``i_link_up`` falling. The same bound of 4 cycles holds after
+``i_out_ready`` falls.
 
 Reads never wait
 ~~~~~~~~~~~~~~~~
@@ -393,7 +394,12 @@ own register of the reset, and it cancels exactly the packets that the buffer
 does not send: those whose start S has S + ``START_LAT`` at or after R. The
 booked cycles of a cancelled packet stay idle. Its credit and replay room go
 back to its output (``o_refund``), and its booked beats leave the staging count
-in their booked cycles like any others. The buffer counts cancelled packets
+in their booked cycles like any others. A commit is registered in cycle S only if
+neither of its ports was in reset in S - 1, so the commit registered in R,
+which was decided before the reset was seen, is allowed and then cancelled. The
+refunds of a reset in R are on ``o_refund`` within 32 cycles of R. Refunds of
+one output and VL may be summed into one cycle, and refunds of different VLs
+take a cycle each. The buffer counts cancelled packets
 with its queued packets as DISC_RESET. The closed packet is not counted at this
 switch. Its output sends it with a stomped CRC, so the next hop counts it.
 
