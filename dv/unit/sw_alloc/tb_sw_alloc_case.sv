@@ -193,6 +193,7 @@ module tb_sw_alloc_case
   longint      flow_commits;
   longint      trace_until;
   int          trace_input;
+  int          trace_output;
 
   // Report a failure
   function automatic void fail(input string msg);
@@ -916,6 +917,12 @@ module tb_sw_alloc_case
       $display("trace case %0d cycle %0d: input %0d commit lane %0d slot %0d candidate %0d", CASE_ID,
                cyc, i, commit[i].lane, commit[i].slot, commit[i].cand);
     end
+    if (trace_output < P) begin
+      $display("trace case %0d cycle %0d: output %0d credit %h, replay room %0d, staging %0d, ready %0d, link %0d, reset %0d, available %0d",
+               CASE_ID, cyc, trace_output, credit[trace_output], replay_room[trace_output],
+               stage_occ[trace_output], out_ready[trace_output], link_up[trace_output],
+               port_rst[trace_output], out_avail[trace_output]);
+    end
   endfunction
 
   // Run one cycle
@@ -1397,6 +1404,9 @@ module tb_sw_alloc_case
     end
     if (!$value$plusargs("trace_input=%d", trace_input)) begin
       trace_input = 0;
+    end
+    if (!$value$plusargs("trace_output=%d", trace_output)) begin
+      trace_output = P;
     end
     measuring = 1'b0;
     token_step = 0.0;
