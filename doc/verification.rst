@@ -902,36 +902,98 @@ does not say by when a beat must arrive to be in time.
 Allocator testbench
 -------------------
 
-``dv/unit/sw_alloc`` drives the allocator from models of the windows, the
-transmit links and the read engines, and checks every commit, charge, start,
-drop and refund against its own copy of the commit queues. A read engine model
-issues its oldest started packet one beat a cycle from four cycles after the
-start, while its input owns the column. You run it with
-``make unit-sw_alloc``. It runs three cases at once:
+``dv/unit/sw_alloc`` drives the allocator from a model of the windows and a
+model of the transmit side, and checks every commit against rules taken from
+the Iwate-SW architecture. The window model keeps four slots per lane, each
+with a generation, and presents at most one request per lane a cycle. It
+chooses normal and dependent requests by the order rule, builds chains of any
+depth, paces a dependent request by its predecessor's beats and refills a slot
+in the cycle its commit arrives. The transmit side model keeps credit per
+output and VL and replay room per output. It charges them from ``o_charge``,
+so the allocator sees a charge from the next cycle, and returns them after a
+random delay. It puts beat k of every start in S on its crossbar row in
+S + ``START_LAT`` + k, writes it into the output's staging FIFO ``XBAR_LAT``
+cycles later, and drives ``i_stage_occ`` from the FIFOs, which it pops at a
+random rate or not at all. You run it with ``make unit-sw_alloc``.
+
+A commit in cycle S is checked as follows:
+
+=============================== ==================================================
+Rule                            Check
+=============================== ==================================================
+Slot                            The commit names the lane and slot presented in
+                                S - 2, the slot still holds that packet with its
+                                generation, and the packet has not committed before.
+Dependent request               Its predecessor committed in an earlier cycle.
+Bookings                        At most one commit to an output in a cycle, and
+                                none while its input or its output is still booked
+                                by an earlier commit of B beats.
+Credit and replay room          The credit of the mapped VL in S - 1, less a charge
+                                to the same output and VL in S - 1, covers the
+                                packet. Replay room is checked the same way when
+                                ``RETRY_EN`` is set.
+Staging admission               Occupancy in S - 1, plus the beats booked and not
+                                yet counted in it, plus B is at most
+                                ``STAGE_DEPTH``. No FIFO of the model ever holds
+                                more.
+Resets and downed outputs       Neither port was in reset in S - 1, and the
+                                output's ``i_link_up`` or ``i_out_ready`` did not
+                                fall more than 4 cycles before S.
+Start and charge                ``o_start`` and ``o_charge`` match the request,
+                                and neither comes without a commit.
+Refunds                         At a reset of input i in cycle R, exactly the
+                                starts of i with S + ``START_LAT`` at or after R
+                                are refunded on ``o_refund`` within 32 cycles,
+                                summed per output and VL.
+Order                           Deterministic packets of one lane and destination
+                                block commit in lane order.
+No starvation                   Every phase ends with a drain, in which no packet
+                                is added and every obstacle is removed, and every
+                                packet must commit within 4,000 cycles.
+=============================== ==================================================
+
+The testbench runs three cases at once:
 
 ========================= ========================================================
 Case                      Phases
 ========================= ========================================================
-32 ports, default build   Random traffic with link drops, port resets and window
-                          discards, starvation, weights, one flow
-8 ports, base build       Random traffic, starvation, weights, single-beat
-                          weights, high limit, one flow
-8 ports, default build    Reset edges, discard edges
+32 ports, default build   Directed phases, 4,000 cycles of random traffic, 2,000
+                          cycles of random traffic with port resets
+8 ports, base build       Directed phases, 12,000 and 6,000 cycles of the same
+8 ports, default build    Directed phases, 12,000 and 6,000 cycles of the same
 ========================= ========================================================
 
-The 32-port throughput phase runs in a testbench of its own,
-``dv/unit/sw_alloc_rate`` (``make unit-sw_alloc_rate``), on the same case
-model. It is kept apart because it misses its bar (a known failure), and
-``sw_alloc`` must pass unmutated for the allocator's mutant rows to be
-decided. The single-flow phase with 128-byte packets runs in
-``dv/unit/sw_alloc_flow``.
+The directed phases hold a packet at one credit block or one replay beat
+short of its size, present two single-beat packets to one output in
+consecutive rounds with credit or room for one, fill a blocked output and the
+management column to their last packet, put a 33-beat packet without credit
+between two single-beat packets of its block, run single flows of 1 to 3
+beats beside an input that alternates outputs, drop the link of an output
+that streams are bound for, and reset an input at every offset of its
+stream. The random phases mix normal, adaptive and management packets of 1
+to 33 beats at an offered load between 0.3 and 1.1 beat a cycle per input,
+with link drops, replays, held credit and stalled FIFOs at random.
 
-The throughput phase offers 256-byte packets to uniform random outputs on
-eight VLs at 400 Gb/s, with the tables as they reset. Every output must carry
-at least 0.477 of its beat slots over 20,000 cycles, which is the least output
-of the start path queue model (``model/start/queues.py``) on the same traffic
-over eight seeds. The switch's own target of 360 Gb/s (0.78 of the beat slots)
-is printed and measured by ``make targets`` only.
+``dv/unit/sw_alloc_flow`` (``make unit-sw_alloc_flow``) runs one flow from
+input 0 to output 1 with nothing else in the way. A flow of single-beat
+packets must commit in every one of 2,000 cycles after 200 cycles of warm-up,
+and a flow of 2-beat packets in every other cycle.
+
+``dv/unit/sw_alloc_rate`` (``make unit-sw_alloc_rate``) offers 256-byte
+packets (2 beats, 4 credits) to uniform random outputs other than the source,
+on eight VLs with the tables as they reset, from every one of 32 inputs at
+400 Gb/s (0.868 beat a cycle, paced as in the start path model). Credit and
+replay room never limit the traffic, because the model leaves them out, and
+the staging FIFOs are popped every cycle. After 1,000 cycles of warm-up, every
+output must carry at least 0.78 beat a cycle over 10,000 cycles, which is the
+requirement's figure. The test prints each output's figure and, beside the
+least, the start path model's 0.798 to 0.816 for the same traffic.
+
+All three take ``+seed=N``. To follow a case, add ``+trace_until=C`` with
+``+trace_input=I`` and ``+trace_output=O`` to the simulator command in the
+test's log. The testbench then prints input I's requests and commits and
+output O's credit, replay room, staging occupancy and state in every cycle up
+to C.
 
 The reset edges phase resets ports at random under full load, so that round
 commits decided in the cycle before a reset reach the queues in its first

@@ -907,21 +907,23 @@ module tb_sw_alloc_case
   function automatic void trace(input int i);
     for (int l = 0; l < NUM_LANES; l++) begin
       if (req[i][l].valid) begin
-        $display("trace case %0d cycle %0d: input %0d lane %0d presents slot %0d gen %0d%s, %0d beats to output %0d",
-                 CASE_ID, cyc, i, l, req[i][l].slot, req[i][l].gen,
-                 req[i][l].dep ? $sformatf(" dependent on slot %0d", req[i][l].pred_slot) : "",
-                 req[i][l].beats, req[i][l].cand[0].port);
+        $display(
+            "trace case %0d cycle %0d: input %0d lane %0d presents slot %0d gen %0d%s, %0d beats to output %0d",
+            CASE_ID, cyc, i, l, req[i][l].slot, req[i][l].gen, req[i][l].dep ? $sformatf
+            (" dependent on slot %0d", req[i][l].pred_slot) : "", req[i][l].beats,
+            req[i][l].cand[0].port);
       end
     end
     if (commit[i].valid) begin
-      $display("trace case %0d cycle %0d: input %0d commit lane %0d slot %0d candidate %0d", CASE_ID,
-               cyc, i, commit[i].lane, commit[i].slot, commit[i].cand);
+      $display("trace case %0d cycle %0d: input %0d commit lane %0d slot %0d candidate %0d",
+               CASE_ID, cyc, i, commit[i].lane, commit[i].slot, commit[i].cand);
     end
     if (trace_output < P) begin
-      $display("trace case %0d cycle %0d: output %0d credit %h, replay room %0d, staging %0d, ready %0d, link %0d, reset %0d, available %0d",
-               CASE_ID, cyc, trace_output, credit[trace_output], replay_room[trace_output],
-               stage_occ[trace_output], out_ready[trace_output], link_up[trace_output],
-               port_rst[trace_output], out_avail[trace_output]);
+      $display(
+          "trace case %0d cycle %0d: output %0d credit %h, replay room %0d, staging %0d, ready %0d, link %0d, reset %0d, available %0d",
+          CASE_ID, cyc, trace_output, credit[trace_output], replay_room[trace_output],
+          stage_occ[trace_output], out_ready[trace_output], link_up[trace_output],
+          port_rst[trace_output], out_avail[trace_output]);
     end
   endfunction
 
@@ -1289,6 +1291,10 @@ module tb_sw_alloc_case
         end
       end
       step();
+      if (t % 1_000 == 999) begin
+        $display("case %0d: %s, %0d of %0d cycles, %0d commits, %0d errors", CASE_ID, name, t + 1,
+                 cycles, n_commits, errors);
+      end
     end
     drain(name);
     phase_done(c0, d0, r0);
@@ -1356,7 +1362,11 @@ module tb_sw_alloc_case
     gen_on = 1'b1;
     run(RATE_WARMUP);
     measuring = 1'b1;
-    run(RATE_CYCLES);
+    for (int t = 0; t < RATE_CYCLES; t += 1_000) begin
+      run(1_000);
+      $display("case %0d: throughput, %0d of %0d cycles measured, %0d commits, %0d errors",
+               CASE_ID, t + 1_000, RATE_CYCLES, n_commits, errors);
+    end
     measuring = 1'b0;
     least = 2.0;
     mean = 0.0;
@@ -1408,9 +1418,9 @@ module tb_sw_alloc_case
     if (!$value$plusargs("trace_output=%d", trace_output)) begin
       trace_output = P;
     end
-    measuring = 1'b0;
+    measuring  = 1'b0;
     token_step = 0.0;
-    fix_beats = 2;
+    fix_beats  = 2;
     for (int x = 0; x < POOL; x++) begin
       pk_live[x] = 1'b0;
     end
