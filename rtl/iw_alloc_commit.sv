@@ -14,6 +14,7 @@ module iw_alloc_commit
     // Matches of the round that commits now, its requests and packets, and the iteration-1
     // matches among them
     input match_t   [NUM_PORTS-1:0]                i_match,
+    input logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0] i_match_hot,
     input out_req_t [NUM_PORTS-1:0][ NUM_OUTS-1:0] i_round,
     input pkt_t     [NUM_PORTS-1:0][NUM_LANES-1:0] i_pkt,
     input match_t   [NUM_PORTS-1:0]                i_ahead,
@@ -95,7 +96,9 @@ module iw_alloc_commit
   logic     [NUM_PORTS-1:0][NUM_LANES-1:0]                       slot_ok;
   logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0]                       req_ok;
   logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0]                       arb_ok;
-  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0]                       out_hot;
+  logic     [ NUM_OUTS-1:0]                                      out_alive;
+  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0][      BEATS_W-1:0]    beats;
+  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0][PKT_CREDITS_W-1:0]    credits;
   logic     [NUM_PORTS-1:0]                                      take;
   logic     [ NUM_OUTS-1:0][NUM_PORTS-1:0]                       from;
 
@@ -165,7 +168,14 @@ module iw_alloc_commit
     end
   end
 
-  assign o_stage_room = stage_room;
+  // Hand the round the room of the cycle before, to keep the staging count out of the loop
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_stage_room <= '0;
+    end else begin
+      o_stage_room <= stage_room;
+    end
+  end
 
   // Take the commit of the cycle before off credit and replay room
   always_comb begin
@@ -247,46 +257,38 @@ module iw_alloc_commit
     end
   end
 
-  // Check every request of the round: credit, replay room, staging room and VL weight
+  // Check every request of the round: slot, credit, replay room, staging room and VL weight
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int o = 0; o < NUM_OUTS; o++) begin
-        pkt_t                pkt;
         logic                credit_ok;
         logic                room_ok;
         logic                stage_ok;
-        logic                from_ahead;
+        logic                lane_ok;
         arb_tag_t            tag;
         logic [CREDIT_W-1:0] credit;
-        pkt        = '0;
-        credit     = '0;
-        credit_ok  = 1'b1;
-        room_ok    = 1'b1;
-        from_ahead = i_ahead[i].valid;
-        tag        = '0;
-        arb_ok[i][o] = 1'b1;
+        beats[i][o] = '0;
+        credits[i][o] = '0;
+        lane_ok = 1'b0;
         for (int l = 0; l < NUM_LANES; l++) begin
-          pkt = pkt | ({$bits(pkt_t) {i_round[i][o].lane == LANE_W'(l)}} & i_pkt[i][l]);
+          logic hit;
+          hit = i_round[i][o].lane == LANE_W'(l);
+          beats[i][o] = beats[i][o] | ({BEATS_W{hit}} & i_pkt[i][l].beats);
+          credits[i][o] = credits[i][o] | ({PKT_CREDITS_W{hit}} & i_pkt[i][l].credits);
+          lane_ok = lane_ok | (hit && slot_ok[i][l]);
         end
-        stage_ok = {1'b0, pkt.beats} <= (BEATS_W + 1)'(stage_room[o]);
-        if ((o == NUM_PORTS) || (i_round[i][o].cls == MGMT_CLASS)) begin
-          credit_ok = 1'b1;
-        end else begin
+        credit = '0;
+        credit_ok = 1'b1;
+        room_ok = 1'b1;
+        tag = '0;
+        arb_ok[i][o] = 1'b1;
+        stage_ok = {1'b0, beats[i][o]} <= (BEATS_W + 1)'(stage_room[o]);
+        if ((o != NUM_PORTS) && (i_round[i][o].cls != MGMT_CLASS)) begin
           credit = credit_left[o%NUM_PORTS][i_round[i][o].cls[2:0]];
-          credit_ok = credit >= CREDIT_W'(pkt.credits);
-        end
-        if (!RETRY_EN || (o == NUM_PORTS)) begin
-          room_ok = 1'b1;
-        end else begin
-          room_ok = room_left[o%NUM_PORTS] >= ROOM_W'(pkt.beats);
-        end
+          credit_ok = credit >= CREDIT_W'(credits[i][o]);
 
-        // The tag is the one registered with an iteration-1 match, else the current one
-        from_ahead = i_ahead[i].valid;
-        if ((o == NUM_PORTS) || (i_round[i][o].cls == MGMT_CLASS)) begin
-          arb_ok[i][o] = 1'b1;
-        end else begin
-          tag = from_ahead ? i_ahead[i].tag : i_tag[o%NUM_PORTS][i_round[i][o].cls[2:0]];
+          // The tag is the one registered with an iteration-1 match, else the current one
+          tag = i_ahead[i].valid ? i_ahead[i].tag : i_tag[o%NUM_PORTS][i_round[i][o].cls[2:0]];
           arb_ok[i][o] = weight_ok(
               i_pass_high[o%NUM_PORTS],
               i_pass_low[o%NUM_PORTS],
@@ -298,31 +300,29 @@ module iw_alloc_commit
               tag
           );
         end
-        req_ok[i][o] = credit_ok && room_ok && stage_ok && arb_ok[i][o] && out_free[o] &&
-            ((o == NUM_PORTS) || (i_link_up[o%NUM_PORTS] && !i_port_rst[o%NUM_PORTS]));
+        if (RETRY_EN && (o != NUM_PORTS)) begin
+          room_ok = room_left[o%NUM_PORTS] >= ROOM_W'(beats[i][o]);
+        end
+        req_ok[i][o] = credit_ok && room_ok && stage_ok && arb_ok[i][o] && lane_ok &&
+            out_free[o] && in_free[i];
       end
     end
   end
 
-  // Select the checks of each input's match
+  // Take each input's match if its checks pass and neither port is in reset
   always_comb begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      logic out_ok;
-      logic lane_ok;
-      out_ok  = 1'b0;
-      lane_ok = 1'b0;
-      for (int o = 0; o < NUM_OUTS; o++) begin
-        out_hot[i][o] = i_match[i].out == PORT_W'(o);
-        out_ok = out_ok | (out_hot[i][o] && req_ok[i][o]);
-      end
-      for (int l = 0; l < NUM_LANES; l++) begin
-        lane_ok = lane_ok | ((i_match[i].lane == LANE_W'(l)) && slot_ok[i][l]);
-      end
-      take[i] = i_match[i].valid && out_ok && lane_ok && in_free[i] && !i_port_rst[i];
-    end
     for (int o = 0; o < NUM_OUTS; o++) begin
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        from[o][i] = take[i] && out_hot[i][o];
+      out_alive[o] = (o == NUM_PORTS) || (i_link_up[o%NUM_PORTS] && !i_port_rst[o%NUM_PORTS]);
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int o = 0; o < NUM_OUTS; o++) begin
+        from[o][i] = i_match_hot[i][o] && req_ok[i][o] && out_alive[o] && !i_port_rst[i];
+      end
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      take[i] = 1'b0;
+      for (int o = 0; o < NUM_OUTS; o++) begin
+        take[i] = take[i] || from[o][i];
       end
     end
   end
@@ -333,7 +333,7 @@ module iw_alloc_commit
       out_take[o]  = from[o] != '0;
       out_beats[o] = '0;
       for (int i = 0; i < NUM_PORTS; i++) begin
-        out_beats[o] = out_beats[o] | ({BOOK_W{from[o][i]}} & BOOK_W'(i_match[i].pkt.beats));
+        out_beats[o] = out_beats[o] | ({BOOK_W{from[o][i]}} & BOOK_W'(beats[i][o]));
       end
     end
   end

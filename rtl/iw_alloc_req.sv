@@ -14,6 +14,7 @@ module iw_alloc_req
     // Input free by the commit, outputs free and open, staging room
     input logic                                   i_in_ok,
     input logic [NUM_OUTS-1:0]                    i_out_ok,
+    input logic [NUM_OUTS-1:0][  NUM_CLASSES-1:0] i_allow,
     input logic [NUM_OUTS-1:0][      STAGE_W-1:0] i_stage_room,
 
     // Registered credit and replay-room levels
@@ -114,7 +115,10 @@ module iw_alloc_req
     end
   end
 
-  // Check credit, replay room and staging room
+  // Check credit, replay room, staging room, and that the output's arbiter would take the
+  // class
+  // A class the commit would refuse is held back, because its grant would take the output
+  // from a class that can go.
   always_comb begin
     for (int o = 0; o < NUM_OUTS; o++) begin
       for (int l = 0; l < NUM_LANES; l++) begin
@@ -134,7 +138,8 @@ module iw_alloc_req
         end
         stage_fit = {1'b0, i_req[l].beats} <= (BEATS_W + 1)'(i_stage_room[o]);
         fits[o][l] = credit_fit && room_fit;
-        ok[o][l] = want[o][l] && fits[o][l] && stage_fit && lane_ok[l] && i_out_ok[o];
+        ok[o][l] = want[o][l] && fits[o][l] && stage_fit && lane_ok[l] && i_out_ok[o] &&
+            i_allow[o][want_cls[o][l]];
       end
     end
   end

@@ -30,13 +30,15 @@ module iw_alloc_round
 
     // Class each output's arbiter chose, and the tag of each of its data classes
     input logic     [NUM_OUTS-1:0][ NUM_CLASSES-1:0] i_class,
+    input logic     [NUM_OUTS-1:0][ NUM_CLASSES-1:0] i_allow,
     input arb_tag_t [NUM_OUTS-1:0][NUM_DATA_VLS-1:0] i_tag,
 
     // Iteration-1 matches of the round just ahead, registered
     output match_t [NUM_PORTS-1:0] o_ahead,
 
     // Matches of the round that commits now, both iterations
-    output match_t [NUM_PORTS-1:0] o_match,
+    output match_t [NUM_PORTS-1:0]                o_match,
+    output logic   [NUM_PORTS-1:0][NUM_OUTS-1:0] o_match_hot,
 
     // Registered requests of that round, and its packets
     output out_req_t [NUM_PORTS-1:0][ NUM_OUTS-1:0] o_round,
@@ -67,6 +69,8 @@ module iw_alloc_round
   logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0]                accept1;
   match_t   [NUM_PORTS-1:0]                               match1;
   pkt_t     [NUM_PORTS-1:0][NUM_LANES-1:0]                pkt_in;
+
+  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0]                ahead_hot_r;
 
   // Iteration 2
   out_req_t [NUM_PORTS-1:0][ NUM_OUTS-1:0]                round_r;
@@ -125,6 +129,7 @@ module iw_alloc_round
         .i_req       (i_req[i]),
         .i_in_ok     (i_in_ok[i]),
         .i_out_ok    (i_out_ok),
+        .i_allow     (i_allow),
         .i_stage_room(i_stage_room),
         .i_cred_lvl  (i_cred_lvl),
         .i_room_lvl  (i_room_lvl),
@@ -269,6 +274,7 @@ module iw_alloc_round
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       o_match[i] = o_ahead[i].valid ? o_ahead[i] : match2[i];
+      o_match_hot[i] = ahead_hot_r[i] | accept2[i];
     end
   end
 
@@ -300,6 +306,7 @@ module iw_alloc_round
       lane_ptr_r   <= '0;
       tier_lane_r  <= '0;
       o_ahead      <= '0;
+      ahead_hot_r  <= '0;
       out_used_r   <= '0;
       round_valid_r <= '0;
     end else begin
@@ -324,6 +331,7 @@ module iw_alloc_round
       lane_ptr_r  <= lane_ptr_nxt;
       tier_lane_r <= tier_lane_nxt;
       o_ahead     <= match1;
+      ahead_hot_r <= accept1;
     end
   end
 

@@ -52,6 +52,7 @@ module iw_sw_alloc
   // Round
   match_t   [NUM_PORTS-1:0]                                ahead;
   match_t   [NUM_PORTS-1:0]                                match;
+  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0]                 match_hot;
   out_req_t [NUM_PORTS-1:0][ NUM_OUTS-1:0]                 round;
   pkt_t     [NUM_PORTS-1:0][NUM_LANES-1:0]                 pkt;
   logic     [ NUM_OUTS-1:0][NUM_CLASSES-1:0]               has;
@@ -67,6 +68,7 @@ module iw_sw_alloc
 
   // VL arbiters
   logic     [ NUM_OUTS-1:0][NUM_CLASSES-1:0]               out_class;
+  logic     [ NUM_OUTS-1:0][NUM_CLASSES-1:0]               allow;
   arb_tag_t [ NUM_OUTS-1:0][NUM_DATA_VLS-1:0]              tag;
   logic     [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][PKT_CREDITS_W+1:0] infl;
   logic     [NUM_PORTS-1:0][     PASS_W-1:0]               pass_high;
@@ -109,9 +111,11 @@ module iw_sw_alloc
       .i_room_lvl  (room_lvl),
       .i_committed (committed),
       .i_class     (out_class),
+      .i_allow     (allow),
       .i_tag       (tag),
       .o_ahead     (ahead),
       .o_match     (match),
+      .o_match_hot (match_hot),
       .o_round     (round),
       .o_pkt       (pkt),
       .o_has       (has),
@@ -149,6 +153,7 @@ module iw_sw_alloc
         .i_upd_tag    (upd_tag[o]),
         .i_upd_credits(upd_credits[o]),
         .o_class      (out_class[o]),
+        .o_allow      (allow[o]),
         .o_tag        (tag[o]),
         .o_pass_high  (pass_high[o]),
         .o_pass_low   (pass_low[o]),
@@ -162,6 +167,7 @@ module iw_sw_alloc
 
   // The local port takes any class
   assign out_class[NUM_PORTS] = '1;
+  assign allow[NUM_PORTS] = '1;
   assign tag[NUM_PORTS] = '0;
 
   // Commit
@@ -172,6 +178,7 @@ module iw_sw_alloc
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_match      (match),
+      .i_match_hot  (match_hot),
       .i_round      (round),
       .i_pkt        (pkt),
       .i_ahead      (ahead),

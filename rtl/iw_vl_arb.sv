@@ -26,8 +26,10 @@ module iw_vl_arb
     input arb_tag_t                     i_upd_tag,
     input logic     [PKT_CREDITS_W-1:0] i_upd_credits,
 
-    // Class the next round's grant follows, and the tag each data class gets
+    // Class the next round's grant follows, the classes the commit would take, and the tag
+    // each data class gets
     output logic     [ NUM_CLASSES-1:0] o_class,
+    output logic     [ NUM_CLASSES-1:0] o_allow,
     output arb_tag_t [NUM_DATA_VLS-1:0] o_tag,
 
     // State for the commit checks, with this cycle's update in: pass numbers, VLs that may
@@ -484,14 +486,20 @@ module iw_vl_arb
     end
   end
 
-  // Register the ranking
+  // Register the ranking, and the classes the commit would take: those with weight left or
+  // that may start a pass, and those in neither table
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       before_r <= fixed_order();
+      o_allow  <= '1;
       o_tag    <= '0;
     end else begin
       before_r <= before_nxt;
-      o_tag    <= tag_nxt;
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        o_allow[v] <= (tier[v] <= TIER_W'(4)) || (tier[v] == TIER_W'(7));
+      end
+      o_allow[MGMT_CLASS] <= 1'b1;
+      o_tag <= tag_nxt;
     end
   end
 
