@@ -396,6 +396,12 @@ ACTIVE again, counting it as DISC_FLUSH. A refund comes within a few cycles
 of its commit, long before the handshake can make the port ACTIVE again, so
 a refund in ACTIVE always belongs to the new session.
 
+The credit that the transmit link shows is valid only while the port is
+ACTIVE. The restart pulse that clears the counters is registered, which keeps
+``i_link_up`` off their paths, so in the first cycle after a restart from
+ACTIVE the credit can still show the session that ends. The allocator does
+not read it then, because ``o_out_ready`` is already low.
+
 With retry, the transmit link flushes its replay buffer in the first cycle of
 DOWN and counts every outstanding packet then. Nothing is stored or
 acknowledged while the port is DOWN, so the restart that ends DOWN flushes an

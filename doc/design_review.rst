@@ -428,9 +428,9 @@ groups, the retry receiver or the loop's timing.
      - Status
    * - An output's PCS holds ``i_tx_ready`` low and admission fills its staging FIFO to 64 beats. The link drops for one cycle with ``LINK_QUIET`` 48. The transmit link discards one beat a cycle, so DOWN ends with about 16 beats of an old-session packet still queued, and they are sent in the new session uncharged.
      - high
-     - The transmit link leaves DOWN only once the quiet time has passed, its staging FIFO is empty and no booked beat is still due at it. An assertion checks that a port leaving DOWN has an empty FIFO.
-     - ``link_bounce_full_stage`` (to be written)
-     - open
+     - The transmit link leaves DOWN only once the quiet time has passed, its staging FIFO is empty and no committed packet is still due at it. An assertion checks that a port leaving DOWN has an empty FIFO and no packet due.
+     - The link bounce phase of the ``tx_link`` unit test (staging FIFO at 56 beats with the PCS not ready, link down for one cycle, ``LINK_QUIET`` 48)
+     - built, the test passes in both simulators
    * - A packet with a bad tail verdict is presented, its verdict lands in the presentation cycle or the next, the buffer drops it and frees its cells, and the commit decided in the next cycle still sees the old slot generation. The packet is sent and counted, and its cells are freed twice. HOQ, lifetime and stranded discards of a pending slot race the same way.
      - high
      - A pending packet is never discarded. The window holds the discard until the outcome of the presentation is known, and a packet that committed is sent (stomped if its verdict was bad) and not counted. An assertion checks that no packet is both started and discarded.

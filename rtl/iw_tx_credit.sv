@@ -7,6 +7,7 @@ module iw_tx_credit
     input logic [PORT_W-1:0] i_port,
     input logic i_clear,
     input logic i_restart,
+    input logic i_restart_beat,
     input logic i_active,
 
     // Limits taken from the partner's control beats
@@ -39,16 +40,29 @@ module iw_tx_credit
 
   // Take new limits
   // A restart zeroes the counters, but a limit that arrives with it is kept.
-  assign seen_nxt  = i_limit_valid || (seen_r && !i_restart);
-  assign limit_nxt = i_limit_valid ? i_limit : (i_restart ? '0 : limit_r);
+  // The restart pulse is registered, so a partner's INIT that restarts an
+  // ACTIVE port gave its limit a cycle earlier, and that limit is kept too.
+  logic                                  limit_taken_r;
+  logic                                  restart_clear;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      limit_taken_r <= 1'b0;
+    end else begin
+      limit_taken_r <= i_limit_valid;
+    end
+  end
+
+  assign restart_clear = i_restart && !limit_taken_r;
+  assign seen_nxt      = i_limit_valid || (seen_r && !restart_clear);
+  assign limit_nxt     = i_limit_valid ? i_limit : (restart_clear ? '0 : limit_r);
 
   // Charge at commit, return on refund
-  // Charges and refunds outside ACTIVE, and in the cycle of a restart, belong
-  // to commits that the allocator flushes when the port leaves ACTIVE.
+  // A charge outside ACTIVE belongs to a packet that is discarded when it
+  // reaches the staging head, so it takes no credit.
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] charge_in;
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] refund_in;
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit_sel;
-  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit_restart;
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] credit_calc;
 
   always_comb begin
@@ -66,13 +80,12 @@ module iw_tx_credit
   end
 
   // Compute the credit from the registered charges in one sum
-  // The restart only picks the result, so the handshake's decision and the
-  // charge inputs do not meet in series in front of the adders.
+  // The partner's INIT that restarts the port zeroes the credit at once,
+  // because the registered restart clears the old charges a cycle later.
   always_comb begin
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      limit_sel[v]     = i_limit_valid ? i_limit[v] : limit_r[v];
-      limit_restart[v] = i_limit_valid ? i_limit[v] : '0;
-      credit_calc[v]   = limit_sel[v] - charged_r[v] - charge_in[v] + refund_in[v];
+      limit_sel[v]   = i_limit_valid ? i_limit[v] : limit_r[v];
+      credit_calc[v] = limit_sel[v] - charged_r[v] - charge_in[v] + refund_in[v];
     end
   end
 
@@ -87,10 +100,8 @@ module iw_tx_credit
       limit_r   <= limit_nxt;
       charged_r <= charged_nxt;
       for (int v = 0; v < NUM_DATA_VLS; v++) begin
-        if (!(seen_nxt && i_active)) begin
+        if (!(seen_nxt && i_active) || i_restart_beat) begin
           credit_r[v] <= '0;
-        end else if (i_restart) begin
-          credit_r[v] <= limit_restart[v];
         end else begin
           credit_r[v] <= credit_calc[v];
         end

@@ -30,7 +30,7 @@ module iw_tx_ctl
     output logic        o_confirm,
     output logic        o_active_nxt,
     output logic        o_restart,
-    output logic        o_restart_now,
+    output logic        o_restart_beat,
 
     // Partner limits to the credit counters
     output logic                                  o_limit_valid,
@@ -93,42 +93,44 @@ module iw_tx_ctl
   // INIT waits for the partner's INIT, so a beat the partner sent while
   // active before its own restart cannot end it. A partner INIT without
   // INIT_ACK in ACTIVE means the partner restarted, and so does this port.
+  // The link's fall only overrides the state, so a limit in its cycle is
+  // still taken, which is harmless because DOWN zeroes the credit.
   always_comb begin
     state_nxt   = state_r;
     restart_nxt = 1'b0;
     take_limit  = 1'b0;
+    case (state_r)
+      HS_DOWN: begin
+        if (i_drained && quiet_done) begin
+          state_nxt   = HS_INIT;
+          restart_nxt = 1'b1;
+        end
+      end
+      HS_INIT: begin
+        if (ctl_init) begin
+          state_nxt  = ctl_ack ? HS_ACTIVE : HS_CONFIRM;
+          take_limit = 1'b1;
+        end
+      end
+      HS_CONFIRM: begin
+        if (i_ctl_valid) begin
+          take_limit = 1'b1;
+          if (ctl_ack || !ctl_init) begin
+            state_nxt = HS_ACTIVE;
+          end
+        end
+      end
+      default: begin
+        take_limit = i_ctl_valid;
+        if (ctl_init && !ctl_ack) begin
+          state_nxt   = HS_CONFIRM;
+          restart_nxt = 1'b1;
+        end
+      end
+    endcase
     if (!i_link_ok || i_fault) begin
-      state_nxt = HS_DOWN;
-    end else begin
-      case (state_r)
-        HS_DOWN: begin
-          if (i_drained && quiet_done) begin
-            state_nxt   = HS_INIT;
-            restart_nxt = 1'b1;
-          end
-        end
-        HS_INIT: begin
-          if (ctl_init) begin
-            state_nxt  = ctl_ack ? HS_ACTIVE : HS_CONFIRM;
-            take_limit = 1'b1;
-          end
-        end
-        HS_CONFIRM: begin
-          if (i_ctl_valid) begin
-            take_limit = 1'b1;
-            if (ctl_ack || !ctl_init) begin
-              state_nxt = HS_ACTIVE;
-            end
-          end
-        end
-        default: begin
-          take_limit = i_ctl_valid;
-          if (ctl_init && !ctl_ack) begin
-            state_nxt   = HS_CONFIRM;
-            restart_nxt = 1'b1;
-          end
-        end
-      endcase
+      state_nxt   = HS_DOWN;
+      restart_nxt = 1'b0;
     end
   end
 
@@ -150,17 +152,21 @@ module iw_tx_ctl
     endcase
   end
 
-  assign o_confirm     = state_r == HS_CONFIRM;
-  assign o_active_nxt  = state_nxt == HS_ACTIVE;
-  assign o_restart     = restart_r;
-  assign o_restart_now = restart_nxt;
-  assign o_limit_valid = take_limit && i_ctl.flags.limit_vld;
-  assign o_limit       = i_ctl.limit;
+  assign o_confirm      = state_r == HS_CONFIRM;
+  assign o_active_nxt   = state_nxt == HS_ACTIVE;
+  assign o_restart      = restart_r;
+
+  // Flag the partner's INIT that restarts an ACTIVE port, without the link
+  assign o_restart_beat = (state_r == HS_ACTIVE) && ctl_init && !ctl_ack;
+  assign o_limit_valid  = take_limit && i_ctl.flags.limit_vld;
+  assign o_limit        = i_ctl.limit;
 
   // Apply ACK and NAK from beats with INIT_ACK alone, in CONFIRM or ACTIVE
+  // A beat in the cycle the link falls still applies, because the port is
+  // not yet DOWN, and the flush in the first cycle of DOWN follows it.
   logic seq_beat;
 
-  assign seq_beat = RETRY_EN && i_link_ok && !i_fault && ctl_ack && !ctl_init &&
+  assign seq_beat = RETRY_EN && !i_fault && ctl_ack && !ctl_init &&
       ((state_r == HS_CONFIRM) || (state_r == HS_ACTIVE));
   assign o_seq_valid = seq_beat && (i_ctl.flags.ack_vld || i_ctl.flags.nak_vld);
   assign o_seq_nak = i_ctl.flags.nak_vld;

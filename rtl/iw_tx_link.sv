@@ -75,10 +75,13 @@ module iw_tx_link
   logic        link_ok;
   link_state_e state;
   logic        restart;
-  logic        restart_now;
+  logic        restart_beat;
   logic        active;
   logic        down;
 
+  // The handshake's restart pulse is registered, so counters and the replay
+  // buffer clear in the first cycle of INIT or CONFIRM, and the link input
+  // stays off their paths.
   assign link_ok = i_link_up && !i_port_rst;
   assign active  = state == LINK_ACTIVE;
   assign down    = state == LINK_DOWN;
@@ -253,11 +256,11 @@ module iw_tx_link
   logic [LANE_W-1:0] rp_lane_r;
 
   assign rp_hdr = hdr_t'(rp_data[HDR_W-1:0]);
-  assign s_store = RETRY_EN && !restart_now && !i_port_rst && (mgmt_issue || (data_issue && i_st_sb.start) ||
+  assign s_store = RETRY_EN && !restart && !i_port_rst && (mgmt_issue || (data_issue && i_st_sb.start) ||
       ((mgmt_second || data_issue) && pkt_store_r));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || restart_now || i_port_rst) begin
+    if (!i_rst_n || restart || i_port_rst) begin
       pkt_store_r <= 1'b0;
     end else if (mgmt_issue || (data_issue && i_st_sb.start)) begin
       pkt_store_r <= RETRY_EN;
@@ -281,7 +284,7 @@ module iw_tx_link
   // Mark a packet whose LSN a flush has already counted
   // Its later beats, the closing beat of an abort included, must not count it
   // again at the PCS register.
-  assign flush_now     = RETRY_EN && (restart_now || i_port_rst || drop_now);
+  assign flush_now     = RETRY_EN && (restart || i_port_rst || drop_now);
   assign s_first_start = mgmt_issue || (data_issue && i_st_sb.start);
   assign s_more        = mgmt_second || (data_issue && !i_st_sb.start) || data_abort;
 
@@ -449,35 +452,35 @@ module iw_tx_link
   iw_tx_ctl #(
       .RETRY_EN(RETRY_EN)
   ) u_ctl (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_port       (i_port),
-      .i_clear      (i_port_rst),
-      .i_link_ok    (link_ok),
-      .i_drained    (drained),
-      .i_fault      (rp_fault),
-      .i_cfg        (i_cfg),
-      .i_ctl_valid  (i_ctl_valid),
-      .i_ctl        (i_ctl),
-      .i_limit      (i_limit),
-      .i_sent       (sent),
-      .i_ack_lsn    (i_ack_lsn),
-      .i_nak_req    (i_nak_req),
-      .i_resync_tag (next_lsn),
-      .o_state      (state),
-      .o_confirm    (o_link_confirm),
-      .o_active_nxt (o_link_active_nxt),
-      .o_restart    (restart),
-      .o_restart_now(restart_now),
-      .o_limit_valid(limit_valid),
-      .o_limit      (limit),
-      .o_seq_valid  (seq_valid),
-      .o_seq_nak    (seq_nak),
-      .o_seq_lsn    (seq_lsn),
-      .o_ctl_req    (ctl_req),
-      .i_ctl_issue  (ctl_issue),
-      .o_ctl_body   (ctl_body),
-      .o_hold_new   (ctl_hold)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_port        (i_port),
+      .i_clear       (i_port_rst),
+      .i_link_ok     (link_ok),
+      .i_drained     (drained),
+      .i_fault       (rp_fault),
+      .i_cfg         (i_cfg),
+      .i_ctl_valid   (i_ctl_valid),
+      .i_ctl         (i_ctl),
+      .i_limit       (i_limit),
+      .i_sent        (sent),
+      .i_ack_lsn     (i_ack_lsn),
+      .i_nak_req     (i_nak_req),
+      .i_resync_tag  (next_lsn),
+      .o_state       (state),
+      .o_confirm     (o_link_confirm),
+      .o_active_nxt  (o_link_active_nxt),
+      .o_restart     (restart),
+      .o_restart_beat(restart_beat),
+      .o_limit_valid (limit_valid),
+      .o_limit       (limit),
+      .o_seq_valid   (seq_valid),
+      .o_seq_nak     (seq_nak),
+      .o_seq_lsn     (seq_lsn),
+      .o_ctl_req     (ctl_req),
+      .i_ctl_issue   (ctl_issue),
+      .o_ctl_body    (ctl_body),
+      .o_hold_new    (ctl_hold)
   );
 
   // Credit counters
@@ -486,7 +489,8 @@ module iw_tx_link
       .i_rst_n       (i_rst_n),
       .i_port        (i_port),
       .i_clear       (i_port_rst),
-      .i_restart     (restart_now),
+      .i_restart     (restart),
+      .i_restart_beat(restart_beat),
       .i_active      (active),
       .i_limit_valid (limit_valid),
       .i_limit       (limit),
@@ -565,7 +569,7 @@ module iw_tx_link
         .i_rst_n       (i_rst_n),
         .i_port        (i_port),
         .i_clear       (i_port_rst),
-        .i_flush       (RETRY_EN && (restart_now || drop_now)),
+        .i_flush       (RETRY_EN && (restart || drop_now)),
         .i_cfg         (i_cfg),
         .i_issue       (s_store),
         .i_issue_first (issue_first),
@@ -684,6 +688,11 @@ module iw_tx_link
   a_no_stale_sent :
   assert property (@(posedge i_clk) disable iff (!check_on) data_issue && i_st_sb.start |-> !stale)
   else $error("port %0d: packet of an earlier session started", i_port);
+
+  a_leave_down_drained :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    !down && down_r |-> !i_st_valid && boundary && (due_r == '0))
+  else $error("port %0d: left DOWN with packets of the session before still due", i_port);
 
   a_due_not_negative :
   assert property (@(posedge i_clk) disable iff (!check_on)

@@ -10,6 +10,8 @@ module tb_tx_link;
 
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam int PARTNER_CAP = 80;
+  // Shortest quiet time, which a smaller LINK_QUIET does not shorten
+  localparam int QUIET_FLOOR = 48;
   localparam int FWD_DELAY = 10;
   localparam int CTL_SLACK = 56;
   localparam int INIT_WAIT = 64 + 40;
@@ -256,6 +258,10 @@ module tb_tx_link;
     c.nak_lsn = LSN_W'($urandom());
     c.epoch   = 8'($urandom());
     return c;
+  endfunction
+
+  function automatic int quiet_cycles();
+    return (int'(i_cfg.link_quiet) < QUIET_FLOOR) ? QUIET_FLOOR : int'(i_cfg.link_quiet);
   endfunction
 
   // ---------------------------------------------------------------------
@@ -799,7 +805,9 @@ module tb_tx_link;
       if (o_link_state != shown(pred_state) && !dut_wait_init) begin
         fail($sformatf("link state %s, expected %s", o_link_state.name(), pred_state.name()));
       end
-      if (o_credit != pred_credit) begin
+      // Credit means something only while ACTIVE, and the cycle after a restart
+      // from ACTIVE still shows the session that ends
+      if (o_link_state == LINK_ACTIVE && o_credit != pred_credit) begin
         for (int v = 0; v < NUM_DATA_VLS; v++) begin
           if (o_credit[v] != pred_credit[v]) begin
             fail($sformatf("o_credit[%0d] %0d, expected %0d", v, o_credit[v], pred_credit[v]));
@@ -812,9 +820,9 @@ module tb_tx_link;
         dut_wait_init = 1'b1;
         if (o_link_state == LINK_INIT) begin
           if (!o_link_restart) fail("INIT without a restart pulse");
-          if (cycle - down_since < int'(i_cfg.link_quiet))
+          if (cycle - down_since < quiet_cycles())
             fail($sformatf("INIT %0d cycles after the link came up, before the quiet time of %0d",
-                           cycle - down_since, i_cfg.link_quiet));
+                           cycle - down_since, quiet_cycles()));
           dut_m.state   = HS_INIT;
           dut_wait_init = 1'b0;
           dut_restarts_seen++;
@@ -1027,6 +1035,38 @@ module tb_tx_link;
       dut_port_reset($urandom_range(1, 20));
       wait_active(3000);
       $display("[%0d] port reset %0d recovered", cycle, i + 1);
+    end
+
+    // Link bounce with a full staging FIFO
+    // The PCS holds ready low until admission has filled the staging FIFO, then
+    // the link drops for one cycle with the shortest quiet time. No packet
+    // committed before the drop may be sent after it.
+    begin
+      automatic int waited = 0;
+      automatic int fill = 0;
+      i_cfg.link_quiet = 16'd48;
+      ready_pct = 0;
+      traffic_on = 1'b1;
+      while (stq.size() < STAGE_DEPTH - 8 && waited < 3000) begin
+        @(negedge i_clk);
+        waited++;
+      end
+      fill = stq.size();
+      $display("[%0d] link bounce: staging FIFO holds %0d beats with the PCS not ready", cycle, fill);
+      if (fill < STAGE_DEPTH / 2) fail($sformatf("link bounce: staging FIFO filled to %0d beats only", fill));
+      link_drop(1);
+      ready_pct = 70;
+      wait_active(3000);
+      repeat (300) @(negedge i_clk);
+      $display("[%0d] link bounce recovered: %0d delivered, %0d flushed", cycle, pkts_ok, flush_seen);
+
+      // A LINK_QUIET below the floor must still give the full quiet time
+      i_cfg.link_quiet = 16'd8;
+      link_drop(1);
+      wait_active(3000);
+      repeat (300) @(negedge i_clk);
+      $display("[%0d] link bounce with LINK_QUIET 8 recovered", cycle);
+      i_cfg.link_quiet = 16'd64;
     end
 
     // Threshold beats: long interval, limits moving
