@@ -330,7 +330,9 @@ The replay room shown to the allocator is a register, and it leaves out the
 packet whose first beat leaves the staging FIFO in that cycle. That start
 moves the packet's beats from pending to held, which leaves the room
 unchanged, and a packet discarded at its start gives its room back one cycle
-late. The staging head therefore does not reach the room register.
+late. The staging head therefore does not reach the room register. The
+transmit link also takes a refund a cycle after the allocator sends it, so
+the refunded credit and replay room come back a cycle late.
 
 Crossbar and staging
 --------------------

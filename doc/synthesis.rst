@@ -341,7 +341,7 @@ Make target                                                         Worst       
 ``make synth-unit UNIT=iw_err_mon``                                 +260.4      +48         134,655       this release
 ``make synth-unit UNIT=iw_rx_link``                                 +124.1      +22         21,887        this release
 ``make synth-unit UNIT=iw_xbar``                                    +73.8       -217        1,897,498     this release
-``make synth-unit UNIT=iw_tx_link``                                 -236.3      -58         63,691        see below
+``make synth-unit UNIT=iw_tx_link``                                 -111.6      -37         63,593        see below
 ``make synth-unit UNIT=iw_alloc_queues UNIT_PARAMS=NUM_PORTS=8``    -165.9      -53                       this release
 ``make synth-unit UNIT=iw_port``                                    -396.7      -246        210,352       this release
 ``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        before the last lane queue and credit changes
@@ -361,7 +361,7 @@ Unit            Start                                    End                    
 ``iw_rx_link``  ``u_verdict.pipe_r``                     ``u_verdict.blocks_r[95]``, 27 cells           not read
 ``iw_xbar``     ``i_col_pop[20]``                        ``g_col[20].u_stage.mem_r[3][54]``, 7 cells    ``group_valid_r[25]`` to
                                                                                                         ``o_discard[27]``, -217 ps
-``iw_tx_link``  ``i_st_data[13]``                        ``g_replay.u_replay.room_r[7]``, 31 cells      see below
+``iw_tx_link``  ``i_link_up``                            ``o_tx_valid``                                 see below
 ==============  =======================================  =============================================  =====================================
 
 The runs were made on a shared machine with a load of about 40 on 8 cores.
@@ -376,64 +376,52 @@ Transmit link layer
 ~~~~~~~~~~~~~~~~~~~
 
 With its inputs at their neighbours' delays, the transmit link layer with
-retry misses the clock by 236.3 ps by the timing report and by 58 ps by the
-estimate, with 65 failing endpoints and 63,691 cells. The run was made with
+retry misses the clock by 111.6 ps by the timing report and by 37 ps by the
+estimate, with 21 failing endpoints and 63,593 cells. The run was made with
 ``SYN_THREADS=2`` on sources whose digest in ``summary.txt`` is
-``879cca4f86ee``, with the memory limit of 6,264 bits that the Makefile now
-sets, because the transmit beat FIFO holds 6 beats of 1,044 bits. The failing
-groups are these:
+``5eb8fb29714b``, after the transmit link was adapted to scheduled starts.
+The failing groups are these:
 
 ===============================  ==============================================  =========  ==========
 Start                            End                                             Endpoints  Slack (ps)
 ===============================  ==============================================  =========  ==========
-``i_st_data``                    ``g_replay.u_replay.room_r``                    8          -236.3
-``i_st_valid``                   ``g_replay.u_replay.room_r``                    1          -220.4
-``i_charge``                     ``g_replay.u_replay.pend_pkts_r``               11         -119.4
-``i_link_up``                    ``u_credit.credit_r``                           24         -119.1
-``i_link_up``                    ``o_link_active_nxt``                           1          -117.5
-``i_st_sb``                      ``g_replay.u_replay.win_count_r``               3          -115.0
-``i_link_up``                    ``o_tx_valid``                                  1          -109.4
-``i_st_sb``                      ``g_replay.u_replay.out_count_r``               2          -81.2
-``i_link_up``                    ``u_out.flush_r``                               10         -61.6
-``i_st_data``                    ``g_replay.u_replay.room_now_r``                1          -24.9
-``i_st_valid``                   ``g_replay.u_replay.room_now_r``                2          -17.8
-``i_link_up``                    ``u_out.flush_evt_r``                           1          -10.4
+``i_link_up``                    ``o_tx_valid``                                  1          -111.6
+``i_link_up``                    ``o_link_active_nxt``                           1          -109.9
+``i_charge``                     ``u_credit.credit_r``                           6          -91.9
+``i_mtx_bytes``                  ``g_replay.u_replay.room_r``                    7          -90.7
+``i_charge``                     ``g_replay.u_replay.room_r``                    3          -74.5
+``i_st_valid``                   ``g_replay.u_replay.head_r``                    3          -26.4
 ===============================  ==============================================  =========  ==========
 
-The ACK window no longer fails from ``i_ctl``. Its check compares the LSN
-with the window front (``front_lsn_r``) and with a copy of the next LSN
-(``end_lsn_r``) in parallel, and a compare of those two registers, which
-says whether the window wraps, chooses how the results combine. Both
-candidates of the next ``win_count_r`` are built, and ``seq_ok`` chooses
-between them last. The ACK latency is unchanged. The three endpoints of
-``win_count_r`` that still fail start at the staging FIFO's sideband, which
-sets ``issue_new`` late.
+The replay room no longer depends on the staging head. The room register
+leaves out the packet that starts in its cycle, whose start does not change
+the room, and the charge that a start moves from pending to held reaches the
+cumulative count a cycle later. The return of a short packet's unsent beats
+also comes a cycle after its last beat. Both enter the room's sum as separate
+registered terms. A flush, which a port reset can start late in the cycle,
+chooses between two sums at the end. The allocator's charge meets one
+subtraction and a compare against a difference formed ahead, and the
+management grant compares the charge with the room less the management
+packet. The management charge is held in a flag of its own, so the charge no
+longer reaches the pending packet count through the grant. The window count
+is built four ways, with the ACK's LSN subtracted from the window end and
+from a copy of the window end plus one, and the ACK check and the issue pick
+the result. Refunds are taken a cycle late.
 
-The replay room keeps ``room_now`` in a register (``room_now_r``), loaded
-with the previous cycle's ``room_nxt`` and reset to the full buffer. The
-shown room is worked out for both values of ``issue_new`` and of the
-management grant, which choose the result last, and the clamps at zero of
-the pending counts become choices between sums formed beside them. The worst
-path now starts at the length field of the staging FIFO's head beat
-(``i_st_data``), which arrives through the crossbar's read multiplexer. The
-conversion of the length to beats takes about 400 ps of it, and a compare of
-the room with the free entries takes most of the rest.
-
-With the register and the choice by ``issue_new`` alone, and the room still
-formed in series, the same run on sources digest ``d0985cc8f129`` missed by
-281.6 ps (-39 ps estimated, 63,856 cells), worst from ``i_charge`` to
-``room_r``. The sums improve the timing report by 45.3 ps and leave the
-estimate 19 ps worse.
-
-Link up still feeds ``link_ok`` without a register, and its paths into
-``o_tx_valid``, ``o_link_active_nxt`` and the credit counters fail. The path
-from ``i_link_up`` to ``o_tx_valid`` cannot meet its budgets without a
-register, because the input arrives after 1,111 ps plus ``gating_delay`` and
-the output must leave 1,111 ps before the edge. A register was tried in the
-transmit link and failed the transmit link's unit test, which holds the rules
-of the specification that a port offers nothing while ``i_link_up`` is low and that
-it is DOWN from the next cycle. Meeting these paths needs those rules to
-allow one more cycle after the fall.
+The restart pulse that clears the credit counters and flushes the replay
+buffer is now registered, and a packet dropped at the sender joins the flush
+count a cycle late, so ``i_link_up`` no longer reaches the counters or the
+flush count. The PCS register takes a beat whenever the PCS is ready, also in
+the cycle the link falls, which keeps ``i_link_up`` off the beat and CRC
+queues. The path from ``i_link_up`` to ``o_tx_valid`` cannot meet its budgets
+without a register, because the input arrives after 1,111 ps plus
+``gating_delay`` and the output must leave 1,111 ps before the edge, and the
+specification requires that a port offers nothing while ``i_link_up`` is low.
+``o_link_active_nxt`` follows the same rule for the receive link. Meeting
+these two paths needs the specification to allow one more cycle after the
+fall. The synthesis results vary by up to about 100 ps on the charge paths
+between runs of sources that differ only in unrelated logic, so the charge
+paths were not tuned further.
 
 Allocator
 ~~~~~~~~~

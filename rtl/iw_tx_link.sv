@@ -98,6 +98,20 @@ module iw_tx_link
 
   assign boundary = !s_data_r && !s_drop_r && !s_mgmt_r && !s_rp_r;
 
+  // Take refunds a cycle late
+  // A refunded packet never reaches the staging FIFO, so a late refund only
+  // returns its credit and replay room a cycle later, and the allocator's
+  // refund stays off the room and credit sums.
+  charge_t refund_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refund_r <= '0;
+    end else begin
+      refund_r <= i_refund;
+    end
+  end
+
   // Count committed packets not yet at the staging head
   // Every commit reaches the staging FIFO unless a refund cancels it. The
   // packets due when the port leaves ACTIVE belong to the session that ends,
@@ -113,7 +127,7 @@ module iw_tx_link
   logic             st_take;
 
   assign st_first = st_take && boundary && i_st_sb.start;
-  assign due_nxt  = due_r + DUE_W'(i_charge.valid) - DUE_W'(i_refund.valid) - DUE_W'(st_first);
+  assign due_nxt  = due_r + DUE_W'(i_charge.valid) - DUE_W'(refund_r.valid) - DUE_W'(st_first);
   assign stale    = stale_r != '0;
 
   always_ff @(posedge i_clk) begin
@@ -495,7 +509,7 @@ module iw_tx_link
       .i_limit_valid (limit_valid),
       .i_limit       (limit),
       .i_charge      (i_charge),
-      .i_refund      (i_refund),
+      .i_refund      (refund_r),
       .i_sent_valid  (data_issue && i_st_sb.start),
       .i_sent_vl     (st_vl),
       .i_sent_credits(len_credits(st_hdr.len)),
@@ -519,7 +533,6 @@ module iw_tx_link
     logic [BEATS_W-1:0] pkt_booked_r;
     logic [BEATS_W-1:0] pkt_sent_r;
     logic [BEATS_W-1:0] pkt_unsent;
-    logic               ret_valid_r;
     logic [BEATS_W-1:0] ret_beats_r;
 
     // Charge a management packet once, while it waits
@@ -530,7 +543,7 @@ module iw_tx_link
 
     // Charge new packets by LEN, and management packets by their byte count
     assign mgmt_beats  = mgmt_two ? BEATS_W'(2) : BEATS_W'(1);
-    assign issue_first = s_store && s_beat.start;
+    assign issue_first = RETRY_EN && !restart && !i_port_rst && s_first_start;
     assign issue_beats = mgmt_issue ? mgmt_beats : len_beats(st_hdr.len);
     assign pend_dec    = st_first;
     assign pend_beats  = len_beats(st_hdr.len);
@@ -554,14 +567,10 @@ module iw_tx_link
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        ret_valid_r <= 1'b0;
+        ret_beats_r <= '0;
       end else begin
-        ret_valid_r <= s_store && data_issue && i_st_sb.last && (pkt_unsent != '0);
+        ret_beats_r <= (s_store && data_issue && i_st_sb.last) ? pkt_unsent : '0;
       end
-    end
-
-    always_ff @(posedge i_clk) begin
-      ret_beats_r <= pkt_unsent;
     end
 
     iw_tx_replay u_replay (
@@ -576,7 +585,6 @@ module iw_tx_link
         .i_issue_beats (issue_beats),
         .i_pend_dec    (pend_dec),
         .i_pend_beats  (pend_beats),
-        .i_ret_valid   (ret_valid_r),
         .i_ret_beats   (ret_beats_r),
         .i_mgmt_issue  (mgmt_issue),
         .i_boundary    (boundary),
@@ -600,7 +608,7 @@ module iw_tx_link
         .i_seq_lsn     (seq_lsn),
         .o_ctl_bad     (o_ctl_bad),
         .i_charge      (i_charge),
-        .i_refund      (i_refund),
+        .i_refund      (refund_r),
         .i_mgmt_wait   (mgmt_wait),
         .i_mgmt_beats  (mgmt_beats),
         .o_mgmt_grant  (mgmt_grant),
@@ -696,7 +704,7 @@ module iw_tx_link
 
   a_due_not_negative :
   assert property (@(posedge i_clk) disable iff (!check_on)
-    due_r + DUE_W'(i_charge.valid) >= DUE_W'(i_refund.valid) + DUE_W'(st_first))
+    due_r + DUE_W'(i_charge.valid) >= DUE_W'(refund_r.valid) + DUE_W'(st_first))
   else $error("port %0d: packet started or refunded with none committed", i_port);
 
   a_no_data_unless_active :

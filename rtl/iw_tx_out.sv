@@ -181,8 +181,11 @@ module iw_tx_out
 
   assign head_aged = aged_r != '0;
   assign head_ok   = !fifo_empty && head_aged && (!head.last || crc_avail);
+  // Take the beat whenever the PCS is ready, also in the cycle the link
+  // falls, when it is lost as it would be a cycle later. This keeps the link
+  // input off the beat and CRC queues.
   assign out_sent  = o_tx_valid && i_tx_ready;
-  assign out_take  = out_valid_r && (out_sent || i_down);
+  assign out_take  = out_valid_r && (i_tx_ready || i_down);
   assign out_load  = head_ok && (!out_valid_r || out_take);
 
   always_ff @(posedge i_clk) begin
@@ -256,7 +259,9 @@ module iw_tx_out
   // PCS register can fall in the same cycle, so the pulses queue in a count.
   // A packet that holds an LSN is left to the replay buffer's flush, which
   // comes with the first cycle of DOWN, so only first transmissions without
-  // an LSN are counted here.
+  // an LSN are counted here. A packet dropped at the sender joins the count a
+  // cycle late, which keeps the staging head off it.
+  logic               sender_drop_r;
   logic               out_drop;
   logic               out_counted;
   logic               flush_output;
@@ -264,19 +269,21 @@ module iw_tx_out
   logic [FLUSH_W-1:0] flush_sum;
   logic               flush_evt_r;
 
-  assign out_drop = out_take && i_down && out_r.last && out_r.packet && out_r.first;
-  assign out_counted = out_r.gone || (out_r.held && (out_stale || i_flush));
+  assign out_drop = out_take && (i_down || !i_link_ok) && out_r.last && out_r.packet && out_r.first;
+  assign out_counted = out_r.gone || (out_r.held && (out_stale || i_flush || !i_link_ok));
   assign flush_output = out_drop && !out_counted;
-  assign flush_sum    = flush_r + FLUSH_W'(i_flush_sender) + FLUSH_W'(flush_output) +
+  assign flush_sum    = flush_r + FLUSH_W'(sender_drop_r) + FLUSH_W'(flush_output) +
       (i_flush_replay ? FLUSH_W'(i_flush_replay_count) : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      flush_r     <= '0;
-      flush_evt_r <= 1'b0;
+      sender_drop_r <= 1'b0;
+      flush_r       <= '0;
+      flush_evt_r   <= 1'b0;
     end else begin
-      flush_evt_r <= flush_sum != '0;
-      flush_r     <= (flush_sum != '0) ? flush_sum - FLUSH_W'(1) : '0;
+      sender_drop_r <= i_flush_sender;
+      flush_evt_r   <= flush_sum != '0;
+      flush_r       <= (flush_sum != '0) ? flush_sum - FLUSH_W'(1) : '0;
     end
   end
 

@@ -15,7 +15,6 @@ module iw_tx_replay
     input  logic [BEATS_W-1:0] i_issue_beats,
     input  logic               i_pend_dec,
     input  logic [BEATS_W-1:0] i_pend_beats,
-    input  logic               i_ret_valid,
     input  logic [BEATS_W-1:0] i_ret_beats,
     input  logic               i_mgmt_issue,
     input  logic               i_boundary,
@@ -104,12 +103,23 @@ module iw_tx_replay
   logic [ CUM_W-1:0] cum_tail_r;
   logic [ROOM_W-1:0] pend_r;
 
-  // Take back the unsent beats of a packet cut short
-  // The return lags the packet's last beat by a cycle, so every reader of the
-  // cumulative charge takes it from cum_now.
+  // Add a new packet's charge a cycle late, and take back the unsent beats of
+  // a packet cut short
+  // Both lag the beat that sets them by a cycle, which keeps the staging head
+  // off the room, so every reader of the cumulative charge takes it from
+  // cum_now.
+  logic [ CUM_W-1:0] cum_add_r;
   logic [ CUM_W-1:0] cum_now;
 
-  assign cum_now = cum_r - (i_ret_valid ? CUM_W'(i_ret_beats) : '0);
+  assign cum_now = cum_r + cum_add_r - CUM_W'(i_ret_beats);
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      cum_add_r <= '0;
+    end else begin
+      cum_add_r <= (i_issue && i_issue_first) ? CUM_W'(i_issue_beats) : '0;
+    end
+  end
 
   // Count the LSNs and positions of first transmissions
   always_ff @(posedge i_clk) begin
@@ -126,7 +136,7 @@ module iw_tx_replay
       if (i_issue) begin
         head_r <= head_r + POS_W'(1);
       end
-      cum_r <= cum_now + ((i_issue && i_issue_first) ? CUM_W'(i_issue_beats) : '0);
+      cum_r <= cum_now;
     end
   end
 
@@ -215,18 +225,27 @@ module iw_tx_replay
       (i_seq_lsn >= front_lsn_r) && (i_seq_lsn <= end_lsn_r);
   assign seq_ok = i_seq_valid && in_window && !flush;
 
-  // Add the new packet last
-  // The issue comes from the staging sideband late in the cycle, so both sums
-  // are formed beside it and it only picks one.
-  logic [LSN_W-1:0] win_base;
+  // Build the next count four ways and choose last
+  // The ACK check and the issue from the staging sideband both arrive late,
+  // so every sum is formed beside them and they only pick one.
+  // A copy of the window end plus one keeps the adder off the ACK's LSN.
+  logic [LSN_W-1:0] end_next_r;
+  logic [LSN_W-1:0] ack_count_next;
   logic [LSN_W-1:0] out_base;
   logic [LSN_W-1:0] out_count_nxt;
 
   always_comb begin
-    ack_count = end_lsn_r - i_seq_lsn;
-    keep_count = win_count_r;
-    win_base = seq_ok ? ack_count : keep_count;
-    win_count_nxt = issue_new ? win_base + LSN_W'(1) : win_base;
+    ack_count      = end_lsn_r - i_seq_lsn;
+    ack_count_next = end_next_r - i_seq_lsn;
+    keep_count     = win_count_r;
+    case ({
+      seq_ok, issue_new
+    })
+      2'b11:   win_count_nxt = ack_count_next;
+      2'b10:   win_count_nxt = ack_count;
+      2'b01:   win_count_nxt = keep_count + LSN_W'(1);
+      default: win_count_nxt = keep_count;
+    endcase
     out_base = out_count_r - (ack_b_r ? ack_dist_r : '0);
     out_count_nxt = issue_new ? out_base + LSN_W'(1) : out_base;
   end
@@ -236,6 +255,7 @@ module iw_tx_replay
     if (clear || flush) begin
       front_lsn_r <= '0;
       end_lsn_r   <= '0;
+      end_next_r  <= LSN_W'(1);
       win_count_r <= '0;
       out_count_r <= '0;
     end else begin
@@ -243,7 +263,8 @@ module iw_tx_replay
         front_lsn_r <= i_seq_lsn;
       end
       if (issue_new) begin
-        end_lsn_r <= end_lsn_r + LSN_W'(1);
+        end_lsn_r  <= end_lsn_r + LSN_W'(1);
+        end_next_r <= end_next_r + LSN_W'(1);
       end
       win_count_r <= win_count_nxt;
       out_count_r <= out_count_nxt;
@@ -430,7 +451,6 @@ module iw_tx_replay
   logic [ROOM_W-1:0] dec_in;
   logic [ROOM_W-1:0] mgmt_in;
   logic [ROOM_W-1:0] room_now_r;
-  logic [ CUM_W-1:0] cum_tail_nxt;
   logic              hide_r;
   logic              hide_nxt;
   logic              mgmt_pend_r;
@@ -446,9 +466,14 @@ module iw_tx_replay
 
   // Grant a waiting management packet its charge
   // The start table also needs an entry for it beside a commit in its cycle.
-  assign pkts_used = LSN_W'(pend_pkts_r) + out_count_r + LSN_W'(i_charge.valid);
-  assign slot_free = pkts_used < MAX_PKTS;
-  assign o_mgmt_grant = i_mgmt_wait && hide_r && (room_now_r >= charge_in + mgmt_in) && slot_free;
+  // The charge only picks between compares formed beside it.
+  logic [ROOM_W:0] room_left;
+
+  assign pkts_used = LSN_W'(pend_pkts_r) + out_count_r;
+  assign slot_free = i_charge.valid ? (pkts_used < MAX_PKTS - LSN_W'(1)) : (pkts_used < MAX_PKTS);
+  assign room_left = {1'b0, room_now_r} - {1'b0, mgmt_in};
+  assign o_mgmt_grant = i_mgmt_wait && hide_r && !room_left[ROOM_W] &&
+      (room_left[ROOM_W-1:0] >= charge_in) && slot_free;
   assign hide_nxt = i_mgmt_wait && !o_mgmt_grant;
 
   // Hold the management charge until the packet starts
@@ -474,16 +499,6 @@ module iw_tx_replay
     end
   end
 
-  // Work out the released charge as cum_tail_r takes it
-  always_comb begin
-    cum_tail_nxt = cum_tail_r;
-    if (flush) begin
-      cum_tail_nxt = cum_now;
-    end else if (ack_b_r) begin
-      cum_tail_nxt = ack_all_r ? all_cum_r : slot_rd_data.cum;
-    end
-  end
-
   // Show no more beats than free entries
   // The allocator makes up to three commits against one value of the room and
   // takes each commit's beats off it. A packet has at least one beat, so a room
@@ -499,32 +514,60 @@ module iw_tx_replay
 
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  logic [CUM_W-1:0]             held_now;
-  logic [      1:0][ROOM_W-1:0] room_opt;
-  logic [      1:0][ROOM_W-1:0] beats_opt;
-  sum_t                         mgmt_part;
-  sum_t                         hide_in;
-  sum_t                         room_sum;
-  sum_t                         entries_sum;
-  sum_t                         shown;
+  logic [CUM_W-1:0]                  held_now;
+  logic [      1:0][1:0][ROOM_W-1:0] room_opt;
+  logic [      1:0][1:0][ROOM_W-1:0] beats_opt;
+  sum_t                              mgmt_part;
+  sum_t                              hide_in;
+  sum_t                              shown;
 
-  assign held_now = cum_now - cum_tail_nxt;
+  // Keep the pending add and the return as separate terms of the room's sum
+  // A flush releases everything, and it picks a sum without the held charge
+  // at the end, because a port reset arrives late.
+  logic [CUM_W-1:0]                  cum_tail_ack;
+  logic [CUM_W-1:0]                  add_term;
+  logic [CUM_W-1:0]                  ret_term;
+
+  assign cum_tail_ack = ack_b_r ? (ack_all_r ? all_cum_r : slot_rd_data.cum) : cum_tail_r;
+  assign held_now     = cum_r - cum_tail_ack;
+  assign add_term     = cum_add_r;
+  assign ret_term     = CUM_W'(i_ret_beats);
+
+  // Form the room and the free entries without the charge, then take the
+  // charge off both beside the compare that picks the smaller. The charge
+  // arrives late from the allocator, so it meets one subtraction, a compare
+  // of a difference formed ahead, and the multiplexers.
+  sum_t room_base;
+  sum_t entries_base;
+  sum_t base_diff;
+  sum_t charge_less_one;
+  sum_t room_cand;
+  sum_t entries_cand;
+
+  assign charge_less_one = sum_t'(charge_in) - sum_t'(i_charge.valid);
 
   always_comb begin
-    for (int g = 0; g < 2; g++) begin
-      mgmt_part = (mgmt_pend_r || (g == 1)) ? sum_t'(mgmt_in) : '0;
-      hide_in = (g == 0 && i_mgmt_wait) ? sum_t'(mgmt_in) : '0;
+    for (int f = 0; f < 2; f++) begin
+      for (int g = 0; g < 2; g++) begin
+        mgmt_part = (mgmt_pend_r || (g == 1)) ? sum_t'(mgmt_in) : '0;
+        hide_in   = (g == 0 && i_mgmt_wait) ? sum_t'(mgmt_in) : '0;
 
-      // Take the held and pending charges off the full buffer
-      room_sum = sum_t'(FULL_ROOM) - sum_t'(held_now) - sum_t'(pend_r) - sum_t'(charge_in) +
-          sum_t'(refund_in) - mgmt_part;
-      entries_sum = sum_t'(MAX_PKTS) - sum_t'(out_count_r) - sum_t'(pend_pkts_r) -
-          sum_t'(i_charge.valid) + sum_t'(i_refund.valid) - sum_t'(mgmt_pend_r || (g == 1));
+        // Take the held and pending charges off the full buffer
+        room_base = sum_t'(FULL_ROOM) - sum_t'(pend_r) + sum_t'(refund_in) - mgmt_part;
+        if (f == 0) begin
+          room_base = room_base - sum_t'(held_now) - sum_t'(add_term) + sum_t'(ret_term);
+        end
+        entries_base = sum_t'(MAX_PKTS) - sum_t'(out_count_r) - sum_t'(pend_pkts_r) +
+            sum_t'(i_refund.valid) - sum_t'(mgmt_pend_r || (g == 1));
+        base_diff = room_base - entries_base;
 
-      // Take the smaller, less a waiting management packet, clamped at zero
-      shown = ((room_sum < entries_sum) ? room_sum : entries_sum) - hide_in;
-      beats_opt[g] = (shown < 0) ? '0 : ROOM_W'(shown);
-      room_opt[g] = ROOM_W'(room_sum);
+        // Take the smaller, less a waiting management packet, clamped at zero
+        room_cand = room_base - hide_in - sum_t'(charge_in);
+        entries_cand = entries_base - hide_in - sum_t'(i_charge.valid);
+        shown = (base_diff < charge_less_one) ? room_cand : entries_cand;
+        beats_opt[f][g] = (shown < 0) ? '0 : ROOM_W'(shown);
+        room_opt[f][g] = ROOM_W'(room_base - sum_t'(charge_in));
+      end
     end
   end
 
@@ -537,9 +580,9 @@ module iw_tx_replay
       hide_r     <= 1'b0;
       room_r     <= '0;
     end else begin
-      room_now_r <= room_opt[o_mgmt_grant];
+      room_now_r <= room_opt[flush][o_mgmt_grant];
       hide_r     <= hide_nxt;
-      room_r     <= beats_opt[o_mgmt_grant];
+      room_r     <= beats_opt[flush][o_mgmt_grant];
     end
   end
 
@@ -615,7 +658,8 @@ module iw_tx_replay
     );
 
   a_window_end :
-  assert property (@(posedge i_clk) disable iff (!check_on) end_lsn_r == next_lsn_r)
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    end_lsn_r == next_lsn_r && end_next_r == next_lsn_r + LSN_W'(1))
   else $error("port %0d: window end %0d, next LSN %0d", i_port, end_lsn_r, next_lsn_r);
 
   a_table_address :
@@ -682,7 +726,7 @@ module iw_tx_replay
 
   a_return_within_charge :
   assert property (@(posedge i_clk) disable iff (!check_on)
-    i_ret_valid |-> CUM_W'(i_ret_beats) <= cum_r - cum_tail_r)
+    CUM_W'(i_ret_beats) <= cum_r + cum_add_r - cum_tail_r)
   else $error("port %0d: %0d unsent beats returned, more than held", i_port, i_ret_beats);
 `endif
 

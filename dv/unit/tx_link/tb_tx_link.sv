@@ -274,6 +274,7 @@ module tb_tx_link;
   logic     [NUM_DATA_VLS-1:0][CREDIT_W-1:0] pred_credit = '0;
   hs_e                                       pred_state = HS_DOWN;
   bit                                        restart_due = 1'b0;
+  charge_t                                   refund_seen = '0;
   int                                        down_since = 0;
 
   // ---------------------------------------------------------------------
@@ -845,8 +846,10 @@ module tb_tx_link;
       restart = 1'b0;
       if (cur == HS_ACTIVE && i_charge.valid && i_charge.vl < 8)
         chg_m[int'(i_charge.vl)] += int'(i_charge.credits);
-      if (cur == HS_ACTIVE && i_refund.valid && i_refund.vl < 8)
-        chg_m[int'(i_refund.vl)] -= int'(i_refund.credits);
+      // A refund reaches the credit a cycle after the allocator sends it
+      if (cur == HS_ACTIVE && refund_seen.valid && refund_seen.vl < 8)
+        chg_m[int'(refund_seen.vl)] -= int'(refund_seen.credits);
+      refund_seen = i_refund;
       if (i_link_up && !i_port_rst && i_ctl_valid && cur != HS_DOWN) begin
         bit active_fields;
         take = hs_receive(dut_m, i_ctl, restart, active_fields);
