@@ -236,6 +236,7 @@ module tb_tx_link;
   chan_t chan                  [           $];
   fwd_t  fwd_chan              [           $];
   int    chan_delay = 8;
+  bit    fast_partner = 1'b0;
   int    partner_restarts = 0;
   int    dut_restarts_seen = 0;
 
@@ -309,6 +310,7 @@ module tb_tx_link;
   } commit_t_tb;
   commit_t_tb commit_q            [$];
   int         sess_now = 0;
+  int         late_in_active = 0;
   bit         was_active = 1'b0;
   bit [2:0]   ready_seen = '0;
 
@@ -585,7 +587,10 @@ module tb_tx_link;
     if (partner_down != 0 || !i_link_up) return;
     if (f.ctl) begin
       bit active_fields;
+      hs_e state_before = partner.state;
       void'(hs_receive(partner, f.body, restart, active_fields));
+      // A fast partner confirms at once, so the DUT is ACTIVE again soon after a restart
+      if (fast_partner && state_before != HS_ACTIVE && partner.state == HS_ACTIVE) partner_next_ctl = cycle;
       if (restart) begin
         partner_restarts++;
         foreach (partner_blocks[v]) partner_blocks[v] = 0;
@@ -727,6 +732,7 @@ module tb_tx_link;
             foreach (exp_data[i]) begin
               if (exp_data[i].data[0] == b.data) begin
                 exp_data[i].late  = exp_data[i].sess != sess_now;
+                if (exp_data[i].late && o_link_state == LINK_ACTIVE) late_in_active++;
                 exp_data[i].risky = (o_link_state != LINK_ACTIVE) || !i_link_up || i_port_rst ||
                     exp_data[i].gen != drop_gen || exp_data[i].late;
               end
@@ -1032,6 +1038,24 @@ module tb_tx_link;
                dut_restarts_seen - restarts_before);
     end
 
+    // Partner resets answered at once, so that packets committed before the
+    // DUT's restart still reach its staging head after it is ACTIVE again
+    fast_partner = 1'b1;
+    chan_delay = 2;
+    load_pct = 90;
+    for (int i = 0; i < 8; i++) begin
+      repeat ($urandom_range(200, 500)) @(negedge i_clk);
+      partner_port_reset(1);
+      wait_active(3000);
+    end
+    repeat (300) @(negedge i_clk);
+    fast_partner = 1'b0;
+    chan_delay = 8;
+    load_pct = 60;
+    $display("[%0d] fast partner restarts: %0d packets of an ended session reached the staging head while ACTIVE again",
+             cycle, late_in_active);
+    if (late_in_active == 0) fail("no packet of an ended session reached the staging head while ACTIVE");
+
     // Port resets of the DUT in mid-traffic
     for (int i = 0; i < 3; i++) begin
       repeat ($urandom_range(100, 700)) @(negedge i_clk);
@@ -1108,6 +1132,8 @@ module tb_tx_link;
              ));
       end
     end
+    $display("%0d packets of an ended session reached the staging head while ACTIVE again",
+             late_in_active);
     if (flush_seen != pkts_skipped) begin
       fail($sformatf("DISC_FLUSH counted %0d, packets not delivered %0d", flush_seen, pkts_skipped
            ));
