@@ -346,7 +346,7 @@ Make target                                                         Worst       
 ``make synth-unit UNIT=iw_port``                                    -396.7      -246        210,352       this release
 ``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        before the last lane queue and credit changes
 ``make synth-unit UNIT=iw_sw_alloc``                                -747.3      -554        3,330,511     before express chaining
-``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``          -129.3      -86                       previous release
+``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``          -108.5      -48         42,046        see below
 ==================================================================  ==========  ==========  ============  ===========
 
 The worst paths of the runs of this release are these. Each run's
@@ -419,9 +419,11 @@ without a register, because the input arrives after 1,111 ps plus
 specification requires that a port offers nothing while ``i_link_up`` is low.
 ``o_link_active_nxt`` follows the same rule for the receive link. Meeting
 these two paths needs the specification to allow one more cycle after the
-fall. The synthesis results vary by up to about 100 ps on the charge paths
-between runs of sources that differ only in unrelated logic, so the charge
-paths were not tuned further.
+fall. Without retry (``UNIT_PARAMS=RETRY_EN=0``, sources digest
+``5eb8fb29714b``) these two paths are the only ones that fail, at -108.5 ps.
+The synthesis results vary by up to about 100 ps on the charge paths between
+runs of sources that differ only in unrelated logic, so the charge paths were
+not tuned further.
 
 Allocator
 ~~~~~~~~~

@@ -92,8 +92,9 @@ module iw_tx_replay
 
   // Keep the sequence and position state
   // Positions count beats modulo twice the buffer, so a full buffer differs from
-  // an empty one. Charges are counted apart from positions because a packet cut
-  // short holds fewer beats than it was charged.
+  // an empty one. Charges are counted apart from positions because a packet's
+  // LEN is charged before its beats are written, and a packet cut short gives
+  // the rest back only after its last beat.
   logic [ LSN_W-1:0] next_lsn_r;
   logic [ LSN_W-1:0] old_lsn_r;
   logic [ POS_W-1:0] head_r;
