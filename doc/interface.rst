@@ -729,12 +729,12 @@ packets keep their other candidates.
 With retry, the replay buffer is flushed in the first cycle of DOWN, and
 every packet that holds an LSN is counted then: a first transmission cut
 short by the drop, a packet that left whole and waits for its ACK, and a
-packet whose replay was requested or running. The count reaches
-``DISC_COUNT`` one packet a cycle from that cycle, whether or not the link
-returns. The flush at the next link init finds the buffer empty and counts
-nothing, so every packet lost at the drop is counted exactly once. A packet
-that the partner accepted but whose ACK had not arrived is counted as well,
-as at any flush.
+packet whose replay was requested or running. Each of them is counted within
+``HOQ_LIMIT`` ticks plus 64 cycles of the link going down, whether or not the
+link returns. The flush at the next link init finds the buffer empty and
+counts nothing, so every packet lost at the drop is counted exactly once. A
+packet that the partner accepted but whose ACK had not arrived is counted as
+well, as at any flush.
 
 The time base counts ticks of ``TIME_PRESCALE + 1`` cycles. A port whose link
 has been down for ``HOQ_LIMIT`` ticks enters the drain state. Every packet

@@ -965,7 +965,10 @@ and blocks received from its verdicts. It checks:
 * control-beat flags match a handshake state, SENT and RESYNC_TAG match the
   wire exactly, ACK_LSN matches the expected LSN, each bad or refused packet
   gets a NAK at once (two bad packets a few cycles apart get two), and a NAK
-  for an out-of-sequence packet repeats at most once per ``CTL_INTERVAL``,
+  for an out-of-sequence packet repeats at most once per ``CTL_INTERVAL``.
+  A NAK beat answers only the requests made before the cycle in which its
+  port assembled it, which the testbench takes from the transmit link,
+  because a beat assembled before a bad verdict can reach the wire after it,
 * replay room, blocks received and the link state agree with the model once
   it has been quiet for 36 cycles, and credit never exceeds the partner's
   free cells. The receive link's ``o_blocks_rcvd`` also holds the blocks of
@@ -1005,3 +1008,29 @@ The review cases also need top-level tests that are not written yet: one flow
 of 128-byte packets at line rate, the recovery target with hundreds of queued
 packets for a downed port, a per-port reset with committed packets, and
 output VL arbitration weights with single-beat packets.
+
+Transmit link tests
+-------------------
+
+The ``tx_link`` and ``link_retry`` unit tests model the allocator and the
+staging FIFO of scheduled starts. Every commit reaches the staging FIFO at
+its booked time, link up or not, unless a refund cancels it, and the
+allocator sees the ready flag three cycles late. Beyond their random traffic,
+they run these phases:
+
+=====================  ====================================================================
+Phase                  Stimulus and expected result
+=====================  ====================================================================
+Link bounce            The PCS holds ready low until the staging FIFO holds 56 beats, then
+                       the link drops for one cycle, with ``LINK_QUIET`` 48 and again with
+                       8. No packet committed before the drop may be sent after it, INIT
+                       may not come before 48 cycles, and every packet not sent is counted
+                       once as DISC_FLUSH (``tx_link``).
+Fast partner restarts  The partner restarts and confirms at once, so that packets committed
+                       before the port's restart reach its staging head after it is ACTIVE
+                       again. Such packets must arrive, and none may be sent (``tx_link``).
+Drop after NAK         One packet is corrupted, and both links drop while the sender holds
+                       the replay that its NAK requested, for 1,064 cycles. Every packet
+                       lost must be counted within 64 cycles of the fall (``HOQ_LIMIT`` is
+                       0), and the restart must count none of them again (``link_retry``).
+=====================  ====================================================================
