@@ -400,9 +400,9 @@ a refund in ACTIVE always belongs to the new session.
 
 The credit that the transmit link shows is valid only while the port is
 ACTIVE. The restart pulse that clears the counters is registered, which keeps
-``i_link_up`` off their paths, so in the first cycle after a restart from
-ACTIVE the credit can still show the session that ends. The allocator does
-not read it then, because ``o_out_ready`` is already low.
+``i_link_up`` off their paths. A partner's INIT that restarts an ACTIVE port
+zeroes the shown credit from the beat itself, so no credit of the session
+that ends is shown after it.
 
 With retry, the transmit link flushes its replay buffer in the first cycle of
 DOWN and counts every outstanding packet then. Nothing is stored or
