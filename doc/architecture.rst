@@ -379,7 +379,9 @@ The replay room shown to the allocator is a register, and it leaves out the
 packet whose first beat leaves the staging FIFO in that cycle. That start
 moves the packet's beats from pending to held, which leaves the room
 unchanged, and a packet discarded at its start gives its room back one cycle
-late. The staging head therefore does not reach the room register.
+late. The staging head therefore does not reach the room register. The
+transmit link also takes a refund a cycle after the allocator sends it, so
+the refunded credit and replay room come back a cycle late.
 
 Crossbar and staging
 --------------------
@@ -489,6 +491,12 @@ them when its first beat reaches the staging head, also after the port is
 ACTIVE again, counting it as DISC_FLUSH. A refund comes within a few cycles
 of its commit, long before the handshake can make the port ACTIVE again, so
 a refund in ACTIVE always belongs to the new session.
+
+The credit that the transmit link shows is valid only while the port is
+ACTIVE. The restart pulse that clears the counters is registered, which keeps
+``i_link_up`` off their paths. A partner's INIT that restarts an ACTIVE port
+zeroes the shown credit from the beat itself, so no credit of the session
+that ends is shown after it.
 
 With retry, the transmit link flushes its replay buffer in the first cycle of
 DOWN and counts every outstanding packet then. Nothing is stored or

@@ -75,10 +75,13 @@ module iw_tx_link
   logic        link_ok;
   link_state_e state;
   logic        restart;
-  logic        restart_now;
+  logic        restart_beat;
   logic        active;
   logic        down;
 
+  // The handshake's restart pulse is registered, so counters and the replay
+  // buffer clear in the first cycle of INIT or CONFIRM, and the link input
+  // stays off their paths.
   assign link_ok = i_link_up && !i_port_rst;
   assign active  = state == LINK_ACTIVE;
   assign down    = state == LINK_DOWN;
@@ -95,6 +98,20 @@ module iw_tx_link
 
   assign boundary = !s_data_r && !s_drop_r && !s_mgmt_r && !s_rp_r;
 
+  // Take refunds a cycle late
+  // A refunded packet never reaches the staging FIFO, so a late refund only
+  // returns its credit and replay room a cycle later, and the allocator's
+  // refund stays off the room and credit sums.
+  charge_t refund_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refund_r <= '0;
+    end else begin
+      refund_r <= i_refund;
+    end
+  end
+
   // Count committed packets not yet at the staging head
   // Every commit reaches the staging FIFO unless a refund cancels it. The
   // packets due when the port leaves ACTIVE belong to the session that ends,
@@ -110,7 +127,7 @@ module iw_tx_link
   logic             st_take;
 
   assign st_first = st_take && boundary && i_st_sb.start;
-  assign due_nxt  = due_r + DUE_W'(i_charge.valid) - DUE_W'(i_refund.valid) - DUE_W'(st_first);
+  assign due_nxt  = due_r + DUE_W'(i_charge.valid) - DUE_W'(refund_r.valid) - DUE_W'(st_first);
   assign stale    = stale_r != '0;
 
   always_ff @(posedge i_clk) begin
@@ -253,11 +270,11 @@ module iw_tx_link
   logic [LANE_W-1:0] rp_lane_r;
 
   assign rp_hdr = hdr_t'(rp_data[HDR_W-1:0]);
-  assign s_store = RETRY_EN && !restart_now && !i_port_rst && (mgmt_issue || (data_issue && i_st_sb.start) ||
+  assign s_store = RETRY_EN && !restart && !i_port_rst && (mgmt_issue || (data_issue && i_st_sb.start) ||
       ((mgmt_second || data_issue) && pkt_store_r));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || restart_now || i_port_rst) begin
+    if (!i_rst_n || restart || i_port_rst) begin
       pkt_store_r <= 1'b0;
     end else if (mgmt_issue || (data_issue && i_st_sb.start)) begin
       pkt_store_r <= RETRY_EN;
@@ -281,7 +298,7 @@ module iw_tx_link
   // Mark a packet whose LSN a flush has already counted
   // Its later beats, the closing beat of an abort included, must not count it
   // again at the PCS register.
-  assign flush_now     = RETRY_EN && (restart_now || i_port_rst || drop_now);
+  assign flush_now     = RETRY_EN && (restart || i_port_rst || drop_now);
   assign s_first_start = mgmt_issue || (data_issue && i_st_sb.start);
   assign s_more        = mgmt_second || (data_issue && !i_st_sb.start) || data_abort;
 
@@ -449,35 +466,35 @@ module iw_tx_link
   iw_tx_ctl #(
       .RETRY_EN(RETRY_EN)
   ) u_ctl (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_port       (i_port),
-      .i_clear      (i_port_rst),
-      .i_link_ok    (link_ok),
-      .i_drained    (drained),
-      .i_fault      (rp_fault),
-      .i_cfg        (i_cfg),
-      .i_ctl_valid  (i_ctl_valid),
-      .i_ctl        (i_ctl),
-      .i_limit      (i_limit),
-      .i_sent       (sent),
-      .i_ack_lsn    (i_ack_lsn),
-      .i_nak_req    (i_nak_req),
-      .i_resync_tag (next_lsn),
-      .o_state      (state),
-      .o_confirm    (o_link_confirm),
-      .o_active_nxt (o_link_active_nxt),
-      .o_restart    (restart),
-      .o_restart_now(restart_now),
-      .o_limit_valid(limit_valid),
-      .o_limit      (limit),
-      .o_seq_valid  (seq_valid),
-      .o_seq_nak    (seq_nak),
-      .o_seq_lsn    (seq_lsn),
-      .o_ctl_req    (ctl_req),
-      .i_ctl_issue  (ctl_issue),
-      .o_ctl_body   (ctl_body),
-      .o_hold_new   (ctl_hold)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_port        (i_port),
+      .i_clear       (i_port_rst),
+      .i_link_ok     (link_ok),
+      .i_drained     (drained),
+      .i_fault       (rp_fault),
+      .i_cfg         (i_cfg),
+      .i_ctl_valid   (i_ctl_valid),
+      .i_ctl         (i_ctl),
+      .i_limit       (i_limit),
+      .i_sent        (sent),
+      .i_ack_lsn     (i_ack_lsn),
+      .i_nak_req     (i_nak_req),
+      .i_resync_tag  (next_lsn),
+      .o_state       (state),
+      .o_confirm     (o_link_confirm),
+      .o_active_nxt  (o_link_active_nxt),
+      .o_restart     (restart),
+      .o_restart_beat(restart_beat),
+      .o_limit_valid (limit_valid),
+      .o_limit       (limit),
+      .o_seq_valid   (seq_valid),
+      .o_seq_nak     (seq_nak),
+      .o_seq_lsn     (seq_lsn),
+      .o_ctl_req     (ctl_req),
+      .i_ctl_issue   (ctl_issue),
+      .o_ctl_body    (ctl_body),
+      .o_hold_new    (ctl_hold)
   );
 
   // Credit counters
@@ -486,12 +503,13 @@ module iw_tx_link
       .i_rst_n       (i_rst_n),
       .i_port        (i_port),
       .i_clear       (i_port_rst),
-      .i_restart     (restart_now),
+      .i_restart     (restart),
+      .i_restart_beat(restart_beat),
       .i_active      (active),
       .i_limit_valid (limit_valid),
       .i_limit       (limit),
       .i_charge      (i_charge),
-      .i_refund      (i_refund),
+      .i_refund      (refund_r),
       .i_sent_valid  (data_issue && i_st_sb.start),
       .i_sent_vl     (st_vl),
       .i_sent_credits(len_credits(st_hdr.len)),
@@ -515,7 +533,6 @@ module iw_tx_link
     logic [BEATS_W-1:0] pkt_booked_r;
     logic [BEATS_W-1:0] pkt_sent_r;
     logic [BEATS_W-1:0] pkt_unsent;
-    logic               ret_valid_r;
     logic [BEATS_W-1:0] ret_beats_r;
 
     // Charge a management packet once, while it waits
@@ -526,7 +543,7 @@ module iw_tx_link
 
     // Charge new packets by LEN, and management packets by their byte count
     assign mgmt_beats  = mgmt_two ? BEATS_W'(2) : BEATS_W'(1);
-    assign issue_first = s_store && s_beat.start;
+    assign issue_first = RETRY_EN && !restart && !i_port_rst && s_first_start;
     assign issue_beats = mgmt_issue ? mgmt_beats : len_beats(st_hdr.len);
     assign pend_dec    = st_first;
     assign pend_beats  = len_beats(st_hdr.len);
@@ -550,14 +567,10 @@ module iw_tx_link
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        ret_valid_r <= 1'b0;
+        ret_beats_r <= '0;
       end else begin
-        ret_valid_r <= s_store && data_issue && i_st_sb.last && (pkt_unsent != '0);
+        ret_beats_r <= (s_store && data_issue && i_st_sb.last) ? pkt_unsent : '0;
       end
-    end
-
-    always_ff @(posedge i_clk) begin
-      ret_beats_r <= pkt_unsent;
     end
 
     iw_tx_replay u_replay (
@@ -565,14 +578,13 @@ module iw_tx_link
         .i_rst_n       (i_rst_n),
         .i_port        (i_port),
         .i_clear       (i_port_rst),
-        .i_flush       (RETRY_EN && (restart_now || drop_now)),
+        .i_flush       (RETRY_EN && (restart || drop_now)),
         .i_cfg         (i_cfg),
         .i_issue       (s_store),
         .i_issue_first (issue_first),
         .i_issue_beats (issue_beats),
         .i_pend_dec    (pend_dec),
         .i_pend_beats  (pend_beats),
-        .i_ret_valid   (ret_valid_r),
         .i_ret_beats   (ret_beats_r),
         .i_mgmt_issue  (mgmt_issue),
         .i_boundary    (boundary),
@@ -596,7 +608,7 @@ module iw_tx_link
         .i_seq_lsn     (seq_lsn),
         .o_ctl_bad     (o_ctl_bad),
         .i_charge      (i_charge),
-        .i_refund      (i_refund),
+        .i_refund      (refund_r),
         .i_mgmt_wait   (mgmt_wait),
         .i_mgmt_beats  (mgmt_beats),
         .o_mgmt_grant  (mgmt_grant),
@@ -685,9 +697,14 @@ module iw_tx_link
   assert property (@(posedge i_clk) disable iff (!check_on) data_issue && i_st_sb.start |-> !stale)
   else $error("port %0d: packet of an earlier session started", i_port);
 
+  a_leave_down_drained :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    !down && down_r |-> !i_st_valid && boundary && (due_r == '0))
+  else $error("port %0d: left DOWN with packets of the session before still due", i_port);
+
   a_due_not_negative :
   assert property (@(posedge i_clk) disable iff (!check_on)
-    due_r + DUE_W'(i_charge.valid) >= DUE_W'(i_refund.valid) + DUE_W'(st_first))
+    due_r + DUE_W'(i_charge.valid) >= DUE_W'(refund_r.valid) + DUE_W'(st_first))
   else $error("port %0d: packet started or refunded with none committed", i_port);
 
   a_no_data_unless_active :

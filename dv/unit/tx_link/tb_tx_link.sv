@@ -10,6 +10,8 @@ module tb_tx_link;
 
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam int PARTNER_CAP = 80;
+  // Shortest quiet time, which a smaller LINK_QUIET does not shorten
+  localparam int QUIET_FLOOR = 48;
   localparam int FWD_DELAY = 10;
   localparam int CTL_SLACK = 56;
   localparam int INIT_WAIT = 64 + 40;
@@ -234,6 +236,7 @@ module tb_tx_link;
   chan_t chan                  [           $];
   fwd_t  fwd_chan              [           $];
   int    chan_delay = 8;
+  bit    fast_partner = 1'b0;
   int    partner_restarts = 0;
   int    dut_restarts_seen = 0;
 
@@ -258,6 +261,10 @@ module tb_tx_link;
     return c;
   endfunction
 
+  function automatic int quiet_cycles();
+    return (int'(i_cfg.link_quiet) < QUIET_FLOOR) ? QUIET_FLOOR : int'(i_cfg.link_quiet);
+  endfunction
+
   // ---------------------------------------------------------------------
   // Expected DUT state, limits and charges
   hs_t                                       dut_m;
@@ -268,6 +275,7 @@ module tb_tx_link;
   logic     [NUM_DATA_VLS-1:0][CREDIT_W-1:0] pred_credit = '0;
   hs_e                                       pred_state = HS_DOWN;
   bit                                        restart_due = 1'b0;
+  charge_t                                   refund_seen = '0;
   int                                        down_since = 0;
 
   // ---------------------------------------------------------------------
@@ -302,6 +310,7 @@ module tb_tx_link;
   } commit_t_tb;
   commit_t_tb commit_q            [$];
   int         sess_now = 0;
+  int         late_in_active = 0;
   bit         was_active = 1'b0;
   bit [2:0]   ready_seen = '0;
 
@@ -578,7 +587,10 @@ module tb_tx_link;
     if (partner_down != 0 || !i_link_up) return;
     if (f.ctl) begin
       bit active_fields;
+      hs_e state_before = partner.state;
       void'(hs_receive(partner, f.body, restart, active_fields));
+      // A fast partner confirms at once, so the DUT is ACTIVE again soon after a restart
+      if (fast_partner && state_before != HS_ACTIVE && partner.state == HS_ACTIVE) partner_next_ctl = cycle;
       if (restart) begin
         partner_restarts++;
         foreach (partner_blocks[v]) partner_blocks[v] = 0;
@@ -720,6 +732,7 @@ module tb_tx_link;
             foreach (exp_data[i]) begin
               if (exp_data[i].data[0] == b.data) begin
                 exp_data[i].late  = exp_data[i].sess != sess_now;
+                if (exp_data[i].late && o_link_state == LINK_ACTIVE) late_in_active++;
                 exp_data[i].risky = (o_link_state != LINK_ACTIVE) || !i_link_up || i_port_rst ||
                     exp_data[i].gen != drop_gen || exp_data[i].late;
               end
@@ -799,7 +812,9 @@ module tb_tx_link;
       if (o_link_state != shown(pred_state) && !dut_wait_init) begin
         fail($sformatf("link state %s, expected %s", o_link_state.name(), pred_state.name()));
       end
-      if (o_credit != pred_credit) begin
+      // Credit means something only while ACTIVE, and the cycle after a restart
+      // from ACTIVE still shows the session that ends
+      if (o_link_state == LINK_ACTIVE && o_credit != pred_credit) begin
         for (int v = 0; v < NUM_DATA_VLS; v++) begin
           if (o_credit[v] != pred_credit[v]) begin
             fail($sformatf("o_credit[%0d] %0d, expected %0d", v, o_credit[v], pred_credit[v]));
@@ -812,9 +827,9 @@ module tb_tx_link;
         dut_wait_init = 1'b1;
         if (o_link_state == LINK_INIT) begin
           if (!o_link_restart) fail("INIT without a restart pulse");
-          if (cycle - down_since < int'(i_cfg.link_quiet))
+          if (cycle - down_since < quiet_cycles())
             fail($sformatf("INIT %0d cycles after the link came up, before the quiet time of %0d",
-                           cycle - down_since, i_cfg.link_quiet));
+                           cycle - down_since, quiet_cycles()));
           dut_m.state   = HS_INIT;
           dut_wait_init = 1'b0;
           dut_restarts_seen++;
@@ -837,8 +852,10 @@ module tb_tx_link;
       restart = 1'b0;
       if (cur == HS_ACTIVE && i_charge.valid && i_charge.vl < 8)
         chg_m[int'(i_charge.vl)] += int'(i_charge.credits);
-      if (cur == HS_ACTIVE && i_refund.valid && i_refund.vl < 8)
-        chg_m[int'(i_refund.vl)] -= int'(i_refund.credits);
+      // A refund reaches the credit a cycle after the allocator sends it
+      if (cur == HS_ACTIVE && refund_seen.valid && refund_seen.vl < 8)
+        chg_m[int'(refund_seen.vl)] -= int'(refund_seen.credits);
+      refund_seen = i_refund;
       if (i_link_up && !i_port_rst && i_ctl_valid && cur != HS_DOWN) begin
         bit active_fields;
         take = hs_receive(dut_m, i_ctl, restart, active_fields);
@@ -1021,12 +1038,62 @@ module tb_tx_link;
                dut_restarts_seen - restarts_before);
     end
 
+    // Partner resets answered at once, so that packets committed before the
+    // DUT's restart still reach its staging head after it is ACTIVE again
+    fast_partner = 1'b1;
+    chan_delay = 2;
+    load_pct = 90;
+    for (int i = 0; i < 8; i++) begin
+      repeat ($urandom_range(200, 500)) @(negedge i_clk);
+      partner_port_reset(1);
+      wait_active(3000);
+    end
+    repeat (300) @(negedge i_clk);
+    fast_partner = 1'b0;
+    chan_delay = 8;
+    load_pct = 60;
+    $display("[%0d] fast partner restarts: %0d packets of an ended session reached the staging head while ACTIVE again",
+             cycle, late_in_active);
+    if (late_in_active == 0) fail("no packet of an ended session reached the staging head while ACTIVE");
+
     // Port resets of the DUT in mid-traffic
     for (int i = 0; i < 3; i++) begin
       repeat ($urandom_range(100, 700)) @(negedge i_clk);
       dut_port_reset($urandom_range(1, 20));
       wait_active(3000);
       $display("[%0d] port reset %0d recovered", cycle, i + 1);
+    end
+
+    // Link bounce with a full staging FIFO
+    // The PCS holds ready low until admission has filled the staging FIFO, then
+    // the link drops for one cycle with the shortest quiet time. No packet
+    // committed before the drop may be sent after it.
+    begin
+      automatic int waited = 0;
+      automatic int fill = 0;
+      i_cfg.link_quiet = 16'd48;
+      ready_pct = 0;
+      traffic_on = 1'b1;
+      while (stq.size() < STAGE_DEPTH - 8 && waited < 3000) begin
+        @(negedge i_clk);
+        waited++;
+      end
+      fill = stq.size();
+      $display("[%0d] link bounce: staging FIFO holds %0d beats with the PCS not ready", cycle, fill);
+      if (fill < STAGE_DEPTH / 2) fail($sformatf("link bounce: staging FIFO filled to %0d beats only", fill));
+      link_drop(1);
+      ready_pct = 70;
+      wait_active(3000);
+      repeat (300) @(negedge i_clk);
+      $display("[%0d] link bounce recovered: %0d delivered, %0d flushed", cycle, pkts_ok, flush_seen);
+
+      // A LINK_QUIET below the floor must still give the full quiet time
+      i_cfg.link_quiet = 16'd8;
+      link_drop(1);
+      wait_active(3000);
+      repeat (300) @(negedge i_clk);
+      $display("[%0d] link bounce with LINK_QUIET 8 recovered", cycle);
+      i_cfg.link_quiet = 16'd64;
     end
 
     // Threshold beats: long interval, limits moving
@@ -1065,6 +1132,8 @@ module tb_tx_link;
              ));
       end
     end
+    $display("%0d packets of an ended session reached the staging head while ACTIVE again",
+             late_in_active);
     if (flush_seen != pkts_skipped) begin
       fail($sformatf("DISC_FLUSH counted %0d, packets not delivered %0d", flush_seen, pkts_skipped
            ));
