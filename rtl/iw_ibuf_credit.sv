@@ -92,10 +92,10 @@ module iw_ibuf_credit
   // link drops the packet at its verdict, it takes the blocks back out of blocks
   // received, and the replay will need the credit again. The limit takes the
   // whole credit back at once, so it never moves back, but only the credit of
-  // the spare cells is promised then. The rest is owed, and the grants pay it
-  // as the dropped packet's own cells return, so cells held plus credit
-  // promised stay within the pool. A replay that comes before then finds too
-  // little credit and is refused.
+  // the spare cells is promised then. The rest is owed, and each cell of the
+  // VL that returns pays one credit of it before any grant can take the room,
+  // so cells held plus credit promised stay within the pool. A replay that
+  // comes before then finds too little credit and is refused.
   // A refused packet is left out of blocks received, so it uses no credit and
   // gives none back. Counting it would raise the limit by its blocks with no
   // cell behind them, and a replay refused again and again would run the limit
@@ -109,7 +109,6 @@ module iw_ibuf_credit
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] owed_r;
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] owed_nxt;
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] owed_add;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] owed_pay;
 
   always_comb begin
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
@@ -182,27 +181,29 @@ module iw_ibuf_credit
   end
 
   // Update held cells and promised credit
+  logic [NUM_LANES-1:0][COUNT_W-1:0] returned;
+  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] owed_pay;
+
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      logic [COUNT_W-1:0] returned;
-      returned = '0;
+      returned[l] = '0;
       for (int f = 0; f < NUM_FREES; f++) begin
-        returned = returned + COUNT_W'(free_r[f] && (free_lane_r[f] == LANE_W'(l)));
+        returned[l] = returned[l] + COUNT_W'(free_r[f] && (free_lane_r[f] == LANE_W'(l)));
       end
       if (i_ret_valid && (i_ret_lane == LANE_W'(l))) begin
-        returned = returned + COUNT_W'(i_ret_cells);
+        returned[l] = returned[l] + COUNT_W'(i_ret_cells);
       end
-      held_nxt[l] = held_r[l] - returned;
+      held_nxt[l] = held_r[l] - returned[l];
       if (i_adm_valid && i_adm_store && (i_adm_lane == LANE_W'(l))) begin
         held_nxt[l] = held_nxt[l] + COUNT_W'(i_adm_cells);
       end
     end
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      owed_pay[v]       = (grant[v] < owed_r[v]) ? grant[v] : owed_r[v];
+      owed_pay[v]       = (returned[v] < owed_r[v]) ? returned[v] : owed_r[v];
       owed_nxt[v]       = owed_r[v] - owed_pay[v] + owed_add[v];
       spare_nxt[v]      = spare_r[v] + spare_add[v] - spare_free[v];
-      promised_nxt[v]   = promised_r[v] + grant[v] + rej_promise[v];
-      limit_part_nxt[v] = limit_part_r[v] + grant[v] - owed_pay[v] + COUNT_W'(rej_add[v]);
+      promised_nxt[v]   = promised_r[v] + grant[v] + rej_promise[v] + owed_pay[v];
+      limit_part_nxt[v] = limit_part_r[v] + grant[v] + COUNT_W'(rej_add[v]);
       if (use_now.valid && (use_now.vl == VL_IDX_W'(v))) begin
         promised_nxt[v] = promised_nxt[v] - COUNT_W'(use_now.credits);
       end

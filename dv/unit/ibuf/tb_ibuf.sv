@@ -20,11 +20,12 @@ module tb_ibuf #(
   localparam int MGMT_RELEASE = 2000;
   localparam int WINDOW_SLOTS = 4;
 
-  // Cycles from a start to its first beat with the buffer idle and the column ready
-  localparam int START_LATENCY = 4;
-
   // Retired groups are reported this soon after the drain state begins
   localparam int STRAND_BOUND = 64;
+
+  // A start this long after its packet's first write never underruns when the
+  // packet keeps the idle limit
+  localparam int SAFE_START = 13;
 
   // ---------------------------------------------------------------------------
   // Device under test
@@ -52,15 +53,14 @@ module tb_ibuf #(
   logic      [       LANE_W-1:0]               q_pop_lane;
   logic                                        free_valid;
   logic      [       CELL_W-1:0]               free_head;
-  logic                                        drop_valid;
-  logic      [       CELL_W-1:0]               drop_head;
   start_t                                      start;
   logic                                        xb_valid;
   logic      [       BEAT_W-1:0]               xb_data;
   beat_sb_t                                    xb_sb;
-  logic      [       PORT_W-1:0]               xb_dest;
-  logic      [      NUM_PORTS:0]               xb_ready;
-  logic                                        rd_done;
+  logic      [      NUM_PORTS:0]               xb_sel;
+  logic                                        slow_valid;
+  logic      [       CELL_W-1:0]               slow_head;
+  logic                                        underrun;
   logic                                        busy;
   logic      [     NUM_DISC-1:0]               disc_evt;
   ecc_evt_t                                    ecc;
@@ -73,16 +73,15 @@ module tb_ibuf #(
   int                                          seed;
   bit                                          drive_seeded;
   bit                                          check_seeded;
-  bit                                          squeeze_seeded;
 
   iw_ibuf #(
-      .PORT     (PORT),
       .NUM_PORTS(NUM_PORTS),
       .RETRY_EN (RETRY_EN)
   ) u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_port_rst    (port_rst),
+      .i_port        (PORT_W'(PORT)),
       .i_port_cfg    (port_cfg),
       .i_time        (time_now),
       .i_drain       (drain_mask),
@@ -106,15 +105,14 @@ module tb_ibuf #(
       .i_q_pop_lane  (q_pop_lane),
       .i_free_valid  (free_valid),
       .i_free_head   (free_head),
-      .i_drop_valid  (drop_valid),
-      .i_drop_head   (drop_head),
       .i_start       (start),
       .o_xb_valid    (xb_valid),
       .o_xb_data     (xb_data),
       .o_xb_sb       (xb_sb),
-      .o_xb_dest     (xb_dest),
-      .i_xb_ready    (xb_ready),
-      .o_rd_done     (rd_done),
+      .o_xb_sel      (xb_sel),
+      .o_slow_valid  (slow_valid),
+      .o_slow_head   (slow_head),
+      .o_underrun    (underrun),
       .o_strand_valid(strand_valid),
       .o_strand_count(strand_count),
       .o_busy        (busy),
@@ -143,6 +141,15 @@ module tb_ibuf #(
     int       ecc_kind;
     int       ecc_word;
     bit       replay;
+    bit       owes;
+    bit       cut;
+    int       bad_link;
+    longint   wcyc     [$];
+    longint   wlast;
+    int       idle;
+    longint   slow_from;
+    int       dut_head;
+    bit       dut_stored;
   endclass
 
   Packet pkts[int];
@@ -190,9 +197,8 @@ module tb_ibuf #(
   int                                    hold_lane;
   int                                    p_pop;
   int                                    p_free;
-  int                                    p_drop;
   int                                    p_start;
-  int                                    p_ready;
+  int                                    p_long;
   bit                                    start_en;
   bit                                    ignore_credit;
   bit                                    port_rst_req;
@@ -201,14 +207,26 @@ module tb_ibuf #(
   Packet                                 replay_q       [$];
   longint                                replay_due     [$];
 
-  // Configuration
+  // Configuration as the buffer takes it: MGMT_CELLS first, then RESERVED
+  // from VL 0 up, each cut to what is left of the pool
   logic   [NUM_DATA_VLS-1:0][CELL_W-1:0] cfg_reserved;
   logic   [NUM_DATA_VLS-1:0][CELL_W-1:0] cfg_shared_max;
   int                                    cfg_mgmt;
 
+  task automatic fit_config(input int reserved[NUM_DATA_VLS], input int mgmt);
+    int left;
+    left = POOL_CELLS;
+    cfg_mgmt = (mgmt < left) ? mgmt : left;
+    left -= cfg_mgmt;
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      cfg_reserved[v] = CELL_W'((reserved[v] < left) ? reserved[v] : left);
+      left -= int'(cfg_reserved[v]);
+    end
+  endtask
+
   function automatic int pool_size();
     int s;
-    s = NUM_CELLS - cfg_mgmt;
+    s = POOL_CELLS - cfg_mgmt;
     for (int v = 0; v < NUM_DATA_VLS; v++) s -= cfg_reserved[v];
     return (s < 0) ? 0 : s;
   endfunction
@@ -251,13 +269,21 @@ module tb_ibuf #(
   int                                      packets_sent;
   int                                      packets_read;
   int                                      packets_freed;
-  int                                      packets_dropped;
-  int                                      latency_min;
-  int                                      latency_max;
-  int                                      read_waits;
-  bit                                      squeeze;
-  int                                      squeeze_left;
-  int                                      squeeze_bank;
+  int                                      underruns;
+  int                                      close_beats;
+  int                                      alone_beats;
+  int                                      cut_beats;
+  int                                      safe_starts;
+  int                                      reset_closes;
+  int                                      reset_cancels;
+  longint                                  reset_cycle;
+  longint                                  halt_cycle;
+  int                                      bank_fallbacks;
+  int                                      used_max;
+  int                                      bank_writes;
+  logic   [NUM_BANKS-1:0][CELL_W-BANK_W:0] counts_prev;
+  Packet                                   slow_pkt;
+  int                                      slow_marks;
 
   // Sender
   Packet                                   cur;
@@ -269,39 +295,29 @@ module tb_ibuf #(
   logic   [NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit_prev;
   longint                                  link_cycles;
 
-  // Reader: started packets in start order, the oldest issuing
+  // Reader: started packets in start order, the oldest due on the row
   class Started;
     Packet  p;
     int     dest;
     int     vl;
-    int     k;
     longint start_cycle;
-    bit     in_halt;
-    longint own_at;
-    bit     idle_start;
-    bit     vrd_known;
+    bit     ended;
   endclass
 
   Started rd_q               [           $];
-  bit     expect_close;
-  int     max_started;
-  bit     own_mode;
-  int     own_wait;
+  longint next_start_at;
+  int     back_to_back;
   bit     spread_dest;
   int     last_dest;
-  longint last_beat_cycle;
-  int     gap_samples;
-  int     gap_max;
-  int     quiet_dones;
-  int     close_beats;
-  int     waiting_starts;
 
   // Packets taken out of blocks received at their verdict, and the credit of
   // their replays not yet counted again
   int     rejected;
   int     admission_misses;
+  int     refused_counted;
   int     replay_owed        [NUM_DATA_VLS];
   int     replay_owed_prev   [NUM_DATA_VLS];
+  int     owed_prev          [NUM_DATA_VLS];
 
   // Stranding
   bit     strand_check;
@@ -366,10 +382,23 @@ module tb_ibuf #(
         default: p.result.disc = DISC_LOCAL_DATA;
       endcase
     end
+    p.cut = 1'b0;
+    p.owes = 1'b0;
+    if ((p.written == p.beats) && (p.beats < MAX_PKT_BEATS) && ($urandom_range(99) < p_long)) begin
+      p.written = p.beats + $urandom_range(2, 1);
+      p.last_bytes = 4 * $urandom_range(32, 1);
+      p.cut = 1'b1;
+    end
     p.stored = 1'b1;
     p.drop_reason = DISC_NONE;
     p.ecc_kind = 0;
     p.ecc_word = 0;
+    p.bad_link = -1;
+    p.wlast = -1;
+    p.idle = 0;
+    p.slow_from = -1;
+    p.dut_head = -1;
+    p.dut_stored = 1'b0;
     return p;
   endfunction
 
@@ -384,15 +413,6 @@ module tb_ibuf #(
 
   // ---------------------------------------------------------------------------
   // Drive inputs in the middle of each cycle
-  // Ownership of a column: the oldest started packet for it, once the other
-  // inputs ahead of it on that column are taken to have finished
-  function automatic bit owned(input int c);
-    foreach (rd_q[i]) begin
-      if (rd_q[i].dest == c) return (rd_q[i].k != 0) || (rd_q[i].own_at <= cyc);
-    end
-    return 1'b0;
-  endfunction
-
   task automatic drive_idle();
     wr_valid   = 1'b0;
     wr_start   = 1'b0;
@@ -401,7 +421,6 @@ module tb_ibuf #(
     lkp_valid  = 1'b0;
     q_pop      = 1'b0;
     free_valid = 1'b0;
-    drop_valid = 1'b0;
     start      = '0;
   endtask
 
@@ -450,10 +469,19 @@ module tb_ibuf #(
       pkts[p.id] = p;
       packets_sent++;
     end else if ($urandom_range(99) < p_idle) begin
+      // Mark a stored packet slow on its idle cycle past the limit
+      cur.idle++;
+      if ((cur.idle == MAX_RX_IDLE + 1) && cur.dut_stored) begin
+        cur.slow_from = cyc + 1;
+        slow_pkt = cur;
+        slow_marks++;
+      end
       return;
     end
 
     // Drive one beat
+    cur.wcyc.push_back(cyc);
+    if (cur_k == cur.written - 1) cur.wlast = cyc;
     wr_valid   = 1'b1;
     wr_start   = cur_k == 0;
     wr_last    = cur_k == cur.written - 1;
@@ -526,22 +554,34 @@ module tb_ibuf #(
       e = lkp_q.pop_front();
       p = pkts[e.id];
 
-      // Report a data packet whose admission differs from the limit seen
-      // With retry the limit holds the credit of replays still to come, so a
-      // packet can find less credit than advertised. The model then follows the
-      // buffer, to keep checking the rest.
+      // Follow the buffer where its admission differs from the limit seen
+      // With retry the limit takes back a dropped packet's credit at once, but
+      // the buffer promises part of it only as the packet's cells return. A
+      // packet can then find less credit than advertised, and it is refused and
+      // replayed. A packet stored against the limit seen is an error.
       if (RETRY_EN && (p.lane != MGMT_LANE) && !fatal_mode && (p.drop_reason != DISC_RESET)
           && (u_dut.u_wr.arrival_out.stored != p.stored)) begin
-        check(1'b0, $sformatf(
-              "%s packet %0d on VL %0d of %0d credits: stored %0b, expected %0b",
+        check(!u_dut.u_wr.arrival_out.stored, $sformatf(
+              "%s packet %0d on VL %0d of %0d credits: stored without the credit seen",
               p.replay ? "replayed" : "new",
               p.id,
               p.lane,
-              p.credits,
-              u_dut.u_wr.arrival_out.stored,
-              p.stored
+              p.credits
               ));
+        if (!u_dut.u_wr.arrival_out.stored) begin
+          Packet r;
+          r = make_packet(p.lane, p.words);
+          r.verdict = p.verdict;
+          r.written = p.written;
+          r.last_bytes = p.last_bytes;
+          r.cut = p.cut;
+          r.result = p.result;
+          r.replay = 1'b1;
+          replay_q.push_back(r);
+          replay_due.push_back(cyc + LINK_DELAY);
+        end
         admission_misses++;
+        if (p.result.disc == DISC_NONE) refused_counted++;
         p.stored = u_dut.u_wr.arrival_out.stored;
         p.drop_reason = p.stored ? DISC_NONE : DISC_NO_CREDIT;
         if (p.stored) live[p.id] = 1;
@@ -574,7 +614,8 @@ module tb_ibuf #(
 
       // Take a bad packet out of blocks received and replay it, as the retry link does
       // The replay goes ahead of other packets with no new charge.
-      if (RETRY_EN && (p.lane != MGMT_LANE) && (p.verdict == VRD_BAD)) begin
+      // A refused packet was never counted and is already being replayed.
+      if (RETRY_EN && (p.lane != MGMT_LANE) && (p.verdict == VRD_BAD) && p.dut_stored) begin
         Packet r;
         blocks[p.lane] = blocks[p.lane] - CREDIT_W'(p.credits);
         replay_owed[p.lane] += p.credits;
@@ -582,8 +623,10 @@ module tb_ibuf #(
         r.verdict = VRD_GOOD;
         r.written = r.beats;
         r.last_bytes = r.words * 4 - 128 * (r.beats - 1);
+        r.cut = 1'b0;
         r.result = p.result;
         r.replay = 1'b1;
+        r.owes = 1'b1;
         replay_q.push_back(r);
         replay_due.push_back(cyc + LINK_DELAY);
         rejected++;
@@ -596,8 +639,11 @@ module tb_ibuf #(
       event_t e;
       e = blk_q.pop_front();
       p = pkts[e.id];
+
+      // With retry a refused packet is left out of blocks received
+      if (RETRY_EN && !p.dut_stored) continue;
       blocks[p.lane] = blocks[p.lane] + CREDIT_W'(p.credits);
-      if (p.replay) replay_owed[p.lane] -= p.credits;
+      if (p.owes) replay_owed[p.lane] -= p.credits;
     end
 
     // Management region
@@ -662,65 +708,48 @@ module tb_ibuf #(
     return -1;
   endfunction
 
-  // Allocator: up to max_started packets outstanding, drop some committed packets
-
+  // Allocator: start a committed packet once the last start's beats have passed
   task automatic drive_alloc();
-    if ((alloc_ids.size() != 0) && ($urandom_range(999) < p_drop)) begin
-      int    i;
-      Packet p;
-      i = $urandom_range(alloc_ids.size() - 1);
-      p = pkts[alloc_ids[i]];
-      alloc_ids.delete(i);
-      drop_valid = 1'b1;
-      drop_head  = CELL_W'(head_of(p.id));
-      head_id.delete(head_of(p.id));
-      live.delete(p.id);
-      packets_dropped++;
-      mgmt_release(p);
+    int     i;
+    int     dest;
+    Packet  p;
+    Started e;
+    if (!start_en || (start_only < 0) || (cyc < next_start_at) || (alloc_ids.size() == 0)
+        || ($urandom_range(99) >= p_start)) begin
+      return;
     end
-    if (start_en && (start_only >= 0) && (rd_q.size() < max_started) && (alloc_ids.size() != 0)
-        && ($urandom_range(
-            99
-        ) < p_start)) begin
-      int     i;
-      int     dest;
-      Packet  p;
-      Started e;
-      i = $urandom_range(alloc_ids.size() - 1);
-      if (start_only > 0) begin
-        i = -1;
-        foreach (alloc_ids[j]) if (alloc_ids[j] == start_only) i = j;
-        if (i < 0) return;
-      end
-      p = pkts[alloc_ids[i]];
-      alloc_ids.delete(i);
-      dest = $urandom_range(NUM_PORTS);
-      if (spread_dest) begin
-        while (dest == last_dest) dest = $urandom_range(NUM_PORTS);
-      end
-      last_dest     = dest;
-      start.valid   = 1'b1;
-      start.head    = CELL_W'(head_of(p.id));
-      start.beats   = BEATS_W'(p.beats);
-      start.port    = PORT_W'(dest);
-      start.vl      = VL_W'($urandom_range(NUM_DATA_VLS - 1));
-      e             = new();
-      e.p           = p;
-      e.dest        = dest;
-      e.vl          = int'(start.vl);
-      e.k           = 0;
-      e.start_cycle = cyc;
-      e.in_halt     = fatal_mode;
-      e.own_at      = cyc + ((own_wait > 0) ? $urandom_range(own_wait) : 0);
-      e.idle_start  = rd_q.size() == 0;
-      e.vrd_known   = p.vrd_seen && (p.vrd_cycle < cyc);
-      if (rd_q.size() != 0) waiting_starts++;
-      rd_q.push_back(e);
-
-      // A packet started while halted stays held until the port reset
-      if (!fatal_mode) live.delete(p.id);
-      head_id.delete(head_of(p.id));
+    i = $urandom_range(alloc_ids.size() - 1);
+    if (start_only > 0) begin
+      i = -1;
+      foreach (alloc_ids[j]) if (alloc_ids[j] == start_only) i = j;
+      if (i < 0) return;
     end
+    p = pkts[alloc_ids[i]];
+    alloc_ids.delete(i);
+    dest = $urandom_range(NUM_PORTS);
+    if (spread_dest) begin
+      while (dest == last_dest) dest = $urandom_range(NUM_PORTS);
+    end
+    last_dest     = dest;
+    start.valid   = 1'b1;
+    start.head    = CELL_W'(head_of(p.id));
+    start.beats   = BEATS_W'(p.beats);
+    start.port    = PORT_W'(dest);
+    start.vl      = VL_W'($urandom_range(NUM_DATA_VLS - 1));
+    e             = new();
+    e.p           = p;
+    e.dest        = dest;
+    e.vl          = int'(start.vl);
+    e.start_cycle = cyc;
+    e.ended       = 1'b0;
+    rd_q.push_back(e);
+    if ((rd_q.size() > 1) && (cyc == next_start_at)) back_to_back++;
+    next_start_at = cyc + p.beats;
+    if ((p.idle <= MAX_RX_IDLE) && (p.wcyc.size() != 0) && (cyc >= p.wcyc[0] + SAFE_START)) begin
+      safe_starts++;
+    end
+    live.delete(p.id);
+    head_id.delete(head_of(p.id));
   endtask
 
   always @(negedge clk) begin
@@ -731,9 +760,6 @@ module tb_ibuf #(
     if (rst_n) begin
       drive_idle();
       time_now = TIME_W'(cyc);
-      for (int c = 0; c <= NUM_PORTS; c++) begin
-        xb_ready[c] = ($urandom_range(99) < p_ready) && (!own_mode || owned(c));
-      end
       if (port_rst_req && !port_rst) enter_port_reset();
       if (!port_rst_req && port_rst) leave_port_reset();
       port_rst = port_rst_req;
@@ -788,7 +814,7 @@ module tb_ibuf #(
       strandable.delete(id);
       strand_popped++;
     end
-    exp_bad = (p.verdict != VRD_GOOD) && p.vrd_seen && (p.vrd_cycle < cyc);
+    exp_bad = ((p.verdict != VRD_GOOD) || p.cut) && p.vrd_seen && (p.vrd_cycle < cyc);
     check(d.lane == LANE_W'(lane), $sformatf("packet %0d: lane %0d", id, d.lane));
     check(d.beats == BEATS_W'(p.beats), $sformatf(
           "packet %0d: beats %0d, expected %0d", id, d.beats, p.beats));
@@ -830,107 +856,237 @@ module tb_ibuf #(
     strand_removed++;
   endtask
 
-  task automatic take_beat();
-    Packet p;
-    bit    exp_last;
-    bit    exp_stomp;
-    logic [BEAT_W-1:0] exp_data;
-    logic [BEAT_W-1:0] mask;
-    Started e;
-    int rd_k;
-    if (rd_q.size() == 0) begin
-      check(0, "beat with no packet started");
-      return;
-    end
-    e = rd_q[0];
-    if (expect_close) begin
-      check(
-          !xb_sb.start && xb_sb.last && xb_sb.stomp && (xb_sb.bytes == 8'd4)
-            && (int'(xb_dest) == e.dest) && (int'(xb_sb.vl) == e.vl)
-            && (xb_sb.src == PORT_W'(PORT)) && rd_done,
-          "closing beat after a port reset is not a short stomped last beat");
-      expect_close = 1'b0;
-      close_beats++;
-      void'(rd_q.pop_front());
-      return;
-    end
-    check(!port_rst && !fatal_mode, "beat of a waiting packet during a port reset or halt");
-    p = e.p;
-    rd_k = e.k;
-    check(xb_ready[xb_dest], "beat issued to a column without room");
-    exp_last = rd_k == p.written - 1;
-    exp_stomp = exp_last && ((p.verdict != VRD_GOOD) || (p.ecc_kind == 2));
-    exp_data = beat_data(p.id, rd_k);
-    mask = '1;
-    if ((p.ecc_kind == 2) && (rd_k == 0)) mask[p.ecc_word*64+:64] = '0;
-    check(int'(xb_dest) == e.dest, $sformatf(
-          "packet %0d: dest %0d, expected %0d", p.id, xb_dest, e.dest));
-    check(xb_sb.src == PORT_W'(PORT), $sformatf("packet %0d: src %0d", p.id, xb_sb.src));
-    check(int'(xb_sb.vl) == e.vl, $sformatf("packet %0d: vl %0d, expected %0d", p.id, xb_sb.vl, e.vl
-          ));
-    check(xb_sb.start == (rd_k == 0), $sformatf(
-          "packet %0d beat %0d: start %0b", p.id, rd_k, xb_sb.start));
-    check(xb_sb.last == exp_last, $sformatf(
-          "packet %0d beat %0d of %0d: last %0b", p.id, rd_k, p.written, xb_sb.last));
-    check(
-        int'(xb_sb.bytes) == beat_bytes(p, rd_k), $sformatf(
-        "packet %0d beat %0d: %0d bytes, expected %0d", p.id, rd_k, xb_sb.bytes, beat_bytes(p, rd_k)
-        ));
-    check(((xb_data ^ exp_data) & mask) == '0, $sformatf(
-          "packet %0d beat %0d: data differs", p.id, rd_k));
-    check(xb_sb.stomp == exp_stomp, $sformatf(
-          "packet %0d beat %0d: stomp %0b, expected %0b (verdict %s)",
-          p.id,
-          rd_k,
-          xb_sb.stomp,
-          exp_stomp,
-          p.verdict.name()
-          ));
-    check(rd_done == exp_last, $sformatf("packet %0d beat %0d: done %0b", p.id, rd_k, rd_done));
-    if (rd_k == 0) begin
-      int lat;
-      lat = int'(cyc - e.start_cycle);
-      if ((p_ready == 100) && e.idle_start && (e.own_at == e.start_cycle)) begin
-        if (lat < latency_min) latency_min = lat;
-        if (lat > latency_max) latency_max = lat;
-      end
+  // Expected beat on the row in this cycle
+  // Beat k of a start in S is due in S + START_LAT + k. Its link is read in
+  // S + k and must have been written by then: beat k + 1 of the packet taken two
+  // cycles before, or its last beat three cycles before. The verdict of the last
+  // beat must have come by S + k. Otherwise the packet ends with a short
+  // stomped beat and counts as an underrun.
+  typedef struct {
+    bit                 valid;
+    bit                 first;
+    bit                 last;
+    bit                 stomp;
+    bit                 close;
+    bit                 underrun;
+    bit                 alone;
+    bit                 cut;
+    int                 bytes;
+    logic [BEAT_W-1:0]  data;
+    logic [BEAT_W-1:0]  mask;
+  } beat_t;
 
-      // Gap after the previous packet, when this one was started and its
-      // verdict known well before that packet's last beat
-      if ((p_ready == 100) && !e.idle_start && e.vrd_known && (e.own_at == e.start_cycle)
-          && (e.start_cycle + 6 <= last_beat_cycle)) begin
-        int gap;
-        gap = int'(cyc - last_beat_cycle - 1);
-        gap_samples++;
-        if (gap > gap_max) gap_max = gap;
+  function automatic beat_t expected_beat(input Started e, input int k);
+    beat_t  b;
+    Packet  p;
+    longint link_at;
+    int     stored;
+    bit     ready;
+    p        = e.p;
+    link_at  = e.start_cycle + k;
+    stored   = (p.written < p.beats) ? p.written : p.beats;
+    b        = '{default: 0};
+    b.valid  = 1'b1;
+    b.first  = k == 0;
+    b.data   = beat_data(p.id, k);
+    b.mask   = '1;
+    b.bytes  = beat_bytes(p, k);
+    if ((p.ecc_kind == 2) && (k == 0)) b.mask[p.ecc_word*64+:64] = '0;
+    ready = ((k + 1 < stored) && (p.wcyc.size() > k + 1) && (p.wcyc[k+1] <= link_at - 2))
+        || ((p.wlast >= 0) && (p.wlast <= link_at - 3));
+    if ((halt_cycle >= 0) && (halt_cycle <= e.start_cycle)) begin
+      b.alone = 1'b1;
+      b.last  = 1'b1;
+      b.stomp = 1'b1;
+      b.bytes = BEAT_BYTES;
+    end else if (((halt_cycle >= 0) && (halt_cycle <= link_at + 1)) || (k == p.bad_link)) begin
+      b.close = 1'b1;
+    end else if (!ready) begin
+      b.close    = 1'b1;
+      b.underrun = 1'b1;
+    end else if (k == stored - 1) begin
+      if (!(p.vrd_seen && (p.vrd_cycle <= link_at))) begin
+        b.close    = 1'b1;
+        b.underrun = 1'b1;
+      end else begin
+        b.last  = 1'b1;
+        b.cut   = p.cut;
+        b.stomp = (p.verdict != VRD_GOOD) || p.cut || (p.ecc_kind == 2);
+        if (p.cut) b.bytes = BEAT_BYTES;
       end
     end
-    e.k++;
-    if (exp_last) begin
-      last_beat_cycle = cyc;
-      void'(rd_q.pop_front());
-      packets_read++;
-      mgmt_release(p);
+    if (b.close) begin
+      b.last  = 1'b1;
+      b.stomp = 1'b1;
+      b.bytes = 4;
+      b.data  = '0;
+    end
+    return b;
+  endfunction
+
+  // Check the row against the started packets
+  task automatic check_row();
+    Started e;
+    beat_t  b;
+    int     k;
+    logic [NUM_PORTS:0] sel;
+    while ((rd_q.size() != 0) && rd_q[0].ended) void'(rd_q.pop_front());
+    e = null;
+    if ((rd_q.size() != 0) && (rd_q[0].start_cycle + START_LAT <= cyc)) e = rd_q[0];
+
+    // First cycle of a port reset: close the packet under way, cancel the rest
+    if (port_rst && (cyc == reset_cycle)) begin
+      check(!underrun, "underrun in the first cycle of a port reset");
+      if ((e != null) && (cyc > e.start_cycle + START_LAT)) begin
+        sel = '0;
+        sel[e.dest] = 1'b1;
+        check(xb_valid && !xb_sb.start && xb_sb.last && xb_sb.stomp && (xb_sb.bytes == 8'd4)
+              && (xb_data == '0) && (xb_sel == sel) && (int'(xb_sb.vl) == e.vl)
+              && (xb_sb.src == PORT_W'(PORT)), $sformatf(
+              "packet %0d: no short stomped beat in the first cycle of the port reset", e.p.id));
+        reset_closes++;
+        e.ended = 1'b1;
+      end else begin
+        check(!xb_valid, "beat of a cancelled start in the first cycle of a port reset");
+      end
+      foreach (rd_q[i]) begin
+        if (!rd_q[i].ended && (rd_q[i].start_cycle + START_LAT >= cyc)) begin
+          exp_disc[DISC_RESET]++;
+          reset_cancels++;
+        end
+      end
+      rd_q.delete();
+      return;
+    end
+
+    if (e == null) begin
+      check(!xb_valid, "beat on the row with no beat booked");
+      check(!underrun, "underrun with no beat booked");
+      return;
+    end
+    k = int'(cyc - e.start_cycle - START_LAT);
+    b = expected_beat(e, k);
+    sel = '0;
+    sel[e.dest] = 1'b1;
+    check(xb_valid, $sformatf("packet %0d beat %0d: no beat in its booked cycle", e.p.id, k));
+    if (!xb_valid) begin
+      e.ended = b.last;
+      return;
+    end
+    check(xb_sel == sel, $sformatf(
+          "packet %0d beat %0d: select %0h, expected column %0d", e.p.id, k, xb_sel, e.dest));
+    check(xb_sb.src == PORT_W'(PORT), $sformatf("packet %0d: src %0d", e.p.id, xb_sb.src));
+    check(int'(xb_sb.vl) == e.vl, $sformatf(
+          "packet %0d: vl %0d, expected %0d", e.p.id, xb_sb.vl, e.vl));
+    check(xb_sb.start == b.first, $sformatf(
+          "packet %0d beat %0d: start %0b", e.p.id, k, xb_sb.start));
+    check(xb_sb.last == b.last, $sformatf(
+          "packet %0d beat %0d of %0d (%0d booked): last %0b, expected %0b (close %0b)",
+          e.p.id, k, e.p.written, e.p.beats, xb_sb.last, b.last, b.close));
+    check(int'(xb_sb.bytes) == b.bytes, $sformatf(
+          "packet %0d beat %0d: %0d bytes, expected %0d", e.p.id, k, xb_sb.bytes, b.bytes));
+    check(((xb_data ^ b.data) & b.mask) == '0, $sformatf(
+          "packet %0d beat %0d: data differs (close %0b)", e.p.id, k, b.close));
+    check(xb_sb.stomp == b.stomp, $sformatf(
+          "packet %0d beat %0d: stomp %0b, expected %0b (verdict %s, cut %0b, close %0b)",
+          e.p.id, k, xb_sb.stomp, b.stomp, e.p.verdict.name(), e.p.cut, b.close));
+    check(underrun == b.underrun, $sformatf(
+          "packet %0d beat %0d: underrun %0b, expected %0b", e.p.id, k, underrun, b.underrun));
+    if (b.underrun) begin
+      underruns++;
+      check(!((e.p.idle <= MAX_RX_IDLE) && (e.start_cycle >= e.p.wcyc[0] + SAFE_START)),
+            $sformatf("packet %0d keeps the idle limit, started %0d cycles after its first write, and underran",
+                      e.p.id, e.start_cycle - e.p.wcyc[0]));
+    end
+    if (b.close) close_beats++;
+    if (b.alone) alone_beats++;
+    if (b.cut) cut_beats++;
+    if (b.last) begin
+      e.ended = 1'b1;
+      if (!b.close && !b.alone) packets_read++;
+      mgmt_release(e.p);
     end
   endtask
 
+  // Bank of every write: never the bank being read, and the one with the most
+  // free cells of the others as counted in the cycle before
+  task automatic check_banks();
+    int wr_bank;
+    int rd_bank;
+    int most;
+    bit reading;
+    bit other_ready;
+    if (u_dut.u_wr.store) begin
+      wr_bank = int'(u_dut.u_wr.wr_cell) / BANK_CELLS;
+      rd_bank = int'(u_dut.rd_cell) / BANK_CELLS;
+      reading = u_dut.rd_en;
+      check(!(reading && (wr_bank == rd_bank)), $sformatf(
+            "write to bank %0d, which is being read", wr_bank));
+      most = 0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (!(reading && (b == rd_bank)) && (int'(counts_prev[b]) > most)) most = int'(counts_prev[b]);
+      end
+      if (int'(counts_prev[wr_bank]) != most) begin
+        other_ready = 1'b0;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (!(reading && (b == rd_bank)) && (int'(counts_prev[b]) == most)
+              && u_dut.u_free.cand_valid_r[b]) begin
+            other_ready = 1'b1;
+          end
+        end
+        check(!other_ready, $sformatf(
+              "write to bank %0d with %0d free cells, while another bank had %0d", wr_bank,
+              counts_prev[wr_bank], most));
+        bank_fallbacks++;
+      end
+      bank_writes++;
+    end
+    counts_prev = u_dut.u_free.count_vis_r;
+  endtask
+
+  // Slow marking, from the idle cycle past the limit to the verdict
+  task automatic check_slow();
+    bit exp_slow;
+    if (port_rst) begin
+      if (cyc > reset_cycle) check(!slow_valid, "slow packet during a port reset");
+      return;
+    end
+    exp_slow = 1'b0;
+    if ((slow_pkt != null) && slow_pkt.vrd_seen && (cyc > slow_pkt.vrd_cycle)) slow_pkt = null;
+    if (slow_pkt != null) exp_slow = slow_pkt.slow_from <= cyc;
+    check(slow_valid == exp_slow, $sformatf("slow flag %0b, expected %0b", slow_valid, exp_slow));
+    if (exp_slow) begin
+      check(int'(slow_head) == slow_pkt.dut_head, $sformatf(
+            "slow head %0d, expected %0d of packet %0d", slow_head, slow_pkt.dut_head, slow_pkt.id));
+    end
+  endtask
+
+  // Credit promised for new packets, from the limit seen
+  // With retry the limit also holds credit owed for dropped packets, which the
+  // buffer promises only as their cells return. The owed credit is taken from
+  // the buffer, from the cycle the limit was formed in. The replay of a dropped
+  // packet can then find its credit used by newer packets, so only the upper
+  // bounds are checked.
   task automatic check_credit();
     int total;
     if (!init_done || port_rst) return;
     total = 0;
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      logic [CREDIT_W-1:0] outstanding;
+      int                  outstanding;
       logic [CREDIT_W-1:0] step;
-      outstanding = limit[v] - blocks_prev[v] - CREDIT_W'(replay_owed_prev[v]);
+      outstanding = int'(CREDIT_W'(limit[v] - blocks_prev[v])) - replay_owed_prev[v] - owed_prev[v];
       step = limit[v] - limit_prev[v];
       check(step < CREDIT_W'(2048), $sformatf(
             "VL %0d: limit moved back from %0d to %0d", v, limit_prev[v], limit[v]));
-      check(int'(outstanding) <= int'(cfg_reserved[v]) + int'(cfg_shared_max[v]), $sformatf(
-            "VL %0d: %0d credits promised, past reserved plus shared maximum", v, outstanding));
-      total += int'(outstanding);
+      check(outstanding <= int'(cfg_reserved[v]) + int'(cfg_shared_max[v]), $sformatf(
+            "VL %0d: %0d credits promised, past reserved plus shared maximum (limit %0d, blocks %0d, replays %0d, owed %0d)",
+            v, outstanding, limit[v], blocks_prev[v], replay_owed_prev[v], owed_prev[v]));
+      check(RETRY_EN || (outstanding >= 0), $sformatf(
+            "VL %0d: limit %0d below blocks received %0d", v, limit[v], blocks_prev[v]));
+      total += outstanding;
     end
-    check(total <= NUM_CELLS - cfg_mgmt, $sformatf(
-          "%0d credits promised, more than the buffer holds", total));
+    check(total <= POOL_CELLS - cfg_mgmt, $sformatf(
+          "%0d credits promised, more than the pool holds", total));
   endtask
 
   always @(posedge clk) begin
@@ -942,20 +1098,9 @@ module tb_ibuf #(
       if (q_pop) take_pop();
       if (ecc.fatal && !fatal_mode) enter_halt();
       if (fatal_mode) check(q_valid == '0, "lane queue offered while halted");
-      if (xb_valid) begin
-        take_beat();
-      end else begin
-        if (rd_done && (port_rst || fatal_mode) && (rd_q.size() != 0) && (rd_q[0].k == 0) && !expect_close) begin
-          // A packet started before the halt or reset and closed with no beat is
-          // discarded there. One started while halted stays held to the port reset.
-          if (!rd_q[0].in_halt) exp_disc[DISC_RESET]++;
-          void'(rd_q.pop_front());
-          quiet_dones++;
-        end else begin
-          check(!rd_done, "done without a last beat");
-        end
-      end
-      check(!(free_valid && drop_valid && (free_head == drop_head)), "free and drop of one head");
+      check_row();
+      check_banks();
+      check_slow();
       for (int r = 0; r < NUM_DISC; r++) begin
         if (disc_evt[r]) disc_count[r]++;
       end
@@ -974,14 +1119,22 @@ module tb_ibuf #(
       if (ecc.buf_double) ecc_double_count++;
       if (ecc.fatal) fatal_count++;
       check_credit();
-      if (u_dut.rd_req && !u_dut.rd_go) read_waits++;
+      if (NUM_CELLS - free_count() > used_max) used_max = NUM_CELLS - free_count();
 
-      // Note the cells each packet is written to, in order
+      // Note where each packet starts, and the cells it is written to, in order
+      if (u_dut.u_wr.start_beat) begin
+        pkts[beat_id].dut_head   = int'(u_dut.u_wr.wr_cell);
+        pkts[beat_id].dut_stored = u_dut.u_wr.accept;
+      end
+
       if (log_cells && u_dut.u_wr.store) cells_of[beat_id].push_back(int'(u_dut.u_wr.wr_cell));
       limit_hist[cyc%HISTORY] = limit;
       limit_prev = limit;
       blocks_prev = blocks;
       replay_owed_prev = replay_owed;
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        owed_prev[v] = RETRY_EN ? int'(u_dut.u_credit.owed_r[v]) : 0;
+      end
       if (init_done) link_cycles++;
     end
     cyc++;
@@ -1013,18 +1166,22 @@ module tb_ibuf #(
     p_mgmt = mgmt;
   endtask
 
-  task automatic set_consumer(input int pop, input int free, input int drop, input int start_p,
-                              input int ready);
+  task automatic set_consumer(input int pop, input int free, input int start_p);
     pop_en = 1'b1;
     pop_mask = '1;
     hold_lane = -1;
     start_en = 1'b1;
     p_pop = pop;
     p_free = free;
-    p_drop = drop;
     p_start = start_p;
-    p_ready = ready;
   endtask
+
+  function automatic int free_count();
+    int n;
+    n = 0;
+    for (int b = 0; b < NUM_BANKS; b++) n += int'(u_dut.u_free.count_r[b]);
+    return n;
+  endfunction
 
   // Stop sending, let every packet leave, then check that every cell came back
   task automatic drain(input string name);
@@ -1034,7 +1191,6 @@ module tb_ibuf #(
     pop_mask = '1;
     hold_lane = -1;
     start_en = 1'b1;
-    if (p_ready < 50) p_ready = 50;
     if (p_pop < 50) p_pop = 50;
     if (p_start < 50) p_start = 50;
     limit_cycle = cyc + 100_000;
@@ -1051,7 +1207,7 @@ module tb_ibuf #(
     int promised;
     int shared_sum;
     int expect_promised;
-    free_cells = int'(u_dut.u_free.count_r[0]) + int'(u_dut.u_free.count_r[1]);
+    free_cells = free_count();
     check(free_cells == NUM_CELLS, $sformatf("%s: %0d cells free after draining", name, free_cells
           ));
     promised   = 0;
@@ -1064,6 +1220,13 @@ module tb_ibuf #(
     for (int v = 0; v < NUM_DATA_VLS; v++) expect_promised += cfg_reserved[v];
     check(promised == expect_promised, $sformatf(
           "%s: %0d credits promised when empty, expected %0d", name, promised, expect_promised));
+    if (promised != expect_promised) begin
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        $display("tb_ibuf: %s: VL %0d limit %0d, blocks %0d, promised %0d, owed %0d, held %0d, spare %0d",
+                 name, v, limit[v], blocks[v], u_dut.u_credit.promised_r[v], u_dut.u_credit.owed_r[v],
+                 u_dut.u_credit.held_r[v], u_dut.u_credit.spare_r[v]);
+      end
+    end
     $display("tb_ibuf: %s drained at cycle %0d: %0d cells free, %0d credits promised", name, cyc,
              free_cells, promised);
   endtask
@@ -1086,8 +1249,8 @@ module tb_ibuf #(
           "%s: %0d double-bit events, expected %0d", name, ecc_double_count, exp_ecc_double));
     check(fatal_count == exp_fatal, $sformatf(
           "%s: %0d fatal events, expected %0d", name, fatal_count, exp_fatal));
-    $display("tb_ibuf: %s: %0d sent, %0d read, %0d freed, %0d dropped by the allocator, errors %0d",
-             name, packets_sent, packets_read, packets_freed, packets_dropped, errors);
+    $display("tb_ibuf: %s: %0d sent, %0d read whole, %0d freed, %0d underruns, %0d cut at LEN, errors %0d",
+             name, packets_sent, packets_read, packets_freed, underruns, cut_beats, errors);
   endtask
 
   // Run for a number of cycles with progress lines
@@ -1109,10 +1272,11 @@ module tb_ibuf #(
     int held;
     held = live.size();
     exp_disc[DISC_RESET] += held;
-    expect_close = (rd_q.size() != 0) && (rd_q[0].k != 0);
-    $display("tb_ibuf: port reset at cycle %0d with %0d packets held, %0d started, beats out %0d",
-             cyc, held, rd_q.size(), (rd_q.size() != 0) ? rd_q[0].k : 0);
+    reset_cycle = cyc;
+    $display("tb_ibuf: port reset at cycle %0d with %0d packets held and %0d started", cyc, held,
+             rd_q.size());
     sending = 1'b0;
+    slow_pkt = null;
     lkp_q.delete();
     vrd_q.delete();
     blk_q.delete();
@@ -1131,17 +1295,18 @@ module tb_ibuf #(
     mgmt_release_cells.delete();
   endtask
 
-  // Halt: the buffer closes its packets as for a port reset and keeps the rest
+  // Halt: the read engine ends the packet under way and sends later starts as
+  // their head cells alone
   task automatic enter_halt();
-    fatal_mode   = 1'b1;
-    expect_close = (rd_q.size() != 0) && (rd_q[0].k != 0);
-    $display("tb_ibuf: halted at cycle %0d with %0d started, beats out %0d", cyc, rd_q.size(),
-             (rd_q.size() != 0) ? rd_q[0].k : 0);
+    fatal_mode = 1'b1;
+    halt_cycle = cyc;
+    $display("tb_ibuf: halted at cycle %0d with %0d started", cyc, rd_q.size());
   endtask
 
   task automatic leave_port_reset();
     fatal_mode = 1'b0;
-    check(!expect_close && (rd_q.size() == 0), "started packets not closed during the port reset");
+    halt_cycle = -1;
+    check(rd_q.size() == 0, "started packets left after the port reset");
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
       blocks[v]      = '0;
       charged[v]     = '0;
@@ -1156,38 +1321,75 @@ module tb_ibuf #(
     port_rst_req = 1'b1;
     wait_cycles(10);
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      cfg_reserved[v]   = CELL_W'(reserved[v]);
-      cfg_shared_max[v] = CELL_W'(shared_max[v]);
+      port_cfg.reserved[v] = CELL_W'(reserved[v]);
+      cfg_shared_max[v]    = CELL_W'(shared_max[v]);
     end
-    cfg_mgmt = mgmt;
-    port_cfg.reserved = cfg_reserved;
     port_cfg.shared_max = cfg_shared_max;
-    port_cfg.mgmt_cells = CELL_W'(cfg_mgmt);
+    port_cfg.mgmt_cells = CELL_W'(mgmt);
+    fit_config(reserved, mgmt);
     port_rst_req = 1'b0;
     wait_cycles(2);
     while (!init_done) @(posedge clk);
     wait_cycles(LINK_DELAY + 10);
     $display("tb_ibuf: reconfigured at cycle %0d: reserved %p, shared maximum %p, management %0d",
              cyc, reserved, shared_max, mgmt);
+    $write("tb_ibuf: taken as reserved");
+    for (int v = 0; v < NUM_DATA_VLS; v++) $write(" %0d", cfg_reserved[v]);
+    $display(", management %0d", cfg_mgmt);
   endtask
 
   // Flip bits of a stored cell between clock edges, through the RAM wrapper
   task automatic flip_cell(input int cell_id, input int bit_a, input int bit_b);
+    int index;
+    index = cell_id % BANK_CELLS;
     @(negedge clk);
-    if (cell_id >= NUM_CELLS / 2) begin
-      u_dut.u_wr.g_bank[1].u_ram.flip_bit(cell_id - NUM_CELLS / 2, bit_a);
-      if (bit_b >= 0) u_dut.u_wr.g_bank[1].u_ram.flip_bit(cell_id - NUM_CELLS / 2, bit_b);
-    end else begin
-      u_dut.u_wr.g_bank[0].u_ram.flip_bit(cell_id, bit_a);
-      if (bit_b >= 0) u_dut.u_wr.g_bank[0].u_ram.flip_bit(cell_id, bit_b);
-    end
+    case (cell_id / BANK_CELLS)
+      0: begin
+        u_dut.u_wr.g_bank[0].u_ram.flip_bit(index, bit_a);
+        if (bit_b >= 0) u_dut.u_wr.g_bank[0].u_ram.flip_bit(index, bit_b);
+      end
+      1: begin
+        u_dut.u_wr.g_bank[1].u_ram.flip_bit(index, bit_a);
+        if (bit_b >= 0) u_dut.u_wr.g_bank[1].u_ram.flip_bit(index, bit_b);
+      end
+      2: begin
+        u_dut.u_wr.g_bank[2].u_ram.flip_bit(index, bit_a);
+        if (bit_b >= 0) u_dut.u_wr.g_bank[2].u_ram.flip_bit(index, bit_b);
+      end
+      3: begin
+        u_dut.u_wr.g_bank[3].u_ram.flip_bit(index, bit_a);
+        if (bit_b >= 0) u_dut.u_wr.g_bank[3].u_ram.flip_bit(index, bit_b);
+      end
+      4: begin
+        u_dut.u_wr.g_bank[4].u_ram.flip_bit(index, bit_a);
+        if (bit_b >= 0) u_dut.u_wr.g_bank[4].u_ram.flip_bit(index, bit_b);
+      end
+      5: begin
+        u_dut.u_wr.g_bank[5].u_ram.flip_bit(index, bit_a);
+        if (bit_b >= 0) u_dut.u_wr.g_bank[5].u_ram.flip_bit(index, bit_b);
+      end
+      6: begin
+        u_dut.u_wr.g_bank[6].u_ram.flip_bit(index, bit_a);
+        if (bit_b >= 0) u_dut.u_wr.g_bank[6].u_ram.flip_bit(index, bit_b);
+      end
+      default: begin
+        u_dut.u_wr.g_bank[7].u_ram.flip_bit(index, bit_a);
+        if (bit_b >= 0) u_dut.u_wr.g_bank[7].u_ram.flip_bit(index, bit_b);
+      end
+    endcase
   endtask
 
-  // Flip bits of a cell's link between clock edges
-  task automatic flip_link(input int cell_id, input int bit_a, input int bit_b);
+  // Flip bits of a cell's link between clock edges, in the read engine's copy
+  // or in the freer's
+  task automatic flip_link(input bit reader, input int cell_id, input int bit_a, input int bit_b);
     @(negedge clk);
-    u_dut.u_walk.u_link_ram.flip_bit(cell_id, bit_a);
-    if (bit_b >= 0) u_dut.u_walk.u_link_ram.flip_bit(cell_id, bit_b);
+    if (reader) begin
+      u_dut.u_walk.u_rd_link_ram.flip_bit(cell_id, bit_a);
+      if (bit_b >= 0) u_dut.u_walk.u_rd_link_ram.flip_bit(cell_id, bit_b);
+    end else begin
+      u_dut.u_walk.u_link_ram.flip_bit(cell_id, bit_a);
+      if (bit_b >= 0) u_dut.u_walk.u_link_ram.flip_bit(cell_id, bit_b);
+    end
   endtask
 
   // Send a packet of known size and keep it in the window until released
@@ -1196,6 +1398,7 @@ module tb_ibuf #(
     p = make_packet(lane, words);
     p.verdict = VRD_GOOD;
     p.written = p.beats;
+    p.cut = 1'b0;
     p.last_bytes = words * 4 - 128 * (p.beats - 1);
     p.result.disc = DISC_NONE;
     p.ecc_kind = kind;
@@ -1220,6 +1423,7 @@ module tb_ibuf #(
     p = make_packet(lane, $urandom_range(32, 16));
     p.verdict = VRD_GOOD;
     p.written = p.beats;
+    p.cut = 1'b0;
     p.last_bytes = p.words * 4 - 128 * (p.beats - 1);
     p.result.disc = DISC_NONE;
     p.result.adaptive = ports.size() > 1;
@@ -1331,37 +1535,39 @@ module tb_ibuf #(
     cyc = 0;
     errors = 0;
     next_id = 1;
-    latency_min = 1_000_000;
-    max_started = 2;
     start_only = 0;
     fatal_mode = 1'b0;
     log_cells = 1'b0;
-    own_mode = 1'b0;
-    own_wait = 0;
     spread_dest = 1'b0;
     last_dest = -1;
-    last_beat_cycle = -100;
-    gap_samples = 0;
-    gap_max = 0;
-    quiet_dones = 0;
+    next_start_at = 0;
+    back_to_back = 0;
     close_beats = 0;
-    waiting_starts = 0;
+    alone_beats = 0;
+    cut_beats = 0;
+    underruns = 0;
+    safe_starts = 0;
+    reset_closes = 0;
+    reset_cancels = 0;
+    reset_cycle = -1;
+    halt_cycle = -1;
+    bank_fallbacks = 0;
+    bank_writes = 0;
+    counts_prev = '0;
+    slow_pkt = null;
+    slow_marks = 0;
     strand_check = 1'b0;
     rejected = 0;
     admission_misses = 0;
-    latency_max = 0;
-    read_waits = 0;
+    refused_counted = 0;
     win_delay = 12;
-    squeeze = 1'b0;
-    squeeze_left = 0;
+    p_long = 0;
     drive_idle();
     blocks = '0;
     time_now = '0;
-    xb_ready = '0;
     drain_mask = '0;
     q_pop_lane = '0;
     free_head = '0;
-    drop_head = '0;
     vrd = VRD_GOOD;
     lkp = '0;
     wr_bytes = '0;
@@ -1372,11 +1578,12 @@ module tb_ibuf #(
     ignore_credit = 1'b0;
     port_rst_req = 1'b0;
     set_traffic('1, 0, 10, 10, 10, 5, 10, 5);
-    set_consumer(80, 10, 20, 80, 80);
+    set_consumer(80, 10, 80);
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
       charged[v] = '0;
       replay_owed[v] = 0;
       replay_owed_prev[v] = 0;
+      owed_prev[v] = 0;
       cfg_reserved[v] = CELL_W'(80);
       cfg_shared_max[v] = CELL_W'(128);
     end
@@ -1397,67 +1604,82 @@ module tb_ibuf #(
 
     // Random traffic of every size on every lane
     send_en = 1'b1;
+    p_long  = 3;
     set_traffic(9'h1FF, 0, 15, 20, 10, 5, 10, 10);
-    set_consumer(70, 10, 20, 70, 70);
+    set_consumer(70, 10, 70);
     run("random", 30_000);
     drain("random");
 
-    // Single-beat packets at full rate with no back-pressure
+    // Single-beat packets started back to back with no gap
     send_en = 1'b1;
+    p_long  = 0;
+    back_to_back = 0;
     set_traffic(9'h0FF, 1, 0, 0, 5, 0, 5, 0);
-    set_consumer(100, 5, 0, 100, 100);
+    set_consumer(100, 5, 100);
     run("short", 10_000);
     drain("short");
-    $display("tb_ibuf: start to first beat %0d to %0d cycles with every column ready", latency_min,
-             latency_max);
-    check(latency_max == START_LATENCY, $sformatf(
-          "short: start to first beat up to %0d cycles, expected %0d", latency_max, START_LATENCY));
+    $display("tb_ibuf: short: %0d starts right after the booking before", back_to_back);
+    check(back_to_back > 1000, $sformatf("short: only %0d back-to-back starts", back_to_back));
 
-    // Back-to-back packets to different columns with two started at a time
+    // Back-to-back packets of mixed sizes, each to another column
     send_en = 1'b1;
-    set_traffic(9'h0FF, 2, 0, 0, 0, 0, 0, 0);
-    set_consumer(100, 0, 0, 100, 100);
-    own_mode    = 1'b1;
+    back_to_back = 0;
     spread_dest = 1'b1;
+    set_traffic(9'h0FF, 2, 0, 0, 0, 0, 0, 0);
+    set_consumer(100, 0, 100);
     run("back to back", 15_000);
     drain("back to back");
-    $display("tb_ibuf: back to back: %0d gaps measured, largest %0d cycles", gap_samples, gap_max);
-    check(gap_samples > 100, $sformatf("back to back: only %0d gaps measured", gap_samples));
-    check(gap_max == 0, $sformatf("back to back: gap of %0d cycles between packets", gap_max));
-
-    // Columns owned by other inputs for a while before each first beat
-    send_en = 1'b1;
-    own_wait = 40;
-    waiting_starts = 0;
-    set_traffic(9'h1FF, 2, 20, 10, 20, 10, 20, 10);
-    set_consumer(80, 20, 50, 80, 70);
-    run("ownership", 20_000);
-    drain("ownership");
-    $display("tb_ibuf: ownership: %0d starts given while another packet was outstanding",
-             waiting_starts);
-    check(waiting_starts > 100, "ownership: few starts given while another was outstanding");
+    $display("tb_ibuf: back to back: %0d starts right after the booking before", back_to_back);
+    check(back_to_back > 500, $sformatf("back to back: only %0d back-to-back starts", back_to_back));
     spread_dest = 1'b0;
 
-    // Mixed sizes with heavy back-pressure, frees and drops at once
+    // Mixed sizes with idle cycles, bad packets, discards and frees at once
     send_en = 1'b1;
     set_traffic(9'h1FF, 2, 30, 10, 20, 10, 25, 20);
-    set_consumer(60, 30, 150, 50, 30);
+    set_consumer(60, 30, 50);
     run("pressure", 20_000);
     drain("pressure");
 
-    // Reads that catch up with a slow writer and wait at the tail for the verdict
-    send_en   = 1'b1;
-    win_delay = 1;
-    set_traffic(9'h0FF, 0, 60, 0, 50, 10, 0, 0);
-    set_consumer(100, 0, 0, 100, 100);
-    run("cut-through", 15_000);
-    drain("cut-through");
-    win_delay = 12;
+    // Starts that catch up with a slow writer: underruns and slow packets
+    begin
+      int underruns_before;
+      int slow_before;
+      underruns_before = underruns;
+      slow_before = slow_marks;
+      send_en   = 1'b1;
+      win_delay = 1;
+      set_traffic(9'h0FF, 0, 60, 0, 50, 10, 0, 0);
+      set_consumer(100, 0, 100);
+      run("underrun", 15_000);
+      drain("underrun");
+      win_delay = 12;
+      $display("tb_ibuf: underrun: %0d underruns, %0d packets marked slow", underruns - underruns_before,
+               slow_marks - slow_before);
+      check(underruns - underruns_before > 50, "underrun: few packets underran");
+      check(slow_marks - slow_before > 50, "underrun: few packets marked slow");
+    end
+
+    // Packets longer than their LEN, read once their verdict is in
+    begin
+      int cut_before;
+      cut_before = cut_beats;
+      send_en   = 1'b1;
+      p_long    = 40;
+      win_delay = 40;
+      set_traffic(9'h0FF, 2, 0, 0, 0, 0, 0, 0);
+      set_consumer(20, 0, 100);
+      run("past LEN", 10_000);
+      drain("past LEN");
+      p_long    = 0;
+      win_delay = 12;
+      $display("tb_ibuf: past LEN: %0d packets cut at their LEN", cut_beats - cut_before);
+      check(cut_beats - cut_before > 20, "past LEN: few packets cut at their LEN");
+    end
 
     // Packets discarded while they still arrive, back to back
     send_en   = 1'b1;
     set_traffic(9'h1FF, 2, 0, 0, 20, 10, 50, 5);
-    set_consumer(100, 60, 100, 100, 100);
+    set_consumer(100, 60, 100);
     run("discard", 15_000);
     drain("discard");
 
@@ -1483,14 +1705,14 @@ module tb_ibuf #(
     begin
       Packet p;
       set_traffic(9'h1FF, 0, 0, 0, 0, 0, 0, 0);
-      set_consumer(100, 0, 0, 100, 100);
+      set_consumer(100, 0, 100);
       send_held(2, 96, 1, p);
       flip_cell(head_of(p.id), 5, -1);
       exp_ecc_single++;
       hold_lane = -1;
       wait_cycles(200);
       send_held(2, 96, 0, p);
-      flip_link(head_of(p.id), 7, -1);
+      flip_link(1'b1, head_of(p.id), 7, -1);
       exp_ecc_pointer++;
       hold_lane = -1;
       wait_cycles(200);
@@ -1503,39 +1725,53 @@ module tb_ibuf #(
     end
 
     // Port reset in the middle of traffic, with a new configuration
-    send_en = 1'b1;
-    set_traffic(9'h1FF, 0, 10, 10, 10, 5, 10, 10);
-    set_consumer(70, 10, 20, 70, 70);
-    own_mode = 1'b1;
-    own_wait = 60;
-    run("before reset", 5_000);
-    while (!((rd_q.size() == 2) && (rd_q[0].k != 0) && (rd_q[0].k < rd_q[0].p.written - 1)))
-    @(posedge clk);
-    port_rst_req = 1'b1;
-    wait_cycles(20);
-    for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      cfg_reserved[v]   = CELL_W'(32);
-      cfg_shared_max[v] = CELL_W'(512);
-    end
-    port_cfg.reserved   = cfg_reserved;
-    port_cfg.shared_max = cfg_shared_max;
+    // The reset comes while one packet is on the row and the next is started
+    // but has not reached it.
     begin
-      // A packet in the first cycle out of reset is dropped and counted
-      Packet p;
-      p = make_packet(MGMT_LANE, 16);
-      p.result.disc = DISC_NONE;
-      force_q.push_back(p);
+      longint limit_cycle;
+      int closes_before;
+      int cancels_before;
+      int reserved[NUM_DATA_VLS];
+      closes_before  = reset_closes;
+      cancels_before = reset_cancels;
+      send_en = 1'b1;
+      set_traffic(9'h1FF, 0, 0, 10, 10, 0, 10, 10);
+      set_consumer(100, 10, 100);
+      run("before reset", 5_000);
+
+      // The reset reaches the buffer in this cycle or the next
+      limit_cycle = cyc + 20_000;
+      while (!((rd_q.size() >= 2) && !rd_q[0].ended && (cyc > rd_q[0].start_cycle + START_LAT)
+               && (cyc + 1 < rd_q[0].start_cycle + START_LAT + rd_q[0].p.written)
+               && (rd_q[1].start_cycle + START_LAT >= cyc + 1)) && (cyc < limit_cycle))
+      @(posedge clk);
+      check(cyc < limit_cycle, "port reset: no packet under way with another started");
+      port_rst_req = 1'b1;
+      wait_cycles(20);
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        reserved[v] = 32;
+        cfg_shared_max[v] = CELL_W'((v == 7) ? 0 : 512);
+        port_cfg.reserved[v] = CELL_W'(32);
+      end
+      port_cfg.shared_max = cfg_shared_max;
+      fit_config(reserved, cfg_mgmt);
+      begin
+        // A packet in the first cycle out of reset is dropped and counted
+        Packet p;
+        p = make_packet(MGMT_LANE, 16);
+        p.result.disc = DISC_NONE;
+        force_q.push_back(p);
+      end
+      port_rst_req = 1'b0;
+      wait_cycles(2);
+      while (!init_done) @(posedge clk);
+      $display("tb_ibuf: buffer ready again at cycle %0d: %0d packets closed, %0d starts cancelled",
+               cyc, reset_closes - closes_before, reset_cancels - cancels_before);
+      check(reset_closes - closes_before == 1, $sformatf(
+            "port reset: %0d packets closed, expected 1", reset_closes - closes_before));
+      check(reset_cancels - cancels_before >= 1, "port reset: no start cancelled");
     end
-    port_rst_req = 1'b0;
-    wait_cycles(2);
-    while (!init_done) @(posedge clk);
-    $display("tb_ibuf: buffer ready again at cycle %0d", cyc);
-    check((close_beats == 1) && (quiet_dones == 1), $sformatf(
-          "port reset: %0d closing beats and %0d quiet dones, expected 1 and 1",
-          close_beats,
-          quiet_dones
-          ));
-    own_wait = 0;
+    wait_cycles(LINK_DELAY + 10);
     wait_cycles(LINK_DELAY + 10);
     begin
       // A packet as soon as there is credit after the reset
@@ -1548,6 +1784,8 @@ module tb_ibuf #(
     drain("after reset");
 
     // A packet beyond the credit of a VL that holds only its reserved cells
+    // VL 7 has no shared cells since the reset above.
+    // With retry, packets refused against the limit seen are counted apart.
     begin
       Packet p;
       p = make_packet(7, 1040);
@@ -1559,17 +1797,19 @@ module tb_ibuf #(
       ignore_credit = 1'b0;
       wait_cycles(50);
       drain("no credit");
-      check(exp_disc[DISC_NO_CREDIT] == 1, "no credit: the model expected no drop");
+      check(exp_disc[DISC_NO_CREDIT] - refused_counted == 1, $sformatf(
+            "no credit: the model expected %0d drops without credit, %0d of them refused against the limit seen",
+            exp_disc[DISC_NO_CREDIT], refused_counted));
     end
 
     // One VL held without downstream credit while another drains at full rate
     send_en = 1'b1;
     set_traffic(9'h003, 0, 0, 0, 0, 0, 0, 0);
-    set_consumer(100, 0, 0, 100, 100);
+    set_consumer(100, 0, 100);
     pop_mask  = 9'h003;
     hold_lane = 1;
     run("held VL", 20_000);
-    check(exp_disc[DISC_NO_CREDIT] == 1, "held VL: a packet with credit was dropped");
+    check(exp_disc[DISC_NO_CREDIT] - refused_counted == 1, "held VL: a packet with credit was dropped");
     drain("held VL");
 
     // Every VL bursts to its full credit at once
@@ -1588,31 +1828,32 @@ module tb_ibuf #(
     end
     send_en = 1'b0;
     $display("tb_ibuf: burst filled %0d cells",
-             NUM_CELLS - int'(u_dut.u_free.count_r[0]) - int'(u_dut.u_free.count_r[1]));
+             NUM_CELLS - free_count());
     drain("burst");
 
-    // One VL holds most of the buffer while another streams. The steering keeps
-    // the banks even under this traffic, so a bank is shown empty for a few
-    // cycles at a time to make the write take the read's bank.
+    // One VL holds most of the buffer while another streams
+    // The reservations ask for more than the pool, so VL 1 is cut to what is
+    // left after the management region and VL 0.
     begin
       int reserved[NUM_DATA_VLS];
       int shared_max[NUM_DATA_VLS];
-      int waits_before;
+      int fallbacks_before;
       reserved   = '{96, 880, 0, 0, 0, 0, 0, 0};
       shared_max = '{32, 0, 0, 0, 0, 0, 0, 0};
       reconfigure(reserved, shared_max, 16);
-      waits_before = read_waits;
+      check(int'(cfg_reserved[1]) == POOL_CELLS - 16 - 96, "bank pressure: VL 1 not cut to the pool");
+      fallbacks_before = bank_fallbacks;
+      used_max = 0;
       send_en = 1'b1;
       set_traffic(9'h003, 2, 0, 0, 20, 10, 30, 0);
-      set_consumer(100, 30, 0, 100, 100);
+      set_consumer(100, 30, 100);
       pop_mask  = 9'h003;
       hold_lane = 1;
-      squeeze   = 1'b1;
-      run("bank full", 20_000);
-      squeeze = 1'b0;
-      check(read_waits > waits_before, "bank full: no read ever waited for a write to its bank");
-      $display("tb_ibuf: bank full: %0d reads waited for the write", read_waits - waits_before);
-      drain("bank full");
+      run("bank pressure", 20_000);
+      $display("tb_ibuf: bank pressure: up to %0d cells used, %0d writes off the fullest bank", used_max,
+               bank_fallbacks - fallbacks_before);
+      check(used_max > 600, $sformatf("bank pressure: only %0d cells used", used_max));
+      drain("bank pressure");
     end
 
     // Hundreds of queued packets whose outputs all drain, in several groups
@@ -1624,8 +1865,7 @@ module tb_ibuf #(
       shared_max = '{128, 128, 128, 128, 128, 128, 128, 128};
       reconfigure(reserved, shared_max, 16);
       set_traffic(9'h1FF, 0, 0, 0, 0, 0, 0, 0);
-      set_consumer(100, 0, 0, 100, 100);
-      own_mode = 1'b0;
+      set_consumer(100, 0, 100);
       sets = '{
           '{1},
           '{2},
@@ -1665,10 +1905,11 @@ module tb_ibuf #(
     end
 
     // Halt on a double-bit error in a next pointer met by the reader
-    // Two pointer bits of the sixth cell's link are flipped, so the first beats
-    // leave before the reader reaches it. The packet must then end with a short
-    // stomped beat, a packet started while halted must report done with no beat,
-    // and a queued packet must no longer be offered. The specification names no
+    // Two pointer bits of the sixth cell's link are flipped in the read engine's
+    // copy, so the first five beats go out before the engine reaches it. The
+    // packet must then end with a short stomped beat in place of the sixth, a
+    // packet started while halted must go out as its head cell alone, and a
+    // queued packet must no longer be offered. The specification names no
     // discard reason for an arrival while halted; the model counts it as without
     // credit, as for any packet the buffer does not admit.
     begin
@@ -1679,8 +1920,12 @@ module tb_ibuf #(
       longint limit_cycle;
       int link_cell;
       int free_halted;
+      int closes_before;
+      int alone_before;
+      closes_before = close_beats;
+      alone_before  = alone_beats;
       set_traffic(9'h1FF, 0, 0, 0, 0, 0, 0, 0);
-      set_consumer(100, 0, 0, 100, 100);
+      set_consumer(100, 0, 100);
       start_only = -1;
       log_cells  = 1'b1;
       send_held(3, 32, 0, q);
@@ -1696,7 +1941,8 @@ module tb_ibuf #(
       check(cells_of[p.id].size() == 16, $sformatf(
             "halt: %0d cells logged for a packet of 16 beats", cells_of[p.id].size()));
       link_cell = cells_of[p.id][5];
-      flip_link(link_cell, 0, 1);
+      flip_link(1'b1, link_cell, 0, 1);
+      p.bad_link = 5;
       log_cells = 1'b0;
       exp_fatal++;
       start_only  = p.id;
@@ -1708,12 +1954,14 @@ module tb_ibuf #(
       $display("tb_ibuf: reader halted at cycle %0d, %0d closing beats so far", cyc, close_beats);
       start_only = q.id;
       wait_cycles(20);
-      free_halted = int'(u_dut.u_free.count_r[0]) + int'(u_dut.u_free.count_r[1]);
+      free_halted = free_count();
       wait_cycles(200);
       check(rd_q.size() == 0, "halt: started packets not closed");
-      check(close_beats == 2, $sformatf("halt: %0d closing beats in all, expected 2", close_beats));
-      check(quiet_dones == 2, $sformatf("halt: %0d quiet dones in all, expected 2", quiet_dones));
-      check(int'(u_dut.u_free.count_r[0]) + int'(u_dut.u_free.count_r[1]) == free_halted,
+      check(close_beats - closes_before == 1, $sformatf(
+            "halt: %0d closing beats, expected 1", close_beats - closes_before));
+      check(alone_beats - alone_before == 1, $sformatf(
+            "halt: %0d head cells sent alone, expected 1", alone_beats - alone_before));
+      check(free_count() == free_halted,
             "halt: cells returned while halted");
       after = make_packet(0, 16);
       after.verdict = VRD_GOOD;
@@ -1723,7 +1971,7 @@ module tb_ibuf #(
       wait_cycles(LKP_LAT + 20);
       check(!after.stored && (exp_disc[DISC_NO_CREDIT] != 0),
             "halt: a packet after the fatal error was not modelled as dropped");
-      check(live.size() == 2, $sformatf("halt: %0d packets held, expected 2", live.size()));
+      check(live.size() == 1, $sformatf("halt: %0d packets held, expected 1", live.size()));
 
       // Recover through a port reset
       port_rst_req = 1'b1;
@@ -1745,9 +1993,9 @@ module tb_ibuf #(
       longint limit_cycle;
       int free_halted;
       set_traffic(9'h1FF, 0, 0, 0, 0, 0, 0, 0);
-      set_consumer(100, 100, 0, 100, 100);
+      set_consumer(100, 100, 100);
       send_held(2, 96, 0, p);
-      flip_link(head_of(p.id), 2, 3);
+      flip_link(1'b0, head_of(p.id), 2, 3);
       exp_fatal++;
       hold_lane   = -1;
       limit_cycle = cyc + 2000;
@@ -1756,10 +2004,10 @@ module tb_ibuf #(
             "halt: no fatal event after a double-bit error met by the freer");
       $display("tb_ibuf: freer halted at cycle %0d", cyc);
       wait_cycles(20);
-      free_halted = int'(u_dut.u_free.count_r[0]) + int'(u_dut.u_free.count_r[1]);
+      free_halted = free_count();
       check(free_halted < NUM_CELLS, "halt: the packet's cells were freed past the bad pointer");
       wait_cycles(100);
-      check(int'(u_dut.u_free.count_r[0]) + int'(u_dut.u_free.count_r[1]) == free_halted,
+      check(free_count() == free_halted,
             "halt: cells returned while halted");
       port_rst_req = 1'b1;
       wait_cycles(10);
@@ -1767,7 +2015,7 @@ module tb_ibuf #(
       wait_cycles(2);
       while (!init_done) @(posedge clk);
       wait_cycles(LINK_DELAY + 10);
-      set_consumer(100, 0, 0, 100, 100);
+      set_consumer(100, 0, 100);
       send_held(2, 32, 0, p);
       hold_lane = -1;
       drain("freer halt");
@@ -1785,7 +2033,7 @@ module tb_ibuf #(
       int top;
       int free_halted;
       set_traffic(9'h1FF, 0, 0, 0, 0, 0, 0, 0);
-      set_consumer(100, 100, 0, 100, 100);
+      set_consumer(100, 100, 100);
       pop_mask = 9'h1DF;
       for (int i = 0; i < 5; i++) begin
         p = make_packet(5, 64);
@@ -1811,9 +2059,9 @@ module tb_ibuf #(
       $display("tb_ibuf: descriptor halt at cycle %0d, %0d packets still queued", cyc,
                exp_q[5].size());
       wait_cycles(3);
-      free_halted = int'(u_dut.u_free.count_r[0]) + int'(u_dut.u_free.count_r[1]);
+      free_halted = free_count();
       wait_cycles(100);
-      check(int'(u_dut.u_free.count_r[0]) + int'(u_dut.u_free.count_r[1]) == free_halted,
+      check(free_count() == free_halted,
             "halt: cells returned while halted");
       check(free_halted <= NUM_CELLS - 4, "halt: every free went through before the halt");
       port_rst_req = 1'b1;
@@ -1822,16 +2070,21 @@ module tb_ibuf #(
       wait_cycles(2);
       while (!init_done) @(posedge clk);
       wait_cycles(LINK_DELAY + 10);
-      set_consumer(100, 0, 0, 100, 100);
+      set_consumer(100, 0, 100);
       send_held(2, 32, 0, p);
       hold_lane = -1;
       drain("descriptor halt");
     end
 
     check_counts("end");
+    $display("tb_ibuf: %0d closing beats, %0d head cells alone, %0d starts kept the idle limit and came %0d cycles after the first write",
+             close_beats, alone_beats, safe_starts, SAFE_START);
+    $display("tb_ibuf: %0d writes, %0d not to the bank with the most free cells", bank_writes,
+             bank_fallbacks);
+    check(safe_starts > 1000, $sformatf("only %0d starts kept the idle limit", safe_starts));
     if (RETRY_EN) begin
       $display(
-          "tb_ibuf: %0d packets taken out of blocks received at a bad verdict, %0d admissions differ from the limit seen",
+          "tb_ibuf: %0d packets taken out of blocks received at a bad verdict, %0d refused against the limit seen and replayed",
           rejected, admission_misses);
       check(rejected > 100, "retry: few packets dropped at their verdict");
     end
@@ -1841,23 +2094,6 @@ module tb_ibuf #(
       $display("tb_ibuf: %0d errors", errors);
     end
     $finish;
-  end
-
-  // Show one bank without a free cell for a few cycles
-  always @(negedge clk) begin
-    if (!squeeze_seeded) begin
-      process::self().srandom(seed * 16 + 3);
-      squeeze_seeded = 1'b1;
-    end
-    if (squeeze_left != 0) begin
-      squeeze_left--;
-      if (squeeze_left == 0) release u_dut.cand_valid;
-    end else if (squeeze && ($urandom_range(99) < 3)) begin
-      squeeze_bank = $urandom_range(1);
-      squeeze_left = $urandom_range(6, 1);
-      if (squeeze_bank == 0) force u_dut.cand_valid = u_dut.u_free.cand_valid_r & 2'b10;
-      else force u_dut.cand_valid = u_dut.u_free.cand_valid_r & 2'b01;
-    end
   end
 
   // Watchdog
