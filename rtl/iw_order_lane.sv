@@ -42,15 +42,15 @@ module iw_order_lane
     output logic [SLOTS-1:0]            o_slot_live,
 
     // Discard
-    output logic  [ SLOTS-1:0]             o_disc_req,
-    output disc_e [ SLOTS-1:0]             o_disc_reason,
-    output logic  [ SLOTS-1:0][CELL_W-1:0] o_slot_head,
-    input  logic                           i_disc,
-    input  logic  [SLOT_W-1:0]             i_disc_slot
+    output logic  [SLOTS-1:0]             o_disc_req,
+    output disc_e [SLOTS-1:0]             o_disc_reason,
+    output logic  [SLOTS-1:0][CELL_W-1:0] o_slot_head,
+    input  logic  [SLOTS-1:0]             i_disc
 );
 
   localparam int PORT_SLOTS = 2 ** PORT_W;
   localparam int CAND_BITS = $bits(cand_t) * NUM_CAND;
+  localparam int SUM_W = TIME_W + 2;
 
   // Slot contents
   logic  [        SLOTS-1:0]                    live_r;
@@ -72,7 +72,9 @@ module iw_order_lane
   logic  [        SLOTS-1:0][        SLOTS-1:0] same_r;
   logic  [        SLOTS-1:0][        SLOTS-1:0] same_nxt;
   logic  [        SLOTS-1:0]                    is_head;
-  logic  [        SLOTS-1:0]                    head_nxt;
+  logic  [        SLOTS-1:0]                    keep;
+  logic  [        SLOTS-1:0]                    head_keep;
+  logic  [        SLOTS-1:0]                    restamp;
 
   // Refill target
   desc_t                                        fill_desc;
@@ -148,6 +150,51 @@ module iw_order_lane
     return now - stamp;
   endfunction
 
+  // Carry into one bit of a sum from its generate and propagate bits, as a prefix tree
+  function automatic logic carry_into(input logic [SUM_W-1:0] gen, input logic [SUM_W-1:0] prop,
+                                      input logic carry_in, input int position);
+    logic [SUM_W-1:0] g;
+    logic [SUM_W-1:0] p;
+    g = gen;
+    p = prop;
+    for (int d = 1; d < SUM_W; d = d * 2) begin
+      for (int i = SUM_W - 1; i >= d; i--) begin
+        g[i] = g[i] | (p[i] & g[i-d]);
+        p[i] = p[i] & p[i-d];
+      end
+    end
+    return g[position-1] | (p[position-1] & carry_in);
+  endfunction
+
+  // Check age(now, stamp) >= limit with a short path from the stamp
+  // The refill's arrival stamp comes late from the buffer, and synthesis built the difference and
+  // compare as one ripple chain. Here now - stamp - limit is formed in carry-save form, and the
+  // carries of that sum and of the wrap test now < stamp come from prefix trees.
+  function automatic logic aged_out(input logic [TIME_W-1:0] now, input logic [TIME_W-1:0] stamp,
+                                    input logic [TIME_W-1:0] limit);
+    logic [SUM_W-1:0] a;
+    logic [SUM_W-1:0] b;
+    logic [SUM_W-1:0] c;
+    logic [SUM_W-1:0] sum;
+    logic [SUM_W-1:0] shifted;
+    logic [      1:0] sum_carry;
+    logic [      1:0] top;
+    logic             wrapped;
+    a = {2'b00, now};
+    b = {2'b11, ~stamp};
+    c = {2'b11, ~limit};
+    sum = a ^ b ^ c;
+    shifted = {
+      (a[SUM_W-2:0] & b[SUM_W-2:0]) | (a[SUM_W-2:0] & c[SUM_W-2:0]) | (b[SUM_W-2:0] & c[SUM_W-2:0]),
+      1'b1
+    };
+    sum_carry[1] = carry_into(sum & shifted, sum ^ shifted, 1'b1, SUM_W - 1);
+    sum_carry[0] = carry_into(sum & shifted, sum ^ shifted, 1'b1, SUM_W - 2);
+    top = (sum[SUM_W-1:SUM_W-2] ^ shifted[SUM_W-1:SUM_W-2]) ^ sum_carry;
+    wrapped = !carry_into({2'b00, now & ~stamp}, {2'b00, now ^ ~stamp}, 1'b1, TIME_W);
+    return wrapped ? (top != 2'b10) : !top[1];
+  endfunction
+
   // Number of the set bit of a one-hot slot vector
   function automatic logic [SLOT_W-1:0] encode(input logic [SLOTS-1:0] onehot);
     logic [SLOT_W-1:0] result;
@@ -193,15 +240,17 @@ module iw_order_lane
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
       commit_at[j] = i_commit && (i_commit_slot == SLOT_W'(j));
-      disc_at[j]   = i_disc && (i_disc_slot == SLOT_W'(j));
+      disc_at[j]   = i_disc[j];
       slow[j]      = i_slow_valid && (head_r[j] == i_slow_head);
     end
   end
 
   // Count a slot committed now as gone
+  // The window adds this lane's commit to the room itself, so the free flag leaves it out and
+  // the commit reaches the refill arbiter late.
   assign remain     = live_r & ~commit_at;
   assign free_now   = ~remain;
-  assign o_has_free = (free_now != '0);
+  assign o_has_free = (live_r != '1);
 
   // Fill the lowest free slot, which can be the one committed now
   always_comb begin
@@ -211,10 +260,14 @@ module iw_order_lane
   end
 
   // Find the head, now and after this cycle
+  // A refill is younger than every kept slot, so the head among the kept slots does not wait
+  // for the refill decision.
   always_comb begin
+    keep = remain & ~disc_at;
     for (int j = 0; j < SLOTS; j++) begin
-      is_head[j]  = live_r[j] && ((live_r & older_r[j]) == '0);
-      live_nxt[j] = (remain[j] && !disc_at[j]) || fill_at[j];
+      is_head[j]   = live_r[j] && ((live_r & older_r[j]) == '0);
+      head_keep[j] = keep[j] && ((keep & older_r[j]) == '0);
+      live_nxt[j]  = keep[j] || fill_at[j];
     end
   end
 
@@ -230,19 +283,13 @@ module iw_order_lane
     end
   end
 
-  always_comb begin
-    for (int j = 0; j < SLOTS; j++) begin
-      head_nxt[j] = live_nxt[j] && ((live_nxt & older_nxt[j]) == '0);
-    end
-  end
-
   // Stamp the time a packet becomes head
+  // Every free slot is stamped, refilled or not, which keeps the refill choice off the stamp
+  // enables. The stamp of an empty slot is never read, and a refill always sets it.
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
-      head_time_nxt[j] = head_time_r[j];
-      if (fill_at[j] || (head_nxt[j] && !is_head[j])) begin
-        head_time_nxt[j] = i_time;
-      end
+      restamp[j]       = free_now[j] || (head_keep[j] && !is_head[j]);
+      head_time_nxt[j] = restamp[j] ? i_time : head_time_r[j];
     end
   end
 
@@ -253,15 +300,15 @@ module iw_order_lane
   // of the head-of-queue check.
   always_comb begin
     fill_stranded = all_drained(fill_cand, i_drain);
-    fill_expired  = (age(i_time, fill_arrival) >= i_lifetime);
+    fill_expired  = aged_out(i_time, fill_arrival, i_lifetime);
     for (int j = 0; j < SLOTS; j++) begin
       slot_stranded[j] = all_drained(cand_r[j], i_drain);
       slot_expired[j] = (age(i_time, arrival_r[j]) >= i_lifetime);
-      stranded_nxt[j] = live_nxt[j] && (fill_at[j] ? fill_stranded : slot_stranded[j]);
-      expired_nxt[j] = live_nxt[j] && (i_lifetime != '0) &&
-          (fill_at[j] ? fill_expired : slot_expired[j]);
-      hoq_nxt[j] = live_nxt[j] && !fill_at[j] && head_nxt[j] && is_head[j] &&
-          (i_hoq_limit != '0) && (age(i_time, head_time_r[j]) >= i_hoq_limit);
+      stranded_nxt[j] = (keep[j] && slot_stranded[j]) || (fill_at[j] && fill_stranded);
+      expired_nxt[j] = (i_lifetime != '0) &&
+          ((keep[j] && slot_expired[j]) || (fill_at[j] && fill_expired));
+      hoq_nxt[j] = head_keep[j] && is_head[j] && (i_hoq_limit != '0) &&
+          (age(i_time, head_time_r[j]) >= i_hoq_limit);
     end
   end
 
@@ -476,12 +523,13 @@ module iw_order_lane
 
   a_commit_not_discarded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-      !(i_commit && i_disc && (i_commit_slot == i_disc_slot)))
+      !(i_commit && i_disc[i_commit_slot]))
   else $error("port %0d lane %0d: slot committed and discarded together", i_port, i_lane);
 
   a_discard_doomed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-      i_disc |-> o_disc_req[i_disc_slot])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst) $onehot0(
+      i_disc
+  ) && ((i_disc & ~o_disc_req) == '0))
   else $error("port %0d lane %0d: discard of a slot without a reason", i_port, i_lane);
 
   a_fill_free :
@@ -561,7 +609,8 @@ module iw_order_lane
   else $error("port %0d lane %0d: descriptor of lane %0d", i_port, i_lane, fill_desc.lane);
 
   a_fill_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst) i_fill |-> o_has_free)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+      i_fill |-> o_has_free || i_commit)
   else $error("port %0d lane %0d: refill with every slot live", i_port, i_lane);
 
 endmodule

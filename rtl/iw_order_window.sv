@@ -46,7 +46,6 @@ module iw_order_window
 
   localparam int ALL_SLOTS = NUM_LANES * SLOTS;
   localparam int LANE_IDX_W = $clog2(NUM_LANES);
-  localparam int ALL_IDX_W = $clog2(ALL_SLOTS);
 
   if (NUM_PORTS < 2 || NUM_PORTS > MAX_PORTS) begin : g_ports_check
     $error("iw_order_window needs NUM_PORTS of 2 to %0d, not %0d", MAX_PORTS, NUM_PORTS);
@@ -60,10 +59,16 @@ module iw_order_window
 
   // Refill
   logic  [    NUM_LANES-1:0]                        has_free;
+  logic  [    NUM_LANES-1:0]                        commit_lane;
   logic  [    NUM_LANES-1:0]                        fill_req;
+  logic  [    NUM_LANES-1:0]                        base_req;
+  logic  [    NUM_LANES-1:0]                        base_grant;
+  logic  [    NUM_LANES-1:0]                        with_req     [NUM_LANES];
+  logic  [    NUM_LANES-1:0]                        with_grant   [NUM_LANES];
   logic  [    NUM_LANES-1:0]                        fill_grant;
   logic  [   LANE_IDX_W-1:0]                        fill_idx;
   logic                                             fill_any;
+  logic  [    NUM_LANES-1:0]                        fill_upper_r;
 
   // Time base and commit
   logic  [       TIME_W-1:0]                        time_r;
@@ -77,10 +82,8 @@ module iw_order_window
   logic  [    NUM_LANES-1:0][SLOTS-1:0][CELL_W-1:0] slot_head;
   logic  [    ALL_SLOTS-1:0]                        disc_flat;
   logic  [    ALL_SLOTS-1:0]                        disc_grant;
-  logic  [    ALL_IDX_W-1:0]                        disc_idx;
+  logic  [    ALL_SLOTS-1:0]                        disc_upper_r;
   logic                                             disc_any;
-  logic  [   LANE_IDX_W-1:0]                        disc_lane;
-  logic  [       SLOT_W-1:0]                        disc_slot;
   logic  [       CELL_W-1:0]                        disc_head;
   logic  [$bits(disc_e)-1:0]                        disc_why;
   logic                                             free_valid_r;
@@ -89,11 +92,44 @@ module iw_order_window
 
   logic                                             unused_bits;
 
+  // Set every bit at or above the lowest set bit, as a prefix tree
+  // Synthesis built the equivalent carry chain of the rotating arbiters link by link, which took
+  // most of the cycle over the 36 discard requests.
+  function automatic logic [ALL_SLOTS-1:0] or_upward(input logic [ALL_SLOTS-1:0] bits);
+    logic [ALL_SLOTS-1:0] result;
+    result = bits;
+    for (int d = 1; d < ALL_SLOTS; d = d * 2) begin
+      for (int i = ALL_SLOTS - 1; i >= d; i--) begin
+        result[i] = result[i] | result[i-d];
+      end
+    end
+    return result;
+  endfunction
+
+  // Grant the lowest request at or above the rotation, else the lowest request
+  // The rotation is the mask of the indices at or above the pointer, and an empty mask acts as
+  // index 0. Narrower arbiters pass their requests in the low bits.
+  function automatic logic [ALL_SLOTS-1:0] rotate_grant(input logic [ALL_SLOTS-1:0] req,
+                                                        input logic [ALL_SLOTS-1:0] upper);
+    logic [ALL_SLOTS-1:0] upper_req;
+    logic [ALL_SLOTS-1:0] upper_low;
+    logic [ALL_SLOTS-1:0] any_low;
+    upper_req = req & upper;
+    upper_low = upper_req & ~(or_upward(upper_req) << 1);
+    any_low   = req & ~(or_upward(req) << 1);
+    return (upper_req != '0) ? upper_low : any_low;
+  endfunction
+
+  // Mask of the indices above a one-hot grant
+  function automatic logic [ALL_SLOTS-1:0] above(input logic [ALL_SLOTS-1:0] grant);
+    return or_upward(grant) << 1;
+  endfunction
+
   // Treat a per-port reset as a reset of the whole window
   assign rst_n = i_rst_n && !i_port_rst;
 
-  // Mark the settings and grant vectors left unread
-  assign unused_bits = ^{i_cfg, fill_grant};
+  // Mark the settings left unread
+  assign unused_bits = ^i_cfg;
 
   // Register the time base
   // The time base crosses the chip, so its register keeps it off the window's timer paths. Every
@@ -102,26 +138,58 @@ module iw_order_window
     time_r <= i_time;
   end
 
-  // Refill one slot a cycle, rotating over lanes with room and a packet
-  assign fill_req = has_free & i_q_valid;
+  // Accept commits only for lanes that exist
+  assign commit_ok = i_commit.valid && !i_port_rst && (i_commit.lane < LANE_W'(NUM_LANES));
 
-  iw_rr_arb #(
-      .N(NUM_LANES)
-  ) u_fill_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (rst_n),
-      .i_req      (fill_req),
-      .i_update   (1'b1),
-      .o_grant    (fill_grant),
-      .o_grant_idx(fill_idx)
-  );
+  // Decode the commit's lane
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      commit_lane[l] = commit_ok && (i_commit.lane == LANE_W'(l));
+    end
+  end
+
+  // Refill one slot a cycle, rotating over lanes with room and a packet
+  // A commit frees a slot in the cycle it arrives, but it comes late from the allocator. The
+  // rotation is therefore worked out without it and once for each lane that it could add, and the
+  // commit's lane picks the answer last.
+  assign base_req = has_free & i_q_valid;
+  assign fill_req = base_req | (commit_lane & i_q_valid);
+
+  always_comb begin
+    base_grant = NUM_LANES'(rotate_grant(ALL_SLOTS'(base_req), ALL_SLOTS'(fill_upper_r)));
+    for (int c = 0; c < NUM_LANES; c++) begin
+      with_req[c] = base_req;
+      with_req[c][c] = i_q_valid[c];
+      with_grant[c] = NUM_LANES'(rotate_grant(ALL_SLOTS'(with_req[c]), ALL_SLOTS'(fill_upper_r)));
+    end
+  end
+
+  always_comb begin
+    fill_grant = commit_ok ? '0 : base_grant;
+    for (int c = 0; c < NUM_LANES; c++) begin
+      fill_grant = fill_grant | (with_grant[c] & {NUM_LANES{commit_lane[c]}});
+    end
+  end
+
+  always_comb begin
+    fill_idx = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      fill_idx = fill_idx | (LANE_IDX_W'(l) & {LANE_IDX_W{fill_grant[l]}});
+    end
+  end
+
+  // Move the rotation one past the granted lane
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      fill_upper_r <= '1;
+    end else if (fill_grant != '0) begin
+      fill_upper_r <= NUM_LANES'(above(ALL_SLOTS'(fill_grant)));
+    end
+  end
 
   assign fill_any     = (fill_req != '0) && !i_port_rst;
   assign o_q_pop      = fill_any;
   assign o_q_pop_lane = LANE_W'(fill_idx);
-
-  // Accept commits only for lanes that exist
-  assign commit_ok    = i_commit.valid && !i_port_rst && (i_commit.lane < LANE_W'(NUM_LANES));
 
   // Lanes
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
@@ -142,9 +210,9 @@ module iw_order_window
         .i_slow_valid (i_slow_valid),
         .i_slow_head  (i_slow_head),
         .o_has_free   (has_free[l]),
-        .i_fill       (fill_any && (fill_idx == LANE_IDX_W'(l))),
+        .i_fill       (fill_grant[l] && !i_port_rst),
         .i_fill_desc  (i_q_desc[l]),
-        .i_commit     (commit_ok && (i_commit.lane == LANE_W'(l))),
+        .i_commit     (commit_lane[l]),
         .i_commit_slot(i_commit.slot),
         .i_commit_cand(i_commit.cand),
         .o_req        (lane_req[l]),
@@ -153,8 +221,7 @@ module iw_order_window
         .o_disc_req   (disc_req[l]),
         .o_disc_reason(disc_reason[l]),
         .o_slot_head  (slot_head[l]),
-        .i_disc       (disc_any && (disc_lane == LANE_IDX_W'(l))),
-        .i_disc_slot  (disc_slot)
+        .i_disc       (disc_grant[l*SLOTS+:SLOTS] & {SLOTS{!i_port_rst}})
     );
   end
 
@@ -168,22 +235,17 @@ module iw_order_window
   end
 
   // Discard one slot a cycle, rotating over every slot with a reason
-  assign disc_flat = disc_req;
+  assign disc_flat  = disc_req;
+  assign disc_grant = rotate_grant(disc_flat, disc_upper_r);
+  assign disc_any   = (disc_flat != '0) && !i_port_rst;
 
-  iw_rr_arb #(
-      .N(ALL_SLOTS)
-  ) u_disc_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (rst_n),
-      .i_req      (disc_flat),
-      .i_update   (1'b1),
-      .o_grant    (disc_grant),
-      .o_grant_idx(disc_idx)
-  );
-
-  assign disc_any  = (disc_flat != '0) && !i_port_rst;
-  assign disc_lane = LANE_IDX_W'(disc_idx >> SLOT_W);
-  assign disc_slot = disc_idx[SLOT_W-1:0];
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      disc_upper_r <= '1;
+    end else if (disc_grant != '0) begin
+      disc_upper_r <= above(disc_grant);
+    end
+  end
 
   // Select the cell and reason of the granted slot
   always_comb begin
@@ -226,8 +288,31 @@ module iw_order_window
 
   a_pop_room :
   assert property (@(posedge i_clk) disable iff (!rst_n)
-      o_q_pop |-> has_free[o_q_pop_lane[LANE_IDX_W-1:0]])
+      o_q_pop |-> has_free[o_q_pop_lane[LANE_IDX_W-1:0]] ||
+      commit_lane[o_q_pop_lane[LANE_IDX_W-1:0]])
   else $error("port %0d: pop for a lane without a free slot", i_port);
+
+  a_fill_grant :
+  assert property (@(posedge i_clk) disable iff (!rst_n) $onehot0(
+      fill_grant
+  ) && ((fill_grant & ~fill_req) == '0))
+  else $error("port %0d: refill grant %b for requests %b", i_port, fill_grant, fill_req);
+
+  a_fill_rotation :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      (~fill_upper_r & (~fill_upper_r + NUM_LANES'(1))) == '0)
+  else $error("port %0d: refill rotation mask %b has a gap", i_port, fill_upper_r);
+
+  a_disc_grant :
+  assert property (@(posedge i_clk) disable iff (!rst_n) $onehot0(
+      disc_grant
+  ) && ((disc_grant & ~disc_flat) == '0) && ((disc_flat != '0) == (disc_grant != '0)))
+  else $error("port %0d: discard grant %b for requests %b", i_port, disc_grant, disc_flat);
+
+  a_disc_rotation :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      (~disc_upper_r & (~disc_upper_r + ALL_SLOTS'(1))) == '0)
+  else $error("port %0d: discard rotation mask %b has a gap", i_port, disc_upper_r);
 
   a_pop_not_idle :
   assert property (@(posedge i_clk) disable iff (!rst_n) (fill_req != '0) |-> o_q_pop)

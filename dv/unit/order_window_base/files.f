@@ -1,5 +1,4 @@
 rtl/iw_pkg.sv
-rtl/iw_rr_arb.sv
 rtl/iw_order_lane.sv
 rtl/iw_order_window.sv
 dv/unit/order_window/tb_order_window.sv
