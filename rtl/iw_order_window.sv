@@ -62,9 +62,12 @@ module iw_order_window
   logic  [    NUM_LANES-1:0]                        commit_lane;
   logic  [    NUM_LANES-1:0]                        fill_req;
   logic  [    NUM_LANES-1:0]                        base_req;
+  logic  [    NUM_LANES-1:0]                        base_reach;
   logic  [    NUM_LANES-1:0]                        base_grant;
   logic  [    NUM_LANES-1:0]                        with_req     [NUM_LANES];
+  logic  [    NUM_LANES-1:0]                        with_reach   [NUM_LANES];
   logic  [    NUM_LANES-1:0]                        with_grant   [NUM_LANES];
+  logic  [    NUM_LANES-1:0]                        fill_reach;
   logic  [    NUM_LANES-1:0]                        fill_grant;
   logic  [   LANE_IDX_W-1:0]                        fill_idx;
   logic                                             fill_any;
@@ -81,6 +84,7 @@ module iw_order_window
   disc_e [    NUM_LANES-1:0][SLOTS-1:0]             disc_reason;
   logic  [    NUM_LANES-1:0][SLOTS-1:0][CELL_W-1:0] slot_head;
   logic  [    ALL_SLOTS-1:0]                        disc_flat;
+  logic  [    ALL_SLOTS-1:0]                        disc_reach;
   logic  [    ALL_SLOTS-1:0]                        disc_grant;
   logic  [    ALL_SLOTS-1:0]                        disc_upper_r;
   logic                                             disc_any;
@@ -106,23 +110,21 @@ module iw_order_window
     return result;
   endfunction
 
-  // Grant the lowest request at or above the rotation, else the lowest request
+  // Mark the indices at or above the granted one
+  // The grant goes to the lowest request at or above the rotation, else to the lowest request.
   // The rotation is the mask of the indices at or above the pointer, and an empty mask acts as
-  // index 0. Narrower arbiters pass their requests in the low bits.
-  function automatic logic [ALL_SLOTS-1:0] rotate_grant(input logic [ALL_SLOTS-1:0] req,
+  // index 0. The lowest marked index is the grant, and the marks shifted up by one are the next
+  // rotation, so both come from one tree. Narrower arbiters pass their requests in the low bits.
+  function automatic logic [ALL_SLOTS-1:0] rotate_reach(input logic [ALL_SLOTS-1:0] req,
                                                         input logic [ALL_SLOTS-1:0] upper);
-    logic [ALL_SLOTS-1:0] upper_req;
-    logic [ALL_SLOTS-1:0] upper_low;
-    logic [ALL_SLOTS-1:0] any_low;
-    upper_req = req & upper;
-    upper_low = upper_req & ~(or_upward(upper_req) << 1);
-    any_low   = req & ~(or_upward(req) << 1);
-    return (upper_req != '0) ? upper_low : any_low;
+    logic [ALL_SLOTS-1:0] upper_reach;
+    upper_reach = or_upward(req & upper);
+    return upper_reach[ALL_SLOTS-1] ? upper_reach : or_upward(req);
   endfunction
 
-  // Mask of the indices above a one-hot grant
-  function automatic logic [ALL_SLOTS-1:0] above(input logic [ALL_SLOTS-1:0] grant);
-    return or_upward(grant) << 1;
+  // Keep the lowest marked index
+  function automatic logic [ALL_SLOTS-1:0] lowest(input logic [ALL_SLOTS-1:0] reach);
+    return reach & ~(reach << 1);
   endfunction
 
   // Treat a per-port reset as a reset of the whole window
@@ -156,17 +158,21 @@ module iw_order_window
   assign fill_req = base_req | (commit_lane & i_q_valid);
 
   always_comb begin
-    base_grant = NUM_LANES'(rotate_grant(ALL_SLOTS'(base_req), ALL_SLOTS'(fill_upper_r)));
+    base_reach = NUM_LANES'(rotate_reach(ALL_SLOTS'(base_req), ALL_SLOTS'(fill_upper_r)));
+    base_grant = NUM_LANES'(lowest(ALL_SLOTS'(base_reach)));
     for (int c = 0; c < NUM_LANES; c++) begin
       with_req[c] = base_req;
       with_req[c][c] = i_q_valid[c];
-      with_grant[c] = NUM_LANES'(rotate_grant(ALL_SLOTS'(with_req[c]), ALL_SLOTS'(fill_upper_r)));
+      with_reach[c] = NUM_LANES'(rotate_reach(ALL_SLOTS'(with_req[c]), ALL_SLOTS'(fill_upper_r)));
+      with_grant[c] = NUM_LANES'(lowest(ALL_SLOTS'(with_reach[c])));
     end
   end
 
   always_comb begin
+    fill_reach = commit_ok ? '0 : base_reach;
     fill_grant = commit_ok ? '0 : base_grant;
     for (int c = 0; c < NUM_LANES; c++) begin
+      fill_reach = fill_reach | (with_reach[c] & {NUM_LANES{commit_lane[c]}});
       fill_grant = fill_grant | (with_grant[c] & {NUM_LANES{commit_lane[c]}});
     end
   end
@@ -182,8 +188,8 @@ module iw_order_window
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       fill_upper_r <= '1;
-    end else if (fill_grant != '0) begin
-      fill_upper_r <= NUM_LANES'(above(ALL_SLOTS'(fill_grant)));
+    end else if (fill_req != '0) begin
+      fill_upper_r <= fill_reach << 1;
     end
   end
 
@@ -236,14 +242,15 @@ module iw_order_window
 
   // Discard one slot a cycle, rotating over every slot with a reason
   assign disc_flat  = disc_req;
-  assign disc_grant = rotate_grant(disc_flat, disc_upper_r);
+  assign disc_reach = rotate_reach(disc_flat, disc_upper_r);
+  assign disc_grant = lowest(disc_reach);
   assign disc_any   = (disc_flat != '0) && !i_port_rst;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       disc_upper_r <= '1;
-    end else if (disc_grant != '0) begin
-      disc_upper_r <= above(disc_grant);
+    end else if (disc_flat != '0) begin
+      disc_upper_r <= disc_reach << 1;
     end
   end
 
