@@ -271,44 +271,64 @@ gets an output delay of the cycle less the figure, and the unit that reads it
 gets the figure as its input delay, plus the crossing where the signal
 leaves the port. Each set port is listed below.
 
-===============  ==================================================  ==================================
-Unit             Ports                                               Delay, max
-===============  ==================================================  ==================================
-``iw_tx_link``   ``i_port_rst``, ``i_ctl_valid``, ``i_ctl``,         ``register_delay`` (input)
-                 ``i_ack_lsn``, ``i_nak_req``, ``i_nak_lsn``,
-                 ``i_limit``
-``iw_tx_link``   ``i_charge``, ``i_refund``, ``i_mtx_valid``,        ``register_delay`` +
-                 ``i_mtx_data``, ``i_mtx_bytes``                     ``crossing_delay`` (input)
-``iw_tx_link``   ``i_cfg``                                           ``register_logic_delay`` +
-                                                                     ``crossing_delay`` (input)
-``iw_tx_link``   ``i_link_up``                                       1,111 ps + ``gating_delay``
-                                                                     (input)
-``iw_tx_link``   ``o_st_pop``                                        ``staging_pop_delay`` +
-                                                                     ``crossing_delay`` (output)
-``iw_tx_link``   ``o_link_state``, ``o_link_confirm``,               cycle - ``register_logic_delay``
-                 ``o_link_restart``                                  (output)
-``iw_rx_link``   ``i_port_rst``                                      ``register_delay`` (input)
-``iw_rx_link``   ``i_link_state``, ``i_link_confirm``,               ``register_logic_delay`` (input)
-                 ``i_link_restart``
-``iw_rx_link``   ``i_cfg``, ``i_link_up``                            as for ``iw_tx_link``
-``iw_rx_link``   ``o_ctl_valid``, ``o_ctl``, ``o_ack_lsn``,          cycle - ``register_delay``
-                 ``o_nak_req``, ``o_nak_lsn``                        (output)
-``iw_port``      ``i_charge``, ``i_refund``, ``i_mtx_*``,            as for ``iw_tx_link``
-                 ``i_cfg``, ``i_link_up``, ``o_st_pop``
-``iw_regs``      ``o_mtx_valid``, ``o_mtx_data``, ``o_mtx_bytes``    cycle - ``register_delay``
-                                                                     (output)
-``iw_regs``      ``o_cfg``                                           cycle - ``register_logic_delay``
-                                                                     (output)
-``iw_xbar``      ``i_col_pop``                                       cycle - ``staging_pop_delay``
-                                                                     (input)
-``iw_sw_alloc``  ``o_charge``, ``o_refund``                          cycle - ``register_delay``
-                                                                     (output)
-===============  ==================================================  ==================================
+===================  ==================================================  ==================================
+Unit                 Ports                                               Delay, max
+===================  ==================================================  ==================================
+``iw_tx_link``       ``i_port_rst``, ``i_ctl_valid``, ``i_ctl``,         ``register_delay`` (input)
+                     ``i_ack_lsn``, ``i_nak_req``, ``i_nak_lsn``,
+                     ``i_limit``
+``iw_tx_link``       ``i_charge``, ``i_refund``, ``i_mtx_valid``,        ``register_delay`` +
+                     ``i_mtx_data``, ``i_mtx_bytes``                     ``crossing_delay`` (input)
+``iw_tx_link``       ``i_cfg``                                           ``register_logic_delay`` +
+                                                                         ``crossing_delay`` (input)
+``iw_tx_link``       ``i_link_up``                                       1,111 ps + ``gating_delay``
+                                                                         (input)
+``iw_tx_link``       ``o_st_pop``                                        ``staging_pop_delay`` +
+                                                                         ``crossing_delay`` (output)
+``iw_tx_link``       ``o_link_state``, ``o_link_confirm``,               cycle - ``register_logic_delay``
+                     ``o_link_restart``                                  (output)
+``iw_rx_link``       ``i_port_rst``                                      ``register_delay`` (input)
+``iw_rx_link``       ``i_link_state``, ``i_link_confirm``,               ``register_logic_delay`` (input)
+                     ``i_link_restart``
+``iw_rx_link``       ``i_cfg``, ``i_link_up``                            as for ``iw_tx_link``
+``iw_rx_link``       ``o_ctl_valid``, ``o_ctl``, ``o_ack_lsn``,          cycle - ``register_delay``
+                     ``o_nak_req``, ``o_nak_lsn``                        (output)
+``iw_port``          ``i_charge``, ``i_refund``, ``i_mtx_*``,            as for ``iw_tx_link``
+                     ``i_cfg``, ``i_link_up``, ``o_st_pop``
+``iw_port``          ``i_commit``, ``i_out_avail``, ``i_start``,         ``register_delay`` +
+                     ``i_time``, ``i_drain``, ``i_port_rst``,            ``crossing_delay`` (input)
+                     ``i_port_cfg``, ``i_own_cfg``
+``iw_port``          ``o_slot_gen``                                      cycle - ``register_delay``
+                                                                         (output)
+``iw_port``          ``o_req``, ``o_slot_live``                          cycle - ``register_logic_delay``
+                                                                         (output)
+``iw_order_window``  ``i_port_rst``, ``i_slow_valid``, ``i_slow_head``   ``register_delay`` (input)
+``iw_order_window``  ``i_q_valid``, ``i_q_desc``                         ``register_logic_delay`` (input)
+``iw_order_window``  ``i_commit``, ``i_out_avail``, ``i_time``,          ``register_delay`` +
+                     ``i_drain``                                         ``crossing_delay`` (input)
+``iw_order_window``  ``i_cfg``                                           ``register_logic_delay`` +
+                                                                         ``crossing_delay`` (input)
+``iw_order_window``  ``o_slot_gen``, ``o_free_head``                     cycle - ``register_delay``
+                                                                         (output)
+``iw_order_window``  ``o_req``, ``o_slot_live``, ``o_free_valid``,       cycle - ``register_logic_delay``
+                     ``o_disc_evt``                                      (output)
+``iw_regs``          ``o_mtx_valid``, ``o_mtx_data``, ``o_mtx_bytes``    cycle - ``register_delay``
+                                                                         (output)
+``iw_regs``          ``o_cfg``                                           cycle - ``register_logic_delay``
+                                                                         (output)
+``iw_xbar``          ``i_col_pop``                                       cycle - ``staging_pop_delay``
+                                                                         (input)
+``iw_sw_alloc``      ``o_charge``, ``o_refund``                          cycle - ``register_delay``
+                                                                         (output)
+===================  ==================================================  ==================================
 
 Every other port keeps the budget. The head beat of a staging FIFO
 (``i_st_valid``, ``i_st_data``, ``i_st_sb``) comes through the crossbar's read
 multiplexer, so it keeps the budget, and the transmit link's
 ``o_link_active_nxt`` and the input buffer's ``o_wr_refused`` are logic. The
+window's pop (``o_q_pop``, ``o_q_pop_lane``) keeps the budget as well, because
+the input buffer's own run reads it there. The allocator's file does not yet
+give the other end of the commit, start and request ports its figure. The
 other ports of the port, the input buffer, the allocator and the monitor have
 not been traced, so their budget is pessimistic where the neighbour is a
 register. Note that the top level's link-up gating is counted in the figures
@@ -332,8 +352,10 @@ layout. The column "Sources" says whether the run read the sources of this
 release or earlier ones. The rows of this release were run one at a time
 with ``SYN_THREADS=2``, on sources whose digest in ``summary.txt`` is
 ``bb54d9662446`` (the receive link already split), and under the unit files
-of the constraints above. The other rows were timed under the port budget at
-every port.
+of the constraints above. The rows of the port and the window that name a
+digest were run the same way on those sources, after the window changes
+described under Ordering window and with the boundary figures of the table
+above. The other rows were timed under the port budget at every port.
 
 ==================================================================  ==========  ==========  ============  ===========
 Make target                                                         Worst       Estimated   Cells         Sources
@@ -345,7 +367,8 @@ Make target                                                         Worst       
 ``make synth-unit UNIT=iw_xbar``                                    +98.3       +1          1,652,801     this release
 ``make synth-unit UNIT=iw_tx_link``                                 -236.3      -58         63,691        see below
 ``make synth-unit UNIT=iw_alloc_queues UNIT_PARAMS=NUM_PORTS=8``    -165.9      -53                       this release
-``make synth-unit UNIT=iw_port``                                    -396.7      -246        210,352       this release
+``make synth-unit UNIT=iw_port``                                    -385.2      -142        201,528       digest 07f6055417a2
+``make synth-unit UNIT=iw_order_window``                            -55.0       -79         36,290        digest 07f6055417a2
 ``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        before the last lane queue and credit changes
 ``make synth-unit UNIT=iw_sw_alloc``                                -747.3      -554        3,330,511     before express chaining
 ``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``          -129.3      -86                       previous release
@@ -468,28 +491,73 @@ which miss by about 600 ps, have not been split.
 One port
 ~~~~~~~~
 
-On the sources of this release, one port misses the clock by 396.7 ps by the
-timing report and by 246 ps by the estimate, with 2,078 failing endpoints and
-210,352 cells. The worst groups by start and end are these:
+One port is synthesized as port 0 with the defaults of ``iw_port``, which
+are those of the 32-port switch. On sources whose digest in ``summary.txt``
+is ``07f6055417a2``, and with the boundary figures above, ``make synth-unit
+UNIT=iw_port SYN_THREADS=2`` misses the clock by 385.2 ps by the timing
+report and by 142 ps by the estimate, with 3,453 failing endpoints and
+201,528 cells. The failing endpoints fall into these units:
 
-=============================================  ============================  ==========
-Start                                          End                           Slack (ps)
-=============================================  ============================  ==========
-``i_time``                                     ``u_order_window.g_lane[*]``  -396.7
-                                               ``.u_lane.hoq_r``
-``i_cfg``                                      ``u_tx_link.g_replay``        -383.7
-                                               ``.u_replay.room_r``
-``u_ibuf.u_laneq.front_tag_r``                 ``u_order_window.g_lane[*]``  -361.8
-                                               ``.u_lane.expired_r``
-``i_time``                                     ``u_order_window.g_lane[*]``  -328.5
-                                               ``.u_lane.expired_r``
-``i_xb_ready``                                 ``o_rd_done``                 -266.0
-=============================================  ============================  ==========
+==================  =========  ==========  ==================================================
+Unit                Failing    Worst       Worst group
+                    endpoints  slack (ps)
+==================  =========  ==========  ==================================================
+``u_tx_link``       62         -385.2      ``g_replay.ret_valid_r`` to ``g_replay.u_replay``
+                                           ``.room_r``
+``u_ibuf``          2,895      -377.0      ``u_laneq.fill_lane_r`` to ``u_laneq.fill_head_r``
+Port outputs        1          -126.6      ``i_link_up`` to ``o_tx_valid``
+``u_fwd_table``     448        -87.8       ``i_ft_rd_index`` and ``i_ft_wr_index`` to the
+                                           address pins of the table macros
+``u_order_window``  46         -32.6       ``i_commit`` to ``g_lane[8].u_lane.req_r``
+``u_rx_link``       1          -0.2        ``u_verdict.pipe_r`` to ``u_verdict.blocks_r``
+==================  =========  ==========  ==================================================
 
-The worst path runs from the time input, which the unit run times from half
-the cycle, through the order window's adders to its head-of-queue timers. The
-estimate's worst path runs from ``i_xb_ready`` to ``o_rd_done`` (-246.4 ps)
-without a register.
+Of the input buffer's endpoints, 2,461 start at ``i_commit`` and reach the
+lane queues (``u_laneq.front_r``, -234.3 ps, and ``front_tag_r``) and the
+stranded-packet state (``u_strand.count_r``, -245.0 ps) through the window's
+pop. A window run with a tight output delay on the pop, made only for this
+measurement, gives the pop by about 564 ps and the pop lane by about
+1,012 ps, inside the budget that the buffer's own run assumes. The buffer
+then takes about 1,500 ps from the pop lane to its front FIFO registers.
+The other groups of the buffer start at its own registers (the credit pool,
+the free counts and the fill lane of the lane queues), at the receive link's
+data for the cell macros (-195.7 ps) and at the global reset (-155.3 ps into
+the macros of the release logic's command queue, ``u_release.u_cmdq``). The
+forwarding table's address inputs come from the register file and keep the
+budget, because they have not been traced.
+
+The estimate's latest paths run from the port's reset register to the
+window's requests and live flags (-141.5 ps). Synthesis joins the five copies
+of the port reset register into one, because they always hold the same
+value, so one register drives every reset of the port. A run with the copies
+kept apart by the attribute ``keep`` still missed these outputs by 108 ps by
+the estimate, because the window's own copy also resets all of the window's
+registers. The next are ``i_link_up`` to ``o_tx_valid`` (-70.4 ps) and
+``i_st_valid`` to ``o_st_pop`` (-34.4 ps) in the transmit link.
+
+Two earlier runs of the same target give the changes:
+
+========================  ===========================  ==========  ==========  =========  ==========
+Sources (digest)          Port constraints             Worst       Estimated   Failing    Cells
+                                                       slack (ps)  slack (ps)  endpoints
+========================  ===========================  ==========  ==========  =========  ==========
+``fe6eee70f8bd``          earlier file                 -454.2      -42         6,435      203,097
+``fe6eee70f8bd``          boundary figures above       -620.5      -104        5,468      201,645
+``07f6055417a2``          boundary figures above       -385.2      -142        3,453      201,528
+========================  ===========================  ==========  ==========  =========  ==========
+
+The earlier file left the commit, the start, the output state, the time base,
+the drain flags and the port reset at half the cycle.
+
+On the earlier window, with the commit at half the cycle, the commit's paths
+through the window's refill into the buffer's lane queues missed by 367.9 ps
+and into the window's head-of-queue stamps by 318.3 ps. With the commit at
+its real delay the stamps still missed by 441.5 ps, and 880 window endpoints
+failed. A group's slack can move by several hundred ps between runs whose
+constraints or sources differ in one unit only, as the global reset's path
+into ``u_release.u_cmdq`` shows (-620.5 ps in the second run, -155.3 ps in
+the third), so a figure of another unit taken from a port run is only a
+guide.
 
 No path into the write data of the input buffer's link, lane list or
 descriptor macros fails any more. Three changes removed them:
@@ -547,6 +615,66 @@ buffers the large fan-outs, misses the clock by 219 ps, on the path from
 ``i_cfg`` to ``o_st_pop``. These paths are known issues. The port holds 20 ``fakeram7_256x256`` and 56 ``fakeregfile_128x64``,
 as the table of macros above gives.
 
+Ordering window
+~~~~~~~~~~~~~~~
+
+The window is timed alone with ``make synth-unit UNIT=iw_order_window``, under
+``syn/iw_order_window.sdc``, which gives its ports the figures of its
+neighbours (see the table of unit boundaries). On sources whose digest in
+``summary.txt`` is ``07f6055417a2`` it misses the clock by 55.0 ps by the
+timing report and by 79 ps by the estimate, with 36 failing endpoints,
+36,290 cells and 6,038 registers. Every failing endpoint is an output that
+the port reset clears in the first cycle of a reset: the request valid flags
+of ``o_req``, ``o_slot_live``, ``o_free_valid`` and ``o_disc_evt``. The reset
+arrives after ``register_delay`` and these outputs must leave by
+``register_logic_delay``, so 150 ps are left for one gate and for the buffers
+of a net that also resets every register of the window.
+
+========================  ===========================  ==========  ==========  =========  ==========
+Sources (digest)          Window constraints           Worst       Estimated   Failing    Cells
+                                                       slack (ps)  slack (ps)  endpoints
+========================  ===========================  ==========  ==========  =========  ==========
+``ee5735874bf3``          ``iw_switch.sdc`` alone      -435.3      -377        2,005      35,693
+``fe6eee70f8bd``          ``iw_order_window.sdc``      -77.8       -59         254        35,370
+``07f6055417a2``          ``iw_order_window.sdc``      -55.0       -79         36         36,290
+========================  ===========================  ==========  ==========  =========  ==========
+
+With the port budget at every input, the first run missed mostly from the
+port reset, the lane queue heads and the commit, which come from registers
+inside the port or cross from the allocator after ``register_delay``. With
+their real delays, 254 head-of-queue stamps (``head_time_r``) still missed
+from ``i_commit``, through the refill rotation and the choice of the slot to
+refill. The window was then rebuilt so that the logic is shorter while every
+output keeps its cycle:
+
+- A lane's free flag leaves out the commit of the cycle. The refill rotation
+  is worked out without the commit and once for each lane that the commit
+  could add, and the commit's lane picks the answer last.
+- Every free slot takes the time stamp, refilled or not, and the next head is
+  found among the slots that keep their packet, so the stamp enables do not
+  wait for the refill. The stamp of an empty slot is never read.
+- The refill's lifetime check forms now - arrival - lifetime in carry-save
+  form and takes the carries of that sum, and of the wrap test, from prefix
+  trees. Synthesis had built the difference and compare of ``age()`` as one
+  ripple chain from the lane queue head, which missed by 29.8 ps. A form that
+  took the difference and the compare each through its own prefix tree was
+  turned back into such chains and missed by 108.4 ps, so it was not kept.
+- Each lane takes its slots of the one-hot discard grant in place of an
+  encoded lane and slot.
+- The refill and discard rotations mark the indices at or above the grant
+  with a prefix tree, and the grant and the next pointer both come from those
+  marks. The shared round-robin arbiter's carry chain over the 36 discard
+  requests had been built link by link.
+
+The unit tests ``order_window`` and ``order_window_base`` pass on these
+sources in both simulators (``make build/test/poppy/order_window.result``
+and the same with ``SIM=verilator``, seed 1). Two checks were run outside
+the repository and are not part of ``make test``. For seeds 1 to 20 of both
+testbenches, a monitor bound to the window recorded every output in every
+cycle, and the records of the earlier and the rebuilt window were identical.
+A SAT proof in Yosys showed the refill's lifetime check equal to
+``age(now, arrival) >= lifetime`` for all 20-bit values.
+
 Input buffer
 ~~~~~~~~~~~~
 
@@ -600,10 +728,15 @@ What was not run
 - ``make synth`` has not been run whole on the sources of this release. The
   registers, the monitor, the crossbar, the port and both link layers were run
   one at a time, and the allocator has figures only from earlier sources (see
-  the table). The port was run with every input at half the cycle, before the
-  table of unit boundaries was written.
+  the table). The port and the window were run on sources digest
+  ``07f6055417a2``, which differ from those of the other rows in the window,
+  the input buffer and the transmit link.
 - The transmit link layer with retry misses the clock on the three paths
-  above. It has not been timed inside the port on this release's sources.
+  above. Inside the port it was timed only on sources digest
+  ``07f6055417a2`` (see One port).
+- The window's reset-gated outputs and the path from ``i_commit`` to the
+  request register of lane 8 in the port run still miss the clock (see
+  Ordering window and One port).
 - The ports of the port, the input buffer, the allocator and the monitor
   that are not in the table of unit boundaries have not been traced, and the
   crossing and gating figures are allowances until layout gives figures.
