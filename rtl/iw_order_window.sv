@@ -97,8 +97,8 @@ module iw_order_window
   logic                                             unused_bits;
 
   // Set every bit at or above the lowest set bit, as a prefix tree
-  // Synthesis built the equivalent carry chain of the rotating arbiters link by link, which took
-  // most of the cycle over the 36 discard requests.
+  // Synthesis built the equivalent carry chain of the shared round-robin arbiter link by link,
+  // about 900 ps over the 36 discard requests.
   function automatic logic [ALL_SLOTS-1:0] or_upward(input logic [ALL_SLOTS-1:0] bits);
     logic [ALL_SLOTS-1:0] result;
     result = bits;
