@@ -367,8 +367,8 @@ Make target                                                         Worst       
 ``make synth-unit UNIT=iw_xbar``                                    +98.3       +1          1,652,801     this release
 ``make synth-unit UNIT=iw_tx_link``                                 -236.3      -58         63,691        see below
 ``make synth-unit UNIT=iw_alloc_queues UNIT_PARAMS=NUM_PORTS=8``    -165.9      -53                       this release
-``make synth-unit UNIT=iw_port``                                    -385.2      -142        201,528       digest 07f6055417a2
-``make synth-unit UNIT=iw_order_window``                            -55.0       -79         36,290        digest 07f6055417a2
+``make synth-unit UNIT=iw_port``                                    -385.2      -142        201,528       digest 0f9e074f4511
+``make synth-unit UNIT=iw_order_window``                            -55.0       -79         36,290        digest 0f9e074f4511
 ``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        before the last lane queue and credit changes
 ``make synth-unit UNIT=iw_sw_alloc``                                -747.3      -554        3,330,511     before express chaining
 ``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``          -129.3      -86                       previous release
@@ -493,7 +493,7 @@ One port
 
 One port is synthesized as port 0 with the defaults of ``iw_port``, which
 are those of the 32-port switch. On sources whose digest in ``summary.txt``
-is ``07f6055417a2``, and with the boundary figures above, ``make synth-unit
+is ``0f9e074f4511``, and with the boundary figures above, ``make synth-unit
 UNIT=iw_port SYN_THREADS=2`` misses the clock by 385.2 ps by the timing
 report and by 142 ps by the estimate, with 3,453 failing endpoints and
 201,528 cells. The failing endpoints fall into these units:
@@ -543,7 +543,7 @@ Sources (digest)          Port constraints             Worst       Estimated   F
 ========================  ===========================  ==========  ==========  =========  ==========
 ``fe6eee70f8bd``          earlier file                 -454.2      -42         6,435      203,097
 ``fe6eee70f8bd``          boundary figures above       -620.5      -104        5,468      201,645
-``07f6055417a2``          boundary figures above       -385.2      -142        3,453      201,528
+``0f9e074f4511``          boundary figures above       -385.2      -142        3,453      201,528
 ========================  ===========================  ==========  ==========  =========  ==========
 
 The earlier file left the commit, the start, the output state, the time base,
@@ -621,7 +621,7 @@ Ordering window
 The window is timed alone with ``make synth-unit UNIT=iw_order_window``, under
 ``syn/iw_order_window.sdc``, which gives its ports the figures of its
 neighbours (see the table of unit boundaries). On sources whose digest in
-``summary.txt`` is ``07f6055417a2`` it misses the clock by 55.0 ps by the
+``summary.txt`` is ``0f9e074f4511`` it misses the clock by 55.0 ps by the
 timing report and by 79 ps by the estimate, with 36 failing endpoints,
 36,290 cells and 6,038 registers. Every failing endpoint is an output that
 the port reset clears in the first cycle of a reset: the request valid flags
@@ -636,7 +636,7 @@ Sources (digest)          Window constraints           Worst       Estimated   F
 ========================  ===========================  ==========  ==========  =========  ==========
 ``ee5735874bf3``          ``iw_switch.sdc`` alone      -435.3      -377        2,005      35,693
 ``fe6eee70f8bd``          ``iw_order_window.sdc``      -77.8       -59         254        35,370
-``07f6055417a2``          ``iw_order_window.sdc``      -55.0       -79         36         36,290
+``0f9e074f4511``          ``iw_order_window.sdc``      -55.0       -79         36         36,290
 ========================  ===========================  ==========  ==========  =========  ==========
 
 With the port budget at every input, the first run missed mostly from the
@@ -729,11 +729,11 @@ What was not run
   registers, the monitor, the crossbar, the port and both link layers were run
   one at a time, and the allocator has figures only from earlier sources (see
   the table). The port and the window were run on sources digest
-  ``07f6055417a2``, which differ from those of the other rows in the window,
+  ``0f9e074f4511``, which differ from those of the other rows in the window,
   the input buffer and the transmit link.
 - The transmit link layer with retry misses the clock on the three paths
   above. Inside the port it was timed only on sources digest
-  ``07f6055417a2`` (see One port).
+  ``0f9e074f4511`` (see One port).
 - The window's reset-gated outputs and the path from ``i_commit`` to the
   request register of lane 8 in the port run still miss the clock (see
   Ordering window and One port).

@@ -133,8 +133,8 @@ Figures from the team simulator unless the row says otherwise.
 | Line rate, 128-byte packets, 32 ports, a permutation on one VL | every output within 1% of the offered 400 Gb/s | missed: one flow of single-beat packets commits every other cycle in this release (`sw_alloc_flow`); with express chaining, which is not in this release, every output carried 341.7 Gb/s because the inputs' buffers filled, and the single-flow phase was not reached | `make targets` (`line_rate.default`) |
 | Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build, measured on an earlier start path; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
 | Allocator at 450 MHz, slow corner, 32 ports | met | missed by 747.3 ps (-554 ps estimated), on the previous release's sources | `make synth-unit UNIT=iw_sw_alloc` |
-| One port at 450 MHz, slow corner, 32 ports | met | missed by 385.2 ps (-142 ps estimated, 201,528 cells) with the allocator, monitor and register inputs at their neighbours' delays, on sources digest 07f6055417a2; the worst paths are the transmit link's replay room and the input buffer's lane queues, as Iwate-SW synthesis, "One port", describes | `make synth-unit UNIT=iw_port` |
-| Ordering window at 450 MHz, slow corner, 32 ports | met | missed by 55.0 ps (-79 ps estimated, 36,290 cells) with its inputs at their neighbours' delays, on sources digest 07f6055417a2, only on the outputs that the port reset clears | `make synth-unit UNIT=iw_order_window` |
+| One port at 450 MHz, slow corner, 32 ports | met | missed by 385.2 ps (-142 ps estimated, 201,528 cells) with the allocator, monitor and register inputs at their neighbours' delays, on sources digest 0f9e074f4511; the worst paths are the transmit link's replay room and the input buffer's lane queues, as Iwate-SW synthesis, "One port", describes | `make synth-unit UNIT=iw_port` |
+| Ordering window at 450 MHz, slow corner, 32 ports | met | missed by 55.0 ps (-79 ps estimated, 36,290 cells) with its inputs at their neighbours' delays, on sources digest 0f9e074f4511, only on the outputs that the port reset clears | `make synth-unit UNIT=iw_order_window` |
 | Transmit link layer with retry at 450 MHz, slow corner | met | missed by 236.3 ps (-58 ps estimated, 63,691 cells) with its inputs at their neighbours' delays, on this release's sources; the ACK window meets the clock, and the replay room (from the staging head beat's length to `room_r`) and link up still fail, as Iwate-SW synthesis, "Transmit link layer", describes | `make synth-unit UNIT=iw_tx_link` |
 | Registers at 450 MHz, slow corner, 32 ports | met | +163.7 ps, +3 ps estimated, on this release's sources | `make synth-unit UNIT=iw_regs` |
 | Crossbar at 450 MHz, slow corner, 32 ports | met | +73.8 ps by the timing report, missed by 217 ps by the estimate (discard flags under the half-cycle budget), on this release's sources | `make synth-unit UNIT=iw_xbar` |
