@@ -193,9 +193,9 @@ the design. It holds bare arbitration only. Each output's grant is one
 rotating pick over the inputs that request it on the VL class that its
 ``iw_vl_arb`` chose in an earlier stage, or on any class if none of those
 inputs requests it. Each input's accept is one rotating pick over its grants
-within a priority tier set in an earlier stage: the management lane first,
-then the lane its VL pointer favours, then each packet's candidates in order of
-credit. The commit checks are computed for every request in parallel with the
+within a priority tier set in an earlier stage: the lane its VL pointer
+favours first, then the management lane, then each packet's candidates in order
+of credit. The commit checks are computed for every request in parallel with the
 arbitration, from registered state, and the match only selects them.
 
 Everything else is prepared outside the loop. The window registers its
@@ -208,9 +208,11 @@ the accept. The window does not rank candidates.
 
 Where two lanes of one input request the same output, the lane first at or
 after the input's lane pointer is taken, over all nine lanes. The accept's
-tiers are the management lane, the lane the pointer favours, the candidates
+tiers are the lane the pointer favours, the management lane, the candidates
 that rank first by credit, and then the rest, and candidates with equal credit
-levels rank alike. The favoured lane is the first lane at or after the
+levels rank alike. The favoured lane goes ahead of the management lane because
+a management lane that bids every cycle would otherwise keep the input's data
+lanes out for good. The favoured lane is the first lane at or after the
 pointer, as moved by iteration 1, among the lanes the window presented. The
 output's class is the best-ranked class among the requests it saw after the
 mask in the round before. The local port has no ``iw_vl_arb``, and its grant
@@ -296,7 +298,9 @@ management column takes no credit and no replay room.
 An output is unavailable while its link is down, its port is in reset or not
 ACTIVE, it is replaying, or its staging FIFO lacks room. The allocator
 registers this as ``o_out_avail``, with room meaning room for one beat, and the
-round masks a request whose beats exceed its output's staging room. An input is
+round masks a request whose beats exceed its output's staging room. The round
+takes that room from the cycle before, to keep the staging count out of the
+loop, and the commit checks the exact room. An input is
 unavailable while its port is in reset. An assertion in the allocator checks
 that it stops committing to a port within 4 cycles of the port's
 ``i_link_up`` falling. The same bound of 4 cycles holds after
@@ -497,7 +501,9 @@ of the cycle before at that output:
   4 KB since the last low-table packet. Exactly one low-table packet then goes
   per turn.
 
-A request counts here whether or not the booking masks it. A VL with no
+The round holds back a request whose class the output's arbiter ranks as one
+that the commit will refuse, because its grant would keep the output from a
+class that can go. A request counts here whether or not the booking masks it. A VL with no
 request does not hold up the others, and a VL that runs past its weight waits
 for the next pass, so with every VL backlogged the bytes sent per VL follow
 the weights.

@@ -22,7 +22,9 @@ module iw_alloc_accept
   logic [NUM_TIERS-2:0]               tier_any;
   logic [ NUM_OUTS-1:0]               elig;
 
-  // Sort the grants into tiers: management lane, favoured lane, best credit, the rest
+  // Sort the grants into tiers: favoured lane, management lane, best credit, the rest
+  // The favoured lane goes ahead of the management lane, because a management lane that
+  // bids every cycle would otherwise keep the input's data lanes out for good.
   always_comb begin
     for (int o = 0; o < NUM_OUTS; o++) begin
       logic mgmt;
@@ -32,10 +34,10 @@ module iw_alloc_accept
       for (int l = 0; l < NUM_LANES; l++) begin
         favoured = favoured || (i_tier_lane[l] && (i_lane[o] == LANE_W'(l)));
       end
-      tier[0][o] = i_grant[o] && mgmt;
-      tier[1][o] = i_grant[o] && !mgmt && favoured;
-      tier[2][o] = i_grant[o] && !mgmt && !favoured && (i_rank[o] == '0);
-      tier[3][o] = i_grant[o] && !mgmt && !favoured && (i_rank[o] != '0);
+      tier[0][o] = i_grant[o] && favoured;
+      tier[1][o] = i_grant[o] && !favoured && mgmt;
+      tier[2][o] = i_grant[o] && !favoured && !mgmt && (i_rank[o] == '0);
+      tier[3][o] = i_grant[o] && !favoured && !mgmt && (i_rank[o] != '0);
     end
     for (int t = 0; t < NUM_TIERS - 1; t++) begin
       tier_any[t] = tier[t] != '0;

@@ -25,6 +25,7 @@ module iw_alloc_refund
   localparam int HIST = START_LAT + 3;
 
   typedef struct packed {
+    logic            cut;
     logic            cancel;
     logic [IN_W-1:0] src;
     charge_t         charge;
@@ -51,14 +52,16 @@ module iw_alloc_refund
 
   // Line up this cycle's commit ahead of the remembered ones, and cancel the commits
   // whose start plus START_LAT reaches the first cycle of their input's reset
+  // A commit is cancelled once, since a second reset can begin within START_LAT cycles.
   always_comb begin
     for (int o = 0; o < NUM_PORTS; o++) begin
-      line[o][0] = '{cancel: 1'b0, src: i_src[o], charge: i_charge[o]};
+      line[o][0] = '{cut: 1'b0, cancel: 1'b0, src: i_src[o], charge: i_charge[o]};
       for (int k = 0; k < HIST; k++) begin
         line[o][k+1] = hist_r[o][k];
       end
       for (int k = 0; k <= START_LAT; k++) begin
-        if (line[o][k].charge.valid && rise[line[o][k].src]) begin
+        if (line[o][k].charge.valid && !line[o][k].cut && rise[line[o][k].src]) begin
+          line[o][k].cut    = 1'b1;
           line[o][k].cancel = 1'b1;
         end
       end
