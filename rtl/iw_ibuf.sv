@@ -248,6 +248,7 @@ module iw_ibuf
   logic  [    NUM_CELLS-1:0]                  bad;
   logic  [              1:0][     CELL_W-1:0] query_head;
   logic  [              1:0]                  query_pend;
+  logic  [              1:0]                  query_cut;
 
   iw_ibuf_wr u_wr (
       .i_clk         (i_clk),
@@ -315,7 +316,8 @@ module iw_ibuf
       .o_vrd_head    (vrd_head),
       .o_bad         (bad),
       .i_query_head  (query_head),
-      .o_query_pend  (query_pend)
+      .o_query_pend  (query_pend),
+      .o_query_cut   (query_cut)
   );
 
   // Tell the receive link of a start beat that was not stored
@@ -547,6 +549,7 @@ module iw_ibuf
       .o_query_head  (query_head[1]),
       .i_pend        (query_pend[1]),
       .i_head_bad    (bad[query_head[1]]),
+      .i_cut         (query_cut[1]),
       .o_rd_en       (rd_en),
       .o_rd_cell     (rd_cell),
       .i_rdata       (bank_rdata),
@@ -636,7 +639,7 @@ module iw_ibuf
   logic unused_inputs;
   assign unused_inputs = ^{i_port_cfg.sl2vl, i_port_cfg.vl_enable, i_port_cfg.arb_high,
                            i_port_cfg.arb_low, i_port_cfg.high_limit, i_lkp.corrected,
-                           freer_idle, open_need, free_vis, promised};
+                           freer_idle, open_need, free_vis, promised, query_cut[0]};
 
   // Assertions
 `ifndef SYNTHESIS

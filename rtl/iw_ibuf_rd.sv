@@ -27,10 +27,12 @@ module iw_ibuf_rd
     input  logic [ LANE_W-1:0] i_link_lane,
     input  logic               i_link_double,
 
-    // Verdict of the packet being walked: still to come, or known bad
+    // Verdict of the packet being walked: still to come, or known bad, and a
+    // packet past its LEN waiting for its verdict
     output logic [CELL_W-1:0] o_query_head,
     input  logic              i_pend,
     input  logic              i_head_bad,
+    input  logic              i_cut,
 
     // Data read
     output logic                                  o_rd_en,
@@ -167,13 +169,15 @@ module iw_ibuf_rd
   // Decide the beat from its link
   // A beat whose link is not yet written, or a last beat whose verdict is
   // still to come, has underrun. Its packet ends there, and the freer takes
-  // the cells from that one on.
+  // the cells from that one on. A packet past its LEN is stomped whatever its
+  // verdict, so its last beat goes out, and the freer frees its head once the
+  // verdict is in.
   slot_t slot;
   logic  last_booked;
   logic  underrun;
 
   assign last_booked = (BEATS_W + 1)'(l_index_r) + (BEATS_W + 1)'(1) >= (BEATS_W + 1)'(l_beats_r);
-  assign underrun = !i_link_ready || (i_link_last && i_pend);
+  assign underrun = !i_link_ready || (i_link_last && i_pend && !i_cut);
   assign o_query_head = l_head_r;
 
   always_comb begin
@@ -208,6 +212,10 @@ module iw_ibuf_rd
       slot.close    = 1'b1;
       slot.underrun = 1'b1;
       o_rest_valid  = l_valid_r;
+    end else if (i_link_last && i_pend) begin
+      slot.last    = 1'b1;
+      slot.stomp   = 1'b1;
+      o_rest_valid = l_valid_r;
     end else begin
       o_free[0] = l_valid_r && (l_index_r != '0);
       if (i_link_last) begin
@@ -297,6 +305,9 @@ module iw_ibuf_rd
   always_ff @(posedge i_clk) begin
     data_r <= word_data;
   end
+
+  logic unused_bank;
+  assign unused_bank = ^slot_3_r.bank;
 
   // Stomp the last beat of a packet with an uncorrectable beat
   logic packet_double_r;

@@ -162,8 +162,8 @@ module iw_ibuf_walk
   logic  [LINK_CODE_W-LINK_W-1:0] link_syndrome;
   logic                           unused_syndrome;
 
-  // Syndromes are not logged here
-  assign unused_syndrome = ^{rd_syndrome, link_syndrome};
+  // Syndromes are not logged here, and the freer needs no byte counts
+  assign unused_syndrome = ^{rd_syndrome, link_syndrome, link.bytes};
 
   iw_ram_1r1w #(
       .DEPTH(NUM_CELLS),

@@ -98,9 +98,11 @@ module iw_ibuf_wr
     output logic [   CELL_W-1:0] o_vrd_head,
     output logic [NUM_CELLS-1:0] o_bad,
 
-    // Verdict still to come for the packets at these heads
+    // Verdict still to come for the packets at these heads, and a packet past
+    // its LEN waiting for its verdict
     input  logic [1:0][CELL_W-1:0] i_query_head,
-    output logic [1:0]             o_query_pend
+    output logic [1:0]             o_query_pend,
+    output logic [1:0]             o_query_cut
 );
 
   localparam int BANK_IDX_W = CELL_W - BANK_W;
@@ -434,7 +436,15 @@ module iw_ibuf_wr
   assign tail_out    = tail_r[VRD_LAT-1];
 
   for (genvar q = 0; q < 2; q++) begin : g_query
-    assign o_query_pend[q] = pending(i_query_head[q], open_valid, wr_head_r, tail_r);
+    always_comb begin
+      o_query_pend[q] = pending(i_query_head[q], open_valid, wr_head_r, tail_r);
+      o_query_cut[q]  = 1'b0;
+      for (int t = 0; t < VRD_LAT; t++) begin
+        if (tail_r[t].valid && tail_r[t].stored && tail_r[t].cut && (tail_r[t].head == i_query_head[q])) begin
+          o_query_cut[q] = 1'b1;
+        end
+      end
+    end
   end
 
   // Record known-bad packets by head

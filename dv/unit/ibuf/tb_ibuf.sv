@@ -745,7 +745,7 @@ module tb_ibuf #(
     rd_q.push_back(e);
     if ((rd_q.size() > 1) && (cyc == next_start_at)) back_to_back++;
     next_start_at = cyc + p.beats;
-    if ((p.idle <= MAX_RX_IDLE) && (p.wcyc.size() != 0) && (cyc >= p.wcyc[0] + SAFE_START)) begin
+    if ((p.idle <= MAX_RX_IDLE) && !p.cut && (p.wcyc.size() != 0) && (cyc >= p.wcyc[0] + SAFE_START)) begin
       safe_starts++;
     end
     live.delete(p.id);
@@ -861,7 +861,8 @@ module tb_ibuf #(
   // S + k and must have been written by then: beat k + 1 of the packet taken two
   // cycles before, or its last beat three cycles before. The verdict of the last
   // beat must have come by S + k. Otherwise the packet ends with a short
-  // stomped beat and counts as an underrun.
+  // stomped beat and counts as an underrun. A packet past its LEN is known to
+  // be cut once its tail link is written, so it need not wait for its verdict.
   typedef struct {
     bit                 valid;
     bit                 first;
@@ -905,7 +906,7 @@ module tb_ibuf #(
       b.close    = 1'b1;
       b.underrun = 1'b1;
     end else if (k == stored - 1) begin
-      if (!(p.vrd_seen && (p.vrd_cycle <= link_at))) begin
+      if (!(p.vrd_seen && (p.vrd_cycle <= link_at)) && !p.cut) begin
         b.close    = 1'b1;
         b.underrun = 1'b1;
       end else begin
@@ -994,9 +995,10 @@ module tb_ibuf #(
           "packet %0d beat %0d: underrun %0b, expected %0b", e.p.id, k, underrun, b.underrun));
     if (b.underrun) begin
       underruns++;
-      check(!((e.p.idle <= MAX_RX_IDLE) && (e.start_cycle >= e.p.wcyc[0] + SAFE_START)),
-            $sformatf("packet %0d keeps the idle limit, started %0d cycles after its first write, and underran",
-                      e.p.id, e.start_cycle - e.p.wcyc[0]));
+      check(!((e.p.idle <= MAX_RX_IDLE) && !e.p.cut && (e.start_cycle >= e.p.wcyc[0] + SAFE_START)),
+            $sformatf("packet %0d keeps the idle limit, started %0d cycles after its first write, and underran at beat %0d of %0d (start %0d, writes %p, verdict %0d)",
+                      e.p.id, e.start_cycle - e.p.wcyc[0], k, e.p.written, e.start_cycle, e.p.wcyc,
+                      e.p.vrd_seen ? e.p.vrd_cycle : -1));
     end
     if (b.close) close_beats++;
     if (b.alone) alone_beats++;
