@@ -144,7 +144,7 @@ module tb_ibuf #(
     bit       owes;
     bit       cut;
     int       bad_link;
-    longint   wcyc     [$];
+    longint   wcyc        [$];
     longint   wlast;
     int       idle;
     longint   slow_from;
@@ -238,62 +238,62 @@ module tb_ibuf #(
     int     id;
   } event_t;
 
-  event_t                                  lkp_q             [           $];
-  event_t                                  vrd_q             [           $];
-  event_t                                  blk_q             [           $];
-  int                                      exp_q             [   NUM_LANES] [$];
-  int                                      live              [int];
-  int                                      head_id           [int];
-  int                                      win_ids           [           $];
-  longint                                  win_due           [           $];
-  bit                                      win_free          [           $];
-  int                                      alloc_ids         [           $];
-  int                                      disc_count        [    NUM_DISC];
-  int                                      exp_disc          [    NUM_DISC];
-  int                                      ecc_single_count;
-  int                                      ecc_double_count;
-  int                                      fatal_count;
-  int                                      exp_fatal;
-  bit                                      fatal_mode;
-  int                                      start_only;
-  int                                      beat_id;
-  bit                                      log_cells;
-  int                                      cells_of          [int]          [$];
-  int                                      exp_ecc_single;
-  int                                      ecc_pointer_count;
-  int                                      exp_ecc_pointer;
-  int                                      exp_ecc_double;
-  int                                      mgmt_used;
-  longint                                  mgmt_release_at   [           $];
-  int                                      mgmt_release_cells[           $];
-  int                                      packets_sent;
-  int                                      packets_read;
-  int                                      packets_freed;
-  int                                      underruns;
-  int                                      close_beats;
-  int                                      alone_beats;
-  int                                      cut_beats;
-  int                                      safe_starts;
-  int                                      reset_closes;
-  int                                      reset_cancels;
-  longint                                  reset_cycle;
-  longint                                  halt_cycle;
-  int                                      bank_fallbacks;
-  int                                      used_max;
-  int                                      bank_writes;
-  logic   [NUM_BANKS-1:0][CELL_W-BANK_W:0] counts_prev;
-  Packet                                   slow_pkt;
-  int                                      slow_marks;
+  event_t                                     lkp_q             [           $];
+  event_t                                     vrd_q             [           $];
+  event_t                                     blk_q             [           $];
+  int                                         exp_q             [   NUM_LANES] [$];
+  int                                         live              [int];
+  int                                         head_id           [int];
+  int                                         win_ids           [           $];
+  longint                                     win_due           [           $];
+  bit                                         win_free          [           $];
+  int                                         alloc_ids         [           $];
+  int                                         disc_count        [    NUM_DISC];
+  int                                         exp_disc          [    NUM_DISC];
+  int                                         ecc_single_count;
+  int                                         ecc_double_count;
+  int                                         fatal_count;
+  int                                         exp_fatal;
+  bit                                         fatal_mode;
+  int                                         start_only;
+  int                                         beat_id;
+  bit                                         log_cells;
+  int                                         cells_of          [int]          [$];
+  int                                         exp_ecc_single;
+  int                                         ecc_pointer_count;
+  int                                         exp_ecc_pointer;
+  int                                         exp_ecc_double;
+  int                                         mgmt_used;
+  longint                                     mgmt_release_at   [           $];
+  int                                         mgmt_release_cells[           $];
+  int                                         packets_sent;
+  int                                         packets_read;
+  int                                         packets_freed;
+  int                                         underruns;
+  int                                         close_beats;
+  int                                         alone_beats;
+  int                                         cut_beats;
+  int                                         safe_starts;
+  int                                         reset_closes;
+  int                                         reset_cancels;
+  longint                                     reset_cycle;
+  longint                                     halt_cycle;
+  int                                         bank_fallbacks;
+  int                                         used_max;
+  int                                         bank_writes;
+  logic   [   NUM_BANKS-1:0][CELL_W-BANK_W:0] counts_prev;
+  Packet                                      slow_pkt;
+  int                                         slow_marks;
 
   // Sender
-  Packet                                   cur;
-  int                                      cur_k;
-  bit                                      sending;
-  logic   [    CREDIT_W-1:0]               charged           [NUM_DATA_VLS];
-  logic   [NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit_hist        [     HISTORY];
-  logic   [NUM_DATA_VLS-1:0][CREDIT_W-1:0] blocks_prev;
-  logic   [NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit_prev;
-  longint                                  link_cycles;
+  Packet                                      cur;
+  int                                         cur_k;
+  bit                                         sending;
+  logic   [    CREDIT_W-1:0]                  charged           [NUM_DATA_VLS];
+  logic   [NUM_DATA_VLS-1:0][   CREDIT_W-1:0] limit_hist        [     HISTORY];
+  logic   [NUM_DATA_VLS-1:0][   CREDIT_W-1:0] blocks_prev;
+  logic   [NUM_DATA_VLS-1:0][   CREDIT_W-1:0] limit_prev;
+  longint                                     link_cycles;
 
   // Reader: started packets in start order, the oldest due on the row
   class Started;
@@ -382,7 +382,7 @@ module tb_ibuf #(
         default: p.result.disc = DISC_LOCAL_DATA;
       endcase
     end
-    p.cut = 1'b0;
+    p.cut  = 1'b0;
     p.owes = 1'b0;
     if ((p.written == p.beats) && (p.beats < MAX_PKT_BEATS) && ($urandom_range(99) < p_long)) begin
       p.written = p.beats + $urandom_range(2, 1);
@@ -715,7 +715,9 @@ module tb_ibuf #(
     Packet  p;
     Started e;
     if (!start_en || (start_only < 0) || (cyc < next_start_at) || (alloc_ids.size() == 0)
-        || ($urandom_range(99) >= p_start)) begin
+        || ($urandom_range(
+            99
+        ) >= p_start)) begin
       return;
     end
     i = $urandom_range(alloc_ids.size() - 1);
@@ -864,17 +866,17 @@ module tb_ibuf #(
   // stomped beat and counts as an underrun. A packet past its LEN is known to
   // be cut once its tail link is written, so it need not wait for its verdict.
   typedef struct {
-    bit                 valid;
-    bit                 first;
-    bit                 last;
-    bit                 stomp;
-    bit                 close;
-    bit                 underrun;
-    bit                 alone;
-    bit                 cut;
-    int                 bytes;
-    logic [BEAT_W-1:0]  data;
-    logic [BEAT_W-1:0]  mask;
+    bit                valid;
+    bit                first;
+    bit                last;
+    bit                stomp;
+    bit                close;
+    bit                underrun;
+    bit                alone;
+    bit                cut;
+    int                bytes;
+    logic [BEAT_W-1:0] data;
+    logic [BEAT_W-1:0] mask;
   } beat_t;
 
   function automatic beat_t expected_beat(input Started e, input int k);
@@ -883,15 +885,15 @@ module tb_ibuf #(
     longint link_at;
     int     stored;
     bit     ready;
-    p        = e.p;
-    link_at  = e.start_cycle + k;
-    stored   = (p.written < p.beats) ? p.written : p.beats;
-    b        = '{default: 0};
-    b.valid  = 1'b1;
-    b.first  = k == 0;
-    b.data   = beat_data(p.id, k);
-    b.mask   = '1;
-    b.bytes  = beat_bytes(p, k);
+    p       = e.p;
+    link_at = e.start_cycle + k;
+    stored  = (p.written < p.beats) ? p.written : p.beats;
+    b       = '{default: 0};
+    b.valid = 1'b1;
+    b.first = k == 0;
+    b.data  = beat_data(p.id, k);
+    b.mask  = '1;
+    b.bytes = beat_bytes(p, k);
     if ((p.ecc_kind == 2) && (k == 0)) b.mask[p.ecc_word*64+:64] = '0;
     ready = ((k + 1 < stored) && (p.wcyc.size() > k + 1) && (p.wcyc[k+1] <= link_at - 2))
         || ((p.wlast >= 0) && (p.wlast <= link_at - 3));
@@ -927,10 +929,10 @@ module tb_ibuf #(
 
   // Check the row against the started packets
   task automatic check_row();
-    Started e;
-    beat_t  b;
-    int     k;
-    logic [NUM_PORTS:0] sel;
+    Started               e;
+    beat_t                b;
+    int                   k;
+    logic   [NUM_PORTS:0] sel;
     while ((rd_q.size() != 0) && rd_q[0].ended) void'(rd_q.pop_front());
     e = null;
     if ((rd_q.size() != 0) && (rd_q[0].start_cycle + START_LAT <= cyc)) e = rd_q[0];
@@ -941,10 +943,12 @@ module tb_ibuf #(
       if ((e != null) && (cyc > e.start_cycle + START_LAT)) begin
         sel = '0;
         sel[e.dest] = 1'b1;
-        check(xb_valid && !xb_sb.start && xb_sb.last && xb_sb.stomp && (xb_sb.bytes == 8'd4)
+        check(
+            xb_valid && !xb_sb.start && xb_sb.last && xb_sb.stomp && (xb_sb.bytes == 8'd4)
               && (xb_data == '0) && (xb_sel == sel) && (int'(xb_sb.vl) == e.vl)
-              && (xb_sb.src == PORT_W'(PORT)), $sformatf(
-              "packet %0d: no short stomped beat in the first cycle of the port reset", e.p.id));
+              && (xb_sb.src == PORT_W'(PORT)),
+            $sformatf(
+            "packet %0d: no short stomped beat in the first cycle of the port reset", e.p.id));
         reset_closes++;
         e.ended = 1'b1;
       end else begin
@@ -979,26 +983,47 @@ module tb_ibuf #(
     check(xb_sb.src == PORT_W'(PORT), $sformatf("packet %0d: src %0d", e.p.id, xb_sb.src));
     check(int'(xb_sb.vl) == e.vl, $sformatf(
           "packet %0d: vl %0d, expected %0d", e.p.id, xb_sb.vl, e.vl));
-    check(xb_sb.start == b.first, $sformatf(
-          "packet %0d beat %0d: start %0b", e.p.id, k, xb_sb.start));
+    check(xb_sb.start == b.first, $sformatf("packet %0d beat %0d: start %0b", e.p.id, k, xb_sb.start
+          ));
     check(xb_sb.last == b.last, $sformatf(
           "packet %0d beat %0d of %0d (%0d booked): last %0b, expected %0b (close %0b)",
-          e.p.id, k, e.p.written, e.p.beats, xb_sb.last, b.last, b.close));
+          e.p.id,
+          k,
+          e.p.written,
+          e.p.beats,
+          xb_sb.last,
+          b.last,
+          b.close
+          ));
     check(int'(xb_sb.bytes) == b.bytes, $sformatf(
           "packet %0d beat %0d: %0d bytes, expected %0d", e.p.id, k, xb_sb.bytes, b.bytes));
     check(((xb_data ^ b.data) & b.mask) == '0, $sformatf(
           "packet %0d beat %0d: data differs (close %0b)", e.p.id, k, b.close));
     check(xb_sb.stomp == b.stomp, $sformatf(
           "packet %0d beat %0d: stomp %0b, expected %0b (verdict %s, cut %0b, close %0b)",
-          e.p.id, k, xb_sb.stomp, b.stomp, e.p.verdict.name(), e.p.cut, b.close));
+          e.p.id,
+          k,
+          xb_sb.stomp,
+          b.stomp,
+          e.p.verdict.name(),
+          e.p.cut,
+          b.close
+          ));
     check(underrun == b.underrun, $sformatf(
           "packet %0d beat %0d: underrun %0b, expected %0b", e.p.id, k, underrun, b.underrun));
     if (b.underrun) begin
       underruns++;
       check(!((e.p.idle <= MAX_RX_IDLE) && !e.p.cut && (e.start_cycle >= e.p.wcyc[0] + SAFE_START)),
-            $sformatf("packet %0d keeps the idle limit, started %0d cycles after its first write, and underran at beat %0d of %0d (start %0d, writes %p, verdict %0d)",
-                      e.p.id, e.start_cycle - e.p.wcyc[0], k, e.p.written, e.start_cycle, e.p.wcyc,
-                      e.p.vrd_seen ? e.p.vrd_cycle : -1));
+            $sformatf(
+            "packet %0d keeps the idle limit, started %0d cycles after its first write, and underran at beat %0d of %0d (start %0d, writes %p, verdict %0d)",
+            e.p.id,
+            e.start_cycle - e.p.wcyc[0],
+            k,
+            e.p.written,
+            e.start_cycle,
+            e.p.wcyc,
+            e.p.vrd_seen ? e.p.vrd_cycle : -1
+            ));
     end
     if (b.close) close_beats++;
     if (b.alone) alone_beats++;
@@ -1026,7 +1051,8 @@ module tb_ibuf #(
             "write to bank %0d, which is being read", wr_bank));
       most = 0;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (!(reading && (b == rd_bank)) && (int'(counts_prev[b]) > most)) most = int'(counts_prev[b]);
+        if (!(reading && (b == rd_bank)) && (int'(counts_prev[b]) > most))
+          most = int'(counts_prev[b]);
       end
       if (int'(counts_prev[wr_bank]) != most) begin
         other_ready = 1'b0;
@@ -1037,8 +1063,11 @@ module tb_ibuf #(
           end
         end
         check(!other_ready, $sformatf(
-              "write to bank %0d with %0d free cells, while another bank had %0d", wr_bank,
-              counts_prev[wr_bank], most));
+              "write to bank %0d with %0d free cells, while another bank had %0d",
+              wr_bank,
+              counts_prev[wr_bank],
+              most
+              ));
         bank_fallbacks++;
       end
       bank_writes++;
@@ -1059,7 +1088,8 @@ module tb_ibuf #(
     check(slow_valid == exp_slow, $sformatf("slow flag %0b, expected %0b", slow_valid, exp_slow));
     if (exp_slow) begin
       check(int'(slow_head) == slow_pkt.dut_head, $sformatf(
-            "slow head %0d, expected %0d of packet %0d", slow_head, slow_pkt.dut_head, slow_pkt.id));
+            "slow head %0d, expected %0d of packet %0d", slow_head, slow_pkt.dut_head, slow_pkt.id
+            ));
     end
   endtask
 
@@ -1082,7 +1112,13 @@ module tb_ibuf #(
             "VL %0d: limit moved back from %0d to %0d", v, limit_prev[v], limit[v]));
       check(outstanding <= int'(cfg_reserved[v]) + int'(cfg_shared_max[v]), $sformatf(
             "VL %0d: %0d credits promised, past reserved plus shared maximum (limit %0d, blocks %0d, replays %0d, owed %0d)",
-            v, outstanding, limit[v], blocks_prev[v], replay_owed_prev[v], owed_prev[v]));
+            v,
+            outstanding,
+            limit[v],
+            blocks_prev[v],
+            replay_owed_prev[v],
+            owed_prev[v]
+            ));
       check(RETRY_EN || (outstanding >= 0), $sformatf(
             "VL %0d: limit %0d below blocks received %0d", v, limit[v], blocks_prev[v]));
       total += outstanding;
@@ -1224,9 +1260,10 @@ module tb_ibuf #(
           "%s: %0d credits promised when empty, expected %0d", name, promised, expect_promised));
     if (promised != expect_promised) begin
       for (int v = 0; v < NUM_DATA_VLS; v++) begin
-        $display("tb_ibuf: %s: VL %0d limit %0d, blocks %0d, promised %0d, owed %0d, held %0d, spare %0d",
-                 name, v, limit[v], blocks[v], u_dut.u_credit.promised_r[v], u_dut.u_credit.owed_r[v],
-                 u_dut.u_credit.held_r[v], u_dut.u_credit.spare_r[v]);
+        $display(
+            "tb_ibuf: %s: VL %0d limit %0d, blocks %0d, promised %0d, owed %0d, held %0d, spare %0d",
+            name, v, limit[v], blocks[v], u_dut.u_credit.promised_r[v], u_dut.u_credit.owed_r[v],
+            u_dut.u_credit.held_r[v], u_dut.u_credit.spare_r[v]);
       end
     end
     $display("tb_ibuf: %s drained at cycle %0d: %0d cells free, %0d credits promised", name, cyc,
@@ -1251,8 +1288,9 @@ module tb_ibuf #(
           "%s: %0d double-bit events, expected %0d", name, ecc_double_count, exp_ecc_double));
     check(fatal_count == exp_fatal, $sformatf(
           "%s: %0d fatal events, expected %0d", name, fatal_count, exp_fatal));
-    $display("tb_ibuf: %s: %0d sent, %0d read whole, %0d freed, %0d underruns, %0d cut at LEN, errors %0d",
-             name, packets_sent, packets_read, packets_freed, underruns, cut_beats, errors);
+    $display(
+        "tb_ibuf: %s: %0d sent, %0d read whole, %0d freed, %0d underruns, %0d cut at LEN, errors %0d",
+        name, packets_sent, packets_read, packets_freed, underruns, cut_beats, errors);
   endtask
 
   // Run for a number of cycles with progress lines
@@ -1277,7 +1315,7 @@ module tb_ibuf #(
     reset_cycle = cyc;
     $display("tb_ibuf: port reset at cycle %0d with %0d packets held and %0d started", cyc, held,
              rd_q.size());
-    sending = 1'b0;
+    sending  = 1'b0;
     slow_pkt = null;
     lkp_q.delete();
     vrd_q.delete();
@@ -1614,7 +1652,7 @@ module tb_ibuf #(
 
     // Single-beat packets started back to back with no gap
     send_en = 1'b1;
-    p_long  = 0;
+    p_long = 0;
     back_to_back = 0;
     set_traffic(9'h0FF, 1, 0, 0, 5, 0, 5, 0);
     set_consumer(100, 5, 100);
@@ -1632,7 +1670,8 @@ module tb_ibuf #(
     run("back to back", 15_000);
     drain("back to back");
     $display("tb_ibuf: back to back: %0d starts right after the booking before", back_to_back);
-    check(back_to_back > 500, $sformatf("back to back: only %0d back-to-back starts", back_to_back));
+    check(back_to_back > 500, $sformatf("back to back: only %0d back-to-back starts", back_to_back
+          ));
     spread_dest = 1'b0;
 
     // Mixed sizes with idle cycles, bad packets, discards and frees at once
@@ -1648,15 +1687,15 @@ module tb_ibuf #(
       int slow_before;
       underruns_before = underruns;
       slow_before = slow_marks;
-      send_en   = 1'b1;
+      send_en = 1'b1;
       win_delay = 1;
       set_traffic(9'h0FF, 0, 60, 0, 50, 10, 0, 0);
       set_consumer(100, 0, 100);
       run("underrun", 15_000);
       drain("underrun");
       win_delay = 12;
-      $display("tb_ibuf: underrun: %0d underruns, %0d packets marked slow", underruns - underruns_before,
-               slow_marks - slow_before);
+      $display("tb_ibuf: underrun: %0d underruns, %0d packets marked slow",
+               underruns - underruns_before, slow_marks - slow_before);
       check(underruns - underruns_before > 50, "underrun: few packets underran");
       check(slow_marks - slow_before > 50, "underrun: few packets marked slow");
     end
@@ -1679,7 +1718,7 @@ module tb_ibuf #(
     end
 
     // Packets discarded while they still arrive, back to back
-    send_en   = 1'b1;
+    send_en = 1'b1;
     set_traffic(9'h1FF, 2, 0, 0, 20, 10, 50, 5);
     set_consumer(100, 60, 100);
     run("discard", 15_000);
@@ -1734,19 +1773,22 @@ module tb_ibuf #(
       int closes_before;
       int cancels_before;
       int reserved[NUM_DATA_VLS];
-      closes_before  = reset_closes;
+      closes_before = reset_closes;
       cancels_before = reset_cancels;
       send_en = 1'b1;
       set_traffic(9'h1FF, 0, 0, 10, 10, 0, 10, 10);
       set_consumer(100, 10, 100);
       run("before reset", 5_000);
 
-      // The reset reaches the buffer in this cycle or the next
+      // Set the request after the checks of a clock edge, so that the reset
+      // reaches the buffer in the cycle now counted
       limit_cycle = cyc + 20_000;
-      while (!((rd_q.size() >= 2) && !rd_q[0].ended && (cyc > rd_q[0].start_cycle + START_LAT)
-               && (cyc + 1 < rd_q[0].start_cycle + START_LAT + rd_q[0].p.written)
-               && (rd_q[1].start_cycle + START_LAT >= cyc + 1)) && (cyc < limit_cycle))
-      @(posedge clk);
+      do begin
+        @(posedge clk);
+        #1;
+      end while (!((rd_q.size() >= 2) && !rd_q[0].ended && (cyc > rd_q[0].start_cycle + START_LAT)
+                   && (cyc < rd_q[0].start_cycle + START_LAT + rd_q[0].p.written - 1)
+                   && (rd_q[1].start_cycle + START_LAT >= cyc)) && (cyc < limit_cycle));
       check(cyc < limit_cycle, "port reset: no packet under way with another started");
       port_rst_req = 1'b1;
       wait_cycles(20);
@@ -1785,6 +1827,38 @@ module tb_ibuf #(
     end
     drain("after reset");
 
+    // Port reset in the cycle a first beat is due, which cancels its start
+    begin
+      longint limit_cycle;
+      int cancels_before;
+      cancels_before = reset_cancels;
+      send_en = 1'b1;
+      set_traffic(9'h1FF, 2, 0, 10, 10, 0, 10, 10);
+      set_consumer(100, 10, 60);
+      run("before the second reset", 3_000);
+      $display("tb_ibuf: before the second reset: %0d replays waiting, %0d forced, sending %0b, %0d committed",
+               replay_q.size(), force_q.size(), sending, alloc_ids.size());
+      limit_cycle = cyc + 20_000;
+      do begin
+        @(posedge clk);
+        #1;
+      end while (!((rd_q.size() != 0) && (rd_q[rd_q.size()-1].start_cycle + START_LAT == cyc))
+                 && (cyc < limit_cycle));
+      check(cyc < limit_cycle, $sformatf(
+            "second port reset: no start due in the reset cycle (%0d sent, %0d read, %0d started, %0d replays waiting, %0d committed)",
+            packets_sent, packets_read, rd_q.size(), replay_q.size(), alloc_ids.size()));
+      port_rst_req = 1'b1;
+      wait_cycles(20);
+      port_rst_req = 1'b0;
+      wait_cycles(2);
+      while (!init_done) @(posedge clk);
+      $display("tb_ibuf: second port reset: %0d starts cancelled", reset_cancels - cancels_before);
+      check(reset_cancels - cancels_before == 1, $sformatf(
+            "second port reset: %0d starts cancelled, expected 1", reset_cancels - cancels_before));
+      wait_cycles(LINK_DELAY + 10);
+      drain("after the second reset");
+    end
+
     // A packet beyond the credit of a VL that holds only its reserved cells
     // VL 7 has no shared cells since the reset above.
     // With retry, packets refused against the limit seen are counted apart.
@@ -1801,7 +1875,9 @@ module tb_ibuf #(
       drain("no credit");
       check(exp_disc[DISC_NO_CREDIT] - refused_counted == 1, $sformatf(
             "no credit: the model expected %0d drops without credit, %0d of them refused against the limit seen",
-            exp_disc[DISC_NO_CREDIT], refused_counted));
+            exp_disc[DISC_NO_CREDIT],
+            refused_counted
+            ));
     end
 
     // One VL held without downstream credit while another drains at full rate
@@ -1811,7 +1887,8 @@ module tb_ibuf #(
     pop_mask  = 9'h003;
     hold_lane = 1;
     run("held VL", 20_000);
-    check(exp_disc[DISC_NO_CREDIT] - refused_counted == 1, "held VL: a packet with credit was dropped");
+    check(exp_disc[DISC_NO_CREDIT] - refused_counted == 1,
+          "held VL: a packet with credit was dropped");
     drain("held VL");
 
     // Every VL bursts to its full credit at once
@@ -1829,8 +1906,7 @@ module tb_ibuf #(
       end
     end
     send_en = 1'b0;
-    $display("tb_ibuf: burst filled %0d cells",
-             NUM_CELLS - free_count());
+    $display("tb_ibuf: burst filled %0d cells", NUM_CELLS - free_count());
     drain("burst");
 
     // One VL holds most of the buffer while another streams
@@ -1843,7 +1919,8 @@ module tb_ibuf #(
       reserved   = '{96, 880, 0, 0, 0, 0, 0, 0};
       shared_max = '{32, 0, 0, 0, 0, 0, 0, 0};
       reconfigure(reserved, shared_max, 16);
-      check(int'(cfg_reserved[1]) == POOL_CELLS - 16 - 96, "bank pressure: VL 1 not cut to the pool");
+      check(int'(cfg_reserved[1]) == POOL_CELLS - 16 - 96,
+            "bank pressure: VL 1 not cut to the pool");
       fallbacks_before = bank_fallbacks;
       used_max = 0;
       send_en = 1'b1;
@@ -1852,8 +1929,8 @@ module tb_ibuf #(
       pop_mask  = 9'h003;
       hold_lane = 1;
       run("bank pressure", 20_000);
-      $display("tb_ibuf: bank pressure: up to %0d cells used, %0d writes off the fullest bank", used_max,
-               bank_fallbacks - fallbacks_before);
+      $display("tb_ibuf: bank pressure: up to %0d cells used, %0d writes off the fullest bank",
+               used_max, bank_fallbacks - fallbacks_before);
       check(used_max > 600, $sformatf("bank pressure: only %0d cells used", used_max));
       drain("bank pressure");
     end
@@ -1945,7 +2022,7 @@ module tb_ibuf #(
       link_cell = cells_of[p.id][5];
       flip_link(1'b1, link_cell, 0, 1);
       p.bad_link = 5;
-      log_cells = 1'b0;
+      log_cells  = 1'b0;
       exp_fatal++;
       start_only  = p.id;
       hold_lane   = -1;
@@ -1963,8 +2040,7 @@ module tb_ibuf #(
             "halt: %0d closing beats, expected 1", close_beats - closes_before));
       check(alone_beats - alone_before == 1, $sformatf(
             "halt: %0d head cells sent alone, expected 1", alone_beats - alone_before));
-      check(free_count() == free_halted,
-            "halt: cells returned while halted");
+      check(free_count() == free_halted, "halt: cells returned while halted");
       after = make_packet(0, 16);
       after.verdict = VRD_GOOD;
       after.result.disc = DISC_NONE;
@@ -2009,8 +2085,7 @@ module tb_ibuf #(
       free_halted = free_count();
       check(free_halted < NUM_CELLS, "halt: the packet's cells were freed past the bad pointer");
       wait_cycles(100);
-      check(free_count() == free_halted,
-            "halt: cells returned while halted");
+      check(free_count() == free_halted, "halt: cells returned while halted");
       port_rst_req = 1'b1;
       wait_cycles(10);
       port_rst_req = 1'b0;
@@ -2063,8 +2138,7 @@ module tb_ibuf #(
       wait_cycles(3);
       free_halted = free_count();
       wait_cycles(100);
-      check(free_count() == free_halted,
-            "halt: cells returned while halted");
+      check(free_count() == free_halted, "halt: cells returned while halted");
       check(free_halted <= NUM_CELLS - 4, "halt: every free went through before the halt");
       port_rst_req = 1'b1;
       wait_cycles(10);
@@ -2079,8 +2153,9 @@ module tb_ibuf #(
     end
 
     check_counts("end");
-    $display("tb_ibuf: %0d closing beats, %0d head cells alone, %0d starts kept the idle limit and came %0d cycles after the first write",
-             close_beats, alone_beats, safe_starts, SAFE_START);
+    $display(
+        "tb_ibuf: %0d closing beats, %0d head cells alone, %0d starts kept the idle limit and came %0d cycles after the first write",
+        close_beats, alone_beats, safe_starts, SAFE_START);
     $display("tb_ibuf: %0d writes, %0d not to the bank with the most free cells", bank_writes,
              bank_fallbacks);
     check(safe_starts > 1000, $sformatf("only %0d starts kept the idle limit", safe_starts));
