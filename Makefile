@@ -127,7 +127,6 @@ SYN_MEMORY_BITS = $(SYN_MEMORY_BITS_$(UNIT))
 SYN_MEMORY_BITS_iw_xbar := 8360
 SYN_MEMORY_BITS_iw_port := 6264
 SYN_MEMORY_BITS_iw_tx_link := 6264
-SYN_MEMORY_BITS_iw_ibuf := 4204
 
 # Modules built once for all their places
 # The flat 32-port allocator was stopped past 19 GB of memory.

@@ -105,6 +105,13 @@ only then can their credit be promised again. Assertions check that cells held
 plus credit promised never exceed ``POOL_CELLS`` and that every write finds a
 free cell outside the bank being read.
 
+The write takes the bank with the most free cells as counted in the cycle
+before, among the seven that are not being read, so that the choice comes from
+registers. If that bank has just run out, the write takes the lowest other bank
+with a free cell. The read engine and the freer each have their own copy of
+the link RAM, written together, because the read engine uses its read port in
+every cycle of a booked packet.
+
 The buffer promises credit per data VL from its reserved cells and from the
 shared pool, one cell for every 64-byte credit, and advertises blocks received
 plus the credit promised and not yet seen used. A stored packet occupies one
@@ -117,7 +124,9 @@ or out of sequence) back out of blocks received, and the buffer promises the
 packet's credit again in the same steps, so the advertised limit never moves
 back. The credit backed by the spare cells set aside for the packet is
 promised again at the verdict, and the rest as the packet's own cells return
-to a free list. A replay that arrives before then can find its VL without
+to a free list. Until then the rest is owed. Every cell of the VL that returns
+while credit is owed is promised again at once, before a grant can give its
+room to another VL. A replay that arrives before then can find its VL without
 credit, and it is then refused and replayed again. A packet that the buffer
 refuses at admission is left out of blocks received, so it uses no credit and
 gives none back, and the sender replays it. Counting it would raise the limit
@@ -314,6 +323,24 @@ before its tail verdict, the read engine ends the packet in that cycle with a
 short final beat and stomp set. It pulses ``o_underrun``, which is counted per
 input port as RD_UNDERRUN.
 
+The read engine works on beat k of a start in S in five steps, one a cycle: it
+reads the cell's link in S + k, reads the cell from its bank in S + k + 1,
+picks the bank's word in S + k + 2, corrects it in S + k + 3 and registers the
+row in S + k + 4. The link read in S + k decides the beat. The link of cell k
+is written in the cycle after the buffer takes beat k + 1, or two cycles after
+the packet's last beat, so beat k underruns unless beat k + 1 was taken by
+S + k - 2 or the last beat by S + k - 3. The last beat also underruns unless
+its verdict came by S + k. A packet that keeps ``MAX_RX_IDLE`` and starts at
+least 12 cycles after its first write therefore never underruns, one cycle
+inside the 13 that the start path leaves. The short final beat carries 4 bytes
+of zeros. The freer then takes the packet's cells from the one that underran,
+and frees the head once the verdict is in.
+
+The slow flag rises in the cycle after the packet's ninth idle cycle and falls
+after the cycle of its verdict. A packet past its LEN is known to be cut once
+its last link is written, so its final beat goes out with stomp set without
+waiting for the verdict, and the freer frees its head after the verdict.
+
 A packet is never read for more beats than were booked. The buffer writes no
 more beats than LEN allows, so a packet longer than its header's length is
 cut at that length with stomp set. A packet can also end before its booked
@@ -397,6 +424,13 @@ in their booked cycles like any others. The buffer counts cancelled packets
 with its queued packets as DISC_RESET. The closed packet is not counted at this
 switch. Its output sends it with a stomped CRC, so the next hop counts it.
 
+The port reset reaches the buffer in R itself, after the row has been
+registered, so in R the read engine replaces the registered beat after its
+register. A beat that continues a packet becomes the short final beat, and a
+first beat is dropped, since its start is one of those cancelled. The
+cancelled starts are the ones taken in the ``START_LAT`` cycles before R, and
+the buffer adds their number to the queued packets counted in R.
+
 An output in reset takes no commits. Its transmit link discards what its
 staging FIFO holds and receives and counts it as DISC_FLUSH, as for a downed
 output, and the packet that it was sending is cut short. When the reset ends,
@@ -406,9 +440,12 @@ A port that stops on a fatal ECC error is not in reset, so the allocator
 cancels nothing. Its read engine no longer follows its lists. It ends the
 packet under way with a short final beat and stomp set, and it sends every
 later start as the packet's first cell alone, read from its head cell with
-stomp set, in that beat's booked cycle. Every committed packet thus ends at
-its output, and credit and replay room are settled as for any packet cut
-short.
+stomp set, in that beat's booked cycle. That beat carries 128 bytes, since the
+engine no longer reads the link that holds the byte count. Every committed
+packet thus ends at its output, and credit and replay room are settled as for
+any packet cut short. A double-bit error in a link that the read engine reads
+ends its packet at that beat. A packet started after the halt no longer
+counts as held, but its cells stay out of the free lists until the port reset.
 
 Stranded packets
 ----------------

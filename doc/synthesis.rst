@@ -155,12 +155,9 @@ FIFO                                 Entries x bits  Bits    Units
 ===================================  ==============  ======  ================================
 Crossbar staging, 33 columns         8 x 1,045       8,360   ``iw_xbar``
 Transmit beats                       6 x 1,044       6,264   ``iw_tx_link``, ``iw_port``
-Input buffer read output             4 x 1,051       4,204   ``iw_ibuf``, ``iw_port``
 Replay prefetch                      3 x 1,036       3,108   ``iw_tx_link``, ``iw_port``
 Transmit CRCs                        6 x 32          192     ``iw_tx_link``, ``iw_port``
-Walk items                           4 x 44          176     ``iw_ibuf``, ``iw_port``
-Start queue                          6 x 27          162     ``iw_ibuf``, ``iw_port``
-Release drops                        16 x 10         160     ``iw_ibuf``, ``iw_port``
+Read engine rests                    8 x 26          208     ``iw_ibuf``, ``iw_port``
 Start command output                 2 x 10          20      ``iw_ibuf``, ``iw_port``
 ===================================  ==============  ======  ================================
 
@@ -176,7 +173,7 @@ bit in whichever macro holds it.
 Other settings
 ~~~~~~~~~~~~~~
 
-Four units need settings of their own, in the Makefile:
+Three units need settings of their own, in the Makefile:
 
 - The crossbar keeps each staging FIFO (8 beats of 1,045 bits) in flops. That
   is past the 4,096 bits above which synthesis expects an array to be a RAM
@@ -185,9 +182,6 @@ Four units need settings of their own, in the Makefile:
 - The transmit link layer of each port keeps a FIFO of 6 beats of 1,044 bits
   in flops, so the limit is raised to 6,264 bits for ``iw_port`` and
   ``iw_tx_link`` (``SYN_MEMORY_BITS_iw_port``, ``SYN_MEMORY_BITS_iw_tx_link``).
-- The input buffer's read output FIFO (4 beats of 1,051 bits) is in flops
-  too, so the limit is raised to 4,204 bits for ``iw_ibuf``
-  (``SYN_MEMORY_BITS_iw_ibuf``). The port's limit already covers it.
 - The allocator's repeated modules (``iw_alloc_req``, ``iw_alloc_grant``,
   ``iw_alloc_accept`` and ``iw_vl_arb``) are each built once for all their
   places, and logic is not optimized across their ports
