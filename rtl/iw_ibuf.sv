@@ -100,12 +100,12 @@ module iw_ibuf
   // MGMT_CELLS is taken first and then RESERVED from VL 0 up, one a cycle,
   // each cut to what is left of POOL_CELLS. A configuration within the
   // specification's limit passes unchanged.
-  logic [INIT_W-1:0] init_count_r;
-  logic              init_done_r;
-  logic              halt_r;
-  logic [COUNT_W-1:0] pool_left_r;
-  logic [COUNT_W-1:0] fit_want;
-  logic [COUNT_W-1:0] fit_take;
+  logic [      INIT_W-1:0]             init_count_r;
+  logic                                init_done_r;
+  logic                                halt_r;
+  logic [     COUNT_W-1:0]             pool_left_r;
+  logic [     COUNT_W-1:0]             fit_want;
+  logic [     COUNT_W-1:0]             fit_take;
 
   always_comb begin
     fit_want = COUNT_W'(mgmt_cells_r);
@@ -172,7 +172,7 @@ module iw_ibuf
   // Credit
   logic [ NUM_DATA_VLS-1:0][COUNT_W-1:0] promised;
   logic [      COUNT_W-1:0]              mgmt_held;
-  logic [    COUNT_W+3:0]                pool_used;
+  logic [      COUNT_W+3:0]              pool_used;
   logic                                  adm_valid;
   logic                                  accept;
   logic [       CELL_W-1:0]              accept_head;
@@ -517,10 +517,10 @@ module iw_ibuf
   // Read engine
   // A start while halted is sent as its head cell alone.
   start_t start;
-  logic   rd_ecc_single;
-  logic   rd_ecc_double;
-  logic   rd_busy;
-  logic   [2:0] cancel_count;
+  logic rd_ecc_single;
+  logic rd_ecc_double;
+  logic rd_busy;
+  logic [2:0] cancel_count;
 
   always_comb begin
     start       = i_start;
@@ -646,8 +646,13 @@ module iw_ibuf
   a_pool_rule :
   assert property (@(posedge i_clk) disable iff (clear)
     init_done_r |-> pool_used <= (COUNT_W + 4)'(POOL_CELLS))
-  else $error("port %0d: %0d cells held and credit promised, past the pool of %0d", i_port,
-              pool_used, POOL_CELLS);
+  else
+    $error(
+        "port %0d: %0d cells held and credit promised, past the pool of %0d",
+        i_port,
+        pool_used,
+        POOL_CELLS
+    );
 
   a_halt_quiet :
   assert property (@(posedge i_clk) disable iff (clear)

@@ -49,7 +49,7 @@ module iw_ibuf_credit
     // State for admission and checks
     output logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] o_promised,
     output logic [     COUNT_W-1:0]              o_mgmt_held,
-    output logic [  COUNT_W+3:0]                 o_pool_used
+    output logic [     COUNT_W+3:0]              o_pool_used
 );
 
   localparam int USE_W = COUNT_W + 2;

@@ -105,20 +105,20 @@ module iw_ibuf_rd
   assign clear = !i_rst_n || i_port_rst;
 
   // Link stage: take a start or follow the list
-  logic                 walk_on;
-  logic                 start_take;
-  logic                 l_valid;
-  logic [ CELL_W-1:0]   l_cell;
-  logic [BEATS_W-1:0]   l_index;
-  logic                 l_valid_r;
-  logic                 l_alone_r;
-  logic [ CELL_W-1:0]   l_cell_r;
-  logic [BEATS_W-1:0]   l_index_r;
-  logic [ CELL_W-1:0]   l_head_r;
-  logic [BEATS_W-1:0]   l_beats_r;
-  logic [   VL_W-1:0]   l_vl_r;
-  logic [  SEL_W-1:0]   l_sel_r;
-  logic [  SEL_W-1:0]   start_sel;
+  logic               walk_on;
+  logic               start_take;
+  logic               l_valid;
+  logic [ CELL_W-1:0] l_cell;
+  logic [BEATS_W-1:0] l_index;
+  logic               l_valid_r;
+  logic               l_alone_r;
+  logic [ CELL_W-1:0] l_cell_r;
+  logic [BEATS_W-1:0] l_index_r;
+  logic [ CELL_W-1:0] l_head_r;
+  logic [BEATS_W-1:0] l_beats_r;
+  logic [   VL_W-1:0] l_vl_r;
+  logic [  SEL_W-1:0] l_sel_r;
+  logic [  SEL_W-1:0] start_sel;
 
   assign start_take = i_start.valid && !clear;
 
@@ -181,25 +181,25 @@ module iw_ibuf_rd
   assign o_query_head = l_head_r;
 
   always_comb begin
-    slot          = '0;
-    slot.valid    = l_valid_r;
-    slot.first    = l_index_r == '0;
-    slot.bytes    = i_link_bytes;
-    slot.bank     = l_cell_r[CELL_W-1-:BANK_W];
-    slot.vl       = l_vl_r;
-    slot.sel      = l_sel_r;
-    walk_on       = 1'b0;
-    o_free        = '0;
-    o_free_cell   = '0;
-    o_free_lane   = '0;
+    slot           = '0;
+    slot.valid     = l_valid_r;
+    slot.first     = l_index_r == '0;
+    slot.bytes     = i_link_bytes;
+    slot.bank      = l_cell_r[CELL_W-1-:BANK_W];
+    slot.vl        = l_vl_r;
+    slot.sel       = l_sel_r;
+    walk_on        = 1'b0;
+    o_free         = '0;
+    o_free_cell    = '0;
+    o_free_lane    = '0;
     o_free_cell[0] = l_cell_r;
     o_free_lane[0] = i_link_lane;
     o_free_cell[1] = l_head_r;
     o_free_lane[1] = i_link_lane;
-    o_rest_valid  = 1'b0;
-    o_rest_cell   = l_cell_r;
-    o_rest_head   = l_head_r;
-    o_rest_index  = l_index_r;
+    o_rest_valid   = 1'b0;
+    o_rest_cell    = l_cell_r;
+    o_rest_head    = l_head_r;
+    o_rest_index   = l_index_r;
     if (l_alone_r) begin
       slot.last  = 1'b1;
       slot.stomp = 1'b1;
@@ -264,11 +264,11 @@ module iw_ibuf_rd
   end
 
   // Correct the beat
-  logic [  NUM_WORDS-1:0]                word_single;
-  logic [  NUM_WORDS-1:0]                word_double;
-  logic [  NUM_WORDS-1:0][ECC_PAR_W-1:0] word_syndrome;
-  logic [     BEAT_W-1:0]                word_data;
-  logic                                  unused_syndromes;
+  logic [NUM_WORDS-1:0]                word_single;
+  logic [NUM_WORDS-1:0]                word_double;
+  logic [NUM_WORDS-1:0][ECC_PAR_W-1:0] word_syndrome;
+  logic [   BEAT_W-1:0]                word_data;
+  logic                                unused_syndromes;
 
   // Syndromes are not logged here
   assign unused_syndromes = ^word_syndrome;
@@ -324,11 +324,11 @@ module iw_ibuf_rd
   end
 
   // Register the row
-  logic                 xb_valid_r;
-  logic [ BEAT_W-1:0]   xb_data_r;
-  beat_sb_t             xb_sb_r;
-  logic [  SEL_W-1:0]   xb_sel_r;
-  logic                 xb_underrun_r;
+  logic                  xb_valid_r;
+  logic     [BEAT_W-1:0] xb_data_r;
+  beat_sb_t              xb_sb_r;
+  logic     [ SEL_W-1:0] xb_sel_r;
+  logic                  xb_underrun_r;
 
   always_ff @(posedge i_clk) begin
     if (clear) begin
@@ -341,14 +341,14 @@ module iw_ibuf_rd
   end
 
   always_ff @(posedge i_clk) begin
-    xb_data_r      <= slot_3_r.close ? '0 : data_r;
-    xb_sb_r.start  <= slot_3_r.first;
-    xb_sb_r.last   <= slot_3_r.last;
-    xb_sb_r.bytes  <= slot_3_r.bytes;
-    xb_sb_r.vl     <= slot_3_r.vl;
-    xb_sb_r.stomp  <= slot_3_r.last && (slot_3_r.stomp || slot_3_r.close || packet_double);
-    xb_sb_r.src    <= i_port;
-    xb_sel_r       <= slot_3_r.sel;
+    xb_data_r     <= slot_3_r.close ? '0 : data_r;
+    xb_sb_r.start <= slot_3_r.first;
+    xb_sb_r.last  <= slot_3_r.last;
+    xb_sb_r.bytes <= slot_3_r.bytes;
+    xb_sb_r.vl    <= slot_3_r.vl;
+    xb_sb_r.stomp <= slot_3_r.last && (slot_3_r.stomp || slot_3_r.close || packet_double);
+    xb_sb_r.src   <= i_port;
+    xb_sel_r      <= slot_3_r.sel;
   end
 
   // Close the packet under way in the first cycle of a port reset
@@ -397,8 +397,10 @@ module iw_ibuf_rd
 `ifndef SYNTHESIS
   a_start_free :
   assert property (@(posedge i_clk) disable iff (clear) !(start_take && walk_on))
-  else $error("port %0d: start of head %0d while packet %0d is still read", i_port, i_start.head,
-              l_head_r);
+  else
+    $error(
+        "port %0d: start of head %0d while packet %0d is still read", i_port, i_start.head, l_head_r
+    );
 
   a_start_beats :
   assert property (@(posedge i_clk) disable iff (clear) start_take |-> i_start.beats != '0)

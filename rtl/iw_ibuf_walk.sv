@@ -101,8 +101,8 @@ module iw_ibuf_walk
   endfunction
 
   // Encode the link
-  link_t                    wr_link;
-  logic  [ LINK_CODE_W-1:0] wr_code;
+  link_t                   wr_link;
+  logic  [LINK_CODE_W-1:0] wr_code;
 
   always_comb begin
     wr_link.lane  = i_link_lane;
@@ -375,8 +375,7 @@ module iw_ibuf_walk
   else $error("rest of head %0d finds the rest queue full", i_rest_head);
 
   a_ram_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fr_inflight_r && !i_halt |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fr_inflight_r && !i_halt |-> !$isunknown(
       fr_code
   ))
   else $error("link read of a cell never written");

@@ -307,7 +307,7 @@ module iw_ibuf_wr
   logic [BEATS_W-1:0] count_after;
   logic [ LANE_W-1:0] pkt_lane;
 
-  logic beat_past_len;
+  logic               beat_past_len;
 
   assign last_beat = beat && i_wr_last && (i_wr_start || wr_open_r);
   assign beat_past_len = beat && !i_wr_start && wr_store_r && (wr_count_r >= wr_max_r);
@@ -496,7 +496,7 @@ module iw_ibuf_wr
   end
 
   assign o_slow_valid = slow_r;
-  assign o_slow_head  = slow_head_r;
+  assign o_slow_head = slow_head_r;
 
   // Outputs
   assign o_free_vis = free_vis;
@@ -559,8 +559,7 @@ module iw_ibuf_wr
   else $error("port %0d: start beat on lane %0d", i_port, i_wr_lane);
 
   a_one_bank_access :
-  assert property (@(posedge i_clk) disable iff (clear)
-    store && i_rd_en |-> wr_bank != rd_bank)
+  assert property (@(posedge i_clk) disable iff (clear) store && i_rd_en |-> wr_bank != rd_bank)
   else $error("port %0d: read and write in one bank", i_port);
 
   logic new_head_pending;
