@@ -158,12 +158,9 @@ FIFO                                 Entries x bits  Bits    Units
 ===================================  ==============  ======  ================================
 Staging heads, 33 columns            3 x 1,045       3,135   ``iw_xbar``
 Transmit beats                       6 x 1,044       6,264   ``iw_tx_link``, ``iw_port``
-Input buffer read output             4 x 1,051       4,204   ``iw_ibuf``, ``iw_port``
 Replay prefetch                      3 x 1,036       3,108   ``iw_tx_link``, ``iw_port``
 Transmit CRCs                        6 x 32          192     ``iw_tx_link``, ``iw_port``
-Walk items                           4 x 44          176     ``iw_ibuf``, ``iw_port``
-Start queue                          6 x 27          162     ``iw_ibuf``, ``iw_port``
-Release drops                        16 x 10         160     ``iw_ibuf``, ``iw_port``
+Read engine rests                    8 x 26          208     ``iw_ibuf``, ``iw_port``
 Start command output                 2 x 10          20      ``iw_ibuf``, ``iw_port``
 ===================================  ==============  ======  ================================
 
@@ -179,16 +176,14 @@ bit in whichever macro holds it.
 Other settings
 ~~~~~~~~~~~~~~
 
-Three units need settings of their own, in the Makefile. The crossbar needs
-none, because the head of each staging FIFO (3 beats of 1,045 bits, 3,135
-bits) is its largest array in flops and stays under the 4,096-bit limit.
+Three units need settings of their own, in the Makefile. The crossbar and
+the input buffer need none, because their largest arrays in flops stay under
+the 4,096-bit limit (the head of each staging FIFO holds 3 beats of 1,045
+bits, 3,135 bits).
 
 - The transmit link layer of each port keeps a FIFO of 6 beats of 1,044 bits
   in flops, so the limit is raised to 6,264 bits for ``iw_port`` and
   ``iw_tx_link`` (``SYN_MEMORY_BITS_iw_port``, ``SYN_MEMORY_BITS_iw_tx_link``).
-- The input buffer's read output FIFO (4 beats of 1,051 bits) is in flops
-  too, so the limit is raised to 4,204 bits for ``iw_ibuf``
-  (``SYN_MEMORY_BITS_iw_ibuf``). The port's limit already covers it.
 - The allocator's repeated modules (``iw_alloc_req``, ``iw_alloc_grant``,
   ``iw_alloc_accept`` and ``iw_vl_arb``) are each built once for all their
   places, and logic is not optimized across their ports

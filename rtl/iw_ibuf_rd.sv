@@ -27,10 +27,12 @@ module iw_ibuf_rd
     input  logic [ LANE_W-1:0] i_link_lane,
     input  logic               i_link_double,
 
-    // Verdict of the packet being walked: still to come, or known bad
+    // Verdict of the packet being walked: still to come, or known bad, and a
+    // packet past its LEN waiting for its verdict
     output logic [CELL_W-1:0] o_query_head,
     input  logic              i_pend,
     input  logic              i_head_bad,
+    input  logic              i_cut,
 
     // Data read
     output logic                                  o_rd_en,
@@ -103,20 +105,20 @@ module iw_ibuf_rd
   assign clear = !i_rst_n || i_port_rst;
 
   // Link stage: take a start or follow the list
-  logic                 walk_on;
-  logic                 start_take;
-  logic                 l_valid;
-  logic [ CELL_W-1:0]   l_cell;
-  logic [BEATS_W-1:0]   l_index;
-  logic                 l_valid_r;
-  logic                 l_alone_r;
-  logic [ CELL_W-1:0]   l_cell_r;
-  logic [BEATS_W-1:0]   l_index_r;
-  logic [ CELL_W-1:0]   l_head_r;
-  logic [BEATS_W-1:0]   l_beats_r;
-  logic [   VL_W-1:0]   l_vl_r;
-  logic [  SEL_W-1:0]   l_sel_r;
-  logic [  SEL_W-1:0]   start_sel;
+  logic               walk_on;
+  logic               start_take;
+  logic               l_valid;
+  logic [ CELL_W-1:0] l_cell;
+  logic [BEATS_W-1:0] l_index;
+  logic               l_valid_r;
+  logic               l_alone_r;
+  logic [ CELL_W-1:0] l_cell_r;
+  logic [BEATS_W-1:0] l_index_r;
+  logic [ CELL_W-1:0] l_head_r;
+  logic [BEATS_W-1:0] l_beats_r;
+  logic [   VL_W-1:0] l_vl_r;
+  logic [  SEL_W-1:0] l_sel_r;
+  logic [  SEL_W-1:0] start_sel;
 
   assign start_take = i_start.valid && !clear;
 
@@ -167,35 +169,37 @@ module iw_ibuf_rd
   // Decide the beat from its link
   // A beat whose link is not yet written, or a last beat whose verdict is
   // still to come, has underrun. Its packet ends there, and the freer takes
-  // the cells from that one on.
+  // the cells from that one on. A packet past its LEN is stomped whatever its
+  // verdict, so its last beat goes out, and the freer frees its head once the
+  // verdict is in.
   slot_t slot;
   logic  last_booked;
   logic  underrun;
 
   assign last_booked = (BEATS_W + 1)'(l_index_r) + (BEATS_W + 1)'(1) >= (BEATS_W + 1)'(l_beats_r);
-  assign underrun = !i_link_ready || (i_link_last && i_pend);
+  assign underrun = !i_link_ready || (i_link_last && i_pend && !i_cut);
   assign o_query_head = l_head_r;
 
   always_comb begin
-    slot          = '0;
-    slot.valid    = l_valid_r;
-    slot.first    = l_index_r == '0;
-    slot.bytes    = i_link_bytes;
-    slot.bank     = l_cell_r[CELL_W-1-:BANK_W];
-    slot.vl       = l_vl_r;
-    slot.sel      = l_sel_r;
-    walk_on       = 1'b0;
-    o_free        = '0;
-    o_free_cell   = '0;
-    o_free_lane   = '0;
+    slot           = '0;
+    slot.valid     = l_valid_r;
+    slot.first     = l_index_r == '0;
+    slot.bytes     = i_link_bytes;
+    slot.bank      = l_cell_r[CELL_W-1-:BANK_W];
+    slot.vl        = l_vl_r;
+    slot.sel       = l_sel_r;
+    walk_on        = 1'b0;
+    o_free         = '0;
+    o_free_cell    = '0;
+    o_free_lane    = '0;
     o_free_cell[0] = l_cell_r;
     o_free_lane[0] = i_link_lane;
     o_free_cell[1] = l_head_r;
     o_free_lane[1] = i_link_lane;
-    o_rest_valid  = 1'b0;
-    o_rest_cell   = l_cell_r;
-    o_rest_head   = l_head_r;
-    o_rest_index  = l_index_r;
+    o_rest_valid   = 1'b0;
+    o_rest_cell    = l_cell_r;
+    o_rest_head    = l_head_r;
+    o_rest_index   = l_index_r;
     if (l_alone_r) begin
       slot.last  = 1'b1;
       slot.stomp = 1'b1;
@@ -208,6 +212,10 @@ module iw_ibuf_rd
       slot.close    = 1'b1;
       slot.underrun = 1'b1;
       o_rest_valid  = l_valid_r;
+    end else if (i_link_last && i_pend) begin
+      slot.last    = 1'b1;
+      slot.stomp   = 1'b1;
+      o_rest_valid = l_valid_r;
     end else begin
       o_free[0] = l_valid_r && (l_index_r != '0);
       if (i_link_last) begin
@@ -256,11 +264,11 @@ module iw_ibuf_rd
   end
 
   // Correct the beat
-  logic [  NUM_WORDS-1:0]                word_single;
-  logic [  NUM_WORDS-1:0]                word_double;
-  logic [  NUM_WORDS-1:0][ECC_PAR_W-1:0] word_syndrome;
-  logic [     BEAT_W-1:0]                word_data;
-  logic                                  unused_syndromes;
+  logic [NUM_WORDS-1:0]                word_single;
+  logic [NUM_WORDS-1:0]                word_double;
+  logic [NUM_WORDS-1:0][ECC_PAR_W-1:0] word_syndrome;
+  logic [   BEAT_W-1:0]                word_data;
+  logic                                unused_syndromes;
 
   // Syndromes are not logged here
   assign unused_syndromes = ^word_syndrome;
@@ -298,6 +306,9 @@ module iw_ibuf_rd
     data_r <= word_data;
   end
 
+  logic unused_bank;
+  assign unused_bank = ^slot_3_r.bank;
+
   // Stomp the last beat of a packet with an uncorrectable beat
   logic packet_double_r;
   logic packet_double;
@@ -313,11 +324,11 @@ module iw_ibuf_rd
   end
 
   // Register the row
-  logic                 xb_valid_r;
-  logic [ BEAT_W-1:0]   xb_data_r;
-  beat_sb_t             xb_sb_r;
-  logic [  SEL_W-1:0]   xb_sel_r;
-  logic                 xb_underrun_r;
+  logic                  xb_valid_r;
+  logic     [BEAT_W-1:0] xb_data_r;
+  beat_sb_t              xb_sb_r;
+  logic     [ SEL_W-1:0] xb_sel_r;
+  logic                  xb_underrun_r;
 
   always_ff @(posedge i_clk) begin
     if (clear) begin
@@ -330,14 +341,14 @@ module iw_ibuf_rd
   end
 
   always_ff @(posedge i_clk) begin
-    xb_data_r      <= slot_3_r.close ? '0 : data_r;
-    xb_sb_r.start  <= slot_3_r.first;
-    xb_sb_r.last   <= slot_3_r.last;
-    xb_sb_r.bytes  <= slot_3_r.bytes;
-    xb_sb_r.vl     <= slot_3_r.vl;
-    xb_sb_r.stomp  <= slot_3_r.last && (slot_3_r.stomp || slot_3_r.close || packet_double);
-    xb_sb_r.src    <= i_port;
-    xb_sel_r       <= slot_3_r.sel;
+    xb_data_r     <= slot_3_r.close ? '0 : data_r;
+    xb_sb_r.start <= slot_3_r.first;
+    xb_sb_r.last  <= slot_3_r.last;
+    xb_sb_r.bytes <= slot_3_r.bytes;
+    xb_sb_r.vl    <= slot_3_r.vl;
+    xb_sb_r.stomp <= slot_3_r.last && (slot_3_r.stomp || slot_3_r.close || packet_double);
+    xb_sb_r.src   <= i_port;
+    xb_sel_r      <= slot_3_r.sel;
   end
 
   // Close the packet under way in the first cycle of a port reset
@@ -386,8 +397,10 @@ module iw_ibuf_rd
 `ifndef SYNTHESIS
   a_start_free :
   assert property (@(posedge i_clk) disable iff (clear) !(start_take && walk_on))
-  else $error("port %0d: start of head %0d while packet %0d is still read", i_port, i_start.head,
-              l_head_r);
+  else
+    $error(
+        "port %0d: start of head %0d while packet %0d is still read", i_port, i_start.head, l_head_r
+    );
 
   a_start_beats :
   assert property (@(posedge i_clk) disable iff (clear) start_take |-> i_start.beats != '0)
