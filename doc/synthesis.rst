@@ -299,8 +299,9 @@ Unit             Ports                                               Delay, max
                                                                      (output)
 ``iw_xbar``      ``i_col_pop``                                       cycle - ``staging_pop_delay``
                                                                      (input)
-``iw_sw_alloc``  ``o_charge``, ``o_refund``                          cycle - ``register_delay``
-                                                                     (output)
+``iw_sw_alloc``  ``o_commit``, ``o_start``, ``o_charge``,            cycle - ``register_delay``
+                 ``o_refund``, ``o_out_avail``                       (output)
+``iw_sw_alloc``  every data input                                    ``register_delay`` (input)
 ===============  ==================================================  ==================================
 
 Every other port keeps the budget. The head beat of a staging FIFO
@@ -345,7 +346,7 @@ Make target                                                         Worst       
 ``make synth-unit UNIT=iw_alloc_queues UNIT_PARAMS=NUM_PORTS=8``    -165.9      -53                       this release
 ``make synth-unit UNIT=iw_port``                                    -396.7      -246        210,352       this release
 ``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        before the last lane queue and credit changes
-``make synth-unit UNIT=iw_sw_alloc``                                -747.3      -554        3,330,511     before express chaining
+``make synth-unit UNIT=iw_sw_alloc``                                -1,575.7    -1,240      2,599,453     scheduled starts
 ``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``          -129.3      -86                       previous release
 ==================================================================  ==========  ==========  ============  ===========
 
@@ -438,27 +439,32 @@ allow one more cycle after the fall.
 Allocator
 ~~~~~~~~~
 
-The whole allocator was synthesized at 32 ports with its repeated modules
-kept, on the sources before express chaining. It took 3,355 s and 5.4 GB at its peak, so it fits the build machine. Its 18,500
-failing endpoints fall into 95 groups, and the worst are these:
+The allocator for scheduled starts was synthesized at 32 ports with its
+repeated modules kept (sources digest ``95e23c25bb9d`` in ``summary.txt`` for
+the first run, then the sources with the one-hot match and the registered
+staging room). The second run took 327 s and 2.1 GB at its peak. It misses the
+2,222 ps clock by 1,575.7 ps by the timing report and by 1,240 ps by the
+estimate, with 18,396 failing endpoints. The worst groups are these:
 
 =========================================  ===============================  ==========
 Start                                      End                              Slack (ps)
 =========================================  ===============================  ==========
-``i_port_rst``                             ``u_queues.owner_r``             -747.3
-``i_port_rst``                             ``u_queues.hold_r``              -725.5
-``u_round.force_out_r``                    ``u_round.r1_rank``              -704.5
-``i_port_rst``                             ``u_queues.in_cnt_r``            -697.9
-``in_avail_r``                             ``u_round.r1_rank``              -619.4
-``u_round.lane_ptr_r``                     ``u_round.r5_match``             -602.5
-``i_exp_lane``                             ``u_commit.out_take_r``          -558.3
+``u_commit.out_count_r``                   ``u_round.tier_lane_r``          -1,575.7
+``u_commit.out_count_r``                   ``u_round.o_ahead``              -1,485.9
+``u_commit.out_count_r``                   ``u_round.grant_ptr_r``          -1,407.3
+``i_port_rst``                             ``u_commit.booked_r``            -1,266.5
+``i_port_rst``                             ``u_commit.done_gen_r``          -1,136.3
 =========================================  ===============================  ==========
 
-The port reset reaches the start and drop logic of the commit queues as it
-arrives, and the forced matches decode their outputs in front of the request
-stage. Driving the queues from the registered reset and registering the
-forced outputs is the next step. The request stage and the two accept stages,
-which miss by about 600 ps, have not been split.
+The first cycle of the loop is too long. The booking counts pass through the
+check of the round just ahead's matches and their output's busy flags before
+the request stage, which reaches the grant about 1.75 ns after the clock, and
+the grant, the accept and the next round's favoured lane follow. In the second
+cycle the port reset reaches the commit through the VL arbiter's clear and its
+weight state, which the commit checks read as they are updated. The loop has
+not been lengthened. Taking the one-hot matches into the ahead check,
+registering the arbiter's clear, and moving the favoured-lane pick out of the
+cycle are the next steps.
 
 One port
 ~~~~~~~~
