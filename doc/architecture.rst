@@ -231,9 +231,11 @@ packet, so it offers the packets behind a pending packet as dependent on it. A
 packet is pending from the cycle it is presented until the window knows the
 outcome of that presentation.
 
-A predecessor counts as committed for one cycle longer than its slot holds
-it. The window refills a slot in the cycle its commit arrives, and the
-requests that it presents in that cycle can still name the committed packet.
+A predecessor counts as committed from the cycle its commit is registered
+until the cycle after, whatever its slot holds by then, and after that for as
+long as its slot holds it. The window refills a slot in the cycle its commit
+arrives, and the requests that it presents in that cycle and the next can
+still name the committed packet.
 
 A normal request names a packet that is eligible under the order rule with
 committed packets counted as gone. A dependent request names a packet N whose

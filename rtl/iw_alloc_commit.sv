@@ -85,6 +85,7 @@ module iw_alloc_commit
   logic     [NUM_PORTS-1:0][NUM_LANES-1:0][    SLOTS-1:0]        done_r;
   logic     [NUM_PORTS-1:0][NUM_LANES-1:0][    SLOTS-1:0][GEN_W-1:0] done_gen_r;
   logic     [NUM_PORTS-1:0][NUM_LANES-1:0][    SLOTS-1:0]        done;
+  logic     [NUM_PORTS-1:0][NUM_LANES-1:0][    SLOTS-1:0]        done_new_r;
   logic     [NUM_PORTS-1:0][NUM_LANES-1:0][    SLOTS-1:0]        done_last_r;
   logic     [NUM_PORTS-1:0][NUM_LANES-1:0][    SLOTS-1:0]        pred_done;
 
@@ -108,15 +109,25 @@ module iw_alloc_commit
   logic     [ NUM_OUTS-1:0][   BOOK_W-1:0]                       out_beats;
 
   // Weight left in the pass for a class and tag
+  // A grant ranked for the pass before, the current pass or the next may start the next
+  // pass once the weight has run out, because the ranking runs up to two cycles behind the
+  // commits and a VL with a small weight can start a pass every other cycle.
+  function automatic logic near_pass(input logic [PASS_W-1:0] tag_pass,
+                                     input logic [PASS_W-1:0] pass);
+    logic [PASS_W-1:0] ahead;
+    ahead = tag_pass - pass;
+    return (ahead == PASS_W'(1)) || (ahead == '0) || (ahead == '1);
+  endfunction
+
   function automatic logic weight_ok(input logic [PASS_W-1:0] pass_high,
                                      input logic [PASS_W-1:0] pass_low, input logic fresh_high,
                                      input logic fresh_low, input logic renew_high,
                                      input logic renew_low, input logic low_ok,
                                      input arb_tag_t tag);
     if (tag.tbl == TBL_HIGH) begin
-      return fresh_high || (renew_high && (tag.pass == pass_high + PASS_W'(1)));
+      return fresh_high || (renew_high && near_pass(tag.pass, pass_high));
     end else if (tag.tbl == TBL_LOW) begin
-      return low_ok && (fresh_low || (renew_low && (tag.pass == pass_low + PASS_W'(1))));
+      return low_ok && (fresh_low || (renew_low && near_pass(tag.pass, pass_low)));
     end
     return 1'b1;
   endfunction
@@ -231,18 +242,27 @@ module iw_alloc_commit
     end
   end
 
-  // Keep a committed predecessor for one cycle after its slot is refilled
-  // The window refills a slot in the cycle its commit arrives, and the requests it
-  // presents in that cycle can still name the committed packet as a predecessor.
+  // Keep a committed predecessor for a cycle after its slot is refilled
+  // The window may refill a slot in the cycle its commit arrives, and the requests it
+  // presents in that cycle and the next can still name the committed packet.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      done_new_r  <= '0;
       done_last_r <= '0;
     end else begin
-      done_last_r <= done;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int l = 0; l < NUM_LANES; l++) begin
+          for (int s = 0; s < SLOTS; s++) begin
+            done_new_r[i][l][s] <= take[i] && (i_match[i].lane == LANE_W'(l)) &&
+                (i_match[i].pkt.slot == SLOT_W'(s));
+          end
+        end
+      end
+      done_last_r <= done | done_new_r;
     end
   end
 
-  assign pred_done   = done | done_last_r;
+  assign pred_done   = done | done_new_r | done_last_r;
   assign o_committed = pred_done;
 
   // Check every lane's packet: same packet in its slot, not committed, and its predecessor

@@ -243,16 +243,17 @@ module iw_vl_arb
   end
 
   // Decode the commit: its table, its VL, and whether it opens a new pass
-  // A pass is renewed only by a commit whose VL has no weight left, and only once per tag.
+  // A pass is renewed only by a commit whose VL has no weight left and whose tag names a pass
+  // within one of the current one.
   always_comb begin
     upd_high = i_upd_valid && (i_upd_cls != MGMT_CLASS) && (i_upd_tag.tbl == TBL_HIGH);
     upd_low  = i_upd_valid && (i_upd_cls != MGMT_CLASS) && (i_upd_tag.tbl == TBL_LOW);
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
       upd_hot[v] = i_upd_cls == CLASS_W'(v);
     end
-    renew_high = upd_high && (i_upd_tag.pass == pass_high_r + PASS_W'(1)) &&
+    renew_high = upd_high && ((i_upd_tag.pass - pass_high_r) inside {PASS_W'(1), '0, '1}) &&
         ((upd_hot & fresh_high_r) == '0);
-    renew_low = upd_low && (i_upd_tag.pass == pass_low_r + PASS_W'(1)) &&
+    renew_low = upd_low && ((i_upd_tag.pass - pass_low_r) inside {PASS_W'(1), '0, '1}) &&
         ((upd_hot & fresh_low_r) == '0);
   end
 
@@ -572,15 +573,13 @@ module iw_vl_arb
   // Weight of a pass: a VL takes a current-pass commit only while its weight lasts
   a_within_weight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_upd_valid && (i_upd_tag.tbl == TBL_HIGH) &&
-      (i_upd_tag.pass != pass_high_r + PASS_W'(1)) |->
+      i_rst_n && upd_high && !renew_high |->
       !bal_high_r[i_upd_cls[2:0]][BAL_W-1] && (bal_high_r[i_upd_cls[2:0]] != '0))
   else $error("VL %0d committed past its high-table weight", i_upd_cls);
 
   a_within_weight_low :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_upd_valid && (i_upd_tag.tbl == TBL_LOW) &&
-      (i_upd_tag.pass != pass_low_r + PASS_W'(1)) |->
+      i_rst_n && upd_low && !renew_low |->
       !bal_low_r[i_upd_cls[2:0]][BAL_W-1] && (bal_low_r[i_upd_cls[2:0]] != '0))
   else $error("VL %0d committed past its low-table weight", i_upd_cls);
 
