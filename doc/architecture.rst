@@ -496,8 +496,10 @@ of the cycle before at that output:
   requested at the output in the last four cycles. It then starts the new
   pass. A new pass adds each VL's weight to what it has left, up to twice its
   weight, so a VL carries at most one pass over. The tag that a grant carries
-  names the pass it was ranked for, so two matches ranked for the same new
-  pass in overlapping rounds cannot both start one.
+  names the pass it was ranked for, and only a grant whose tag is within one
+  pass of the current one can start a new pass. The ranking runs up to two
+  cycles behind the commits, and a flow on a VL whose weight covers one or two
+  packets would otherwise miss commits.
 - A low-table packet commits only while no high-table VL has been requested in
   the last four cycles, or once the high table has sent ``HIGH_LIMIT`` times
   4 KB since the last low-table packet. Exactly one low-table packet then goes
