@@ -343,7 +343,6 @@ Make target                                                         Worst       
 ``make synth-unit UNIT=iw_rx_link``                                 +124.1      +22         21,887        this release
 ``make synth-unit UNIT=iw_xbar``                                    +73.8       -217        1,897,498     this release
 ``make synth-unit UNIT=iw_tx_link``                                 -236.3      -58         63,691        see below
-``make synth-unit UNIT=iw_alloc_queues UNIT_PARAMS=NUM_PORTS=8``    -165.9      -53                       this release
 ``make synth-unit UNIT=iw_port``                                    -396.7      -246        210,352       this release
 ``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        before the last lane queue and credit changes
 ``make synth-unit UNIT=iw_sw_alloc``                                -1,575.7    -1,240      2,599,453     scheduled starts
