@@ -65,16 +65,30 @@ class tb_test_rx_errors extends tb_test;
         ));
     env.ctl_gap_limit = 0;
     wait_traffic(2000, 300000);
+
+    // Allow each replayed copy to be refused
+    // A replay of a bad packet can arrive before the bad copy's cells are back on a free
+    // list, and it is then refused for want of credit and counted DISC_NO_CREDIT.
+    if (env.retry_en) foreach (env.host[p]) env.refused_slack[p] = env.host[p].replays;
     finish();
     report_outcomes();
   endtask
 
-  // Cover points: how many faulted packets were stomped and how many dropped
-  function void report_outcomes();
+  // Cover points: how many faulted packets were stomped and how many replays were refused
+  task report_outcomes();
+    bit [31:0] data;
     int stomped = 0;
+    int refused = 0;
+    int replays = 0;
     foreach (env.sb.stomped_rx[p]) stomped += env.sb.stomped_rx[p];
     tb_report::note($sformatf("%s: faulted packets forwarded stomped %0d", name, stomped));
     if (stomped == 0)
       tb_report::note($sformatf("%s: cover point missed: no faulted packet was cut through", name));
-  endfunction
+    for (int p = 0; p < env.num_ports; p++) begin
+      env.apb.read(port_reg(p, PREG_DISC_COUNT + 20'(4 * DISC_NO_CREDIT)), data);
+      refused += data;
+      replays += env.host[p].replays;
+    end
+    tb_report::note($sformatf("%s: %0d packets refused for credit, %0d replayed copies", name, refused, replays));
+  endtask
 endclass
