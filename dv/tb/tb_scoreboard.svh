@@ -182,6 +182,7 @@ class tb_scoreboard;
     tb_packet pkt;
     tb_expect x;
     longint   key;
+    bit       lost_at_input;
     if (mtx_pending.exists(rx.id)) begin
       note_mtx(port, rx, stomped);
       return;
@@ -287,13 +288,17 @@ class tb_scoreboard;
     pkt.rx_bytes = rx.num_bytes;
     pkt.stomped  = stomped;
     if (retry && x.adaptive) adaptive_done[pkt.id] = pkt.src;
+    lost_at_input = may_lose.exists(pkt.id);
     pending.delete(pkt.id);
     if (may_lose.exists(pkt.id)) may_lose.delete(pkt.id);
     delivered[port]++;
     delivered_vl[port][vl_lane(rx.hdr.vl)]++;
 
-    // A stomped packet may have been cut short at its input, which then never accepted it
-    if (!stomped) delivered_from_vl[pkt.src][vl_lane(pkt.hdr.vl)]++;
+    // Count packets their input accepted
+    // A stomped copy is left out when a cut or a reset at its input may have ended it bad
+    // there, or when it carried a fault other than a stomp that retry accepts.
+    if (!stomped || !(lost_at_input || (pkt.fault != FAULT_NONE && !(retry && pkt.fault == FAULT_STOMP))))
+      delivered_from_vl[pkt.src][vl_lane(pkt.hdr.vl)]++;
     bytes_out[port] += rx.num_bytes;
     bytes_vl[port][vl_lane(rx.hdr.vl)] += rx.num_bytes;
     total_delivered++;
