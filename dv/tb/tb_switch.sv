@@ -156,9 +156,11 @@ module tb_switch #(
         if (dut.g_port[p].u_port.u_ibuf.u_laneq.u_list_ram.i_wr_en)
           tb_backdoor::note_write(RAM_LIST,
                                   int'(dut.g_port[p].u_port.u_ibuf.u_laneq.u_list_ram.i_wr_addr));
-        if (dut.g_port[p].u_port.u_ibuf.u_walk.u_link_ram.i_wr_en)
+        // The read engine follows its own copy of the next pointers, and the freer keeps
+        // another. Only the reader's copy is logged and damaged.
+        if (dut.g_port[p].u_port.u_ibuf.u_walk.u_rd_link_ram.i_wr_en)
           tb_backdoor::note_write(RAM_LINK,
-                                  int'(dut.g_port[p].u_port.u_ibuf.u_walk.u_link_ram.i_wr_addr));
+                                  int'(dut.g_port[p].u_port.u_ibuf.u_walk.u_rd_link_ram.i_wr_addr));
         if (dut.g_port[p].u_port.u_fwd_table.g_bank[0].u_ram.i_wr_en)
           tb_backdoor::note_write(RAM_TABLE0,
                                   int'(dut.g_port[p].u_port.u_fwd_table.g_bank[0].u_ram.i_wr_addr));
@@ -185,7 +187,7 @@ module tb_switch #(
             RAM_CELL1: dut.g_port[p].u_port.u_ibuf.u_wr.g_bank[1].u_ram.flip_bit(a, b);
             RAM_DESC: dut.g_port[p].u_port.u_ibuf.u_laneq.u_desc_ram.flip_bit(a, b);
             RAM_LIST: dut.g_port[p].u_port.u_ibuf.u_laneq.u_list_ram.flip_bit(a, b);
-            RAM_LINK: dut.g_port[p].u_port.u_ibuf.u_walk.u_link_ram.flip_bit(a, b);
+            RAM_LINK: dut.g_port[p].u_port.u_ibuf.u_walk.u_rd_link_ram.flip_bit(a, b);
             RAM_TABLE0: dut.g_port[p].u_port.u_fwd_table.g_bank[0].u_ram.flip_bit(a, b);
             RAM_TABLE1: dut.g_port[p].u_port.u_fwd_table.g_bank[1].u_ram.flip_bit(a, b);
             RAM_TABLE2: dut.g_port[p].u_port.u_fwd_table.g_bank[2].u_ram.flip_bit(a, b);

@@ -292,10 +292,12 @@ class tb_test_ecc extends tb_failure_test;
     if (value != 1) tb_report::fail($sformatf("ERR_COUNT[ECC_SINGLE] reads %0d after one single-bit error", value));
     check_log(1'b0, SOURCE_POINTER, INPUT);
 
-    // Single-bit error in the last next pointer written for three waiting packets
+    // Single-bit error in the head's next pointer of the last of three waiting packets
+    // A link word is written for every cell, the last one's too, and the reader never
+    // follows the last, so the word written for the packet's head cell is taken.
     tb_backdoor::spy(INPUT);
     for (int i = 0; i < 3; i++) hold_packet(3, 512, pkt);
-    addr = tb_backdoor::last_write(links, ram);
+    addr = tb_backdoor::last_write(links, ram, 512 / BEAT_BYTES - 1);
     if (addr < 0) tb_report::fail("no next-pointer write seen");
     else flip(INPUT, ram, addr, '{0});
     give_credit(3);
@@ -309,7 +311,7 @@ class tb_test_ecc extends tb_failure_test;
     // Double-bit error in a next pointer of a waiting packet is fatal for the port
     tb_backdoor::spy(INPUT);
     for (int i = 0; i < 3; i++) hold_packet(2, 1024, pkt);
-    addr = tb_backdoor::last_write(links, ram);
+    addr = tb_backdoor::last_write(links, ram, 1024 / BEAT_BYTES - 1);
     if (addr < 0) tb_report::fail("no next-pointer write seen");
     else flip(INPUT, ram, addr, '{0, 1});
     env.sb.allow_loss_from(INPUT);
