@@ -86,6 +86,7 @@ class tb_test_rx_errors extends tb_test;
       tb_report::note($sformatf("%s: cover point missed: no faulted packet was cut through", name));
     for (int p = 0; p < env.num_ports; p++) begin
       env.apb.read(port_reg(p, PREG_DISC_COUNT + 20'(4 * DISC_NO_CREDIT)), data);
+      if (data != 0) tb_report::note($sformatf("%s: port %0d refused %0d packets for credit", name, p, data));
       refused += data;
       replays += env.host[p].replays;
     end
