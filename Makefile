@@ -134,6 +134,11 @@ SYN_MEMORY_BITS_iw_ibuf := 4204
 SYN_KEEP = $(SYN_KEEP_$(UNIT))
 SYN_KEEP_iw_sw_alloc := iw_alloc_req iw_alloc_grant iw_alloc_accept iw_vl_arb
 
+# Record a step's CPU time, wall time and peak memory in the named file
+# scripts/ci_cost adds up every such file under build/.
+COST_DIR := build/cost
+TIMED = /usr/bin/time -f '%U %S %e %M' -o $1
+
 RUN_TEST = scripts/run_test $(TEST_DIR) $(TIMEOUT)
 SUMMARY = scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING) $(SIM)
 
@@ -153,6 +158,7 @@ CI_STEPS := test-in-$(SIM) mutants $(BUILDS:%=lint-%) $(filter-out test-in-$(SIM
 
 ci:
 	@rm -f $(TEST_SIMS:%=build/test/%/totals.txt)
+	@find build -name '*.time' -delete 2> /dev/null || true
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=line $(CI_STEPS) || status=1; \
 	echo; \
@@ -167,15 +173,17 @@ lint:
 	@$(MAKE) --no-print-directory $(BUILDS:%=lint-%)
 
 lint-%:
-	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
-	slang -Werror --top $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
+	@mkdir -p $(COST_DIR)
+	$(call TIMED,$(COST_DIR)/lint-verilator-$*.time) verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
+	$(call TIMED,$(COST_DIR)/lint-slang-$*.time) slang -Werror --top $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
 
 # Check each build with the synthesis lint
 elab:
 	@$(MAKE) --no-print-directory -j2 $(BUILDS:%=elab-%)
 
 elab-%:
-	$(call ELAB_CMD,$(TOP),$(FILES_$*),$(PARAMS_$*),$(MODEL_SOURCES))
+	@mkdir -p $(COST_DIR)
+	$(call TIMED,$(COST_DIR)/elab-$*.time) $(call ELAB_CMD,$(TOP),$(FILES_$*),$(PARAMS_$*),$(MODEL_SOURCES))
 
 # Run every test in both simulators at once, then the totals of each
 # The two runs share one pool of JOBS slots, so Verilator's builds overlap the
@@ -224,17 +232,17 @@ unit-%:
 $(SIM_DIR)/unit-%/build.status: FORCE
 	@mkdir -p $(@D)
 	@echo "building tb_$*"
-	@$(call SIM_BUILD,$(@D),tb_$*,$(UNIT_DIR)/$*/files.f) > $(@D)/build.log 2>&1; echo $$? > $@
+	@$(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_$*,$(UNIT_DIR)/$*/files.f)' > $(@D)/build.log 2>&1; echo $$? > $@
 
 $(SIM_DIR)/switch-%/build.status: FORCE
 	@mkdir -p $(@D)
 	@echo "building tb_switch ($* build)"
-	@$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*)) > $(@D)/build.log 2>&1; echo $$? > $@
+	@$(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*))' > $(@D)/build.log 2>&1; echo $$? > $@
 
 $(SIM_DIR)/switch32-%/build.status: FORCE
 	@mkdir -p $(@D)
 	@echo "building tb_switch ($* build, 32 ports)"
-	@$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*) $(TOP_PARAMS_32)) > $(@D)/build.log 2>&1; echo $$? > $@
+	@$(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*) $(TOP_PARAMS_32))' > $(@D)/build.log 2>&1; echo $$? > $@
 
 # Run one test
 $(UNIT_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/unit-%/build.status
@@ -247,7 +255,7 @@ $(TOP_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/switch-$$(call build_of,$$*)/bu
 $(SIM_DIR)/fabric-%/build.status: FORCE
 	@mkdir -p $(@D)
 	@echo "building tb_fabric ($* build)"
-	@$(call SIM_BUILD,$(@D),tb_fabric,$(MODEL_FILES) $(FILES_$*) $(FABRIC_TB_FILES),$(PARAMS_$*)) > $(@D)/build.log 2>&1; echo $$? > $@
+	@$(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_fabric,$(MODEL_FILES) $(FILES_$*) $(FABRIC_TB_FILES),$(PARAMS_$*))' > $(@D)/build.log 2>&1; echo $$? > $@
 
 $(FABRIC_RESULTS) $(TARGET_FABRIC_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/fabric-$$(call build_of,$$*)/build.status
 	@scripts/run_test $(TEST_DIR) $(TIMEOUT_32) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_fabric,$(MODEL_FILES) $(FILES_$(call build_of,$*)) $(FABRIC_TB_FILES),$(PARAMS_$(call build_of,$*)),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
