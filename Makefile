@@ -169,12 +169,18 @@ ci:
 
 # Lint each build
 # The builds share the caller's job slots, because each holds about 4 GB.
+# Verilator's lint runs the whole conversion to C++ without writing it, so its
+# DFG optimization is turned off (-fno-dfg). Its stages took 165 s of the 527 s
+# of the default build's lint. Without them the lint of the switch gave the same
+# messages, and on a small module it flagged a false loop through a bit slice
+# (UNOPTFLAT) that DFG had hidden.
+LINT_FLAGS := -Wall -fno-dfg
 lint:
 	@$(MAKE) --no-print-directory $(BUILDS:%=lint-%)
 
 lint-%:
 	@mkdir -p $(COST_DIR)
-	$(call TIMED,$(COST_DIR)/lint-verilator-$*.time) verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
+	$(call TIMED,$(COST_DIR)/lint-verilator-$*.time) verilator --lint-only $(LINT_FLAGS) $(LINT_WAIVERS) --top-module $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
 	$(call TIMED,$(COST_DIR)/lint-slang-$*.time) slang -Werror --top $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
 
 # Check each build with the synthesis lint
