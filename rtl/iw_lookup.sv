@@ -2,13 +2,15 @@
 module iw_lookup
   import iw_pkg::*;
 #(
-    parameter int PORT = 0,
     parameter int NUM_PORTS = 32,
     parameter bit ADAPTIVE_EN = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_port_rst,
+
+    // Position of this port, for the checks
+    input logic [PORT_W-1:0] i_port,
 
     // Header from the receive link
     input logic i_hdr_valid,
@@ -40,11 +42,11 @@ module iw_lookup
   // Check the fixed timing
   // The table row is read from stage 1 and its data meets stage 3.
   if (LKP_LAT != 6 || FWD_RD_LAT != 2) begin : g_latency_check
-    $error("port %0d: iw_lookup is built for LKP_LAT 6 and FWD_RD_LAT 2", PORT);
+    $error("port %0d: iw_lookup is built for LKP_LAT 6 and FWD_RD_LAT 2", i_port);
   end
 
   if (NUM_PORTS < 2 || NUM_PORTS > MAX_PORTS) begin : g_ports_check
-    $error("port %0d: iw_lookup needs NUM_PORTS of 2 to %0d, not %0d", PORT, MAX_PORTS, NUM_PORTS);
+    $error("port %0d: iw_lookup needs NUM_PORTS of 2 to %0d, not %0d", i_port, MAX_PORTS, NUM_PORTS);
   end
 
   // Stage 1: header
@@ -334,56 +336,56 @@ module iw_lookup
   a_fixed_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
       i_hdr_valid |-> ##LKP_LAT o_lkp_valid)
-  else $error("port %0d: lookup result missing LKP_LAT cycles after its header", PORT);
+  else $error("port %0d: lookup result missing LKP_LAT cycles after its header", i_port);
 
   a_no_extra_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst) o_lkp_valid |-> $past(
       i_hdr_valid, LKP_LAT
   ))
-  else $error("port %0d: lookup result without a header", PORT);
+  else $error("port %0d: lookup result without a header", i_port);
 
   a_disc_matches_cands :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
       o_lkp_valid |-> ((o_lkp.disc == DISC_NONE) ==
                        (o_lkp.cand[0].valid || o_lkp.cand[1].valid ||
                         o_lkp.cand[2].valid || o_lkp.cand[3].valid)))
-  else $error("port %0d: discard reason disagrees with the candidates", PORT);
+  else $error("port %0d: discard reason disagrees with the candidates", i_port);
 
   a_disc_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
       o_disc_evt != '0 |-> $onehot(
       o_disc_evt
   ) && o_lkp_valid && o_lkp.disc != DISC_NONE)
-  else $error("port %0d: discard event without a discarded result", PORT);
+  else $error("port %0d: discard event without a discarded result", i_port);
 
   a_lookup_reasons :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
       o_lkp_valid |-> o_lkp.disc inside {DISC_NONE, DISC_NO_ROUTE, DISC_INVALID, DISC_DOWN,
                                          DISC_LOCAL_DATA})
-  else $error("port %0d: lookup raised a reason it does not own", PORT);
+  else $error("port %0d: lookup raised a reason it does not own", i_port);
 
   a_read_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
       o_tbl_rd_en |-> s1_dlid_r < LID_W'(FWD_ENTRIES))
-  else $error("port %0d: table read for a DLID without a route", PORT);
+  else $error("port %0d: table read for a DLID without a route", i_port);
 
   for (genvar k = 0; k < NUM_CAND; k++) begin : g_cand_check
     a_cand_vl :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
         o_lkp_valid && o_lkp.cand[k].valid |->
         (o_lkp.cand[k].vl == MGMT_VL) || (o_lkp.cand[k].vl < VL_W'(NUM_DATA_VLS)))
-    else $error("port %0d: candidate %0d with an unmapped VL", PORT, k);
+    else $error("port %0d: candidate %0d with an unmapped VL", i_port, k);
 
     a_cand_port :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
         o_lkp_valid && o_lkp.cand[k].valid |-> o_lkp.cand[k].port <= LOCAL_PORT)
-    else $error("port %0d: candidate %0d names a port that does not exist", PORT, k);
+    else $error("port %0d: candidate %0d names a port that does not exist", i_port, k);
 
     if (!ADAPTIVE_EN && k > 0) begin : g_single
       a_one_cand :
       assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
           o_lkp_valid |-> !o_lkp.cand[k].valid && !o_lkp.adaptive)
-      else $error("port %0d: adaptive candidate in a build without adaptive routing", PORT);
+      else $error("port %0d: adaptive candidate in a build without adaptive routing", i_port);
     end
   end
 

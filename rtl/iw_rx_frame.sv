@@ -3,13 +3,15 @@ module iw_rx_frame
   import iw_pkg::*;
   import iw_rx_pkg::*;
 #(
-    parameter int PORT = 0,
     parameter bit RETRY_EN = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_port_rst,
     input logic i_link_up,
+
+    // Position of this port, for the checks
+    input logic [PORT_W-1:0] i_port,
 
     // PCS receive
     input logic               i_rx_valid,
@@ -369,17 +371,17 @@ module iw_rx_frame
   if (RETRY_EN) begin : g_seq_checks
     a_pending_few :
     assert property (@(posedge i_clk) disable iff (clear) (s_r - i_e_lsn) <= LSN_W'(8))
-    else $error("port %0d: %0d packets pending in sequence", PORT, s_r - i_e_lsn);
+    else $error("port %0d: %0d packets pending in sequence", i_port, s_r - i_e_lsn);
   end
 
   a_hold_not_lost :
   assert property (@(posedge i_clk) disable iff (clear) in_valid && hold_valid_r |-> release_beat)
-  else $error("port %0d: beat register overwritten", PORT);
+  else $error("port %0d: beat register overwritten", i_port);
 
   a_fwd_has_beat :
   assert property (@(posedge i_clk) disable iff (clear)
     ctx_mode_r == MODE_FWD |-> hold_valid_r || !i_link_up)
-  else $error("port %0d: open packet without a held beat", PORT);
+  else $error("port %0d: open packet without a held beat", i_port);
 `endif
 
 endmodule

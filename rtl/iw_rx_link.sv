@@ -3,13 +3,15 @@ module iw_rx_link
   import iw_pkg::*;
   import iw_rx_pkg::*;
 #(
-    parameter int PORT = 0,
     parameter bit RETRY_EN = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_port_rst,
     input logic i_link_up,
+
+    // Position of this port, for the checks
+    input logic [PORT_W-1:0] i_port,
 
     // PCS receive
     input logic               i_rx_valid,
@@ -76,12 +78,12 @@ module iw_rx_link
   logic                seq_rewind;
 
   iw_rx_frame #(
-      .PORT    (PORT),
       .RETRY_EN(RETRY_EN)
   ) u_frame (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_port_rst    (i_port_rst),
+      .i_port        (i_port),
       .i_link_up     (i_link_up),
       .i_rx_valid    (i_rx_valid),
       .i_rx_start    (i_rx_start),
@@ -118,12 +120,12 @@ module iw_rx_link
 
   // Verdict, sequence and credit
   iw_rx_verdict #(
-      .PORT    (PORT),
       .RETRY_EN(RETRY_EN)
   ) u_verdict (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_port_rst       (i_port_rst),
+      .i_port           (i_port),
       .i_cfg            (i_cfg),
       .i_link_state     (i_link_state),
       .i_link_confirm   (i_link_confirm),
@@ -185,33 +187,33 @@ module iw_rx_link
 
   a_wr_start_closed :
   assert property (@(posedge i_clk) disable iff (clear) o_wr_valid && o_wr_start |-> !chk_open_r)
-  else $error("port %0d: o_wr_start while the previous packet has no o_wr_last", PORT);
+  else $error("port %0d: o_wr_start while the previous packet has no o_wr_last", i_port);
 
   a_wr_beat_open :
   assert property (@(posedge i_clk) disable iff (clear) o_wr_valid && !o_wr_start |-> chk_open_r)
-  else $error("port %0d: o_wr beat outside a packet", PORT);
+  else $error("port %0d: o_wr beat outside a packet", i_port);
 
   a_wr_beats_in_len :
   assert property (@(posedge i_clk) disable iff (clear)
     o_wr_valid && !o_wr_start |-> chk_beats_r < chk_limit_r)
-  else $error("port %0d: more beats written than LEN allows", PORT);
+  else $error("port %0d: more beats written than LEN allows", i_port);
 
   a_wr_single_in_len :
   assert property (@(posedge i_clk) disable iff (clear) o_wr_valid && o_wr_start |-> len_beats(
       o_hdr.len
   ) >= BEATS_W'(1))
-  else $error("port %0d: start beat with a LEN of no beats", PORT);
+  else $error("port %0d: start beat with a LEN of no beats", i_port);
 
   a_vrd_latency :
   assert property (@(posedge i_clk) disable iff (clear)
     o_wr_valid && o_wr_last |-> ##VRD_LAT o_vrd_valid)
-  else $error("port %0d: no verdict VRD_LAT cycles after o_wr_last", PORT);
+  else $error("port %0d: no verdict VRD_LAT cycles after o_wr_last", i_port);
 
   a_vrd_cause :
   assert property (@(posedge i_clk) disable iff (clear) o_vrd_valid |-> $past(
       o_wr_valid && o_wr_last, VRD_LAT
   ))
-  else $error("port %0d: verdict without an o_wr_last VRD_LAT cycles before", PORT);
+  else $error("port %0d: verdict without an o_wr_last VRD_LAT cycles before", i_port);
 
 `endif
 

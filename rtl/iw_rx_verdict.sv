@@ -3,12 +3,14 @@ module iw_rx_verdict
   import iw_pkg::*;
   import iw_rx_pkg::*;
 #(
-    parameter int PORT = 0,
     parameter bit RETRY_EN = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_port_rst,
+
+    // Position of this port, for the checks
+    input logic [PORT_W-1:0] i_port,
 
     // Configuration and link state
     input cfg_t        i_cfg,
@@ -395,29 +397,29 @@ module iw_rx_verdict
   a_crc_for_items :
   assert property (@(posedge i_clk) disable iff (clear)
     crc_valid == (last_item.tail || last_item.ctl))
-  else $error("port %0d: CRC result out of step with the verdict pipeline", PORT);
+  else $error("port %0d: CRC result out of step with the verdict pipeline", i_port);
 
   if (RETRY_EN) begin : g_seq_checks
     a_accept_in_order :
     assert property (@(posedge i_clk) disable iff (clear) accept |-> last_item.lsn == e_r)
-    else $error("port %0d: accepted LSN %0d while expecting %0d", PORT, last_item.lsn, e_r);
+    else $error("port %0d: accepted LSN %0d while expecting %0d", i_port, last_item.lsn, e_r);
 
     a_refused_not_accepted :
     assert property (@(posedge i_clk) disable iff (clear) last_item.refused |-> !accept)
-    else $error("port %0d: accepted LSN %0d that the input buffer refused", PORT, last_item.lsn);
+    else $error("port %0d: accepted LSN %0d that the input buffer refused", i_port, last_item.lsn);
 
     a_nak_only_active :
     assert property (@(posedge i_clk) disable iff (clear) o_nak_req |-> i_link_state == LINK_ACTIVE)
-    else $error("port %0d: NAK outside ACTIVE", PORT);
+    else $error("port %0d: NAK outside ACTIVE", i_port);
   end else begin : g_no_seq_checks
     a_no_nak :
     assert property (@(posedge i_clk) disable iff (clear) !o_nak_req)
-    else $error("port %0d: NAK without retry", PORT);
+    else $error("port %0d: NAK without retry", i_port);
   end
 
   a_pending_blocks :
   assert property (@(posedge i_clk) disable iff (clear) RETRY_EN || (pend_r == '0))
-  else $error("port %0d: pending blocks without retry", PORT);
+  else $error("port %0d: pending blocks without retry", i_port);
 `endif
 
 endmodule

@@ -52,13 +52,13 @@ module tb_lookup;
   logic [NUM_DISC-1:0] disc_evt;
 
   iw_lookup #(
-      .PORT       (3),
       .NUM_PORTS  (NUM_PORTS),
       .ADAPTIVE_EN(ADAPTIVE_EN)
   ) u_lookup (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_port_rst  (port_rst),
+      .i_port      (PORT_W'(3)),
       .i_hdr_valid (hdr_valid),
       .i_hdr       (hdr),
       .i_cfg       (cfg),

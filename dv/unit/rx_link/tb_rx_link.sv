@@ -107,13 +107,13 @@ module tb_rx_link;
   logic [LANE_W-1:0] o_rx_pkt_lane;
 
   iw_rx_link #(
-      .PORT    (3),
       .RETRY_EN(1'b0)
   ) dut (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_port_rst       (i_port_rst),
       .i_link_up        (i_link_up),
+      .i_port           (PORT_W'(3)),
       .i_rx_valid       (i_rx_valid),
       .i_rx_start       (i_rx_start),
       .i_rx_end         (i_rx_end),
