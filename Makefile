@@ -85,9 +85,14 @@ ifeq ($(COVERAGE),1)
 VERILATOR_FLAGS += --coverage-line
 cov_file = +verilator+coverage+file+$(@:.result=.dat)
 endif
+# A unit testbench compiles as one file (VM_PARALLEL_BUILDS=0), because each of its
+# hundred small files paid again for a precompiled header of about 190 MB. That
+# took the build of tb_link_pair from 141 s of CPU time to 63 s and of tb_secded
+# from 116 s to 72 s, with the same run times.
+VERILATOR_UNIT_MAKE := VM_PARALLEL_BUILDS=0
 ifeq ($(SIM),verilator)
 SIM_BUILD = { verilator $(VERILATOR_FLAGS) -Mdir $1 --top-module $2 $(addprefix -f ,$3) $(addprefix -G,$4) && \
-	make -C $1 -f V$2.mk -j $(SIM_BUILD_JOBS) $(VERILATOR_OPT); }
+	make -C $1 -f V$2.mk -j $(SIM_BUILD_JOBS) $(VERILATOR_OPT) $(if $(filter tb_switch tb_fabric,$2),,$(VERILATOR_UNIT_MAKE)); }
 SIM_RUN = $1/V$2 +verilator+rand+reset+2 +verilator+seed+$(SEED) $(cov_file) $5
 endif
 ifndef SIM_RUN
