@@ -238,6 +238,12 @@ unit-%:
 	@$(MAKE) --no-print-directory $(TEST_DIR)/$*.result
 	@$(SUMMARY) $*
 
+# Run one top-level test on one build, for example make top-single_packet.default
+top-%:
+	@rm -f $(TEST_DIR)/$*.result
+	@$(MAKE) --no-print-directory $(TEST_DIR)/$*.result
+	@$(SUMMARY) $*
+
 # Compile each testbench once
 # The outcome goes to build.status, so a failed build fails only its own tests.
 $(SIM_DIR)/unit-%/build.status: FORCE
