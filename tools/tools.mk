@@ -19,8 +19,8 @@ ZLIB_SO := $(abspath $(shell $(CC) -print-file-name=libz.so))
 # A run keeps to one thread, because CI keeps every core busy with other runs, and
 # a 32-port run on its own threads took about a quarter more CPU time for the same wall time.
 # Its build and output threads are held to one too (--build-threads 1), because by
-# default they take a thread per core beside the run, which doubled the CPU time of
-# an 8-port run and did not shorten it.
+# default they take a thread per core beside the run, which added 17% to 107% to the
+# CPU time of an 8-port run and did not shorten it.
 # The build step only parses and elaborates, so a compile error is reported once per testbench.
 ifeq ($(SIM),poppy)
 SIM_BUILD = $(POPPY) sim --lint-only --top $2 $(addprefix -f ,$3) $(addprefix -G,$4)
