@@ -469,7 +469,9 @@ Running
 ``make test`` builds ``tb_switch`` once per build (default and base) and runs
 every test named in ``TOP_TESTS`` of ``dv/tb/tests.mk`` with ``SEED`` (1 when
 not given). ``TOP_TESTS_32`` names the target tests, which need a build with
-``TOP_PARAMS_32`` (``NUM_PORTS=32``).
+``TOP_PARAMS_32`` (``NUM_PORTS=32``). ``make top-<test>.<build>`` runs one
+top-level test with its summary, for example ``make top-random_mixed.base``,
+and ``make unit-<name>`` one unit test.
 
 To run one test by hand in Verilator, from the repository root::
 
@@ -542,54 +544,117 @@ base build. Other seeds are run by hand and not in CI.
 CI cost
 ~~~~~~~
 
-The table gives the CPU time and peak memory of each step of ``make ci``,
-measured on the build machine while other jobs loaded it (a load average of
-24 to 50 on 8 cores). The team simulator runs several threads, and its CPU
-time grows with the load: ``single_packet`` on the default build took 22 s
-of CPU on a lighter machine and 29 to 32 s with the simulator held to one
-thread at a load of 45. The figures of the team simulator are those of each
-run alone, without its testbench's build, as ``make test`` ran them in the
-team simulator.
+Every step of CI writes its CPU time (user and system), wall time and peak
+memory to a ``.time`` file: a test run beside its result, a testbench build
+in its build folder, a mutant row in its own folder, and each lint and elab
+in ``build/cost/``. ``scripts/ci_cost`` adds them up by group, and
+``.ci/run`` prints that table before the test totals. You list every step,
+costliest first, with ``scripts/ci_cost --steps``. A time file without its
+figures fails the report, because its step would otherwise count as free.
 
-======================================  =====  ===========  ============  ==============================
-Step                                    Runs   CPU (min)    Memory (GB)   Target
-======================================  =====  ===========  ============  ==============================
-Verilator lint, default build           1      6.3          4.6           ``make lint-default``
-Lint of the default build, loaded       1      8.6          4.6           ``make lint-default``
-Lint of the base build, loaded          1      8.9          4.6           ``make lint-base``
-8-port top-level tests, default build   44     25.3         1.8           ``make test``
-8-port top-level tests, base build      30     43.5         1.9           ``make test``
-32-port tests                           5      14.6         3.5           ``make test``
-Two-switch tests                        2      6.0          3.4           ``make test``
-``sw_alloc``                            1      11.7         2.0           ``make test``
-``sw_alloc_flow``                       1      2.7          1.3           ``make test``
-``order_window`` in Verilator           1      1.2          0.4           ``make unit-order_window``
-                                                                          ``SIM=verilator``
-======================================  =====  ===========  ============  ==============================
+The figures below were taken one job at a time on the shared 8-core build
+machine while other work loaded it (a load average of 20 to 34), so only the
+CPU times are compared. "Before" is the flow as it was and "after" includes
+the changes described below the table. Each unit build ran with
+``SIM_BUILD_JOBS=2``.
 
-The first lint figure is Verilator's step alone, on the sources before the
-ordering window took its port as an input, on a quiet machine. The two loaded
-lints, Verilator and slang, ran at once on the present sources at a load of
-about 45, so their CPU time is inflated. The base build's row
-holds 30 of its 44 tests, which ran at the heaviest load. These steps were not
-measured: the other 14 tests of the base build, the other unit tests in both
-simulators, elab and the mutant table by row. In the last full CI run
-the mutant table took 41 minutes with two rows at a time beside the rest.
+=========================================  ==========  ==========  =======  =============================================
+Step                                       CPU before  CPU after   Peak GB  Target
+=========================================  ==========  ==========  =======  =============================================
+Verilator lint, default build              521 s       332 s       4.8      ``make lint-default``
+slang lint, default build                  not timed   8.5 s       0.56     ``make lint-default``
+Verilator lint, base build                 not timed   309 s       4.4      ``make lint-base``
+slang lint, base build                     not timed   10.3 s      0.52     ``make lint-base``
+Synthesis lint, default build              not timed   22.0 s      0.87     ``make elab-default``
+Synthesis lint, base build                 not timed   19.5 s      0.68     ``make elab-base``
+``single_packet.default``, team sim.       46 s        24 s        1.0      ``make top-single_packet.default``
+``random_mixed.default``, team sim.        not timed   42 s        0.91     ``make top-random_mixed.default``
+``random_mixed.base``, team sim.           89 s        43 s        1.1      ``make top-random_mixed.base``
+``credit_wrap.default``, team sim.         158 s       89 s        1.4      ``make top-credit_wrap.default``
+``vl_arb.default``, team sim.              149 s       127 s       1.6      ``make top-vl_arb.default``
+52 8-port tests, default build, team sim.  not timed   25.7 min    1.6      ``make top-<test>.default``, each test
+``tb_switch`` build, team simulator        0.3 s       0.3 s       0.08     ``make top-random_mixed.base``, its build
+``tb_switch`` build, Verilator, 8 ports    not timed   790 s       1.3      ``make top-single_packet.default``
+                                                                            ``SIM=verilator TOP_IN_VERILATOR=1``
+                                                                            ``SIM_BUILD_JOBS=2``, its build
+``single_packet.default``, Verilator       not run     16 s        0.03     ``make top-single_packet.default``
+                                                                            ``SIM=verilator TOP_IN_VERILATOR=1``
+``random_mixed.default``, Verilator        not run     22 s        0.03     ``make top-random_mixed.default``
+                                                                            ``SIM=verilator TOP_IN_VERILATOR=1``
+``tb_secded`` build, Verilator             116 s       72 s        0.66     ``make unit-secded SIM=verilator``
+``tb_link_pair`` build, Verilator          141 s       63 s        0.70     ``make unit-link_pair SIM=verilator``
+``tb_link_retry`` build, Verilator         85 s        not timed   0.32     ``make unit-link_retry SIM=verilator``
+``tb_rx_link`` build, Verilator            48 s        38 s        0.44     ``make unit-rx_link SIM=verilator``
+``tb_lookup`` build, Verilator             40 s        not timed   0.32     ``make unit-lookup SIM=verilator``
+=========================================  ==========  ==========  =======  =============================================
 
-The steps measured, with the two loaded lints in place of the quiet one, come
-to about 122 CPU-minutes. With the base build's other tests at the mean of its
-measured ones (20 minutes), Verilator's other 13 unit tests at about a minute
-each and the mutant table at twice its 41 minutes, CI needs about 240
-CPU-minutes at this machine's load, leaving out the team simulator's other
-unit tests and elab. That is about 120 minutes on 2 cores and 30 minutes on 8
-cores, so CI does not yet meet its aim of under 100 minutes on 2 cores. The
-mutant table and the base build's top-level tests are the largest parts, and
-the team simulator's threads inflate both under load.
+Each row is one job alone. The "before" figures of the Verilator unit
+builds are those of the same builds with a file per class, and the team
+simulator's "before" runs are the same command lines with the simulator's
+build threads left at their default.
 
-The whole of ``.ci/run``, on a fresh clone with an empty HOME and with each
-team simulator run held to one thread, took 2,367 s on 8 cores and 311
-CPU-minutes (user and system time of every process it started). On 2 cores
-it therefore needs at least 155 minutes, and it has not been run there.
+The team simulator compiles the design inside every run, and by default it
+keeps a thread per core for that build and its output beside the one
+simulation thread. Each run is now held to one build thread as well, which
+took 15% to 52% off the CPU time of the four pairs of runs above and gave
+the same traffic signatures. Each pair was run back to back, so both saw
+about the same load. The 52 tests of the default build then took 25.7
+CPU-minutes together (17 minutes one after another), 29.6 s a test on
+average, with ``vl_arb`` (112 s) and ``credit_wrap`` (81 s) the longest.
+Four of them failed, each as ``dv/tests/known_failing.txt`` lists it. The
+mutant rows run through the same command and were not timed.
+
+Runs cannot share one compile in the team simulator, because it has no compiled
+image that a later run can load, and the compile is small beside the run:
+``tb_switch`` at 8 ports stopped after one tick took 3.4 s of CPU time, so
+compiling once per build would save about 6 CPU-minutes over the 104 8-port
+runs. The build step stays a parse and elaboration, which reports a compile
+error once per testbench. The simulator's notes in ``tools/`` say what was
+tried.
+
+Verilator's ``--lint-only`` runs the whole conversion to C++ without writing
+it, and for the default build at 32 ports its DFG optimization took 165 s of
+the 527 s in Verilator's stage report. The lint now runs with ``-fno-dfg``.
+Both builds gave no message with it, as the default build did without it.
+On a small module with a false loop through a bit slice it gave one more
+warning (``UNOPTFLAT``) than without it, because DFG had taken the loop
+apart. The other large stages were the emit stage (62 s), although a lint
+writes no C++, and the unrolling of loops (29 s).
+
+A Verilator unit testbench is compiled as one file. With a file per class,
+each of about a hundred small files loaded a precompiled header of about
+190 MB, which cost more than the code itself.
+
+The receive link layer (with its framing and verdict) and the lookup take
+their port as an input (``i_port``) in place of the parameter ``PORT``, which
+only their assertion messages read, so their copies in the ports are alike.
+The port itself, the input buffer and the transmit link layer still take
+``PORT``, so Verilator still copies the port once per position, and the
+effect of this change alone on the lint was not measured apart from
+``-fno-dfg``.
+
+The mutant table was not changed. Each row runs exactly the test that the
+table names and ends at its first error, and every test named runs once
+without a mutant first. The rows that name ``sw_alloc`` pay for a 32-port
+allocator, and the waived row m19 runs that whole test.
+
+These were not timed one at a time: the 8-port tests of the base build, the
+32-port and two-switch tests, the allocator's unit tests, the other unit
+tests, the other Verilator unit builds and the mutant table by row. The
+whole of ``.ci/run`` took 311 CPU-minutes before these changes, and earlier
+figures of this section, taken at a load of 24 to 50 and partly estimated,
+put the team simulator's runs (tests and mutant rows) at about 200 of them.
+If those runs lose a third of their CPU time, about the middle of the
+runs above, and with the savings in lint and in the Verilator unit builds,
+CI needs about 230 CPU-minutes, which is about 115 minutes on 2 cores with
+both kept busy the whole time. That is an estimate and not a run. CI has not been run on 2 cores, nor whole on 8 cores
+since these changes, so it has not been shown to meet its aims of under 100
+minutes on 2 cores and at most 30 on 8.
+
+Adding the 8-port top-level tests in Verilator on both builds would cost two
+builds of about 13 CPU-minutes each and 104 runs. At about 20 s a run, as the
+two above took, that is about 60 CPU-minutes more, which would take CI further
+past 100 minutes on 2 cores, so ``TOP_IN_VERILATOR`` stays 0 in CI.
 
 Verilator builds
 ~~~~~~~~~~~~~~~~
@@ -597,25 +662,49 @@ Verilator builds
 Verilator writes the code of every process once per instance, even with
 ``-fno-inline``, so the C++ of a testbench grows with the number of instances
 and not with the number of modules. The 8-port ``tb_switch`` of the default
-build, as ``make build/test/verilator/single_packet.default.result SIM=verilator
-TOP_IN_VERILATOR=1`` builds it, gives 197 MB of C++ by Verilator's own report
-(206 MB with the headers of its folder). Its Verilator step took 209 s and
-1.5 GB. The largest parts are these:
+build, as ``make build/sim/verilator/switch-default/build.status SIM=verilator
+SIM_BUILD_JOBS=2`` builds it with the receive link layer and lookup taking
+their port as an input, gives 168 MB of C++ in 830 files by Verilator's own
+report. Its Verilator step took 112 s of CPU time and 1.3 GB, and the whole
+build, with two compile jobs, 790 s of CPU time and 12 minutes at a load of
+about 30 on 8 cores. The largest parts are these:
 
 =====================  ===========  ================================================
 Module                 C++ (MB)     Instances at 8 ports
 =====================  ===========  ================================================
-``iw_order_lane``      30.2         72 (9 lanes in each port)
-``iw_secded_dec``      29.5         41 per port (buffer, lane queues, table, replay)
-``iw_alloc_req``       23.9         8 (one per input, 33 outputs each at 32 ports)
-``iw_alloc_round``     22.2         1
-``iw_crc32``           8.8          2 per port
-``iw_vl_arb``          6.6          8 (one per output)
-``iw_alloc_commit``    5.3          1
-``iw_ibuf_laneq``      5.1          1 per port
-``iw_ram_1rw``         3.8          RAM wrappers, with the encoders of their writers
-``iw_fifo``            3.4          Beat and command FIFOs
+``iw_order_lane``      27.7         72 (9 lanes in each port)
+``iw_alloc_req``       25.4         8 (one per input, 33 outputs each at 32 ports)
+``iw_alloc_round``     21.5         1
+``iw_crc32``           8.9          2 per port
+``iw_vl_arb``          7.4          8 (one per output)
+``iw_alloc_commit``    6.5          1
+``iw_ibuf_laneq``      5.3          1 per port
+``iw_ibuf_free``       4.7          1 per port
+``iw_secded_dec``      4.6          41 per port (buffer, lane queues, table, replay)
+``iw_alloc_queues``    4.4          1
 =====================  ===========  ================================================
+
+The SECDED decoder gave 29.5 MB of the 197 MB of an earlier build, before
+the rewrite below.
+
+On that build, two 8-port tests ran at these speeds, each alone at a load of
+20 to 34 on 8 cores. The cycle count is the testbench's own at the end of the
+test. The team simulator's CPU time includes its compile of about 3 s, and
+Verilator's leaves out its build.
+
+===========================  ===============  =======  =====  ======  =====================
+Test                         Simulator        Cycles   CPU s  Wall s  Cycles per CPU second
+===========================  ===============  =======  =====  ======  =====================
+``single_packet.default``    team simulator   15,255   24     12      640
+``single_packet.default``    Verilator        15,255   16     17      960
+``random_mixed.default``     team simulator   14,041   24     15      590
+``random_mixed.default``     Verilator        14,091   22     24      650
+===========================  ===============  =======  =====  ======  =====================
+
+The targets are ``make top-<test>.default`` and ``make top-<test>.default
+SIM=verilator TOP_IN_VERILATOR=1``. An earlier run of ``random_mixed`` in the
+team simulator, at a higher load, took 42 s of CPU time, so the load moves
+these figures by up to a factor of two.
 
 Three constructs were rewritten so that Verilator writes less per instance.
 The SECDED decoder used to compare the syndrome with the position of each data
@@ -642,42 +731,48 @@ The models of the register-file macros write a masked word whole, because a
 write bit by bit gave another 26 MB. A testbench flip made while the clock is
 high waits for the falling edge, so a masked write beside it cannot undo it.
 
-Verilator joins the C++ into ``SIM_BUILD_GROUPS`` (32) files of about 6 MB,
-which ``SIM_BUILD_JOBS`` (4) compile jobs take at ``-O1``, each in about
-400 MB. A compile of two files of about 100 MB each never finished on the
-build machine, and a compile of every small file alone pays again for the precompiled
-header of the whole design, which costs about 11 s of CPU time where the code
-of a 1 MB file costs 3 s at ``-O0``. Verilator's own step took 3 to 12
-minutes and up to 1.7 GB for the 8-port ``tb_switch``, as the load of the
-build machine varied.
+Verilator joins the C++ of ``tb_switch`` and ``tb_fabric`` into
+``SIM_BUILD_GROUPS`` (32) files of about 6 MB, which ``SIM_BUILD_JOBS`` (4)
+compile jobs take at ``-O1``, each in about 400 MB. A compile of two files of
+about 100 MB each never finished on the build machine, and a compile of every
+small file alone pays again for the precompiled header of the whole design,
+which costs about 11 s of CPU time where the code of a 1 MB file costs 3 s at
+``-O0``. Verilator's own step took 2 to 12 minutes and up to 1.7 GB for the
+8-port ``tb_switch``, as the load of the build machine varied. A unit
+testbench is small enough to compile as one file without the header
+(``VERILATOR_UNIT_MAKE``).
 
 A module placed many times could be compiled once as a Verilator hierarchical
 block, but two things prevent it today. First, the port and most of its units take their position as a parameter
-(``PORT``), so no two ports are alike. The ordering window takes it as an
-input, and the input buffer, the lookup and the link layers do not yet. These
+(``PORT``), so no two ports are alike. The ordering window, the receive link
+layer and the lookup take it as an input, and the port itself, the input
+buffer and the transmit link layer do not yet. These
 parameters also
 make Verilator copy and check the port once for each port, in lint and in
 every build. On a copy that left them at their defaults, Verilator's own step
 for the 8-port ``tb_switch`` spent 193 s in its stages, where the design as it
-is took 362 s on the same loaded machine. The 32-port lint of ``make lint``
-takes about 17 CPU-minutes and 5.4 GB for each build.
+is took 362 s on the same loaded machine. The 32-port Verilator lint of
+``make lint`` takes about 5 CPU-minutes and 4.8 GB for each build ("CI
+cost" above).
 Second, Verilator 5.052 refuses a hierarchical block (``Unsupported: --lib-create
-with --timing and delays``) when any package in the file list has a delay,
-which the testbench package has.
+with --timing and delays``) when any package in the file list has a delay.
+The testbench package has one, the 1 ps wait of ``change_link`` in the
+environment class, and no RTL package has any.
 
 These checks are not in CI:
 
 - The 8-port top-level tests in Verilator (``make test
-  TOP_IN_VERILATOR=1``). The default build's ``tb_switch`` builds in about 16
-  minutes on the loaded build machine (Verilator's own step, then the compile
-  of 32 groups with four jobs). Its runs used to stop at time 0, because the
+  TOP_IN_VERILATOR=1``). The default build's ``tb_switch`` builds in about 12
+  minutes and 13 CPU-minutes on the loaded build machine with two compile
+  jobs, and ``single_packet`` and ``random_mixed`` pass on it. Their cost in
+  CI is estimated under "CI cost". Its runs used to stop at time 0, because the
   allocator's grant checks fired on the random start values before reset;
   they now wait for reset. The tests of that build were run by hand with the
   command line of ``make test``, and the results are in the README's known
   issues. The base build has not been run in Verilator.
 - The 32-port and two-switch tests in Verilator. A 32-port build holds four
   times the port logic of the 8-port one and sixteen times the allocator's
-  request stages, so its C++ would be several times the 190 MB above.
+  request stages, so its C++ would be several times the 168 MB above.
 - The allocator's three unit testbenches in Verilator, which build a 32-port
   allocator. Verilator's own step for ``tb_sw_alloc`` passed 5.7 GB after 3
   CPU-minutes and was stopped. On a copy of the allocator whose request stage
