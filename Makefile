@@ -175,7 +175,7 @@ ci:
 # Lint each build
 # The builds share the caller's job slots, because each holds about 4 GB.
 # Verilator's lint runs the whole conversion to C++ without writing it, so its
-# DFG optimization is turned off (-fno-dfg). Its stages took 165 s of the 527 s
+# DFG optimization is turned off (-fno-dfg). Its stages took 184 s of the 527 s
 # of the default build's lint. Without them the lint of the switch gave the same
 # messages, and on a small module it flagged a false loop through a bit slice
 # (UNOPTFLAT) that DFG had hidden.

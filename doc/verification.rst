@@ -613,7 +613,7 @@ error once per testbench. The simulator's notes in ``tools/`` say what was
 tried.
 
 Verilator's ``--lint-only`` runs the whole conversion to C++ without writing
-it, and for the default build at 32 ports its DFG optimization took 165 s of
+it, and for the default build at 32 ports its DFG optimization took 184 s of
 the 527 s in Verilator's stage report. The lint now runs with ``-fno-dfg``.
 Both builds gave no message with it, as the default build did without it.
 On a small module with a false loop through a bit slice it gave one more
