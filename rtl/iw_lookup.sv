@@ -2,7 +2,7 @@
 module iw_lookup
   import iw_pkg::*;
 #(
-    parameter int NUM_PORTS = 32,
+    parameter int NUM_PORTS   = 32,
     parameter bit ADAPTIVE_EN = 1
 ) (
     input logic i_clk,
@@ -42,11 +42,11 @@ module iw_lookup
   // Check the fixed timing
   // The table row is read from stage 1 and its data meets stage 3.
   if (LKP_LAT != 6 || FWD_RD_LAT != 2) begin : g_latency_check
-    $error("port %0d: iw_lookup is built for LKP_LAT 6 and FWD_RD_LAT 2", i_port);
+    $error("iw_lookup is built for LKP_LAT 6 and FWD_RD_LAT 2");
   end
 
   if (NUM_PORTS < 2 || NUM_PORTS > MAX_PORTS) begin : g_ports_check
-    $error("port %0d: iw_lookup needs NUM_PORTS of 2 to %0d, not %0d", i_port, MAX_PORTS, NUM_PORTS);
+    $error("iw_lookup needs NUM_PORTS of 2 to %0d, not %0d", MAX_PORTS, NUM_PORTS);
   end
 
   // Stage 1: header
