@@ -581,11 +581,13 @@ Synthesis lint, base build                 not timed   19.5 s      0.68     ``ma
                                                                             ``SIM=verilator TOP_IN_VERILATOR=1``
 ``random_mixed.default``, Verilator        not run     22 s        0.03     ``make top-random_mixed.default``
                                                                             ``SIM=verilator TOP_IN_VERILATOR=1``
+52 8-port tests, default build, Verilator  not run     19.2 min    0.04     ``make top-<test>.default``, each test
+                                                                            ``SIM=verilator TOP_IN_VERILATOR=1``
 ``tb_secded`` build, Verilator             116 s       72 s        0.66     ``make unit-secded SIM=verilator``
 ``tb_link_pair`` build, Verilator          141 s       63 s        0.70     ``make unit-link_pair SIM=verilator``
 ``tb_link_retry`` build, Verilator         85 s        not timed   0.32     ``make unit-link_retry SIM=verilator``
 ``tb_rx_link`` build, Verilator            48 s        38 s        0.44     ``make unit-rx_link SIM=verilator``
-``tb_lookup`` build, Verilator             40 s        not timed   0.32     ``make unit-lookup SIM=verilator``
+``tb_lookup`` build, Verilator             40 s        27 s        0.37     ``make unit-lookup SIM=verilator``
 =========================================  ==========  ==========  =======  =============================================
 
 Each row is one job alone. The "before" figures of the Verilator unit
@@ -651,10 +653,15 @@ both kept busy the whole time. That is an estimate and not a run. CI has not bee
 since these changes, so it has not been shown to meet its aims of under 100
 minutes on 2 cores and at most 30 on 8.
 
-Adding the 8-port top-level tests in Verilator on both builds would cost two
-builds of about 13 CPU-minutes each and 104 runs. At about 20 s a run, as the
-two above took, that is about 60 CPU-minutes more, which would take CI further
-past 100 minutes on 2 cores, so ``TOP_IN_VERILATOR`` stays 0 in CI.
+The 52 tests of the default build were run in Verilator too, one after
+another on one build. They took 19.2 CPU-minutes, 22 s a test on average,
+and gave the same verdicts as in the team simulator: 48 passed, and
+``early_end_link``, ``early_end_reset``, ``rx_idle_limit`` and
+``bank_pressure`` failed at the same first check. Adding the 8-port
+top-level tests in Verilator on both builds would cost two builds of about
+13 CPU-minutes each and about 40 CPU-minutes of runs, about 65 CPU-minutes
+more, which would take CI further past 100 minutes on 2 cores, so
+``TOP_IN_VERILATOR`` stays 0 in CI.
 
 Verilator builds
 ~~~~~~~~~~~~~~~~
@@ -764,12 +771,11 @@ These checks are not in CI:
 - The 8-port top-level tests in Verilator (``make test
   TOP_IN_VERILATOR=1``). The default build's ``tb_switch`` builds in about 12
   minutes and 13 CPU-minutes on the loaded build machine with two compile
-  jobs, and ``single_packet`` and ``random_mixed`` pass on it. Their cost in
-  CI is estimated under "CI cost". Its runs used to stop at time 0, because the
-  allocator's grant checks fired on the random start values before reset;
-  they now wait for reset. The tests of that build were run by hand with the
-  command line of ``make test``, and the results are in the README's known
-  issues. The base build has not been run in Verilator.
+  jobs, and 48 of its 52 tests pass on it, the other four failing as in the
+  team simulator. Their cost in CI is estimated under "CI cost". Its runs
+  used to stop at time 0, because the allocator's grant checks fired on the
+  random start values before reset, and they now wait for reset. The base
+  build has not been run in Verilator.
 - The 32-port and two-switch tests in Verilator. A 32-port build holds four
   times the port logic of the 8-port one and sixteen times the allocator's
   request stages, so its C++ would be several times the 168 MB above.
