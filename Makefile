@@ -85,9 +85,14 @@ ifeq ($(COVERAGE),1)
 VERILATOR_FLAGS += --coverage-line
 cov_file = +verilator+coverage+file+$(@:.result=.dat)
 endif
+# A unit testbench compiles as one file (VM_PARALLEL_BUILDS=0), because each of its
+# hundred small files paid again for a precompiled header of about 190 MB. That
+# took the build of tb_link_pair from 141 s of CPU time to 63 s and of tb_secded
+# from 116 s to 72 s, with the same run times.
+VERILATOR_UNIT_MAKE := VM_PARALLEL_BUILDS=0
 ifeq ($(SIM),verilator)
 SIM_BUILD = { verilator $(VERILATOR_FLAGS) -Mdir $1 --top-module $2 $(addprefix -f ,$3) $(addprefix -G,$4) && \
-	make -C $1 -f V$2.mk -j $(SIM_BUILD_JOBS) $(VERILATOR_OPT); }
+	make -C $1 -f V$2.mk -j $(SIM_BUILD_JOBS) $(VERILATOR_OPT) $(if $(filter tb_switch tb_fabric,$2),,$(VERILATOR_UNIT_MAKE)); }
 SIM_RUN = $1/V$2 +verilator+rand+reset+2 +verilator+seed+$(SEED) $(cov_file) $5
 endif
 ifndef SIM_RUN
@@ -133,6 +138,11 @@ SYN_MEMORY_BITS_iw_tx_link := 6264
 SYN_KEEP = $(SYN_KEEP_$(UNIT))
 SYN_KEEP_iw_sw_alloc := iw_alloc_req iw_alloc_grant iw_alloc_accept iw_vl_arb
 
+# Record a step's CPU time, wall time and peak memory in the named file
+# scripts/ci_cost adds up every such file under build/.
+COST_DIR := build/cost
+TIMED = /usr/bin/time -f '%U %S %e %M' -o $1
+
 RUN_TEST = scripts/run_test $(TEST_DIR) $(TIMEOUT)
 SUMMARY = scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING) $(SIM)
 
@@ -152,6 +162,7 @@ CI_STEPS := test-in-$(SIM) mutants $(BUILDS:%=lint-%) $(filter-out test-in-$(SIM
 
 ci:
 	@rm -f $(TEST_SIMS:%=build/test/%/totals.txt)
+	@find build -name '*.time' -delete 2> /dev/null || true
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=line $(CI_STEPS) || status=1; \
 	echo; \
@@ -162,19 +173,27 @@ ci:
 
 # Lint each build
 # The builds share the caller's job slots, because each holds about 4 GB.
+# Verilator's lint runs the whole conversion to C++ without writing it, so its
+# DFG optimization is turned off (-fno-dfg). Its stages took 184 s of the 527 s
+# of the default build's lint. Without them the lint of the switch gave the same
+# messages, and on a small module it flagged a false loop through a bit slice
+# (UNOPTFLAT) that DFG had hidden.
+LINT_FLAGS := -Wall -fno-dfg
 lint:
 	@$(MAKE) --no-print-directory $(BUILDS:%=lint-%)
 
 lint-%:
-	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
-	slang -Werror --top $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
+	@mkdir -p $(COST_DIR)
+	$(call TIMED,$(COST_DIR)/lint-verilator-$*.time) verilator --lint-only $(LINT_FLAGS) $(LINT_WAIVERS) --top-module $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
+	$(call TIMED,$(COST_DIR)/lint-slang-$*.time) slang -Werror --top $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
 
 # Check each build with the synthesis lint
 elab:
 	@$(MAKE) --no-print-directory -j2 $(BUILDS:%=elab-%)
 
 elab-%:
-	$(call ELAB_CMD,$(TOP),$(FILES_$*),$(PARAMS_$*),$(MODEL_SOURCES))
+	@mkdir -p $(COST_DIR)
+	$(call TIMED,$(COST_DIR)/elab-$*.time) $(call ELAB_CMD,$(TOP),$(FILES_$*),$(PARAMS_$*),$(MODEL_SOURCES))
 
 # Run every test in both simulators at once, then the totals of each
 # The two runs share one pool of JOBS slots, so Verilator's builds overlap the
@@ -218,22 +237,28 @@ unit-%:
 	@$(MAKE) --no-print-directory $(TEST_DIR)/$*.result
 	@$(SUMMARY) $*
 
+# Run one top-level test on one build, for example make top-single_packet.default
+top-%:
+	@rm -f $(TEST_DIR)/$*.result
+	@$(MAKE) --no-print-directory $(TEST_DIR)/$*.result
+	@$(SUMMARY) $*
+
 # Compile each testbench once
 # The outcome goes to build.status, so a failed build fails only its own tests.
 $(SIM_DIR)/unit-%/build.status: FORCE
 	@mkdir -p $(@D)
 	@echo "building tb_$*"
-	@$(call SIM_BUILD,$(@D),tb_$*,$(UNIT_DIR)/$*/files.f) > $(@D)/build.log 2>&1; echo $$? > $@
+	@$(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_$*,$(UNIT_DIR)/$*/files.f)' > $(@D)/build.log 2>&1; echo $$? > $@
 
 $(SIM_DIR)/switch-%/build.status: FORCE
 	@mkdir -p $(@D)
 	@echo "building tb_switch ($* build)"
-	@$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*)) > $(@D)/build.log 2>&1; echo $$? > $@
+	@$(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*))' > $(@D)/build.log 2>&1; echo $$? > $@
 
 $(SIM_DIR)/switch32-%/build.status: FORCE
 	@mkdir -p $(@D)
 	@echo "building tb_switch ($* build, 32 ports)"
-	@$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*) $(TOP_PARAMS_32)) > $(@D)/build.log 2>&1; echo $$? > $@
+	@$(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*) $(TOP_PARAMS_32))' > $(@D)/build.log 2>&1; echo $$? > $@
 
 # Run one test
 $(UNIT_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/unit-%/build.status
@@ -246,7 +271,7 @@ $(TOP_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/switch-$$(call build_of,$$*)/bu
 $(SIM_DIR)/fabric-%/build.status: FORCE
 	@mkdir -p $(@D)
 	@echo "building tb_fabric ($* build)"
-	@$(call SIM_BUILD,$(@D),tb_fabric,$(MODEL_FILES) $(FILES_$*) $(FABRIC_TB_FILES),$(PARAMS_$*)) > $(@D)/build.log 2>&1; echo $$? > $@
+	@$(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_fabric,$(MODEL_FILES) $(FILES_$*) $(FABRIC_TB_FILES),$(PARAMS_$*))' > $(@D)/build.log 2>&1; echo $$? > $@
 
 $(FABRIC_RESULTS) $(TARGET_FABRIC_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/fabric-$$(call build_of,$$*)/build.status
 	@scripts/run_test $(TEST_DIR) $(TIMEOUT_32) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_fabric,$(MODEL_FILES) $(FILES_$(call build_of,$*)) $(FABRIC_TB_FILES),$(PARAMS_$(call build_of,$*)),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
