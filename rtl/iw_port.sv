@@ -2,7 +2,6 @@
 module iw_port
   import iw_pkg::*;
 #(
-    parameter int PORT = 0,
     parameter int NUM_PORTS = 32,
     parameter bit ADAPTIVE_EN = 1,
     parameter bit RETRY_EN = 1
@@ -187,13 +186,13 @@ module iw_port
 
   // Receive link layer
   iw_rx_link #(
-      .PORT    (PORT),
       .RETRY_EN(RETRY_EN)
   ) u_rx_link (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_port_rst       (port_rst_r[RST_RX]),
       .i_link_up        (i_link_up),
+      .i_port           (i_port),
       .i_rx_valid       (i_rx_valid),
       .i_rx_start       (i_rx_start),
       .i_rx_end         (i_rx_end),
@@ -230,13 +229,13 @@ module iw_port
 
   // Lookup
   iw_lookup #(
-      .PORT       (PORT),
       .NUM_PORTS  (NUM_PORTS),
       .ADAPTIVE_EN(ADAPTIVE_EN)
   ) u_lookup (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_port_rst  (port_rst_r[RST_LOOKUP]),
+      .i_port      (i_port),
       .i_hdr_valid (hdr_valid),
       .i_hdr       (hdr),
       .i_cfg       (i_cfg),

@@ -130,7 +130,6 @@ module iw_switch
   // Ports
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     iw_port #(
-        .PORT       (p),
         .NUM_PORTS  (NUM_PORTS),
         .ADAPTIVE_EN(ADAPTIVE_EN),
         .RETRY_EN   (RETRY_EN)

@@ -148,13 +148,13 @@ module tb_link_pair #(
   // Two ports, each wired as the port wires its link layers
   for (genvar s = 0; s < SIDES; s++) begin : g_port
     iw_rx_link #(
-        .PORT    (s),
         .RETRY_EN(RETRY_EN)
     ) u_rx_link (
         .i_clk            (clk),
         .i_rst_n          (rst_n),
         .i_port_rst       (port_rst[s]),
         .i_link_up        (link_up[s]),
+        .i_port           (PORT_W'(s)),
         .i_rx_valid       (rx_valid[s]),
         .i_rx_start       (rx_start[s]),
         .i_rx_end         (rx_end[s]),

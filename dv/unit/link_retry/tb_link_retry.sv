@@ -192,13 +192,13 @@ module tb_link_retry;
   );
 
   iw_rx_link #(
-      .PORT    (0),
       .RETRY_EN(1'b1)
   ) u_a_rx (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_port_rst       (a_port_rst),
       .i_link_up        (a_link_up),
+      .i_port           (PORT_W'(0)),
       .i_rx_valid       (a_rx_valid),
       .i_rx_start       (a_rx_start),
       .i_rx_end         (a_rx_end),
@@ -280,13 +280,13 @@ module tb_link_retry;
   );
 
   iw_rx_link #(
-      .PORT    (1),
       .RETRY_EN(1'b1)
   ) u_b_rx (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_port_rst       (b_port_rst),
       .i_link_up        (b_link_up),
+      .i_port           (PORT_W'(1)),
       .i_rx_valid       (b_rx_valid),
       .i_rx_start       (b_rx_start),
       .i_rx_end         (b_rx_end),
