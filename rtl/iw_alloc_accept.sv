@@ -68,13 +68,17 @@ module iw_alloc_accept
   // Output checks
   always_comb begin
     a_accept_granted :
-    assert final ($isunknown({i_grant, i_lane, i_rank, i_tier_lane, i_ptr}) ||
-                  ($onehot0(o_accept) && ((o_accept & ~i_grant) == '0)))
+    assert final ($isunknown(
+        {i_grant, i_lane, i_rank, i_tier_lane, i_ptr}
+    ) || ($onehot0(
+        o_accept
+    ) && ((o_accept & ~i_grant) == '0)))
     else $error("accept %b is not a single grant of %b", o_accept, i_grant);
 
     a_accept_when_granted :
-    assert final ($isunknown({i_grant, i_lane, i_rank, i_tier_lane, i_ptr}) ||
-                  (i_grant == '0) || (o_accept != '0))
+    assert final ($isunknown(
+        {i_grant, i_lane, i_rank, i_tier_lane, i_ptr}
+    ) || (i_grant == '0) || (o_accept != '0))
     else $error("grants %b but no accept", i_grant);
   end
 

@@ -29,7 +29,7 @@ module iw_alloc_commit
     input logic [NUM_PORTS-1:0]                                 i_out_ready,
     input logic [NUM_PORTS-1:0]                                 i_link_up,
     input logic [NUM_PORTS-1:0]                                 i_port_rst,
-    input logic [  NUM_PORTS:0][       STAGE_W-1:0]             i_stage_occ,
+    input logic [  NUM_PORTS:0][     STAGE_W-1:0]               i_stage_occ,
 
     // VL arbiter state with the commit of the cycle before in
     input logic     [NUM_PORTS-1:0][      PASS_W-1:0] i_pass_high,
@@ -42,13 +42,13 @@ module iw_alloc_commit
     input arb_tag_t [NUM_PORTS-1:0][NUM_DATA_VLS-1:0] i_tag,
 
     // Round masks
-    output logic [NUM_PORTS-1:0]                                 o_in_ok,
-    output logic [ NUM_OUTS-1:0]                                 o_out_ok,
-    output logic [ NUM_OUTS-1:0][       STAGE_W-1:0]             o_stage_room,
-    output logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][   LVL_W-1:0] o_cred_lvl,
-    output logic [NUM_PORTS-1:0][    ROOM_LVL_W-1:0]             o_room_lvl,
-    output logic [NUM_PORTS-1:0][     NUM_LANES-1:0][SLOTS-1:0]  o_committed,
-    output logic [ NUM_OUTS-1:0]                                 o_out_avail,
+    output logic [NUM_PORTS-1:0]                              o_in_ok,
+    output logic [ NUM_OUTS-1:0]                              o_out_ok,
+    output logic [ NUM_OUTS-1:0][     STAGE_W-1:0]            o_stage_room,
+    output logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][LVL_W-1:0] o_cred_lvl,
+    output logic [NUM_PORTS-1:0][  ROOM_LVL_W-1:0]            o_room_lvl,
+    output logic [NUM_PORTS-1:0][   NUM_LANES-1:0][SLOTS-1:0] o_committed,
+    output logic [ NUM_OUTS-1:0]                              o_out_avail,
 
     // Commits
     output commit_t [NUM_PORTS-1:0] o_commit,
@@ -57,9 +57,9 @@ module iw_alloc_commit
     output logic    [NUM_PORTS-1:0][IN_W-1:0] o_charge_src,
 
     // Commit to each output for its VL arbiter
-    output logic     [NUM_PORTS-1:0]                   o_upd_valid,
-    output logic     [NUM_PORTS-1:0][     CLASS_W-1:0] o_upd_cls,
-    output arb_tag_t [NUM_PORTS-1:0]                   o_upd_tag,
+    output logic     [NUM_PORTS-1:0]                    o_upd_valid,
+    output logic     [NUM_PORTS-1:0][      CLASS_W-1:0] o_upd_cls,
+    output arb_tag_t [NUM_PORTS-1:0]                    o_upd_tag,
     output logic     [NUM_PORTS-1:0][PKT_CREDITS_W-1:0] o_upd_credits
 );
 
@@ -69,44 +69,44 @@ module iw_alloc_commit
   localparam int SUM_W = STAGE_W + 2;
 
   // Booking and staging
-  logic     [NUM_PORTS-1:0][   BOOK_W-1:0]                       in_count_r;
-  logic     [ NUM_OUTS-1:0][   BOOK_W-1:0]                       out_count_r;
-  logic     [ NUM_OUTS-1:0][  STAGE_W-1:0]                       booked_r;
-  logic     [ NUM_OUTS-1:0][STAGE_LAG-2:0]                       busy_r;
-  logic     [ NUM_OUTS-1:0][  STAGE_W-1:0]                       stage_room;
-  logic     [ NUM_OUTS-1:0][    SUM_W-1:0]                       admitted;
-  logic     [NUM_PORTS-1:0]                                      in_free;
-  logic     [ NUM_OUTS-1:0]                                      out_free;
-  logic     [NUM_PORTS-1:0]                                      ahead_pass;
-  logic     [NUM_PORTS-1:0]                                      in_held;
-  logic     [ NUM_OUTS-1:0]                                      out_held;
+  logic    [NUM_PORTS-1:0][      BOOK_W-1:0]                               in_count_r;
+  logic    [ NUM_OUTS-1:0][      BOOK_W-1:0]                               out_count_r;
+  logic    [ NUM_OUTS-1:0][     STAGE_W-1:0]                               booked_r;
+  logic    [ NUM_OUTS-1:0][   STAGE_LAG-2:0]                               busy_r;
+  logic    [ NUM_OUTS-1:0][     STAGE_W-1:0]                               stage_room;
+  logic    [ NUM_OUTS-1:0][       SUM_W-1:0]                               admitted;
+  logic    [NUM_PORTS-1:0]                                                 in_free;
+  logic    [ NUM_OUTS-1:0]                                                 out_free;
+  logic    [NUM_PORTS-1:0]                                                 ahead_pass;
+  logic    [NUM_PORTS-1:0]                                                 in_held;
+  logic    [ NUM_OUTS-1:0]                                                 out_held;
 
   // Committed slots
-  logic     [NUM_PORTS-1:0][NUM_LANES-1:0][    SLOTS-1:0]        done_r;
-  logic     [NUM_PORTS-1:0][NUM_LANES-1:0][    SLOTS-1:0][GEN_W-1:0] done_gen_r;
-  logic     [NUM_PORTS-1:0][NUM_LANES-1:0][    SLOTS-1:0]        done;
-  logic     [NUM_PORTS-1:0][NUM_LANES-1:0][    SLOTS-1:0]        done_new_r;
-  logic     [NUM_PORTS-1:0][NUM_LANES-1:0][    SLOTS-1:0]        done_last_r;
-  logic     [NUM_PORTS-1:0][NUM_LANES-1:0][    SLOTS-1:0]        pred_done;
+  logic    [NUM_PORTS-1:0][   NUM_LANES-1:0][        SLOTS-1:0]            done_r;
+  logic    [NUM_PORTS-1:0][   NUM_LANES-1:0][        SLOTS-1:0][GEN_W-1:0] done_gen_r;
+  logic    [NUM_PORTS-1:0][   NUM_LANES-1:0][        SLOTS-1:0]            done;
+  logic    [NUM_PORTS-1:0][   NUM_LANES-1:0][        SLOTS-1:0]            done_new_r;
+  logic    [NUM_PORTS-1:0][   NUM_LANES-1:0][        SLOTS-1:0]            done_last_r;
+  logic    [NUM_PORTS-1:0][   NUM_LANES-1:0][        SLOTS-1:0]            pred_done;
 
   // Credit and room after the commit of the cycle before
-  logic     [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][CREDIT_W-1:0]      credit_left;
-  logic     [NUM_PORTS-1:0][   ROOM_W-1:0]                       room_left;
+  logic    [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][     CREDIT_W-1:0]            credit_left;
+  logic    [NUM_PORTS-1:0][      ROOM_W-1:0]                               room_left;
 
   // Checks
-  logic     [NUM_PORTS-1:0][NUM_LANES-1:0]                       slot_ok;
-  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0]                       req_ok;
-  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0]                       arb_ok;
-  logic     [ NUM_OUTS-1:0]                                      out_alive;
-  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0][      BEATS_W-1:0]    beats;
-  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0][PKT_CREDITS_W-1:0]    credits;
-  logic     [NUM_PORTS-1:0]                                      take;
-  logic     [ NUM_OUTS-1:0][NUM_PORTS-1:0]                       from;
+  logic    [NUM_PORTS-1:0][   NUM_LANES-1:0]                               slot_ok;
+  logic    [NUM_PORTS-1:0][    NUM_OUTS-1:0]                               req_ok;
+  logic    [NUM_PORTS-1:0][    NUM_OUTS-1:0]                               arb_ok;
+  logic    [ NUM_OUTS-1:0]                                                 out_alive;
+  logic    [NUM_PORTS-1:0][    NUM_OUTS-1:0][      BEATS_W-1:0]            beats;
+  logic    [NUM_PORTS-1:0][    NUM_OUTS-1:0][PKT_CREDITS_W-1:0]            credits;
+  logic    [NUM_PORTS-1:0]                                                 take;
+  logic    [ NUM_OUTS-1:0][   NUM_PORTS-1:0]                               from;
 
   // Registered commit
-  charge_t  [NUM_PORTS-1:0]                                      charge_r;
-  logic     [ NUM_OUTS-1:0]                                      out_take;
-  logic     [ NUM_OUTS-1:0][   BOOK_W-1:0]                       out_beats;
+  charge_t [NUM_PORTS-1:0]                                                 charge_r;
+  logic    [ NUM_OUTS-1:0]                                                 out_take;
+  logic    [ NUM_OUTS-1:0][      BOOK_W-1:0]                               out_beats;
 
   // Weight left in the pass for a class and tag
   // A grant ranked for the pass before, the current pass or the next may start the next
@@ -119,11 +119,10 @@ module iw_alloc_commit
     return (ahead == PASS_W'(1)) || (ahead == '0) || (ahead == '1);
   endfunction
 
-  function automatic logic weight_ok(input logic [PASS_W-1:0] pass_high,
-                                     input logic [PASS_W-1:0] pass_low, input logic fresh_high,
-                                     input logic fresh_low, input logic renew_high,
-                                     input logic renew_low, input logic low_ok,
-                                     input arb_tag_t tag);
+  function automatic logic weight_ok(
+      input logic [PASS_W-1:0] pass_high, input logic [PASS_W-1:0] pass_low, input logic fresh_high,
+      input logic fresh_low, input logic renew_high, input logic renew_low, input logic low_ok,
+      input arb_tag_t tag);
     if (tag.tbl == TBL_HIGH) begin
       return fresh_high || (renew_high && near_pass(tag.pass, pass_high));
     end else if (tag.tbl == TBL_LOW) begin
@@ -281,12 +280,12 @@ module iw_alloc_commit
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int o = 0; o < NUM_OUTS; o++) begin
-        logic                credit_ok;
-        logic                room_ok;
-        logic                stage_ok;
-        logic                lane_ok;
-        arb_tag_t            tag;
-        logic [CREDIT_W-1:0] credit;
+        logic                    credit_ok;
+        logic                    room_ok;
+        logic                    stage_ok;
+        logic                    lane_ok;
+        arb_tag_t                tag;
+        logic     [CREDIT_W-1:0] credit;
         beats[i][o] = '0;
         credits[i][o] = '0;
         lane_ok = 1'b0;
@@ -310,14 +309,14 @@ module iw_alloc_commit
           // The tag is the one registered with an iteration-1 match, else the current one
           tag = i_ahead[i].valid ? i_ahead[i].tag : i_tag[o%NUM_PORTS][i_round[i][o].cls[2:0]];
           arb_ok[i][o] = weight_ok(
-              i_pass_high[o%NUM_PORTS],
-              i_pass_low[o%NUM_PORTS],
-              i_fresh_high[o%NUM_PORTS][i_round[i][o].cls[2:0]],
-              i_fresh_low[o%NUM_PORTS][i_round[i][o].cls[2:0]],
-              i_renew_high[o%NUM_PORTS][i_round[i][o].cls[2:0]],
-              i_renew_low[o%NUM_PORTS][i_round[i][o].cls[2:0]],
-              i_low_ok[o%NUM_PORTS],
-              tag
+            i_pass_high[o%NUM_PORTS],
+            i_pass_low[o%NUM_PORTS],
+            i_fresh_high[o%NUM_PORTS][i_round[i][o].cls[2:0]],
+            i_fresh_low[o%NUM_PORTS][i_round[i][o].cls[2:0]],
+            i_renew_high[o%NUM_PORTS][i_round[i][o].cls[2:0]],
+            i_renew_low[o%NUM_PORTS][i_round[i][o].cls[2:0]],
+            i_low_ok[o%NUM_PORTS],
+            tag
           );
         end
         if (RETRY_EN && (o != NUM_PORTS)) begin
@@ -383,10 +382,10 @@ module iw_alloc_commit
         };
       end
       for (int o = 0; o < NUM_PORTS; o++) begin
-        charge_t            charge;
-        logic    [IN_W-1:0] src;
-        logic    [CLASS_W-1:0] cls;
-        arb_tag_t           tag;
+        charge_t                charge;
+        logic     [   IN_W-1:0] src;
+        logic     [CLASS_W-1:0] cls;
+        arb_tag_t               tag;
         charge = '0;
         src    = '0;
         cls    = '0;
@@ -434,7 +433,7 @@ module iw_alloc_commit
         end else if (out_count_r[o] != '0) begin
           out_count_r[o] <= out_count_r[o] - BOOK_W'(1);
         end
-        busy_r[o] <= {busy_r[o][STAGE_LAG-3:0], out_count_r[o] != '0};
+        busy_r[o]   <= {busy_r[o][STAGE_LAG-3:0], out_count_r[o] != '0};
         booked_r[o] <= booked_r[o] + STAGE_W'(out_beats[o]) - STAGE_W'(busy_r[o][STAGE_LAG-2]);
       end
     end
@@ -500,8 +499,7 @@ module iw_alloc_commit
     else $error("input %0d booked while busy for %0d cycles", i, in_count_r[i]);
 
     a_no_commit_in_reset :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n && i_port_rst[i] |-> !take[i])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_port_rst[i] |-> !take[i])
     else $error("input %0d: commit while in reset", i);
 
     a_commit_known :

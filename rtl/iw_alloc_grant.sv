@@ -37,8 +37,11 @@ module iw_alloc_grant
   // Output checks
   always_comb begin
     a_grant_requested :
-    assert final ($isunknown({i_req, i_cls, i_class, i_ptr}) ||
-                  ($onehot0(o_grant) && ((o_grant & ~i_req) == '0)))
+    assert final ($isunknown(
+        {i_req, i_cls, i_class, i_ptr}
+    ) || ($onehot0(
+        o_grant
+    ) && ((o_grant & ~i_req) == '0)))
     else $error("grant %b is not a single request of %b", o_grant, i_req);
 
     a_grant_when_requested :

@@ -31,13 +31,13 @@ module iw_alloc_refund
     charge_t         charge;
   } entry_t;
 
-  logic   [NUM_PORTS-1:0]                 rst_r;
-  logic   [NUM_PORTS-1:0]                 rise;
-  entry_t [NUM_PORTS-1:0][    HIST:0]     line;
-  entry_t [NUM_PORTS-1:0][    HIST-1:0]   hist_r;
-  logic   [NUM_PORTS-1:0][    HIST-1:0]   wait_hot;
-  logic   [NUM_PORTS-1:0][    HIST-1:0]   serve;
-  charge_t [NUM_PORTS-1:0]                refund_nxt;
+  logic    [NUM_PORTS-1:0]           rst_r;
+  logic    [NUM_PORTS-1:0]           rise;
+  entry_t  [NUM_PORTS-1:0][  HIST:0] line;
+  entry_t  [NUM_PORTS-1:0][HIST-1:0] hist_r;
+  logic    [NUM_PORTS-1:0][HIST-1:0] wait_hot;
+  logic    [NUM_PORTS-1:0][HIST-1:0] serve;
+  charge_t [NUM_PORTS-1:0]           refund_nxt;
 
   // Find the first cycle of each input's reset
   always_ff @(posedge i_clk) begin

@@ -12,10 +12,10 @@ module iw_alloc_req
     input req_t [NUM_LANES-1:0] i_req,
 
     // Input free by the commit, outputs free and open, staging room
-    input logic                                   i_in_ok,
-    input logic [NUM_OUTS-1:0]                    i_out_ok,
-    input logic [NUM_OUTS-1:0][  NUM_CLASSES-1:0] i_allow,
-    input logic [NUM_OUTS-1:0][      STAGE_W-1:0] i_stage_room,
+    input logic                                 i_in_ok,
+    input logic [NUM_OUTS-1:0]                  i_out_ok,
+    input logic [NUM_OUTS-1:0][NUM_CLASSES-1:0] i_allow,
+    input logic [NUM_OUTS-1:0][    STAGE_W-1:0] i_stage_room,
 
     // Registered credit and replay-room levels
     input logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][LVL_W-1:0] i_cred_lvl,
@@ -40,25 +40,25 @@ module iw_alloc_req
   localparam int NC = ADAPTIVE_EN ? NUM_CAND : 1;
 
   // Candidates
-  logic [NUM_LANES-1:0][      NC-1:0]               cand_ok;
-  logic [NUM_LANES-1:0][      NC-1:0][ CLASS_W-1:0] cand_cls;
-  logic [NUM_LANES-1:0][      NC-1:0][NUM_OUTS-1:0] hit;
-  logic [NUM_LANES-1:0][      NC-1:0][   LVL_W-1:0] cand_lvl;
-  logic [NUM_LANES-1:0][      NC-1:0][  RANK_W-1:0] cand_rank;
+  logic [NUM_LANES-1:0][       NC-1:0]               cand_ok;
+  logic [NUM_LANES-1:0][       NC-1:0][ CLASS_W-1:0] cand_cls;
+  logic [NUM_LANES-1:0][       NC-1:0][NUM_OUTS-1:0] hit;
+  logic [NUM_LANES-1:0][       NC-1:0][   LVL_W-1:0] cand_lvl;
+  logic [NUM_LANES-1:0][       NC-1:0][  RANK_W-1:0] cand_rank;
 
   // Lanes
-  logic [NUM_LANES-1:0]                             lane_ok;
+  logic [NUM_LANES-1:0]                              lane_ok;
 
   // Lanes per output
-  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]              want;
-  logic [ NUM_OUTS-1:0][NUM_LANES-1:0][   NC-1:0]   want_hot;
-  logic [ NUM_OUTS-1:0][NUM_LANES-1:0][CLASS_W-1:0] want_cls;
+  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               want;
+  logic [ NUM_OUTS-1:0][NUM_LANES-1:0][      NC-1:0] want_hot;
+  logic [ NUM_OUTS-1:0][NUM_LANES-1:0][ CLASS_W-1:0] want_cls;
   logic [ NUM_OUTS-1:0][NUM_LANES-1:0][   LVL_W-1:0] want_lvl;
-  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]              fits;
-  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]              ok;
-  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]              pick;
+  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               fits;
+  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               ok;
+  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               pick;
 
-  logic                                             unused_bits;
+  logic                                              unused_bits;
 
   assign unused_bits = ^{i_req, i_ahead};
 
@@ -208,8 +208,11 @@ module iw_alloc_req
   for (genvar o = 0; o < NUM_OUTS; o++) begin : g_out_checks
     always_comb begin
       a_lane_onehot :
-      assert final ($isunknown({i_req, i_out_ok, i_in_ok, i_lane_ptr}) ||
-                    ($onehot0(pick[o]) && ((pick[o] & ~ok[o]) == '0)))
+      assert final ($isunknown(
+          {i_req, i_out_ok, i_in_ok, i_lane_ptr}
+      ) || ($onehot0(
+          pick[o]
+      ) && ((pick[o] & ~ok[o]) == '0)))
       else $error("output %0d: lane choice %b of lanes %b", o, pick[o], ok[o]);
     end
   end

@@ -37,7 +37,7 @@ module iw_alloc_round
     output match_t [NUM_PORTS-1:0] o_ahead,
 
     // Matches of the round that commits now, both iterations
-    output match_t [NUM_PORTS-1:0]                o_match,
+    output match_t [NUM_PORTS-1:0]               o_match,
     output logic   [NUM_PORTS-1:0][NUM_OUTS-1:0] o_match_hot,
 
     // Registered requests of that round, and its packets
@@ -50,43 +50,43 @@ module iw_alloc_round
 );
 
   // Pointers and tiers
-  logic     [ NUM_OUTS-1:0][     IN_W-1:0]                grant_ptr_r;
-  logic     [NUM_PORTS-1:0][    OUT_W-1:0]                accept_ptr_r;
-  logic     [NUM_PORTS-1:0][   LANE_W-1:0]                lane_ptr_r;
-  logic     [NUM_PORTS-1:0][   LANE_W-1:0]                lane_ptr_nxt;
-  logic     [NUM_PORTS-1:0][NUM_LANES-1:0]                tier_lane_r;
-  logic     [NUM_PORTS-1:0][NUM_LANES-1:0]                tier_lane_nxt;
-  logic     [NUM_PORTS-1:0][NUM_LANES-1:0]                lanes_shown;
+  logic     [ NUM_OUTS-1:0][     IN_W-1:0]                  grant_ptr_r;
+  logic     [NUM_PORTS-1:0][    OUT_W-1:0]                  accept_ptr_r;
+  logic     [NUM_PORTS-1:0][   LANE_W-1:0]                  lane_ptr_r;
+  logic     [NUM_PORTS-1:0][   LANE_W-1:0]                  lane_ptr_nxt;
+  logic     [NUM_PORTS-1:0][NUM_LANES-1:0]                  tier_lane_r;
+  logic     [NUM_PORTS-1:0][NUM_LANES-1:0]                  tier_lane_nxt;
+  logic     [NUM_PORTS-1:0][NUM_LANES-1:0]                  lanes_shown;
 
   // Iteration 1
-  out_req_t [NUM_PORTS-1:0][ NUM_OUTS-1:0]                req1;
+  out_req_t [NUM_PORTS-1:0][ NUM_OUTS-1:0]                  req1;
   logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0][NUM_CLASSES-1:0] waiting;
-  logic     [ NUM_OUTS-1:0][NUM_PORTS-1:0]                gvalid1;
-  logic     [ NUM_OUTS-1:0][NUM_PORTS-1:0][  CLASS_W-1:0] gcls1;
-  logic     [ NUM_OUTS-1:0][NUM_PORTS-1:0]                grant1;
-  arb_tag_t [ NUM_OUTS-1:0]                               gtag1;
-  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0]                offer1;
-  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0]                accept1;
-  match_t   [NUM_PORTS-1:0]                               match1;
-  pkt_t     [NUM_PORTS-1:0][NUM_LANES-1:0]                pkt_in;
+  logic     [ NUM_OUTS-1:0][NUM_PORTS-1:0]                  gvalid1;
+  logic     [ NUM_OUTS-1:0][NUM_PORTS-1:0][    CLASS_W-1:0] gcls1;
+  logic     [ NUM_OUTS-1:0][NUM_PORTS-1:0]                  grant1;
+  arb_tag_t [ NUM_OUTS-1:0]                                 gtag1;
+  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0]                  offer1;
+  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0]                  accept1;
+  match_t   [NUM_PORTS-1:0]                                 match1;
+  pkt_t     [NUM_PORTS-1:0][NUM_LANES-1:0]                  pkt_in;
 
-  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0]                ahead_hot_r;
+  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0]                  ahead_hot_r;
 
   // Iteration 2
-  out_req_t [NUM_PORTS-1:0][ NUM_OUTS-1:0]                round_r;
-  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0]                round_valid_r;
-  logic     [ NUM_OUTS-1:0]                               out_used_r;
-  logic     [ NUM_OUTS-1:0][NUM_PORTS-1:0]                gvalid2;
-  logic     [ NUM_OUTS-1:0][NUM_PORTS-1:0][  CLASS_W-1:0] gcls2;
-  logic     [ NUM_OUTS-1:0][NUM_PORTS-1:0]                grant2;
-  arb_tag_t [ NUM_OUTS-1:0]                               gtag2;
-  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0]                offer2;
-  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0]                accept2;
-  match_t   [NUM_PORTS-1:0]                               match2;
-  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0][   LANE_W-1:0] lane2;
-  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0][   RANK_W-1:0] rank2;
-  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0][   LANE_W-1:0] lane1;
-  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0][   RANK_W-1:0] rank1;
+  out_req_t [NUM_PORTS-1:0][ NUM_OUTS-1:0]                  round_r;
+  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0]                  round_valid_r;
+  logic     [ NUM_OUTS-1:0]                                 out_used_r;
+  logic     [ NUM_OUTS-1:0][NUM_PORTS-1:0]                  gvalid2;
+  logic     [ NUM_OUTS-1:0][NUM_PORTS-1:0][    CLASS_W-1:0] gcls2;
+  logic     [ NUM_OUTS-1:0][NUM_PORTS-1:0]                  grant2;
+  arb_tag_t [ NUM_OUTS-1:0]                                 gtag2;
+  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0]                  offer2;
+  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0]                  accept2;
+  match_t   [NUM_PORTS-1:0]                                 match2;
+  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0][     LANE_W-1:0] lane2;
+  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0][     RANK_W-1:0] rank2;
+  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0][     LANE_W-1:0] lane1;
+  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0][     RANK_W-1:0] rank1;
 
   // Tag of the class an output granted
   function automatic arb_tag_t class_tag(input arb_tag_t [NUM_DATA_VLS-1:0] tags,
@@ -301,13 +301,13 @@ module iw_alloc_round
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      grant_ptr_r  <= '0;
-      accept_ptr_r <= '0;
-      lane_ptr_r   <= '0;
-      tier_lane_r  <= '0;
-      o_ahead      <= '0;
-      ahead_hot_r  <= '0;
-      out_used_r   <= '0;
+      grant_ptr_r   <= '0;
+      accept_ptr_r  <= '0;
+      lane_ptr_r    <= '0;
+      tier_lane_r   <= '0;
+      o_ahead       <= '0;
+      ahead_hot_r   <= '0;
+      out_used_r    <= '0;
       round_valid_r <= '0;
     end else begin
       for (int o = 0; o < NUM_OUTS; o++) begin
@@ -364,8 +364,9 @@ module iw_alloc_round
 
   for (genvar o = 0; o < NUM_OUTS; o++) begin : g_out_checks
     a_output_once :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_rst_n |-> $onehot0(grant2[o] & {NUM_PORTS{1'b1}}) && !(out_used_r[o] && grant2[o] != '0))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> $onehot0(
+        grant2[o] & {NUM_PORTS{1'b1}}
+    ) && !(out_used_r[o] && grant2[o] != '0))
     else $error("output %0d granted in both iterations of one round", o);
   end
 

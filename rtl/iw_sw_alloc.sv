@@ -50,48 +50,48 @@ module iw_sw_alloc
   end
 
   // Round
-  match_t   [NUM_PORTS-1:0]                                ahead;
-  match_t   [NUM_PORTS-1:0]                                match;
-  logic     [NUM_PORTS-1:0][ NUM_OUTS-1:0]                 match_hot;
-  out_req_t [NUM_PORTS-1:0][ NUM_OUTS-1:0]                 round;
-  pkt_t     [NUM_PORTS-1:0][NUM_LANES-1:0]                 pkt;
-  logic     [ NUM_OUTS-1:0][NUM_CLASSES-1:0]               has;
-  logic     [ NUM_OUTS-1:0][NUM_CLASSES-1:0]               waiting;
+  match_t   [NUM_PORTS-1:0]                                       ahead;
+  match_t   [NUM_PORTS-1:0]                                       match;
+  logic     [NUM_PORTS-1:0][     NUM_OUTS-1:0]                    match_hot;
+  out_req_t [NUM_PORTS-1:0][     NUM_OUTS-1:0]                    round;
+  pkt_t     [NUM_PORTS-1:0][    NUM_LANES-1:0]                    pkt;
+  logic     [ NUM_OUTS-1:0][  NUM_CLASSES-1:0]                    has;
+  logic     [ NUM_OUTS-1:0][  NUM_CLASSES-1:0]                    waiting;
 
   // Masks
-  logic     [NUM_PORTS-1:0]                                in_ok;
-  logic     [ NUM_OUTS-1:0]                                out_ok;
-  logic     [ NUM_OUTS-1:0][    STAGE_W-1:0]               stage_room;
-  logic     [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][LVL_W-1:0]   cred_lvl;
-  logic     [NUM_PORTS-1:0][ ROOM_LVL_W-1:0]               room_lvl;
-  logic     [NUM_PORTS-1:0][  NUM_LANES-1:0][SLOTS-1:0]    committed;
+  logic     [NUM_PORTS-1:0]                                       in_ok;
+  logic     [ NUM_OUTS-1:0]                                       out_ok;
+  logic     [ NUM_OUTS-1:0][      STAGE_W-1:0]                    stage_room;
+  logic     [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0][        LVL_W-1:0] cred_lvl;
+  logic     [NUM_PORTS-1:0][   ROOM_LVL_W-1:0]                    room_lvl;
+  logic     [NUM_PORTS-1:0][    NUM_LANES-1:0][        SLOTS-1:0] committed;
 
   // VL arbiters
-  logic     [ NUM_OUTS-1:0][NUM_CLASSES-1:0]               out_class;
-  logic     [ NUM_OUTS-1:0][NUM_CLASSES-1:0]               allow;
-  arb_tag_t [ NUM_OUTS-1:0][NUM_DATA_VLS-1:0]              tag;
-  logic     [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][PKT_CREDITS_W+1:0] infl;
-  logic     [NUM_PORTS-1:0][     PASS_W-1:0]               pass_high;
-  logic     [NUM_PORTS-1:0][     PASS_W-1:0]               pass_low;
-  logic     [NUM_PORTS-1:0][NUM_DATA_VLS-1:0]              fresh_high;
-  logic     [NUM_PORTS-1:0][NUM_DATA_VLS-1:0]              fresh_low;
-  logic     [NUM_PORTS-1:0][NUM_DATA_VLS-1:0]              renew_high;
-  logic     [NUM_PORTS-1:0][NUM_DATA_VLS-1:0]              renew_low;
-  logic     [NUM_PORTS-1:0]                                low_ok;
-  logic     [NUM_PORTS-1:0]                                upd_valid;
-  logic     [NUM_PORTS-1:0][    CLASS_W-1:0]               upd_cls;
-  arb_tag_t [NUM_PORTS-1:0]                                upd_tag;
-  logic     [NUM_PORTS-1:0][PKT_CREDITS_W-1:0]             upd_credits;
+  logic     [ NUM_OUTS-1:0][  NUM_CLASSES-1:0]                    out_class;
+  logic     [ NUM_OUTS-1:0][  NUM_CLASSES-1:0]                    allow;
+  arb_tag_t [ NUM_OUTS-1:0][ NUM_DATA_VLS-1:0]                    tag;
+  logic     [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0][PKT_CREDITS_W+1:0] infl;
+  logic     [NUM_PORTS-1:0][       PASS_W-1:0]                    pass_high;
+  logic     [NUM_PORTS-1:0][       PASS_W-1:0]                    pass_low;
+  logic     [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                    fresh_high;
+  logic     [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                    fresh_low;
+  logic     [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                    renew_high;
+  logic     [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                    renew_low;
+  logic     [NUM_PORTS-1:0]                                       low_ok;
+  logic     [NUM_PORTS-1:0]                                       upd_valid;
+  logic     [NUM_PORTS-1:0][      CLASS_W-1:0]                    upd_cls;
+  arb_tag_t [NUM_PORTS-1:0]                                       upd_tag;
+  logic     [NUM_PORTS-1:0][PKT_CREDITS_W-1:0]                    upd_credits;
 
   // Commits
-  logic     [NUM_PORTS-1:0][       IN_W-1:0]               charge_src;
+  logic     [NUM_PORTS-1:0][         IN_W-1:0]                    charge_src;
 
   // Booking checks
-  logic     [ NUM_OUTS-1:0][  NUM_PORTS-1:0]               start_at;
-  logic     [NUM_PORTS-1:0][     BOOK_W-1:0]               in_left_r;
-  logic     [ NUM_OUTS-1:0][     BOOK_W-1:0]               out_left_r;
+  logic     [ NUM_OUTS-1:0][    NUM_PORTS-1:0]                    start_at;
+  logic     [NUM_PORTS-1:0][       BOOK_W-1:0]                    in_left_r;
+  logic     [ NUM_OUTS-1:0][       BOOK_W-1:0]                    out_left_r;
 
-  logic unused_local;
+  logic                                                           unused_local;
 
   assign unused_local = ^{has[NUM_PORTS], waiting[NUM_PORTS]};
 
