@@ -441,7 +441,9 @@ Allocator
 The allocator for scheduled starts was synthesized at 32 ports with its
 repeated modules kept (sources digest ``95e23c25bb9d`` in ``summary.txt`` for
 the first run, then the sources with the one-hot match and the registered
-staging room). The second run took 327 s and 2.1 GB at its peak. It misses the
+staging room). The later changes to the accept's tiers, the refunds and the
+pass tags have not been synthesized. The second run took 327 s and 2.1 GB at
+its peak. It misses the
 2,222 ps clock by 1,575.7 ps by the timing report and by 1,240 ps by the
 estimate, with 18,396 failing endpoints. The worst groups are these:
 
