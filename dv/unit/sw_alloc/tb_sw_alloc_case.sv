@@ -24,7 +24,7 @@ module tb_sw_alloc_case
   localparam int P = NUM_PORTS;
   localparam int NO = NUM_PORTS + 1;
   localparam int NC = ADAPTIVE_EN ? NUM_CAND : 1;
-  localparam int POOL = 65536;
+  localparam int POOL = 262_144;
   localparam int RING = 128;
   localparam int MODE_UNIT = 0;
   localparam int MODE_FLOW = 1;
@@ -191,12 +191,16 @@ module tb_sw_alloc_case
   longint      carried         [  NO];
   bit          measuring;
   longint      flow_commits;
+  bit          halted;
   longint      trace_until;
   int          trace_input;
   int          trace_output;
 
   // Report a failure
   function automatic void fail(input string msg);
+    if (halted) begin
+      return;
+    end
     errors++;
     if (errors <= 30) begin
       $display("ERROR case %0d %s cycle %0d: %s", CASE_ID, phase_name, cyc, msg);
@@ -929,6 +933,9 @@ module tb_sw_alloc_case
 
   // Run one cycle
   task automatic step();
+    if (halted) begin
+      return;
+    end
     @(negedge i_clk);
     cyc++;
     drive_inputs();
@@ -958,6 +965,9 @@ module tb_sw_alloc_case
   // Stop offering, clear every obstacle, and require every packet to commit
   task automatic drain(input string label);
     longint from;
+    if (halted) begin
+      return;
+    end
     gen_on = 1'b0;
     for (int o = 0; o < P; o++) begin
       down_to[o] = 0;
@@ -993,6 +1003,13 @@ module tb_sw_alloc_case
       end
       fail($sformatf(
            "%s: %0d packets not committed within %0d cycles", label, waiting(), DRAIN_LIMIT));
+
+      // Stop the case, because every later phase would start from the same stuck packets
+      $display(
+          "case %0d: stops after the drain of phase %s failed, and its later phases are not run",
+          CASE_ID, phase_name);
+      halted = 1'b1;
+      return;
     end
     run(START_LAT + XBAR_LAT + MAX_PKT_BEATS + REFUND_LIMIT);
   endtask
@@ -1017,11 +1034,18 @@ module tb_sw_alloc_case
   // Begin a phase
   task automatic phase(input string name);
     phase_name = name;
-    $display("case %0d: %0d ports, phase %s from cycle %0d", CASE_ID, P, name, cyc);
+    if (halted) begin
+      $display("case %0d: phase %s not run", CASE_ID, name);
+    end else begin
+      $display("case %0d: %0d ports, phase %s from cycle %0d", CASE_ID, P, name, cyc);
+    end
   endtask
 
   // End a phase with its figures
   task automatic phase_done(input longint commits0, input longint dep0, input longint refunds0);
+    if (halted) begin
+      return;
+    end
     $display(
         "case %0d: phase %s done at cycle %0d: %0d commits, %0d dependent, %0d refunds, %0d errors",
         CASE_ID, phase_name, cyc, n_commits - commits0, n_dep_commit - dep0, n_refunds - refunds0,
@@ -1409,6 +1433,7 @@ module tb_sw_alloc_case
     n_mgmt = 0;
     n_adapt = 0;
     flow_commits = 0;
+    halted = 1'b0;
     if (!$value$plusargs("trace_until=%d", trace_until)) begin
       trace_until = 0;
     end
