@@ -678,16 +678,14 @@ These checks are not in CI:
 - The 32-port and two-switch tests in Verilator. A 32-port build holds four
   times the port logic of the 8-port one and sixteen times the allocator's
   request stages, so its C++ would be several times the 190 MB above.
-- The allocator's three unit testbenches in Verilator, which build a 32-port
-  allocator. Verilator's own step for ``tb_sw_alloc`` passed 5.7 GB after 3
-  CPU-minutes and was stopped. On a copy of the allocator whose request stage
-  takes its input as a port, a build with that stage named as a
-  hierarchical block took 21 minutes and 6.1 GB in Verilator's own step and
-  left 662 MB of C++. The testbench's two cases are 294 MB of it,
-  ``iw_alloc_round`` 117 MB, and the request stages of the 32-port case
-  still appear per instance in the top (141 MB), beside two hierarchical
-  blocks of 9 MB each, for reasons not yet found. Its compile was not
-  finished.
+- The allocator's three unit testbenches in Verilator. The Makefile still
+  leaves them out. ``tb_sw_alloc_rate``, which holds one 32-port allocator,
+  was built by hand with the Makefile's Verilator commands and two compile
+  jobs. Verilator's own step took 3.1 minutes and 2.2 GB and left 262 MB of
+  C++ in 283 files, and the compile took 12.6 minutes (13.4 CPU-minutes,
+  0.7 GB at most). Its run of 11,000 cycles took 3.7 CPU-minutes, where the
+  team simulator took 6.4 on the same sources. ``tb_sw_alloc`` holds a 32-port and two 8-port
+  allocators and was not built.
 - The target measurements of ``make targets``: ``throughput``,
   ``throughput_saturated`` and ``line_rate`` at 32 ports, and
   ``fabric_spread`` and ``fabric_periodic`` on two switches. A 32-port
