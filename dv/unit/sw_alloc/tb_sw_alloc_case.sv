@@ -1277,6 +1277,9 @@ module tb_sw_alloc_case
     d0 = n_dep_commit;
     r0 = n_refunds;
     phase(name);
+    if (halted) begin
+      return;
+    end
     quiet_settings();
     gen_on = 1'b1;
     for (int i = 0; i < P; i++) begin
