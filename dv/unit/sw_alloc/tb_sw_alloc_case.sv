@@ -132,6 +132,8 @@ module tb_sw_alloc_case
   int          occ             [  NO];
   int          booked          [  NO];
   bit          pop             [  NO];
+  int          cancelled       [   $];
+  longint      cancel_reset    [   $];
   int          refund_due_cred [   P] [NUM_DATA_VLS];
   int          refund_due_beats[   P] [NUM_DATA_VLS];
   longint      refund_deadline [   P];
@@ -703,6 +705,12 @@ module tb_sw_alloc_case
       if (s + START_LAT >= cyc) begin
         n_cancelled++;
         pk_cancel[x] = 1'b1;
+        cancelled.push_back(id);
+        cancel_reset.push_back(cyc);
+        if (cancelled.size() > 64) begin
+          void'(cancelled.pop_front());
+          void'(cancel_reset.pop_front());
+        end
         if (out < P) begin
           int vl;
           vl = pk_vl[x][pk_cand[x]];
@@ -771,6 +779,16 @@ module tb_sw_alloc_case
         n_refunds++;
         if (vl >= NUM_DATA_VLS || refund_due_cred[o][vl] < int'(refund[o].credits)
             || refund_due_beats[o][vl] < int'(refund[o].beats)) begin
+          for (int n = 0; n < cancelled.size(); n++) begin
+            int x;
+            x = pidx(cancelled[n]);
+            if (pk_out[x][pk_cand[x]] == o && pk_vl[x][pk_cand[x]] == vl) begin
+              $display(
+                  "case %0d cycle %0d: output %0d VL %0d had a start from input %0d in cycle %0d (%0d beats, %0d credits), cancelled by the reset of cycle %0d",
+                  CASE_ID, cyc, o, vl, pk_src[x], pk_commit[x], pk_beats[x], pk_credits[x],
+                  cancel_reset[n]);
+            end
+          end
           fail($sformatf(
                "output %0d refund %p beyond the cancelled starts (%0d credits, %0d beats due)",
                o,
@@ -1251,7 +1269,7 @@ module tb_sw_alloc_case
         if (backlog[0][0].size() < 4) begin
           add_to(0, 0, 1 + t % 3, range(1, 3));
         end
-        if (backlog[0][MGMT_LANE].size() < 2) begin
+        if (t % 8 == 0 && backlog[0][MGMT_LANE].size() < 2) begin
           void'(add_packet(0, MGMT_LANE, P, 1, -1));
         end
         feed(2, 2, 1, 3);
