@@ -993,6 +993,22 @@ test's log. The testbench then prints input I's requests and commits and
 output O's credit, replay room, staging occupancy and state in every cycle up
 to C.
 
+On the allocator as merged last, with seed 1 in the team simulator, the three
+testbenches give the results below. Verilator leaves them out (see below).
+
+==================================  ========================================================
+Make target                         Result
+==================================  ========================================================
+``make unit-sw_alloc``              Passes. 23,884, 16,639 and 17,803 commits in the three
+                                    cases, 646 starts cancelled and 587 refunds (7 minutes,
+                                    10.7 CPU-minutes with the build)
+``make unit-sw_alloc_flow``         Fails (a known failure). One flow of single-beat packets
+                                    commits 820 times in 2,000 cycles, and one flow of 2-beat
+                                    packets 436 times where 1,000 are required
+``make unit-sw_alloc_rate``         Fails (a known failure). The least output carries 0.517
+                                    beat a cycle and the mean 0.540, against 0.78
+==================================  ========================================================
+
 The reset edges phase resets ports at random under full load, so that round
 commits decided in the cycle before a reset reach the queues in its first
 cycle, and needs at least 20 of them. Each must be cancelled and refunded,
