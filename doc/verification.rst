@@ -1000,7 +1000,7 @@ testbenches give the results below. Verilator leaves them out (see below).
 Make target                         Result
 ==================================  ========================================================
 ``make unit-sw_alloc``              Passes. 23,884, 16,639 and 17,803 commits in the three
-                                    cases, 646 starts cancelled and 587 refunds (7 minutes,
+                                    cases, 646 starts cancelled and refunded in 587 cycles (7 minutes,
                                     10.7 CPU-minutes with the build)
 ``make unit-sw_alloc_flow``         Fails (a known failure). One flow of single-beat packets
                                     commits 820 times in 2,000 cycles, and one flow of 2-beat
