@@ -680,12 +680,14 @@ These checks are not in CI:
   request stages, so its C++ would be several times the 190 MB above.
 - The allocator's three unit testbenches in Verilator. The Makefile still
   leaves them out. ``tb_sw_alloc_rate``, which holds one 32-port allocator,
-  was built by hand with the Makefile's Verilator commands and two compile
-  jobs. Verilator's own step took 3.1 minutes and 2.2 GB and left 262 MB of
-  C++ in 283 files, and the compile took 12.6 minutes (13.4 CPU-minutes,
-  0.7 GB at most). Its run of 11,000 cycles took 3.7 CPU-minutes, where the
-  team simulator took 6.4 on the same sources. ``tb_sw_alloc`` holds a 32-port and two 8-port
-  allocators and was not built.
+  was built twice by hand with the Makefile's Verilator commands and two
+  compile jobs, on two versions of the allocator. Verilator's own step took
+  2.8 to 3.1 minutes and 2.2 GB and left 262 to 274 MB of C++ in 283 to 289
+  files, and the compile took 7.4 to 12.6 minutes (at most 0.74 GB). A run of
+  11,000 cycles took 3.3 to 3.7 minutes, where the team simulator took 6.4 on
+  the same sources. ``tb_sw_alloc`` holds a 32-port and two 8-port
+  allocators and ``tb_sw_alloc_flow`` two 32-port ones, and neither was
+  built.
 - The target measurements of ``make targets``: ``throughput``,
   ``throughput_saturated`` and ``line_rate`` at 32 ports, and
   ``fabric_spread`` and ``fabric_periodic`` on two switches. A 32-port
@@ -999,14 +1001,18 @@ testbenches give the results below. Verilator leaves them out (see below).
 ==================================  ========================================================
 Make target                         Result
 ==================================  ========================================================
-``make unit-sw_alloc``              Passes. 23,884, 16,639 and 17,803 commits in the three
-                                    cases, 646 starts cancelled and refunded in 587 cycles (7 minutes,
-                                    10.7 CPU-minutes with the build)
+``make unit-sw_alloc``              Passes. 22,327, 17,235 and 17,738 commits in the three
+                                    cases, 639 starts cancelled and refunded in 584 cycles
+                                    (6 minutes, 6.8 CPU-minutes with the build)
 ``make unit-sw_alloc_flow``         Fails (a known failure). One flow of single-beat packets
                                     commits 820 times in 2,000 cycles, and one flow of 2-beat
                                     packets 436 times where 1,000 are required
-``make unit-sw_alloc_rate``         Fails (a known failure). The least output carries 0.517
-                                    beat a cycle and the mean 0.540, against 0.78
+``make unit-sw_alloc_rate``         Fails (a known failure), measured before the allocator's
+                                    last change, in which the favoured lane went ahead of the
+                                    management lane. The least output carries 0.517
+                                    beat a cycle and the mean 0.540, against 0.78. Built
+                                    and run by hand in Verilator with the Makefile's
+                                    commands, it gives 0.510 and 0.539
 ==================================  ========================================================
 
 The reset edges phase resets ports at random under full load, so that round
