@@ -840,16 +840,16 @@ These checks are not in CI:
 - The 32-port and two-switch tests in Verilator. A 32-port build holds four
   times the port logic of the 8-port one and sixteen times the allocator's
   request stages, so its C++ would be several times the 168 MB above.
-- The allocator's three unit testbenches in Verilator, which build a 32-port
-  allocator. Verilator's own step for ``tb_sw_alloc`` passed 5.7 GB after 3
-  CPU-minutes and was stopped. On a copy of the allocator whose request stage
-  takes its input as a port, a build with that stage named as a
-  hierarchical block took 21 minutes and 6.1 GB in Verilator's own step and
-  left 662 MB of C++. The testbench's two cases are 294 MB of it,
-  ``iw_alloc_round`` 117 MB, and the request stages of the 32-port case
-  still appear per instance in the top (141 MB), beside two hierarchical
-  blocks of 9 MB each, for reasons not yet found. Its compile was not
-  finished.
+- The allocator's three unit testbenches in Verilator. The Makefile still
+  leaves them out. ``tb_sw_alloc_rate``, which holds one 32-port allocator,
+  was built twice by hand with the Makefile's Verilator commands and two
+  compile jobs, on two versions of the allocator. Verilator's own step took
+  2.8 to 3.1 minutes and 2.2 GB and left 262 to 274 MB of C++ in 283 to 289
+  files, and the compile took 7.4 to 12.6 minutes (at most 0.74 GB). A run of
+  11,000 cycles took 3.3 to 3.7 minutes, where the team simulator took 6.4 on
+  the same sources. ``tb_sw_alloc`` holds a 32-port and two 8-port
+  allocators and ``tb_sw_alloc_flow`` two 32-port ones, and neither was
+  built.
 - The target measurements of ``make targets``: ``throughput``,
   ``throughput_saturated`` and ``line_rate`` at 32 ports, and
   ``fabric_spread`` and ``fabric_periodic`` on two switches. A 32-port
@@ -1172,6 +1172,26 @@ All three take ``+seed=N``. To follow a case, add ``+trace_until=C`` with
 test's log. The testbench then prints input I's requests and commits and
 output O's credit, replay room, staging occupancy and state in every cycle up
 to C.
+
+On the allocator as merged last, with seed 1 in the team simulator, the three
+testbenches give the results below. Verilator leaves them out (see below).
+
+==================================  ========================================================
+Make target                         Result
+==================================  ========================================================
+``make unit-sw_alloc``              Passes. 22,327, 17,235 and 17,738 commits in the three
+                                    cases, 639 starts cancelled and refunded in 584 cycles
+                                    (6 minutes, 6.8 CPU-minutes with the build)
+``make unit-sw_alloc_flow``         Fails (a known failure). One flow of single-beat packets
+                                    commits 820 times in 2,000 cycles, and one flow of 2-beat
+                                    packets 436 times where 1,000 are required
+``make unit-sw_alloc_rate``         Fails (a known failure), measured before the allocator's
+                                    last change, in which the favoured lane went ahead of the
+                                    management lane. The least output carries 0.517
+                                    beat a cycle and the mean 0.540, against 0.78. Built
+                                    and run by hand in Verilator with the Makefile's
+                                    commands, it gives 0.510 and 0.539
+==================================  ========================================================
 
 The reset edges phase resets ports at random under full load, so that round
 commits decided in the cycle before a reset reach the queues in its first
