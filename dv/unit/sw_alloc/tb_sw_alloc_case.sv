@@ -24,7 +24,7 @@ module tb_sw_alloc_case
   localparam int P = NUM_PORTS;
   localparam int NO = NUM_PORTS + 1;
   localparam int NC = ADAPTIVE_EN ? NUM_CAND : 1;
-  localparam int POOL = 65536;
+  localparam int POOL = 262_144;
   localparam int RING = 128;
   localparam int MODE_UNIT = 0;
   localparam int MODE_FLOW = 1;
@@ -132,6 +132,8 @@ module tb_sw_alloc_case
   int          occ             [  NO];
   int          booked          [  NO];
   bit          pop             [  NO];
+  int          cancelled       [   $];
+  longint      cancel_reset    [   $];
   int          refund_due_cred [   P] [NUM_DATA_VLS];
   int          refund_due_beats[   P] [NUM_DATA_VLS];
   longint      refund_deadline [   P];
@@ -191,12 +193,16 @@ module tb_sw_alloc_case
   longint      carried         [  NO];
   bit          measuring;
   longint      flow_commits;
+  bit          halted;
   longint      trace_until;
   int          trace_input;
   int          trace_output;
 
   // Report a failure
   function automatic void fail(input string msg);
+    if (halted) begin
+      return;
+    end
     errors++;
     if (errors <= 30) begin
       $display("ERROR case %0d %s cycle %0d: %s", CASE_ID, phase_name, cyc, msg);
@@ -699,6 +705,12 @@ module tb_sw_alloc_case
       if (s + START_LAT >= cyc) begin
         n_cancelled++;
         pk_cancel[x] = 1'b1;
+        cancelled.push_back(id);
+        cancel_reset.push_back(cyc);
+        if (cancelled.size() > 64) begin
+          void'(cancelled.pop_front());
+          void'(cancel_reset.pop_front());
+        end
         if (out < P) begin
           int vl;
           vl = pk_vl[x][pk_cand[x]];
@@ -767,6 +779,16 @@ module tb_sw_alloc_case
         n_refunds++;
         if (vl >= NUM_DATA_VLS || refund_due_cred[o][vl] < int'(refund[o].credits)
             || refund_due_beats[o][vl] < int'(refund[o].beats)) begin
+          for (int n = 0; n < cancelled.size(); n++) begin
+            int x;
+            x = pidx(cancelled[n]);
+            if (pk_out[x][pk_cand[x]] == o && pk_vl[x][pk_cand[x]] == vl) begin
+              $display(
+                  "case %0d cycle %0d: output %0d VL %0d had a start from input %0d in cycle %0d (%0d beats, %0d credits), cancelled by the reset of cycle %0d",
+                  CASE_ID, cyc, o, vl, pk_src[x], pk_commit[x], pk_beats[x], pk_credits[x],
+                  cancel_reset[n]);
+            end
+          end
           fail($sformatf(
                "output %0d refund %p beyond the cancelled starts (%0d credits, %0d beats due)",
                o,
@@ -929,6 +951,9 @@ module tb_sw_alloc_case
 
   // Run one cycle
   task automatic step();
+    if (halted) begin
+      return;
+    end
     @(negedge i_clk);
     cyc++;
     drive_inputs();
@@ -958,6 +983,9 @@ module tb_sw_alloc_case
   // Stop offering, clear every obstacle, and require every packet to commit
   task automatic drain(input string label);
     longint from;
+    if (halted) begin
+      return;
+    end
     gen_on = 1'b0;
     for (int o = 0; o < P; o++) begin
       down_to[o] = 0;
@@ -993,6 +1021,13 @@ module tb_sw_alloc_case
       end
       fail($sformatf(
            "%s: %0d packets not committed within %0d cycles", label, waiting(), DRAIN_LIMIT));
+
+      // Stop the case, because every later phase would start from the same stuck packets
+      $display(
+          "case %0d: stops after the drain of phase %s failed, and its later phases are not run",
+          CASE_ID, phase_name);
+      halted = 1'b1;
+      return;
     end
     run(START_LAT + XBAR_LAT + MAX_PKT_BEATS + REFUND_LIMIT);
   endtask
@@ -1017,11 +1052,18 @@ module tb_sw_alloc_case
   // Begin a phase
   task automatic phase(input string name);
     phase_name = name;
-    $display("case %0d: %0d ports, phase %s from cycle %0d", CASE_ID, P, name, cyc);
+    if (halted) begin
+      $display("case %0d: phase %s not run", CASE_ID, name);
+    end else begin
+      $display("case %0d: %0d ports, phase %s from cycle %0d", CASE_ID, P, name, cyc);
+    end
   endtask
 
   // End a phase with its figures
   task automatic phase_done(input longint commits0, input longint dep0, input longint refunds0);
+    if (halted) begin
+      return;
+    end
     $display(
         "case %0d: phase %s done at cycle %0d: %0d commits, %0d dependent, %0d refunds, %0d errors",
         CASE_ID, phase_name, cyc, n_commits - commits0, n_dep_commit - dep0, n_refunds - refunds0,
@@ -1227,7 +1269,7 @@ module tb_sw_alloc_case
         if (backlog[0][0].size() < 4) begin
           add_to(0, 0, 1 + t % 3, range(1, 3));
         end
-        if (backlog[0][MGMT_LANE].size() < 2) begin
+        if (t % 8 == 0 && backlog[0][MGMT_LANE].size() < 2) begin
           void'(add_packet(0, MGMT_LANE, P, 1, -1));
         end
         feed(2, 2, 1, 3);
@@ -1253,6 +1295,9 @@ module tb_sw_alloc_case
     d0 = n_dep_commit;
     r0 = n_refunds;
     phase(name);
+    if (halted) begin
+      return;
+    end
     quiet_settings();
     gen_on = 1'b1;
     for (int i = 0; i < P; i++) begin
@@ -1409,6 +1454,7 @@ module tb_sw_alloc_case
     n_mgmt = 0;
     n_adapt = 0;
     flow_commits = 0;
+    halted = 1'b0;
     if (!$value$plusargs("trace_until=%d", trace_until)) begin
       trace_until = 0;
     end
