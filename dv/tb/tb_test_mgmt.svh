@@ -5,6 +5,8 @@ class tb_test_mgmt extends tb_failure_test;
   localparam int SENDER = 1;
   localparam int NO_CREDIT_OUT = 2;
   localparam int STALLED_OUT = 4;
+  localparam int STAGE_DEPTH = 64;
+  localparam int MGMT_REGION_CELLS = 16;
 
   function new(string name, tb_env env);
     super.new(name, env);
@@ -113,7 +115,10 @@ class tb_test_mgmt extends tb_failure_test;
     for (int r = 1; r < NUM_DISC; r++) read_disc(SENDER, disc_e'(r), base[r]);
     env.chan[STALLED_OUT].ready_pct = 0;
     delivered_before = env.sb.delivered_vl[STALLED_OUT][MGMT_LANE];
-    for (int i = 0; i < 40; i++) begin
+    // Send twice what the stalled output's staging FIFO (2 beats a packet) and the
+    // input's management region (2 cells a packet) hold together, so that the
+    // region fills and drops while the output is stalled.
+    for (int i = 0; i < STAGE_DEPTH + MGMT_REGION_CELLS; i++) begin
       list.add(mgmt_packet(SENDER, lid_of(STALLED_OUT), MGMT_MAX_BYTES));
       sent++;
     end
