@@ -2,6 +2,7 @@
 class tb_test_strand extends tb_failure_test;
   localparam int HOQ_TICKS = 1024;
   localparam int MARGIN = 64;
+  localparam int FLUSH_SETTLE = 128;
   localparam int BLOCK_BASE = 2000;
   localparam int QUEUED = 300;
   localparam int INPUT = 0;
@@ -35,6 +36,7 @@ class tb_test_strand extends tb_failure_test;
     int lost = 0;
     int total = 0;
     int hoq = 0;
+    int flush_early, flush_late;
     longint fall, done_cycle = -1;
     tb_list_traffic burst;
     tb_report::cycle_limit = 200000;
@@ -102,18 +104,29 @@ class tb_test_strand extends tb_failure_test;
     if (lost < QUEUED * 9 / 10)
       tb_report::fail($sformatf("only %0d of %0d packets queued at the drop", lost, QUEUED));
 
-    // Poll the counters until every packet is counted, at the input or as DISC_FLUSH at an output
+    // Read the outputs' DISC_FLUSH once their committed packets are discarded
+    // The last committed beat reaches its output at most 45 cycles after the
+    // drop. Only the input is polled after that, because reading all six outputs
+    // too took 8 reads a pass and made the measured time late by tens of cycles.
+    env.wait_cycles(int'(fall + FLUSH_SETTLE - env.cycle));
+    read_disc_sum(down_ports, '{DISC_FLUSH}, flush_early);
+
+    // Poll the input's counters until every packet is counted
     while (env.cycle < fall + 4 * HOQ_TICKS + 4 * QUEUED) begin
-      int stranded, flush;
+      int stranded;
       read_disc(INPUT, DISC_STRANDED, stranded);
       read_disc(INPUT, DISC_HOQ, hoq);
-      read_disc_sum(down_ports, '{DISC_FLUSH}, flush);
-      total = stranded + hoq + flush;
+      total = stranded + hoq + flush_early;
       if (total >= lost) begin
         done_cycle = env.apb.last_cycle;
         break;
       end
     end
+    read_disc_sum(down_ports, '{DISC_FLUSH}, flush_late);
+    if (flush_late != flush_early)
+      tb_report::fail($sformatf("%s: DISC_FLUSH of the downed outputs rose from %0d to %0d after cycle %0d",
+                                name, flush_early, flush_late, fall + FLUSH_SETTLE));
+    tb_report::note($sformatf("%s: %0d packets counted as DISC_FLUSH at the downed outputs", name, flush_early));
     if (done_cycle < 0) begin
       tb_report::fail($sformatf(
                       "%s: %0d of %0d packets counted %0d cycles after the drop",
