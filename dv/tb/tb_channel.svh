@@ -21,6 +21,7 @@ class tb_channel;
   bit                       in_packet;
   bit                       out_bad;
   longint                   driving_id;
+  longint                   next_beat_id;
   int                       driving_beats;
 
   // Pending faults that are not tied to a packet
@@ -67,6 +68,7 @@ class tb_channel;
     in_packet = 1'b0;
     out_bad = 1'b0;
     driving_id = -1;
+    next_beat_id = -1;
     driving_beats = 0;
     stray_beats = 0;
     ctl_faults = 0;
@@ -163,6 +165,7 @@ class tb_channel;
       out_cycle.delete();
       in_packet = 1'b0;
       driving_id = -1;
+      next_beat_id = -1;
       driving_beats = 0;
     end
   endfunction
@@ -275,6 +278,9 @@ class tb_channel;
       if (beat.start) driving_beats = 0;
       if (beat.valid) driving_beats++;
       if (beat.last && driving_id >= 0) sb.note_tail(driving_id[31:0], cycle + 1);
+
+      // Keep the packet of the next beat, which a link drop can cut after its last beat was popped
+      next_beat_id = driving_id;
       if (beat.last) driving_id = -1;
       if (beat.start && beat.last && beat.data[0] == KIND_CTL) begin
         ctl_t c = beat.data[CTL_OFFSET+:$bits(ctl_t)];

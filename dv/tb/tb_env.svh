@@ -210,6 +210,10 @@ class tb_env;
         cut = !chan[p].next_beat.start;
         if (chan[p].next_beat.start && chan[p].next_beat.data[0] == KIND_DATA)
           ids.push_back(chan[p].next_beat.data[95:64]);
+
+        // A continuing last beat has already closed its packet in the channel
+        if (cut && chan[p].driving_id < 0 && chan[p].next_beat_id >= 0)
+          ids.push_back(chan[p].next_beat_id[31:0]);
       end else begin
         cut = chan[p].driving_id >= 0;
       end
