@@ -354,7 +354,10 @@ The PCS may leave at most ``MAX_RX_IDLE`` idle cycles inside one packet,
 counted from its first beat to its last. That is more than a 400 Gb/s PCS on
 this 460.8 Gb/s interface needs for the largest packet. The lookup, the window
 and the allocation put the first read of a packet at least 13 cycles behind
-its first write, which is ``MAX_RX_IDLE`` plus ``VRD_LAT`` plus one. A packet
+its first write, which is ``MAX_RX_IDLE`` plus ``VRD_LAT`` plus one. The
+buffer holds each descriptor for one cycle before its lane queue takes it, so
+that a start comes at least 12 cycles after the packet's first write, and an
+assertion in the buffer checks this lead at every start. A packet
 that keeps the rule is therefore read only where it has been written, and its
 last beat is read after its tail verdict. Cut-through is always safe for such
 a packet, and the uncontended latency holds for every length.

@@ -2,8 +2,9 @@
 module iw_ibuf
   import iw_pkg::*;
 #(
-    parameter int NUM_PORTS = 32,
-    parameter bit RETRY_EN  = 1
+    parameter int NUM_PORTS       = 32,
+    parameter bit RETRY_EN        = 1,
+    parameter bit CHECK_READ_LEAD = 1
 ) (
     input logic              i_clk,
     input logic              i_rst_n,
@@ -346,6 +347,33 @@ module iw_ibuf
     push_desc.bad      = arr_bad;
   end
 
+  // Hold the descriptor a cycle ahead of the queues
+  // The start of a packet then comes at least 12 cycles after its first write,
+  // so the first read trails it by MAX_RX_IDLE plus VRD_LAT plus one. A verdict
+  // given while the descriptor waits here is added to its bad flag.
+  logic  queue_push_r;
+  desc_t queue_desc_r;
+  desc_t queue_desc;
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      queue_push_r <= 1'b0;
+    end else begin
+      queue_push_r <= lkp_queue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lkp_queue) begin
+      queue_desc_r <= push_desc;
+    end
+  end
+
+  always_comb begin
+    queue_desc     = queue_desc_r;
+    queue_desc.bad = queue_desc_r.bad || (vrd_bad && (vrd_head == queue_desc_r.head));
+  end
+
   // Register the drain state ahead of the groups
   // A group then retires a cycle later, well inside the time allowed after the
   // drain begins, and the drain input reaches no counter of the buffer.
@@ -379,8 +407,8 @@ module iw_ibuf
   ) u_strand (
       .i_clk         (i_clk),
       .i_rst_n       (run_rst_n),
-      .i_push        (lkp_queue),
-      .i_push_cand   (i_lkp.cand),
+      .i_push        (queue_push_r),
+      .i_push_cand   (queue_desc.cand),
       .o_push_tag    (push_tag),
       .i_pop         (q_pop),
       .i_pop_tag     (pop_tag),
@@ -402,8 +430,8 @@ module iw_ibuf
       .i_clk       (i_clk),
       .i_rst_n     (run_rst_n),
       .i_halt      (halt_r),
-      .i_push      (lkp_queue),
-      .i_push_desc (push_desc),
+      .i_push      (queue_push_r),
+      .i_push_desc (queue_desc),
       .i_push_tag  (push_tag),
       .i_epoch     (epoch),
       .i_vrd_bad   (vrd_bad),
@@ -653,6 +681,38 @@ module iw_ibuf
         pool_used,
         POOL_CELLS
     );
+
+  // Every read trails its packet's first write by MAX_RX_IDLE plus VRD_LAT plus one
+  localparam int READ_LEAD = MAX_RX_IDLE + VRD_LAT + 1;
+
+  longint unsigned cycle_r;
+  longint unsigned first_write_r[NUM_CELLS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_r <= 0;
+    end else begin
+      cycle_r <= cycle_r + 1;
+    end
+    if (accept) begin
+      first_write_r[accept_head] <= cycle_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (CHECK_READ_LEAD && i_rst_n && start.valid) begin
+      a_read_lead :
+      assert (cycle_r + 1 >= first_write_r[start.head] + READ_LEAD)
+      else
+        $error(
+            "port %0d: head %0d read %0d cycles after its first write, %0d needed",
+            i_port,
+            start.head,
+            cycle_r + 1 - first_write_r[start.head],
+            READ_LEAD
+        );
+    end
+  end
 
   a_halt_quiet :
   assert property (@(posedge i_clk) disable iff (clear)

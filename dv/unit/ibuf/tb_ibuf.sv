@@ -27,6 +27,11 @@ module tb_ibuf #(
   // packet keeps the idle limit
   localparam int SAFE_START = 13;
 
+  // A descriptor is shown this long after its packet's first write at the
+  // earliest, because the window and allocator take RESOLVE_LAT plus two
+  // cycles to a start, and the start must come 12 cycles after the first write
+  localparam int QUEUE_LEAD = MAX_RX_IDLE + VRD_LAT - RESOLVE_LAT - 2;
+
   // ---------------------------------------------------------------------------
   // Device under test
   logic                                        clk;
@@ -74,9 +79,13 @@ module tb_ibuf #(
   bit                                          drive_seeded;
   bit                                          check_seeded;
 
+  // Turn off the buffer's check of the start's lead over the first write,
+  // because the allocator model starts packets early on purpose to reach the
+  // read engine's underrun path. The lead of the lane queue is checked here.
   iw_ibuf #(
-      .NUM_PORTS(NUM_PORTS),
-      .RETRY_EN (RETRY_EN)
+      .NUM_PORTS      (NUM_PORTS),
+      .RETRY_EN       (RETRY_EN),
+      .CHECK_READ_LEAD(1'b0)
   ) u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
@@ -244,6 +253,8 @@ module tb_ibuf #(
   int                                         exp_q             [   NUM_LANES] [$];
   int                                         live              [int];
   int                                         head_id           [int];
+  longint                                     first_write_at    [int];
+  int                                         queue_lead_checks;
   int                                         win_ids           [           $];
   longint                                     win_due           [           $];
   bit                                         win_free          [           $];
@@ -1159,7 +1170,24 @@ module tb_ibuf #(
       check_credit();
       if (NUM_CELLS - free_count() > used_max) used_max = NUM_CELLS - free_count();
 
+      // Check the lead of every descriptor shown over its first write
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (q_valid[l] && first_write_at.exists(int'(q_desc[l].head))) begin
+          check(cyc >= first_write_at[int'(q_desc[l].head)] + QUEUE_LEAD, $sformatf(
+                "lane %0d shows head %0d %0d cycles after its first write, %0d needed",
+                l,
+                q_desc[l].head,
+                cyc - first_write_at[int'(q_desc[l].head)],
+                QUEUE_LEAD
+                ));
+          queue_lead_checks++;
+        end
+      end
+
       // Note where each packet starts, and the cells it is written to, in order
+      if (u_dut.u_wr.start_beat && u_dut.u_wr.accept) begin
+        first_write_at[int'(u_dut.u_wr.wr_cell)] = cyc;
+      end
       if (u_dut.u_wr.start_beat) begin
         pkts[beat_id].dut_head   = int'(u_dut.u_wr.wr_cell);
         pkts[beat_id].dut_stored = u_dut.u_wr.accept;
@@ -2159,6 +2187,9 @@ module tb_ibuf #(
     $display("tb_ibuf: %0d writes, %0d not to the bank with the most free cells", bank_writes,
              bank_fallbacks);
     check(safe_starts > 1000, $sformatf("only %0d starts kept the idle limit", safe_starts));
+    $display("tb_ibuf: %0d lane queue heads checked for their lead over the first write",
+             queue_lead_checks);
+    check(queue_lead_checks > 1000, $sformatf("only %0d lane queue heads checked", queue_lead_checks));
     if (RETRY_EN) begin
       $display(
           "tb_ibuf: %0d packets taken out of blocks received at a bad verdict, %0d refused against the limit seen and replayed",
