@@ -378,8 +378,13 @@ slow packet that is pending still counts as a link of its block's chain.
 The writer of a committed packet can still fall behind its reader. If the cell
 due in a booked cycle has not been written, or the packet's last beat is due
 before its tail verdict, the read engine ends the packet in that cycle with a
-short final beat and stomp set. It pulses ``o_underrun``, which is counted per
-input port as RD_UNDERRUN.
+short final beat and stomp set. The buffer keeps a flag per head for such a
+packet and pulses ``o_underrun`` in the cycle after its tail verdict, which
+is counted per input port as RD_UNDERRUN. It pulses only for a good verdict
+that is not cut at LEN, because a packet truncated on its link always
+underruns before the receive link closes it, and its bad verdict is already
+counted as a receive error. A port reset clears the flags, so an underrun
+whose verdict the reset cuts off is not counted.
 
 The read engine works on beat k of a start in S in five steps, one a cycle: it
 reads the cell's link in S + k, reads the cell from its bank in S + k + 1,
@@ -786,7 +791,7 @@ allocator.
      - A packet past ``MAX_RX_IDLE`` idle cycles, held until its tail verdict.
    * - ``o_underrun``
      - buffer to monitor
-     - One pulse per packet cut short by an underrun, counted as RD_UNDERRUN.
+     - One pulse per packet cut short by an underrun, in the cycle after its good tail verdict, counted as RD_UNDERRUN.
 
 Both the buffer and the allocator see the port's registered reset in the same
 cycle R. The allocator cancels the starts S with S + ``START_LAT`` at or after

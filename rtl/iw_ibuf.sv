@@ -244,6 +244,7 @@ module iw_ibuf
   logic  [      BEATS_W-1:0]                  arr_beats;
   logic  [       TIME_W-1:0]                  arr_time;
   logic                                       arr_bad;
+  logic                                       vrd_valid;
   logic                                       vrd_bad;
   logic  [       CELL_W-1:0]                  vrd_head;
   logic  [    NUM_CELLS-1:0]                  bad;
@@ -313,6 +314,7 @@ module iw_ibuf
       .o_arr_beats   (arr_beats),
       .o_arr_time    (arr_time),
       .o_arr_bad     (arr_bad),
+      .o_vrd_valid   (vrd_valid),
       .o_vrd_bad     (vrd_bad),
       .o_vrd_head    (vrd_head),
       .o_bad         (bad),
@@ -545,6 +547,8 @@ module iw_ibuf
   // Read engine
   // A start while halted is sent as its head cell alone.
   start_t start;
+  logic rd_underrun;
+  logic [CELL_W-1:0] rd_underrun_head;
   logic rd_ecc_single;
   logic rd_ecc_double;
   logic rd_busy;
@@ -558,48 +562,76 @@ module iw_ibuf
   iw_ibuf_rd #(
       .NUM_PORTS(NUM_PORTS)
   ) u_rd (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_port_rst    (i_port_rst),
-      .i_port        (i_port),
-      .i_halt        (halt_r),
-      .i_start       (start),
-      .o_link_en     (link_en),
-      .o_link_cell   (link_cell),
-      .o_link_head   (link_head_q),
-      .o_link_index  (link_index),
-      .i_link_ready  (link_ready),
-      .i_link_next   (link_rd_next),
-      .i_link_last   (link_rd_last),
-      .i_link_bytes  (link_rd_bytes),
-      .i_link_lane   (link_rd_lane),
-      .i_link_double (link_rd_double),
-      .o_query_head  (query_head[1]),
-      .i_pend        (query_pend[1]),
-      .i_head_bad    (bad[query_head[1]]),
-      .i_cut         (query_cut[1]),
-      .o_rd_en       (rd_en),
-      .o_rd_cell     (rd_cell),
-      .i_rdata       (bank_rdata),
-      .o_free        (free[1:0]),
-      .o_free_cell   (free_cell[1:0]),
-      .o_free_lane   (free_lane[1:0]),
-      .o_rest_valid  (rest_valid),
-      .o_rest_cell   (rest_cell),
-      .o_rest_head   (rest_head),
-      .o_rest_index  (rest_index),
-      .o_xb_valid    (o_xb_valid),
-      .o_xb_data     (o_xb_data),
-      .o_xb_sb       (o_xb_sb),
-      .o_xb_sel      (o_xb_sel),
-      .o_underrun    (o_underrun),
-      .o_cancel_count(cancel_count),
-      .o_busy        (rd_busy),
-      .o_ecc_single  (rd_ecc_single),
-      .o_ecc_double  (rd_ecc_double)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_port_rst     (i_port_rst),
+      .i_port         (i_port),
+      .i_halt         (halt_r),
+      .i_start        (start),
+      .o_link_en      (link_en),
+      .o_link_cell    (link_cell),
+      .o_link_head    (link_head_q),
+      .o_link_index   (link_index),
+      .i_link_ready   (link_ready),
+      .i_link_next    (link_rd_next),
+      .i_link_last    (link_rd_last),
+      .i_link_bytes   (link_rd_bytes),
+      .i_link_lane    (link_rd_lane),
+      .i_link_double  (link_rd_double),
+      .o_query_head   (query_head[1]),
+      .i_pend         (query_pend[1]),
+      .i_head_bad     (bad[query_head[1]]),
+      .i_cut          (query_cut[1]),
+      .o_rd_en        (rd_en),
+      .o_rd_cell      (rd_cell),
+      .i_rdata        (bank_rdata),
+      .o_free         (free[1:0]),
+      .o_free_cell    (free_cell[1:0]),
+      .o_free_lane    (free_lane[1:0]),
+      .o_rest_valid   (rest_valid),
+      .o_rest_cell    (rest_cell),
+      .o_rest_head    (rest_head),
+      .o_rest_index   (rest_index),
+      .o_xb_valid     (o_xb_valid),
+      .o_xb_data      (o_xb_data),
+      .o_xb_sb        (o_xb_sb),
+      .o_xb_sel       (o_xb_sel),
+      .o_underrun     (rd_underrun),
+      .o_underrun_head(rd_underrun_head),
+      .o_cancel_count (cancel_count),
+      .o_busy         (rd_busy),
+      .o_ecc_single   (rd_ecc_single),
+      .o_ecc_double   (rd_ecc_double)
   );
 
   assign o_busy = rd_busy;
+
+  // Count an underrun at its packet's good verdict
+  // A packet truncated on its link underruns before its bad verdict comes, and
+  // it is counted as a receive error alone, so the underrun is held per head
+  // and dropped at a verdict that is bad or cut at LEN.
+  logic [NUM_CELLS-1:0] underran_r;
+  logic                 underrun_evt_r;
+  logic                 underran_now;
+
+  assign underran_now = underran_r[vrd_head] || (rd_underrun && (rd_underrun_head == vrd_head));
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      underran_r     <= '0;
+      underrun_evt_r <= 1'b0;
+    end else begin
+      if (rd_underrun) begin
+        underran_r[rd_underrun_head] <= 1'b1;
+      end
+      if (vrd_valid) begin
+        underran_r[vrd_head] <= 1'b0;
+      end
+      underrun_evt_r <= vrd_valid && !vrd_bad && underran_now;
+    end
+  end
+
+  assign o_underrun = underrun_evt_r;
 
   // Halt after an uncorrectable pointer or descriptor
   // Admission, the lane queues and both walkers stop, and the read engine closes

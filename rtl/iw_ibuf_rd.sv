@@ -57,11 +57,12 @@ module iw_ibuf_rd
     output logic     [NUM_PORTS:0] o_xb_sel,
 
     // Events
-    output logic       o_underrun,
-    output logic [2:0] o_cancel_count,
-    output logic       o_busy,
-    output logic       o_ecc_single,
-    output logic       o_ecc_double
+    output logic              o_underrun,
+    output logic [CELL_W-1:0] o_underrun_head,
+    output logic [       2:0] o_cancel_count,
+    output logic              o_busy,
+    output logic              o_ecc_single,
+    output logic              o_ecc_double
 );
 
   localparam int NUM_WORDS = BEAT_W / ECC_WORD_W;
@@ -306,8 +307,8 @@ module iw_ibuf_rd
     data_r <= word_data;
   end
 
-  logic unused_bank;
-  assign unused_bank = ^slot_3_r.bank;
+  logic unused_slot;
+  assign unused_slot = ^{slot_3_r.bank, slot_3_r.underrun};
 
   // Stomp the last beat of a packet with an uncorrectable beat
   logic packet_double_r;
@@ -328,15 +329,12 @@ module iw_ibuf_rd
   logic     [BEAT_W-1:0] xb_data_r;
   beat_sb_t              xb_sb_r;
   logic     [ SEL_W-1:0] xb_sel_r;
-  logic                  xb_underrun_r;
 
   always_ff @(posedge i_clk) begin
     if (clear) begin
-      xb_valid_r    <= 1'b0;
-      xb_underrun_r <= 1'b0;
+      xb_valid_r <= 1'b0;
     end else begin
-      xb_valid_r    <= slot_3_r.valid;
-      xb_underrun_r <= slot_3_r.valid && slot_3_r.underrun;
+      xb_valid_r <= slot_3_r.valid;
     end
   end
 
@@ -368,7 +366,9 @@ module iw_ibuf_rd
     end
   end
 
-  assign o_underrun = xb_underrun_r && !i_port_rst;
+  // Report an underrun when it is decided
+  assign o_underrun      = l_valid_r && slot.underrun && !clear;
+  assign o_underrun_head = l_head_r;
 
   // Count the starts whose first beat is due in the first cycle of a reset or later
   logic [STAGES-1:0] start_hist_r;

@@ -93,7 +93,9 @@ module iw_ibuf_wr
     output logic  [       TIME_W-1:0] o_arr_time,
     output logic                      o_arr_bad,
 
-    // Verdict known bad this cycle, and every verdict known bad before
+    // Verdict of a stored packet this cycle, known bad, and every verdict
+    // known bad before
+    output logic                 o_vrd_valid,
     output logic                 o_vrd_bad,
     output logic [   CELL_W-1:0] o_vrd_head,
     output logic [NUM_CELLS-1:0] o_bad,
@@ -513,6 +515,7 @@ module iw_ibuf_wr
   assign o_arr_beats = arrival_out.beats;
   assign o_arr_time = arrival_out.arrival;
   assign o_arr_bad = bad_r[arrival_out.head] || (vrd_bad && (tail_out.head == arrival_out.head));
+  assign o_vrd_valid = tail_out.valid && tail_out.stored;
   assign o_vrd_bad = vrd_bad;
   assign o_tail_valid = tail_out.valid && (tail_out.lane < LANE_W'(NUM_DATA_VLS));
   assign o_tail_stored = tail_out.stored;

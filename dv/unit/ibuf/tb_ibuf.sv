@@ -152,6 +152,7 @@ module tb_ibuf #(
     bit       replay;
     bit       owes;
     bit       cut;
+    bit       underran;
     int       bad_link;
     longint   wcyc        [$];
     longint   wlast;
@@ -281,6 +282,9 @@ module tb_ibuf #(
   int                                         packets_read;
   int                                         packets_freed;
   int                                         underruns;
+  int                                         underrun_pulses;
+  int                                         exp_underrun_pulses;
+  int                                         vrd_id_at         [longint];
   int                                         close_beats;
   int                                         alone_beats;
   int                                         cut_beats;
@@ -622,6 +626,7 @@ module tb_ibuf #(
       vrd = p.verdict;
       p.vrd_cycle = cyc;
       p.vrd_seen = 1'b1;
+      vrd_id_at[cyc] = e.id;
 
       // Take a bad packet out of blocks received and replay it, as the retry link does
       // The replay goes ahead of other packets with no new charge.
@@ -950,7 +955,6 @@ module tb_ibuf #(
 
     // First cycle of a port reset: close the packet under way, cancel the rest
     if (port_rst && (cyc == reset_cycle)) begin
-      check(!underrun, "underrun in the first cycle of a port reset");
       if ((e != null) && (cyc > e.start_cycle + START_LAT)) begin
         sel = '0;
         sel[e.dest] = 1'b1;
@@ -977,7 +981,6 @@ module tb_ibuf #(
 
     if (e == null) begin
       check(!xb_valid, "beat on the row with no beat booked");
-      check(!underrun, "underrun with no beat booked");
       return;
     end
     k = int'(cyc - e.start_cycle - START_LAT);
@@ -1020,10 +1023,14 @@ module tb_ibuf #(
           e.p.cut,
           b.close
           ));
-    check(underrun == b.underrun, $sformatf(
-          "packet %0d beat %0d: underrun %0b, expected %0b", e.p.id, k, underrun, b.underrun));
     if (b.underrun) begin
       underruns++;
+
+      // Expect the underrun to be counted at a good verdict alone
+      if ((e.p.verdict == VRD_GOOD) && !e.p.cut) begin
+        e.p.underran = 1'b1;
+        exp_underrun_pulses++;
+      end
       check(!((e.p.idle <= MAX_RX_IDLE) && !e.p.cut && (e.start_cycle >= e.p.wcyc[0] + SAFE_START)),
             $sformatf(
             "packet %0d keeps the idle limit, started %0d cycles after its first write, and underran at beat %0d of %0d (start %0d, writes %p, verdict %0d)",
@@ -1145,6 +1152,15 @@ module tb_ibuf #(
     end
     if (rst_n) begin
       if (q_pop) take_pop();
+
+      // Check an underrun pulse against the verdict of the cycle before
+      if (underrun) begin
+        underrun_pulses++;
+        check(vrd_id_at.exists(cyc - 1) && (pkts[vrd_id_at[cyc-1]].verdict == VRD_GOOD)
+              && !pkts[vrd_id_at[cyc-1]].cut,
+              "underrun counted with no good verdict in the cycle before");
+      end
+      if (vrd_id_at.exists(cyc - 1)) vrd_id_at.delete(cyc - 1);
       if (ecc.fatal && !fatal_mode) enter_halt();
       if (fatal_mode) check(q_valid == '0, "lane queue offered while halted");
       check_row();
@@ -1316,9 +1332,12 @@ module tb_ibuf #(
           "%s: %0d double-bit events, expected %0d", name, ecc_double_count, exp_ecc_double));
     check(fatal_count == exp_fatal, $sformatf(
           "%s: %0d fatal events, expected %0d", name, fatal_count, exp_fatal));
+    check(underrun_pulses == exp_underrun_pulses, $sformatf(
+          "%s: %0d underruns counted, expected %0d", name, underrun_pulses, exp_underrun_pulses));
     $display(
-        "tb_ibuf: %s: %0d sent, %0d read whole, %0d freed, %0d underruns, %0d cut at LEN, errors %0d",
-        name, packets_sent, packets_read, packets_freed, underruns, cut_beats, errors);
+        "tb_ibuf: %s: %0d sent, %0d read whole, %0d freed, %0d underruns (%0d counted), %0d cut at LEN, errors %0d",
+        name, packets_sent, packets_read, packets_freed, underruns, underrun_pulses, cut_beats,
+        errors);
   endtask
 
   // Run for a number of cycles with progress lines
@@ -1340,6 +1359,14 @@ module tb_ibuf #(
     int held;
     held = live.size();
     exp_disc[DISC_RESET] += held;
+
+    // Drop the underruns whose verdict the reset cuts off
+    foreach (pkts[i]) begin
+      if (pkts[i].underran && !(pkts[i].vrd_seen && (pkts[i].vrd_cycle < cyc))) begin
+        pkts[i].underran = 1'b0;
+        exp_underrun_pulses--;
+      end
+    end
     reset_cycle = cyc;
     $display("tb_ibuf: port reset at cycle %0d with %0d packets held and %0d started", cyc, held,
              rd_q.size());
@@ -1614,6 +1641,9 @@ module tb_ibuf #(
     alone_beats = 0;
     cut_beats = 0;
     underruns = 0;
+    underrun_pulses = 0;
+    exp_underrun_pulses = 0;
+    vrd_id_at.delete();
     safe_starts = 0;
     reset_closes = 0;
     reset_cancels = 0;
