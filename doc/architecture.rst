@@ -131,7 +131,10 @@ credit, and it is then refused and replayed again. A packet that the buffer
 refuses at admission is left out of blocks received, so it uses no credit and
 gives none back, and the sender replays it. Counting it would raise the limit
 by blocks that no cell backs. A link restart clears blocks received, and a
-drop at the verdict of a packet caught in the restart promises nothing.
+drop at the verdict of a packet caught in the restart promises nothing. The
+restart also takes the owed credit out of the limit and forgets it, so the
+limit sent after a restart is backed by promised credit alone, and the owed
+cells go back to the pool as they return.
 
 Allocation
 ----------

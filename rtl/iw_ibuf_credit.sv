@@ -210,6 +210,15 @@ module iw_ibuf_credit
       if (use_r[DELAY-1].valid && (use_r[DELAY-1].vl == VL_IDX_W'(v))) begin
         limit_part_nxt[v] = limit_part_nxt[v] - COUNT_W'(use_r[DELAY-1].credits);
       end
+
+      // Forget owed credit at a link restart
+      // The limit starts again from blocks received of zero, and owed credit
+      // in it would let a first transmission past the promise, where it is
+      // refused. The owed cells go back to the pool as they return.
+      if (RETRY_EN && i_link_restart) begin
+        limit_part_nxt[v] = limit_part_nxt[v] - owed_nxt[v];
+        owed_nxt[v]       = '0;
+      end
     end
   end
 
