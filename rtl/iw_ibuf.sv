@@ -724,7 +724,7 @@ module iw_ibuf
     if (!i_rst_n) begin
       cycle_r <= 0;
     end else begin
-      cycle_r <= cycle_r + 1;
+      cycle_r <= cycle_r + 64'd1;
     end
     if (accept) begin
       first_write_r[accept_head] <= cycle_r;
@@ -734,13 +734,13 @@ module iw_ibuf
   always_ff @(posedge i_clk) begin
     if (CHECK_READ_LEAD && i_rst_n && start.valid) begin
       a_read_lead :
-      assert (cycle_r + 1 >= first_write_r[start.head] + READ_LEAD)
+      assert (cycle_r + 64'd1 >= first_write_r[start.head] + 64'(READ_LEAD))
       else
         $error(
             "port %0d: head %0d read %0d cycles after its first write, %0d needed",
             i_port,
             start.head,
-            cycle_r + 1 - first_write_r[start.head],
+            cycle_r + 64'd1 - first_write_r[start.head],
             READ_LEAD
         );
     end
