@@ -127,7 +127,11 @@ promised again at the verdict, and the rest as the packet's own cells return
 to a free list. Until then the rest is owed. Every cell of the VL that returns
 while credit is owed is promised again at once, before a grant can give its
 room to another VL. A replay that arrives before then can find its VL without
-credit, and it is then refused and replayed again. A packet that the buffer
+credit, and it is then refused and replayed again. Note that the cells of a
+packet read through before its verdict have mostly gone back to the pool by
+the time it is dropped. If the VL then holds no other cell, the owed credit
+waits for a cell of the VL that may never come, and a sender whose next
+packet is that replay stalls. This is a known issue of this release. A packet that the buffer
 refuses at admission is left out of blocks received, so it uses no credit and
 gives none back, and the sender replays it. Counting it would raise the limit
 by blocks that no cell backs. A link restart clears blocks received, and a
@@ -397,9 +401,10 @@ is written in the cycle after the buffer takes beat k + 1, or two cycles after
 the packet's last beat, so beat k underruns unless beat k + 1 was taken by
 S + k - 2 or the last beat by S + k - 3. The last beat also underruns unless
 its verdict came by S + k. A packet that keeps ``MAX_RX_IDLE`` and starts at
-least 12 cycles after its first write therefore never underruns, one cycle
-inside the 13 that the start path leaves. The short final beat carries 4 bytes
-of zeros. The freer then takes the packet's cells from the one that underran,
+least 12 cycles after its first write, as every start does, therefore never
+underruns. A packet with exactly ``MAX_RX_IDLE`` idle cycles has no margin,
+because its last beat is read in the cycle after its verdict. The short final
+beat carries 4 bytes of zeros. The freer then takes the packet's cells from the one that underran,
 and frees the head once the verdict is in.
 
 The slow flag rises in the cycle after the packet's ninth idle cycle and falls
