@@ -792,7 +792,7 @@ was sending is cut short without an end beat. Packets queued for it at other
 inputs are handled as for a link down.
 
 Other ports see the reset port as down from the write that sets its bit until
-its free lists are rebuilt after the write that clears it. A packet whose
+the write that clears it. A packet whose
 first beat arrives 8 or more cycles after the access phase of the setting
 write has the port removed as a candidate, and one that arrives 8 or more
 cycles after the clearing write keeps it. From then on the port is handled as

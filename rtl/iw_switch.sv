@@ -125,7 +125,11 @@ module iw_switch
   // Each port waits for its own lists only, so a port reset leaves the other links up.
   assign init_done = &port_init_done;
   assign link_up   = i_link_up & port_init_done & ~fatal;
-  assign out_up    = link_up & ~port_in_rst;
+
+  // Offer a reset port as a candidate again as soon as its reset ends
+  // Its buffer rebuilds its lists for longer than the specification's 8 cycles
+  // allow, and packets queued for it wait for its link to become ACTIVE anyway.
+  assign out_up    = i_link_up & ~fatal & ~port_in_rst;
 
   // Ports
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
