@@ -127,11 +127,18 @@ promised again at the verdict, and the rest as the packet's own cells return
 to a free list. Until then the rest is owed. Every cell of the VL that returns
 while credit is owed is promised again at once, before a grant can give its
 room to another VL. A replay that arrives before then can find its VL without
-credit, and it is then refused and replayed again. A packet that the buffer
+credit, and it is then refused and replayed again. Note that the cells of a
+packet read through before its verdict have mostly gone back to the pool by
+the time it is dropped. If the VL then holds no other cell, the owed credit
+waits for a cell of the VL that may never come, and a sender whose next
+packet is that replay stalls. This is a known issue of this release. A packet that the buffer
 refuses at admission is left out of blocks received, so it uses no credit and
 gives none back, and the sender replays it. Counting it would raise the limit
 by blocks that no cell backs. A link restart clears blocks received, and a
-drop at the verdict of a packet caught in the restart promises nothing.
+drop at the verdict of a packet caught in the restart promises nothing. The
+restart also takes the owed credit out of the limit and forgets it, so the
+limit sent after a restart is backed by promised credit alone, and the owed
+cells go back to the pool as they return.
 
 Allocation
 ----------
@@ -354,7 +361,10 @@ The PCS may leave at most ``MAX_RX_IDLE`` idle cycles inside one packet,
 counted from its first beat to its last. That is more than a 400 Gb/s PCS on
 this 460.8 Gb/s interface needs for the largest packet. The lookup, the window
 and the allocation put the first read of a packet at least 13 cycles behind
-its first write, which is ``MAX_RX_IDLE`` plus ``VRD_LAT`` plus one. A packet
+its first write, which is ``MAX_RX_IDLE`` plus ``VRD_LAT`` plus one. The
+buffer holds each descriptor for one cycle before its lane queue takes it, so
+that a start comes at least 12 cycles after the packet's first write, and an
+assertion in the buffer checks this lead at every start. A packet
 that keeps the rule is therefore read only where it has been written, and its
 last beat is read after its tail verdict. Cut-through is always safe for such
 a packet, and the uncontended latency holds for every length.
@@ -375,8 +385,13 @@ slow packet that is pending still counts as a link of its block's chain.
 The writer of a committed packet can still fall behind its reader. If the cell
 due in a booked cycle has not been written, or the packet's last beat is due
 before its tail verdict, the read engine ends the packet in that cycle with a
-short final beat and stomp set. It pulses ``o_underrun``, which is counted per
-input port as RD_UNDERRUN.
+short final beat and stomp set. The buffer keeps a flag per head for such a
+packet and pulses ``o_underrun`` in the cycle after its tail verdict, which
+is counted per input port as RD_UNDERRUN. It pulses only for a good verdict
+that is not cut at LEN, because a packet truncated on its link always
+underruns before the receive link closes it, and its bad verdict is already
+counted as a receive error. A port reset clears the flags, so an underrun
+whose verdict the reset cuts off is not counted.
 
 The read engine works on beat k of a start in S in five steps, one a cycle: it
 reads the cell's link in S + k, reads the cell from its bank in S + k + 1,
@@ -386,9 +401,10 @@ is written in the cycle after the buffer takes beat k + 1, or two cycles after
 the packet's last beat, so beat k underruns unless beat k + 1 was taken by
 S + k - 2 or the last beat by S + k - 3. The last beat also underruns unless
 its verdict came by S + k. A packet that keeps ``MAX_RX_IDLE`` and starts at
-least 12 cycles after its first write therefore never underruns, one cycle
-inside the 13 that the start path leaves. The short final beat carries 4 bytes
-of zeros. The freer then takes the packet's cells from the one that underran,
+least 12 cycles after its first write, as every start does, therefore never
+underruns. A packet with exactly ``MAX_RX_IDLE`` idle cycles has no margin,
+because its last beat is read in the cycle after its verdict. The short final
+beat carries 4 bytes of zeros. The freer then takes the packet's cells from the one that underran,
 and frees the head once the verdict is in.
 
 The slow flag rises in the cycle after the packet's ninth idle cycle and falls
@@ -783,7 +799,7 @@ allocator.
      - A packet past ``MAX_RX_IDLE`` idle cycles, held until its tail verdict.
    * - ``o_underrun``
      - buffer to monitor
-     - One pulse per packet cut short by an underrun, counted as RD_UNDERRUN.
+     - One pulse per packet cut short by an underrun, in the cycle after its good tail verdict, counted as RD_UNDERRUN.
 
 Both the buffer and the allocator see the port's registered reset in the same
 cycle R. The allocator cancels the starts S with S + ``START_LAT`` at or after

@@ -27,6 +27,11 @@ module tb_ibuf #(
   // packet keeps the idle limit
   localparam int SAFE_START = 13;
 
+  // A descriptor is shown this long after its packet's first write at the
+  // earliest, because the window and allocator take RESOLVE_LAT plus two
+  // cycles to a start, and the start must come 12 cycles after the first write
+  localparam int QUEUE_LEAD = MAX_RX_IDLE + VRD_LAT - RESOLVE_LAT - 2;
+
   // ---------------------------------------------------------------------------
   // Device under test
   logic                                        clk;
@@ -74,9 +79,13 @@ module tb_ibuf #(
   bit                                          drive_seeded;
   bit                                          check_seeded;
 
+  // Turn off the buffer's check of the start's lead over the first write,
+  // because the allocator model starts packets early on purpose to reach the
+  // read engine's underrun path. The lead of the lane queue is checked here.
   iw_ibuf #(
-      .NUM_PORTS(NUM_PORTS),
-      .RETRY_EN (RETRY_EN)
+      .NUM_PORTS      (NUM_PORTS),
+      .RETRY_EN       (RETRY_EN),
+      .CHECK_READ_LEAD(1'b0)
   ) u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
@@ -143,6 +152,7 @@ module tb_ibuf #(
     bit       replay;
     bit       owes;
     bit       cut;
+    bit       underran;
     int       bad_link;
     longint   wcyc        [$];
     longint   wlast;
@@ -244,6 +254,8 @@ module tb_ibuf #(
   int                                         exp_q             [   NUM_LANES] [$];
   int                                         live              [int];
   int                                         head_id           [int];
+  longint                                     first_write_at    [int];
+  int                                         queue_lead_checks;
   int                                         win_ids           [           $];
   longint                                     win_due           [           $];
   bit                                         win_free          [           $];
@@ -270,6 +282,9 @@ module tb_ibuf #(
   int                                         packets_read;
   int                                         packets_freed;
   int                                         underruns;
+  int                                         underrun_pulses;
+  int                                         exp_underrun_pulses;
+  int                                         vrd_id_at         [longint];
   int                                         close_beats;
   int                                         alone_beats;
   int                                         cut_beats;
@@ -611,6 +626,7 @@ module tb_ibuf #(
       vrd = p.verdict;
       p.vrd_cycle = cyc;
       p.vrd_seen = 1'b1;
+      vrd_id_at[cyc] = e.id;
 
       // Take a bad packet out of blocks received and replay it, as the retry link does
       // The replay goes ahead of other packets with no new charge.
@@ -939,7 +955,6 @@ module tb_ibuf #(
 
     // First cycle of a port reset: close the packet under way, cancel the rest
     if (port_rst && (cyc == reset_cycle)) begin
-      check(!underrun, "underrun in the first cycle of a port reset");
       if ((e != null) && (cyc > e.start_cycle + START_LAT)) begin
         sel = '0;
         sel[e.dest] = 1'b1;
@@ -966,7 +981,6 @@ module tb_ibuf #(
 
     if (e == null) begin
       check(!xb_valid, "beat on the row with no beat booked");
-      check(!underrun, "underrun with no beat booked");
       return;
     end
     k = int'(cyc - e.start_cycle - START_LAT);
@@ -1009,10 +1023,14 @@ module tb_ibuf #(
           e.p.cut,
           b.close
           ));
-    check(underrun == b.underrun, $sformatf(
-          "packet %0d beat %0d: underrun %0b, expected %0b", e.p.id, k, underrun, b.underrun));
     if (b.underrun) begin
       underruns++;
+
+      // Expect the underrun to be counted at a good verdict alone
+      if ((e.p.verdict == VRD_GOOD) && !e.p.cut) begin
+        e.p.underran = 1'b1;
+        exp_underrun_pulses++;
+      end
       check(!((e.p.idle <= MAX_RX_IDLE) && !e.p.cut && (e.start_cycle >= e.p.wcyc[0] + SAFE_START)),
             $sformatf(
             "packet %0d keeps the idle limit, started %0d cycles after its first write, and underran at beat %0d of %0d (start %0d, writes %p, verdict %0d)",
@@ -1134,6 +1152,15 @@ module tb_ibuf #(
     end
     if (rst_n) begin
       if (q_pop) take_pop();
+
+      // Check an underrun pulse against the verdict of the cycle before
+      if (underrun) begin
+        underrun_pulses++;
+        check(vrd_id_at.exists(cyc - 1) && (pkts[vrd_id_at[cyc-1]].verdict == VRD_GOOD)
+              && !pkts[vrd_id_at[cyc-1]].cut,
+              "underrun counted with no good verdict in the cycle before");
+      end
+      if (vrd_id_at.exists(cyc - 1)) vrd_id_at.delete(cyc - 1);
       if (ecc.fatal && !fatal_mode) enter_halt();
       if (fatal_mode) check(q_valid == '0, "lane queue offered while halted");
       check_row();
@@ -1159,7 +1186,24 @@ module tb_ibuf #(
       check_credit();
       if (NUM_CELLS - free_count() > used_max) used_max = NUM_CELLS - free_count();
 
+      // Check the lead of every descriptor shown over its first write
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (q_valid[l] && first_write_at.exists(int'(q_desc[l].head))) begin
+          check(cyc >= first_write_at[int'(q_desc[l].head)] + QUEUE_LEAD, $sformatf(
+                "lane %0d shows head %0d %0d cycles after its first write, %0d needed",
+                l,
+                q_desc[l].head,
+                cyc - first_write_at[int'(q_desc[l].head)],
+                QUEUE_LEAD
+                ));
+          queue_lead_checks++;
+        end
+      end
+
       // Note where each packet starts, and the cells it is written to, in order
+      if (u_dut.u_wr.start_beat && u_dut.u_wr.accept) begin
+        first_write_at[int'(u_dut.u_wr.wr_cell)] = cyc;
+      end
       if (u_dut.u_wr.start_beat) begin
         pkts[beat_id].dut_head   = int'(u_dut.u_wr.wr_cell);
         pkts[beat_id].dut_stored = u_dut.u_wr.accept;
@@ -1288,9 +1332,12 @@ module tb_ibuf #(
           "%s: %0d double-bit events, expected %0d", name, ecc_double_count, exp_ecc_double));
     check(fatal_count == exp_fatal, $sformatf(
           "%s: %0d fatal events, expected %0d", name, fatal_count, exp_fatal));
+    check(underrun_pulses == exp_underrun_pulses, $sformatf(
+          "%s: %0d underruns counted, expected %0d", name, underrun_pulses, exp_underrun_pulses));
     $display(
-        "tb_ibuf: %s: %0d sent, %0d read whole, %0d freed, %0d underruns, %0d cut at LEN, errors %0d",
-        name, packets_sent, packets_read, packets_freed, underruns, cut_beats, errors);
+        "tb_ibuf: %s: %0d sent, %0d read whole, %0d freed, %0d underruns (%0d counted), %0d cut at LEN, errors %0d",
+        name, packets_sent, packets_read, packets_freed, underruns, underrun_pulses, cut_beats,
+        errors);
   endtask
 
   // Run for a number of cycles with progress lines
@@ -1312,6 +1359,14 @@ module tb_ibuf #(
     int held;
     held = live.size();
     exp_disc[DISC_RESET] += held;
+
+    // Drop the underruns whose verdict the reset cuts off
+    foreach (pkts[i]) begin
+      if (pkts[i].underran && !(pkts[i].vrd_seen && (pkts[i].vrd_cycle < cyc))) begin
+        pkts[i].underran = 1'b0;
+        exp_underrun_pulses--;
+      end
+    end
     reset_cycle = cyc;
     $display("tb_ibuf: port reset at cycle %0d with %0d packets held and %0d started", cyc, held,
              rd_q.size());
@@ -1586,6 +1641,9 @@ module tb_ibuf #(
     alone_beats = 0;
     cut_beats = 0;
     underruns = 0;
+    underrun_pulses = 0;
+    exp_underrun_pulses = 0;
+    vrd_id_at.delete();
     safe_starts = 0;
     reset_closes = 0;
     reset_cancels = 0;
@@ -2159,6 +2217,9 @@ module tb_ibuf #(
     $display("tb_ibuf: %0d writes, %0d not to the bank with the most free cells", bank_writes,
              bank_fallbacks);
     check(safe_starts > 1000, $sformatf("only %0d starts kept the idle limit", safe_starts));
+    $display("tb_ibuf: %0d lane queue heads checked for their lead over the first write",
+             queue_lead_checks);
+    check(queue_lead_checks > 1000, $sformatf("only %0d lane queue heads checked", queue_lead_checks));
     if (RETRY_EN) begin
       $display(
           "tb_ibuf: %0d packets taken out of blocks received at a bad verdict, %0d refused against the limit seen and replayed",
