@@ -904,13 +904,13 @@ half in control and half in data. They are deliberate test bugs: each is
 applied to a copy of the RTL and never to the design itself. ``make mutants``
 copies the RTL once per row, applies the row's one line to its copy and runs
 the row's test on it in the team simulator. The test is a unit test, or for
-the crossbar, port and switch files an 8-port top-level test of ``tb_switch``
-on the default build, named as ``<test>.default`` (for example
-``single_packet.default``), which costs one build and one run. A row is
-killed when the test fails on its own checks, an assertion or its cycle
-watchdog, and the run ends at its first error. A build error or a wall-clock
-time-out is not a kill. Every test named in the table first runs once without
-a mutant and must pass, or its rows are not decided.
+the port and switch files an 8-port top-level test of ``tb_switch`` on the
+default build, named as ``<test>.default`` (for example
+``link_flap.default``), which costs one build and one run. A row is killed
+when the test fails on its own checks, an assertion or its cycle watchdog,
+and the run ends at its first error. A build error or a wall-clock time-out
+is not a kill. Every test named in the table first runs once without a
+mutant and must pass, or its rows are not decided.
 
 A row whose status is ``equivalent`` is proved instead. Both copies are read
 by Yosys at the parameters that the status names and in the module that it
@@ -930,14 +930,31 @@ equivalent, <n> waived, <n> known, <n> undecided``.
 
 It fails when a row survives or is not decided (a build error, a time-out, a
 failed baseline or an unfinished proof), unless the row is listed in
-``dv/tests/known_failing.txt`` as ``mutant:<id>`` with its reason. You run
-some rows with ``make mutants MUTANT_IDS="m02 m07" MUTANT_JOBS=1``, and
+``dv/tests/known_failing.txt`` as ``mutant:<id>`` with its reason. It also
+fails when the table holds fewer than 15 rows of either class. You run some
+rows with ``make mutants MUTANT_IDS="m02 m07" MUTANT_JOBS=2``, and
 ``scripts/mutants_run --record`` writes the results into the table.
+
+Keeping the table current
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A row follows its line when the line moves, as long as its text occurs once in
+the file. Where the text occurs more than once, you set the row's line number
+by hand to the place it meant. A row whose line is gone leaves the table, and
+a replacement is drawn in the same file so that a rebuilt unit keeps its
+rows::
+
+    scripts/mutants_draw --top-up --only rtl/iw_alloc_round.sv --need data=2
+
+The draw drops the rows whose lines are gone, updates the moved ones and
+appends the new rows with status ``drawn``. Its comment line in the table
+records the seed and the files it drew from, so the draw can be repeated.
 
 History of the table
 ^^^^^^^^^^^^^^^^^^^^
 
-Four rows have left the table, and none of them had been shown to survive:
+These rows have left the table, and none of them had been shown to survive on
+the design they left:
 
 ====  =====================================  ======================================
 Row   Fault                                  Why it left
@@ -955,77 +972,63 @@ m28   ``o_vrd`` of the receive link          It does not build: the simulator
                                              in the design, so the row was taken
                                              back and run again, and left again when
                                              its build failed.
+m08   Reset value of ``exp_pend_r`` in the   The rebuilt ordering window has no
+      ordering window set to 1               express requests. The row had been
+                                             proved equivalent at two ports.
+m19   The OR of ``force_col`` in the         The rebuilt allocator rounds place no
+      allocator rounds inverted              forced matches. The row had been
+                                             waived on an argument.
+m27   ``force_col`` reset to ones            As m19. It had been killed.
+m33   The room compare of an input's         The rebuilt allocator keeps no input
+      queue in ``iw_sw_alloc.sv`` swapped    queues. It had been killed.
 ====  =====================================  ======================================
 
-A third draw added m32, m33 and m34 for m05, m12 and m16, so the table holds
-15 rows of each class. One fault has been rewritten, m01, because the
-crossbar that held its line was rebuilt without the row select register. It
-now sets the reset value of the crossbar's group valid register to ones, the
-same operator on the register that takes its place, and runs the crossbar's
-unit test ``xbar``. The rows follow their
-lines as they move, m08 followed a change of spacing, and m07 followed its
-line when ``{NUM_PORTS{init_done}}`` became ``port_init_done``, with the same
-operator at the same place. When the receive link was split, m18 and m31
-moved with their unchanged lines into ``iw_rx_frame.sv``, and the table names
-that file and the lines where the moved rows now stand. The tests of three rows changed, and so did the
-allocator's unit test:
+A third draw added m32, m33 and m34 for m05, m12 and m16. Draws 4 to 8 were
+made for the rebuilt start path (allocator, ordering window, input buffer,
+crossbar and transmit link), each from one file and in the class of the row it
+replaced: m35 in ``iw_order_window.sv`` for m08, m37 in ``iw_sw_alloc.sv`` for
+m33, and m38 and m39 in ``iw_alloc_round.sv`` for m19 and m27. m36 in
+``iw_alloc_req.sv`` and m40 in ``iw_ibuf_walk.sv`` were drawn for m03 and m25,
+whose faults were then found on new lines, so the two stay as added rows and
+the table holds 16 rows of each class.
 
-- m01 (crossbar) and m07 (link up) had been out of scope without a unit test.
-  m01 ran ``single_packet.default`` until it was rewritten for the rebuilt
-  crossbar, and m07 runs ``link_flap.default``, which stops at the first beat
-  that port 3 offers while its link is down. ``single_packet.default`` does
-  not kill m07.
+These rows were rewritten, each with the same operator on the line that took
+over its function:
+
+====  ====================================================================
+Row   Change
+====  ====================================================================
+m01   The crossbar was rebuilt without its row select register. The row
+      sets the reset value of the group valid register to ones and runs the
+      crossbar's unit test ``xbar``.
+m03   The candidate level compare of the allocator's request stage moved to
+      a shorter line of its own, where the row swaps the same ``>``.
+m07   Its line changed when ``{NUM_PORTS{init_done}}`` became
+      ``port_init_done``, with the operator at the same place.
+m15   The clear of the input buffer's halt register now reads the same as
+      two other lines of ``iw_ibuf.sv``, so its line number was set by hand.
+m25   The walker's beat index went to the read engine, and the row inverts
+      ``l_index_r`` in ``iw_ibuf_rd.sv``.
+====  ====================================================================
+
+Every other row of the rebuilt units kept its fault on its moved line. The
+tests of some rows changed:
+
 - m06 was waived on the argument that its line acts only with
   ``ADAPTIVE_EN=0`` and cannot reach the outputs. The argument was wrong: it
-  runs ``order_window_base``, the window's unit test on the base build, which
-  fails in cycle 3 on candidate 1 of a request.
-- The allocator's rows run ``sw_alloc``, which now holds every phase but the
-  32-port throughput phase. That phase is ``sw_alloc_rate``, a known failure,
-  so the rows are decided.
+  runs ``order_window_base``, the window's unit test on the base build.
+- m07 had been out of scope without a unit test. It ran ``link_flap.default``
+  until that test failed on the design without a mutant, at port 3's
+  DISC_HOQ count. It now runs ``drop_unsent.default``, which with the fault
+  counts none of its 40 lost packets. ``single_packet.default`` does not kill
+  m07.
+- The allocator's rows run ``sw_alloc``, which holds every phase but the
+  32-port throughput phase. That phase is ``sw_alloc_rate``.
 
 Results
 ^^^^^^^
 
-``make mutants`` (team simulator, ``MUTANT_JOBS=1``, 37 minutes on the loaded
-build machine) ran all 30 rows of this release and closed with::
-
-    mutants: 30 rows, 27 killed, 0 survived, 1 equivalent, 1 waived, 1 known, 0 undecided
-
-Every test passed without a mutant first. m20 was proved equivalent at
-``NUM_PORTS=4``, m08 survived as a waiver and m19 survived as a known issue.
-Seven rows stopped first at an assertion in the RTL and not at a check of the
-testbench: m01, m03, m09, m22, m25, m30 and m34. The run does not show whether
-the testbench would have failed on its own. m01 was then rewritten for the
-rebuilt crossbar, and ``make mutants MUTANT_IDS=m01`` (team simulator) killed
-the new row at a check of ``xbar``, its column 0 occupancy, in cycle 8, and
-``make mutants MUTANT_IDS=m20`` proved m20 equivalent again on the monitor
-that counts RD_UNDERRUN and the staging errors. The whole table has not been
-run again since.
-
-=====  ==========================================================================
-Row    Why it is not killed
-=====  ==========================================================================
-m08    The reset value of ``exp_pend_r`` acts only in the first cycle after a
-       reset, when every lane is empty, so no express request is offered
-       either way. ``dsec`` at ``NUM_PORTS=2`` did not finish in 30 minutes.
-       Waived in that run. Signal correspondence on the miter at
-       ``NUM_PORTS=2`` then proved it equivalent, first by hand and then with
-       ``make mutants MUTANT_IDS=m08`` (6 minutes, ``dsec`` stopped after
-       two), and the table now claims the proof.
-m19    The inverted sum drops the forced outputs of odd inputs from
-       ``force_col``, which masks the forced output from the other inputs'
-       requests. In the cycle a forced match reaches the request stage, the
-       reservation behind it already holds the output for every class
-       (``o_res_all``), so no other input can request it, and the mask acts
-       on nothing. No test can reach the difference, so none was written.
-       ``dsec`` on ``iw_sw_alloc`` at ``NUM_PORTS=2`` did not finish in 30
-       minutes. A module that joined only the trackers and the rounds, with
-       the rest of the allocator as free inputs, was not decided either:
-       ``dsec`` ran out of its 25 minutes, and signal correspondence left
-       5,827 registers, because the proof needs the reservation's hold as an
-       invariant and not only as an equivalence. Listed as a known issue in
-       that run, and waived since, as the one waiver of the table.
-=====  ==========================================================================
+RESULTS
 
 Limits
 ------
