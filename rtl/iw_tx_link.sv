@@ -560,10 +560,13 @@ module iw_tx_link
 
     // Return the room of the beats a short packet did not send
     // The packet's LEN charged them, and the return follows its last beat by a
-    // cycle.
-    assign pkt_unsent = i_st_sb.start ? len_beats(
-        st_hdr.len
-    ) - BEATS_W'(1) : pkt_booked_r - pkt_sent_r - BEATS_W'(1);
+    // cycle. A first beat whose LEN gives no beats returns nothing, because the
+    // count would wrap to a whole packet's room that was never charged.
+    logic [BEATS_W-1:0] first_beats;
+
+    assign first_beats = len_beats(st_hdr.len);
+    assign pkt_unsent = i_st_sb.start ? ((first_beats == '0) ? '0 : first_beats - BEATS_W'(1)) :
+        pkt_booked_r - pkt_sent_r - BEATS_W'(1);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -632,6 +635,11 @@ module iw_tx_link
     assign unused_seq = ^{i_nak_lsn, mgmt_grant};
 
 `ifndef SYNTHESIS
+    a_first_beat_length :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      data_issue && i_st_sb.start |-> first_beats != '0)
+    else $error("port %0d: first beat with no packet length in its header", i_port);
+
     a_sent_within_booking :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       data_issue && !i_st_sb.start |-> pkt_sent_r < pkt_booked_r)
