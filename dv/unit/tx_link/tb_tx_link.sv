@@ -132,6 +132,64 @@ module tb_tx_link;
 
   always #5 i_clk = !i_clk;
 
+  // Retry instance for the early-end checks
+  // It follows the same link, resets and control beats as the main DUT, takes
+  // only the directed packets below, and sees no ACK, so its replay room moves
+  // only with their charges and returns.
+  logic              rt_st_valid = 1'b0;
+  logic [BEAT_W-1:0] rt_st_data = '0;
+  beat_sb_t          rt_st_sb = '0;
+  logic              rt_st_pop;
+  charge_t           rt_charge = '0;
+  logic [REPLAY_W:0] rt_room;
+  link_state_e       rt_state;
+  logic              rt_ready;
+
+  iw_tx_link #(
+      .RETRY_EN(1'b1)
+  ) dut_retry (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_port           (PORT_W'(6)),
+      .i_port_rst       (i_port_rst),
+      .i_link_up        (i_link_up),
+      .i_cfg            (i_cfg),
+      .i_st_valid       (rt_st_valid),
+      .i_st_data        (rt_st_data),
+      .i_st_sb          (rt_st_sb),
+      .o_st_pop         (rt_st_pop),
+      .o_tx_valid       (),
+      .o_tx_start       (),
+      .o_tx_end         (),
+      .o_tx_bytes       (),
+      .o_tx_data        (),
+      .i_tx_ready       (1'b1),
+      .i_ctl_valid      (i_ctl_valid),
+      .i_ctl            (i_ctl),
+      .i_ack_lsn        ('0),
+      .i_nak_req        (1'b0),
+      .i_nak_lsn        ('0),
+      .i_limit          (i_limit),
+      .i_charge         (rt_charge),
+      .i_refund         ('0),
+      .o_credit         (),
+      .o_replay_room    (rt_room),
+      .o_ready          (rt_ready),
+      .o_link_state     (rt_state),
+      .o_link_confirm   (),
+      .o_link_active_nxt(),
+      .o_link_restart   (),
+      .i_mtx_valid      (1'b0),
+      .i_mtx_data       ('0),
+      .i_mtx_bytes      (9'd64),
+      .o_mtx_done       (),
+      .o_disc_evt       (),
+      .o_ecc            (),
+      .o_ctl_bad        (),
+      .o_tx_pkt         (),
+      .o_tx_pkt_lane    ()
+  );
+
   int cycle = 0;
   int errors = 0;
 
@@ -977,6 +1035,111 @@ module tb_tx_link;
     repeat (200) @(negedge i_clk);
   endtask
 
+  // ---------------------------------------------------------------------
+  // Early-end checks on the retry instance
+  // Every way a packet may end early at the staging head is sent once: a short
+  // final beat of 4 bytes, the head cell alone (128 bytes) and a packet cut at
+  // its LEN. The expected room is counted here from the beats charged and sent.
+  int early_held = 0;
+  int early_pkts = 0;
+  int early_pend = 0;
+  bit early_done = 1'b0;
+
+  function automatic int early_room();
+    int beats = REPLAY_BEATS - early_held - early_pend;
+    int entries = REPLAY_BEATS - 1 - early_pkts - ((early_pend > 0) ? 1 : 0);
+    return (beats < entries) ? beats : entries;
+  endfunction
+
+  // Send one packet of LEN words, ending after the given beats with the last
+  // beat's byte count
+  task automatic early_packet(string name, int vl, int len, int sent, int last_bytes, bit stomp);
+    int booked = (len * 4 + 127) / 128;
+    int unsent = booked - sent;
+    int last_pop = 0;
+    bit [63:0] h;
+
+    // Charge the packet as the allocator does
+    @(negedge i_clk);
+    rt_charge.valid = 1'b1;
+    rt_charge.vl = VL_W'(vl);
+    rt_charge.credits = PKT_CREDITS_W'(blocks_of(len));
+    rt_charge.beats = BEATS_W'(booked);
+    @(negedge i_clk);
+    rt_charge = '0;
+    early_pend = booked;
+    repeat (2) @(negedge i_clk);
+    if (int'(rt_room) != early_room()) begin
+      fail($sformatf("%s: replay room %0d after the charge, expected %0d", name, rt_room,
+                     early_room()));
+    end
+
+    // Offer the beats, one a pop
+    for (int i = 0; i < sent; i++) begin
+      rt_st_valid = 1'b1;
+      rt_st_data = random_beat();
+      if (i == 0) begin
+        h = rt_st_data[63:0];
+        h[0] = 1'b0;
+        h[19:9] = 11'(len);
+        rt_st_data[63:0] = h;
+      end
+      rt_st_sb = '0;
+      rt_st_sb.start = (i == 0);
+      rt_st_sb.last = (i == sent - 1);
+      rt_st_sb.bytes = BYTES_W'((i == sent - 1) ? last_bytes : 128);
+      rt_st_sb.vl = VL_W'(vl);
+      rt_st_sb.stomp = rt_st_sb.last && stomp;
+      @(posedge i_clk);
+      while (!rt_st_pop) @(posedge i_clk);
+      last_pop = cycle;
+      @(negedge i_clk);
+    end
+    rt_st_valid = 1'b0;
+    rt_st_sb = '0;
+    early_held += sent;
+    early_pkts++;
+    early_pend = 0;
+
+    // The return is counted in the cycle after the last beat and shown a cycle later
+    while (cycle < last_pop + 2) @(negedge i_clk);
+    if (int'(rt_room) != early_room()) begin
+      fail($sformatf("%s: replay room %0d two cycles after the last beat, expected %0d (%0d unsent beats)",
+                     name, rt_room, early_room(), unsent));
+    end
+    repeat (6) @(negedge i_clk);
+    if (int'(rt_room) != early_room()) begin
+      fail($sformatf("%s: replay room %0d after settling, expected %0d", name, rt_room,
+                     early_room()));
+    end
+    $display("[%0d] early end, %s: %0d of %0d beats sent, replay room %0d", cycle, name, sent,
+             booked, rt_room);
+  endtask
+
+  initial begin
+    int waited = 0;
+    @(posedge i_rst_n);
+    while (!(rt_state == LINK_ACTIVE && rt_ready) && waited < 4000) begin
+      @(negedge i_clk);
+      waited++;
+    end
+    if (rt_state != LINK_ACTIVE) begin
+      fail("retry instance did not become ACTIVE");
+    end else begin
+      repeat (20) @(negedge i_clk);
+      if (int'(rt_room) != early_room())
+        fail($sformatf("empty replay room %0d, expected %0d", rt_room, early_room()));
+      early_packet("whole packet", 0, 1040, 33, 16, 1'b0);
+      early_packet("short final beat after 3 beats", 1, 256, 4, 4, 1'b1);
+      early_packet("short final beat after the first", 2, 300, 2, 4, 1'b1);
+      early_packet("short final beat as the last booked", 6, 256, 8, 4, 1'b1);
+      early_packet("head cell alone", 3, 256, 1, 128, 1'b1);
+      early_packet("head cell alone of a one-beat packet", 4, 16, 1, 128, 1'b1);
+      early_packet("cut at LEN", 5, 100, 4, 16, 1'b1);
+    end
+    early_done = 1'b1;
+  end
+
   initial begin
     automatic int sum_tx = 0;
     void'($value$plusargs("seed=%d", seed));
@@ -1121,6 +1284,7 @@ module tb_tx_link;
 
     // Drain and account for every packet
     drain();
+    if (!early_done) fail("early-end checks did not finish");
     pkts_skipped += exp_data.size() + exp_mgmt.size();
     foreach (exp_data[i])
     if (!exp_data[i].risky && exp_data[i].gen == drop_gen) fail("packet never sent");
