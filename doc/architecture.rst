@@ -405,6 +405,9 @@ It then ends with a stomped CRC. The rest of its booking stays idle, and every
 count kept by booking treats the missing beats as gone in their booked
 cycles, so nothing leaks. The transmit link returns the replay room of the
 beats that it did not send in the cycle after it sends the packet's last beat.
+It takes the packet's LEN from the header of the first beat, so a packet that
+ends at its first beat must still send that beat with its header, as the head
+cell alone.
 The credit charged at commit stays charged, because both ends count credit
 from LEN.
 
