@@ -446,11 +446,13 @@ module iw_tx_replay
   // hiding its beats from the allocator for a cycle first, so a commit in the
   // cycle of its charge cannot overrun.
   localparam logic [LSN_W-1:0] MAX_PKTS = LSN_W'(REPLAY_BEATS - 1);
+  localparam logic [ROOM_W-1:0] MGMT_MAX_BEATS = ROOM_W'((MGMT_MAX_BYTES + BEAT_BYTES - 1) / BEAT_BYTES);
 
   logic [ROOM_W-1:0] charge_in;
   logic [ROOM_W-1:0] refund_in;
   logic [ROOM_W-1:0] dec_in;
   logic [ROOM_W-1:0] mgmt_in;
+  logic [ROOM_W-1:0] mgmt_beats_r;
   logic [ROOM_W-1:0] room_now_r;
   logic              hide_r;
   logic              hide_nxt;
@@ -463,7 +465,17 @@ module iw_tx_replay
   assign charge_in = i_charge.valid ? ROOM_W'(i_charge.beats) : '0;
   assign refund_in = i_refund.valid ? ROOM_W'(i_refund.beats) : '0;
   assign dec_in    = i_pend_dec ? ROOM_W'(i_pend_beats) : '0;
-  assign mgmt_in   = ROOM_W'(i_mgmt_beats);
+  assign mgmt_in   = mgmt_beats_r;
+
+  // Keep the management beats a cycle
+  // The byte count comes late from the registers and would otherwise start the
+  // room's sums. It holds while a request waits, and the grant and the pending
+  // charge come a cycle or more after the request rises, so they take the copy.
+  // The hide takes the largest management packet, because it also covers the
+  // request's first cycle.
+  always_ff @(posedge i_clk) begin
+    mgmt_beats_r <= ROOM_W'(i_mgmt_beats);
+  end
 
   // Grant a waiting management packet its charge
   // The start table also needs an entry for it beside a commit in its cycle.
@@ -551,7 +563,7 @@ module iw_tx_replay
     for (int f = 0; f < 2; f++) begin
       for (int g = 0; g < 2; g++) begin
         mgmt_part = (mgmt_pend_r || (g == 1)) ? sum_t'(mgmt_in) : '0;
-        hide_in   = (g == 0 && i_mgmt_wait) ? sum_t'(mgmt_in) : '0;
+        hide_in   = (g == 0 && i_mgmt_wait) ? sum_t'(MGMT_MAX_BEATS) : '0;
 
         // Take the held and pending charges off the full buffer
         room_base = sum_t'(FULL_ROOM) - sum_t'(pend_r) + sum_t'(refund_in) - mgmt_part;
@@ -724,6 +736,11 @@ module iw_tx_replay
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!check_on) i_rp_pop |-> o_rp_valid)
   else $error("port %0d: replay beat taken while none is ready", i_port);
+
+  a_mgmt_beats_held :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    o_mgmt_grant || mgmt_pend_r |-> mgmt_beats_r == ROOM_W'(i_mgmt_beats))
+  else $error("port %0d: management length changed while its charge was taken", i_port);
 
   a_return_within_charge :
   assert property (@(posedge i_clk) disable iff (!check_on)
