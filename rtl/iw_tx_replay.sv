@@ -230,45 +230,82 @@ module iw_tx_replay
   // The ACK check and the issue from the staging sideband both arrive late,
   // so every sum is formed beside them and they only pick one.
   // A copy of the window end plus one keeps the adder off the ACK's LSN.
+  //
+  // Each count also keeps a copy of itself plus one. Synthesis folds a choice
+  // between a sum and its base into one adder whose carry is the choice, which
+  // put the staging sideband's issue at the head of a carry chain, so the issue
+  // only picks between registers or between sums of different registers.
   logic [LSN_W-1:0] end_next_r;
+  logic [LSN_W-1:0] end_next_2_r;
   logic [LSN_W-1:0] ack_count_next;
+  logic [LSN_W-1:0] ack_count_next_2;
+  logic [LSN_W-1:0] win_inc_r;
+  logic [LSN_W-1:0] win_inc_nxt;
+  logic [LSN_W-1:0] out_inc_r;
+  logic [LSN_W-1:0] out_take;
   logic [LSN_W-1:0] out_base;
+  logic [LSN_W-1:0] out_base_inc;
+  logic [LSN_W-1:0] out_base_inc_2;
   logic [LSN_W-1:0] out_count_nxt;
+  logic [LSN_W-1:0] out_inc_nxt;
 
   always_comb begin
-    ack_count      = end_lsn_r - i_seq_lsn;
-    ack_count_next = end_next_r - i_seq_lsn;
-    keep_count     = win_count_r;
+    ack_count        = end_lsn_r - i_seq_lsn;
+    ack_count_next   = end_next_r - i_seq_lsn;
+    ack_count_next_2 = end_next_2_r - i_seq_lsn;
+    keep_count       = win_count_r;
     case ({
       seq_ok, issue_new
     })
-      2'b11:   win_count_nxt = ack_count_next;
-      2'b10:   win_count_nxt = ack_count;
-      2'b01:   win_count_nxt = keep_count + LSN_W'(1);
-      default: win_count_nxt = keep_count;
+      2'b11: begin
+        win_count_nxt = ack_count_next;
+        win_inc_nxt   = ack_count_next_2;
+      end
+      2'b10: begin
+        win_count_nxt = ack_count;
+        win_inc_nxt   = ack_count_next;
+      end
+      2'b01: begin
+        win_count_nxt = win_inc_r;
+        win_inc_nxt   = keep_count + LSN_W'(2);
+      end
+      default: begin
+        win_count_nxt = keep_count;
+        win_inc_nxt   = win_inc_r;
+      end
     endcase
-    out_base = out_count_r - (ack_b_r ? ack_dist_r : '0);
-    out_count_nxt = issue_new ? out_base + LSN_W'(1) : out_base;
+    out_take       = ack_b_r ? ack_dist_r : '0;
+    out_base       = out_count_r - out_take;
+    out_base_inc   = out_inc_r - out_take;
+    out_base_inc_2 = out_count_r + LSN_W'(2) - out_take;
+    out_count_nxt  = issue_new ? out_base_inc : out_base;
+    out_inc_nxt    = issue_new ? out_base_inc_2 : out_base_inc;
   end
 
   // Count the packets past the window front and past the oldest kept
   always_ff @(posedge i_clk) begin
     if (clear || flush) begin
-      front_lsn_r <= '0;
-      end_lsn_r   <= '0;
-      end_next_r  <= LSN_W'(1);
-      win_count_r <= '0;
-      out_count_r <= '0;
+      front_lsn_r  <= '0;
+      end_lsn_r    <= '0;
+      end_next_r   <= LSN_W'(1);
+      end_next_2_r <= LSN_W'(2);
+      win_count_r  <= '0;
+      win_inc_r    <= LSN_W'(1);
+      out_count_r  <= '0;
+      out_inc_r    <= LSN_W'(1);
     end else begin
       if (seq_ok) begin
         front_lsn_r <= i_seq_lsn;
       end
       if (issue_new) begin
-        end_lsn_r  <= end_lsn_r + LSN_W'(1);
-        end_next_r <= end_next_r + LSN_W'(1);
+        end_lsn_r    <= end_lsn_r + LSN_W'(1);
+        end_next_r   <= end_next_r + LSN_W'(1);
+        end_next_2_r <= end_next_2_r + LSN_W'(1);
       end
       win_count_r <= win_count_nxt;
+      win_inc_r   <= win_inc_nxt;
       out_count_r <= out_count_nxt;
+      out_inc_r   <= out_inc_nxt;
     end
   end
 
@@ -672,8 +709,22 @@ module iw_tx_replay
 
   a_window_end :
   assert property (@(posedge i_clk) disable iff (!check_on)
-    end_lsn_r == next_lsn_r && end_next_r == next_lsn_r + LSN_W'(1))
+    end_lsn_r == next_lsn_r && end_next_r == next_lsn_r + LSN_W'(1) &&
+        end_next_2_r == next_lsn_r + LSN_W'(2))
   else $error("port %0d: window end %0d, next LSN %0d", i_port, end_lsn_r, next_lsn_r);
+
+  a_count_copies :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    win_inc_r == win_count_r + LSN_W'(1) && out_inc_r == out_count_r + LSN_W'(1))
+  else
+    $error(
+        "port %0d: count copies %0d and %0d, counts %0d and %0d",
+        i_port,
+        win_inc_r,
+        out_inc_r,
+        win_count_r,
+        out_count_r
+    );
 
   a_table_address :
   assert property (@(posedge i_clk) disable iff (!check_on) slot_wr_addr_r == next_lsn_r[ADDR_W-1:0])
