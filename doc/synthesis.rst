@@ -361,8 +361,8 @@ Make target                                                         Worst       
 ``make synth-unit UNIT=iw_err_mon``                                 +260.4      +48         134,655       this release
 ``make synth-unit UNIT=iw_rx_link``                                 +124.1      +22         21,887        this release
 ``make synth-unit UNIT=iw_xbar``                                    +98.3       +1          1,652,801     this release
-``make synth-unit UNIT=iw_tx_link``                                 -111.6      -37         63,593        see below
-``make synth-unit UNIT=iw_port``                                    -385.2      -142        201,528       digest 0f9e074f4511
+``make synth-unit UNIT=iw_tx_link``                                 -132.1      -46         63,843        digest b6d21eb4ad8a
+``make synth-unit UNIT=iw_port``                                    -407.4      -105        201,364       digest b6d21eb4ad8a
 ``make synth-unit UNIT=iw_order_window``                            -55.0       -79         36,290        digest 0f9e074f4511
 ``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        before the last lane queue and credit changes
 ``make synth-unit UNIT=iw_sw_alloc``                                -1,575.7    -1,240      2,599,453     scheduled starts
@@ -381,7 +381,8 @@ Unit            Start                                    End                    
 ``iw_rx_link``  ``u_verdict.pipe_r``                     ``u_verdict.blocks_r[95]``, 27 cells           not read
 ``iw_xbar``     ``g_col[0].u_stage.ram_count_r[4]``      ``g_col[0].u_stage.ram_count_r[6]``, 14 cells  ``g_col[18].u_stage.head_rd_r[1]``
                                                                                                         to ``o_col_sb[384]``, +1 ps
-``iw_tx_link``  ``i_link_up``                            ``o_tx_valid``                                 see below
+``iw_tx_link``  ``i_st_sb[20]``                          ``g_replay.u_replay.win_inc_r[10]``, 19 cells  ``i_link_up`` to ``o_tx_valid``,
+                                                                                                        -46 ps
 ==============  =======================================  =============================================  =====================================
 
 The runs were made on a shared machine with a load of about 40 on 8 cores.
@@ -399,22 +400,43 @@ Transmit link layer
 ~~~~~~~~~~~~~~~~~~~
 
 With its inputs at their neighbours' delays, the transmit link layer with
-retry misses the clock by 111.6 ps by the timing report and by 37 ps by the
-estimate, with 21 failing endpoints and 63,593 cells. The run was made with
+retry misses the clock by 132.1 ps by the timing report and by 46 ps by the
+estimate, with 25 failing endpoints and 63,843 cells. The run was made with
 ``SYN_THREADS=2`` on sources whose digest in ``summary.txt`` is
-``5eb8fb29714b``, after the transmit link was adapted to scheduled starts.
-The failing groups are these:
+``b6d21eb4ad8a``. The failing groups are these:
 
 ===============================  ==============================================  =========  ==========
 Start                            End                                             Endpoints  Slack (ps)
 ===============================  ==============================================  =========  ==========
-``i_link_up``                    ``o_tx_valid``                                  1          -111.6
-``i_link_up``                    ``o_link_active_nxt``                           1          -109.9
-``i_charge``                     ``u_credit.credit_r``                           6          -91.9
-``i_mtx_bytes``                  ``g_replay.u_replay.room_r``                    7          -90.7
-``i_charge``                     ``g_replay.u_replay.room_r``                    3          -74.5
-``i_st_valid``                   ``g_replay.u_replay.head_r``                    3          -26.4
+``i_st_sb``                      ``g_replay.u_replay.win_inc_r``                 5          -132.1
+``i_st_sb``                      ``g_replay.u_replay.win_count_r``               4          -132.1
+``i_charge``                     ``g_replay.u_replay.room_r``                    10         -130.7
+``i_link_up``                    ``o_tx_valid``                                  1          -118.7
+``i_link_up``                    ``o_link_active_nxt``                           1          -106.4
+``i_charge``                     ``u_credit.credit_r``                           4          -55.9
 ===============================  ==============================================  =========  ==========
+
+Inside the port (``make synth-unit UNIT=iw_port``, same sources) the transmit
+link keeps 6 failing endpoints. Its groups are ``i_link_up`` to
+``o_tx_valid`` (-106.1 ps), the start table's read row to
+``g_replay.u_replay.room_r`` (-24.1 ps, 3 endpoints), ``i_charge`` to
+``u_credit.credit_r`` (-4.1 ps) and ``i_st_sb`` to
+``g_replay.u_replay.head_r`` (-3.7 ps). On the sources before the two
+changes below, the same run gave -320.0 ps from ``i_mtx_bytes`` to the room
+register (10 endpoints), -215.5 ps from ``i_st_valid`` to the window count
+and -149.0 ps to the outstanding count. The unit run and the port run place
+the same logic differently, so their worst paths differ.
+
+The management packet's length reaches the room's sums from a register,
+because the byte count comes late from the register block. The length holds
+while a request waits, and the grant and the pending charge come at least a
+cycle after the request rises, so they see the copy. The hide in the
+request's cycles takes the largest management packet (2 beats). The window
+count and the outstanding count each keep a copy of themselves plus one.
+Synthesis folds a choice between a sum and the sum's own operand into one
+adder whose carry is the choice, which put the sender's issue at the head of
+a carry chain. With the copies, the issue picks between registers or between
+differences of different registers.
 
 The replay room no longer depends on the staging head. The room register
 leaves out the packet that starts in its cycle, whose start does not change
@@ -534,7 +556,17 @@ Sources (digest)          Port constraints             Worst       Estimated   F
 ``fe6eee70f8bd``          earlier file                 -454.2      -42         6,435      203,097
 ``fe6eee70f8bd``          boundary figures above       -620.5      -104        5,468      201,645
 ``0f9e074f4511``          boundary figures above       -385.2      -142        3,453      201,528
+``46fa53672792``          boundary figures above       -396.6      -93         1,629      200,599
+``b6d21eb4ad8a``          boundary figures above       -407.4      -105        2,888      201,364
 ========================  ===========================  ==========  ==========  =========  ==========
+
+The last two rows are the sources with the whole start path merged, before
+and after the transmit link's changes to the management length and the
+window counts (see Transmit link layer). In the last run the transmit link
+keeps 6 failing endpoints, the worst of them ``i_link_up`` to ``o_tx_valid``
+(-106.1 ps). The other failing groups end in the input buffer (the worst is
+the receive link's data into the buffer's cell macros, -407.4 ps), the
+receive link, the ordering window and the forwarding table.
 
 The earlier file left the commit, the start, the output state, the time base,
 the drain flags and the port reset at half the cycle.
