@@ -419,6 +419,13 @@ late. The staging head therefore does not reach the room register. The
 transmit link also takes a refund a cycle after the allocator sends it, so
 the refunded credit and replay room come back a cycle late.
 
+A management packet that waits for its replay room is hidden from the room
+shown to the allocator before it is charged. The hidden amount is two beats,
+the largest management packet, whatever the packet's length, because the
+length from the register block arrives too late for the room's sums. The
+charge itself is the packet's length, taken from a register a cycle after the
+request rises.
+
 Crossbar and staging
 --------------------
 
