@@ -438,6 +438,15 @@ adder whose carry is the choice, which put the sender's issue at the head of
 a carry chain. With the copies, the issue picks between registers or between
 differences of different registers.
 
+A variant that took the window count from the window's ends, since only a
+flush reads it, was synthesized and not kept (sources digest
+``adb48c35c230``). The unit run gave -126.1 ps with 32 failing endpoints,
+worst from ``i_link_up`` to ``u_out.flush_r``, and the port run gave 769
+failing endpoints in the transmit link, worst from ``g_replay.u_replay.ack_b_r``
+to the room register (-198.2 ps). Most of these paths do not pass through the
+changed logic, so a transmit link group can move by about 200 ps between
+port runs of nearly equal sources.
+
 The replay room no longer depends on the staging head. The room register
 leaves out the packet that starts in its cycle, whose start does not change
 the room, and the charge that a start moves from pending to held reaches the
