@@ -421,6 +421,9 @@ It then ends with a stomped CRC. The rest of its booking stays idle, and every
 count kept by booking treats the missing beats as gone in their booked
 cycles, so nothing leaks. The transmit link returns the replay room of the
 beats that it did not send in the cycle after it sends the packet's last beat.
+It takes the packet's LEN from the header of the first beat, so a packet that
+ends at its first beat must still send that beat with its header, as the head
+cell alone.
 The credit charged at commit stays charged, because both ends count credit
 from LEN.
 
@@ -431,6 +434,13 @@ unchanged, and a packet discarded at its start gives its room back one cycle
 late. The staging head therefore does not reach the room register. The
 transmit link also takes a refund a cycle after the allocator sends it, so
 the refunded credit and replay room come back a cycle late.
+
+A management packet that waits for its replay room is hidden from the room
+shown to the allocator before it is charged. The hidden amount is two beats,
+the largest management packet, whatever the packet's length, because the
+length from the register block arrives too late for the room's sums. The
+charge itself is the packet's length, taken from a register a cycle after the
+request rises.
 
 Crossbar and staging
 --------------------
