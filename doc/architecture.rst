@@ -391,7 +391,11 @@ is counted per input port as RD_UNDERRUN. It pulses only for a good verdict
 that is not cut at LEN, because a packet truncated on its link always
 underruns before the receive link closes it, and its bad verdict is already
 counted as a receive error. A port reset clears the flags, so an underrun
-whose verdict the reset cuts off is not counted.
+whose verdict the reset cuts off is not counted. A packet that ends at its
+head cell, by an underrun, a halt or a double-bit error in the head cell's
+link, sends that cell whole (128 bytes, stomp set) in place of the short
+beat, because every first beat must carry its header for the transmit link
+to settle the packet's credit and replay room.
 
 The read engine works on beat k of a start in S in five steps, one a cycle: it
 reads the cell's link in S + k, reads the cell from its bank in S + k + 1,

@@ -207,10 +207,12 @@ module iw_ibuf_rd
       slot.bytes = BYTES_W'(BEAT_BYTES);
     end else if (i_halt || i_link_double) begin
       slot.last  = 1'b1;
-      slot.close = 1'b1;
+      slot.close = !slot.first;
+      slot.stomp = slot.first;
     end else if (underrun) begin
       slot.last     = 1'b1;
-      slot.close    = 1'b1;
+      slot.close    = !slot.first;
+      slot.stomp    = slot.first;
       slot.underrun = 1'b1;
       o_rest_valid  = l_valid_r;
     end else if (i_link_last && i_pend) begin
@@ -236,6 +238,11 @@ module iw_ibuf_rd
     end
     if (slot.close) begin
       slot.bytes = CLOSE_BYTES;
+    end
+
+    // Send a head cell that cannot go on whole, so that its header leaves
+    if (slot.first && slot.stomp && !l_alone_r && (i_halt || i_link_double || underrun)) begin
+      slot.bytes = BYTES_W'(BEAT_BYTES);
     end
   end
 

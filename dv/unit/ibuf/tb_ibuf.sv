@@ -934,11 +934,16 @@ module tb_ibuf #(
         if (p.cut) b.bytes = BEAT_BYTES;
       end
     end
+    // A packet ended at its head cell sends that cell whole, so that its header leaves
     if (b.close) begin
       b.last  = 1'b1;
       b.stomp = 1'b1;
-      b.bytes = 4;
-      b.data  = '0;
+      if (k != 0) begin
+        b.bytes = 4;
+        b.data  = '0;
+      end else begin
+        b.bytes = BEAT_BYTES;
+      end
     end
     return b;
   endfunction
