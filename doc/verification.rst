@@ -1006,7 +1006,7 @@ m03   The candidate level compare of the allocator's request stage moved to
 m07   Its line changed when ``{NUM_PORTS{init_done}}`` became
       ``port_init_done``, with the operator at the same place.
 m15   The clear of the input buffer's halt register now reads the same as
-      two other lines of ``iw_ibuf.sv``, so its line number was set by hand.
+      other clears of ``iw_ibuf.sv``, so its line number is set by hand.
 m25   The walker's beat index went to the read engine, and the row inverts
       ``l_index_r`` in ``iw_ibuf_rd.sv``.
 ====  ====================================================================
@@ -1028,7 +1028,38 @@ tests of some rows changed:
 Results
 ^^^^^^^
 
-RESULTS
+``make mutants MUTANT_JOBS=2`` (team simulator) ran all 32 rows of this
+release and closed with::
+
+    mutants: 32 rows, 29 killed, 0 survived, 1 equivalent, 0 waived, 2 known, 0 undecided
+
+The run took 10 minutes on the loaded build machine and 26 minutes of CPU
+time. Every test passed without a mutant first. Five rows stopped first
+at an assertion in the RTL and not at a check of the testbench: m09, m30, m34,
+m35 and m39. The run does not show whether the testbench would have failed on
+its own.
+
+=====  ==========================================================================
+Row    Why it is not killed
+=====  ==========================================================================
+m20    Proved equivalent at ``NUM_PORTS=4``. The reset value of
+       ``hoq_limit_r`` differs only in the cycle after a reset, when every
+       port's down-time count is at most 1, so the drain compare is false
+       either way, and nothing else reads the register.
+m03    Survives ``sw_alloc``, a known issue. The fault reverses the credit
+       ranking of an adaptive packet's candidates, so an input that holds
+       grants for several candidates takes the one with the least credit.
+       The fault acts: at seed 1 the 32-port random phase makes 22,312
+       commits (6,250 adaptive) in place of 23,894 (6,882), while the 8-port
+       phase without adaptive packets is unchanged. ``sw_alloc`` checks that
+       every commit is legal, not which candidate was taken.
+m37    Survives ``sw_alloc``, a known issue. The fault reads the credits of
+       the round in flight as zero, so an output's VL arbiter ranks a VL as
+       able to start a pass even when the round ahead will use up its
+       weight. ``vl_arb.default`` also passes with the fault, although its
+       traffic signature differs, because its checks bound each VL's share
+       and not the order of service. ``sw_alloc`` has no check of that order.
+=====  ==========================================================================
 
 Limits
 ------
