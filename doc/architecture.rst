@@ -333,7 +333,11 @@ management column takes no credit and no replay room.
 
 An output is unavailable while its link is down, its port is in reset or not
 ACTIVE, it is replaying, or its staging FIFO lacks room. The allocator
-registers this as ``o_out_avail``, with room meaning room for one beat, and the
+registers this as ``o_out_avail``, with room meaning room for one beat. An
+output also counts as unavailable while its booking count exceeds 4, because a
+request presented then would reach the round while the booking still masks it.
+The window then presents a packet for a booked output in the last cycle that
+can start it right after the booking. The
 round masks a request whose beats exceed its output's staging room. The round
 takes that room from the cycle before, to keep the staging count out of the
 loop, and the commit checks the exact room. An input is

@@ -218,12 +218,16 @@ module iw_alloc_commit
   end
 
   // Register the outputs' availability
+  // An output stays unavailable while its booking is too long for a request presented now to pass
+  // the round's mask. The window then spends no presentation on it and presents in the last cycle
+  // that can still start the packet right after the booking ends.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_out_avail <= '0;
     end else begin
       for (int o = 0; o < NUM_PORTS; o++) begin
-        o_out_avail[o] <= i_link_up[o] && !i_port_rst[o] && i_out_ready[o] && (stage_room[o] != '0);
+        o_out_avail[o] <= i_link_up[o] && !i_port_rst[o] && i_out_ready[o] &&
+            (stage_room[o] != '0) && (out_count_r[o] <= BOOK_W'(4));
       end
       o_out_avail[NUM_PORTS] <= stage_room[NUM_PORTS] != '0;
     end
