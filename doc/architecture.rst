@@ -654,12 +654,16 @@ of the cycle before at that output:
   4 KB since the last low-table packet. Exactly one low-table packet then goes
   per turn.
 
-The round holds back a request whose class the output's arbiter ranks as one
-that the commit will refuse, because its grant would keep the output from a
-class that can go. A request counts here whether or not the booking masks it. A VL with no
-request does not hold up the others, and a VL that runs past its weight waits
-for the next pass, so with every VL backlogged the bytes sent per VL follow
-the weights.
+The round holds back a request whose class the commit will refuse for its
+weight, because its grant would keep the output from a class that can go. The
+ranking lags the commits by several cycles, so this check repeats the commit's
+weight check on the arbiter state of the round's own cycle rather than on the
+ranking. Iteration 1 takes the match of the round just ahead as committed, and
+iteration 2 uses exactly the state its commit will see. A held-back request
+still counts as requested at the output, whether or not the booking masks it.
+A VL with no request does not hold up the others, and a VL that runs past its
+weight waits for the next pass, so with every VL backlogged the bytes sent per
+VL follow the weights.
 
 Sizing
 ------

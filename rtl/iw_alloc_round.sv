@@ -30,8 +30,11 @@ module iw_alloc_round
 
     // Class each output's arbiter chose, and the tag of each of its data classes
     input logic     [NUM_OUTS-1:0][ NUM_CLASSES-1:0] i_class,
-    input logic     [NUM_OUTS-1:0][ NUM_CLASSES-1:0] i_allow,
     input arb_tag_t [NUM_OUTS-1:0][NUM_DATA_VLS-1:0] i_tag,
+
+    // Classes whose grant the commit would take, for iteration 2 and for iteration 1's requests
+    input logic [NUM_OUTS-1:0][NUM_CLASSES-1:0] i_go_now,
+    input logic [NUM_OUTS-1:0][NUM_CLASSES-1:0] i_go_ahead,
 
     // Iteration-1 matches of the round just ahead, registered
     output match_t [NUM_PORTS-1:0] o_ahead,
@@ -129,7 +132,7 @@ module iw_alloc_round
         .i_req       (i_req[i]),
         .i_in_ok     (i_in_ok[i]),
         .i_out_ok    (i_out_ok),
-        .i_allow     (i_allow),
+        .i_allow     (i_go_ahead),
         .i_stage_room(i_stage_room),
         .i_cred_lvl  (i_cred_lvl),
         .i_room_lvl  (i_room_lvl),
@@ -149,7 +152,8 @@ module iw_alloc_round
       for (int i = 0; i < NUM_PORTS; i++) begin
         gvalid1[o][i] = req1[i][o].valid;
         gcls1[o][i]   = req1[i][o].cls;
-        gvalid2[o][i] = o_round[i][o].valid && !o_ahead[i].valid && !out_used_r[o];
+        gvalid2[o][i] = o_round[i][o].valid && !o_ahead[i].valid && !out_used_r[o] &&
+            i_go_now[o][o_round[i][o].cls];
         gcls2[o][i]   = o_round[i][o].cls;
         o_waiting[o]  = o_waiting[o] | waiting[i][o];
         for (int c = 0; c < NUM_CLASSES; c++) begin

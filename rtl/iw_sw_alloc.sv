@@ -68,7 +68,8 @@ module iw_sw_alloc
 
   // VL arbiters
   logic     [ NUM_OUTS-1:0][  NUM_CLASSES-1:0]                    out_class;
-  logic     [ NUM_OUTS-1:0][  NUM_CLASSES-1:0]                    allow;
+  logic     [ NUM_OUTS-1:0][  NUM_CLASSES-1:0]                    go_now;
+  logic     [ NUM_OUTS-1:0][  NUM_CLASSES-1:0]                    go_ahead;
   arb_tag_t [ NUM_OUTS-1:0][ NUM_DATA_VLS-1:0]                    tag;
   logic     [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0][PKT_CREDITS_W+1:0] infl;
   logic     [NUM_PORTS-1:0][       PASS_W-1:0]                    pass_high;
@@ -111,8 +112,9 @@ module iw_sw_alloc
       .i_room_lvl  (room_lvl),
       .i_committed (committed),
       .i_class     (out_class),
-      .i_allow     (allow),
       .i_tag       (tag),
+      .i_go_now    (go_now),
+      .i_go_ahead  (go_ahead),
       .o_ahead     (ahead),
       .o_match     (match),
       .o_match_hot (match_hot),
@@ -153,7 +155,6 @@ module iw_sw_alloc
         .i_upd_tag    (upd_tag[o]),
         .i_upd_credits(upd_credits[o]),
         .o_class      (out_class[o]),
-        .o_allow      (allow[o]),
         .o_tag        (tag[o]),
         .o_pass_high  (pass_high[o]),
         .o_pass_low   (pass_low[o]),
@@ -161,13 +162,16 @@ module iw_sw_alloc
         .o_fresh_low  (fresh_low[o]),
         .o_renew_high (renew_high[o]),
         .o_renew_low  (renew_low[o]),
-        .o_low_ok     (low_ok[o])
+        .o_low_ok     (low_ok[o]),
+        .o_go_now     (go_now[o]),
+        .o_go_ahead   (go_ahead[o])
     );
   end
 
   // The local port takes any class
   assign out_class[NUM_PORTS] = '1;
-  assign allow[NUM_PORTS] = '1;
+  assign go_now[NUM_PORTS] = '1;
+  assign go_ahead[NUM_PORTS] = '1;
   assign tag[NUM_PORTS] = '0;
 
   // Commit

@@ -26,10 +26,8 @@ module iw_vl_arb
     input arb_tag_t                     i_upd_tag,
     input logic     [PKT_CREDITS_W-1:0] i_upd_credits,
 
-    // Class the next round's grant follows, the classes the commit would take, and the tag
-    // each data class gets
+    // Class the next round's grant follows, and the tag each data class gets
     output logic     [ NUM_CLASSES-1:0] o_class,
-    output logic     [ NUM_CLASSES-1:0] o_allow,
     output arb_tag_t [NUM_DATA_VLS-1:0] o_tag,
 
     // State for the commit checks, with this cycle's update in: pass numbers, VLs that may
@@ -41,7 +39,12 @@ module iw_vl_arb
     output logic [NUM_DATA_VLS-1:0] o_fresh_low,
     output logic [NUM_DATA_VLS-1:0] o_renew_high,
     output logic [NUM_DATA_VLS-1:0] o_renew_low,
-    output logic                    o_low_ok
+    output logic                    o_low_ok,
+
+    // Classes whose grant the commit would take in this cycle, and in the next one once the
+    // round just ahead has committed
+    output logic [NUM_CLASSES-1:0] o_go_now,
+    output logic [NUM_CLASSES-1:0] o_go_ahead
 );
 
   // A VL counts as waiting for four cycles after its last request
@@ -119,6 +122,12 @@ module iw_vl_arb
   logic       [NUM_DATA_VLS-1:0][       REM_W-1:0]              rem_low_r;
   logic       [NUM_DATA_VLS-1:0]                                proj_high;
   logic       [NUM_DATA_VLS-1:0]                                proj_low;
+
+  // Classes the commit would take
+  logic       [NUM_DATA_VLS-1:0]                                spent_high;
+  logic       [NUM_DATA_VLS-1:0]                                spent_low;
+  logic       [NUM_DATA_VLS-1:0]                                near_high;
+  logic       [NUM_DATA_VLS-1:0]                                near_low;
 
   // Ranking
   logic                                                         low_turn;
@@ -492,15 +501,10 @@ module iw_vl_arb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       before_r <= fixed_order();
-      o_allow  <= '1;
       o_tag    <= '0;
     end else begin
       before_r <= before_nxt;
-      for (int v = 0; v < NUM_DATA_VLS; v++) begin
-        o_allow[v] <= (tier[v] <= TIER_W'(4)) || (tier[v] == TIER_W'(7));
-      end
-      o_allow[MGMT_CLASS] <= 1'b1;
-      o_tag <= tag_nxt;
+      o_tag    <= tag_nxt;
     end
   end
 
@@ -533,6 +537,33 @@ module iw_vl_arb
   assign o_renew_high = renew_ok_high;
   assign o_renew_low  = renew_ok_low;
   assign o_low_ok     = low_ok;
+
+  // Find the classes whose grant the commit would take, now and after the round just ahead
+  // A VL whose weight the round just ahead's match uses up is left to a new pass. The checks
+  // repeat the commit's own, so that a grant never goes to a match the commit must drop while
+  // another class could have used the output.
+  always_comb begin
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      near_high[v] = (o_tag[v].pass - pass_high_nxt) inside {PASS_W'(1), '0, '1};
+      near_low[v] = (o_tag[v].pass - pass_low_nxt) inside {PASS_W'(1), '0, '1};
+      spent_high[v] = (i_infl[v] != '0) &&
+          !exceeds(capped(bal_high_nxt[v], allow_high_r[v]), PKT_CREDITS_W'(i_infl[v]));
+      spent_low[v] = (i_infl[v] != '0) &&
+          !exceeds(capped(bal_low_nxt[v], allow_low_r[v]), PKT_CREDITS_W'(i_infl[v]));
+      if (o_tag[v].tbl == TBL_HIGH) begin
+        o_go_now[v]   = go_high[v] || (renew_ok_high[v] && near_high[v]);
+        o_go_ahead[v] = (go_high[v] && !spent_high[v]) || (renew_ok_high[v] && near_high[v]);
+      end else if (o_tag[v].tbl == TBL_LOW) begin
+        o_go_now[v]   = low_ok && (go_low[v] || (renew_ok_low[v] && near_low[v]));
+        o_go_ahead[v] = low_ok && ((go_low[v] && !spent_low[v]) || (renew_ok_low[v] && near_low[v]));
+      end else begin
+        o_go_now[v]   = 1'b1;
+        o_go_ahead[v] = 1'b1;
+      end
+    end
+    o_go_now[MGMT_CLASS]   = 1'b1;
+    o_go_ahead[MGMT_CLASS] = 1'b1;
+  end
 
   // Check that the ranking is total and antisymmetric
   always_comb begin
