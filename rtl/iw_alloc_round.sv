@@ -151,11 +151,11 @@ module iw_alloc_round
       o_has[o] = '0;
       for (int i = 0; i < NUM_PORTS; i++) begin
         gvalid1[o][i] = req1[i][o].valid;
-        gcls1[o][i]   = req1[i][o].cls;
+        gcls1[o][i] = req1[i][o].cls;
         gvalid2[o][i] = o_round[i][o].valid && !o_ahead[i].valid && !out_used_r[o] &&
             i_go_now[o][o_round[i][o].cls];
-        gcls2[o][i]   = o_round[i][o].cls;
-        o_waiting[o]  = o_waiting[o] | waiting[i][o];
+        gcls2[o][i] = o_round[i][o].cls;
+        o_waiting[o] = o_waiting[o] | waiting[i][o];
         for (int c = 0; c < NUM_CLASSES; c++) begin
           o_has[o][c] = o_has[o][c] || (gvalid1[o][i] && (gcls1[o][i] == CLASS_W'(c)));
         end

@@ -554,7 +554,7 @@ module iw_vl_arb
         o_go_now[v]   = go_high[v] || (renew_ok_high[v] && near_high[v]);
         o_go_ahead[v] = (go_high[v] && !spent_high[v]) || (renew_ok_high[v] && near_high[v]);
       end else if (o_tag[v].tbl == TBL_LOW) begin
-        o_go_now[v]   = low_ok && (go_low[v] || (renew_ok_low[v] && near_low[v]));
+        o_go_now[v] = low_ok && (go_low[v] || (renew_ok_low[v] && near_low[v]));
         o_go_ahead[v] = low_ok && ((go_low[v] && !spent_low[v]) || (renew_ok_low[v] && near_low[v]));
       end else begin
         o_go_now[v]   = 1'b1;
