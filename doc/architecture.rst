@@ -340,7 +340,11 @@ management column takes no credit and no replay room.
 
 An output is unavailable while its link is down, its port is in reset or not
 ACTIVE, it is replaying, or its staging FIFO lacks room. The allocator
-registers this as ``o_out_avail``, with room meaning room for one beat, and the
+registers this as ``o_out_avail``, with room meaning room for one beat. An
+output also counts as unavailable while its booking count exceeds 4, because a
+request presented then would reach the round while the booking still masks it.
+The window then presents a packet for a booked output in the last cycle that
+can start it right after the booking. The
 round masks a request whose beats exceed its output's staging room. The round
 takes that room from the cycle before, to keep the staging count out of the
 loop, and the commit checks the exact room. An input is
@@ -680,12 +684,16 @@ of the cycle before at that output:
   4 KB since the last low-table packet. Exactly one low-table packet then goes
   per turn.
 
-The round holds back a request whose class the output's arbiter ranks as one
-that the commit will refuse, because its grant would keep the output from a
-class that can go. A request counts here whether or not the booking masks it. A VL with no
-request does not hold up the others, and a VL that runs past its weight waits
-for the next pass, so with every VL backlogged the bytes sent per VL follow
-the weights.
+The round holds back a request whose class the commit will refuse for its
+weight, because its grant would keep the output from a class that can go. The
+ranking lags the commits by several cycles, so this check repeats the commit's
+weight check on the arbiter state of the round's own cycle rather than on the
+ranking. Iteration 1 takes the match of the round just ahead as committed, and
+iteration 2 uses exactly the state its commit will see. A held-back request
+still counts as requested at the output, whether or not the booking masks it.
+A VL with no request does not hold up the others, and a VL that runs past its
+weight waits for the next pass, so with every VL backlogged the bytes sent per
+VL follow the weights.
 
 Sizing
 ------
