@@ -31,7 +31,7 @@ module iw_fwd_table
     output logic o_ecc_double
 );
 
-  localparam int BANK_W = $clog2(FWD_BANKS);
+  localparam int TABLE_BANK_W = $clog2(FWD_BANKS);
   localparam logic [FWD_ROW_W-1:0] LAST_ROW = FWD_ROW_W'(FWD_ROWS - 1);
 
   // Initialization sweep
@@ -61,8 +61,8 @@ module iw_fwd_table
   // Read pipeline
   logic                                                       rd_lkp_r;
   logic                                                       rd_cpu_r;
-  logic       [    BANK_W-1:0]                                rd_cpu_bank_r;
-  logic       [    BANK_W-1:0]                                cpu_bank;
+  logic       [    TABLE_BANK_W-1:0]                                rd_cpu_bank_r;
+  logic       [    TABLE_BANK_W-1:0]                                cpu_bank;
   logic                                                       cpu_busy_r;
   logic                                                       cpu_busy_nxt;
 
@@ -110,23 +110,23 @@ module iw_fwd_table
   );
 
   // Steer the write to its bank, or to every bank during the sweep
-  assign wr_row = init_done_r ? i_wr_index[FWD_INDEX_W-1:BANK_W] : sweep_row_r;
+  assign wr_row = init_done_r ? i_wr_index[FWD_INDEX_W-1:TABLE_BANK_W] : sweep_row_r;
 
   always_comb begin
     for (int k = 0; k < FWD_BANKS; k++) begin
-      wr_bank_en[k] = !init_done_r || (i_wr_en && (i_wr_index[BANK_W-1:0] == BANK_W'(k)));
+      wr_bank_en[k] = !init_done_r || (i_wr_en && (i_wr_index[TABLE_BANK_W-1:0] == TABLE_BANK_W'(k)));
     end
   end
 
   // Give a software read the port in a cycle without a lookup
   assign lkp_issue = i_rd_en && init_done_r;
   assign cpu_issue = i_cpu_rd_req && !cpu_busy_r && !i_rd_en && init_done_r;
-  assign cpu_bank  = i_cpu_rd_index[BANK_W-1:0];
-  assign rd_row    = i_rd_en ? i_rd_row : i_cpu_rd_index[FWD_INDEX_W-1:BANK_W];
+  assign cpu_bank  = i_cpu_rd_index[TABLE_BANK_W-1:0];
+  assign rd_row    = i_rd_en ? i_rd_row : i_cpu_rd_index[FWD_INDEX_W-1:TABLE_BANK_W];
 
   always_comb begin
     for (int k = 0; k < FWD_BANKS; k++) begin
-      rd_bank_en[k] = lkp_issue || (cpu_issue && (cpu_bank == BANK_W'(k)));
+      rd_bank_en[k] = lkp_issue || (cpu_issue && (cpu_bank == TABLE_BANK_W'(k)));
     end
   end
 

@@ -69,7 +69,6 @@ module iw_ibuf
     output logic                    o_underrun,
     output logic                    o_strand_valid,
     output logic     [    CELL_W:0] o_strand_count,
-    output logic                    o_busy,
     output logic     [NUM_DISC-1:0] o_disc_evt,
     output ecc_evt_t                o_ecc,
     output logic                    o_init_done
@@ -551,7 +550,6 @@ module iw_ibuf
   logic [CELL_W-1:0] rd_underrun_head;
   logic rd_ecc_single;
   logic rd_ecc_double;
-  logic rd_busy;
   logic [2:0] cancel_count;
 
   always_comb begin
@@ -599,12 +597,10 @@ module iw_ibuf
       .o_underrun     (rd_underrun),
       .o_underrun_head(rd_underrun_head),
       .o_cancel_count (cancel_count),
-      .o_busy         (rd_busy),
       .o_ecc_single   (rd_ecc_single),
       .o_ecc_double   (rd_ecc_double)
   );
 
-  assign o_busy = rd_busy;
 
   // Count an underrun at its packet's good verdict
   // A packet truncated on its link underruns before its bad verdict comes, and

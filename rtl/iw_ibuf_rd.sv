@@ -60,7 +60,6 @@ module iw_ibuf_rd
     output logic              o_underrun,
     output logic [CELL_W-1:0] o_underrun_head,
     output logic [       2:0] o_cancel_count,
-    output logic              o_busy,
     output logic              o_ecc_single,
     output logic              o_ecc_double
 );
@@ -396,7 +395,6 @@ module iw_ibuf_rd
 
   assign o_cancel_count = (i_port_rst && !port_rst_r) ? 3'($countones(start_hist_r)) : '0;
 
-  assign o_busy = l_valid_r || slot_1_r.valid || slot_2_r.valid || slot_3_r.valid || xb_valid_r;
   assign o_ecc_single = single_r;
   assign o_ecc_double = double_r;
 

@@ -34,7 +34,7 @@ module iw_lookup
     output logic [NUM_DISC-1:0] o_disc_evt
 );
 
-  localparam int BANK_W = $clog2(FWD_BANKS);
+  localparam int TABLE_BANK_W = $clog2(FWD_BANKS);
   localparam int PORT_SLOTS = 2 ** PORT_W;
   localparam logic [PORT_W-1:0] LOCAL_PORT = PORT_W'(NUM_PORTS);
   localparam logic [1:0] A_MAX = 2'd2;
@@ -62,7 +62,7 @@ module iw_lookup
   logic                                    own_entry;
   logic                                    in_range;
   logic       [ FWD_BANKS-1:0]             read_used;
-  logic       [ FWD_BANKS-1:0][BANK_W-1:0] read_bank;
+  logic       [ FWD_BANKS-1:0][TABLE_BANK_W-1:0] read_bank;
 
   // Stage 2: entry layout
   logic                                    s2_valid_r;
@@ -72,7 +72,7 @@ module iw_lookup
   logic                                    s2_adaptive_r;
   logic       [     LID_W-1:0]             s2_block_r;
   logic       [ FWD_BANKS-1:0]             s2_used_r;
-  logic       [ FWD_BANKS-1:0][BANK_W-1:0] s2_bank_r;
+  logic       [ FWD_BANKS-1:0][TABLE_BANK_W-1:0] s2_bank_r;
 
   // Stage 2 output state for this SL
   logic       [ NUM_PORTS-1:0][  VL_W-1:0] map_vl;
@@ -85,7 +85,7 @@ module iw_lookup
   logic                                    s3_adaptive_r;
   logic       [     LID_W-1:0]             s3_block_r;
   logic       [ FWD_BANKS-1:0]             s3_used_r;
-  logic       [ FWD_BANKS-1:0][BANK_W-1:0] s3_bank_r;
+  logic       [ FWD_BANKS-1:0][TABLE_BANK_W-1:0] s3_bank_r;
   logic       [ NUM_PORTS-1:0][  VL_W-1:0] s3_vl_r;
   logic       [ NUM_PORTS-1:0]             s3_vl_ok_r;
   logic       [ NUM_PORTS-1:0]             s3_up_r;
@@ -153,7 +153,7 @@ module iw_lookup
   // Read the row of the aligned block
   assign in_range     = (s1_dlid_r[LID_W-1:FWD_INDEX_W] == '0);
   assign o_tbl_rd_en  = s1_valid_r && in_range;
-  assign o_tbl_rd_row = s1_dlid_r[FWD_INDEX_W-1:BANK_W];
+  assign o_tbl_rd_row = s1_dlid_r[FWD_INDEX_W-1:TABLE_BANK_W];
 
   // Choose own entry or the whole block
   assign low_mask     = 2'((3'b001 << s1_abits_r) - 3'b001);
@@ -163,10 +163,10 @@ module iw_lookup
     for (int k = 0; k < FWD_BANKS; k++) begin
       if (own_entry) begin
         read_used[k] = (k == 0);
-        read_bank[k] = s1_dlid_r[BANK_W-1:0];
+        read_bank[k] = s1_dlid_r[TABLE_BANK_W-1:0];
       end else begin
-        read_used[k] = ((BANK_W'(k) & low_mask) == BANK_W'(k));
-        read_bank[k] = (s1_dlid_r[BANK_W-1:0] & ~low_mask) | BANK_W'(k);
+        read_used[k] = ((TABLE_BANK_W'(k) & low_mask) == TABLE_BANK_W'(k));
+        read_bank[k] = (s1_dlid_r[TABLE_BANK_W-1:0] & ~low_mask) | TABLE_BANK_W'(k);
       end
     end
   end

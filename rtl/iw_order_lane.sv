@@ -171,7 +171,7 @@ module iw_order_lane
   // compare as one ripple chain. Here now - stamp - limit is formed in carry-save form, and the
   // carries of that sum and of the wrap test now < stamp come from prefix trees.
   function automatic logic aged_out(input logic [TIME_W-1:0] now, input logic [TIME_W-1:0] stamp,
-                                    input logic [TIME_W-1:0] limit);
+                                    input logic [TIME_W-1:0] age_limit);
     logic [SUM_W-1:0] a;
     logic [SUM_W-1:0] b;
     logic [SUM_W-1:0] c;
@@ -182,7 +182,7 @@ module iw_order_lane
     logic             wrapped;
     a = {2'b00, now};
     b = {2'b11, ~stamp};
-    c = {2'b11, ~limit};
+    c = {2'b11, ~age_limit};
     sum = a ^ b ^ c;
     shifted = {
       (a[SUM_W-2:0] & b[SUM_W-2:0]) | (a[SUM_W-2:0] & c[SUM_W-2:0]) | (b[SUM_W-2:0] & c[SUM_W-2:0]),

@@ -157,7 +157,6 @@ module iw_port
   ecc_evt_t                                      tx_ecc;
   rx_err_t                                       rx_err;
   logic                                          tx_ctl_bad;
-  logic                                          buf_busy;
   logic                                          buf_init_done;
   logic                                          tbl_init_done;
 
@@ -314,7 +313,6 @@ module iw_port
       .o_slow_valid  (slow_valid),
       .o_slow_head   (slow_head),
       .o_underrun    (o_underrun),
-      .o_busy        (buf_busy),
       .o_disc_evt    (buf_disc),
       .o_ecc         (buf_ecc),
       .o_init_done   (buf_init_done),

@@ -66,7 +66,6 @@ module tb_ibuf #(
   logic                                        slow_valid;
   logic      [       CELL_W-1:0]               slow_head;
   logic                                        underrun;
-  logic                                        busy;
   logic      [     NUM_DISC-1:0]               disc_evt;
   ecc_evt_t                                    ecc;
   logic                                        init_done;
@@ -124,7 +123,6 @@ module tb_ibuf #(
       .o_underrun    (underrun),
       .o_strand_valid(strand_valid),
       .o_strand_count(strand_count),
-      .o_busy        (busy),
       .o_disc_evt    (disc_evt),
       .o_ecc         (ecc),
       .o_init_done   (init_done)
