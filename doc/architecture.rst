@@ -719,13 +719,14 @@ this up to the next power of two.
 The start path model (``make model-start``) plays packets through the
 allocation loop, the booking counts, the dependent requests, simple VL classes
 and lane tiers, and the staging admission at 32 ports, one cycle at a time,
-for 10,000 cycles after 1,000 cycles of warm-up. It leaves out credit and
-candidate ranking, replay room, VL weights and tables, adaptive routing,
-management traffic, discards, resets, slow packets, the input buffer's banks,
-control beats and latency. Its figures for the design described here, with
-the round using the registered matches of the round just ahead, are below,
-beside the loop exactly as first planned. Figures for uniform traffic are
-ranges over seeds 1 to 3 unless a single seed is named.
+for 50,000 cycles after 1,000 cycles of warm-up, as long as the throughput
+test measures. It leaves out credit and candidate ranking, replay room, VL
+weights and tables, adaptive routing, management traffic, discards, resets,
+slow packets, the input buffer's banks, control beats and latency. Its
+figures for the design described here, with the round using the registered
+matches of the round just ahead, are below, beside the loop exactly as first
+planned. Figures for uniform traffic are ranges over seeds 1 to 3 unless a
+single seed is named.
 
 .. list-table::
    :header-rows: 1
@@ -737,42 +738,41 @@ ranges over seeds 1 to 3 unless a single seed is named.
      - Loop as first planned
    * - 256-byte packets to uniform outputs on 8 VLs: least output, beats a cycle
      - at least 0.78
-     - 0.798 to 0.816 (mean 0.828 to 0.830)
-     - 0.774 (seed 1)
+     - 0.818 to 0.824 (mean 0.831 to 0.832)
+     - 0.779 (seed 1)
    * - The same, offered at full load: least output, beats a cycle
      -
-     - 0.800 to 0.814
-     - 0.760 (seed 1)
+     - 0.813 to 0.823
+     - 0.774 (seed 1)
    * - The same with a three-cycle loop (seeds 1 and 2)
      -
-     - 0.723 to 0.729
+     - 0.736 to 0.739
      -
    * - 128-byte packets to uniform outputs on 8 VLs, seed 1: least output, beats a cycle
      -
-     - 0.821
-     - 0.506 (without the dependent mask)
+     - 0.823
+     - 0.506 (without the dependent mask, over 10,000 cycles)
    * - One flow of 128-, 256-, 384- or 4,160-byte packets: fraction of the offered load carried
      - at least 0.99
-     - 0.9999 to 1.0001
+     - 1.0000
      -
    * - 32 flows of 128-byte packets in a permutation on one VL: least flow, fraction of the offered load
      - at least 0.99
-     - 0.9999
+     - 1.0000
      -
 
-The design meets the requirement's 0.78 on every seed in the model. Seed 3
-gives 0.798, just under the 0.80 that leaves margin for what the model leaves
-out, and the mean output stays below the offered 0.868, so in the switch
-credit holds the senders at about 0.83 beat a cycle (382 Gb/s). A round that
-ignored the round just ahead would lose more than half of its matches with
-2-beat packets at commit, which is why the round uses the registered
-iteration-1 matches. Steering each input's lanes to different outputs in the
-window would add about 0.02 (0.838 on seed 1), but it puts a chain across the
-nine lanes into the window's one-cycle request path, so it is not built. Four
-slots per lane are exactly enough for single flows. If the window saw each
-commit one cycle later, one flow of 128-byte packets would carry 0.800 beat a
-cycle. The staging FIFOs never overflowed, also with the transmit side not
-ready one cycle in eight.
+The design meets the requirement's 0.78 on every seed in the model, and the
+0.80 that leaves margin for what the model leaves out. The mean output stays
+below the offered 0.868, so in the switch credit holds the senders at about
+0.83 beat a cycle (382 Gb/s). A round that ignored the round just ahead would
+lose more than half of its matches with 2-beat packets at commit, which is
+why the round uses the registered iteration-1 matches. Steering each input's
+lanes to different outputs in the window would add about 0.02 (0.846 on seed
+1), but it puts a chain across the nine lanes into the window's one-cycle
+request path, so it is not built. Four slots per lane are exactly enough for
+single flows. If the window saw each commit one cycle later, one flow of
+128-byte packets would carry 0.92 of its offered load. The staging FIFOs
+never overflowed, also with the transmit side not ready one cycle in eight.
 
 Start path signals
 ------------------

@@ -381,7 +381,7 @@ It also answers rows 2 and 6 of the first review differently.
      - high
      - The loop holds bare arbitration: one rotating pick per grant and per accept, over a VL class and priority tiers set in earlier stages. The commit checks are computed for every request in parallel and selected by the match. The loop is built and timed first.
      - ``make synth-unit UNIT=iw_sw_alloc`` at 450 MHz at the slow corner with the loop intact; ``make model-start`` at 32 ports
-     - designed, not yet built; in ``make model-start`` the loop as first planned gives 0.774 beat a cycle at the weakest output with 256-byte packets (seed 1), below the 0.78 needed, and with the round using the registered matches of the round just ahead 0.798 to 0.816 (Iwate-SW architecture, Sizing)
+     - built, clock missed: ``make synth-unit UNIT=iw_sw_alloc`` misses 450 MHz by 1,575.7 ps with the loop intact; in ``make model-start`` over 50,000 cycles the loop as first planned gives 0.779 beat a cycle at the weakest output with 256-byte packets (seed 1), below the 0.78 needed, and with the round using the registered matches of the round just ahead 0.818 to 0.824 (Iwate-SW architecture, Sizing)
    * - A 400 Gb/s PCS leaves about 5 idle cycles inside a 33-beat packet. Sending every packet with an idle cycle through store-and-forward raises its latency to about 56 cycles against 40.
      - high
      - The PCS may leave at most ``MAX_RX_IDLE`` (8) idle cycles in a packet, which the distance from first write to first read covers, so cut-through is always safe. Only a packet past the limit before its commit waits for its tail. A committed packet whose writer falls behind its reader ends with a stomped CRC and is counted as RD_UNDERRUN.
