@@ -34,6 +34,8 @@ class tb_test_replay_in_flight extends tb_failure_test;
     env.wait_cycles(1000);
     bad_before = env.host[OUT].bad_rcvd;
     damaged_before = env.chan[OUT].out_faults;
+    // A held PCS takes no control beat either, so the gap check allows the hold
+    if (!retry) env.ctl_gap_limit += BASE_HOLD;
     if (!retry)
       tb_report::note($sformatf(
                       "%s: this build runs no link-level retry, so port %0d's PCS is held for %0d cycles in place of each replay",
