@@ -47,17 +47,24 @@ What is built and runs at the top level:
 - Forwarding tables of 16,384 entries in four interleaved banks per port with
   SECDED and hitless writes from APB. Adaptive blocks of 2^A entries
   (A = 0, 1, 2), per-candidate SL-to-VL mapping and candidate removal.
-- The ordering window with slot generations, speculative requests and express
-  commits, and the separable two-iteration allocator with up to four
-  candidates per request and a registered commit stage.
-- Commit-order starts: every input starts its committed packets in commit
-  order as soon as its read engine has room, and each crossbar column passes
-  from one input to the next on the last beat of a packet, without a round
-  through the allocator.
-- Input buffers of 1,024 cells with per-VL reserved and shared credit. A
-  double-bit error in a pointer or descriptor halts the port until it is
+- Scheduled starts: a commit fixes the crossbar cycle of every beat of its
+  packet. The allocator books every input and output with a count of cycles
+  until free and runs a round every cycle, two grant and accept iterations in
+  a two-cycle loop, with up to four candidates per request. The ordering
+  window presents normal requests and requests dependent on a pending packet,
+  so one flow of single-beat packets commits every cycle.
+- Input buffers of 1,024 cells in eight banks, with per-VL reserved and shared
+  credit within a pool of 896 cells, so that a write always finds a bank that
+  is not being read and reads never wait. A packet with more than
+  MAX_RX_IDLE idle cycles waits for its tail, and a packet whose writer falls
+  behind its reader is ended with a stomped CRC and counted in RD_UNDERRUN.
+  A double-bit error in a pointer or descriptor halts the port until it is
   reset. Queued packets are counted in groups by their candidate outputs, so
   that a group stranded by link drops is counted in one step.
+- A crossbar with one-hot column selects and a fixed three-cycle pipeline that
+  never stalls, into a 64-beat SECDED-protected staging FIFO per output with
+  admission counted at commit. A downed or reset output discards what its
+  staging FIFO holds and receives and counts it as DISC_FLUSH.
 - Output VL arbitration with high and low weighted tables and the high limit.
 - Link-down failover, HOQ and switch lifetime discards, stranded-packet
   counting, per-port reset (registered once in each port), registers,
@@ -77,7 +84,7 @@ All documents are in `doc/`, and the register header is `sw/iw_regs.h`.
 | Document | Contents |
 |---|---|
 | Iwate-SW interface specification | Ports, wire format, link protocol and retry, forwarding, order, discards, reset and registers |
-| Iwate-SW architecture | Units, data path, input buffer, allocation with scheduled starts and the two-cycle loop, crossbar and staging, output VL arbitration, sizing and latency budget (the design it describes is not yet built, see the known issues) |
+| Iwate-SW architecture | Units, data path, input buffer, allocation with scheduled starts and the two-cycle loop, crossbar and staging, output VL arbitration, sizing, the signals of the start path and the latency budget |
 | Iwate-SW verification | Test plan, the testbenches, what runs in CI and what does not |
 | Design review | Review cases, their fixes and covering tests |
 | Link protocol models | Model checking of the link protocol |
@@ -125,23 +132,23 @@ Figures from the team simulator unless the row says otherwise.
 
 | Figure | Requirement | Measured | Make target |
 |---|---|---|---|
-| Uncontended latency, first beat in to first beat out, 32 ports | at most 40 cycles | 32 cycles on both builds, the default build with retry, and 33 cycles for a 4,160-byte packet arriving at 400 Gb/s; 40 cycles with MAX_RX_IDLE idle cycles in one stretch after the first beat and 32 with them spread | `make test` (`latency`, `latency_idle`, both builds) |
-| Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | default build: all 166 stranded packets counted between 933 and 1,068 cycles after the drop, 4 of them at the dropped port; base build: all 213 counted between 933 and 1,068 cycles, 3 of them at the dropped port | `make test` (`recovery.default`, `recovery.base`) |
-| Stranded packets of 56 candidate sets on one input, 8 ports | within HOQ limit + 64 cycles (1,088) | all 300 counted 1,063 cycles after the drop | `make test` (`strand_masks.default`) |
-| Allocation to a downed port | stops within 4 cycles | last commit to the port 0 cycles after `i_link_up` fell on the default build and 2 cycles before it on the base build; the allocator asserts the limit of 4 cycles on every port in every test | `make test` (`recovery.default`, `recovery.base`) |
+| Uncontended latency, first beat in to first beat out, 32 ports | at most 40 cycles | 28 cycles on both builds, the default build with retry, and 29 cycles for a 4,160-byte packet arriving at 400 Gb/s; 36 cycles with MAX_RX_IDLE idle cycles in one stretch after the first beat and 28 with them spread | `make test` (`latency`, `latency_idle`, both builds) |
+| Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | default build: all 165 stranded packets counted between 933 and 1,068 cycles after the drop, 14 of them as DISC_FLUSH at the dropped port; base build: all 197 counted in the same span | `make test` (`recovery.default`, `recovery.base`) |
+| Stranded packets of 56 candidate sets on one input, 8 ports | within HOQ limit + 64 cycles (1,088) | all 300 counted 1,052 cycles after the drop on both builds | `make test` (`strand_masks.default`, `strand_masks.base`) |
+| Allocation to a downed port | stops within 4 cycles | last commit to the port 3 cycles before `i_link_up` fell on the default build and 1 cycle before it on the base build; the allocator asserts the limit of 4 cycles on every port in every test | `make test` (`recovery.default`, `recovery.base`) |
 | Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | missed: 159.8 Gb/s at the weakest output (159.8 to 166.0), default build; 160.1 Gb/s with a trial of express chaining | `make targets` (`throughput.default`) |
-| Line rate, 128-byte packets, 32 ports, a permutation on one VL | every output within 1% of the offered 400 Gb/s | missed: one flow of single-beat packets commits every other cycle in this release (`sw_alloc_flow`); with express chaining, which is not in this release, every output carried 341.7 Gb/s because the inputs' buffers filled, and the single-flow phase was not reached | `make targets` (`line_rate.default`) |
-| Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build, measured on an earlier start path; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
-| Allocator at 450 MHz, slow corner, 32 ports | met | missed by 747.3 ps (-554 ps estimated), on the previous release's sources | `make synth-unit UNIT=iw_sw_alloc` |
-| One port at 450 MHz, slow corner, 32 ports | met | missed by 385.2 ps (-142 ps estimated, 201,528 cells) with the allocator, monitor and register inputs at their neighbours' delays, on sources digest 0f9e074f4511; the worst paths are the transmit link's replay room and the input buffer's lane queues, as Iwate-SW synthesis, "One port", describes | `make synth-unit UNIT=iw_port` |
+| Line rate, 128-byte packets, 32 ports, a permutation on one VL | every output within 1% of the offered 400 Gb/s | not measured on this release; one flow of single-beat packets commits every cycle and one of 2-beat packets every other cycle in the allocator's unit test (`sw_alloc_flow`) | `make targets` (`line_rate.default`) |
+| Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed on the previous start path: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build; not measured on this release; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
+| Allocator at 450 MHz, slow corner, 32 ports | met | missed by 1,575.7 ps (-1,240 ps estimated, 2,599,453 cells) in the first cycle of the allocation loop, on sources before its last three changes | `make synth-unit UNIT=iw_sw_alloc` |
+| One port at 450 MHz, slow corner, 32 ports | met | missed by 407.4 ps (-105 ps estimated) with the allocator, monitor and register inputs at their neighbours' delays, worst in the input buffer's lane queues, on sources digest b6d21eb4ad8a | `make synth-unit UNIT=iw_port` |
 | Ordering window at 450 MHz, slow corner, 32 ports | met | missed by 55.0 ps (-79 ps estimated, 36,290 cells) with its inputs at their neighbours' delays, on sources digest 0f9e074f4511, only on the outputs that the port reset clears | `make synth-unit UNIT=iw_order_window` |
-| Transmit link layer with retry at 450 MHz, slow corner | met | missed by 236.3 ps (-58 ps estimated, 63,691 cells) with its inputs at their neighbours' delays, on this release's sources; the ACK window meets the clock, and the replay room (from the staging head beat's length to `room_r`) and link up still fail, as Iwate-SW synthesis, "Transmit link layer", describes | `make synth-unit UNIT=iw_tx_link` |
-| Registers at 450 MHz, slow corner, 32 ports | met | +163.7 ps, +3 ps estimated, on this release's sources | `make synth-unit UNIT=iw_regs` |
-| Crossbar at 450 MHz, slow corner, 32 ports | met | +73.8 ps by the timing report, missed by 217 ps by the estimate (discard flags under the half-cycle budget), on this release's sources | `make synth-unit UNIT=iw_xbar` |
-| Error monitor at 450 MHz, slow corner, 32 ports | met | +260.4 ps, +48 ps estimated, on this release's sources | `make synth-unit UNIT=iw_err_mon` |
-| Receive link layer at 450 MHz, slow corner | met | +124.1 ps, +22 ps estimated, on this release's sources | `make synth-unit UNIT=iw_rx_link` |
-| Mutant table, 30 single-line faults | every row killed, proved equivalent or one of at most two waivers | 27 of 30 killed, m20 proved equivalent at 4 ports and m08 at 2 ports, m19 waived (argued equivalent, not proved) | `make mutants` |
-| Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.798 to 0.816 beat a cycle (seeds 1 to 3), mean 0.828 to 0.830; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry 0.9999 to 1.0001 of the offered load; the loop as first planned gives 0.774 | `make model-start` |
+| Transmit link layer with retry at 450 MHz, slow corner | met | missed by 132.1 ps (-46 ps estimated, 25 failing endpoints) with its inputs at their neighbours' delays; `i_link_up` to `o_tx_valid` cannot meet its budgets under the specification's cycle rules (Iwate-SW synthesis, "Transmit link layer") | `make synth-unit UNIT=iw_tx_link` |
+| Registers at 450 MHz, slow corner, 32 ports | met | +163.7 ps, +3 ps estimated, on the previous release's sources (the register map has since gained RD_UNDERRUN) | `make synth-unit UNIT=iw_regs` |
+| Crossbar with RAM staging FIFOs at 450 MHz, slow corner, 32 ports | met | +98.3 ps, +1 ps estimated, 1,652,801 cells with 627 register-file macros | `make synth-unit UNIT=iw_xbar` |
+| Error monitor at 450 MHz, slow corner, 32 ports | met | +260.4 ps, +48 ps estimated, on the previous release's sources, before the RD_UNDERRUN and staging ECC counters | `make synth-unit UNIT=iw_err_mon` |
+| Receive link layer at 450 MHz, slow corner | met | +124.1 ps, +22 ps estimated, on the previous release's sources, before its position became an input | `make synth-unit UNIT=iw_rx_link` |
+| Mutant table, 32 single-line faults | every row killed, proved equivalent or one of at most two waivers | 29 of 32 killed, m20 proved equivalent at 4 ports, m03 and m37 survive the allocator's unit test and are listed as known issues | `make mutants` |
+| Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.818 to 0.824 beat a cycle over 50,000 cycles (seeds 1 to 3), mean 0.831 to 0.832; 0.736 to 0.739 with a three-cycle loop; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry all of the offered load; the loop as first planned gives 0.779 | `make model-start` |
 | Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
 | Link pipeline model | no error, no deadlock | 414,440 states, all properties hold | `make model` |
 
@@ -151,170 +158,125 @@ Each line is a missing feature, a missed or unmeasured target, a failing test
 or a weakness found by reasoning or review. The tests named here are listed in
 `dv/tests/known_failing.txt` with their reasons.
 
-- The start path, the input buffer and the output staging are designed again
-  as scheduled starts, and the design is written into the architecture
-  document and the specification, modelled (`make model-start`) and reviewed
-  twice, but its RTL is not in this release. The allocator, the ordering
-  window, the input buffer and the crossbar still follow commit-order starts.
-  Not built: booking counts and the two-cycle allocation loop, dependent
-  requests, starts that put beat k on the crossbar row START_LAT + k cycles
-  after the commit, the input buffer's eight banks with the 896-cell pool
-  (the configuration limit of 896 that the specification gives is not
-  enforced), the slow-packet mark and mask, RD_UNDERRUN, the one-hot crossbar
-  without column turns, 64-beat staging FIFOs with admission counted by
-  booking, discards of committed packets counted as DISC_FLUSH at the output,
-  the replay room of unsent beats returned at a short packet's last beat, and
-  the reset rules that go with them. The second review of the
-  design has three high, two medium and five low cases, all open (see the
-  design review).
-- Throughput misses its target by more than half: 159.8 Gb/s at the weakest
-  of 32 outputs against 360 Gb/s (see the results). The test's cycle
-  accounting showed every output sending in 35% of its cycles and waiting in
-  64% with its next packet started but not yet at the output, because with
-  commit-order starts each packet waits in commit order for the slower of its
-  input and its output. The scheduled starts above are the replacement, not
-  yet built. The allocator's own 32-port throughput test reaches 0.3645 beat
-  a cycle at the least loaded output against the 0.477 of the earlier
-  commit-queue model (`sw_alloc_rate`).
-- One flow of 128-byte packets commits every other cycle, so it reaches half
-  the beat rate (`sw_alloc_flow`) and the 32-port line-rate test misses. Express
-  chaining, reworked after its first review and reviewed twice more, made one
-  flow commit every cycle on its own branch, and the 32-port permutation then
-  carried 341.7 Gb/s on every output, with the inputs' buffers full. Merged
-  with this release's other changes, the allocator's 32-port throughput phase
-  fell from 0.34 to 0.27 and left 80 committed packets unstarted after its
-  drain, and `link_flap` and `link_rejoin` counted framing errors at the
-  dropped port on both builds, so it is not in this release. At the reset `CTL_THRESHOLD` of 8
-  blocks, 128-byte packets at 400 Gb/s with their control beats need 104% of
-  the beat slots, so the target tests run with 32 blocks in the switch and the
-  hosts.
-- Adaptive spreading over two switches misses its target (see the results),
-  because each output carries about 150 Gb/s. The periodic-traffic test has
-  not been run.
-- Timing at 450 MHz is missed by the allocator (747.3 ps at 32 ports, in its
-  port reset into the commit queues, its request stage and its accept
-  stages), by one port (385.2 ps, worst in the transmit link's replay room
-  and the input buffer's lane queues, before buffering), by the ordering
-  window's reset-gated outputs (55.0 ps) and by the transmit link
-  layer with retry (236.3 ps, see the next item). The allocator figure was
-  taken on sources before some of this release's changes (see the results).
-  The whole
-  switch has not been synthesized, and nothing has been placed or routed.
-- The transmit link layer with retry misses 450 MHz by 236.3 ps (-58 ps
-  estimated, `make synth-unit UNIT=iw_tx_link`). These paths of the current
-  sources fail:
-  - the staging head beat's length (`i_st_data`) to the replay room register
-    `room_r`, -236.3 ps
-  - the allocator's charge to `pend_pkts_r`, -119.4 ps
-  - `i_link_up` to the credit counters (-119.1 ps), `o_link_active_nxt`
-    (-117.5 ps), `o_tx_valid` (-109.4 ps) and the flush count (-61.6 ps)
-  - the staging sideband, through `issue_new`, to `win_count_r` (-115.0 ps)
-    and `out_count_r` (-81.2 ps)
-
-  The path from `i_link_up` to `o_tx_valid` cannot meet its input and output
-  budgets without a register. A register breaks the specification's rules
-  that a port offers nothing and is DOWN while `i_link_up` is low, which the
-  transmit link's unit test checks cycle by cycle.
-- Found by reasoning: with retry, an outstanding packet that had left whole
-  once is counted only by the replay flush at the next link init, also when
-  the partner had refused that copy and a replay was requested or running at
-  the drop. While the link stays down such a packet is counted nowhere. The
-  tests drop links only on clean wires, so none has shown it.
-- The specification does not bound how many packets one link drop may abort
-  at an output, so the testbench's per-port DISC_FLUSH bound at a dropped
-  output is loose, and only the total over all ports is exact.
+- Throughput misses its target: the weakest of 32 outputs carried 250.1 Gb/s
+  against 360 Gb/s with uniform 256-byte packets on 8 VLs (`make targets`,
+  `throughput.default`, measured before the allocator's last two changes),
+  where the commit-order start path of the previous release gave 159.8. Every
+  output sent in 55% of its cycles and idled in 44%, and the hosts waited for
+  credit in 43% of theirs, so the allocator commits too few matches. Its own
+  32-port throughput test carries 0.625 beat a cycle at the least loaded
+  output (mean 0.642) against 0.78 (`sw_alloc_rate`), where the start path
+  model gives 0.818 to 0.824. With the reset VL tables, where every VL has a
+  weight of 4, each VL sends one 2-beat packet per pass and a pass renews only
+  when all eight have sent, and only 98 of 242,166 dependent requests commit.
+  How much of the gap the weight rules force was not measured. The
+  saturated-throughput, line-rate and two-switch spreading tests were not run
+  on this release.
+- With A = 0, `table_rewrite` stops delivering after 555 of 4,075
+  single-beat packets while the moving endpoint's entries are rewritten
+  between two outputs, and its watchdog ends the run. The default build
+  passes. The stall is not yet traced (`table_rewrite.base`).
+- In the 32-port permutation of 128-byte packets on one VL every flow carried
+  what its host offered, 384.2 Gb/s where 400 Gb/s are due, because every
+  input's buffer filled and its host waited for credit (`make targets`,
+  `line_rate.default`). The single-flow phase was not reached to a verdict,
+  and the saturated-throughput test was not run to a verdict.
+- The allocator misses 450 MHz by 1,575.7 ps (`make synth-unit
+  UNIT=iw_sw_alloc`, on sources before its last three changes). The first
+  cycle of the allocation loop, from the booking counts through the previous
+  round's match check, the request stage, the grant, the accept and the
+  favoured-lane pick, is about 1.6 ns too long, and the request stage has
+  since taken on the VL weight check. In the commit cycle the port reset
+  reaches the commit through the VL arbiter's clear. The loop was not
+  lengthened, because the start path model gives 0.736 to 0.739 with a
+  three-cycle loop, under the 0.78 required.
+- One port misses 450 MHz by 407.4 ps (-105 ps estimated, `make synth-unit
+  UNIT=iw_port`), worst in the input buffer's lane queues, free counts and
+  the window's pop lane decode. The transmit link misses by 132.1 ps on its
+  own (`make synth-unit UNIT=iw_tx_link`): `i_link_up` to `o_tx_valid` and
+  `o_link_active_nxt` cannot meet their budgets while the port must offer
+  nothing and be DOWN in the cycle `i_link_up` is low, and the charge to the
+  credit counters and the replay room still fail. The ordering window misses
+  by 55.0 ps only on the outputs that the port reset clears. Synthesis merges
+  the port's five reset register copies into one. The whole switch has not
+  been synthesized, and nothing has been placed or routed.
+- An output reads as unavailable while its booking count is above 4 cycles,
+  so that a packet waiting for an output booked by another input bids in time
+  for the output's next free cycle. It costs `vl_arb` 2 to 9 points of output
+  load in its long-packet phases (95.5% from 97.9% with 4,160-byte packets on
+  the low table, 86.3% from 95.7% with mixed packets and an 8 KB high limit),
+  not traced.
+- A pass tag within one pass of the current one may start a new pass, so two
+  grants ranked for the same new pass in overlapping rounds can both start
+  one (found by reasoning, no test). The allocator's unit test checks no VL
+  weight or HIGH_LIMIT rule, and the mutants m03 (the credit ranking of an
+  adaptive packet's candidates reversed) and m37 (the in-flight credits
+  dropped from the VL arbiter) survive it and `vl_arb`.
+- Adaptive spreading over two switches was measured on an earlier start path
+  and missed its target: 585.8 Gb/s over the four links (1.46 links' worth).
+  The periodic-traffic test has not been run.
+- With retry, the read engine frees most of a packet's cells before its
+  verdict. A packet dropped at its verdict then owes credit that only the
+  cells its VL still holds can pay, so owed credit can exceed them and a
+  sender whose next packet is a replay on that VL can stall (seen once in the
+  input buffer's unit test in Verilator, not reproduced at seeds 1 to 3).
+- The transmit link takes each packet's length from the header of its first
+  beat. A double-bit error in the header word in the staging FIFO could
+  change LEN and leave replay room and start-table entries charged (found by
+  reasoning). While a management packet waits for its charge, the room shown
+  to the allocator hides 2 beats, also for a 1-beat packet.
+- DISC_FLUSH reaches DISC_COUNT one packet a cycle, so with more than about
+  64 packets outstanding at a link drop and a small HOQ_LIMIT, counting ends
+  after HOQ_LIMIT ticks plus 64 cycles (found by reasoning). The
+  specification does not bound how many packets one link drop may abort at
+  an output, so the testbench's per-port DISC_FLUSH bound at a dropped output
+  is loose, and only the total over all ports is exact.
 - The cases of the review of the input buffer's stranded-packet groups each
   have a directed test (`strand_retire_cycle`, `strand_retire_twice`,
   `strand_widened`, `strand_late`, `strand_commit`, `strand_verdict`,
-  `strand_port_reset`, and `strand_all_32` at 32 ports), seed 1 only, and
-  each passes on both builds. With retry the final check allows a bad copy discarded before
-  its verdict only DISC_STRANDED, and a replayed copy a second count only as
-  DISC_DOWN, where the specification also allows other reasons that no test
-  exercises, and both bounds are loose by the copies that a test marks as
-  possibly lost. On both builds inputs
-  count DISC_FLUSH for packets committed to a downed output, where the
-  specification counts these at the output, and the testbench tolerates it.
-  With every link of 32 ports falling at once, one input's stranded count
-  lands in about the last cycle of the 64-cycle margin. `strand_widened`
-  cannot see which group a packet joined, `strand_commit` checks exact counts
-  but not the deadline, and the fatal ECC stop with a port reset is not
-  tested. Packets of a candidate set folded into a covering or widened group
-  are counted only when they reach the window if just the outputs of their
-  own set drain, and can miss the limit of HOQ plus 64 cycles.
+  `strand_port_reset`, and `strand_all_32` at 32 ports), seed 1 only. With
+  retry the final check allows a bad copy discarded before its verdict only
+  DISC_STRANDED, and a replayed copy a second count only as DISC_DOWN, where
+  the specification also allows other reasons that no test exercises.
+  `strand_widened` cannot see which group a packet joined, `strand_commit`
+  checks exact counts but not the deadline, and the fatal ECC stop with a
+  port reset is not tested. Packets of a candidate set folded into a covering
+  or widened group are counted only when they reach the window if just the
+  outputs of their own set drain, and can miss the limit of HOQ plus 64
+  cycles. `strand_masks` and `strand_four` measure the counting time by
+  polling two input counters, so the figure can be late by one pass of two
+  reads.
 - Packets dropped for sequence at their verdict after they were written are
   counted as DISC_BAD_PKT instead of DISC_SEQ (found by reasoning, no test).
-- Found by reasoning: with retry, until a dropped packet's own cells are
-  freed, the credit promised on its VL can exceed the free cells by those
-  cells. The buffer's checks that credit is backed by free cells are built
-  only without retry.
-- The output VL arbiter sees a VL waiting only through the windows' round
-  offers, which come again ROUND_LAT + 2 cycles apart, so it keeps the VLs
-  offered over that many cycles in which the output had room, where the
-  specification names four cycles. A lane that follows its last commit with
-  express requests is not seen at all, so such a VL can let another VL start
-  a new pass while it still has weight left, which it then carries over (found
-  by reasoning, no test). A packet that its output's credit or replay room
-  does not fit does not count as waiting, so that a VL without credit does not
-  hold up the others (`vl_blocked`).
-- With a seed other than 1, `link_pair`'s random phase reports "port 0
-  repeated a NAK after 2 cycles" (seed 2). The second NAK is for a bad packet
-  that was out of sequence at its first beat, which the specification NAKs at
-  once, and the testbench clears its record of that packet at the first NAK
-  beat on the wire, although that beat was issued two cycles before the
-  packet's request. The check is at fault, not the design, and is not yet
-  fixed. CI runs seed 1.
+- A packet with a long stretch of idle cycles right after its header is not
+  marked slow, because the receive link's framer holds each beat until the
+  next one arrives, so the buffer never sees the stretch and the packet is
+  committed before its last beat (`rx_idle_limit`).
+- `ecc_mgmt`'s descriptor case sees no descriptor write, because the output's
+  staging FIFO takes all ten one-beat management packets, so none queue long
+  enough to reach the descriptor RAM.
+- `link_pair` fails at Verilator seed 3 with "port 1 replayed LSN 1299 out of
+  go-back-N order", as it did on the previous release, not traced. CI runs
+  seed 1.
 - `retry_link_drop` and `adaptive_no_credit` drop links with a direct call
   from the test thread, which can run before the hosts' step of the same
   edge, so the beat that the test judges the drop by may be off by one. Both
   pass at seed 1, and other seeds were not tried.
 - The testbench sets no time unit, so the team simulator rounds delays under
   a nanosecond to zero. Cycle-based results are not affected.
-- RD_UNDERRUN, the read underrun counter of the specification, is not built.
-  The four tests that read it (`rx_idle_limit`, `early_end_link`,
-  `early_end_reset`, `bank_pressure`) fail on it, and the other top-level
-  tests do not read it.
-- A port reset that cuts packets short at their input leaves them out of the
-  input's RX_PKTS, although the switch sends them on stomped, and the final
-  counter check takes every packet that left as accepted. The specification
-  does not say whether such a packet counts (`early_end_reset`).
-- The top-level tests added for the scheduled starts fail on this release as
-  listed (`rx_idle_limit`, `early_end_link`, `early_end_reset`,
-  `bank_pressure`); `dep_order` and `vl_arb` pass on both builds. The 32-port
-  `throughput`, `throughput_saturated` and `line_rate` were extended and have
-  not been run on this release.
-- A packet with more than MAX_RX_IDLE idle cycles after its commit leaves
-  whole after idle cycles on its output, where the specification ends it with
-  a stomped CRC and counts it, and one with its idle cycles before the commit
-  starts out in the cycle its last beat comes in, not after it
-  (`rx_idle_limit`).
-- The pointer ECC test reaches one descriptor word and no list RAM word.
 - A management transmit can be cancelled only until its port has been active
   once since GO.
-- CI runs the top-level tests in the team simulator only. The 8-port
-  `tb_switch` now builds in Verilator (about 16 minutes for the default build
-  on the loaded build machine, with make's Verilator rule), and the allocator's
-  grant checks, which stopped every run at time 0 on random start values, now
-  wait for reset. Run by hand with make's command line on
-  two builds that differ from this release (one before the last testbench
-  merges, one with express chaining merged), every run of the first 13
-  tests on both builds passed in Verilator (26 of 27), except
-  `retry_errors.default` on the build without its testbench fix, which then
-  passed on the later build, and the first 13 default-build tests of the later
-  build passed. The base
-  build's tests, the allocator's three unit testbenches and every 32-port test
-  have not been run in Verilator: the allocator testbenches and the 32-port
-  builds are too large for the build machine.
-- Mutant m19 survives the allocator's unit test and is waived on an
-  argument, not a proof: the sequential equivalence checks did not decide it.
-  By reasoning no test can reach it (Iwate-SW verification, Mutants). Seven
-  mutant kills stop first at an RTL assertion, not at a testbench check.
+- Verilator runs every unit test in CI except the allocator's three
+  testbenches, and no top-level test. Its 8-port `tb_switch` build takes 790
+  CPU-s and 1.3 GB, and run by hand the 52 default-build 8-port tests of the
+  previous start path gave the same verdicts as the team simulator in 19.2
+  CPU-minutes. The base build, the 32-port and two-switch tests and the
+  allocator's testbenches have not been run in Verilator in CI
+  (Iwate-SW verification, "Verilator builds").
+- Seven mutant kills stop first at an RTL assertion, not at a testbench
+  check.
 - Coverage has a target (`make coverage`) that is not in CI and has not been
   run over the top-level tests. Formal proofs are not started.
-- CI is over its aims. `.ci/run` on a fresh clone with an empty HOME passed
-  in 39.5 minutes on 8 cores and used 311 CPU-minutes, so on 2 cores it needs
-  at least 155 minutes, more than the 100 minutes allowed there. It was not
-  run on 2 cores. The team simulator's top-level tests of both builds and the
-  mutant table hold most of the time (Iwate-SW verification, "CI cost").
 - The memory macros' simulation models assume that a read output holds until
   the next read and that a read of the word being written returns the old
   word.
