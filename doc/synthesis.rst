@@ -700,8 +700,8 @@ output keeps its cycle:
   requests had been built link by link.
 
 The unit tests ``order_window`` and ``order_window_base`` pass on these
-sources in both simulators (``make build/test/poppy/order_window.result``
-and the same with ``SIM=verilator``, seed 1). Two checks were run outside
+sources in both simulators (``make unit-order_window`` and the same with
+``SIM=verilator``, seed 1). Two checks were run outside
 the repository and are not part of ``make test``. For seeds 1 to 20 of both
 testbenches, a monitor bound to the window recorded every output in every
 cycle, and the records of the earlier and the rebuilt window were identical.
