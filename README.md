@@ -136,7 +136,7 @@ Figures from the team simulator unless the row says otherwise.
 | Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | default build: all 165 stranded packets counted between 933 and 1,068 cycles after the drop, 14 of them as DISC_FLUSH at the dropped port; base build: all 197 counted in the same span | `make test` (`recovery.default`, `recovery.base`) |
 | Stranded packets of 56 candidate sets on one input, 8 ports | within HOQ limit + 64 cycles (1,088) | all 300 counted 1,052 cycles after the drop on both builds | `make test` (`strand_masks.default`, `strand_masks.base`) |
 | Allocation to a downed port | stops within 4 cycles | last commit to the port 3 cycles before `i_link_up` fell on the default build and 1 cycle before it on the base build; the allocator asserts the limit of 4 cycles on every port in every test | `make test` (`recovery.default`, `recovery.base`) |
-| Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | missed: 250.1 Gb/s at the weakest output (250.1 to 259.8), default build, measured before the allocator's last two changes; 159.8 on the previous start path | `make targets` (`throughput.default`) |
+| Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | missed: 296.8 Gb/s at the weakest output (296.8 to 308.0), default build; 250.1 before the allocator's last two changes and 159.8 on the previous start path | `make targets` (`throughput.default`) |
 | Line rate, 128-byte packets, 32 ports, a permutation on one VL | every output within 1% of the offered 400 Gb/s | not measured on this release; one flow of single-beat packets commits every cycle and one of 2-beat packets every other cycle in the allocator's unit test (`sw_alloc_flow`) | `make targets` (`line_rate.default`) |
 | Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed on the previous start path: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build; not measured on this release; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
 | Allocator at 450 MHz, slow corner, 32 ports | met | missed by 1,575.7 ps (-1,240 ps estimated, 2,599,453 cells) in the first cycle of the allocation loop, on sources before its last three changes | `make synth-unit UNIT=iw_sw_alloc` |
@@ -158,12 +158,13 @@ Each line is a missing feature, a missed or unmeasured target, a failing test
 or a weakness found by reasoning or review. The tests named here are listed in
 `dv/tests/known_failing.txt` with their reasons.
 
-- Throughput misses its target: the weakest of 32 outputs carried 250.1 Gb/s
+- Throughput misses its target: the weakest of 32 outputs carried 296.8 Gb/s
   against 360 Gb/s with uniform 256-byte packets on 8 VLs (`make targets`,
-  `throughput.default`, measured before the allocator's last two changes),
-  where the commit-order start path of the previous release gave 159.8. Every
-  output sent in 55% of its cycles and idled in 44%, and the hosts waited for
-  credit in 43% of theirs, so the allocator commits too few matches. Its own
+  `throughput.default`), after two attempts at the allocator's rate (250.1
+  before the second), where the commit-order start path of the previous
+  release gave 159.8. Every output sent in 65.6% of its cycles and idled in
+  33.7%, and the hosts waited for credit in 32.8% of theirs, so the allocator
+  commits too few matches. Its own
   32-port throughput test carries 0.625 beat a cycle at the least loaded
   output (mean 0.642) against 0.78 (`sw_alloc_rate`), where the start path
   model gives 0.818 to 0.824. With the reset VL tables, where every VL has a
