@@ -19,7 +19,7 @@ module iw_alloc_grant
   // Find the requests on the chosen class
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      in_class[i] = i_req[i] && i_class[i_cls[i]];
+      in_class[i] = i_req[i] && class_bit(i_class, i_cls[i]);
     end
   end
 

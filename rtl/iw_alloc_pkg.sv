@@ -80,6 +80,17 @@ package iw_alloc_pkg;
   endfunction
 
   // Wire VL of a class
+  // Pick one class's bit without indexing past the set
+  function automatic logic class_bit(input logic [NUM_CLASSES-1:0] set,
+                                     input logic [CLASS_W-1:0] cls);
+    logic hit;
+    hit = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      hit = hit | (set[c] && (cls == CLASS_W'(c)));
+    end
+    return hit;
+  endfunction
+
   function automatic logic [VL_W-1:0] class_vl(input logic [CLASS_W-1:0] cls);
     return (cls == MGMT_CLASS) ? MGMT_VL : VL_W'(cls);
   endfunction

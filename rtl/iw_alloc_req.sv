@@ -139,7 +139,7 @@ module iw_alloc_req
         stage_fit = {1'b0, i_req[l].beats} <= (BEATS_W + 1)'(i_stage_room[o]);
         fits[o][l] = credit_fit && room_fit;
         ok[o][l] = want[o][l] && fits[o][l] && stage_fit && lane_ok[l] && i_out_ok[o] &&
-            i_allow[o][want_cls[o][l]];
+            class_bit(i_allow[o], want_cls[o][l]);
       end
     end
   end

@@ -153,7 +153,7 @@ module iw_alloc_round
         gvalid1[o][i] = req1[i][o].valid;
         gcls1[o][i] = req1[i][o].cls;
         gvalid2[o][i] = o_round[i][o].valid && !o_ahead[i].valid && !out_used_r[o] &&
-            i_go_now[o][o_round[i][o].cls];
+            class_bit(i_go_now[o], o_round[i][o].cls);
         gcls2[o][i] = o_round[i][o].cls;
         o_waiting[o] = o_waiting[o] | waiting[i][o];
         for (int c = 0; c < NUM_CLASSES; c++) begin
