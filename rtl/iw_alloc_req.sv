@@ -47,6 +47,7 @@ module iw_alloc_req
   logic [NUM_LANES-1:0][       NC-1:0][  RANK_W-1:0] cand_rank;
 
   // Lanes
+  logic [NUM_LANES-1:0]                              pred_ok;
   logic [NUM_LANES-1:0]                              lane_ok;
 
   // Lanes per output
@@ -97,7 +98,8 @@ module iw_alloc_req
       pred_ahead = ahead_lane && (i_ahead.pkt.slot == i_req[l].pred_slot) &&
           (i_ahead.pkt.beats <= BEATS_W'(1));
       pred_done = i_committed[l][i_req[l].pred_slot];
-      lane_ok[l] = i_in_ok && !kept_out && (!i_req[l].dep || pred_done || pred_ahead);
+      pred_ok[l] = !i_req[l].dep || pred_done || pred_ahead;
+      lane_ok[l] = i_in_ok && !kept_out && pred_ok[l];
     end
   end
 
@@ -193,11 +195,14 @@ module iw_alloc_req
   end
 
   // Gather the classes waiting at each output
+  // A dependent whose predecessor can not have committed is left out, because it can only fail.
+  // Counted, it kept an output's pass open for its class while its predecessor waited at another
+  // output whose pass was held open the same way, and neither pass ever ended.
   always_comb begin
     for (int o = 0; o < NUM_OUTS; o++) begin
       o_waiting[o] = '0;
       for (int l = 0; l < NUM_LANES; l++) begin
-        if (want[o][l] && fits[o][l]) begin
+        if (want[o][l] && fits[o][l] && pred_ok[l]) begin
           o_waiting[o][want_cls[o][l]] = 1'b1;
         end
       end
