@@ -691,6 +691,11 @@ weight check on the arbiter state of the round's own cycle rather than on the
 ranking. Iteration 1 takes the match of the round just ahead as committed, and
 iteration 2 uses exactly the state its commit will see. A held-back request
 still counts as requested at the output, whether or not the booking masks it.
+A dependent request whose predecessor has neither committed nor been matched
+in iteration 1 of the round just ahead does not count, because it can only
+fail. Counted, it could keep an output's pass open for a class whose packets
+wait behind their predecessors at a second output, while the second output
+kept its own pass open in the same way, and neither output would commit again.
 A VL with no request does not hold up the others, and a VL that runs past its
 weight waits for the next pass, so with every VL backlogged the bytes sent per
 VL follow the weights.
