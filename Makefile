@@ -172,7 +172,9 @@ ci:
 	exit $$status
 
 # Lint each build
-# The builds share the caller's job slots, because each holds about 4 GB.
+# The builds share the caller's job slots, and their Verilator lints take turns,
+# because each holds about 5 GB and two beside the tests ran the build machine
+# out of memory.
 # Verilator's lint runs the whole conversion to C++ without writing it, so its
 # DFG optimization is turned off (-fno-dfg). Its stages took 184 s of the 527 s
 # of the default build's lint. Without them the lint of the switch gave the same
@@ -184,7 +186,7 @@ lint:
 
 lint-%:
 	@mkdir -p $(COST_DIR)
-	$(call TIMED,$(COST_DIR)/lint-verilator-$*.time) verilator --lint-only $(LINT_FLAGS) $(LINT_WAIVERS) --top-module $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
+	HEAVY_SLOTS=1 HEAVY_LOCK_DIR=build/heavy-lint scripts/heavy $(call TIMED,$(COST_DIR)/lint-verilator-$*.time) verilator --lint-only $(LINT_FLAGS) $(LINT_WAIVERS) --top-module $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
 	$(call TIMED,$(COST_DIR)/lint-slang-$*.time) slang -Werror --top $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
 
 # Check each build with the synthesis lint

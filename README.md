@@ -136,7 +136,7 @@ Figures from the team simulator unless the row says otherwise.
 | Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | default build: all 165 stranded packets counted between 933 and 1,068 cycles after the drop, 14 of them as DISC_FLUSH at the dropped port; base build: all 197 counted in the same span | `make test` (`recovery.default`, `recovery.base`) |
 | Stranded packets of 56 candidate sets on one input, 8 ports | within HOQ limit + 64 cycles (1,088) | all 300 counted 1,052 cycles after the drop on both builds | `make test` (`strand_masks.default`, `strand_masks.base`) |
 | Allocation to a downed port | stops within 4 cycles | last commit to the port 3 cycles before `i_link_up` fell on the default build and 1 cycle before it on the base build; the allocator asserts the limit of 4 cycles on every port in every test | `make test` (`recovery.default`, `recovery.base`) |
-| Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | missed: 296.8 Gb/s at the weakest output (296.8 to 308.0), default build; 250.1 before the allocator's last two changes and 159.8 on the previous start path | `make targets` (`throughput.default`) |
+| Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | missed: 296.8 Gb/s at the weakest output (296.8 to 308.0), default build, on sources before the allocator's last fix (dependents that can only fail no longer count as waiting at the VL arbiter); 250.1 before the allocator's last two changes and 159.8 on the previous start path | `make targets` (`throughput.default`) |
 | Line rate, 128-byte packets, 32 ports, a permutation on one VL | every output within 1% of the offered 400 Gb/s | not measured on this release; one flow of single-beat packets commits every cycle and one of 2-beat packets every other cycle in the allocator's unit test (`sw_alloc_flow`) | `make targets` (`line_rate.default`) |
 | Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed on the previous start path: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build; not measured on this release; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
 | Allocator at 450 MHz, slow corner, 32 ports | met | missed by 1,575.7 ps (-1,240 ps estimated, 2,599,453 cells) in the first cycle of the allocation loop, on sources before its last three changes | `make synth-unit UNIT=iw_sw_alloc` |
@@ -165,18 +165,14 @@ or a weakness found by reasoning or review. The tests named here are listed in
   release gave 159.8. Every output sent in 65.6% of its cycles and idled in
   33.7%, and the hosts waited for credit in 32.8% of theirs, so the allocator
   commits too few matches. Its own
-  32-port throughput test carries 0.625 beat a cycle at the least loaded
-  output (mean 0.642) against 0.78 (`sw_alloc_rate`), where the start path
+  32-port throughput test carries 0.630 beat a cycle at the least loaded
+  output against 0.78 (`sw_alloc_rate`), where the start path
   model gives 0.818 to 0.824. With the reset VL tables, where every VL has a
   weight of 4, each VL sends one 2-beat packet per pass and a pass renews only
   when all eight have sent, and only 98 of 242,166 dependent requests commit.
   How much of the gap the weight rules force was not measured. The
   saturated-throughput, line-rate and two-switch spreading tests were not run
   on this release.
-- With A = 0, `table_rewrite` stops delivering after 555 of 4,075
-  single-beat packets while the moving endpoint's entries are rewritten
-  between two outputs, and its watchdog ends the run. The default build
-  passes. The stall is not yet traced (`table_rewrite.base`).
 - In the 32-port permutation of 128-byte packets on one VL every flow carried
   what its host offered, 384.2 Gb/s where 400 Gb/s are due, because every
   input's buffer filled and its host waited for credit (`make targets`,
