@@ -28,7 +28,7 @@ Findings of the first review
      - high
      - Answered by scheduled starts (see the review of the scheduled-start change). The staging FIFO, with admission counted at commit, absorbs transmit stalls. Reads never wait, because the PCS leaves at most ``MAX_RX_IDLE`` idle cycles in a packet and a packet whose writer falls behind its reader ends with a stomped CRC.
      - ``random_mixed``; ``rx_idle_limit``; ``pcs_stall``; assertions that no column is selected by two rows, that every booked beat is on its row in its cycle and that no staging FIFO overflows
-     - designed, not yet built (the elastic starts of the RTL today pass ``random_mixed`` on both builds)
+     - built; ``random_mixed`` and ``pcs_stall`` pass on both builds, ``rx_idle_limit`` fails only on a stretch right after the header, which the receive link's framer hides (listed)
    * - Replay room checked against one largest packet lets two committed packets overrun the replay buffer.
      - high
      - Replay room is charged at commit with the packet's beats and returned on ACK.
@@ -48,7 +48,7 @@ Findings of the first review
      - high
      - Answered by the bank rule of the scheduled-start design. The buffer has eight banks of 128 cells, and cells held plus credit promised never exceed seven banks' worth (896 cells), so a write always finds a free cell in a bank that is not being read, and reads never wait.
      - ``bank_pressure``; ``vl_blocked`` (VL 0 leaves as fast as its input sends it, with no cycle without a beat inside a packet); assertions that every write finds a free cell outside the bank being read and that cells held plus credit promised never exceed 896
-     - designed, not yet built (the two-bank buffer of the RTL today passes ``vl_blocked`` and its own test)
+     - built; ``bank_pressure`` (398.4 Gb/s on the default build) and ``vl_blocked`` pass on both builds
    * - One-port table banks let software writes steal lookup cycles under single-beat line-rate traffic.
      - high
      - Table banks are one-read, one-write RAMs. A lookup in the cycle of a write sees each entry old or new.
@@ -376,7 +376,7 @@ It also answers rows 2 and 6 of the first review differently.
      - high
      - Dependent requests. The packets behind a pending packet bid at once as dependent on it. The booking holds them until the predecessor's booking ends, and the commit takes one only if its predecessor committed in an earlier cycle. Chains may be deeper than one, because a flow of single-beat packets cannot reach line rate otherwise.
      - ``line_rate`` at 32 ports with 128-, 256-, 384- and 4,160-byte packets, each within 1% of the offered 400 Gb/s (``make targets``); ``make model-start``
-     - designed, not yet built; in ``make model-start`` every such flow carries 0.9999 to 1.0001 of the offered load
+     - built; ``sw_alloc_flow`` commits a single-beat flow every cycle and a 2-beat flow every other cycle, and in ``make model-start`` every such flow carries all of the offered load; ``line_rate`` missed its permutation phase (384.2 Gb/s, buffers full) and did not reach its single-flow phase (listed)
    * - Two full grant and accept iterations with VL ranking, candidate ranking and commit checks do not fit a two-cycle loop at 450 MHz (about 2.8 and 3.5 ns estimated against 2.22 ns).
      - high
      - The loop holds bare arbitration: one rotating pick per grant and per accept, over a VL class and priority tiers set in earlier stages. The commit checks are computed for every request in parallel and selected by the match. The loop is built and timed first.
@@ -386,22 +386,22 @@ It also answers rows 2 and 6 of the first review differently.
      - high
      - The PCS may leave at most ``MAX_RX_IDLE`` (8) idle cycles in a packet, which the distance from first write to first read covers, so cut-through is always safe. Only a packet past the limit before its commit waits for its tail. A committed packet whose writer falls behind its reader ends with a stomped CRC and is counted as RD_UNDERRUN.
      - ``latency`` with 33-beat packets arriving at 400 Gb/s with idle cycles; ``rx_idle_limit`` (past the limit before and after the commit); ``pcs_stall`` (within the limit, crossing another input's stream)
-     - designed, not yet built
+     - built; ``latency`` passes on both builds (29 cycles for 33-beat packets at 400 Gb/s with idle cycles), and ``pcs_stall`` passes
    * - A successor offered as the next packet of its lane to the same output can pass an older packet of its own destination block in that lane that is bound elsewhere or waits without credit, so its flow leaves out of order.
      - high
      - A dependent request names a packet whose older packets of its destination block are all committed or pending in its chain. Any other older packet of the block keeps it out.
      - ``dep_order`` (a long packet without credit between two single-beat packets of one lane to one output); ``dep_fail`` (a chain behind a predecessor whose credit another input takes); the scoreboard's order check
-     - designed, not yet built
+     - built; ``dep_order`` and ``dep_fail`` pass on both builds
    * - A packet that ends early (a link drop or reset at its input) leaks staging admission and replay room, so its output can never again take a largest packet. An input in reset sends no final beat and leaves its output inside a packet. A stomped short packet may be NAKed as a length error and replayed for ever.
      - high
      - Staging admission counts booked beats out in their booked cycles. The transmit link returns the replay room of unsent beats at the last beat. A reset input's read engine closes its packet with a short stomped beat in the first cycle of the reset. The receive link checks a stomped CRC before the length checks.
      - ``early_end_link`` and ``early_end_reset`` (a drop and a reset at an input in the middle of a 33-beat packet, then back-to-back largest packets to the same output at full rate); ``reset_committed``; assertion that admission counts return to zero when the output is idle
-     - designed, not yet built
+     - built; ``early_end_link``, ``early_end_reset`` and ``reset_committed`` pass on both builds
    * - A discarded packet's credit promised again before its cells are back on a free list lets cells held plus credit promised exceed 896 during a drain, and a write can then find no cell outside the bank being read.
      - medium
      - A discarded packet's cells count as held until they are back on a free list. With retry, the credit of a packet dropped at its verdict comes back in step with its cells, and blocks received with it.
      - assertion on the input buffer that cells held plus credit promised never exceed 896; ``recovery``; ``bank_pressure``
-     - designed, not yet built
+     - built; the assertion runs in every test, and ``recovery`` and ``bank_pressure`` pass on both builds
 
 Review of the scheduled-start architecture document
 ---------------------------------------------------
@@ -437,22 +437,22 @@ groups, the retry receiver or the loop's timing. The six cases are run by
      - high
      - A pending packet is never discarded. The window holds the discard until the outcome of the presentation is known, and a packet that committed is sent (stomped if its verdict was bad) and not counted. An assertion checks that no packet is both started and discarded.
      - ``verdict_at_commit`` (to be written); ``order_window`` unit test
-     - open
+     - built in the window, which discards no slot whose packet is pending or whose outcome is due, checked by the ``order_window`` unit test; ``verdict_at_commit`` not written
    * - Booked beats that leave the admission count in their row cycle are counted nowhere for the crossbar pipeline and the occupancy register, so a blocked output can be admitted 4 beats too many and its FIFO overflows.
      - high
      - A booked beat leaves the allocator's booked term only in the cycle in which the occupancy the allocator reads first includes its write.
      - ``sw_alloc`` unit test (a phase with a blocked output); the staging overflow assertion
-     - open
+     - built; ``sw_alloc`` drives the occupancy as the architecture's start path signals give it and checks admission and overflow, and passes
    * - A committed 33-beat packet underruns after beat 10. Its later beats are written into cells that nothing frees, so a few such packets use up a VL's reserved cells.
      - medium
      - After an early close the buffer frees the unread rest of the packet, and its credit returns at the verdict.
      - ``rx_idle_limit`` extended; ``ibuf`` unit test
-     - open
+     - built; the ``ibuf`` unit test checks underruns and the freeing of the rest, and passes in both simulators
    * - A packet marked slow in the cycles between its presentation and its commit is still committed and may underrun.
      - low
      - The specification allows either outcome: a packet that becomes slow within ``RESOLVE_LAT`` of its presentation may still commit, end stomped and be counted as RD_UNDERRUN.
      - ``rx_idle_limit``
-     - open
+     - built as the fix states, and written into the architecture (Reads never wait)
    * - A double-bit error in a staged beat has no defined action, and one in its end bit can merge two packets.
      - medium
      - A double-bit error in staged data stomps its packet. One in the sideband ends the packet there with a stomped CRC and drops the beats up to the next start. Both count as ECC_DOUBLE with their own ECC_LOG source.
@@ -467,7 +467,7 @@ groups, the retry receiver or the loop's timing. The six cases are run by
      - low
      - Give VRD_LAT, LKP_LAT and the cycle of the first read in Sizing.
      - assertion in the input buffer that every read is at least 13 cycles behind its packet's first write
-     - open
+     - assertion ``a_read_lead`` built in the input buffer and runs in every top-level test; Sizing not yet extended
    * - At the reset ``CTL_THRESHOLD`` of 8 blocks, one-VL traffic in both directions needs about 444 Gb/s of a 400 Gb/s wire for its control beats.
      - low
      - Known (see the README's known issues). The target tests run with 32 blocks.
