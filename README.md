@@ -278,7 +278,7 @@ or a weakness found by reasoning or review. The tests named here are listed in
   was not run confined to two CPUs. Each Verilator lint of a 32-port build
   holds about 5.5 to 6 GB, so the two take turns (Iwate-SW verification,
   "CI cost").
-- Seven mutant kills stop first at an RTL assertion, not at a testbench
+- Five mutant kills (m09, m30, m34, m35, m39) stop first at an RTL assertion, not at a testbench
   check.
 - Coverage has a target (`make coverage`) that is not in CI and has not been
   run over the top-level tests. Formal proofs are not started.
