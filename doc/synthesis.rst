@@ -315,7 +315,12 @@ Unit                 Ports                                               Delay, 
                                                                          (input)
 ``iw_sw_alloc``      ``o_commit``, ``o_start``, ``o_charge``,            cycle - ``register_delay``
                      ``o_refund``, ``o_out_avail``                       (output)
-``iw_sw_alloc``      every data input                                    ``register_delay`` (input)
+``iw_sw_alloc``      ``i_slot_gen``, ``i_credit``, ``i_replay_room``,    ``register_delay`` +
+                     ``i_port_rst``, ``i_stage_occ``, ``i_port_cfg``     ``crossing_delay`` (input)
+``iw_sw_alloc``      ``i_req``, ``i_slot_live``, ``i_out_ready``         ``register_logic_delay`` +
+                                                                         ``crossing_delay`` (input)
+``iw_sw_alloc``      ``i_link_up``                                       1,111 ps + ``gating_delay``
+                                                                         (input)
 ===================  ==================================================  ==================================
 
 Every other port keeps the budget. The head beat of a staging FIFO
@@ -323,10 +328,8 @@ Every other port keeps the budget. The head beat of a staging FIFO
 multiplexer, so it keeps the budget, and the transmit link's
 ``o_link_active_nxt`` and the input buffer's ``o_wr_refused`` are logic. The
 window's pop (``o_q_pop``, ``o_q_pop_lane``) keeps the budget as well, because
-the input buffer's own run reads it there. The allocator's file does not yet
-give the other end of the commit, start and request ports its figure. The
-other ports of the port, the input buffer, the allocator and the monitor have
-not been traced, so their budget is pessimistic where the neighbour is a
+the input buffer's own run reads it there. The other ports of the port, the
+input buffer, the allocator and the monitor have not been traced, so their budget is pessimistic where the neighbour is a
 register. Note that the top level's link-up gating is counted in the figures
 but not synthesized.
 
