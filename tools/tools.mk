@@ -27,6 +27,11 @@ SIM_BUILD = $(POPPY) sim --lint-only --top $2 $(addprefix -f ,$3) $(addprefix -G
 SIM_RUN = $(POPPY) sim --threads 1 --build-threads 1 --top $2 $(addprefix -f ,$3) $(addprefix -G,$4) -sv_lib $(ZLIB_SO) $5
 endif
 
+# Marker of an error or fatal line in the simulator's log, for the test summary
+ifeq ($(SIM),poppy)
+SIM_ERROR_LINE := ^(ERROR|FATAL):
+endif
+
 # Run option that ends a run at its first error, for mutant runs
 # Verilator already stops at the first $error.
 ifeq ($(SIM),poppy)
