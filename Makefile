@@ -95,6 +95,11 @@ SIM_BUILD = { verilator $(VERILATOR_FLAGS) -Mdir $1 --top-module $2 $(addprefix 
 	make -C $1 -f V$2.mk -j $(SIM_BUILD_JOBS) $(VERILATOR_OPT) $(if $(filter tb_switch tb_fabric,$2),,$(VERILATOR_UNIT_MAKE)); }
 SIM_RUN = $1/V$2 +verilator+rand+reset+2 +verilator+seed+$(SEED) $(cov_file) $5
 endif
+
+# Marker of an error or fatal line in a simulator's log, for the test summary
+ifeq ($(SIM),verilator)
+SIM_ERROR_LINE := %(Error|Fatal)
+endif
 ifndef SIM_RUN
 $(error SIM=$(SIM) names no simulator known to this Makefile or tools/tools.mk)
 endif
@@ -144,7 +149,7 @@ COST_DIR := build/cost
 TIMED = /usr/bin/time -f '%U %S %e %M' -o $1
 
 RUN_TEST = scripts/run_test $(TEST_DIR) $(TIMEOUT)
-SUMMARY = scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING) $(SIM)
+SUMMARY = SIM_ERROR_LINE='$(SIM_ERROR_LINE)' scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING) $(SIM)
 
 .PHONY: all ci lint test test-sim targets elab synth synth-unit mutants coverage model model-start check-tools clean FORCE
 .SECONDEXPANSION:

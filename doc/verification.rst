@@ -590,7 +590,19 @@ Verilator starts every run from random values (``+verilator+rand+reset+2``),
 and the team simulator runs in four states, so a design that reads a register
 before its reset fails in one or the other. A test that fails in one simulator
 alone is listed in ``dv/tests/known_failing.txt`` as ``<sim>:<test>`` with its
-reason. The hosts run link-level retry on the default build and not on the
+reason.
+
+Each line of ``dv/tests/known_failing.txt`` names a test, gives the pattern of
+its known failure (``match="..."``, an extended regular expression) and the
+reason. A failure counts as known only when every error line of the test's
+log, other than the testbench's closing count, matches the pattern, and at
+least one of them or the run's result (for example a time-out) does. Any
+other failed check or assertion of the same test fails the target, and so
+does a listed test whose line has no pattern. The simulator's marker of an
+error line is set per simulator, and the summary fails a listed test in a
+simulator that has none.
+
+The hosts run link-level retry on the default build and not on the
 base build. Other seeds are run by hand and not in CI.
 
 CI cost
