@@ -194,8 +194,9 @@ credit it has promised on VL v and not yet seen used. The sender keeps, per
 VL, the last limit received and the blocks it has charged, and sends a packet
 only if the packet's credits fit within limit minus charged, all modulo 4,096.
 A credit is always backed by a whole 128-byte buffer cell, so a sender that
-uses all of its credit never causes a drop. The management lane has no credit
-and is dropped when its receive region is full.
+uses all of its credit never causes a drop. A receiver offers at most 2,047
+blocks of credit on one VL. The management lane has no credit and is dropped
+when its receive region is full.
 
 The switch counts blocks received on a VL from LEN: without retry on every
 data packet that passes the header checks, with retry on every packet accepted
@@ -233,8 +234,12 @@ State   Control beats sent       Behaviour
 ======= ======================== =====================================================
 DOWN    none                     ``i_link_up`` is low, the port or the block is in
                                  reset, ``PORT_RESET`` is set, or the quiet time has
-                                 not passed. Nothing is sent and every received beat
-                                 is ignored.
+                                 not passed. Nothing is sent. While ``i_link_up`` is
+                                 low, or the port or the block is in reset, every
+                                 received beat is ignored. In the quiet time a data
+                                 packet is dropped and counted as DISC_BAD_HDR, a
+                                 control beat is not acted on, and receive errors
+                                 are counted.
 INIT    INIT = 1, INIT_ACK = 0   The port restarted and has not yet received the
                                  partner's INIT. It sends no data.
 CONFIRM INIT = 1, INIT_ACK = 1   The port has received the partner's INIT and waits
@@ -294,8 +299,8 @@ any      neither           Ignored and counted as CTL_BAD. A correct partner nev
                            sends it.
 ======== ================= ==========================================================
 
-Data packets received in any state but ACTIVE are dropped and counted as
-DISC_BAD_HDR. This drops every packet of the partner's previous session,
+Data packets received in INIT, in CONFIRM or in the quiet time of DOWN are
+dropped and counted as DISC_BAD_HDR. This drops every packet of the partner's previous session,
 because the partner sends its new INIT beats before its new data on the same
 in-order link.
 
@@ -562,8 +567,9 @@ At lookup, a candidate is removed when its entry is invalid or has an
 uncorrectable ECC error, its output port has ``i_link_up`` low or is held in
 per-port reset, or its mapped VL is not enabled on that output. If no candidate
 is left, the packet is discarded with the reason of the first candidate in
-table order (DISC_INVALID or DISC_DOWN). A data packet whose candidate is the
-local port is discarded as DISC_LOCAL_DATA. A packet keeps the candidates read
+table order (DISC_INVALID, DISC_DOWN or DISC_LOCAL_DATA). For a data packet, a
+candidate that names the local port is removed, with the reason
+DISC_LOCAL_DATA. A packet keeps the candidates read
 at its lookup. A table block rewritten later does not change packets already
 looked up.
 
@@ -609,7 +615,9 @@ in the usual weighted round-robin scheme. Each table has 16 entries of (VL,
 weight), with the weight in 64-byte units. An entry of weight 0 is skipped.
 After the high-priority table has sent ``HIGH_LIMIT`` times 4 KB while
 low-priority packets wait, one low-priority packet is sent. A ``HIGH_LIMIT``
-of 255 means no limit. The weights and the limit count each packet as its
+of 255 means no limit, and a ``HIGH_LIMIT`` of 0 lets one low-priority packet
+go after every high-priority packet. A data VL in neither table is sent only
+when no VL of either table can send. The weights and the limit count each packet as its
 length rounded up to whole 64-byte units, so a 65-byte packet counts as
 128 bytes.
 
@@ -678,12 +686,16 @@ Stomped CRC received   Count as STOMP_RCVD and treat as a bad packet. With retry
                        STOMP_RCVD and is never NAKed.
 Length error           LEN does not match the bytes received. As a CRC error.
 Runt, giant            Fewer than 64 or more than 4,160 bytes. As a CRC error.
-Framing error          A start inside a packet, a beat outside a packet, or a
-                       byte count that breaks the rule above. As a CRC error.
-                       A beat outside a packet is ignored.
+Framing error          A start inside a packet, a beat outside a packet, a
+                       byte count that breaks the rule above, or a packet cut
+                       short by a link drop. As a CRC error. A beat outside a
+                       packet is ignored.
 Bad KIND, VL or LEN    Drop and count DISC_BAD_HDR.
 Control beat bad CRC   Ignore and count as CTL_BAD.
 ====================== ===========================================================
+
+A bad packet counts once, in the first that applies of STOMP_RCVD, FRAMING,
+GIANT, RUNT, LEN and CRC.
 
 The switch never writes more beats of a packet into its buffer than LEN
 allows. Beats beyond that are dropped and the packet is bad.
@@ -841,6 +853,9 @@ A packet read before its beats have arrived      Only possible with more than MA
 An access in the first cycle after reset         Completes normally with reset values.
 ``PORT_RESET`` set while the port transfers      As a reset during a transfer.
 ``MTX_CTRL.GO`` written while busy               Ignored, ``o_pslverr`` high.
+``MTX_DATA`` written while GO is set             Ignored, ``o_pslverr`` high.
+``IRQ_STATUS`` clear and an event of its cause   The cause stays set.
+``ECC_LOG`` or ``CRC_LOG`` clear and an error    The new error is logged.
 ``MTX_CTRL.CANCEL`` as the port comes up         The packet is withdrawn or sent whole, never in
                                                  part. ``CANCELLED`` tells which.
 ``MRX_POP`` while the queue is empty             No effect.
@@ -886,11 +901,11 @@ Offset  Name              Type  Reset        Fields
                                              FT_INDEX in every copy. Read: the entry at FT_INDEX
                                              of the selected copy, with [8] CORRECTED and
                                              [9] UNCORRECTABLE.
-0x200   ECC_LOG           RW    0            First ECC error: [31] VALID (write 1 to clear),
+0x200   ECC_LOG           W1C   0            First ECC error: [31] VALID (write 1 to clear),
                                              [30] DOUBLE, [18:16] SOURCE (0 table, 1 buffer,
                                              2 replay, 3 pointer or descriptor, 4 staging),
                                              [5:0] PORT.
-0x210   CRC_LOG           RW    0            First receive CRC error: [31] VALID (write 1 to
+0x210   CRC_LOG           W1C   0            First receive CRC error: [31] VALID (write 1 to
                                              clear), [5:0] PORT.
 0x300   MRX_STATUS        RO    0            [3:0] packets queued, [24:16] length in bytes of
                                              the head packet, [15:10] its input port,
@@ -908,11 +923,14 @@ Offset  Name              Type  Reset        Fields
 When several ECC errors arrive in one cycle, ``ECC_LOG`` takes the lowest
 port, and within a port a double-bit error before a single-bit one and the
 sources in the order pointer, table, buffer, replay, staging. An error of the
-management port's staging FIFO comes after those of every port.
+management port's staging FIFO comes after those of every port. When several
+ports log a CRC error in one cycle, ``CRC_LOG`` takes the lowest port.
+``ECC_LOG`` and ``CRC_LOG`` take writes only to VALID.
 
 Interrupt causes (``IRQ_STATUS`` and ``IRQ_ENABLE``): [0] ECC single-bit error,
 [1] ECC double-bit error, [2] fatal port error, [3] receive CRC error, [4] a
-link went down, [5] management receive queue not empty, [6] management transmit
+link went down (its ``i_link_up`` fell, its ``PORT_RESET`` bit was set, or it
+stopped on a fatal ECC error), [5] management receive queue not empty, [6] management transmit
 done, [7] any discard.
 
 Per-port registers
@@ -937,9 +955,14 @@ Offset Name               Type  Reset       Fields
                                             STOMP_RCVD, CTL_BAD, ECC_SINGLE, ECC_DOUBLE,
                                             RD_UNDERRUN (0x1E4). 32 bits, wrapping.
 0x200  RX_PKTS[9]         RO    0           Packets accepted on lane l (0 to 7 data, 8
-                                            management) at 0x200+4l.
+                                            management) at 0x200+4l. With retry, those
+                                            accepted in sequence. Without retry, every
+                                            packet that passes the header checks,
+                                            whatever its CRC. Packets discarded later are
+                                            included.
 0x240  TX_PKTS[9]         RO    0           Packets sent on lane l at 0x240+4l, replayed
-                                            packets included.
+                                            packets included, counted when the PCS takes
+                                            a packet's last beat.
 0x280  CREDIT[8]          RO    0           Credit available on data VL v of this output at
                                             0x280+4v, [11:0].
 ====== ================== ===== =========== =======================================================
@@ -952,8 +975,12 @@ effect at the next reset of the port or of the block. Of the buffer's 1,024
 cells, 896 back credit. The sum of ``RESERVED`` and ``MGMT_CELLS`` must not
 exceed 896 cells, and the rest of the 896 form the shared pool. If the sum is
 larger, the port takes ``MGMT_CELLS`` first and then ``RESERVED`` of VL 0
-upward, each cut to what is left of the 896 cells. A VL needs at least 65 reserved cells to pass a 4,160-byte
-packet.
+upward, each cut to what is left of the 896 cells. A VL needs at least 65
+reserved cells to pass a 4,160-byte packet. Each data VL is promised its
+reserved cells. Shared cells are promised to one VL at a time in rotation,
+each up to its ``SHARED_MAX``, among the VLs whose reserved cells are all held
+or promised. A promise is never taken back, so a VL that is idle keeps its
+shared credit.
 
 Forwarding-table access
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -962,7 +989,8 @@ To write an entry, write ``FT_INDEX`` and then ``FT_DATA``. The entry is written
 atomically into every port's copy in the same cycle. To read, write
 ``FT_INDEX`` with the index and the copy, then read ``FT_DATA``. The read holds
 ``o_pready`` low until the selected copy has a cycle without a lookup, and while
-the tables initialize.
+the tables initialize. A read of a copy at or above ``NUM_PORTS`` completes with
+``o_pslverr`` high and data 0.
 
 Management queues
 ~~~~~~~~~~~~~~~~~
@@ -977,7 +1005,10 @@ and write ``MRX_POP``.
 A management packet that arrived with a stomped CRC is still delivered, with
 ``MRX_STATUS.STOMPED`` set while it is the head packet. Its input port cut it
 short or forwarded it before its CRC error was known, so you should not trust
-its contents.
+its contents. A management packet with a bad or stomped CRC reaches the queue,
+with STOMPED set, only if it was committed before its verdict. Otherwise it is
+counted as DISC_BAD_PKT. Words of ``MRX_DATA`` beyond the head packet's length
+read as 0.
 
 A packet waits while its port is not ACTIVE. To withdraw it, for example when
 the port never comes up, write ``MTX_CTRL`` with CANCEL set. Such a write never
@@ -991,4 +1022,5 @@ while its link is ACTIVE, which gives two outcomes:
   The packet is sent whole, GO clears when it has been sent, and CANCELLED
   reads 0.
 
-CANCELLED clears at the next write of ``MTX_CTRL`` without CANCEL.
+CANCELLED clears at the next write of ``MTX_CTRL`` without CANCEL. A packet
+cut short by a link drop is not sent again, and GO clears.
