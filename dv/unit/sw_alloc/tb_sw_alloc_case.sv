@@ -205,7 +205,10 @@ module tb_sw_alloc_case
     end
     errors++;
     if (errors <= 30) begin
-      $display("ERROR case %0d %s cycle %0d: %s", CASE_ID, phase_name, cyc, msg);
+      $error("case %0d %s cycle %0d: %s", CASE_ID, phase_name, cyc, msg);
+    end else if (errors == 31) begin
+      $error("case %0d %s cycle %0d: further errors are counted but not printed", CASE_ID, phase_name,
+             cyc);
     end
   endfunction
 
