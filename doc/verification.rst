@@ -96,6 +96,11 @@ must be at least the packets sent after the last ACK that reached the port
 before the drop, less the packet cut short on the wire, and at most the
 packets sent after the last ACK that reached it 32 cycles before the drop.
 
+A host can also restart its link while the link stays up, as a reset of the
+host would. The port restarts when it takes the host's INIT, so a packet that
+arrived before the host's restart, or up to 64 cycles after it, may still
+leave after the handshake or be counted as DISC_FLUSH at the port.
+
 The beat on a host's pins when its link drops is for the next edge, at which
 the switch already sees the link down and must ignore it. The packet that the
 port was receiving is cut short if that beat continues it or the pins idle
@@ -179,8 +184,13 @@ Byte count               128 - 4 bytes on the first of several  FRAMING, LEN, CR
 Cut                      End flag removed, next packet starts   FRAMING, LEN, CRC
                          inside it
 Stray beat               A beat without start between packets   FRAMING
+Length beat              A packet of at most 4,160 bytes one    LEN
+                         beat longer than its LEN, CRC
+                         recomputed
 Stomp                    CRC sent stomped                       STOMP_RCVD
 Control beat             One CRC bit of a control beat flipped  CTL_BAD
+Control flags            A control beat with a good CRC and     CTL_BAD
+                         neither INIT nor INIT_ACK
 ======================== ====================================== ================================
 
 Tests

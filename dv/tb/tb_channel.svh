@@ -178,7 +178,8 @@ class tb_channel;
     beats.delete();
 
     // Rebuild the packet at another length with a good CRC
-    if (fault inside {FAULT_LEN, FAULT_RUNT, FAULT_GIANT}) begin
+    // A giant and a length beat both add one beat beyond LEN.
+    if (fault inside {FAULT_LEN, FAULT_RUNT, FAULT_GIANT, FAULT_LEN_BEAT}) begin
       int new_bytes;
       case (fault)
         FAULT_LEN:

@@ -254,6 +254,14 @@ class tb_env;
     model.note_link(p, up, cycle);
   endfunction
 
+  // Restart a host's link while the link stays up, as after a reset of the host
+  // Packets committed to the port before it takes the host's INIT may be flushed there.
+  function void restart_host(int p);
+    host[p].restart_link(cycle);
+    model.note_restart(p, cycle);
+    sb.allow_loss_from(p);
+  endfunction
+
   // Drop or raise a link from a test, after the hosts have taken this edge's beats
   // The testbench sets no time unit, so the delay may round to zero and the
   // pins may still show the beat of this edge. The drop therefore reads the
@@ -339,8 +347,9 @@ class tb_env;
       FAULT_RUNT: return 7'b0000110;
       FAULT_GIANT: return 7'b0001010;
       FAULT_FRAME_BYTES, FAULT_FRAME_CUT: return 7'b0010011;
+      FAULT_LEN_BEAT: return 7'b0000010;
       FAULT_STOMP: return 7'b0100000;
-      FAULT_CTL_CRC: return 7'b1000000;
+      FAULT_CTL_CRC, FAULT_CTL_FLAGS: return 7'b1000000;
       default: return '0;
     endcase
   endfunction
@@ -456,7 +465,7 @@ class tb_env;
       must[ERR_FRAMING] += sb.stray_beats[p];
       may[ERR_FRAMING] += sb.orphan_max[p];
       foreach (may[c]) if (c <= ERR_FRAMING) may[c] += sb.truncated[p];
-      for (int k = 0; k < FAULT_CTL_CRC + 1; k++) begin
+      for (int k = 0; k <= FAULT_CTL_FLAGS; k++) begin
         fault_e kind = fault_e'(k);
         bit [NUM_RX_ERR-1:0] classes = fault_classes(kind);
         if (!sb.faults[p].exists(kind)) continue;
@@ -509,13 +518,13 @@ class tb_env;
           apb.read(port_reg(p, PREG_TX_PKTS + 20'(4 * l)), data);
           if (sb.retry && int'(data) >= sb.delivered_vl[p][l]
               && int'(data) <= host[p].all_rcvd[l] + host[p].bad_rcvd + chan[p].out_faults) begin
-          end else if (int'(data) != sb.delivered_vl[p][l]) begin
+          end else if (int'(data) != sb.delivered_vl[p][l] + host[p].inactive_rcvd[l]) begin
             tb_report::fail($sformatf(
                             "port %0d TX_PKTS[%0d] reads %0d, host received %0d",
                             p,
                             l,
                             data,
-                            sb.delivered_vl[p][l]
+                            sb.delivered_vl[p][l] + host[p].inactive_rcvd[l]
                             ));
           end
         end

@@ -89,6 +89,20 @@ class tb_host;
   int                  bad_rcvd;
   int                  all_rcvd           [   NUM_LANES];
 
+  // A test's own packets and control beats, sent as they are at the next packet
+  // boundary, the packets in sequence and without credit
+  tb_packet            raw_q              [           $];
+  ctl_t                raw_ctl            [           $];
+  longint              raw_ctl_cycle;
+
+  // Data packets taken outside ACTIVE, which a test may allow: a partner drops them
+  bit                  allow_inactive;
+  int                  inactive_rcvd      [   NUM_LANES];
+
+  // NAKs taken and the last control beat taken
+  int                  naks_rcvd;
+  ctl_t                last_ctl_in;
+
   // Totals
   int                  data_sent;
   int                  data_rcvd;
@@ -130,6 +144,11 @@ class tb_host;
     fault_lsn = -1;
     bad_rcvd = 0;
     foreach (all_rcvd[l]) all_rcvd[l] = 0;
+    raw_ctl_cycle = -1;
+    allow_inactive = 1'b0;
+    foreach (inactive_rcvd[l]) inactive_rcvd[l] = 0;
+    naks_rcvd = 0;
+    last_ctl_in = '0;
     cut_packets = 0;
     data_sent   = 0;
     data_rcvd   = 0;
@@ -181,12 +200,22 @@ class tb_host;
     quiet_until = up ? cycle + QUIET_CYCLES : -1;
   endfunction
 
+  // Restart the link with the link up, as a reset of this end would
+  function void restart_link(longint cycle);
+    tb_report::note($sformatf("host %0d: restarts its link", port));
+    cur.delete();
+    cur_idle.delete();
+    rx_beats.delete();
+    restart_state(cycle);
+    enter(HOST_INIT);
+  endfunction
+
   function void enqueue(tb_packet pkt);
     txq[vl_lane(pkt.hdr.vl)].push_back(pkt);
   endfunction
 
   function int queued();
-    int n = cur.size() != 0;
+    int n = (cur.size() != 0) + raw_q.size();
     foreach (txq[l]) n += txq[l].size();
     return n;
   endfunction
@@ -233,6 +262,7 @@ class tb_host;
     end
 
     // Send a control beat when one is due
+    if (raw_ctl.size() != 0 && state == HOST_ACTIVE) return send_raw_ctl(cycle);
     if (ctl_due(cycle)) return send_ctl(cycle);
     if (state != HOST_ACTIVE || hold_tx) return none;
 
@@ -255,6 +285,12 @@ class tb_host;
       return cur.pop_front();
     end
     replay_pos = -1;
+
+    // Send a test's own packet ahead of the lanes
+    if (raw_q.size() != 0) begin
+      start_packet(raw_q.pop_front(), cycle);
+      return cur.pop_front();
+    end
 
     // Start a new packet
     if (source != null) source.refill(this, cycle);
@@ -287,7 +323,7 @@ class tb_host;
 
   // Charge, number and send a new data packet
   function void start_packet(tb_packet pkt, longint cycle);
-    int l = vl_lane(pkt.hdr.vl);
+    int l = lane_or_none(pkt.hdr.vl);
     pkt.hdr.lsn = retry ? next_lsn : '0;
     if (retry && int'(next_lsn) == fault_lsn && pkt.fault == FAULT_NONE) begin
       pkt.fault = FAULT_CRC;
@@ -371,6 +407,18 @@ class tb_host;
     last_ctl = cycle;
     ctl_sent++;
     return beat;
+  endfunction
+
+  // Send a test's control beat as it is
+  // A beat with neither INIT nor INIT_ACK must be counted as CTL_BAD.
+  function tb_beat_t send_raw_ctl(longint cycle);
+    ctl_t c = raw_ctl.pop_front();
+    tb_packet pkt = tb_packet::make_ctl(c);
+    tb_report::note($sformatf("host %0d: sends its own control beat, flags %08b, limit %s", port,
+                              c.flags, counts(c.limit)));
+    if (!c.flags.init && !c.flags.init_ack) sb.note_fault(port, FAULT_CTL_FLAGS);
+    raw_ctl_cycle = cycle;
+    return pkt.get_beat(0);
   endfunction
 
   // Per-VL counts of a control beat, VL 0 first
@@ -490,6 +538,8 @@ class tb_host;
     if (rest[8*CTL_BYTES-1:0] != '0 || c.flags.rsvd != '0)
       fail("control beat with nonzero reserved bits");
     ctl_rcvd++;
+    last_ctl_in = c;
+    if (c.flags.nak_vld) naks_rcvd++;
     tb_report::trace(port, $sformatf(
                      "control in: flags %08b limit %s sent %s tag %0d ack %0d nak %0d",
                      c.flags,
@@ -633,6 +683,12 @@ class tb_host;
     int l = vl_lane(pkt.hdr.vl);
     int credits = pkt.credits();
     if (l < NUM_LANES) all_rcvd[l]++;
+    if (state != HOST_ACTIVE && allow_inactive) begin
+      tb_report::note($sformatf("host %0d: drops packet %0d, taken while the link is not active",
+                                port, pkt.id));
+      if (l < NUM_LANES) inactive_rcvd[l]++;
+      return;
+    end
     if (state != HOST_ACTIVE) begin
       fail($sformatf("data packet %0d while the link is not active", pkt.id));
       return;

@@ -54,6 +54,12 @@ class tb_ref_model;
   // A lookup sees the new entry from this many cycles after the write
   localparam int TABLE_SETTLE = 8;
 
+  // Restarts of each output on its partner's INIT, with the link up
+  longint            restart_log     [MAX_PORTS] [$];
+
+  // Cycles from a partner's restart to its INIT taking effect at the port
+  localparam int RESTART_SETTLE = 64;
+
   function new(int num_ports, bit adaptive_en, bit retry_en);
     this.num_ports = num_ports;
     this.adaptive_en = adaptive_en;
@@ -85,6 +91,18 @@ class tb_ref_model;
     out_up[p] = up;
     link_log[p].cycle.push_back(cycle);
     link_log[p].up.push_back(up);
+  endfunction
+
+  // Output p restarts on its partner's INIT at about this cycle
+  function void note_restart(int p, longint cycle);
+    restart_log[p].push_back(cycle);
+  endfunction
+
+  // A packet that arrived at t may have been committed to p before a restart of p by now
+  function bit restarted(int p, longint t, longint now);
+    for (int i = 0; i < restart_log[p].size(); i++)
+    if (restart_log[p][i] <= now && t <= restart_log[p][i] + RESTART_SETTLE) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Let lookups from t0 to t1 see the output up or down
@@ -281,6 +299,14 @@ class tb_ref_model;
           end else begin
             stranded = 1'b0;
           end
+
+          // A restart flushes what was committed to the output before it, and
+          // what was still queued leaves after the handshake
+          if (q < num_ports && restarted(q, t, now)) begin
+            x.disc[DISC_FLUSH] = 1'b1;
+            x.flush_at[q] = 1'b1;
+          end
+
           if (q >= num_ports || up_at(q, now)) live_now[q] = 1'b1;
           if (q >= num_ports || (up_at(q, now) && !stalled[q])) blocked = 1'b0;
         end else if (k == 0) begin

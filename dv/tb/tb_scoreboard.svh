@@ -142,7 +142,7 @@ class tb_scoreboard;
     pending[pkt.id] = pkt;
     sign(pkt, cycle);
     injected[pkt.src]++;
-    injected_vl[pkt.src][vl_lane(pkt.hdr.vl)]++;
+    if (lane_or_none(pkt.hdr.vl) < NUM_LANES) injected_vl[pkt.src][lane_or_none(pkt.hdr.vl)]++;
     total_injected++;
   endfunction
 

@@ -100,13 +100,20 @@ package tb_switch_pkg;
     FAULT_GIANT,
     FAULT_FRAME_BYTES,
     FAULT_FRAME_CUT,
+    FAULT_LEN_BEAT,
     FAULT_STOMP,
-    FAULT_CTL_CRC
+    FAULT_CTL_CRC,
+    FAULT_CTL_FLAGS
   } fault_e;
 
   // Address of a register of port p
   function automatic bit [19:0] port_reg(int port, bit [19:0] offset);
     return PORT_BASE + PORT_STRIDE * 20'(port) + offset;
+  endfunction
+
+  // Lane of a VL, or NUM_LANES for a VL that is neither data nor management
+  function automatic int lane_or_none(int vl);
+    return (vl < NUM_DATA_VLS || vl == MGMT_VL) ? vl_lane(VL_W'(vl)) : NUM_LANES;
   endfunction
 
   `include "tb_report.svh"
