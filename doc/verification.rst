@@ -447,6 +447,13 @@ adaptive_pass        8     A 4,160-byte adaptive packet that fits no candidate's
                            credit, then 64-byte deterministic packets of its        left
                            block: they wait until it has left. Then a 64-byte
                            adaptive packet passes a waiting deterministic one.
+bad_hdr_seq          8     A one-beat data packet on VL 9 from one input and a      DISC_BAD_HDR, NAKs and
+                           400-byte management packet (LEN 100) from another, each  replays per input
+                           in sequence with a good CRC and five good single-beat
+                           packets right behind it to an idle output. Each bad
+                           packet is counted once as DISC_BAD_HDR, the good packets
+                           leave once and in order within 3,000 cycles, and with
+                           retry no NAK is sent and nothing is replayed.
 latency              32    First beat in to first beat out of an uncontended        Each figure and the worst
                            packet, five port pairs, 64 to 4,160 bytes, and
                            4,160-byte packets with idle cycles inside as a

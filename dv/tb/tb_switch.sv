@@ -468,6 +468,10 @@ module tb_switch #(
         automatic tb_test_dep_fail t = new(name, env);
         test = t;
       end
+      "bad_hdr_seq": begin
+        automatic tb_test_bad_hdr_seq t = new(name, env);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
     fork
