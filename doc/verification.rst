@@ -454,6 +454,15 @@ bad_hdr_seq          8     A one-beat data packet on VL 9 from one input and a  
                            packet is counted once as DISC_BAD_HDR, the good packets
                            leave once and in order within 3,000 cycles, and with
                            retry no NAK is sent and nothing is replayed.
+restart_flush        8     An output's PCS holds ``i_tx_ready`` low while one input Data beats before ACTIVE,
+                           sends it 150 single-beat packets. The output's host then packets delivered and
+                           restarts its link with the link up, and ``i_tx_ready``   flushed
+                           rises 150 cycles later. From the restart to the output's
+                           first control beat of ACTIVE no data beat may leave but
+                           the one offered before the restart, which the host
+                           drops. Every packet not delivered after the handshake is
+                           counted once as DISC_FLUSH, with retry the offered one
+                           too.
 latency              32    First beat in to first beat out of an uncontended        Each figure and the worst
                            packet, five port pairs, 64 to 4,160 bytes, and
                            4,160-byte packets with idle cycles inside as a

@@ -472,6 +472,10 @@ module tb_switch #(
         automatic tb_test_bad_hdr_seq t = new(name, env);
         test = t;
       end
+      "restart_flush": begin
+        automatic tb_test_restart_flush t = new(name, env);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
     fork

@@ -184,5 +184,6 @@ package tb_switch_pkg;
   `include "tb_test_alternate_outputs.svh"
   `include "tb_test_dep_fail.svh"
   `include "tb_test_bad_hdr_seq.svh"
+  `include "tb_test_restart_flush.svh"
 
 endpackage

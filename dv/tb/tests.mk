@@ -61,7 +61,8 @@ TOP_TESTS := \
 	output_drop \
 	alternate_outputs \
 	dep_fail \
-	bad_hdr_seq
+	bad_hdr_seq \
+	restart_flush
 
 # Target measurements at 32 ports, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
