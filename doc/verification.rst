@@ -463,6 +463,13 @@ restart_flush        8     An output's PCS holds ``i_tx_ready`` low while one in
                            drops. Every packet not delivered after the handshake is
                            counted once as DISC_FLUSH, with retry the offered one
                            too.
+init_ack_answer      8     Right after an idle ACTIVE port's interval control beat, Cycles to each answer
+                           its host sends INIT with INIT_ACK, a late copy of its
+                           CONFIRM beat, on four ports, alone and beside traffic on
+                           other ports. The port must answer with a control beat of
+                           ACTIVE within 48 cycles of taking the beat (32 for the
+                           beat to take effect and 16 for the transmit path) and
+                           must not restart.
 latency              32    First beat in to first beat out of an uncontended        Each figure and the worst
                            packet, five port pairs, 64 to 4,160 bytes, and
                            4,160-byte packets with idle cycles inside as a

@@ -476,6 +476,10 @@ module tb_switch #(
         automatic tb_test_restart_flush t = new(name, env);
         test = t;
       end
+      "init_ack_answer": begin
+        automatic tb_test_init_ack_answer t = new(name, env);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
     fork

@@ -185,5 +185,6 @@ package tb_switch_pkg;
   `include "tb_test_dep_fail.svh"
   `include "tb_test_bad_hdr_seq.svh"
   `include "tb_test_restart_flush.svh"
+  `include "tb_test_init_ack_answer.svh"
 
 endpackage

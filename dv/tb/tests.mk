@@ -62,7 +62,8 @@ TOP_TESTS := \
 	alternate_outputs \
 	dep_fail \
 	bad_hdr_seq \
-	restart_flush
+	restart_flush \
+	init_ack_answer
 
 # Target measurements at 32 ports, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
