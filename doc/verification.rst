@@ -470,6 +470,10 @@ init_ack_answer      8     Right after an idle ACTIVE port's interval control be
                            ACTIVE within 48 cycles of taking the beat (32 for the
                            beat to take effect and 16 for the transmit path) and
                            must not restart.
+len_short            8     Single packets of 400, 4,160 and 256 bytes whose LEN is  Counters moved by each
+                           one beat short of their bytes, with the CRC good over    packet
+                           the bytes sent and a good packet behind each. Each moves
+                           ERR_COUNT[LEN] by 1 and no other receive error counter.
 latency              32    First beat in to first beat out of an uncontended        Each figure and the worst
                            packet, five port pairs, 64 to 4,160 bytes, and
                            4,160-byte packets with idle cycles inside as a

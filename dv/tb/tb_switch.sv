@@ -480,6 +480,10 @@ module tb_switch #(
         automatic tb_test_init_ack_answer t = new(name, env);
         test = t;
       end
+      "len_short": begin
+        automatic tb_test_len_short t = new(name, env);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
     fork

@@ -63,7 +63,8 @@ TOP_TESTS := \
 	dep_fail \
 	bad_hdr_seq \
 	restart_flush \
-	init_ack_answer
+	init_ack_answer \
+	len_short
 
 # Target measurements at 32 ports, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
