@@ -474,6 +474,13 @@ len_short            8     Single packets of 400, 4,160 and 256 bytes whose LEN 
                            one beat short of their bytes, with the CRC good over    packet
                            the bytes sent and a good packet behind each. Each moves
                            ERR_COUNT[LEN] by 1 and no other receive error counter.
+ctl_neither          8     A control beat with a good CRC and neither INIT nor      Blocks and packets sent
+                           INIT_ACK moves CTL_BAD by 1, and its port stays ACTIVE.  against the credit
+                           Then a host that grants 100 blocks on VL 0 sends such a
+                           beat with every limit 1,500 blocks higher and no other
+                           control beat for 1,500 cycles, while twelve 4,160-byte
+                           packets are sent to it. The port must send at most 100
+                           blocks, and every packet leaves once credit returns.
 latency              32    First beat in to first beat out of an uncontended        Each figure and the worst
                            packet, five port pairs, 64 to 4,160 bytes, and
                            4,160-byte packets with idle cycles inside as a

@@ -484,6 +484,10 @@ module tb_switch #(
         automatic tb_test_len_short t = new(name, env);
         test = t;
       end
+      "ctl_neither": begin
+        automatic tb_test_ctl_neither t = new(name, env);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
     fork

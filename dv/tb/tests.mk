@@ -64,7 +64,8 @@ TOP_TESTS := \
 	bad_hdr_seq \
 	restart_flush \
 	init_ack_answer \
-	len_short
+	len_short \
+	ctl_neither
 
 # Target measurements at 32 ports, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
