@@ -481,6 +481,14 @@ ctl_neither          8     A control beat with a good CRC and neither INIT nor  
                            control beat for 1,500 cycles, while twelve 4,160-byte
                            packets are sent to it. The port must send at most 100
                            blocks, and every packet leaves once credit returns.
+seq_after_write      8     On three VLs that an output does not credit, an input    Counts and replays per pair
+                           takes a single-beat packet with a CRC error and a good
+                           one right behind it for that output, so both are written
+                           and neither is committed. With retry DISC_BAD_PKT and
+                           DISC_SEQ each move by 1 and nothing else is counted, and
+                           without retry only DISC_BAD_PKT moves. Once credit
+                           returns the good packet leaves, after the replayed one
+                           with retry.
 latency              32    First beat in to first beat out of an uncontended        Each figure and the worst
                            packet, five port pairs, 64 to 4,160 bytes, and
                            4,160-byte packets with idle cycles inside as a

@@ -488,6 +488,10 @@ module tb_switch #(
         automatic tb_test_ctl_neither t = new(name, env);
         test = t;
       end
+      "seq_after_write": begin
+        automatic tb_test_seq_after_write t = new(name, env);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
     fork

@@ -188,5 +188,6 @@ package tb_switch_pkg;
   `include "tb_test_init_ack_answer.svh"
   `include "tb_test_len_short.svh"
   `include "tb_test_ctl_neither.svh"
+  `include "tb_test_seq_after_write.svh"
 
 endpackage

@@ -65,7 +65,8 @@ TOP_TESTS := \
 	restart_flush \
 	init_ack_answer \
 	len_short \
-	ctl_neither
+	ctl_neither \
+	seq_after_write
 
 # Target measurements at 32 ports, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
