@@ -489,6 +489,13 @@ seq_after_write      8     On three VLs that an output does not credit, an input
                            without retry only DISC_BAD_PKT moves. Once credit
                            returns the good packet leaves, after the replayed one
                            with retry.
+flush_count          8     511 single-beat packets go to a host whose control beats Cycles to the last count
+                           are all lost, then its link drops with HOQ_LIMIT 100 and
+                           TIME_PRESCALE 0. With retry all 511 are counted as
+                           DISC_FLUSH within 164 cycles (HOQ_LIMIT ticks plus 64),
+                           no more while the link stays down and none at the next
+                           link init. The base build holds none of them and counts
+                           none.
 latency              32    First beat in to first beat out of an uncontended        Each figure and the worst
                            packet, five port pairs, 64 to 4,160 bytes, and
                            4,160-byte packets with idle cycles inside as a

@@ -492,6 +492,10 @@ module tb_switch #(
         automatic tb_test_seq_after_write t = new(name, env);
         test = t;
       end
+      "flush_count": begin
+        automatic tb_test_flush_count t = new(name, env);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
     fork

@@ -189,5 +189,6 @@ package tb_switch_pkg;
   `include "tb_test_len_short.svh"
   `include "tb_test_ctl_neither.svh"
   `include "tb_test_seq_after_write.svh"
+  `include "tb_test_flush_count.svh"
 
 endpackage

@@ -66,7 +66,8 @@ TOP_TESTS := \
 	init_ack_answer \
 	len_short \
 	ctl_neither \
-	seq_after_write
+	seq_after_write \
+	flush_count
 
 # Target measurements at 32 ports, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
