@@ -468,6 +468,34 @@ module tb_switch #(
         automatic tb_test_dep_fail t = new(name, env);
         test = t;
       end
+      "bad_hdr_seq": begin
+        automatic tb_test_bad_hdr_seq t = new(name, env);
+        test = t;
+      end
+      "restart_flush": begin
+        automatic tb_test_restart_flush t = new(name, env);
+        test = t;
+      end
+      "init_ack_answer": begin
+        automatic tb_test_init_ack_answer t = new(name, env);
+        test = t;
+      end
+      "len_short": begin
+        automatic tb_test_len_short t = new(name, env);
+        test = t;
+      end
+      "ctl_neither": begin
+        automatic tb_test_ctl_neither t = new(name, env);
+        test = t;
+      end
+      "seq_after_write": begin
+        automatic tb_test_seq_after_write t = new(name, env);
+        test = t;
+      end
+      "flush_count": begin
+        automatic tb_test_flush_count t = new(name, env);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
     fork
