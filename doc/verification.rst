@@ -413,6 +413,16 @@ dep_fail             8     An output grants no credit on VL 2 while one input   
                            later, one more credit, so one packet takes credit that
                            another was matched for. Something leaves, nothing
                            leaves beyond credit, and the chain leaves in order.
+credit_backed        8     Inputs 0 to 3 each send three packets of 300 to 4,160    Bad packets cut through,
+                           bytes with a CRC error on random VLs, each with a        credit left on each VL
+                           64-byte packet right behind it on another VL, to the
+                           idle outputs 4 to 7, which cut them through with a
+                           stomped CRC. With retry they are replayed. Outputs 4 to
+                           7 then hold ``i_tx_ready`` low while the inputs queue
+                           packets of 64 to 4,160 bytes on all eight VLs until
+                           every VL is out of credit. No input may count
+                           DISC_NO_CREDIT, after the bad packets or with every VL
+                           full, and every packet leaves once the outputs run.
 recovery             32    Three inputs flood one output on four VLs with           Cycles from the drop to the
                            deterministic and adaptive packets, then its link        last count
                            drops. Its transmit side offers nothing, every packet

@@ -468,6 +468,10 @@ module tb_switch #(
         automatic tb_test_dep_fail t = new(name, env);
         test = t;
       end
+      "credit_backed": begin
+        automatic tb_test_credit_backed t = new(name, env);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
     fork

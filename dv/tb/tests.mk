@@ -60,7 +60,8 @@ TOP_TESTS := \
 	reset_committed \
 	output_drop \
 	alternate_outputs \
-	dep_fail
+	dep_fail \
+	credit_backed
 
 # Target measurements at 32 ports, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
