@@ -423,6 +423,14 @@ credit_backed        8     Inputs 0 to 3 each send three packets of 300 to 4,160
                            every VL is out of credit. No input may count
                            DISC_NO_CREDIT, after the bad packets or with every VL
                            full, and every packet leaves once the outputs run.
+window_fourth        8     Output 7 gives no credit on VL 2. Input 1 sends back to  Cycle the last of the
+                           back on VL 2 three 64-byte packets for output 7, then    twelve left
+                           twelve for outputs 2 to 5. The twelve must leave within
+                           480 cycles of the first one's arrival while the three
+                           wait, and the three then leave in order once credit
+                           returns. The twelve pass the fourth window slot one at a
+                           time, and each is then uncontended, so 480 cycles is 12
+                           times the 40-cycle latency target.
 recovery             32    Three inputs flood one output on four VLs with           Cycles from the drop to the
                            deterministic and adaptive packets, then its link        last count
                            drops. Its transmit side offers nothing, every packet

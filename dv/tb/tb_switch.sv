@@ -472,6 +472,10 @@ module tb_switch #(
         automatic tb_test_credit_backed t = new(name, env);
         test = t;
       end
+      "window_fourth": begin
+        automatic tb_test_window_fourth t = new(name, env);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
     fork

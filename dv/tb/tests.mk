@@ -61,7 +61,8 @@ TOP_TESTS := \
 	output_drop \
 	alternate_outputs \
 	dep_fail \
-	credit_backed
+	credit_backed \
+	window_fourth
 
 # Target measurements at 32 ports, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
