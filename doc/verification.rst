@@ -26,7 +26,9 @@ Part                      Job
                           CONFIRM, ACTIVE) and flow control toward the switch (control beats
                           with limits, resynchronization counts and, with retry, ACK and
                           go-back-N replay), sends packets within the switch's credit and
-                          checks everything it receives.
+                          checks everything it receives. A test can make it a congested
+                          receiver that frees a number of blocks of each VL per period and
+                          returns credit only for freed blocks.
 ``tb_channel``            Link channel. Delays each direction, drives ``i_link_up``, drives
                           random ``i_tx_ready`` back-pressure and puts receive faults on the
                           packets a test marks.
@@ -431,6 +433,15 @@ window_fourth        8     Output 7 gives no credit on VL 2. Input 1 sends back 
                            returns. The twelve pass the fourth window slot one at a
                            time, and each is then uncontended, so 480 cycles is 12
                            times the 40-cycle latency target.
+credit_starve        8     Output 7's partner offers 80 blocks of credit on VL 0    Cycles the large packet
+                           and frees 8 blocks every 16 cycles. Inputs 1 and 2 send  waited, small packets
+                           64-byte packets to output 7 on VL 0 without pause, and   meanwhile
+                           800 cycles later input 0 sends one 4,160-byte packet
+                           there, with HOQ_LIMIT and LIFETIME at 0. The large
+                           packet must leave within 1,000 cycles of its arrival,
+                           the bound of the interface specification's credit
+                           starvation rules with margin, while small packets keep
+                           leaving, and the small flows must continue after it.
 recovery             32    Three inputs flood one output on four VLs with           Cycles from the drop to the
                            deterministic and adaptive packets, then its link        last count
                            drops. Its transmit side offers nothing, every packet

@@ -82,6 +82,12 @@ class tb_host;
   int                  grant              [NUM_DATA_VLS];
   bit                  withhold           [NUM_DATA_VLS];
   bit                  allow_cut;
+
+  // A congested host frees at most free_blocks of each VL every free_period
+  // cycles, and returns credit only for the blocks it has freed
+  int                  free_blocks;
+  int                  free_period;
+  longint              held               [NUM_DATA_VLS];
   int                  cut_packets;
 
   // Faults asked of the host, for the retry tests
@@ -138,6 +144,8 @@ class tb_host;
       grant[v] = 512;
       withhold[v] = 1'b0;
     end
+    free_blocks = 0;
+    free_period = 0;
     restart_state(0);
   endfunction
 
@@ -161,6 +169,7 @@ class tb_host;
       sent[v] = '0;
       rx_blocks[v] = 0;
       raw_blocks[v] = 0;
+      held[v] = 0;
       limit_now[v] = grant[v];
       adv_limit[v] = grant[v];
       last_limit_sent[v] = '0;
@@ -205,6 +214,7 @@ class tb_host;
   // Produce this cycle's beat toward the switch
   function tb_beat_t tx_step(longint cycle);
     tb_beat_t none = '0;
+    if (free_period > 0 && cycle % free_period == 0) free_held();
     if (state == HOST_DOWN) begin
       if (quiet_until < 0 || cycle < quiet_until) return none;
       quiet_until = -1;
@@ -592,7 +602,7 @@ class tb_host;
       foreach (rx_blocks[v]) begin
         bit [11:0] diff = c.sent[v] - 12'(rx_blocks[v]);
         rx_blocks[v] += diff[11] ? longint'(diff) - 4096 : longint'(diff);
-        if (!withhold[v]) limit_now[v] = rx_blocks[v] + grant[v];
+        if (!withhold[v]) limit_now[v] = rx_blocks[v] - held[v] + grant[v];
       end
     end
     if (retry && c.flags.ack_vld) take_ack(c.ack_lsn, cycle);
@@ -690,7 +700,8 @@ class tb_host;
              adv_limit[l]
              ));
       end
-      if (!withhold[l]) limit_now[l] = rx_blocks[l] + grant[l];
+      if (free_period > 0) held[l] += credits;
+      if (!withhold[l]) limit_now[l] = rx_blocks[l] - held[l] + grant[l];
     end
     data_rcvd++;
     tb_report::trace(port, $sformatf(
@@ -707,7 +718,17 @@ class tb_host;
   // Stop returning credit on a VL, or give it back
   function void set_withhold(int vl, bit value);
     withhold[vl] = value;
-    if (!value) limit_now[vl] = rx_blocks[vl] + grant[vl];
+    if (!value) limit_now[vl] = rx_blocks[vl] - held[vl] + grant[vl];
+  endfunction
+
+  // Free the blocks of one period of a congested host
+  function void free_held();
+    foreach (held[v]) begin
+      longint freed = (held[v] < free_blocks) ? held[v] : free_blocks;
+      if (freed == 0) continue;
+      held[v] -= freed;
+      if (!withhold[v]) limit_now[v] = rx_blocks[v] - held[v] + grant[v];
+    end
   endfunction
 
   // Credit the switch should show once the last control beat has arrived

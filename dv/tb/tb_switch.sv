@@ -476,6 +476,10 @@ module tb_switch #(
         automatic tb_test_window_fourth t = new(name, env);
         test = t;
       end
+      "credit_starve": begin
+        automatic tb_test_credit_starve t = new(name, env);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
     fork

@@ -62,7 +62,8 @@ TOP_TESTS := \
 	alternate_outputs \
 	dep_fail \
 	credit_backed \
-	window_fourth
+	window_fourth \
+	credit_starve
 
 # Target measurements at 32 ports, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
