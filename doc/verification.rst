@@ -26,7 +26,9 @@ Part                      Job
                           CONFIRM, ACTIVE) and flow control toward the switch (control beats
                           with limits, resynchronization counts and, with retry, ACK and
                           go-back-N replay), sends packets within the switch's credit and
-                          checks everything it receives.
+                          checks everything it receives. A test can make it a congested
+                          receiver that frees a number of blocks of each VL per period and
+                          returns credit only for freed blocks.
 ``tb_channel``            Link channel. Delays each direction, drives ``i_link_up``, drives
                           random ``i_tx_ready`` back-pressure and puts receive faults on the
                           packets a test marks.
@@ -423,6 +425,33 @@ dep_fail             8     An output grants no credit on VL 2 while one input   
                            later, one more credit, so one packet takes credit that
                            another was matched for. Something leaves, nothing
                            leaves beyond credit, and the chain leaves in order.
+credit_backed        8     Inputs 0 to 3 each send three packets of 300 to 4,160    Bad packets cut through,
+                           bytes with a CRC error on random VLs, each with a        credit left on each VL
+                           64-byte packet right behind it on another VL, to the
+                           idle outputs 4 to 7, which cut them through with a
+                           stomped CRC. With retry they are replayed. Outputs 4 to
+                           7 then hold ``i_tx_ready`` low while the inputs queue
+                           packets of 64 to 4,160 bytes on all eight VLs until
+                           every VL is out of credit. No input may count
+                           DISC_NO_CREDIT, after the bad packets or with every VL
+                           full, and every packet leaves once the outputs run.
+window_fourth        8     Output 7 gives no credit on VL 2. Input 1 sends back to  Cycle the last of the
+                           back on VL 2 three 64-byte packets for output 7, then    twelve left
+                           twelve for outputs 2 to 5. The twelve must leave within
+                           480 cycles of the first one's arrival while the three
+                           wait, and the three then leave in order once credit
+                           returns. The twelve pass the fourth window slot one at a
+                           time, and each is then uncontended, so 480 cycles is 12
+                           times the 40-cycle latency target.
+credit_starve        8     Output 7's partner offers 80 blocks of credit on VL 0    Cycles the large packet
+                           and frees 8 blocks every 16 cycles. Inputs 1 and 2 send  waited, small packets
+                           64-byte packets to output 7 on VL 0 without pause, and   meanwhile
+                           800 cycles later input 0 sends one 4,160-byte packet
+                           there, with HOQ_LIMIT and LIFETIME at 0. The large
+                           packet must leave within 1,000 cycles of its arrival,
+                           the bound of the interface specification's credit
+                           starvation rules with margin, while small packets keep
+                           leaving, and the small flows must continue after it.
 recovery             32    Three inputs flood one output on four VLs with           Cycles from the drop to the
                            deterministic and adaptive packets, then its link        last count
                            drops. Its transmit side offers nothing, every packet

@@ -496,6 +496,18 @@ module tb_switch #(
         automatic tb_test_flush_count t = new(name, env);
         test = t;
       end
+      "credit_backed": begin
+        automatic tb_test_credit_backed t = new(name, env);
+        test = t;
+      end
+      "window_fourth": begin
+        automatic tb_test_window_fourth t = new(name, env);
+        test = t;
+      end
+      "credit_starve": begin
+        automatic tb_test_credit_starve t = new(name, env);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
     fork
