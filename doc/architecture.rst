@@ -379,6 +379,15 @@ head cell in ``o_slow_head``) until the packet's tail verdict. The window
 presents no request for a slow packet, so a slow packet that is not yet
 committed waits for its tail and is then forwarded from the buffer.
 
+The receive link holds each beat until the next one arrives, so the buffer
+writes a packet's first beat only when its second beat is in. The idle
+cycles between the two are therefore counted in the receive link, which
+passes their count with the start beat (``o_wr_idle``, saturated at
+``MAX_RX_IDLE`` plus one), and the buffer's count starts from it. The idle
+cycles between later beats reach the buffer as cycles without a write, one
+beat later. A packet with more than ``MAX_RX_IDLE`` idle cycles before its
+second beat is marked slow at its first write, before its lookup is done.
+
 The window compares the head cell of every slot with ``o_slow_head`` in the
 cycle in which it chooses the request that it registers, so the mark holds back
 every request registered from the cycle in which it first appears. A request
@@ -415,8 +424,9 @@ because its last beat is read in the cycle after its verdict. The short final
 beat carries 4 bytes of zeros. The freer then takes the packet's cells from the one that underran,
 and frees the head once the verdict is in.
 
-The slow flag rises in the cycle after the packet's ninth idle cycle and falls
-after the cycle of its verdict. A packet past its LEN is known to be cut once
+The slow flag rises in the cycle after the packet's ninth idle cycle, or after
+its first write when the count passed with the start beat is already past
+``MAX_RX_IDLE``, and falls after the cycle of its verdict. A packet past its LEN is known to be cut once
 its last link is written, so its final beat goes out with stomp set without
 waiting for the verdict, and the freer frees its head after the verdict.
 

@@ -25,6 +25,7 @@ module iw_ibuf
     input logic [       BEAT_W-1:0] i_wr_data,
     input logic [       LANE_W-1:0] i_wr_lane,
     input logic [PKT_CREDITS_W-1:0] i_wr_credits,
+    input logic [    RX_IDLE_W-1:0] i_wr_idle,
 
     // Start beat not stored
     output logic o_wr_refused,
@@ -268,6 +269,7 @@ module iw_ibuf
       .i_wr_data     (i_wr_data),
       .i_wr_lane     (i_wr_lane),
       .i_wr_credits  (i_wr_credits),
+      .i_wr_idle     (i_wr_idle),
       .i_link_restart(i_link_restart),
       .i_vrd_valid   (i_vrd_valid),
       .i_vrd         (i_vrd),

@@ -27,6 +27,7 @@ module iw_ibuf_wr
     input logic [       BEAT_W-1:0] i_wr_data,
     input logic [       LANE_W-1:0] i_wr_lane,
     input logic [PKT_CREDITS_W-1:0] i_wr_credits,
+    input logic [    RX_IDLE_W-1:0] i_wr_idle,
 
     // Link restart, which clears blocks received
     input logic i_link_restart,
@@ -470,12 +471,16 @@ module iw_ibuf_wr
   end
 
   // Count idle cycles inside the packet being written
+  // The count starts from the idle cycles that the start beat spent in the
+  // receive link, so a long stretch right after it marks the packet at once.
   logic [IDLE_W-1:0] idle_r;
   logic              idle_beat;
+  logic              idle_start;
   logic              slow_r;
   logic [CELL_W-1:0] slow_head_r;
 
-  assign idle_beat = wr_open_r && wr_store_r && !beat;
+  assign idle_beat  = wr_open_r && wr_store_r && !beat;
+  assign idle_start = accept && !i_wr_last && (i_wr_idle > RX_IDLE_W'(MAX_RX_IDLE));
 
   always_ff @(posedge i_clk) begin
     if (clear) begin
@@ -484,11 +489,14 @@ module iw_ibuf_wr
       slow_head_r <= '0;
     end else begin
       if (start_beat) begin
-        idle_r <= '0;
+        idle_r <= IDLE_W'(i_wr_idle);
       end else if (idle_beat && (idle_r <= IDLE_W'(MAX_RX_IDLE))) begin
         idle_r <= idle_r + IDLE_W'(1);
       end
-      if (idle_beat && (idle_r == IDLE_W'(MAX_RX_IDLE)) && !slow_r) begin
+      if (idle_start) begin
+        slow_r      <= 1'b1;
+        slow_head_r <= wr_cell;
+      end else if (idle_beat && (idle_r == IDLE_W'(MAX_RX_IDLE)) && !slow_r) begin
         slow_r      <= 1'b1;
         slow_head_r <= wr_head_r;
       end else if (tail_out.valid && (tail_out.head == slow_head_r)) begin
@@ -545,7 +553,7 @@ module iw_ibuf_wr
 
   a_one_slow :
   assert property (@(posedge i_clk) disable iff (clear)
-    idle_beat && (idle_r == IDLE_W'(MAX_RX_IDLE)) |-> !slow_r)
+    idle_start || (idle_beat && (idle_r == IDLE_W'(MAX_RX_IDLE))) |-> !slow_r)
   else $error("port %0d: two slow packets at once", i_port);
 
   a_beats_in_packet :

@@ -82,6 +82,7 @@ package iw_pkg;
   localparam int STAGE_DEPTH = 64;
   localparam int STAGE_W = 7;
   localparam int MAX_RX_IDLE = 8;
+  localparam int RX_IDLE_W = $clog2(MAX_RX_IDLE + 2);
 
   // Input buffer banks and the credit pool
   localparam int NUM_BANKS = 8;

@@ -107,6 +107,7 @@ module iw_port
   logic        [       BEAT_W-1:0]               wr_data;
   logic        [       LANE_W-1:0]               wr_lane;
   logic        [PKT_CREDITS_W-1:0]               wr_credits;
+  logic        [    RX_IDLE_W-1:0]               wr_idle;
   logic                                          wr_refused;
   logic                                          hdr_valid;
   hdr_t                                          hdr;
@@ -209,6 +210,7 @@ module iw_port
       .o_wr_data        (wr_data),
       .o_wr_lane        (wr_lane),
       .o_wr_credits     (wr_credits),
+      .o_wr_idle        (wr_idle),
       .i_wr_refused     (wr_refused),
       .o_hdr_valid      (hdr_valid),
       .o_hdr            (hdr),
@@ -291,6 +293,7 @@ module iw_port
       .i_wr_data     (wr_data),
       .i_wr_lane     (wr_lane),
       .i_wr_credits  (wr_credits),
+      .i_wr_idle     (wr_idle),
       .i_link_restart(link_restart),
       .o_wr_refused  (wr_refused),
       .i_vrd_valid   (vrd_valid),

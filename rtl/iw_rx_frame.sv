@@ -41,6 +41,7 @@ module iw_rx_frame
     output logic  [       BEAT_W-1:0] o_data,
     output logic  [       LANE_W-1:0] o_lane,
     output logic  [PKT_CREDITS_W-1:0] o_credits,
+    output logic  [    RX_IDLE_W-1:0] o_idle,
     output logic                      o_bad_hdr,
     output item_t                     o_item
 );
@@ -117,6 +118,20 @@ module iw_rx_frame
       hold_stray_r <= in_stray;
       hold_bytes_r <= i_rx_bytes;
       hold_data_r  <= i_rx_data;
+    end
+  end
+
+  // Count the idle cycles of a start beat in the register
+  // The input buffer counts the idle cycles of a packet from its first write,
+  // which comes only with the second beat, so it takes this count along.
+  logic [RX_IDLE_W-1:0] hold_idle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (clear || in_valid) begin
+      hold_idle_r <= '0;
+    end else if (hold_valid_r && hold_start_r && !release_beat
+                 && (hold_idle_r <= RX_IDLE_W'(MAX_RX_IDLE))) begin
+      hold_idle_r <= hold_idle_r + RX_IDLE_W'(1);
     end
   end
 
@@ -285,6 +300,7 @@ module iw_rx_frame
   logic  [       LANE_W-1:0] r_lane;
   logic  [PKT_CREDITS_W-1:0] r_credits;
   logic                      r_bad_hdr;
+  logic  [    RX_IDLE_W-1:0] r_idle;
   item_t                     r_item;
   item_t                     rel_item;
 
@@ -318,12 +334,14 @@ module iw_rx_frame
       r_chk      <= 1'b0;
       r_ctl      <= 1'b0;
       r_bad_hdr  <= 1'b0;
+      r_idle     <= '0;
       r_item     <= '0;
     end else begin
       r_wr_valid <= rel_beat && rel_wr;
       r_chk      <= rel_beat && rel_fwd;
       r_ctl      <= rel_beat && rel_ctl;
       r_bad_hdr  <= rel_first && rel_bad_hdr;
+      r_idle     <= rel_first ? hold_idle_r : '0;
       r_item     <= rel_item;
     end
   end
@@ -352,6 +370,7 @@ module iw_rx_frame
   assign o_data      = r_data;
   assign o_lane      = r_lane;
   assign o_credits   = r_credits;
+  assign o_idle      = r_idle;
   assign o_bad_hdr   = r_bad_hdr;
   assign o_item      = r_item;
 

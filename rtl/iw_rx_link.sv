@@ -35,6 +35,7 @@ module iw_rx_link
     output logic [       BEAT_W-1:0] o_wr_data,
     output logic [       LANE_W-1:0] o_wr_lane,
     output logic [PKT_CREDITS_W-1:0] o_wr_credits,
+    output logic [    RX_IDLE_W-1:0] o_wr_idle,
     input  logic                     i_wr_refused,
 
     // Header to lookup
@@ -106,6 +107,7 @@ module iw_rx_link
       .o_data        (data),
       .o_lane        (lane),
       .o_credits     (o_wr_credits),
+      .o_idle        (o_wr_idle),
       .o_bad_hdr     (bad_hdr),
       .o_item        (item)
   );

@@ -46,6 +46,7 @@ module tb_ibuf #(
   logic      [       BEAT_W-1:0]               wr_data;
   logic      [       LANE_W-1:0]               wr_lane;
   logic      [PKT_CREDITS_W-1:0]               wr_credits;
+  logic      [    RX_IDLE_W-1:0]               wr_idle;
   logic                                        vrd_valid;
   verdict_e                                    vrd;
   logic      [ NUM_DATA_VLS-1:0][CREDIT_W-1:0] blocks;
@@ -100,6 +101,7 @@ module tb_ibuf #(
       .i_wr_data     (wr_data),
       .i_wr_lane     (wr_lane),
       .i_wr_credits  (wr_credits),
+      .i_wr_idle     (wr_idle),
       .i_link_restart(1'b0),
       .i_vrd_valid   (vrd_valid),
       .i_vrd         (vrd),
@@ -301,6 +303,7 @@ module tb_ibuf #(
   // Sender
   Packet                                      cur;
   int                                         cur_k;
+  int                                         cur_lead;
   bit                                         sending;
   logic   [    CREDIT_W-1:0]                  charged           [NUM_DATA_VLS];
   logic   [NUM_DATA_VLS-1:0][   CREDIT_W-1:0] limit_hist        [     HISTORY];
@@ -467,6 +470,12 @@ module tb_ibuf #(
         continue;
       end
       p = make_packet(lane, words);
+
+      // Some packets spent idle cycles in the receive link after their first
+      // beat, which then comes that much later
+      if ((p.written > 1) && ($urandom_range(99) < p_idle / 4)) begin
+        p.idle = $urandom_range(MAX_RX_IDLE + 1, 1);
+      end
       return;
     end
   endtask
@@ -478,9 +487,14 @@ module tb_ibuf #(
       if (p == null) return;
       cur = p;
       cur_k = 0;
+      cur_lead = p.idle;
       sending = 1'b1;
       pkts[p.id] = p;
       packets_sent++;
+      if (cur_lead > 0) return;
+    end else if (cur_lead > 0) begin
+      cur_lead--;
+      if (cur_lead > 0) return;
     end else if ($urandom_range(99) < p_idle) begin
       // Mark a stored packet slow on its idle cycle past the limit
       cur.idle++;
@@ -502,6 +516,7 @@ module tb_ibuf #(
     wr_data    = beat_data(cur.id, cur_k);
     wr_lane    = LANE_W'(cur.lane);
     wr_credits = PKT_CREDITS_W'(cur.credits);
+    wr_idle    = (cur_k == 0) ? RX_IDLE_W'(cur.idle) : '0;
     beat_id    = cur.id;
     if (cur_k == 0) begin
       event_t e;
@@ -1210,6 +1225,14 @@ module tb_ibuf #(
       if (u_dut.u_wr.start_beat) begin
         pkts[beat_id].dut_head   = int'(u_dut.u_wr.wr_cell);
         pkts[beat_id].dut_stored = u_dut.u_wr.accept;
+
+        // Mark a stored packet slow at once when its first beat came past the limit
+        if (u_dut.u_wr.accept && (pkts[beat_id].written > 1)
+            && (pkts[beat_id].idle > MAX_RX_IDLE)) begin
+          pkts[beat_id].slow_from = cyc + 1;
+          slow_pkt = pkts[beat_id];
+          slow_marks++;
+        end
       end
 
       if (log_cells && u_dut.u_wr.store) cells_of[beat_id].push_back(int'(u_dut.u_wr.wr_cell));
@@ -1675,6 +1698,7 @@ module tb_ibuf #(
     wr_data = '0;
     wr_lane = '0;
     wr_credits = '0;
+    wr_idle = '0;
     send_en = 1'b0;
     ignore_credit = 1'b0;
     port_rst_req = 1'b0;

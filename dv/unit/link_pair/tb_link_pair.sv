@@ -172,6 +172,7 @@ module tb_link_pair #(
         .o_wr_data        (wr_data[s]),
         .o_wr_lane        (wr_lane[s]),
         .o_wr_credits     (wr_credits[s]),
+        .o_wr_idle        (),
         .i_wr_refused     (wr_refused[s]),
         .o_hdr_valid      (hdr_valid[s]),
         .o_hdr            (hdr[s]),

@@ -55,6 +55,7 @@ module tb_rx_link;
     bit [1023:0] data;
     int          lane;
     int          credits;
+    int          idle;
   } wr_exp_t;
 
   // Event counts at a checkpoint
@@ -91,6 +92,7 @@ module tb_rx_link;
   logic [BEAT_W-1:0] o_wr_data;
   logic [LANE_W-1:0] o_wr_lane;
   logic [PKT_CREDITS_W-1:0] o_wr_credits;
+  logic [RX_IDLE_W-1:0] o_wr_idle;
   logic o_hdr_valid;
   hdr_t o_hdr;
   logic o_vrd_valid;
@@ -131,6 +133,7 @@ module tb_rx_link;
       .o_wr_data        (o_wr_data),
       .o_wr_lane        (o_wr_lane),
       .o_wr_credits     (o_wr_credits),
+      .o_wr_idle        (o_wr_idle),
       .i_wr_refused     (1'b0),
       .o_hdr_valid      (o_hdr_valid),
       .o_hdr            (o_hdr),
@@ -151,12 +154,12 @@ module tb_rx_link;
   always #5 i_clk = !i_clk;
 
   // Test state
-  op_t          ops         [$];
-  wr_exp_t      exp_wr      [$];
-  verdict_e     exp_vrd     [$];
-  ctl_t         exp_ctl     [$];
-  counts_t      exp_checks  [$];
-  int           last_cycles [$];
+  op_t          ops              [$];
+  wr_exp_t      exp_wr           [$];
+  verdict_e     exp_vrd          [$];
+  ctl_t         exp_ctl          [$];
+  counts_t      exp_checks       [$];
+  int           last_cycles      [$];
   int           cycle = 0;
   int           errors = 0;
   counts_t      seen;
@@ -164,9 +167,11 @@ module tb_rx_link;
   // Reference model state
   counts_t      model;
   bit           model_open;
-  wbeat_t       model_pkt   [$];
+  wbeat_t       model_pkt        [$];
   link_state_e  model_state;
   model_class_e model_class;
+  bit           model_first_held;
+  int           model_first_idle;
 
   function automatic void fail(string msg);
     errors++;
@@ -244,6 +249,8 @@ module tb_rx_link;
     model_pkt.delete();
     model_pkt.push_back(b);
     model_open = 1'b1;
+    model_first_held = !b.last;
+    model_first_idle = 0;
     if (h[0]) begin
       model_class = CLASS_CTL;
     end else if ((vl < 8 || vl == 15) && len >= 16 && len <= 1040 && (vl != 15 || len <= 64)
@@ -306,6 +313,7 @@ module tb_rx_link;
       w.data = model_pkt[i].data;
       w.lane = lane_of(vl);
       w.credits = words_to_blocks(len);
+      w.idle = (model_first_idle > MAX_RX_IDLE) ? MAX_RX_IDLE + 1 : model_first_idle;
       exp_wr.push_back(w);
     end
 
@@ -353,6 +361,7 @@ module tb_rx_link;
 
   // Model: one wire beat with the link up
   function automatic void model_beat(wbeat_t b);
+    model_first_held = 1'b0;
     if (b.start) begin
       if (model_open) model_close(1'b0);
       model_open_packet(b);
@@ -380,6 +389,7 @@ module tb_rx_link;
     op.kind  = OP_IDLE;
     op.count = n;
     ops.push_back(op);
+    if (model_first_held) model_first_idle += n;
   endfunction
 
   function automatic void add_drop(int n);
@@ -387,6 +397,7 @@ module tb_rx_link;
     op.kind  = OP_DROP;
     op.count = n;
     ops.push_back(op);
+    model_first_held = 1'b0;
     if (model_open) model_close(1'b0);
   endfunction
 
@@ -467,6 +478,20 @@ module tb_rx_link;
                1'b0, vl, $urandom_range(0, 15), len, 0, $urandom(), $urandom()));
     put_crc(pkt, packet_crc(pkt));
     send_beats(pkt, pkt.size());
+  endfunction
+
+  // A good data packet of at least two beats with a stretch of idle cycles after its first
+  function automatic void send_gapped(int len, int vl, int gap);
+    wbeat_t pkt[$];
+    build_data(pkt, len * 4, make_hdr(
+               1'b0, vl, $urandom_range(0, 15), len, 0, $urandom(), $urandom()));
+    put_crc(pkt, packet_crc(pkt));
+    add_beat(pkt[0]);
+    add_idle(gap);
+    for (int i = 1; i < pkt.size(); i++) begin
+      if (i > 1) add_idle(inner_idle());
+      add_beat(pkt[i]);
+    end
   endfunction
 
   // Control beat, good or spoiled in one of several ways
@@ -794,6 +819,14 @@ module tb_rx_link;
                  e.credits
                  ));
           end
+          if (o_wr_start && int'(o_wr_idle) != e.idle) begin
+            fail($sformatf(
+                 "[%0d] start beat with %0d idle cycles in the link, expected %0d",
+                 cycle,
+                 o_wr_idle,
+                 e.idle
+                 ));
+          end
           if (o_wr_last) last_cycles.push_back(cycle);
         end
       end
@@ -873,6 +906,15 @@ module tb_rx_link;
       add_check();
     end
     $display("restart cases: %0d operations", ops.size());
+
+    // Stretches of idle cycles right after the first beat, within and past the limit
+    for (int i = 0; i < 60; i++) begin
+      send_gapped($urandom_range(33, 1040), $urandom_range(0, 7), $urandom_range(0, 3 * MAX_RX_IDLE
+                  ));
+      add_idle($urandom_range(0, 2));
+    end
+    add_check();
+    $display("idle stretches: %0d operations", ops.size());
 
     // Random mix with errors, drops, state changes and resets
     for (int i = 0; i < RANDOM_PACKETS; i++) begin

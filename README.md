@@ -245,10 +245,6 @@ or a weakness found by reasoning or review. The tests named here are listed in
   reads.
 - Packets dropped for sequence at their verdict after they were written are
   counted as DISC_BAD_PKT instead of DISC_SEQ (found by reasoning, no test).
-- A packet with a long stretch of idle cycles right after its header is not
-  marked slow, because the receive link's framer holds each beat until the
-  next one arrives, so the buffer never sees the stretch and the packet is
-  committed before its last beat (`rx_idle_limit`).
 - `ecc_mgmt`'s descriptor case sees no descriptor write, because the output's
   staging FIFO takes all ten one-beat management packets, so none queue long
   enough to reach the descriptor RAM.
