@@ -156,6 +156,7 @@ module iw_rx_verdict
   logic    crc_good;
   logic    crc_stomp;
   logic    forced_bad;
+  logic    ctl_flagged;
   logic    ctl_good;
   logic    stomp;
   logic    resync;
@@ -165,7 +166,11 @@ module iw_rx_verdict
   assign crc_stomp = (crc_value ^ CRC_STOMP) == last_item.rcv_crc;
   assign forced_bad = last_item.framing || last_item.giant || last_item.runt || last_item.len_err;
   assign stomp = last_item.checkable && crc_stomp;
-  assign ctl_good = last_item.ctl && crc_good;
+
+  // Drop a control beat with neither INIT nor INIT_ACK here, so that no part
+  // of the link acts on it
+  assign ctl_flagged = last_body.flags.init || last_body.flags.init_ack;
+  assign ctl_good = last_item.ctl && crc_good && ctl_flagged;
   // Resynchronize only while active and only from an active partner; a
   // restart moves the state out of ACTIVE in the cycle it zeroes the count.
   assign resync     = ctl_good && last_body.flags.resync_vld && !last_body.flags.init
@@ -182,7 +187,7 @@ module iw_rx_verdict
     err_nxt.len_err    = last_item.tail && !stomp && !last_item.framing && !last_item.giant
         && !last_item.runt && last_item.len_err;
     err_nxt.crc_err = last_item.tail && !stomp && !forced_bad && !crc_good;
-    err_nxt.ctl_bad = (last_item.ctl && !crc_good) || last_item.ctl_bad;
+    err_nxt.ctl_bad = (last_item.ctl && !ctl_good) || last_item.ctl_bad;
   end
 
   logic                  vrd_valid_r;
@@ -416,6 +421,11 @@ module iw_rx_verdict
     assert property (@(posedge i_clk) disable iff (clear) !o_nak_req)
     else $error("port %0d: NAK without retry", i_port);
   end
+
+  a_ctl_flagged :
+  assert property (@(posedge i_clk) disable iff (clear)
+    o_ctl_valid |-> o_ctl.flags.init || o_ctl.flags.init_ack)
+  else $error("port %0d: control beat with neither INIT nor INIT_ACK passed on", i_port);
 
   a_pending_blocks :
   assert property (@(posedge i_clk) disable iff (clear) RETRY_EN || (pend_r == '0))

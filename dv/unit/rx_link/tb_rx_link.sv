@@ -286,6 +286,11 @@ module tb_rx_link;
               model_pkt[0]
           )) begin
         body = ctl_t'(model_pkt[0].data[307:64]);
+        // A beat with neither INIT nor INIT_ACK is ignored and counted
+        if (!body.flags.init && !body.flags.init_ack) begin
+          model.ctl_bad++;
+          return;
+        end
         exp_ctl.push_back(body);
         // Only an active port resynchronizes, and only from an active partner
         if (body.flags.resync_vld && !body.flags.init && model_state == LINK_ACTIVE) begin
