@@ -685,8 +685,14 @@ Bad KIND, VL or LEN    Drop and count DISC_BAD_HDR.
 Control beat bad CRC   Ignore and count as CTL_BAD.
 ====================== ===========================================================
 
+Each bad packet is counted once in ``ERR_COUNT``, under the first of these
+that applies: stomped CRC, framing, giant, runt, length and CRC error.
+
 The switch never writes more beats of a packet into its buffer than LEN
-allows. Beats beyond that are dropped and the packet is bad.
+allows. Beats beyond that are dropped and the packet is bad. Its tail verdict
+follows the last beat written, and its error is counted once its last beat
+has arrived: as a framing error if its beats break the framing rules, as a
+giant if it is over 4,160 bytes, and otherwise as a length error.
 
 ECC
 ~~~

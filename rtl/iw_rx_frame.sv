@@ -142,6 +142,8 @@ module iw_rx_frame
   logic  [      TOTAL_W-1:0] ctx_expect_r;
   logic  [       LANE_W-1:0] ctx_lane_r;
   logic                      ctx_framing_r;
+  logic                      ctx_long_r;
+  logic                      ctx_over_r;
   logic                      ctx_wr_r;
   logic                      ctx_inseq_r;
   logic                      ctx_prov_r;
@@ -186,6 +188,9 @@ module iw_rx_frame
   logic               rel_ctl;
   logic               rel_ctl_bad;
   logic               rel_bad_hdr;
+  logic               rel_long;
+  logic               rel_over_end;
+  logic               rel_len_err;
   logic [BEATS_W-1:0] rel_index;
   logic [BEATS_W-1:0] rel_limit;
   logic [TOTAL_W-1:0] rel_expect;
@@ -210,6 +215,7 @@ module iw_rx_frame
     rel_ctl_bad = hold_start_r && is_ctl && !ctl_ok;
     rel_bad_hdr = hold_start_r && !is_ctl && !hdr_ok;
     rel_index = hold_start_r ? BEATS_W'(1) : ctx_count_r + BEATS_W'(1);
+    rel_long = !hold_start_r && (ctx_long_r || (rel_index > BEATS_W'(MAX_PKT_BEATS)));
     rel_limit = hold_start_r ? len_beats(hdr.len) : ctx_beats_r;
     rel_expect = hold_start_r ? TOTAL_W'({hdr.len, 2'b00}) : ctx_expect_r;
     rel_lane = hold_start_r ? vl_lane(hdr.vl) : ctx_lane_r;
@@ -224,6 +230,10 @@ module iw_rx_frame
     rel_cut = !hold_end_r && ((in_valid && i_rx_start) || !i_link_up);
     rel_giant_cut = !hold_end_r && !rel_cut && (rel_index >= rel_limit);
     rel_last = hold_end_r || rel_cut || rel_giant_cut;
+
+    // Close the rest of a packet cut at its LEN's beats, which is always too long
+    rel_over_end = !hold_start_r && ctx_over_r && (hold_end_r || rel_cut);
+    rel_len_err = rel_over_end || (hold_end_r && (rel_total != rel_expect));
 
     // Byte count rules
     rel_inner_bad = !hold_end_r && (hold_bytes_r != FULL_BEAT);
@@ -254,10 +264,21 @@ module iw_rx_frame
     end
   end
 
+  // Follow the rest of a packet cut at its LEN's beats until its end
+  always_ff @(posedge i_clk) begin
+    if (clear || !i_link_up) begin
+      ctx_over_r <= 1'b0;
+    end else if (rel_beat) begin
+      ctx_over_r <= (hold_start_r || rel_fwd) ? (rel_fwd && rel_giant_cut)
+          : (ctx_over_r && !rel_over_end);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (rel_beat) begin
       ctx_count_r   <= rel_index;
       ctx_framing_r <= rel_framing;
+      ctx_long_r    <= rel_long;
       if (hold_start_r) begin
         ctx_beats_r   <= rel_limit;
         ctx_expect_r  <= rel_expect;
@@ -317,9 +338,11 @@ module iw_rx_frame
     rel_item.checkable   = rel_end_ok;
     rel_item.rcv_crc     = rel_rcv_crc;
     rel_item.framing     = rel_framing;
-    rel_item.giant       = rel_giant_cut || (hold_end_r && (rel_total > TOTAL_W'(MAX_PKT_BYTES)));
+    rel_item.cut         = rel_giant_cut;
+    rel_item.over        = rel_beat && rel_over_end;
+    rel_item.giant       = rel_long || (hold_end_r && (rel_total > TOTAL_W'(MAX_PKT_BYTES)));
     rel_item.runt        = hold_end_r && (rel_total < TOTAL_W'(MIN_PKT_BYTES));
-    rel_item.len_err     = hold_end_r && (rel_total != rel_expect);
+    rel_item.len_err     = rel_len_err;
     rel_item.lane        = rel_lane;
     rel_item.stray       = release_beat && hold_stray_r;
     rel_item.ctl_bad     = rel_first && rel_ctl_bad;

@@ -16,6 +16,8 @@ package iw_rx_pkg;
     logic                     checkable;
     logic [CRC_W-1:0]         rcv_crc;
     logic                     framing;
+    logic                     cut;
+    logic                     over;
     logic                     giant;
     logic                     runt;
     logic                     len_err;

@@ -159,13 +159,15 @@ module iw_rx_verdict
   logic    ctl_flagged;
   logic    ctl_good;
   logic    stomp;
+  logic    judged_err;
   logic    resync;
   rx_err_t err_nxt;
 
   assign crc_good = crc_value == last_item.rcv_crc;
   assign crc_stomp = (crc_value ^ CRC_STOMP) == last_item.rcv_crc;
-  assign forced_bad = last_item.framing || last_item.giant || last_item.runt || last_item.len_err;
-  assign stomp = last_item.checkable && crc_stomp;
+  assign forced_bad = last_item.framing || last_item.giant || last_item.runt || last_item.len_err
+      || last_item.cut;
+  assign stomp = last_item.tail && last_item.checkable && crc_stomp;
 
   // Drop a control beat with neither INIT nor INIT_ACK here, so that no part
   // of the link acts on it
@@ -177,14 +179,16 @@ module iw_rx_verdict
       && (i_link_state == LINK_ACTIVE) && (!RETRY_EN || (last_body.resync_tag == e_r));
 
   // Count one error per bad packet, the stomp first
+  // A packet cut at its LEN's beats is counted once the rest of it has come in.
+  assign judged_err = (last_item.tail && !last_item.cut) || last_item.over;
+
   always_comb begin
     err_nxt = '0;
-    err_nxt.stomp_rcvd = last_item.tail && stomp;
-    err_nxt.framing = (last_item.tail && !stomp && last_item.framing) || last_item.stray;
-    err_nxt.giant = last_item.tail && !stomp && !last_item.framing && last_item.giant;
-    err_nxt.runt       = last_item.tail && !stomp && !last_item.framing && !last_item.giant
-        && last_item.runt;
-    err_nxt.len_err    = last_item.tail && !stomp && !last_item.framing && !last_item.giant
+    err_nxt.stomp_rcvd = stomp;
+    err_nxt.framing = (judged_err && !stomp && last_item.framing) || last_item.stray;
+    err_nxt.giant = judged_err && !stomp && !last_item.framing && last_item.giant;
+    err_nxt.runt = judged_err && !stomp && !last_item.framing && !last_item.giant && last_item.runt;
+    err_nxt.len_err    = judged_err && !stomp && !last_item.framing && !last_item.giant
         && !last_item.runt && last_item.len_err;
     err_nxt.crc_err = last_item.tail && !stomp && !forced_bad && !crc_good;
     err_nxt.ctl_bad = (last_item.ctl && !ctl_good) || last_item.ctl_bad;

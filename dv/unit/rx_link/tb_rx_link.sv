@@ -335,8 +335,11 @@ module tb_rx_link;
       rcv  = tail_word(model_pkt[n-1]);
     end
     if (giant_cut) begin
+      // Counted as a whole once its last beat is in, framing first
       v = VRD_BAD;
-      model.giant++;
+      if (!ended || inner_bad || !legal_end) model.framing++;
+      else if (total > MAX_PKT_BYTES) model.giant++;
+      else model.len_err++;
     end else if (!ended) begin
       v = VRD_BAD;
       model.framing++;
@@ -497,6 +500,15 @@ module tb_rx_link;
       if (i > 1) add_idle(inner_idle());
       add_beat(pkt[i]);
     end
+  endfunction
+
+  // A packet of wire_bytes with a good CRC and a LEN of len_bytes
+  function automatic void send_past_len(int wire_bytes, int len_bytes);
+    wbeat_t pkt[$];
+    build_data(pkt, wire_bytes, make_hdr(
+               1'b0, $urandom_range(0, 7), 0, len_bytes / 4, 0, $urandom(), $urandom()));
+    put_crc(pkt, packet_crc(pkt));
+    send_beats(pkt, pkt.size());
   endfunction
 
   // Control beat, good or spoiled in one of several ways
@@ -920,6 +932,15 @@ module tb_rx_link;
     end
     add_check();
     $display("idle stretches: %0d operations", ops.size());
+
+    // A whole beat past LEN within the largest packet is a length error, and past it a giant
+    send_past_len(400, 400 - BEAT_BYTES);
+    send_past_len(MAX_PKT_BYTES, MAX_PKT_BYTES - BEAT_BYTES);
+    send_past_len(256, 256 - BEAT_BYTES);
+    send_past_len(MAX_PKT_BYTES + BEAT_BYTES, MAX_PKT_BYTES);
+    send_past_len(5000, 400);
+    add_check();
+    $display("packets past LEN: %0d operations", ops.size());
 
     // Random mix with errors, drops, state changes and resets
     for (int i = 0; i < RANDOM_PACKETS; i++) begin
