@@ -198,8 +198,11 @@ uses all of its credit never causes a drop. The management lane has no credit
 and is dropped when its receive region is full.
 
 The switch counts blocks received on a VL from LEN: without retry on every
-data packet that passes the header checks, with retry on every packet accepted
-in sequence with a good CRC.
+data packet that passes the header checks, with retry on every packet that
+passes the header checks and is accepted in sequence with a good CRC. A packet
+that fails the header checks adds nothing to blocks received, also when it is
+accepted in sequence, because it is never written and uses no credit.
+Resynchronization corrects the blocks that its sender charged for it.
 
 Control beats are sent between packets: at least every ``CTL_INTERVAL``
 cycles, as soon as an advertised limit has moved by more than
@@ -434,6 +437,16 @@ still waiting for its verdict is good.
    Packets still waiting for their verdict arrived after the control beat,
    so they carry RESYNC_TAG or later and are not in SENT. A control beat with
    a bad CRC is ignored and does not change the sequence of data packets.
+#. A data packet that fails the header checks (VL or LEN invalid, or a
+   management packet over 256 bytes) while the port is ACTIVE takes its place
+   in the sequence like any other data packet. It is never written into the
+   input buffer or forwarded, it adds nothing to blocks received, and it is
+   counted once, as DISC_BAD_HDR at its first beat, whatever its verdict. Its
+   verdict does not check LEN, so with a good or stomped CRC and no framing,
+   runt or giant error it is accepted in sequence and no NAK is sent. A data
+   packet whose first beat arrives while the port is not ACTIVE stays outside
+   the sequence, unless it follows a control beat that makes the port ACTIVE
+   (see `Link init handshake`_).
 
 Without retry, LSN is sent as zero, ACK_VLD and NAK_VLD are zero, every data
 packet that passes the header checks is counted, and RESYNC applies on every
@@ -681,7 +694,8 @@ Runt, giant            Fewer than 64 or more than 4,160 bytes. As a CRC error.
 Framing error          A start inside a packet, a beat outside a packet, or a
                        byte count that breaks the rule above. As a CRC error.
                        A beat outside a packet is ignored.
-Bad KIND, VL or LEN    Drop and count DISC_BAD_HDR.
+Bad KIND, VL or LEN    Drop and count DISC_BAD_HDR. With retry the packet keeps
+                       its place in the sequence (see `Link-level retry`_).
 Control beat bad CRC   Ignore and count as CTL_BAD.
 ====================== ===========================================================
 

@@ -1304,6 +1304,29 @@ of 128-byte packets at line rate, the recovery target with hundreds of queued
 packets for a downed port, a per-port reset with committed packets, and
 output VL arbitration weights with single-beat packets.
 
+Receive link testbenches
+------------------------
+
+``dv/unit/rx_link`` (``make unit-rx_link``) drives the receive link layer
+without retry from a model of the wire format and the receive errors. It
+runs a sweep of every length, restarts with counts in flight, stretches of
+idle cycles right after the first beat, packets a whole beat past their LEN,
+and a random mix of errors, link drops, state changes and resets. It checks
+every buffer write, the idle count passed with each start beat, every
+verdict and its latency, every control beat passed on, the error and
+discard counts and blocks received at each checkpoint.
+
+``dv/unit/rx_retry`` (``make unit-rx_retry``) drives the receive link layer
+with retry through a directed sequence, with every expected count taken from
+the interface specification's rules by hand. It sends packets that fail the
+header checks with good, bad and stomped CRCs, in sequence, ahead of E, as
+runts and as giants, and one while the port is not ACTIVE. It also sends
+packets a whole beat past their LEN within and past 4,160 bytes, and a
+control beat with neither INIT nor INIT_ACK that carries a RESYNC. After each
+group it checks E, the buffer writes and verdicts, packets received, each
+discard and error count, the control beats passed on, the NAKs with their
+LSNs and blocks received.
+
 Crossbar testbench
 ------------------
 

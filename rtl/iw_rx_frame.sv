@@ -144,6 +144,7 @@ module iw_rx_frame
   logic                      ctx_framing_r;
   logic                      ctx_long_r;
   logic                      ctx_over_r;
+  logic                      ctx_hdr_bad_r;
   logic                      ctx_wr_r;
   logic                      ctx_inseq_r;
   logic                      ctx_prov_r;
@@ -164,6 +165,7 @@ module iw_rx_frame
   hdr_t                      hdr;
   logic                      is_ctl;
   logic                      ctl_ok;
+  logic                      fields_ok;
   logic                      hdr_ok;
   logic                      state_ok;
 
@@ -175,9 +177,9 @@ module iw_rx_frame
   always_comb begin
     ctl_ok = hold_end_r && (hold_bytes_r == CTL_BEAT_BYTES) && (hdr.vl == '0) && (hdr.sl == '0)
         && (hdr.len == CTL_LEN) && (hdr.lsn == '0) && (hdr.dlid == '0) && (hdr.slid == '0);
-    hdr_ok = ((hdr.vl < VL_W'(NUM_DATA_VLS)) || (hdr.vl == MGMT_VL)) && (hdr.len >= MIN_LEN)
-        && (hdr.len <= MAX_LEN) && ((hdr.vl != MGMT_VL) || (hdr.len <= MGMT_MAX_LEN))
-        && state_ok;
+    fields_ok = ((hdr.vl < VL_W'(NUM_DATA_VLS)) || (hdr.vl == MGMT_VL)) && (hdr.len >= MIN_LEN)
+        && (hdr.len <= MAX_LEN) && ((hdr.vl != MGMT_VL) || (hdr.len <= MGMT_MAX_LEN));
+    hdr_ok = fields_ok && state_ok;
   end
 
   // Released beat classification
@@ -185,6 +187,7 @@ module iw_rx_frame
   logic               rel_beat;
   logic               rel_first;
   logic               rel_fwd;
+  logic               rel_hdr_bad;
   logic               rel_ctl;
   logic               rel_ctl_bad;
   logic               rel_bad_hdr;
@@ -209,21 +212,29 @@ module iw_rx_frame
   assign rel_beat  = release_beat && !hold_stray_r;
   assign rel_first = rel_beat && hold_start_r;
 
+  // With retry a data packet that fails the header checks on an active port
+  // still runs through the verdict, never written, so that it takes its place
+  // in the sequence. Its LEN is not trusted, so it is held to the largest
+  // packet instead.
   always_comb begin
-    rel_fwd = hold_start_r ? (!is_ctl && hdr_ok) : (ctx_mode_r == MODE_FWD);
+    rel_fwd = hold_start_r ? (!is_ctl && state_ok && (fields_ok || RETRY_EN))
+        : (ctx_mode_r == MODE_FWD);
+    rel_hdr_bad = hold_start_r ? !fields_ok : ctx_hdr_bad_r;
     rel_ctl = hold_start_r && is_ctl && ctl_ok;
     rel_ctl_bad = hold_start_r && is_ctl && !ctl_ok;
     rel_bad_hdr = hold_start_r && !is_ctl && !hdr_ok;
     rel_index = hold_start_r ? BEATS_W'(1) : ctx_count_r + BEATS_W'(1);
     rel_long = !hold_start_r && (ctx_long_r || (rel_index > BEATS_W'(MAX_PKT_BEATS)));
-    rel_limit = hold_start_r ? len_beats(hdr.len) : ctx_beats_r;
+    rel_limit = !hold_start_r ?
+        ctx_beats_r : (fields_ok ? len_beats(hdr.len) : BEATS_W'(MAX_PKT_BEATS));
     rel_expect = hold_start_r ? TOTAL_W'({hdr.len, 2'b00}) : ctx_expect_r;
     rel_lane = hold_start_r ? vl_lane(hdr.vl) : ctx_lane_r;
 
     // Test the LSN of a first beat; without retry every packet is in sequence
     first_inseq = !RETRY_EN || ((hdr.lsn == s_r) && !seq_cut);
-    rel_wr = rel_fwd && (hold_start_r ? first_inseq : ctx_wr_r);
-    first_cnt = RETRY_EN && rel_fwd && first_inseq && (hdr.vl != MGMT_VL) && !i_link_restart;
+    rel_wr = rel_fwd && (hold_start_r ? (fields_ok && first_inseq) : ctx_wr_r);
+    first_cnt = RETRY_EN && rel_fwd && fields_ok && first_inseq && (hdr.vl != MGMT_VL)
+        && !i_link_restart;
     rel_total = TOTAL_W'({rel_index - BEATS_W'(1), BEAT_SHIFT'(0)}) + TOTAL_W'(hold_bytes_r);
 
     // Cut by a new start or a link drop; truncated at LEN's beats when more follow
@@ -233,7 +244,7 @@ module iw_rx_frame
 
     // Close the rest of a packet cut at its LEN's beats, which is always too long
     rel_over_end = !hold_start_r && ctx_over_r && (hold_end_r || rel_cut);
-    rel_len_err = rel_over_end || (hold_end_r && (rel_total != rel_expect));
+    rel_len_err = rel_over_end || (hold_end_r && !rel_hdr_bad && (rel_total != rel_expect));
 
     // Byte count rules
     rel_inner_bad = !hold_end_r && (hold_bytes_r != FULL_BEAT);
@@ -280,6 +291,7 @@ module iw_rx_frame
       ctx_framing_r <= rel_framing;
       ctx_long_r    <= rel_long;
       if (hold_start_r) begin
+        ctx_hdr_bad_r <= rel_hdr_bad;
         ctx_beats_r   <= rel_limit;
         ctx_expect_r  <= rel_expect;
         ctx_lane_r    <= rel_lane;
@@ -335,6 +347,7 @@ module iw_rx_frame
     rel_item.lsn         = hold_start_r ? hdr.lsn : ctx_lsn_r;
     rel_item.credits     = hold_start_r ? len_credits(hdr.len) : ctx_credits_r;
     rel_item.ctl         = rel_beat && rel_ctl;
+    rel_item.hdr_bad     = rel_hdr_bad;
     rel_item.checkable   = rel_end_ok;
     rel_item.rcv_crc     = rel_rcv_crc;
     rel_item.framing     = rel_framing;
@@ -415,6 +428,10 @@ module iw_rx_frame
     assert property (@(posedge i_clk) disable iff (clear) (s_r - i_e_lsn) <= LSN_W'(8))
     else $error("port %0d: %0d packets pending in sequence", i_port, s_r - i_e_lsn);
   end
+
+  a_bad_hdr_not_written :
+  assert property (@(posedge i_clk) disable iff (clear) rel_beat && rel_wr |-> !rel_hdr_bad)
+  else $error("port %0d: packet that failed the header checks written", i_port);
 
   a_hold_not_lost :
   assert property (@(posedge i_clk) disable iff (clear) in_valid && hold_valid_r |-> release_beat)

@@ -13,6 +13,7 @@ package iw_rx_pkg;
     logic [LSN_W-1:0]         lsn;
     logic [PKT_CREDITS_W-1:0] credits;
     logic                     ctl;
+    logic                     hdr_bad;
     logic                     checkable;
     logic [CRC_W-1:0]         rcv_crc;
     logic                     framing;

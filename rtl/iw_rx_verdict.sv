@@ -226,7 +226,8 @@ module iw_rx_verdict
 
   // Judge the packet's sequence at its verdict
   // A packet out of sequence at its first beat was not written, so it is
-  // counted here as DISC_SEQ, bad or not.
+  // counted here as DISC_SEQ, bad or not. One that failed the header checks
+  // was counted as DISC_BAD_HDR at its first beat instead.
   logic             vrd_bad;
   logic             late_drop;
   logic             drop_bad;
@@ -262,8 +263,8 @@ module iw_rx_verdict
       vrd_valid_r <= last_item.tail && last_item.wr;
       ctl_valid_r <= ctl_good;
       rx_err_r    <= err_nxt;
-      rx_pkt_r    <= RETRY_EN ? accept : last_item.tail;
-      seq_evt_r   <= RETRY_EN && last_item.tail && !last_item.wr;
+      rx_pkt_r    <= (RETRY_EN ? accept : last_item.tail) && !last_item.hdr_bad;
+      seq_evt_r   <= RETRY_EN && last_item.tail && !last_item.wr && !last_item.hdr_bad;
     end
   end
 

@@ -1036,6 +1036,8 @@ module tb_link_retry;
       ecc_header_on = 1'b1;
       run_phase("replay header ECC", 20000);
       ecc_header_on = 1'b0;
+      // A fault read late in the phase restarts the link only after the quiet time
+      wait_active(5000);
       if (faults_a == faults_before) fail("no header double-bit error was replayed");
       // Faults read while the port is already going down share its restart
       if (restarts_a == restarts_before || restarts_a - restarts_before > faults_a - faults_before) begin
