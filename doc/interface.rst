@@ -199,8 +199,11 @@ blocks of credit on one VL. The management lane has no credit and is dropped
 when its receive region is full.
 
 The switch counts blocks received on a VL from LEN: without retry on every
-data packet that passes the header checks, with retry on every packet accepted
-in sequence with a good CRC.
+data packet that passes the header checks, with retry on every packet that
+passes the header checks and is accepted in sequence with a good CRC. A packet
+that fails the header checks adds nothing to blocks received, also when it is
+accepted in sequence, because it is never written and uses no credit.
+Resynchronization corrects the blocks that its sender charged for it.
 
 Control beats are sent between packets: at least every ``CTL_INTERVAL``
 cycles, as soon as an advertised limit has moved by more than
@@ -439,6 +442,16 @@ still waiting for its verdict is good.
    Packets still waiting for their verdict arrived after the control beat,
    so they carry RESYNC_TAG or later and are not in SENT. A control beat with
    a bad CRC is ignored and does not change the sequence of data packets.
+#. A data packet that fails the header checks (VL or LEN invalid, or a
+   management packet over 256 bytes) while the port is ACTIVE takes its place
+   in the sequence like any other data packet. It is never written into the
+   input buffer or forwarded, it adds nothing to blocks received, and it is
+   counted once, as DISC_BAD_HDR at its first beat, whatever its verdict. Its
+   verdict does not check LEN, so with a good or stomped CRC and no framing,
+   runt or giant error it is accepted in sequence and no NAK is sent. A data
+   packet whose first beat arrives while the port is not ACTIVE stays outside
+   the sequence, unless it follows a control beat that makes the port ACTIVE
+   (see `Link init handshake`_).
 
 Without retry, LSN is sent as zero, ACK_VLD and NAK_VLD are zero, every data
 packet that passes the header checks is counted, and RESYNC applies on every
@@ -690,7 +703,8 @@ Framing error          A start inside a packet, a beat outside a packet, a
                        byte count that breaks the rule above, or a packet cut
                        short by a link drop. As a CRC error. A beat outside a
                        packet is ignored.
-Bad KIND, VL or LEN    Drop and count DISC_BAD_HDR.
+Bad KIND, VL or LEN    Drop and count DISC_BAD_HDR. With retry the packet keeps
+                       its place in the sequence (see `Link-level retry`_).
 Control beat bad CRC   Ignore and count as CTL_BAD.
 ====================== ===========================================================
 
@@ -698,7 +712,10 @@ A bad packet counts once, in the first that applies of STOMP_RCVD, FRAMING,
 GIANT, RUNT, LEN and CRC.
 
 The switch never writes more beats of a packet into its buffer than LEN
-allows. Beats beyond that are dropped and the packet is bad.
+allows. Beats beyond that are dropped and the packet is bad. Its tail verdict
+follows the last beat written, and its error is counted once its last beat
+has arrived: as a framing error if its beats break the framing rules, as a
+giant if it is over 4,160 bytes, and otherwise as a length error.
 
 ECC
 ~~~

@@ -41,6 +41,7 @@ module iw_rx_frame
     output logic  [       BEAT_W-1:0] o_data,
     output logic  [       LANE_W-1:0] o_lane,
     output logic  [PKT_CREDITS_W-1:0] o_credits,
+    output logic  [    RX_IDLE_W-1:0] o_idle,
     output logic                      o_bad_hdr,
     output item_t                     o_item
 );
@@ -120,6 +121,20 @@ module iw_rx_frame
     end
   end
 
+  // Count the idle cycles of a start beat in the register
+  // The input buffer counts the idle cycles of a packet from its first write,
+  // which comes only with the second beat, so it takes this count along.
+  logic [RX_IDLE_W-1:0] hold_idle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (clear || in_valid) begin
+      hold_idle_r <= '0;
+    end else if (hold_valid_r && hold_start_r && !release_beat
+                 && (hold_idle_r <= RX_IDLE_W'(MAX_RX_IDLE))) begin
+      hold_idle_r <= hold_idle_r + RX_IDLE_W'(1);
+    end
+  end
+
   // Packet context of released beats
   mode_e                     ctx_mode_r;
   logic  [      BEATS_W-1:0] ctx_count_r;
@@ -127,6 +142,9 @@ module iw_rx_frame
   logic  [      TOTAL_W-1:0] ctx_expect_r;
   logic  [       LANE_W-1:0] ctx_lane_r;
   logic                      ctx_framing_r;
+  logic                      ctx_long_r;
+  logic                      ctx_over_r;
+  logic                      ctx_hdr_bad_r;
   logic                      ctx_wr_r;
   logic                      ctx_inseq_r;
   logic                      ctx_prov_r;
@@ -147,6 +165,7 @@ module iw_rx_frame
   hdr_t                      hdr;
   logic                      is_ctl;
   logic                      ctl_ok;
+  logic                      fields_ok;
   logic                      hdr_ok;
   logic                      state_ok;
 
@@ -158,9 +177,9 @@ module iw_rx_frame
   always_comb begin
     ctl_ok = hold_end_r && (hold_bytes_r == CTL_BEAT_BYTES) && (hdr.vl == '0) && (hdr.sl == '0)
         && (hdr.len == CTL_LEN) && (hdr.lsn == '0) && (hdr.dlid == '0) && (hdr.slid == '0);
-    hdr_ok = ((hdr.vl < VL_W'(NUM_DATA_VLS)) || (hdr.vl == MGMT_VL)) && (hdr.len >= MIN_LEN)
-        && (hdr.len <= MAX_LEN) && ((hdr.vl != MGMT_VL) || (hdr.len <= MGMT_MAX_LEN))
-        && state_ok;
+    fields_ok = ((hdr.vl < VL_W'(NUM_DATA_VLS)) || (hdr.vl == MGMT_VL)) && (hdr.len >= MIN_LEN)
+        && (hdr.len <= MAX_LEN) && ((hdr.vl != MGMT_VL) || (hdr.len <= MGMT_MAX_LEN));
+    hdr_ok = fields_ok && state_ok;
   end
 
   // Released beat classification
@@ -168,9 +187,13 @@ module iw_rx_frame
   logic               rel_beat;
   logic               rel_first;
   logic               rel_fwd;
+  logic               rel_hdr_bad;
   logic               rel_ctl;
   logic               rel_ctl_bad;
   logic               rel_bad_hdr;
+  logic               rel_long;
+  logic               rel_over_end;
+  logic               rel_len_err;
   logic [BEATS_W-1:0] rel_index;
   logic [BEATS_W-1:0] rel_limit;
   logic [TOTAL_W-1:0] rel_expect;
@@ -189,26 +212,39 @@ module iw_rx_frame
   assign rel_beat  = release_beat && !hold_stray_r;
   assign rel_first = rel_beat && hold_start_r;
 
+  // With retry a data packet that fails the header checks on an active port
+  // still runs through the verdict, never written, so that it takes its place
+  // in the sequence. Its LEN is not trusted, so it is held to the largest
+  // packet instead.
   always_comb begin
-    rel_fwd = hold_start_r ? (!is_ctl && hdr_ok) : (ctx_mode_r == MODE_FWD);
+    rel_fwd = hold_start_r ? (!is_ctl && state_ok && (fields_ok || RETRY_EN))
+        : (ctx_mode_r == MODE_FWD);
+    rel_hdr_bad = hold_start_r ? !fields_ok : ctx_hdr_bad_r;
     rel_ctl = hold_start_r && is_ctl && ctl_ok;
     rel_ctl_bad = hold_start_r && is_ctl && !ctl_ok;
     rel_bad_hdr = hold_start_r && !is_ctl && !hdr_ok;
     rel_index = hold_start_r ? BEATS_W'(1) : ctx_count_r + BEATS_W'(1);
-    rel_limit = hold_start_r ? len_beats(hdr.len) : ctx_beats_r;
+    rel_long = !hold_start_r && (ctx_long_r || (rel_index > BEATS_W'(MAX_PKT_BEATS)));
+    rel_limit = !hold_start_r ?
+        ctx_beats_r : (fields_ok ? len_beats(hdr.len) : BEATS_W'(MAX_PKT_BEATS));
     rel_expect = hold_start_r ? TOTAL_W'({hdr.len, 2'b00}) : ctx_expect_r;
     rel_lane = hold_start_r ? vl_lane(hdr.vl) : ctx_lane_r;
 
     // Test the LSN of a first beat; without retry every packet is in sequence
     first_inseq = !RETRY_EN || ((hdr.lsn == s_r) && !seq_cut);
-    rel_wr = rel_fwd && (hold_start_r ? first_inseq : ctx_wr_r);
-    first_cnt = RETRY_EN && rel_fwd && first_inseq && (hdr.vl != MGMT_VL) && !i_link_restart;
+    rel_wr = rel_fwd && (hold_start_r ? (fields_ok && first_inseq) : ctx_wr_r);
+    first_cnt = RETRY_EN && rel_fwd && fields_ok && first_inseq && (hdr.vl != MGMT_VL)
+        && !i_link_restart;
     rel_total = TOTAL_W'({rel_index - BEATS_W'(1), BEAT_SHIFT'(0)}) + TOTAL_W'(hold_bytes_r);
 
     // Cut by a new start or a link drop; truncated at LEN's beats when more follow
     rel_cut = !hold_end_r && ((in_valid && i_rx_start) || !i_link_up);
     rel_giant_cut = !hold_end_r && !rel_cut && (rel_index >= rel_limit);
     rel_last = hold_end_r || rel_cut || rel_giant_cut;
+
+    // Close the rest of a packet cut at its LEN's beats, which is always too long
+    rel_over_end = !hold_start_r && ctx_over_r && (hold_end_r || rel_cut);
+    rel_len_err = rel_over_end || (hold_end_r && !rel_hdr_bad && (rel_total != rel_expect));
 
     // Byte count rules
     rel_inner_bad = !hold_end_r && (hold_bytes_r != FULL_BEAT);
@@ -239,11 +275,23 @@ module iw_rx_frame
     end
   end
 
+  // Follow the rest of a packet cut at its LEN's beats until its end
+  always_ff @(posedge i_clk) begin
+    if (clear || !i_link_up) begin
+      ctx_over_r <= 1'b0;
+    end else if (rel_beat) begin
+      ctx_over_r <= (hold_start_r || rel_fwd) ? (rel_fwd && rel_giant_cut)
+          : (ctx_over_r && !rel_over_end);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (rel_beat) begin
       ctx_count_r   <= rel_index;
       ctx_framing_r <= rel_framing;
+      ctx_long_r    <= rel_long;
       if (hold_start_r) begin
+        ctx_hdr_bad_r <= rel_hdr_bad;
         ctx_beats_r   <= rel_limit;
         ctx_expect_r  <= rel_expect;
         ctx_lane_r    <= rel_lane;
@@ -285,6 +333,7 @@ module iw_rx_frame
   logic  [       LANE_W-1:0] r_lane;
   logic  [PKT_CREDITS_W-1:0] r_credits;
   logic                      r_bad_hdr;
+  logic  [    RX_IDLE_W-1:0] r_idle;
   item_t                     r_item;
   item_t                     rel_item;
 
@@ -298,12 +347,15 @@ module iw_rx_frame
     rel_item.lsn         = hold_start_r ? hdr.lsn : ctx_lsn_r;
     rel_item.credits     = hold_start_r ? len_credits(hdr.len) : ctx_credits_r;
     rel_item.ctl         = rel_beat && rel_ctl;
+    rel_item.hdr_bad     = rel_hdr_bad;
     rel_item.checkable   = rel_end_ok;
     rel_item.rcv_crc     = rel_rcv_crc;
     rel_item.framing     = rel_framing;
-    rel_item.giant       = rel_giant_cut || (hold_end_r && (rel_total > TOTAL_W'(MAX_PKT_BYTES)));
+    rel_item.cut         = rel_giant_cut;
+    rel_item.over        = rel_beat && rel_over_end;
+    rel_item.giant       = rel_long || (hold_end_r && (rel_total > TOTAL_W'(MAX_PKT_BYTES)));
     rel_item.runt        = hold_end_r && (rel_total < TOTAL_W'(MIN_PKT_BYTES));
-    rel_item.len_err     = hold_end_r && (rel_total != rel_expect);
+    rel_item.len_err     = rel_len_err;
     rel_item.lane        = rel_lane;
     rel_item.stray       = release_beat && hold_stray_r;
     rel_item.ctl_bad     = rel_first && rel_ctl_bad;
@@ -318,12 +370,14 @@ module iw_rx_frame
       r_chk      <= 1'b0;
       r_ctl      <= 1'b0;
       r_bad_hdr  <= 1'b0;
+      r_idle     <= '0;
       r_item     <= '0;
     end else begin
       r_wr_valid <= rel_beat && rel_wr;
       r_chk      <= rel_beat && rel_fwd;
       r_ctl      <= rel_beat && rel_ctl;
       r_bad_hdr  <= rel_first && rel_bad_hdr;
+      r_idle     <= rel_first ? hold_idle_r : '0;
       r_item     <= rel_item;
     end
   end
@@ -352,6 +406,7 @@ module iw_rx_frame
   assign o_data      = r_data;
   assign o_lane      = r_lane;
   assign o_credits   = r_credits;
+  assign o_idle      = r_idle;
   assign o_bad_hdr   = r_bad_hdr;
   assign o_item      = r_item;
 
@@ -373,6 +428,10 @@ module iw_rx_frame
     assert property (@(posedge i_clk) disable iff (clear) (s_r - i_e_lsn) <= LSN_W'(8))
     else $error("port %0d: %0d packets pending in sequence", i_port, s_r - i_e_lsn);
   end
+
+  a_bad_hdr_not_written :
+  assert property (@(posedge i_clk) disable iff (clear) rel_beat && rel_wr |-> !rel_hdr_bad)
+  else $error("port %0d: packet that failed the header checks written", i_port);
 
   a_hold_not_lost :
   assert property (@(posedge i_clk) disable iff (clear) in_valid && hold_valid_r |-> release_beat)

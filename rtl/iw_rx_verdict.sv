@@ -156,33 +156,42 @@ module iw_rx_verdict
   logic    crc_good;
   logic    crc_stomp;
   logic    forced_bad;
+  logic    ctl_flagged;
   logic    ctl_good;
   logic    stomp;
+  logic    judged_err;
   logic    resync;
   rx_err_t err_nxt;
 
   assign crc_good = crc_value == last_item.rcv_crc;
   assign crc_stomp = (crc_value ^ CRC_STOMP) == last_item.rcv_crc;
-  assign forced_bad = last_item.framing || last_item.giant || last_item.runt || last_item.len_err;
-  assign stomp = last_item.checkable && crc_stomp;
-  assign ctl_good = last_item.ctl && crc_good;
+  assign forced_bad = last_item.framing || last_item.giant || last_item.runt || last_item.len_err
+      || last_item.cut;
+  assign stomp = last_item.tail && last_item.checkable && crc_stomp;
+
+  // Drop a control beat with neither INIT nor INIT_ACK here, so that no part
+  // of the link acts on it
+  assign ctl_flagged = last_body.flags.init || last_body.flags.init_ack;
+  assign ctl_good = last_item.ctl && crc_good && ctl_flagged;
   // Resynchronize only while active and only from an active partner; a
   // restart moves the state out of ACTIVE in the cycle it zeroes the count.
   assign resync     = ctl_good && last_body.flags.resync_vld && !last_body.flags.init
       && (i_link_state == LINK_ACTIVE) && (!RETRY_EN || (last_body.resync_tag == e_r));
 
   // Count one error per bad packet, the stomp first
+  // A packet cut at its LEN's beats is counted once the rest of it has come in.
+  assign judged_err = (last_item.tail && !last_item.cut) || last_item.over;
+
   always_comb begin
     err_nxt = '0;
-    err_nxt.stomp_rcvd = last_item.tail && stomp;
-    err_nxt.framing = (last_item.tail && !stomp && last_item.framing) || last_item.stray;
-    err_nxt.giant = last_item.tail && !stomp && !last_item.framing && last_item.giant;
-    err_nxt.runt       = last_item.tail && !stomp && !last_item.framing && !last_item.giant
-        && last_item.runt;
-    err_nxt.len_err    = last_item.tail && !stomp && !last_item.framing && !last_item.giant
+    err_nxt.stomp_rcvd = stomp;
+    err_nxt.framing = (judged_err && !stomp && last_item.framing) || last_item.stray;
+    err_nxt.giant = judged_err && !stomp && !last_item.framing && last_item.giant;
+    err_nxt.runt = judged_err && !stomp && !last_item.framing && !last_item.giant && last_item.runt;
+    err_nxt.len_err    = judged_err && !stomp && !last_item.framing && !last_item.giant
         && !last_item.runt && last_item.len_err;
     err_nxt.crc_err = last_item.tail && !stomp && !forced_bad && !crc_good;
-    err_nxt.ctl_bad = (last_item.ctl && !crc_good) || last_item.ctl_bad;
+    err_nxt.ctl_bad = (last_item.ctl && !ctl_good) || last_item.ctl_bad;
   end
 
   logic                  vrd_valid_r;
@@ -217,7 +226,8 @@ module iw_rx_verdict
 
   // Judge the packet's sequence at its verdict
   // A packet out of sequence at its first beat was not written, so it is
-  // counted here as DISC_SEQ, bad or not.
+  // counted here as DISC_SEQ, bad or not. One that failed the header checks
+  // was counted as DISC_BAD_HDR at its first beat instead.
   logic             vrd_bad;
   logic             late_drop;
   logic             drop_bad;
@@ -253,8 +263,8 @@ module iw_rx_verdict
       vrd_valid_r <= last_item.tail && last_item.wr;
       ctl_valid_r <= ctl_good;
       rx_err_r    <= err_nxt;
-      rx_pkt_r    <= RETRY_EN ? accept : last_item.tail;
-      seq_evt_r   <= RETRY_EN && last_item.tail && !last_item.wr;
+      rx_pkt_r    <= (RETRY_EN ? accept : last_item.tail) && !last_item.hdr_bad;
+      seq_evt_r   <= RETRY_EN && last_item.tail && !last_item.wr && !last_item.hdr_bad;
     end
   end
 
@@ -416,6 +426,11 @@ module iw_rx_verdict
     assert property (@(posedge i_clk) disable iff (clear) !o_nak_req)
     else $error("port %0d: NAK without retry", i_port);
   end
+
+  a_ctl_flagged :
+  assert property (@(posedge i_clk) disable iff (clear)
+    o_ctl_valid |-> o_ctl.flags.init || o_ctl.flags.init_ack)
+  else $error("port %0d: control beat with neither INIT nor INIT_ACK passed on", i_port);
 
   a_pending_blocks :
   assert property (@(posedge i_clk) disable iff (clear) RETRY_EN || (pend_r == '0))
