@@ -129,9 +129,14 @@ class tb_test_credit_backed extends tb_test;
     refused_seen = '{default: 0};
     start(0);
 
-    // Bad packets cut through to the idle outputs
-    tb_report::note($sformatf("%s: %0d bad packets from each of inputs 0 to %0d, retry %0d", name,
-                              BAD_PER_SENDER, NUM_SENDERS - 1, retry));
+    // Cut bad packets through to the idle outputs
+    tb_report::note($sformatf(
+                    "%s: %0d bad packets from each of inputs 0 to %0d, retry %0d",
+                    name,
+                    BAD_PER_SENDER,
+                    NUM_SENDERS - 1,
+                    retry
+                    ));
 
     // Wait for the senders alone, because the environment runs in a sibling thread
     fork
@@ -149,17 +154,24 @@ class tb_test_credit_backed extends tb_test;
     // Wait for the replays, or without retry for the drops and stomped copies
     while (waited < SETTLE_LIMIT) begin
       int left = 0;
-      foreach (sent[i]) left += env.sb.pending.exists(sent[i].id) && (retry || sent[i].fault == FAULT_NONE);
+      foreach (sent[i])
+      left += env.sb.pending.exists(sent[i].id) && (retry || sent[i].fault == FAULT_NONE);
       if (left == 0 && env.hosts_busy() == 0) break;
       env.wait_cycles(50);
       waited += 50;
     end
-    if (waited >= SETTLE_LIMIT) tb_report::fail($sformatf("the bad packets' round did not settle in %0d cycles", SETTLE_LIMIT));
+    if (waited >= SETTLE_LIMIT)
+      tb_report::fail($sformatf("the bad packets' round did not settle in %0d cycles", SETTLE_LIMIT
+                      ));
     env.wait_cycles(200);
     for (int p = 0; p < NUM_SENDERS; p++) stomped += env.sb.stomped_rx[p];
-    tb_report::note($sformatf("%s: bad round settled after %0d cycles, %0d stomped copies cut through, %0d replays",
-                              name, waited, stomped,
-                              env.host[0].replays + env.host[1].replays + env.host[2].replays + env.host[3].replays));
+    tb_report::note($sformatf(
+                    "%s: bad round settled after %0d cycles, %0d stomped copies cut through, %0d replays",
+                    name,
+                    waited,
+                    stomped,
+                    env.host[0].replays + env.host[1].replays + env.host[2].replays + env.host[3].replays
+                    ));
     if (stomped == 0) tb_report::fail("no bad packet was cut through before its verdict");
     check_refusals("after the bad packets");
 
@@ -167,8 +179,13 @@ class tb_test_credit_backed extends tb_test;
     for (int q = FIRST_OUT; q < FIRST_OUT + NUM_SENDERS; q++) env.chan[q].ready_pct = 0;
     stall_start = env.cycle;
     for (int p = 0; p < NUM_SENDERS; p++) fill(p, queued);
-    tb_report::note($sformatf("%s: outputs %0d to %0d stalled, %0d packets queued on the inputs' eight VLs",
-                              name, FIRST_OUT, FIRST_OUT + NUM_SENDERS - 1, queued));
+    tb_report::note($sformatf(
+                    "%s: outputs %0d to %0d stalled, %0d packets queued on the inputs' eight VLs",
+                    name,
+                    FIRST_OUT,
+                    FIRST_OUT + NUM_SENDERS - 1,
+                    queued
+                    ));
     waited = 0;
     while (waited < FILL_LIMIT) begin
       int full = 0;
@@ -179,12 +196,20 @@ class tb_test_credit_backed extends tb_test;
       waited += 100;
     end
     for (int p = 0; p < NUM_SENDERS; p++) begin
-      tb_report::note($sformatf("%s: input %0d credit left and next packet's need by VL:%s", name, p, lanes(p)));
-      if (!credit_used(p)) tb_report::fail($sformatf("input %0d did not use its credit on every VL", p));
+      tb_report::note($sformatf(
+                      "%s: input %0d credit left and next packet's need by VL:%s", name, p, lanes(p)
+                      ));
+      if (!credit_used(p))
+        tb_report::fail($sformatf("input %0d did not use its credit on every VL", p));
     end
     env.wait_cycles(HOLD_CYCLES);
-    tb_report::note($sformatf("%s: every VL out of credit after %0d cycles, %0d packets queued in all, %0d held",
-                              name, waited, queued, env.sb.pending.num()));
+    tb_report::note($sformatf(
+                    "%s: every VL out of credit after %0d cycles, %0d packets queued in all, %0d held",
+                    name,
+                    waited,
+                    queued,
+                    env.sb.pending.num()
+                    ));
     check_refusals("with every VL full");
 
     // Release the outputs and check that nothing was lost

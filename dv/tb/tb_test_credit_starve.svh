@@ -40,7 +40,7 @@ class tb_test_credit_starve extends tb_test;
     longint waited = 0;
     tb_report::cycle_limit = 200000;
 
-    // Output 7's partner offers 80 blocks on VL 0 and frees 8 of them every 16 cycles
+    // Congest output 7's partner, which offers 80 blocks on VL 0 and frees 8 every 16 cycles
     env.host[OUT].grant[VL] = PARTNER_CREDIT;
     env.host[OUT].free_blocks = FREE_BLOCKS;
     env.host[OUT].free_period = FREE_PERIOD;
@@ -48,7 +48,7 @@ class tb_test_credit_starve extends tb_test;
     env.apb.write(REG_HOQ_LIMIT, 0);
     env.apb.write(REG_LIFETIME, 0);
 
-    // Inputs 1 and 2 send 64-byte packets to output 7 without pause
+    // Start the 64-byte flows of inputs 1 and 2 to output 7
     foreach (sources[i]) begin
       sources[i] = new();
       sources[i].dlids.push_back(lid_of(OUT));
@@ -56,11 +56,18 @@ class tb_test_credit_starve extends tb_test;
       sources[i].lane_bytes[VL] = MIN_PKT_BYTES;
       env.host[small_src[i]].source = sources[i];
     end
-    tb_report::note($sformatf("%s: output %0d's partner offers %0d blocks on vl %0d and frees %0d every %0d cycles",
-                              name, OUT, PARTNER_CREDIT, VL, FREE_BLOCKS, FREE_PERIOD));
+    tb_report::note($sformatf(
+                    "%s: output %0d's partner offers %0d blocks on vl %0d and frees %0d every %0d cycles",
+                    name,
+                    OUT,
+                    PARTNER_CREDIT,
+                    VL,
+                    FREE_BLOCKS,
+                    FREE_PERIOD
+                    ));
     env.wait_cycles(SMALL_LEAD);
 
-    // Input 0 then sends one largest packet there
+    // Send one largest packet from input 0 there
     biggest = tb_traffic::make(LARGE_SRC, lid_of(LARGE_SRC), lid_of(OUT), VL, VL, MAX_PKT_BYTES);
     env.host[LARGE_SRC].enqueue(biggest);
     while (biggest.arrival_cycle < 0 && waited < 1000) begin
@@ -72,50 +79,91 @@ class tb_test_credit_starve extends tb_test;
       return;
     end
     foreach (small_src[i]) at_start[i] = delivered_from(small_src[i]);
-    tb_report::note($sformatf("%s: %s came in at cycle %0d, %0d and %0d small packets delivered so far", name,
-                              biggest.describe(), biggest.arrival_cycle, at_start[0], at_start[1]));
+    tb_report::note($sformatf(
+                    "%s: %s came in at cycle %0d, %0d and %0d small packets delivered so far",
+                    name,
+                    biggest.describe(),
+                    biggest.arrival_cycle,
+                    at_start[0],
+                    at_start[1]
+                    ));
 
-    // Watch it until the bound
+    // Watch it up to the bound
     waited = 0;
-    while (env.sb.pending.exists(biggest.id) && env.cycle < biggest.arrival_cycle + LEAVE_LIMIT + 16) begin
+    while (env.sb.pending.exists(
+        biggest.id
+    ) && env.cycle < biggest.arrival_cycle + LEAVE_LIMIT + 16) begin
       env.wait_cycles(10);
       waited += 10;
       if (waited % 200 == 0)
-        tb_report::note($sformatf("%s: largest packet waits, %0d cycles, %0d and %0d small packets delivered", name,
-                                  env.cycle - biggest.arrival_cycle, delivered_from(small_src[0]),
-                                  delivered_from(small_src[1])));
+        tb_report::note($sformatf(
+                        "%s: largest packet waits, %0d cycles, %0d and %0d small packets delivered",
+                        name,
+                        env.cycle - biggest.arrival_cycle,
+                        delivered_from(
+                            small_src[0]
+                        ),
+                        delivered_from(
+                            small_src[1]
+                        )
+                        ));
     end
     foreach (small_src[i]) meanwhile[i] = delivered_from(small_src[i]) - at_start[i];
-    if (env.sb.pending.exists(biggest.id) || biggest.rx_cycle - biggest.arrival_cycle > LEAVE_LIMIT) begin
-      tb_report::fail($sformatf("%s did not leave output %0d within %0d cycles of its arrival while %0d and %0d small packets from inputs 1 and 2 left there",
-                                biggest.describe(), OUT, LEAVE_LIMIT, meanwhile[0], meanwhile[1]));
+    if (env.sb.pending.exists(
+            biggest.id
+        ) || biggest.rx_cycle - biggest.arrival_cycle > LEAVE_LIMIT) begin
+      tb_report::fail($sformatf(
+                      "%s did not leave output %0d within %0d cycles of its arrival while %0d and %0d small packets from inputs 1 and 2 left there",
+                      biggest.describe(),
+                      OUT,
+                      LEAVE_LIMIT,
+                      meanwhile[0],
+                      meanwhile[1]
+                      ));
     end else begin
-      tb_report::note($sformatf("%s: largest packet left %0d cycles after it came in, %0d and %0d small packets left meanwhile",
-                                name, biggest.rx_cycle - biggest.arrival_cycle, meanwhile[0], meanwhile[1]));
+      tb_report::note($sformatf(
+                      "%s: largest packet left %0d cycles after it came in, %0d and %0d small packets left meanwhile",
+                      name,
+                      biggest.rx_cycle - biggest.arrival_cycle,
+                      meanwhile[0],
+                      meanwhile[1]
+                      ));
     end
 
-    // The small flows were still offered and still flow
+    // Check that the small flows go on
     foreach (small_src[i]) begin
       if (env.host[small_src[i]].queued() == 0)
         tb_report::fail($sformatf("input %0d stopped offering small packets", small_src[i]));
     end
-    if (meanwhile[0] + meanwhile[1] == 0) tb_report::fail("no small packet left while the largest packet waited");
+    if (meanwhile[0] + meanwhile[1] == 0)
+      tb_report::fail("no small packet left while the largest packet waited");
     env.wait_cycles(AFTER_CYCLES);
     foreach (small_src[i]) later[i] = delivered_from(small_src[i]) - at_start[i] - meanwhile[i];
-    tb_report::note($sformatf("%s: %0d and %0d small packets left in the next %0d cycles", name, later[0], later[1],
-                              AFTER_CYCLES));
-    if (later[0] + later[1] == 0) tb_report::fail("the small flows stopped after the largest packet");
+    tb_report::note($sformatf(
+                    "%s: %0d and %0d small packets left in the next %0d cycles",
+                    name,
+                    later[0],
+                    later[1],
+                    AFTER_CYCLES
+                    ));
+    if (later[0] + later[1] == 0)
+      tb_report::fail("the small flows stopped after the largest packet");
 
     // Stop the small flows, and wait for a packet that missed its bound
     foreach (sources[i]) sources[i].running = 1'b0;
     waited = 0;
-    while (env.sb.pending.exists(biggest.id) && waited < STOPPED_LIMIT) begin
+    while (env.sb.pending.exists(
+        biggest.id
+    ) && waited < STOPPED_LIMIT) begin
       env.wait_cycles(100);
       waited += 100;
     end
     if (biggest.rx_cycle >= 0 && biggest.rx_cycle - biggest.arrival_cycle > LEAVE_LIMIT)
-      tb_report::note($sformatf("%s: largest packet left %0d cycles after it came in, once the small flows stopped",
-                                name, biggest.rx_cycle - biggest.arrival_cycle));
+      tb_report::note($sformatf(
+                      "%s: largest packet left %0d cycles after it came in, once the small flows stopped",
+                      name,
+                      biggest.rx_cycle - biggest.arrival_cycle
+                      ));
     finish();
   endtask
 endclass
