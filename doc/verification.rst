@@ -1369,6 +1369,9 @@ Link bounce            The PCS holds ready low until the staging FIFO holds 56 b
 Fast partner restarts  The partner restarts and confirms at once, so that packets committed
                        before the port's restart reach its staging head after it is ACTIVE
                        again. Such packets must arrive, and none may be sent (``tx_link``).
+Late CONFIRM copy      An idle ACTIVE port with ``CTL_INTERVAL`` 3,000 receives a control
+                       beat with INIT and INIT_ACK, five times. It must send a control beat
+                       within 20 cycles and must not restart (``tx_link``).
 Drop after NAK         One packet is corrupted, and both links drop while the sender holds
                        the replay that its NAK requested, for 1,064 cycles. Every packet
                        lost must be counted within 64 cycles of the fall (``HOQ_LIMIT`` is

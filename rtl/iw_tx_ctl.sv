@@ -172,7 +172,8 @@ module iw_tx_ctl
   assign o_seq_nak = i_ctl.flags.nak_vld;
   assign o_seq_lsn = i_ctl.flags.nak_vld ? i_ctl.nak_lsn : i_ctl.ack_lsn;
 
-  // Request control beats: on a state change, at the interval, on a limit move
+  // Request control beats: on a state change, at the interval, on a limit move,
+  // for a NAK and to answer a partner in CONFIRM
   localparam int TIMER_W = 16;
   localparam int SETTLE_CYCLES = 4;
   localparam int SETTLE_W = $clog2(SETTLE_CYCLES + 1);
@@ -181,6 +182,7 @@ module iw_tx_ctl
   logic [     TIMER_W-1:0]               timer_nxt;
   logic                                  due_r;
   logic                                  init_req_r;
+  logic                                  answer_r;
   logic [    SETTLE_W-1:0]               settle_r;
   logic                                  moved_r;
   logic                                  issued_r;
@@ -217,6 +219,7 @@ module iw_tx_ctl
     if (!i_rst_n || i_clear || (state_r == HS_DOWN)) begin
       timer_r    <= '0;
       init_req_r <= 1'b0;
+      answer_r   <= 1'b0;
       moved_r    <= 1'b0;
       issued_r   <= 1'b0;
       adv_r      <= '0;
@@ -232,6 +235,14 @@ module iw_tx_ctl
         init_req_r <= 1'b1;
       end else if (i_ctl_issue) begin
         init_req_r <= 1'b0;
+      end
+      // Answer INIT with INIT_ACK in ACTIVE, a partner still in CONFIRM
+      // It needs a beat without INIT to become ACTIVE, and waiting for the
+      // interval would hold its data back.
+      if (i_ctl_issue) begin
+        answer_r <= 1'b0;
+      end else if ((state_r == HS_ACTIVE) && ctl_init && ctl_ack) begin
+        answer_r <= 1'b1;
       end
       // Keep a NAK request until a beat carries it
       if (state_r != HS_ACTIVE) begin
@@ -265,7 +276,7 @@ module iw_tx_ctl
 
   // The move flag lags its compare by a cycle, so it is ignored just after an issue.
   assign o_ctl_req = (state_r != HS_DOWN) && (settle_r == '0) && (init_req_r || due_r
-      || (moved_r && !issued_r) || nak_pend_r);
+      || (moved_r && !issued_r) || nak_pend_r || answer_r);
 
   // Build the control beat body
   // A NAK asked for in the cycle a beat leaves rides on that beat. The request

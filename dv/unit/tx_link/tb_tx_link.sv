@@ -15,6 +15,8 @@ module tb_tx_link;
   localparam int FWD_DELAY = 10;
   localparam int CTL_SLACK = 56;
   localparam int INIT_WAIT = 64 + 40;
+  // Cycles from a late CONFIRM copy to the control beat that answers it
+  localparam int ANSWER_CYCLES = 20;
 
   // Packet expected at the PCS
   typedef struct {
@@ -1280,6 +1282,41 @@ module tb_tx_link;
     traffic_on = 1'b1;
     repeat (3000) @(negedge i_clk);
     check_gap_min = 1'b0;
+    ready_pct = 70;
+
+    // Late copies of the partner's CONFIRM beat while ACTIVE and idle
+    // Each must be answered with a control beat within ANSWER_CYCLES, long
+    // before the interval, and must not restart the DUT.
+    drain();
+    i_cfg.ctl_interval = 16'd3000;
+    ready_pct = 100;
+    repeat (400) @(negedge i_clk);
+    for (int i = 0; i < 5; i++) begin
+      automatic int restarts_before = dut_restarts_seen;
+      automatic int beats_before;
+      automatic int delivered_at = -1;
+      automatic ctl_t c;
+      repeat ($urandom_range(100, 300)) @(negedge i_clk);
+      c = partner_ctl();
+      c.flags.init = 1'b1;
+      c.flags.init_ack = 1'b1;
+      chan.push_back('{cycle + 1, c});
+      while (delivered_at < 0) begin
+        @(posedge i_clk);
+        if (i_ctl_valid && i_ctl.flags.init && i_ctl.flags.init_ack) delivered_at = cycle;
+      end
+      beats_before = ctl_seen;
+      while (ctl_seen == beats_before && cycle < delivered_at + ANSWER_CYCLES) @(posedge i_clk);
+      if (ctl_seen == beats_before) begin
+        fail($sformatf("INIT with INIT_ACK in ACTIVE not answered within %0d cycles", ANSWER_CYCLES));
+      end else begin
+        $display("[%0d] late CONFIRM copy %0d answered %0d cycles after it arrived", cycle, i + 1,
+                 cycle - delivered_at);
+      end
+      if (dut_restarts_seen != restarts_before || o_link_state != LINK_ACTIVE)
+        fail("INIT with INIT_ACK in ACTIVE restarted the DUT");
+    end
+    i_cfg.ctl_interval = 16'd200;
     ready_pct = 70;
 
     // Drain and account for every packet
