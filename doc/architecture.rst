@@ -559,6 +559,21 @@ ACTIVE again, counting it as DISC_FLUSH. A refund comes within a few cycles
 of its commit, long before the handshake can make the port ACTIVE again, so
 a refund in ACTIVE always belongs to the new session.
 
+The restart also drops the beats that the transmit link issued before it and
+still holds in its pipeline register, its beat FIFO and its PCS register. A
+beat that the PCS register already offers stays until the PCS takes it,
+because an offered beat must hold. At the restart the link records how many
+beats the pipeline holds, and each of them is dropped at the PCS register as
+it arrives there, one a cycle and without waiting for the PCS. The sender then
+closes the packet it was issuing with one closing beat, pops the rest of that
+packet from the staging FIFO and discards it. Every beat issued outside
+ACTIVE except a control beat carries a discard flag, so the closing beat and
+the second beat of a management packet are dropped in the same way. The
+dropped beats still pass through the CRC, and the first control beat of INIT
+or CONFIRM leaves the PCS register behind them. A packet whose last beat is
+dropped is counted there as DISC_FLUSH, unless it holds an LSN, which the
+replay buffer's flush counts.
+
 The credit that the transmit link shows is valid only while the port is
 ACTIVE. The restart pulse that clears the counters is registered, which keeps
 ``i_link_up`` off their paths. A partner's INIT that restarts an ACTIVE port
@@ -569,6 +584,13 @@ With retry, the transmit link flushes its replay buffer in the first cycle of
 DOWN and counts every outstanding packet then. Nothing is stored or
 acknowledged while the port is DOWN, so the restart that ends DOWN flushes an
 empty buffer.
+
+The transmit link adds the packets of a flush, a packet discarded at the
+staging head and one dropped at the PCS register into one registered count
+(``o_flush_count`` of the port). The error monitor registers the count and
+adds it to the port's DISC_FLUSH counter in one step, as it adds the stranded
+packets of the input buffer, so a flush of 511 packets reaches the counter as
+soon as a single packet would.
 
 Input and output resets
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -252,6 +252,14 @@ reach its transmit side after the restart. Each of them is discarded there and
 counted as DISC_FLUSH, also when the port is ACTIVE again by then, because
 their credit was charged in the session that ended.
 
+A restart also drops every beat that the transmit side issued before it and
+has not yet sent. The only exception is a beat already offered on
+``o_tx_valid`` and waiting for ``i_tx_ready``, which holds and is sent (see
+`Transmit beat interface`_). A packet cut this way ends without its end beat,
+as at a reset, and the partner, which has restarted, drops it. Every packet
+that loses a beat at a restart is counted once as DISC_FLUSH, by the replay
+buffer's flush if it holds an LSN.
+
 A port leaves DOWN for INIT once ``i_link_up`` has been high, and the reset
 released, for the quiet time. The quiet time must be at least the round trip
 of the link: the time from this port's transmit pipeline to the partner's
@@ -378,10 +386,11 @@ Sender
    restarted, up to the control beat. RESYNC_TAG is the LSN that the next new
    data packet will get.
 #. A restart, a ``PORT_RESET`` and the first cycle of DOWN flush the replay
-   buffer. Every packet that was outstanding is counted once as DISC_FLUSH, in
-   one count that reaches ``DISC_COUNT`` one packet a cycle. Nothing is stored
-   or acknowledged while the port is DOWN, so the flush at the restart that
-   ends DOWN finds the buffer empty (see `Failover and lifetime`_).
+   buffer. Every packet that was outstanding is counted once as DISC_FLUSH,
+   and ``DISC_COUNT`` takes the whole flush in one step, however many packets
+   it holds. Nothing is stored or acknowledged while the port is DOWN, so the
+   flush at the restart that ends DOWN finds the buffer empty (see `Failover
+   and lifetime`_).
 
 Receiver
 ~~~~~~~~
@@ -652,8 +661,8 @@ Reason Name               Event
 10     DISC_HOQ           The packet was head of its lane for longer than ``HOQ_LIMIT``.
 11     DISC_LIFETIME      The packet was in the switch for longer than ``LIFETIME``.
 12     DISC_STRANDED      Every candidate of the packet is in the drain state.
-13     DISC_FLUSH         A packet flushed at an output: aborted in flight by a link drop,
-                          flushed from the replay buffer at a link drop or a restart, or
+13     DISC_FLUSH         A packet flushed at an output: aborted in flight by a link drop or a
+                          restart, flushed from the replay buffer at a link drop or a restart, or
                           committed to the output and discarded there because the port was
                           DOWN when it arrived or had restarted since the commit. Counted at
                           the output port.
@@ -816,7 +825,13 @@ Two inputs for one output                        One is granted. The order betwe
 Two VLs of one input for one output              One is granted, in VL arbitration order.
 A counter read while it counts                   The value includes every event counted before the
                                                  access phase. An event in the same cycle may or may
-                                                 not be included.
+                                                 not be included. An event that counts several
+                                                 packets at once, such as a replay-buffer flush, is
+                                                 included whole or not at all.
+An ``IRQ_STATUS`` clear as a cause is raised    A cause raised in the access phase of the
+                                                 clearing write or later stays set. An event that
+                                                 counts several packets at once raises its cause
+                                                 once, as a single event does.
 A reset during a transfer                        A packet that a port in reset was receiving is
                                                  dropped. A packet that a port in reset was sending
                                                  is cut short without an end beat, and the partner

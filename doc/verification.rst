@@ -1369,6 +1369,11 @@ Link bounce            The PCS holds ready low until the staging FIFO holds 56 b
 Fast partner restarts  The partner restarts and confirms at once, so that packets committed
                        before the port's restart reach its staging head after it is ACTIVE
                        again. Such packets must arrive, and none may be sent (``tx_link``).
+Stalled restart        The PCS holds ready low until the staging FIFO is half full, the
+                       partner restarts, and ready returns 150 cycles later, four times.
+                       Outside ACTIVE no beat may leave but a control beat and the beat
+                       offered before the restart, and every packet not sent is counted
+                       once as DISC_FLUSH (``tx_link``).
 Late CONFIRM copy      An idle ACTIVE port with ``CTL_INTERVAL`` 3,000 receives a control
                        beat with INIT and INIT_ACK, five times. It must send a control beat
                        within 20 cycles and must not restart (``tx_link``).
@@ -1376,4 +1381,9 @@ Drop after NAK         One packet is corrupted, and both links drop while the se
                        the replay that its NAK requested, for 1,064 cycles. Every packet
                        lost must be counted within 64 cycles of the fall (``HOQ_LIMIT`` is
                        0), and the restart must count none of them again (``link_retry``).
+Full window drop       Every control beat of the partner is lost while one-beat packets
+                       fill the replay window to 511 packets, then both links drop. The
+                       DISC_FLUSH count within 64 cycles of the fall must cover every
+                       packet seen on the wire, and exceed it by no more than the 8 beats
+                       that the transmit pipeline holds (``link_retry``).
 =====================  ====================================================================

@@ -14,18 +14,19 @@ module iw_err_mon
     input logic [NUM_PORTS-1:0] i_port_rst,
 
     // Events
-    input logic     [NUM_PORTS-1:0][NUM_DISC-1:0] i_disc_evt,
-    input logic     [NUM_PORTS-1:0]               i_strand_valid,
-    input logic     [NUM_PORTS-1:0][    CELL_W:0] i_strand_count,
-    input logic                                   i_mrx_drop,
-    input logic     [   PORT_W-1:0]               i_mrx_drop_port,
-    input rx_err_t  [NUM_PORTS-1:0]               i_rx_err,
-    input ecc_evt_t [NUM_PORTS-1:0]               i_ecc,
-    input logic     [  NUM_PORTS:0]               i_stage_single,
-    input logic     [  NUM_PORTS:0]               i_stage_double,
-    input logic     [NUM_PORTS-1:0]               i_rd_underrun,
-    input logic                                   i_mrx_nonempty,
-    input logic                                   i_mtx_done,
+    input logic     [NUM_PORTS-1:0][     NUM_DISC-1:0] i_disc_evt,
+    input logic     [NUM_PORTS-1:0][FLUSH_COUNT_W-1:0] i_flush_count,
+    input logic     [NUM_PORTS-1:0]                    i_strand_valid,
+    input logic     [NUM_PORTS-1:0][         CELL_W:0] i_strand_count,
+    input logic                                        i_mrx_drop,
+    input logic     [   PORT_W-1:0]                    i_mrx_drop_port,
+    input rx_err_t  [NUM_PORTS-1:0]                    i_rx_err,
+    input ecc_evt_t [NUM_PORTS-1:0]                    i_ecc,
+    input logic     [  NUM_PORTS:0]                    i_stage_single,
+    input logic     [  NUM_PORTS:0]                    i_stage_double,
+    input logic     [NUM_PORTS-1:0]                    i_rd_underrun,
+    input logic                                        i_mrx_nonempty,
+    input logic                                        i_mtx_done,
 
     // Time base and port conditions
     output logic [   TIME_W-1:0] o_time,
@@ -73,73 +74,74 @@ module iw_err_mon
   } crc_log_t;
 
   // Registered inputs
-  logic     [      NUM_PORTS-1:0]                   link_up_r;
-  logic     [      NUM_PORTS-1:0]                   port_rst_r;
-  logic     [      NUM_PORTS-1:0][    NUM_DISC-1:0] disc_r;
-  logic     [      NUM_PORTS-1:0]                   strand_valid_r;
-  logic     [      NUM_PORTS-1:0][        CELL_W:0] strand_count_r;
-  logic                                             mrx_drop_r;
-  logic     [         PORT_W-1:0]                   mrx_drop_port_r;
-  rx_err_t  [      NUM_PORTS-1:0]                   rx_err_r;
-  ecc_evt_t [      NUM_PORTS-1:0]                   ecc_r;
-  logic     [        NUM_PORTS:0]                   stage_single_r;
-  logic     [        NUM_PORTS:0]                   stage_double_r;
-  logic     [      NUM_PORTS-1:0]                   underrun_r;
-  logic                                             mrx_nonempty_r;
-  logic                                             mtx_done_r;
+  logic     [      NUM_PORTS-1:0]                    link_up_r;
+  logic     [      NUM_PORTS-1:0]                    port_rst_r;
+  logic     [      NUM_PORTS-1:0][     NUM_DISC-1:0] disc_r;
+  logic     [      NUM_PORTS-1:0][FLUSH_COUNT_W-1:0] flush_count_r;
+  logic     [      NUM_PORTS-1:0]                    strand_valid_r;
+  logic     [      NUM_PORTS-1:0][         CELL_W:0] strand_count_r;
+  logic                                              mrx_drop_r;
+  logic     [         PORT_W-1:0]                    mrx_drop_port_r;
+  rx_err_t  [      NUM_PORTS-1:0]                    rx_err_r;
+  ecc_evt_t [      NUM_PORTS-1:0]                    ecc_r;
+  logic     [        NUM_PORTS:0]                    stage_single_r;
+  logic     [        NUM_PORTS:0]                    stage_double_r;
+  logic     [      NUM_PORTS-1:0]                    underrun_r;
+  logic                                              mrx_nonempty_r;
+  logic                                              mtx_done_r;
 
   // Time base and drain
-  logic     [               15:0]                   prescale_limit_r;
-  logic     [         TIME_W-1:0]                   hoq_limit_r;
-  logic     [               15:0]                   prescale_r;
-  logic                                             tick;
-  logic     [         TIME_W-1:0]                   time_r;
-  logic     [      NUM_PORTS-1:0]                   down;
-  logic     [      NUM_PORTS-1:0][      TIME_W-1:0] ticks_r;
-  logic     [      NUM_PORTS-1:0][      TIME_W-1:0] ticks_nxt;
-  logic     [      NUM_PORTS-1:0]                   drain_r;
-  logic     [      NUM_PORTS-1:0]                   fatal_r;
-  logic     [      NUM_PORTS-1:0]                   up_r;
+  logic     [               15:0]                    prescale_limit_r;
+  logic     [         TIME_W-1:0]                    hoq_limit_r;
+  logic     [               15:0]                    prescale_r;
+  logic                                              tick;
+  logic     [         TIME_W-1:0]                    time_r;
+  logic     [      NUM_PORTS-1:0]                    down;
+  logic     [      NUM_PORTS-1:0][       TIME_W-1:0] ticks_r;
+  logic     [      NUM_PORTS-1:0][       TIME_W-1:0] ticks_nxt;
+  logic     [      NUM_PORTS-1:0]                    drain_r;
+  logic     [      NUM_PORTS-1:0]                    fatal_r;
+  logic     [      NUM_PORTS-1:0]                    up_r;
 
   // Interrupts and logs
-  logic     [      NUM_PORTS-1:0]                   local_full;
-  logic     [        NUM_IRQ-1:0]                   irq_set;
-  logic     [        NUM_IRQ-1:0]                   irq_clear;
-  logic     [        NUM_IRQ-1:0]                   status_r;
-  logic     [        NUM_IRQ-1:0]                   enable_r;
-  ecc_log_t                                         ecc_log_r;
-  ecc_log_t                                         ecc_found;
-  crc_log_t                                         crc_log_r;
-  crc_log_t                                         crc_found;
-  logic                                             ecc_clear;
-  logic                                             crc_clear;
-  logic     [      NUM_PORTS-1:0]                   ecc_double;
-  logic     [      NUM_PORTS-1:0][LOG_SOURCE_W-1:0] ecc_source;
-  logic     [      NUM_PORTS-1:0]                   ecc_any;
+  logic     [      NUM_PORTS-1:0]                    local_full;
+  logic     [        NUM_IRQ-1:0]                    irq_set;
+  logic     [        NUM_IRQ-1:0]                    irq_clear;
+  logic     [        NUM_IRQ-1:0]                    status_r;
+  logic     [        NUM_IRQ-1:0]                    enable_r;
+  ecc_log_t                                          ecc_log_r;
+  ecc_log_t                                          ecc_found;
+  crc_log_t                                          crc_log_r;
+  crc_log_t                                          crc_found;
+  logic                                              ecc_clear;
+  logic                                              crc_clear;
+  logic     [      NUM_PORTS-1:0]                    ecc_double;
+  logic     [      NUM_PORTS-1:0][ LOG_SOURCE_W-1:0] ecc_source;
+  logic     [      NUM_PORTS-1:0]                    ecc_any;
 
   // Register access
-  target_e                                          target;
-  logic                                             target_err;
-  logic     [         WORD_W-1:0]                   word;
-  logic                                             global_hit;
-  logic                                             port_hit;
-  logic     [     PORT_SEL_W-1:0]                   port_sel;
-  logic                                             dec_valid_r;
-  logic                                             dec_write_r;
-  target_e                                          dec_target_r;
-  logic                                             dec_err_r;
-  logic     [               31:0]                   dec_wdata_r;
-  logic     [      NUM_PORTS-1:0]                   dec_port_r;
-  logic     [COUNTER_INDEX_W-1:0]                   dec_index_r;
-  logic                                             reg_wr;
-  logic                                             rd_done_r;
-  logic                                             rd_err_r;
-  logic                                             rd_counter_r;
-  logic     [               31:0]                   global_rdata_nxt;
-  logic     [               31:0]                   global_rdata_r;
-  logic     [      NUM_PORTS-1:0][            31:0] port_rdata;
-  logic     [               31:0]                   rdata;
-  logic                                             unused_inputs;
+  target_e                                           target;
+  logic                                              target_err;
+  logic     [         WORD_W-1:0]                    word;
+  logic                                              global_hit;
+  logic                                              port_hit;
+  logic     [     PORT_SEL_W-1:0]                    port_sel;
+  logic                                              dec_valid_r;
+  logic                                              dec_write_r;
+  target_e                                           dec_target_r;
+  logic                                              dec_err_r;
+  logic     [               31:0]                    dec_wdata_r;
+  logic     [      NUM_PORTS-1:0]                    dec_port_r;
+  logic     [COUNTER_INDEX_W-1:0]                    dec_index_r;
+  logic                                              reg_wr;
+  logic                                              rd_done_r;
+  logic                                              rd_err_r;
+  logic                                              rd_counter_r;
+  logic     [               31:0]                    global_rdata_nxt;
+  logic     [               31:0]                    global_rdata_r;
+  logic     [      NUM_PORTS-1:0][             31:0] port_rdata;
+  logic     [               31:0]                    rdata;
+  logic                                              unused_inputs;
 
   // Only the time base and drain settings are used here
   assign unused_inputs = ^{i_cfg.adaptive_bits, i_cfg.lifetime, i_cfg.ctl_interval,
@@ -151,6 +153,7 @@ module iw_err_mon
       link_up_r       <= '0;
       port_rst_r      <= '0;
       disc_r          <= '0;
+      flush_count_r   <= '0;
       strand_valid_r  <= '0;
       strand_count_r  <= '0;
       mrx_drop_r      <= 1'b0;
@@ -166,6 +169,7 @@ module iw_err_mon
       link_up_r       <= i_link_up;
       port_rst_r      <= i_port_rst;
       disc_r          <= i_disc_evt;
+      flush_count_r   <= i_flush_count;
       strand_valid_r  <= i_strand_valid;
       strand_count_r  <= i_strand_count;
       mrx_drop_r      <= i_mrx_drop;
@@ -256,6 +260,7 @@ module iw_err_mon
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
         .i_disc        (disc_r[p]),
+        .i_flush_count (flush_count_r[p]),
         .i_strand_valid(strand_valid_r[p]),
         .i_strand_count(strand_count_r[p]),
         .i_local_full  (local_full[p]),
@@ -280,7 +285,7 @@ module iw_err_mon
           | ecc_r[p].replay_double | ecc_r[p].fatal;
       irq_set[IRQ_FATAL] |= ecc_r[p].fatal;
       irq_set[IRQ_CRC] |= rx_err_r[p].crc_err;
-      irq_set[IRQ_DISCARD] |= (|disc_r[p][NUM_DISC-1:1]) | strand_valid_r[p];
+      irq_set[IRQ_DISCARD] |= (|disc_r[p][NUM_DISC-1:1]) | (|flush_count_r[p]) | strand_valid_r[p];
     end
     irq_set[IRQ_ECC_SINGLE] |= |stage_single_r;
     irq_set[IRQ_ECC_DOUBLE] |= |stage_double_r;

@@ -7,15 +7,16 @@ module iw_err_mon_port
     input logic i_rst_n,
 
     // Registered events of this port
-    input logic     [NUM_DISC-1:0] i_disc,
-    input logic                    i_strand_valid,
-    input logic     [    CELL_W:0] i_strand_count,
-    input logic                    i_local_full,
-    input rx_err_t                 i_rx_err,
-    input ecc_evt_t                i_ecc,
-    input logic                    i_stage_single,
-    input logic                    i_stage_double,
-    input logic                    i_rd_underrun,
+    input logic     [     NUM_DISC-1:0] i_disc,
+    input logic     [FLUSH_COUNT_W-1:0] i_flush_count,
+    input logic                         i_strand_valid,
+    input logic     [         CELL_W:0] i_strand_count,
+    input logic                         i_local_full,
+    input rx_err_t                      i_rx_err,
+    input ecc_evt_t                     i_ecc,
+    input logic                         i_stage_single,
+    input logic                         i_stage_double,
+    input logic                         i_rd_underrun,
 
     // Register read
     input  logic                       i_rd_en,
@@ -52,7 +53,8 @@ module iw_err_mon_port
     inc[ERR_BASE+ERR_RD_UNDERRUN] = INC_W'(i_rd_underrun);
   end
 
-  // Add stranded packets counted in one step by the input buffer
+  // Add stranded packets of the input buffer and flushed packets of the
+  // transmit link, each counted in one step
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
@@ -65,6 +67,10 @@ module iw_err_mon_port
       if (i_strand_valid) begin
         count_r[DISC_STRANDED] <= count_r[DISC_STRANDED] + COUNTER_W'(inc[DISC_STRANDED])
             + COUNTER_W'(i_strand_count);
+      end
+      if (i_flush_count != '0) begin
+        count_r[DISC_FLUSH] <= count_r[DISC_FLUSH] + COUNTER_W'(inc[DISC_FLUSH])
+            + COUNTER_W'(i_flush_count);
       end
     end
   end
@@ -96,6 +102,7 @@ module iw_err_mon_port
       (1'b1,
       expected = count_r[c] + COUNTER_W'(inc[c])
           + ((c == int'(DISC_STRANDED) && i_strand_valid) ? COUNTER_W'(i_strand_count) : '0)
+          + ((c == int'(DISC_FLUSH)) ? COUNTER_W'(i_flush_count) : '0)
       ) |=> count_r[c] == expected;
     endproperty
 

@@ -48,6 +48,11 @@ package iw_pkg;
   localparam int REPLAY_BEATS = 512;
   localparam int REPLAY_W = 10;
 
+  // DISC_FLUSH counted by one output in a cycle
+  // A replay-buffer flush of up to 511 packets can meet one packet dropped at
+  // the staging head and one at the PCS register.
+  localparam int FLUSH_COUNT_W = $clog2(REPLAY_BEATS + 2);
+
   // Forwarding table
   localparam int FWD_ENTRIES = 16384;
   localparam int FWD_INDEX_W = 14;

@@ -87,16 +87,17 @@ module iw_port
     output logic                   o_mtx_done,
 
     // Events
-    output logic     [NUM_DISC-1:0] o_disc_evt,
-    output rx_err_t                 o_rx_err,
-    output ecc_evt_t                o_ecc,
-    output logic                    o_rx_pkt,
-    output logic     [  LANE_W-1:0] o_rx_pkt_lane,
-    output logic                    o_tx_pkt,
-    output logic     [  LANE_W-1:0] o_tx_pkt_lane,
-    output logic                    o_strand_valid,
-    output logic     [    CELL_W:0] o_strand_count,
-    output logic                    o_underrun
+    output logic     [     NUM_DISC-1:0] o_disc_evt,
+    output logic     [FLUSH_COUNT_W-1:0] o_flush_count,
+    output rx_err_t                      o_rx_err,
+    output ecc_evt_t                     o_ecc,
+    output logic                         o_rx_pkt,
+    output logic     [       LANE_W-1:0] o_rx_pkt_lane,
+    output logic                         o_tx_pkt,
+    output logic     [       LANE_W-1:0] o_tx_pkt_lane,
+    output logic                         o_strand_valid,
+    output logic     [         CELL_W:0] o_strand_count,
+    output logic                         o_underrun
 );
 
   // Receive link to buffer and lookup
@@ -152,7 +153,6 @@ module iw_port
   logic        [     NUM_DISC-1:0]               lkp_disc;
   logic        [     NUM_DISC-1:0]               buf_disc;
   logic        [     NUM_DISC-1:0]               win_disc;
-  logic        [     NUM_DISC-1:0]               tx_disc;
   ecc_evt_t                                      buf_ecc;
   ecc_evt_t                                      tx_ecc;
   rx_err_t                                       rx_err;
@@ -388,7 +388,7 @@ module iw_port
       .i_mtx_data       (i_mtx_data),
       .i_mtx_bytes      (i_mtx_bytes),
       .o_mtx_done       (o_mtx_done),
-      .o_disc_evt       (tx_disc),
+      .o_flush_count    (o_flush_count),
       .o_ecc            (tx_ecc),
       .o_ctl_bad        (tx_ctl_bad),
       .o_tx_pkt         (o_tx_pkt),
@@ -396,7 +396,7 @@ module iw_port
   );
 
   // Merge unit events; each reason has one source unit
-  assign o_disc_evt = rx_disc | lkp_disc | buf_disc | win_disc | tx_disc;
+  assign o_disc_evt = rx_disc | lkp_disc | buf_disc | win_disc;
 
   // Count ACK or NAK outside the window with bad control beats
   // The transmit link flags a good beat in the cycle the receive link hands
@@ -422,10 +422,9 @@ module iw_port
 
   a_disc_sources_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((rx_disc & (lkp_disc | buf_disc | win_disc | tx_disc))
-     | (lkp_disc & (buf_disc | win_disc | tx_disc))
-     | (buf_disc & (win_disc | tx_disc))
-     | (win_disc & tx_disc)) == '0);
+    ((rx_disc & (lkp_disc | buf_disc | win_disc))
+     | (lkp_disc & (buf_disc | win_disc))
+     | (buf_disc & win_disc)) == '0);
 `endif
 
 endmodule

@@ -40,86 +40,87 @@ module iw_switch
 
 
   // Configuration and status
-  cfg_t                                                                     cfg;
-  port_cfg_t   [  NUM_PORTS-1:0]                                            port_cfg;
-  logic        [  NUM_PORTS-1:0]                                            port_rst;
-  logic        [  NUM_PORTS-1:0]                                            port_in_rst;
-  logic        [  NUM_PORTS-1:0]                                            port_init_done;
-  logic                                                                     init_done;
-  logic        [  NUM_PORTS-1:0]                                            link_up;
-  logic        [  NUM_PORTS-1:0]                                            out_up;
-  logic        [  NUM_PORTS-1:0]                                            drain;
-  logic        [     TIME_W-1:0]                                            time_now;
-  link_state_e [  NUM_PORTS-1:0]                                            link_state;
+  cfg_t                                                                      cfg;
+  port_cfg_t   [  NUM_PORTS-1:0]                                             port_cfg;
+  logic        [  NUM_PORTS-1:0]                                             port_rst;
+  logic        [  NUM_PORTS-1:0]                                             port_in_rst;
+  logic        [  NUM_PORTS-1:0]                                             port_init_done;
+  logic                                                                      init_done;
+  logic        [  NUM_PORTS-1:0]                                             link_up;
+  logic        [  NUM_PORTS-1:0]                                             out_up;
+  logic        [  NUM_PORTS-1:0]                                             drain;
+  logic        [     TIME_W-1:0]                                             time_now;
+  link_state_e [  NUM_PORTS-1:0]                                             link_state;
 
   // Forwarding-table access
-  logic                                                                     ft_wr_en;
-  logic        [FWD_INDEX_W-1:0]                                            ft_wr_index;
-  fwd_entry_t                                                               ft_wr_entry;
-  logic        [  NUM_PORTS-1:0]                                            ft_rd_req;
-  logic        [FWD_INDEX_W-1:0]                                            ft_rd_index;
-  logic        [  NUM_PORTS-1:0]                                            ft_rd_ack;
-  fwd_entry_t  [  NUM_PORTS-1:0]                                            ft_rd_entry;
-  logic        [  NUM_PORTS-1:0]                                            ft_rd_single;
-  logic        [  NUM_PORTS-1:0]                                            ft_rd_double;
+  logic                                                                      ft_wr_en;
+  logic        [FWD_INDEX_W-1:0]                                             ft_wr_index;
+  fwd_entry_t                                                                ft_wr_entry;
+  logic        [  NUM_PORTS-1:0]                                             ft_rd_req;
+  logic        [FWD_INDEX_W-1:0]                                             ft_rd_index;
+  logic        [  NUM_PORTS-1:0]                                             ft_rd_ack;
+  fwd_entry_t  [  NUM_PORTS-1:0]                                             ft_rd_entry;
+  logic        [  NUM_PORTS-1:0]                                             ft_rd_single;
+  logic        [  NUM_PORTS-1:0]                                             ft_rd_double;
 
   // Allocator interface
-  req_t        [  NUM_PORTS-1:0][   NUM_LANES-1:0]                          req;
-  logic        [  NUM_PORTS-1:0][   NUM_LANES-1:0][   SLOTS-1:0][GEN_W-1:0] slot_gen;
-  logic        [  NUM_PORTS-1:0][   NUM_LANES-1:0][   SLOTS-1:0]            slot_live;
-  commit_t     [  NUM_PORTS-1:0]                                            commit;
-  logic        [    NUM_PORTS:0]                                            out_avail;
-  charge_t     [  NUM_PORTS-1:0]                                            charge;
-  charge_t     [  NUM_PORTS-1:0]                                            refund;
-  logic        [  NUM_PORTS-1:0][NUM_DATA_VLS-1:0][CREDIT_W-1:0]            credit;
-  logic        [  NUM_PORTS-1:0][      REPLAY_W:0]                          replay_room;
-  logic        [  NUM_PORTS-1:0]                                            out_ready;
-  start_t      [  NUM_PORTS-1:0]                                            start;
+  req_t        [  NUM_PORTS-1:0][    NUM_LANES-1:0]                          req;
+  logic        [  NUM_PORTS-1:0][    NUM_LANES-1:0][   SLOTS-1:0][GEN_W-1:0] slot_gen;
+  logic        [  NUM_PORTS-1:0][    NUM_LANES-1:0][   SLOTS-1:0]            slot_live;
+  commit_t     [  NUM_PORTS-1:0]                                             commit;
+  logic        [    NUM_PORTS:0]                                             out_avail;
+  charge_t     [  NUM_PORTS-1:0]                                             charge;
+  charge_t     [  NUM_PORTS-1:0]                                             refund;
+  logic        [  NUM_PORTS-1:0][ NUM_DATA_VLS-1:0][CREDIT_W-1:0]            credit;
+  logic        [  NUM_PORTS-1:0][       REPLAY_W:0]                          replay_room;
+  logic        [  NUM_PORTS-1:0]                                             out_ready;
+  start_t      [  NUM_PORTS-1:0]                                             start;
 
   // Crossbar rows and columns
-  logic        [  NUM_PORTS-1:0]                                            row_valid;
-  logic        [  NUM_PORTS-1:0][      BEAT_W-1:0]                          row_data;
-  beat_sb_t    [  NUM_PORTS-1:0]                                            row_sb;
-  logic        [  NUM_PORTS-1:0][     NUM_PORTS:0]                          row_sel;
-  logic        [    NUM_PORTS:0]                                            col_valid;
-  logic        [    NUM_PORTS:0][      BEAT_W-1:0]                          col_data;
-  beat_sb_t    [    NUM_PORTS:0]                                            col_sb;
-  logic        [    NUM_PORTS:0]                                            col_pop;
-  logic        [    NUM_PORTS:0][     STAGE_W-1:0]                          stage_occ;
-  logic        [    NUM_PORTS:0]                                            stage_single;
-  logic        [    NUM_PORTS:0]                                            stage_double;
+  logic        [  NUM_PORTS-1:0]                                             row_valid;
+  logic        [  NUM_PORTS-1:0][       BEAT_W-1:0]                          row_data;
+  beat_sb_t    [  NUM_PORTS-1:0]                                             row_sb;
+  logic        [  NUM_PORTS-1:0][      NUM_PORTS:0]                          row_sel;
+  logic        [    NUM_PORTS:0]                                             col_valid;
+  logic        [    NUM_PORTS:0][       BEAT_W-1:0]                          col_data;
+  beat_sb_t    [    NUM_PORTS:0]                                             col_sb;
+  logic        [    NUM_PORTS:0]                                             col_pop;
+  logic        [    NUM_PORTS:0][      STAGE_W-1:0]                          stage_occ;
+  logic        [    NUM_PORTS:0]                                             stage_single;
+  logic        [    NUM_PORTS:0]                                             stage_double;
 
   // Management transmit
-  logic        [  NUM_PORTS-1:0]                                            mtx_valid;
-  logic        [            1:0][      BEAT_W-1:0]                          mtx_data;
-  logic        [            8:0]                                            mtx_bytes;
-  logic        [  NUM_PORTS-1:0]                                            mtx_done;
+  logic        [  NUM_PORTS-1:0]                                             mtx_valid;
+  logic        [            1:0][       BEAT_W-1:0]                          mtx_data;
+  logic        [            8:0]                                             mtx_bytes;
+  logic        [  NUM_PORTS-1:0]                                             mtx_done;
 
   // Events
-  logic        [  NUM_PORTS-1:0][    NUM_DISC-1:0]                          disc_evt;
-  rx_err_t     [  NUM_PORTS-1:0]                                            rx_err;
-  ecc_evt_t    [  NUM_PORTS-1:0]                                            ecc;
-  logic        [  NUM_PORTS-1:0]                                            rx_pkt;
-  logic        [  NUM_PORTS-1:0][      LANE_W-1:0]                          rx_pkt_lane;
-  logic        [  NUM_PORTS-1:0]                                            tx_pkt;
-  logic        [  NUM_PORTS-1:0][      LANE_W-1:0]                          tx_pkt_lane;
-  logic                                                                     mrx_drop;
-  logic        [     PORT_W-1:0]                                            mrx_drop_port;
-  logic                                                                     mrx_nonempty;
-  logic                                                                     mtx_done_evt;
-  logic        [  NUM_PORTS-1:0]                                            fatal;
-  logic        [  NUM_PORTS-1:0]                                            strand_valid;
-  logic        [  NUM_PORTS-1:0][        CELL_W:0]                          strand_count;
-  logic        [  NUM_PORTS-1:0]                                            rd_underrun;
+  logic        [  NUM_PORTS-1:0][     NUM_DISC-1:0]                          disc_evt;
+  logic        [  NUM_PORTS-1:0][FLUSH_COUNT_W-1:0]                          flush_count;
+  rx_err_t     [  NUM_PORTS-1:0]                                             rx_err;
+  ecc_evt_t    [  NUM_PORTS-1:0]                                             ecc;
+  logic        [  NUM_PORTS-1:0]                                             rx_pkt;
+  logic        [  NUM_PORTS-1:0][       LANE_W-1:0]                          rx_pkt_lane;
+  logic        [  NUM_PORTS-1:0]                                             tx_pkt;
+  logic        [  NUM_PORTS-1:0][       LANE_W-1:0]                          tx_pkt_lane;
+  logic                                                                      mrx_drop;
+  logic        [     PORT_W-1:0]                                             mrx_drop_port;
+  logic                                                                      mrx_nonempty;
+  logic                                                                      mtx_done_evt;
+  logic        [  NUM_PORTS-1:0]                                             fatal;
+  logic        [  NUM_PORTS-1:0]                                             strand_valid;
+  logic        [  NUM_PORTS-1:0][         CELL_W:0]                          strand_count;
+  logic        [  NUM_PORTS-1:0]                                             rd_underrun;
 
   // Register access into the error monitor
-  logic                                                                     mon_req;
-  logic                                                                     mon_write;
-  logic        [           19:0]                                            mon_addr;
-  logic        [           31:0]                                            mon_wdata;
-  logic                                                                     mon_ack;
-  logic        [           31:0]                                            mon_rdata;
-  logic                                                                     mon_err;
+  logic                                                                      mon_req;
+  logic                                                                      mon_write;
+  logic        [           19:0]                                             mon_addr;
+  logic        [           31:0]                                             mon_wdata;
+  logic                                                                      mon_ack;
+  logic        [           31:0]                                             mon_rdata;
+  logic                                                                      mon_err;
 
   // Hold a link down until its own port's tables and free lists are ready, and after a fatal error
   // Each port waits for its own lists only, so a port reset leaves the other links up.
@@ -196,6 +197,7 @@ module iw_switch
         .i_mtx_bytes   (mtx_bytes),
         .o_mtx_done    (mtx_done[p]),
         .o_disc_evt    (disc_evt[p]),
+        .o_flush_count (flush_count[p]),
         .o_rx_err      (rx_err[p]),
         .o_ecc         (ecc[p]),
         .o_rx_pkt      (rx_pkt[p]),
@@ -237,11 +239,11 @@ module iw_switch
   iw_xbar #(
       .NUM_PORTS(NUM_PORTS)
   ) u_xbar (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_row_valid(row_valid),
-      .i_row_data (row_data),
-      .i_row_sb   (row_sb),
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_row_valid (row_valid),
+      .i_row_data  (row_data),
+      .i_row_sb    (row_sb),
       .i_row_sel   (row_sel),
       .o_col_valid (col_valid),
       .o_col_data  (col_data),
@@ -318,6 +320,7 @@ module iw_switch
       .i_link_up      (link_up),
       .i_port_rst     (port_in_rst),
       .i_disc_evt     (disc_evt),
+      .i_flush_count  (flush_count),
       .i_strand_valid (strand_valid),
       .i_strand_count (strand_count),
       .i_mrx_drop     (mrx_drop),
@@ -358,8 +361,7 @@ module iw_switch
     ));
 
     a_row_sel_onehot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      row_valid[p] |-> $onehot(row_sel[p]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) row_valid[p] |-> $onehot(row_sel[p]));
   end
 `endif
 

@@ -56,11 +56,11 @@ module iw_tx_link
     output logic                   o_mtx_done,
 
     // Events
-    output logic     [NUM_DISC-1:0] o_disc_evt,
-    output ecc_evt_t                o_ecc,
-    output logic                    o_ctl_bad,
-    output logic                    o_tx_pkt,
-    output logic     [  LANE_W-1:0] o_tx_pkt_lane
+    output logic     [FLUSH_COUNT_W-1:0] o_flush_count,
+    output ecc_evt_t                     o_ecc,
+    output logic                         o_ctl_bad,
+    output logic                         o_tx_pkt,
+    output logic     [       LANE_W-1:0] o_tx_pkt_lane
 );
 
   localparam int WORD_BYTES = 4;
@@ -88,7 +88,7 @@ module iw_tx_link
 
   // Sender position
   // A data packet is live when it started while ACTIVE, and is dropped when
-  // it started in any other state or the link fell under it.
+  // it started in any other state or the port left ACTIVE under it.
   logic s_data_r;
   logic s_drop_r;
   logic s_mgmt_r;
@@ -191,13 +191,13 @@ module iw_tx_link
       mgmt_second = room;
     end else if (s_rp_r) begin
       // A restart flushes the rest of a replayed packet, so it is closed
-      if (down || !rp_block) begin
+      if (!active || !rp_block) begin
         rp_abort = room;
       end else begin
         rp_issue = rp_valid && room;
       end
     end else if (s_data_r) begin
-      if (down) begin
+      if (!active) begin
         data_abort = room;
       end else begin
         data_issue = i_st_valid && room;
@@ -392,6 +392,11 @@ module iw_tx_link
     s_beat.held = s_store || (data_abort && pkt_store_r && !flush_now);
     s_beat.gone = s_more && (pkt_gone_r || (flush_now && pkt_store_r));
 
+    // Discard what is left of a packet cut by a restart or a link drop
+    // Only control beats are issued outside ACTIVE, so the rest of a packet
+    // begun in ACTIVE, its closing beat included, never reaches the PCS.
+    s_beat.discard = !ctl_issue && !active;
+
     // Widen a cut-short last beat so it can hold the CRC
     // A single beat keeps its header in front of the CRC, so the receiver
     // still reads the packet's VL and LEN.
@@ -411,7 +416,6 @@ module iw_tx_link
   logic                    flush_sender;
   logic                    flush_replay;
   logic     [REPLAY_W-1:0] flush_replay_count;
-  logic                    flush_evt;
 
   assign issue = ctl_issue || mgmt_issue || mgmt_second || data_issue || data_abort || rp_issue ||
       rp_abort;
@@ -423,7 +427,8 @@ module iw_tx_link
       .i_port              (i_port),
       .i_link_ok           (link_ok),
       .i_down              (down),
-      .i_flush             (flush_now),
+      .i_restart           (restart),
+      .i_flush             (restart || i_port_rst || drop_now),
       .i_issue             (issue),
       .i_beat              (s_beat),
       .i_crc_bytes         (s_crc_bytes),
@@ -440,15 +445,10 @@ module iw_tx_link
       .i_flush_sender      (flush_sender),
       .i_flush_replay      (flush_replay),
       .i_flush_replay_count(flush_replay_count),
-      .o_flush_evt         (flush_evt),
+      .o_flush_count       (o_flush_count),
       .o_tx_pkt            (o_tx_pkt),
       .o_tx_pkt_lane       (o_tx_pkt_lane)
   );
-
-  always_comb begin
-    o_disc_evt             = '0;
-    o_disc_evt[DISC_FLUSH] = flush_evt;
-  end
 
   // Handshake and control beats
   logic                                  drained;
@@ -664,7 +664,7 @@ module iw_tx_link
     assign o_ecc              = '0;
 
     logic unused_seq;
-    assign unused_seq = ^{i_nak_lsn, seq_valid, seq_nak, seq_lsn, s_store, drop_now};
+    assign unused_seq = ^{i_nak_lsn, seq_valid, seq_nak, seq_lsn, s_store};
   end
 
   // Inputs and fields not read here

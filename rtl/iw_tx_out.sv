@@ -8,6 +8,7 @@ module iw_tx_out
     input logic [PORT_W-1:0] i_port,
     input logic i_link_ok,
     input logic i_down,
+    input logic i_restart,
     input logic i_flush,
 
     // Sender
@@ -30,10 +31,10 @@ module iw_tx_out
     input  logic               i_tx_ready,
 
     // Flush events
-    input  logic                i_flush_sender,
-    input  logic                i_flush_replay,
-    input  logic [REPLAY_W-1:0] i_flush_replay_count,
-    output logic                o_flush_evt,
+    input  logic                     i_flush_sender,
+    input  logic                     i_flush_replay,
+    input  logic [     REPLAY_W-1:0] i_flush_replay_count,
+    output logic [FLUSH_COUNT_W-1:0] o_flush_count,
 
     // Packets sent
     output logic              o_tx_pkt,
@@ -46,7 +47,7 @@ module iw_tx_out
   localparam int WORD_BITS = 8 * WORD_BYTES;
   localparam int BEAT_WORDS = BEAT_BYTES / WORD_BYTES;
   localparam int WORD_LSB = $clog2(WORD_BYTES);
-  localparam int FLUSH_W = REPLAY_W + 2;
+  localparam int PIPE_W = $clog2(DEPTH + 3);
 
   // Pipeline register, feeding the CRC and the beat FIFO
   logic                   p_valid_r;
@@ -163,11 +164,18 @@ module iw_tx_out
   end
 
   // PCS output register
-  // While DOWN every beat is dropped here without waiting for the PCS.
-  logic     out_valid_r;
-  tx_beat_t out_r;
-  logic     out_take;
-  logic     out_sent;
+  // While DOWN every beat is dropped here without waiting for the PCS, and so
+  // is every beat issued before a restart, except one that was offered and
+  // still waits for the PCS, because an offered beat must hold.
+  logic                  out_valid_r;
+  tx_beat_t              out_r;
+  logic                  out_take;
+  logic                  out_sent;
+  logic                  out_wait_r;
+  logic                  out_discard_r;
+  logic                  out_discard;
+  logic                  head_old;
+  logic     [PIPE_W-1:0] stale_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -185,8 +193,26 @@ module iw_tx_out
   // falls, when it is lost as it would be a cycle later. This keeps the link
   // input off the beat and CRC queues.
   assign out_sent  = o_tx_valid && i_tx_ready;
-  assign out_take  = out_valid_r && (i_tx_ready || i_down);
+  assign out_take  = out_valid_r && (i_tx_ready || i_down || out_discard);
   assign out_load  = head_ok && (!out_valid_r || out_take);
+
+  // Mark the beats issued before the last flush as they are loaded
+  // They leave in order ahead of every later beat, so the head is one of them
+  // while the count still covers more than the beat in the register.
+  assign head_old    = stale_r > PIPE_W'(out_valid_r);
+  assign out_discard = out_discard_r || (i_restart && !out_wait_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_wait_r    <= 1'b0;
+      out_discard_r <= 1'b0;
+    end else begin
+      out_wait_r <= o_tx_valid && !i_tx_ready;
+      if (out_load) begin
+        out_discard_r <= head.discard || i_restart || head_old;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -204,7 +230,7 @@ module iw_tx_out
     end
   end
 
-  assign o_tx_valid = out_valid_r && i_link_ok && !i_down;
+  assign o_tx_valid = out_valid_r && !out_discard && i_link_ok && !i_down;
   assign o_tx_start = out_r.start;
   assign o_tx_end   = out_r.last;
   assign o_tx_bytes = out_r.bytes;
@@ -233,12 +259,9 @@ module iw_tx_out
   assign o_tx_pkt_lane = tx_pkt_lane_r;
 
   // Count the beats issued before the last flush
-  // They leave the PCS register first, and a packet of theirs that held an LSN
-  // was counted by that flush.
-  localparam int PIPE_W = $clog2(DEPTH + 3);
-
+  // None of them is offered after the flush, and a packet of theirs that held
+  // an LSN was counted by it.
   logic [PIPE_W-1:0] pipe_count;
-  logic [PIPE_W-1:0] stale_r;
   logic              out_stale;
 
   assign pipe_count = PIPE_W'(p_valid_r) + PIPE_W'(fifo_count) + PIPE_W'(out_valid_r);
@@ -254,44 +277,42 @@ module iw_tx_out
     end
   end
 
-  // Count flushed packets, one pulse each
-  // A packet dropped at the sender and one whose last beat is dropped at the
-  // PCS register can fall in the same cycle, so the pulses queue in a count.
-  // A packet that holds an LSN is left to the replay buffer's flush, which
-  // comes with the first cycle of DOWN, so only first transmissions without
-  // an LSN are counted here. A packet dropped at the sender joins the count a
-  // cycle late, which keeps the staging head off it.
-  logic               sender_drop_r;
-  logic               out_drop;
-  logic               out_counted;
-  logic               flush_output;
-  logic [FLUSH_W-1:0] flush_r;
-  logic [FLUSH_W-1:0] flush_sum;
-  logic               flush_evt_r;
+  // Count flushed packets
+  // A packet dropped at the sender, one whose last beat is dropped at the PCS
+  // register and a replay-buffer flush can fall in one cycle, so they reach
+  // the counter as one sum. A packet that holds an LSN is left to the replay
+  // buffer's flush, which comes with the restart or the first cycle of DOWN,
+  // so only first transmissions without an LSN are counted here. A packet
+  // dropped at the sender joins the sum a cycle late, which keeps the staging
+  // head off it.
+  logic                     sender_drop_r;
+  logic                     out_drop;
+  logic                     out_counted;
+  logic                     flush_output;
+  logic [FLUSH_COUNT_W-1:0] flush_count_r;
 
-  assign out_drop = out_take && (i_down || !i_link_ok) && out_r.last && out_r.packet && out_r.first;
+  assign out_drop = out_take && (i_down || !i_link_ok || out_discard) && out_r.last &&
+      out_r.packet && out_r.first;
   assign out_counted = out_r.gone || (out_r.held && (out_stale || i_flush || !i_link_ok));
   assign flush_output = out_drop && !out_counted;
-  assign flush_sum    = flush_r + FLUSH_W'(sender_drop_r) + FLUSH_W'(flush_output) +
-      (i_flush_replay ? FLUSH_W'(i_flush_replay_count) : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sender_drop_r <= 1'b0;
-      flush_r       <= '0;
-      flush_evt_r   <= 1'b0;
+      flush_count_r <= '0;
     end else begin
       sender_drop_r <= i_flush_sender;
-      flush_evt_r   <= flush_sum != '0;
-      flush_r       <= (flush_sum != '0) ? flush_sum - FLUSH_W'(1) : '0;
+      flush_count_r <= FLUSH_COUNT_W'(sender_drop_r) + FLUSH_COUNT_W'(flush_output) +
+          (i_flush_replay ? FLUSH_COUNT_W'(i_flush_replay_count) : '0);
     end
   end
 
-  assign o_flush_evt = flush_evt_r;
+  assign o_flush_count = flush_count_r;
 
   // Fields not read here
   logic unused_fields;
-  assign unused_fields = ^{out_r.stomp, out_r.stored, fifo_full, crc_q_full, crc_q_count};
+  assign unused_fields = ^{out_r.stomp, out_r.stored, out_r.discard, fifo_full, crc_q_full,
+      crc_q_count};
 
   // Assertions
 `ifndef SYNTHESIS
@@ -323,15 +344,26 @@ module iw_tx_out
   else $error("port %0d: packet with an LSN dropped at the PCS register before a flush", i_port);
 
   a_flush_count_room :
-  assert property (@(posedge i_clk) disable iff (!check_on) flush_sum != '1)
-  else $error("port %0d: flush event count saturated", i_port);
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    i_flush_replay |-> i_flush_replay_count < REPLAY_W'(REPLAY_BEATS))
+  else $error("port %0d: replay flush of %0d packets", i_port, i_flush_replay_count);
+
+  a_old_beat_offered :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    o_tx_valid && (out_stale || i_restart) |-> out_wait_r)
+  else $error("port %0d: beat issued before a flush offered after it", i_port);
+
+  a_offered_kept :
+  assert property (@(posedge i_clk) disable iff (!check_on) out_wait_r |-> !out_discard)
+  else $error("port %0d: beat offered to the PCS dropped while it waits", i_port);
 
   // One end beat for every start beat on the PCS
-  // DOWN cuts a packet short without its end beat, as a reset does.
+  // DOWN and a restart cut a packet short without its end beat, as a reset
+  // does. A restart drops at least the packet's last beat after the offered one.
   logic pcs_open_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_link_ok || i_down) begin
+    if (!i_rst_n || !i_link_ok || i_down || (out_take && out_discard)) begin
       pcs_open_r <= 1'b0;
     end else if (out_sent) begin
       pcs_open_r <= !o_tx_end;

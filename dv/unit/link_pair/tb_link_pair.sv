@@ -139,7 +139,7 @@ module tb_link_pair #(
   logic link_active_nxt[SIDES];
   logic link_restart[SIDES];
   logic mtx_done[SIDES];
-  logic [NUM_DISC-1:0] tx_disc[SIDES];
+  logic [FLUSH_COUNT_W-1:0] tx_flush[SIDES];
   ecc_evt_t tx_ecc[SIDES];
   logic tx_ctl_bad[SIDES];
   logic tx_pkt[SIDES];
@@ -227,7 +227,7 @@ module tb_link_pair #(
         .i_mtx_data       ('0),
         .i_mtx_bytes      (9'd64),
         .o_mtx_done       (mtx_done[s]),
-        .o_disc_evt       (tx_disc[s]),
+        .o_flush_count    (tx_flush[s]),
         .o_ecc            (tx_ecc[s]),
         .o_ctl_bad        (tx_ctl_bad[s]),
         .o_tx_pkt         (tx_pkt[s]),
@@ -949,7 +949,7 @@ module tb_link_pair #(
       end
 
       // Events
-      if (tx_disc[s][DISC_FLUSH] === 1'b1) flushed[s]++;
+      if (!$isunknown(tx_flush[s])) flushed[s] += int'(tx_flush[s]);
       if (rx_disc[s][DISC_SEQ] === 1'b1) begin
         disc_seq[s]++;
         if (RETRY_EN && hs[s] == HS_ACTIVE) begin

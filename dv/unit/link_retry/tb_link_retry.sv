@@ -85,7 +85,7 @@ module tb_link_retry;
   logic [1:0][BEAT_W-1:0] a_mtx_data = '0;
   logic [8:0] a_mtx_bytes = 9'd64;
   logic a_mtx_done;
-  logic [NUM_DISC-1:0] a_tx_disc;
+  logic [FLUSH_COUNT_W-1:0] a_tx_flush;
   ecc_evt_t a_ecc;
   logic a_ctl_bad;
   logic a_tx_pkt;
@@ -116,7 +116,7 @@ module tb_link_retry;
   logic b_confirm;
   logic b_active_nxt;
   logic b_restart;
-  logic [NUM_DISC-1:0] b_tx_disc;
+  logic [FLUSH_COUNT_W-1:0] b_tx_flush;
   ecc_evt_t b_ecc;
   logic b_ctl_bad;
 
@@ -184,7 +184,7 @@ module tb_link_retry;
       .i_mtx_data       (a_mtx_data),
       .i_mtx_bytes      (a_mtx_bytes),
       .o_mtx_done       (a_mtx_done),
-      .o_disc_evt       (a_tx_disc),
+      .o_flush_count    (a_tx_flush),
       .o_ecc            (a_ecc),
       .o_ctl_bad        (a_ctl_bad),
       .o_tx_pkt         (a_tx_pkt),
@@ -272,7 +272,7 @@ module tb_link_retry;
       .i_mtx_data       ('0),
       .i_mtx_bytes      (9'd64),
       .o_mtx_done       (),
-      .o_disc_evt       (b_tx_disc),
+      .o_flush_count    (b_tx_flush),
       .o_ecc            (b_ecc),
       .o_ctl_bad        (b_ctl_bad),
       .o_tx_pkt         (),
@@ -334,6 +334,7 @@ module tb_link_retry;
   int delay_ab = 12;
   int delay_ba = 12;
   bit traffic_on = 1'b0;
+  bit acks_lost = 1'b0;
   bit ecc_single_on = 1'b0;
   bit ecc_double_on = 1'b0;
   bit ecc_header_on = 1'b0;
@@ -364,6 +365,7 @@ module tb_link_retry;
   int last_lsn_b = -1;
   int max_held = 0;
   int lsn_wraps = 0;
+  int unacked_sent = 0;
 
   // One random stream for every process, so the seed steers the whole run
   bit [63:0] rng_r = 64'h9E37_79B9_7F4A_7C15;
@@ -606,6 +608,7 @@ module tb_link_retry;
         a_wire_beats.push_back(a_tx_data);
         a_wire_bytes.push_back(int'(a_tx_bytes));
         if (a_tx_end) check_wire_packet();
+        if (a_tx_start && !a_tx_data[0] && acks_lost) unacked_sent++;
         // Drop whole data packets, or corrupt one bit of a beat
         if (a_tx_start) begin
           ab_drop_pkt = !a_tx_data[0] && (rand_range(0, 999) < drop_per_mille);
@@ -634,7 +637,7 @@ module tb_link_retry;
         w.last  = b_tx_end;
         w.bytes = b_tx_bytes;
         w.data  = b_tx_data;
-        if (rand_range(0, 999) < ctl_drop_per_mille) begin
+        if (acks_lost || rand_range(0, 999) < ctl_drop_per_mille) begin
           ctl_dropped++;
         end else begin
           if (rand_range(0, 999) < corrupt_per_mille) begin
@@ -827,7 +830,7 @@ module tb_link_retry;
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
     if (i_rst_n) begin
-      if (a_tx_disc[DISC_FLUSH]) a_flush++;
+      a_flush += int'(a_tx_flush);
       if (b_rx_disc[DISC_SEQ]) b_seq_disc++;
       if (b_nak_req) naks_sent++;
       if (a_ctl_bad) ctl_bad_a++;
@@ -843,7 +846,7 @@ module tb_link_retry;
       if (u_a_tx.g_replay.u_replay.rp_take && u_a_tx.g_replay.u_replay.outstanding) replays++;
       if (int'(REPLAY_BEATS) - int'(a_room) > max_held)
         max_held = int'(REPLAY_BEATS) - int'(a_room);
-      if (b_tx_disc != '0) fail("port B discarded at its sender");
+      if (b_tx_flush != '0) fail("port B discarded at its sender");
       if (b_tx_valid && !b_tx_data[0]) fail("port B sent a data packet");
       if (a_room > (REPLAY_W + 1)'(EMPTY_ROOM)) begin
         fail($sformatf(
@@ -1138,6 +1141,58 @@ module tb_link_retry;
         fail($sformatf("drop after NAK: the restart counted %0d packets again", a_flush - at_return
              ));
       end
+    end
+
+    // Link drop with a full replay buffer, every ACK lost
+    // One-beat packets fill the window up to 511 outstanding, and every one of
+    // them must be counted within 64 cycles of the fall (HOQ_LIMIT is 0). Each
+    // packet seen on the wire holds an LSN, and at most the beats in the
+    // transmit pipeline hold one without having reached the wire.
+    begin
+      automatic int flush_before;
+      automatic int waited = 0;
+      automatic int at_drop;
+      automatic logic [15:0] timeout_before = cfg.replay_timeout;
+      short_pct = 100;
+      load_pct = 100;
+      gap_pct = 0;
+      ready_pct = 100;
+      mgmt_per_mille = 0;
+      cfg.replay_timeout = 16'd0;
+      unacked_sent = 0;
+      acks_lost = 1'b1;
+      traffic_on = 1'b1;
+      while (unacked_sent < REPLAY_BEATS - 1 && waited < 5000) begin
+        @(negedge i_clk);
+        waited++;
+      end
+      repeat (20) @(negedge i_clk);
+      flush_before = a_flush;
+      a_link_up = 1'b0;
+      b_link_up = 1'b0;
+      traffic_on = 1'b0;
+      resets_done++;
+      repeat (64) @(negedge i_clk);
+      at_drop = a_flush - flush_before;
+      $display("[%0d] full window drop: %0d packets sent without an ACK, %0d counted within 64 cycles",
+               cycle, unacked_sent, at_drop);
+      if (unacked_sent < REPLAY_BEATS - 1) begin
+        fail($sformatf("full window drop: only %0d packets sent without an ACK", unacked_sent));
+      end
+      if (at_drop < unacked_sent || at_drop > unacked_sent + iw_tx_pkg::TX_DEPTH + 2) begin
+        fail($sformatf("full window drop: %0d packets sent without an ACK, %0d counted within 64 cycles",
+                       unacked_sent, at_drop));
+      end
+      repeat (1000) @(negedge i_clk);
+      acks_lost = 1'b0;
+      ba_q.delete();
+      ab_q.delete();
+      a_link_up = 1'b1;
+      b_link_up = 1'b1;
+      wait_active(5000);
+      cfg.replay_timeout = timeout_before;
+      mgmt_per_mille = 4;
+      drain("full window drop");
     end
 
     begin

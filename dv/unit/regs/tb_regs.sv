@@ -109,9 +109,10 @@ module tb_regs;
     fwd_entry_t  entry;
   } ft_write_t;
 
-  // Forced single events
+  // Forced events, one count each but a flush, which counts its index
   typedef enum int {
     EV_DISC,
+    EV_FLUSH,
     EV_UNDERRUN,
     EV_STAGE,
     EV_RX_ERR,
@@ -128,83 +129,87 @@ module tb_regs;
   } force_t;
 
   // Clock, reset and cycle count
-  logic                                                          clk;
-  logic                                                          rst_n;
-  longint                                                        cyc;
-  int unsigned                                                   seed;
-  int unsigned                                                   errors;
-  int unsigned                                                   checks;
+  logic                                                           clk;
+  logic                                                           rst_n;
+  longint                                                         cyc;
+  int unsigned                                                    seed;
+  int unsigned                                                    errors;
+  int unsigned                                                    checks;
 
   // APB
-  logic                                                          psel;
-  logic                                                          penable;
-  logic                                                          pwrite;
-  logic        [           19:0]                                 paddr;
-  logic        [           31:0]                                 pwdata;
-  logic        [           31:0]                                 prdata;
-  logic                                                          pready;
-  logic                                                          pslverr;
+  logic                                                           psel;
+  logic                                                           penable;
+  logic                                                           pwrite;
+  logic        [           19:0]                                  paddr;
+  logic        [           31:0]                                  pwdata;
+  logic        [           31:0]                                  prdata;
+  logic                                                           pready;
+  logic                                                           pslverr;
 
   // Configuration and status
-  cfg_t                                                          cfg;
-  port_cfg_t   [  NUM_PORTS-1:0]                                 port_cfg;
-  logic        [  NUM_PORTS-1:0]                                 port_rst;
-  logic                                                          init_done;
-  link_state_e [  NUM_PORTS-1:0]                                 link_state;
-  logic        [  NUM_PORTS-1:0][NUM_DATA_VLS-1:0][CREDIT_W-1:0] credit;
+  cfg_t                                                           cfg;
+  port_cfg_t   [  NUM_PORTS-1:0]                                  port_cfg;
+  logic        [  NUM_PORTS-1:0]                                  port_rst;
+  logic                                                           init_done;
+  link_state_e [  NUM_PORTS-1:0]                                  link_state;
+  logic        [  NUM_PORTS-1:0][ NUM_DATA_VLS-1:0][CREDIT_W-1:0] credit;
 
   // Table access
-  logic                                                          ft_wr_en;
-  logic        [FWD_INDEX_W-1:0]                                 ft_wr_index;
-  fwd_entry_t                                                    ft_wr_entry;
-  logic        [  NUM_PORTS-1:0]                                 ft_rd_req;
-  logic        [FWD_INDEX_W-1:0]                                 ft_rd_index;
-  logic        [  NUM_PORTS-1:0]                                 ft_rd_ack;
-  fwd_entry_t  [  NUM_PORTS-1:0]                                 ft_rd_entry;
-  logic        [  NUM_PORTS-1:0]                                 ft_rd_single;
-  logic        [  NUM_PORTS-1:0]                                 ft_rd_double;
+  logic                                                           ft_wr_en;
+  logic        [FWD_INDEX_W-1:0]                                  ft_wr_index;
+  fwd_entry_t                                                     ft_wr_entry;
+  logic        [  NUM_PORTS-1:0]                                  ft_rd_req;
+  logic        [FWD_INDEX_W-1:0]                                  ft_rd_index;
+  logic        [  NUM_PORTS-1:0]                                  ft_rd_ack;
+  fwd_entry_t  [  NUM_PORTS-1:0]                                  ft_rd_entry;
+  logic        [  NUM_PORTS-1:0]                                  ft_rd_single;
+  logic        [  NUM_PORTS-1:0]                                  ft_rd_double;
 
   // Events
-  logic        [  NUM_PORTS-1:0]                                 rx_pkt;
-  logic        [  NUM_PORTS-1:0][      LANE_W-1:0]               rx_pkt_lane;
-  logic        [  NUM_PORTS-1:0]                                 tx_pkt;
-  logic        [  NUM_PORTS-1:0][      LANE_W-1:0]               tx_pkt_lane;
-  logic        [  NUM_PORTS-1:0][    NUM_DISC-1:0]               disc_evt;
-  logic        [  NUM_PORTS-1:0]                                 rd_underrun;
-  logic        [    NUM_PORTS:0]                                 stage_single;
-  logic        [    NUM_PORTS:0]                                 stage_double;
-  logic        [  NUM_PORTS-1:0]                                 strand_valid;
-  logic        [  NUM_PORTS-1:0][        CELL_W:0]               strand_count;
-  rx_err_t     [  NUM_PORTS-1:0]                                 rx_err;
-  ecc_evt_t    [  NUM_PORTS-1:0]                                 ecc;
-  logic        [  NUM_PORTS-1:0]                                 link_up;
+  logic        [  NUM_PORTS-1:0]                                  rx_pkt;
+  logic        [  NUM_PORTS-1:0][       LANE_W-1:0]               rx_pkt_lane;
+  logic        [  NUM_PORTS-1:0]                                  tx_pkt;
+  logic        [  NUM_PORTS-1:0][       LANE_W-1:0]               tx_pkt_lane;
+  logic        [  NUM_PORTS-1:0][     NUM_DISC-1:0]               disc_evt;
+  logic        [  NUM_PORTS-1:0]                                  rd_underrun;
+  logic        [    NUM_PORTS:0]                                  stage_single;
+  logic        [    NUM_PORTS:0]                                  stage_double;
+  logic        [  NUM_PORTS-1:0]                                  strand_valid;
+  logic        [  NUM_PORTS-1:0][         CELL_W:0]               strand_count;
+  rx_err_t     [  NUM_PORTS-1:0]                                  rx_err;
+  ecc_evt_t    [  NUM_PORTS-1:0]                                  ecc;
+  logic        [  NUM_PORTS-1:0]                                  link_up;
+
+  // DISC_FLUSH counts of the transmit links
+  logic        [  NUM_PORTS-1:0][FLUSH_COUNT_W-1:0]               flush_count;
+  logic        [  NUM_PORTS-1:0][FLUSH_COUNT_W-1:0]               cur_flush_count;
 
   // Management queues
-  logic                                                          mrx_valid;
-  logic        [     BEAT_W-1:0]                                 mrx_data;
-  beat_sb_t                                                      mrx_sb;
-  logic                                                          mrx_pop;
-  logic                                                          mrx_drop;
-  logic        [     PORT_W-1:0]                                 mrx_drop_port;
-  logic                                                          mrx_nonempty;
-  logic        [  NUM_PORTS-1:0]                                 mtx_valid;
-  logic        [            1:0][      BEAT_W-1:0]               mtx_data;
-  logic        [            8:0]                                 mtx_bytes;
-  logic        [  NUM_PORTS-1:0]                                 mtx_done;
-  logic                                                          mtx_done_evt;
+  logic                                                           mrx_valid;
+  logic        [     BEAT_W-1:0]                                  mrx_data;
+  beat_sb_t                                                       mrx_sb;
+  logic                                                           mrx_pop;
+  logic                                                           mrx_drop;
+  logic        [     PORT_W-1:0]                                  mrx_drop_port;
+  logic                                                           mrx_nonempty;
+  logic        [  NUM_PORTS-1:0]                                  mtx_valid;
+  logic        [            1:0][       BEAT_W-1:0]               mtx_data;
+  logic        [            8:0]                                  mtx_bytes;
+  logic        [  NUM_PORTS-1:0]                                  mtx_done;
+  logic                                                           mtx_done_evt;
 
   // Monitor bus and monitor outputs
-  logic                                                          mon_req;
-  logic                                                          mon_write;
-  logic        [           19:0]                                 mon_addr;
-  logic        [           31:0]                                 mon_wdata;
-  logic                                                          mon_ack;
-  logic        [           31:0]                                 mon_rdata;
-  logic                                                          mon_err;
-  logic        [     TIME_W-1:0]                                 time_now;
-  logic        [  NUM_PORTS-1:0]                                 drain;
-  logic        [  NUM_PORTS-1:0]                                 fatal;
-  logic                                                          irq;
+  logic                                                           mon_req;
+  logic                                                           mon_write;
+  logic        [           19:0]                                  mon_addr;
+  logic        [           31:0]                                  mon_wdata;
+  logic                                                           mon_ack;
+  logic        [           31:0]                                  mon_rdata;
+  logic                                                           mon_err;
+  logic        [     TIME_W-1:0]                                  time_now;
+  logic        [  NUM_PORTS-1:0]                                  drain;
+  logic        [  NUM_PORTS-1:0]                                  fatal;
+  logic                                                           irq;
 
   iw_regs #(
       .NUM_PORTS  (NUM_PORTS),
@@ -270,6 +275,7 @@ module tb_regs;
       .i_link_up      (link_up),
       .i_port_rst     (port_rst),
       .i_disc_evt     (disc_evt),
+      .i_flush_count  (flush_count),
       .i_strand_valid (strand_valid),
       .i_strand_count (strand_count),
       .i_mrx_drop     (mrx_drop),
@@ -798,6 +804,10 @@ module tb_regs;
           counter_events++;
         end
       end
+      if (cur_flush_count[p] != 0) begin
+        disc_count[p][disc_flush] += cur_flush_count[p];
+        counter_events++;
+      end
       if (cur_underrun[p]) begin
         err_count[p][err_rd_underrun]++;
         counter_events++;
@@ -849,6 +859,7 @@ module tb_regs;
   function automatic void choose_events();
     force_t f;
     cur_disc         = '0;
+    cur_flush_count  = '0;
     cur_underrun     = '0;
     cur_stage_single = '0;
     cur_stage_double = '0;
@@ -864,6 +875,9 @@ module tb_regs;
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int r = 1; r < NUM_DISC; r++) begin
           cur_disc[p][r] = ($urandom_range(999) < gen_percent * 3);
+        end
+        if ($urandom_range(999) < gen_percent) begin
+          cur_flush_count[p] = FLUSH_COUNT_W'($urandom_range(REPLAY_BEATS + 1, 1));
         end
         cur_underrun[p] = ($urandom_range(999) < gen_percent * 5);
         cur_strand[p] = ($urandom_range(999) < gen_percent);
@@ -887,6 +901,7 @@ module tb_regs;
       cur_underrun[hot_port]         = 1'b1;
       cur_stage_single[hot_port]     = 1'b1;
       cur_disc[hot_port][disc_flush] = 1'b1;
+      cur_flush_count[hot_port]      = FLUSH_COUNT_W'($urandom_range(REPLAY_BEATS + 1, 2));
       cur_rx_pkt[hot_port]           = 1'b1;
       cur_rx_lane[hot_port]          = LANE_W'(hot_lane);
       cur_tx_pkt[hot_port]           = 1'b1;
@@ -901,6 +916,7 @@ module tb_regs;
       forced.delete(k);
       case (f.kind)
         EV_DISC:   cur_disc[f.port][f.index] = 1'b1;
+        EV_FLUSH:  cur_flush_count[f.port] = FLUSH_COUNT_W'(f.index);
         EV_UNDERRUN: cur_underrun[f.port] = 1'b1;
         EV_STAGE: begin
           if (f.index == 0) cur_stage_single[f.port] = 1'b1;
@@ -1298,6 +1314,7 @@ module tb_regs;
     link_up      <= link_drive;
     init_done    <= init_drive;
     disc_evt     <= cur_disc;
+    flush_count  <= cur_flush_count;
     rd_underrun  <= cur_underrun;
     stage_single <= cur_stage_single;
     stage_double <= cur_stage_double;
@@ -1465,9 +1482,10 @@ module tb_regs;
         watch = take_watch(last_access);
         known = 1'b0;
         checks++;
-        if (data - watch.low > watch.high - watch.low) begin
+        // Take the events of the access cycle whole or not at all
+        if (data != watch.low && data != watch.high) begin
           fail($sformatf(
-               "counter %s[%0d] of port %0d reads %0d, expected %0d to %0d",
+               "counter %s[%0d] of port %0d reads %0d, expected %0d or %0d",
                info.kind.name(),
                info.index,
                info.port,
@@ -2225,6 +2243,7 @@ module tb_regs;
   endfunction
 
   // A cause raised in the first cycle of a clearing access or later is kept
+  // Every other trial raises it with a flush of several packets.
   task automatic irq_clear_race_test();
     int unsigned data;
     int          offset;
@@ -2235,8 +2254,13 @@ module tb_regs;
       @(posedge clk);
       offset = (trial % 5 == 4) ? -4 : trial % 5;
       access = cyc + 2;
-      force_event_at(EV_DISC, $urandom_range(NUM_PORTS - 1), $urandom_range(15, 1),
-                     access + offset);
+      if (trial % 2 == 0) begin
+        force_event_at(EV_DISC, $urandom_range(NUM_PORTS - 1), $urandom_range(15, 1),
+                       access + offset);
+      end else begin
+        force_event_at(EV_FLUSH, $urandom_range(NUM_PORTS - 1), $urandom_range(REPLAY_BEATS + 1, 2),
+                       access + offset);
+      end
       check_write(a_irq_status, 1 << irq_bit[7], err);
       idle(6);
       check_read(a_irq_status, data);
@@ -2286,7 +2310,10 @@ module tb_regs;
             set_link_state(port, LINK_ACTIVE);
             check_write(a_mtx_ctrl, tb_regs_field("MTX_CTRL_VAL", port, 64), err);
           end
-          default: force_event(EV_DISC, port, $urandom_range(15, 1));
+          default: begin
+            if (pass == 0) force_event(EV_DISC, port, $urandom_range(15, 1));
+            else force_event(EV_FLUSH, port, $urandom_range(REPLAY_BEATS + 1, 2));
+          end
         endcase
         idle(30);
         check_read(a_irq_status, data);

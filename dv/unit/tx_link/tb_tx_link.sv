@@ -30,6 +30,7 @@ module tb_tx_link;
     int          gen;
     int          sess;
     bit          late;
+    bit          started;
   } pkt_t;
 
   // Staging beat
@@ -82,7 +83,7 @@ module tb_tx_link;
   logic [1:0][BEAT_W-1:0] i_mtx_data = '0;
   logic [8:0] i_mtx_bytes = 9'd64;
   logic o_mtx_done;
-  logic [NUM_DISC-1:0] o_disc_evt;
+  logic [FLUSH_COUNT_W-1:0] o_flush_count;
   ecc_evt_t o_ecc;
   logic o_tx_pkt;
   logic [LANE_W-1:0] o_tx_pkt_lane;
@@ -125,7 +126,7 @@ module tb_tx_link;
       .i_mtx_data       (i_mtx_data),
       .i_mtx_bytes      (i_mtx_bytes),
       .o_mtx_done       (o_mtx_done),
-      .o_disc_evt       (o_disc_evt),
+      .o_flush_count    (o_flush_count),
       .o_ecc            (o_ecc),
       .o_ctl_bad        (),
       .o_tx_pkt         (o_tx_pkt),
@@ -185,7 +186,7 @@ module tb_tx_link;
       .i_mtx_data       ('0),
       .i_mtx_bytes      (9'd64),
       .o_mtx_done       (),
-      .o_disc_evt       (),
+      .o_flush_count    (),
       .o_ecc            (),
       .o_ctl_bad        (),
       .o_tx_pkt         (),
@@ -421,6 +422,7 @@ module tb_tx_link;
     p.gen   = gen;
     p.sess  = sess;
     p.late  = 1'b0;
+    p.started = 1'b0;
     exp_data.push_back(p);
     pkts_in++;
   endfunction
@@ -553,6 +555,10 @@ module tb_tx_link;
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit_hist          [           $];
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] last_ctl_limit = '0;
   int                                    moved_for = 0;
+  bit                                    held_from_active = 1'b0;
+  bit                                    held_before;
+  bit                                    cut_by_restart = 1'b0;
+  int                                    beats_past_restart = 0;
 
   function automatic bit [31:0] word_at(bit [1023:0] d, int byte_pos);
     bit [31:0] w;
@@ -746,6 +752,8 @@ module tb_tx_link;
       end
       if (e.gen != drop_gen) fail("packet from before a link drop sent after it");
       if (e.late) fail("packet committed before the port left ACTIVE sent after it");
+      if (o_link_state == LINK_ACTIVE && e.sess != sess_now)
+        fail("packet of an ended session sent while ACTIVE");
       pkts_ok++;
       rx_pkt_lane_cnt[e.vl]++;
       sent_pcs[e.vl] += blocks_of(e.len);
@@ -760,9 +768,26 @@ module tb_tx_link;
     if (i_rst_n) begin
       // PCS beats
       if (o_tx_valid && !i_link_up) fail("beat offered with the link down");
+      // Outside ACTIVE only control beats leave, and a beat offered while
+      // ACTIVE that has waited for the PCS since
+      held_before = held_from_active;
+      if (o_tx_valid && i_tx_ready && o_link_state != LINK_ACTIVE) begin
+        if (held_before) begin
+          beats_past_restart++;
+        end else if (!(o_tx_start && o_tx_end && o_tx_data[0])) begin
+          fail("data beat sent outside ACTIVE");
+        end
+      end
+      held_from_active = o_tx_valid && !i_tx_ready &&
+          (o_link_state == LINK_ACTIVE || held_from_active);
+
+      // A restart cuts the packet open at the PCS, or the one the waiting beat
+      // opens, without its end beat
+      if (o_link_restart) cut_by_restart = 1'b1;
       if (o_tx_valid && i_tx_ready) begin
         if (o_tx_start) begin
-          if (pcs_open) fail("start beat inside a packet at the PCS");
+          if (pcs_open && !cut_by_restart) fail("start beat inside a packet at the PCS");
+          if (!held_before) cut_by_restart = 1'b0;
           pcs_beats.delete();
           pcs_bytes.delete();
           pcs_open = 1'b1;
@@ -781,6 +806,13 @@ module tb_tx_link;
       end
       if (!i_link_up || i_port_rst) pcs_open = 1'b0;
 
+      // A restart drops every packet begun at the staging head, except one
+      // whose last beat already waits for the PCS
+      if (o_link_restart) begin
+        foreach (exp_data[i]) if (exp_data[i].started) exp_data[i].risky = 1'b1;
+        foreach (exp_mgmt[i]) exp_mgmt[i].risky = 1'b1;
+      end
+
       // Staging pops
       if (o_st_pop) begin
         if (!i_st_valid || stq.size() == 0) begin
@@ -791,6 +823,7 @@ module tb_tx_link;
             // Find the packet in the expectation queue and mark its risk
             foreach (exp_data[i]) begin
               if (exp_data[i].data[0] == b.data) begin
+                exp_data[i].started = 1'b1;
                 exp_data[i].late  = exp_data[i].sess != sess_now;
                 if (exp_data[i].late && o_link_state == LINK_ACTIVE) late_in_active++;
                 exp_data[i].risky = (o_link_state != LINK_ACTIVE) || !i_link_up || i_port_rst ||
@@ -812,9 +845,7 @@ module tb_tx_link;
       end
 
       // Events
-      if (o_disc_evt[DISC_FLUSH]) flush_seen++;
-      if ((o_disc_evt & ~(NUM_DISC'(1) << DISC_FLUSH)) != '0)
-        fail("discard reason other than DISC_FLUSH");
+      flush_seen += int'(o_flush_count);
       if (o_tx_pkt) tx_pkt_lane_cnt[o_tx_pkt_lane]++;
       if (o_ecc != '0) fail("ECC event without a replay buffer");
       if (o_replay_room != (REPLAY_W + 1)'(REPLAY_BEATS))
@@ -1259,6 +1290,34 @@ module tb_tx_link;
       repeat (300) @(negedge i_clk);
       $display("[%0d] link bounce with LINK_QUIET 8 recovered", cycle);
       i_cfg.link_quiet = 16'd64;
+    end
+
+    // Partner restart with the PCS stalled
+    // The PCS holds ready low until the transmit pipeline and staging are full,
+    // then the partner restarts and ready returns 150 cycles later. Only the
+    // beat offered before the restart may leave before the first control beat.
+    for (int i = 0; i < 4; i++) begin
+      automatic int waited = 0;
+      automatic int restarts_before = dut_restarts_seen;
+      automatic int flushed_before = flush_seen;
+      repeat ($urandom_range(100, 400)) @(negedge i_clk);
+      ready_pct = 0;
+      while (stq.size() < STAGE_DEPTH / 2 && waited < 3000) begin
+        @(negedge i_clk);
+        waited++;
+      end
+      partner_port_reset(1);
+      while (dut_restarts_seen == restarts_before && waited < 6000) begin
+        @(negedge i_clk);
+        waited++;
+      end
+      if (dut_restarts_seen == restarts_before) fail("stalled restart: the DUT did not restart");
+      repeat (150) @(negedge i_clk);
+      ready_pct = 70;
+      wait_active(3000);
+      repeat (300) @(negedge i_clk);
+      $display("[%0d] stalled restart %0d: %0d packets flushed, %0d beats left after a restart",
+               cycle, i + 1, flush_seen - flushed_before, beats_past_restart);
     end
 
     // Threshold beats: long interval, limits moving

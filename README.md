@@ -64,7 +64,10 @@ What is built and runs at the top level:
 - A crossbar with one-hot column selects and a fixed three-cycle pipeline that
   never stalls, into a 64-beat SECDED-protected staging FIFO per output with
   admission counted at commit. A downed or reset output discards what its
-  staging FIFO holds and receives and counts it as DISC_FLUSH.
+  staging FIFO holds and receives and counts it as DISC_FLUSH. A restart
+  from ACTIVE drops every beat that the output issued before it and has not
+  yet offered to its PCS, and each flush, however many packets it holds,
+  reaches DISC_COUNT in one step.
 - Output VL arbitration with high and low weighted tables and the high limit.
 - Link-down failover, HOQ and switch lifetime discards, stranded-packet
   counting, per-port reset (registered once in each port), registers,
@@ -222,12 +225,9 @@ or a weakness found by reasoning or review. The tests named here are listed in
   change LEN and leave replay room and start-table entries charged (found by
   reasoning). While a management packet waits for its charge, the room shown
   to the allocator hides 2 beats, also for a 1-beat packet.
-- DISC_FLUSH reaches DISC_COUNT one packet a cycle, so with more than about
-  64 packets outstanding at a link drop and a small HOQ_LIMIT, counting ends
-  after HOQ_LIMIT ticks plus 64 cycles (found by reasoning). The
-  specification does not bound how many packets one link drop may abort at
-  an output, so the testbench's per-port DISC_FLUSH bound at a dropped output
-  is loose, and only the total over all ports is exact.
+- The specification does not bound how many packets one link drop may abort
+  at an output, so the testbench's per-port DISC_FLUSH bound at a dropped
+  output is loose, and only the total over all ports is exact.
 - The cases of the review of the input buffer's stranded-packet groups each
   have a directed test (`strand_retire_cycle`, `strand_retire_twice`,
   `strand_widened`, `strand_late`, `strand_commit`, `strand_verdict`,
