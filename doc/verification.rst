@@ -96,6 +96,11 @@ must be at least the packets sent after the last ACK that reached the port
 before the drop, less the packet cut short on the wire, and at most the
 packets sent after the last ACK that reached it 32 cycles before the drop.
 
+A host can also restart its link while the link stays up, as a reset of the
+host would. The port restarts when it takes the host's INIT, so a packet that
+arrived before the host's restart, or up to 64 cycles after it, may still
+leave after the handshake or be counted as DISC_FLUSH at the port.
+
 The beat on a host's pins when its link drops is for the next edge, at which
 the switch already sees the link down and must ignore it. The packet that the
 port was receiving is cut short if that beat continues it or the pins idle
@@ -179,8 +184,13 @@ Byte count               128 - 4 bytes on the first of several  FRAMING, LEN, CR
 Cut                      End flag removed, next packet starts   FRAMING, LEN, CRC
                          inside it
 Stray beat               A beat without start between packets   FRAMING
+Length beat              A packet of at most 4,160 bytes one    LEN
+                         beat longer than its LEN, CRC
+                         recomputed
 Stomp                    CRC sent stomped                       STOMP_RCVD
 Control beat             One CRC bit of a control beat flipped  CTL_BAD
+Control flags            A control beat with a good CRC and     CTL_BAD
+                         neither INIT nor INIT_ACK
 ======================== ====================================== ================================
 
 Tests
@@ -437,6 +447,55 @@ adaptive_pass        8     A 4,160-byte adaptive packet that fits no candidate's
                            credit, then 64-byte deterministic packets of its        left
                            block: they wait until it has left. Then a 64-byte
                            adaptive packet passes a waiting deterministic one.
+bad_hdr_seq          8     A one-beat data packet on VL 9 from one input and a      DISC_BAD_HDR, NAKs and
+                           400-byte management packet (LEN 100) from another, each  replays per input
+                           in sequence with a good CRC and five good single-beat
+                           packets right behind it to an idle output. Each bad
+                           packet is counted once as DISC_BAD_HDR, the good packets
+                           leave once and in order within 3,000 cycles, and with
+                           retry no NAK is sent and nothing is replayed.
+restart_flush        8     An output's PCS holds ``i_tx_ready`` low while one input Data beats before ACTIVE,
+                           sends it 150 single-beat packets. The output's host then packets delivered and
+                           restarts its link with the link up, and ``i_tx_ready``   flushed
+                           rises 150 cycles later. From the restart to the output's
+                           first control beat of ACTIVE no data beat may leave but
+                           the one offered before the restart, which the host
+                           drops. Every packet not delivered after the handshake is
+                           counted once as DISC_FLUSH, with retry the offered one
+                           too.
+init_ack_answer      8     Right after an idle ACTIVE port's interval control beat, Cycles to each answer
+                           its host sends INIT with INIT_ACK, a late copy of its
+                           CONFIRM beat, on four ports, alone and beside traffic on
+                           other ports. The port must answer with a control beat of
+                           ACTIVE within 48 cycles of taking the beat (32 for the
+                           beat to take effect and 16 for the transmit path) and
+                           must not restart.
+len_short            8     Single packets of 400, 4,160 and 256 bytes whose LEN is  Counters moved by each
+                           one beat short of their bytes, with the CRC good over    packet
+                           the bytes sent and a good packet behind each. Each moves
+                           ERR_COUNT[LEN] by 1 and no other receive error counter.
+ctl_neither          8     A control beat with a good CRC and neither INIT nor      Blocks and packets sent
+                           INIT_ACK moves CTL_BAD by 1, and its port stays ACTIVE.  against the credit
+                           Then a host that grants 100 blocks on VL 0 sends such a
+                           beat with every limit 1,500 blocks higher and no other
+                           control beat for 1,500 cycles, while twelve 4,160-byte
+                           packets are sent to it. The port must send at most 100
+                           blocks, and every packet leaves once credit returns.
+seq_after_write      8     On three VLs that an output does not credit, an input    Counts and replays per pair
+                           takes a single-beat packet with a CRC error and a good
+                           one right behind it for that output, so both are written
+                           and neither is committed. With retry DISC_BAD_PKT and
+                           DISC_SEQ each move by 1 and nothing else is counted, and
+                           without retry only DISC_BAD_PKT moves. Once credit
+                           returns the good packet leaves, after the replayed one
+                           with retry.
+flush_count          8     511 single-beat packets go to a host whose control beats Cycles to the last count
+                           are all lost, then its link drops with HOQ_LIMIT 100 and
+                           TIME_PRESCALE 0. With retry all 511 are counted as
+                           DISC_FLUSH within 164 cycles (HOQ_LIMIT ticks plus 64),
+                           no more while the link stays down and none at the next
+                           link init. The base build holds none of them and counts
+                           none.
 latency              32    First beat in to first beat out of an uncontended        Each figure and the worst
                            packet, five port pairs, 64 to 4,160 bytes, and
                            4,160-byte packets with idle cycles inside as a

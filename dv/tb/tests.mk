@@ -60,7 +60,14 @@ TOP_TESTS := \
 	reset_committed \
 	output_drop \
 	alternate_outputs \
-	dep_fail
+	dep_fail \
+	bad_hdr_seq \
+	restart_flush \
+	init_ack_answer \
+	len_short \
+	ctl_neither \
+	seq_after_write \
+	flush_count
 
 # Target measurements at 32 ports, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
