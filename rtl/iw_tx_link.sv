@@ -392,11 +392,6 @@ module iw_tx_link
     s_beat.held = s_store || (data_abort && pkt_store_r && !flush_now);
     s_beat.gone = s_more && (pkt_gone_r || (flush_now && pkt_store_r));
 
-    // Discard what is left of a packet cut by a restart or a link drop
-    // Only control beats are issued outside ACTIVE, so the rest of a packet
-    // begun in ACTIVE, its closing beat included, never reaches the PCS.
-    s_beat.discard = !ctl_issue && !active;
-
     // Widen a cut-short last beat so it can hold the CRC
     // A single beat keeps its header in front of the CRC, so the receiver
     // still reads the packet's VL and LEN.
@@ -410,6 +405,7 @@ module iw_tx_link
 
   // Pipeline, CRC and PCS register
   logic                    issue;
+  logic                    issue_discard;
   logic                    out_empty;
   logic                    wr_valid;
   tx_beat_t                wr_beat;
@@ -419,6 +415,11 @@ module iw_tx_link
 
   assign issue = ctl_issue || mgmt_issue || mgmt_second || data_issue || data_abort || rp_issue ||
       rp_abort;
+
+  // Drop the rest of a packet cut by a restart or a link drop
+  // Only control beats are issued outside ACTIVE, so the beat that closes a
+  // packet begun in ACTIVE never reaches the PCS.
+  assign issue_discard = issue && !ctl_issue && !active;
   assign flush_sender = data_drop && boundary && i_st_sb.start;
 
   iw_tx_out u_out (
@@ -430,6 +431,7 @@ module iw_tx_link
       .i_restart           (restart),
       .i_flush             (restart || i_port_rst || drop_now),
       .i_issue             (issue),
+      .i_issue_discard     (issue_discard),
       .i_beat              (s_beat),
       .i_crc_bytes         (s_crc_bytes),
       .o_room              (room),

@@ -13,6 +13,7 @@ module iw_tx_out
 
     // Sender
     input  logic                   i_issue,
+    input  logic                   i_issue_discard,
     input  tx_beat_t               i_beat,
     input  logic     [BYTES_W-1:0] i_crc_bytes,
     output logic                   o_room,
@@ -209,7 +210,7 @@ module iw_tx_out
     end else begin
       out_wait_r <= o_tx_valid && !i_tx_ready;
       if (out_load) begin
-        out_discard_r <= head.discard || i_restart || head_old;
+        out_discard_r <= i_restart || head_old;
       end
     end
   end
@@ -260,7 +261,9 @@ module iw_tx_out
 
   // Count the beats issued before the last flush
   // None of them is offered after the flush, and a packet of theirs that held
-  // an LSN was counted by it.
+  // an LSN was counted by it. The beat that closes a packet cut by the flush
+  // joins them. The sender issues it before any beat of the new session, so
+  // the beats counted are still the oldest in the pipeline.
   logic [PIPE_W-1:0] pipe_count;
   logic              out_stale;
 
@@ -272,8 +275,8 @@ module iw_tx_out
       stale_r <= '0;
     end else if (i_flush) begin
       stale_r <= pipe_count + PIPE_W'(i_issue) - PIPE_W'(out_take);
-    end else if (out_take && out_stale) begin
-      stale_r <= stale_r - PIPE_W'(1);
+    end else begin
+      stale_r <= stale_r + PIPE_W'(i_issue_discard) - PIPE_W'(out_take && out_stale);
     end
   end
 
@@ -311,8 +314,7 @@ module iw_tx_out
 
   // Fields not read here
   logic unused_fields;
-  assign unused_fields = ^{out_r.stomp, out_r.stored, out_r.discard, fifo_full, crc_q_full,
-      crc_q_count};
+  assign unused_fields = ^{out_r.stomp, out_r.stored, fifo_full, crc_q_full, crc_q_count};
 
   // Assertions
 `ifndef SYNTHESIS
@@ -352,6 +354,11 @@ module iw_tx_out
   assert property (@(posedge i_clk) disable iff (!check_on)
     o_tx_valid && (out_stale || i_restart) |-> out_wait_r)
   else $error("port %0d: beat issued before a flush offered after it", i_port);
+
+  a_discard_behind_old :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    i_issue_discard && !i_flush |-> stale_r == pipe_count)
+  else $error("port %0d: closing beat of a cut packet behind beats of a new session", i_port);
 
   a_offered_kept :
   assert property (@(posedge i_clk) disable iff (!check_on) out_wait_r |-> !out_discard)

@@ -11,9 +11,7 @@ package iw_tx_pkg;
 
   // Beat in flight to the PCS
   // A first transmission's beats are marked for the flush count: held while
-  // its LSN waits in the replay window, gone once a flush has counted it. A
-  // discarded beat belongs to a packet cut by a restart or a link drop and is
-  // dropped at the PCS register.
+  // its LSN waits in the replay window, gone once a flush has counted it.
   typedef struct packed {
     logic               start;
     logic               last;
@@ -24,7 +22,6 @@ package iw_tx_pkg;
     logic               first;
     logic               held;
     logic               gone;
-    logic               discard;
     logic [LANE_W-1:0]  lane;
     logic [BEAT_W-1:0]  data;
   } tx_beat_t;

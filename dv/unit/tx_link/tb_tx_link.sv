@@ -1316,7 +1316,7 @@ module tb_tx_link;
       ready_pct = 70;
       wait_active(3000);
       repeat (300) @(negedge i_clk);
-      $display("[%0d] stalled restart %0d: %0d packets flushed, %0d beats left after a restart",
+      $display("[%0d] stalled restart %0d: %0d packets flushed, %0d offered beats sent after restarts so far",
                cycle, i + 1, flush_seen - flushed_before, beats_past_restart);
     end
 
