@@ -566,11 +566,11 @@ because an offered beat must hold. At the restart the link records how many
 beats the pipeline holds, and each of them is dropped at the PCS register as
 it arrives there, one a cycle and without waiting for the PCS. The sender then
 closes the packet it was issuing with one closing beat, pops the rest of that
-packet from the staging FIFO and discards it. Every beat issued outside
-ACTIVE except a control beat carries a discard flag, so the closing beat and
-the second beat of a management packet are dropped in the same way. The
-dropped beats still pass through the CRC, and the first control beat of INIT
-or CONFIRM leaves the PCS register behind them. A packet whose last beat is
+packet from the staging FIFO and discards it. The closing beat, or the second
+beat of a management packet, joins the count, because the sender issues it
+before any control beat of INIT or CONFIRM. The dropped beats still pass
+through the CRC, and the first control beat of the new session leaves the PCS
+register behind them. A packet whose last beat is
 dropped is counted there as DISC_FLUSH, unless it holds an LSN, which the
 replay buffer's flush counts.
 

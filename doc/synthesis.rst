@@ -358,15 +358,15 @@ Make target                                                         Worst       
                                                                     slack (ps)  slack (ps)
 ==================================================================  ==========  ==========  ============  ===========
 ``make synth-unit UNIT=iw_regs``                                    +163.7      +3          185,985       this release
-``make synth-unit UNIT=iw_err_mon``                                 +260.4      +48         134,655       this release
+``make synth-unit UNIT=iw_err_mon``                                 +234.8      +10         142,582       digest 42606ffe4b58
 ``make synth-unit UNIT=iw_rx_link``                                 +124.1      +22         21,887        this release
 ``make synth-unit UNIT=iw_xbar``                                    +98.3       +1          1,652,801     this release
-``make synth-unit UNIT=iw_tx_link``                                 -132.1      -46         63,843        digest b6d21eb4ad8a
+``make synth-unit UNIT=iw_tx_link``                                 -116.4      -42         64,295        digest 42606ffe4b58
 ``make synth-unit UNIT=iw_port``                                    -407.4      -105        201,364       digest b6d21eb4ad8a
 ``make synth-unit UNIT=iw_order_window``                            -55.0       -79         36,290        digest 0f9e074f4511
 ``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        before the last lane queue and credit changes
 ``make synth-unit UNIT=iw_sw_alloc``                                -1,575.7    -1,240      2,599,453     scheduled starts
-``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``          -108.5      -48         42,046        see below
+``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``          -108.5      -48         41,588        see below
 ==================================================================  ==========  ==========  ============  ===========
 
 The worst paths of the runs of this release are these. Each run's
@@ -377,12 +377,12 @@ Unit            Start                                    End                    
 ==============  =======================================  =============================================  =====================================
 ``iw_regs``     ``i_mtx_done[4]``                        ``u_mtx.valid_r[15]``, 12 cells                ``u_global.ctl_interval_r`` to
                                                                                                         ``o_cfg``
-``iw_err_mon``  ``i_rst_n``                              ``g_port[18].u_port.rdata_r[30]``, 10 cells    not read
+``iw_err_mon``  ``i_rst_n``                              ``g_port[25].u_port.rdata_r[31]``, 11 cells    not read
 ``iw_rx_link``  ``u_verdict.pipe_r``                     ``u_verdict.blocks_r[95]``, 27 cells           not read
 ``iw_xbar``     ``g_col[0].u_stage.ram_count_r[4]``      ``g_col[0].u_stage.ram_count_r[6]``, 14 cells  ``g_col[18].u_stage.head_rd_r[1]``
                                                                                                         to ``o_col_sb[384]``, +1 ps
-``iw_tx_link``  ``i_st_sb[20]``                          ``g_replay.u_replay.win_inc_r[10]``, 19 cells  ``i_link_up`` to ``o_tx_valid``,
-                                                                                                        -46 ps
+``iw_tx_link``  ``i_charge[17]``                         ``g_replay.u_replay.room_r[0]``, 24 cells      ``i_link_up`` to ``o_tx_valid``,
+                                                                                                        -42 ps
 ==============  =======================================  =============================================  =====================================
 
 The runs were made on a shared machine with a load of about 40 on 8 cores.
@@ -400,24 +400,36 @@ Transmit link layer
 ~~~~~~~~~~~~~~~~~~~
 
 With its inputs at their neighbours' delays, the transmit link layer with
-retry misses the clock by 132.1 ps by the timing report and by 46 ps by the
-estimate, with 25 failing endpoints and 63,843 cells. The run was made with
+retry misses the clock by 116.4 ps by the timing report and by 42 ps by the
+estimate, with 16 failing endpoints and 64,295 cells. The run was made with
 ``SYN_THREADS=2`` on sources whose digest in ``summary.txt`` is
-``b6d21eb4ad8a``. The failing groups are these:
+``42606ffe4b58``, which drop the transmit pipeline's beats at a restart and
+hand DISC_FLUSH to the error monitor as one count. The failing groups are
+these:
 
 ===============================  ==============================================  =========  ==========
 Start                            End                                             Endpoints  Slack (ps)
 ===============================  ==============================================  =========  ==========
-``i_st_sb``                      ``g_replay.u_replay.win_inc_r``                 5          -132.1
-``i_st_sb``                      ``g_replay.u_replay.win_count_r``               4          -132.1
-``i_charge``                     ``g_replay.u_replay.room_r``                    10         -130.7
-``i_link_up``                    ``o_tx_valid``                                  1          -118.7
-``i_link_up``                    ``o_link_active_nxt``                           1          -106.4
-``i_charge``                     ``u_credit.credit_r``                           4          -55.9
+``i_charge``                     ``g_replay.u_replay.room_r``                    9          -116.4
+``i_link_up``                    ``o_tx_valid``                                  1          -109.9
+``i_link_up``                    ``o_link_active_nxt``                           1          -109.9
+``i_st_sb``                      ``g_replay.u_replay.win_inc_r``                 2          -53.7
+``i_st_sb``                      ``g_replay.u_replay.win_count_r``               2          -53.7
+``i_charge``                     ``u_credit.credit_r``                           1          -5.7
 ===============================  ==============================================  =========  ==========
 
-Inside the port (``make synth-unit UNIT=iw_port``, same sources) the transmit
-link keeps 6 failing endpoints. Its groups are ``i_link_up`` to
+The same run on the sources before these changes (digest ``a6f69275e1d8``)
+gave -132.1 ps with 25 failing endpoints, -130.7 ps on the charge to the room
+register, -118.7 ps from ``i_link_up`` to ``o_tx_valid``, -106.4 ps to
+``o_link_active_nxt`` and -55.9 ps on the charge to the credit counters. The
+PCS register's drop at a restart enters ``o_tx_valid`` from registers, so
+``i_link_up`` still meets a single AND gate before the output. The logic of
+``o_link_active_nxt`` did not change, and a run with the answer to a late
+CONFIRM copy alone already gave it -109.9 ps, which shows how far these paths
+move between runs of nearly equal sources.
+
+Inside the port (``make synth-unit UNIT=iw_port``, sources digest
+``b6d21eb4ad8a``) the transmit link keeps 6 failing endpoints. Its groups are ``i_link_up`` to
 ``o_tx_valid`` (-106.1 ps), the start table's read row to
 ``g_replay.u_replay.room_r`` (-24.1 ps, 3 endpoints), ``i_charge`` to
 ``u_credit.credit_r`` (-4.1 ps) and ``i_st_sb`` to
@@ -474,7 +486,7 @@ specification requires that a port offers nothing while ``i_link_up`` is low.
 ``o_link_active_nxt`` follows the same rule for the receive link. Meeting
 these two paths needs the specification to allow one more cycle after the
 fall. Without retry (``UNIT_PARAMS=RETRY_EN=0``, sources digest
-``5eb8fb29714b``) these two paths are the only ones that fail, at -108.5 ps.
+``42606ffe4b58``) these two paths are the only ones that fail, at -108.5 ps.
 The synthesis results vary by up to about 100 ps on the charge paths between
 runs of sources that differ only in unrelated logic, so the charge paths were
 not tuned further.

@@ -145,10 +145,10 @@ Figures from the team simulator unless the row says otherwise.
 | Allocator at 450 MHz, slow corner, 32 ports | met | missed by 1,575.7 ps (-1,240 ps estimated, 2,599,453 cells) in the first cycle of the allocation loop, on sources before its last three changes | `make synth-unit UNIT=iw_sw_alloc` |
 | One port at 450 MHz, slow corner, 32 ports | met | missed by 407.4 ps (-105 ps estimated) with the allocator, monitor and register inputs at their neighbours' delays, worst in the input buffer's lane queues, on sources digest b6d21eb4ad8a | `make synth-unit UNIT=iw_port` |
 | Ordering window at 450 MHz, slow corner, 32 ports | met | missed by 55.0 ps (-79 ps estimated, 36,290 cells) with its inputs at their neighbours' delays, on sources digest 0f9e074f4511, only on the outputs that the port reset clears | `make synth-unit UNIT=iw_order_window` |
-| Transmit link layer with retry at 450 MHz, slow corner | met | missed by 132.1 ps (-46 ps estimated, 25 failing endpoints) with its inputs at their neighbours' delays; `i_link_up` to `o_tx_valid` cannot meet its budgets under the specification's cycle rules (Iwate-SW synthesis, "Transmit link layer") | `make synth-unit UNIT=iw_tx_link` |
+| Transmit link layer with retry at 450 MHz, slow corner | met | missed by 116.4 ps (-42 ps estimated, 16 failing endpoints) with its inputs at their neighbours' delays; `i_link_up` to `o_tx_valid` cannot meet its budgets under the specification's cycle rules (Iwate-SW synthesis, "Transmit link layer") | `make synth-unit UNIT=iw_tx_link` |
 | Registers at 450 MHz, slow corner, 32 ports | met | +163.7 ps, +3 ps estimated, on the previous release's sources (the register map has since gained RD_UNDERRUN) | `make synth-unit UNIT=iw_regs` |
 | Crossbar with RAM staging FIFOs at 450 MHz, slow corner, 32 ports | met | +98.3 ps, +1 ps estimated, 1,652,801 cells with 627 register-file macros | `make synth-unit UNIT=iw_xbar` |
-| Error monitor at 450 MHz, slow corner, 32 ports | met | +260.4 ps, +48 ps estimated, on the previous release's sources, before the RD_UNDERRUN and staging ECC counters | `make synth-unit UNIT=iw_err_mon` |
+| Error monitor at 450 MHz, slow corner, 32 ports | met | +234.8 ps, +10 ps estimated, with DISC_FLUSH taken as one count a cycle, on sources digest 42606ffe4b58 | `make synth-unit UNIT=iw_err_mon` |
 | Receive link layer at 450 MHz, slow corner | met | +124.1 ps, +22 ps estimated, on the previous release's sources, before its position became an input | `make synth-unit UNIT=iw_rx_link` |
 | Mutant table, 32 single-line faults | every row killed, proved equivalent or one of at most two waivers | 29 of 32 killed, m20 proved equivalent at 4 ports, m03 and m37 survive the allocator's unit test and are listed as known issues | `make mutants` |
 | Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.818 to 0.824 beat a cycle over 50,000 cycles (seeds 1 to 3), mean 0.831 to 0.832; 0.736 to 0.739 with a three-cycle loop; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry all of the offered load; the loop as first planned gives 0.779 | `make model-start` |
@@ -192,7 +192,7 @@ or a weakness found by reasoning or review. The tests named here are listed in
   three-cycle loop, under the 0.78 required.
 - One port misses 450 MHz by 407.4 ps (-105 ps estimated, `make synth-unit
   UNIT=iw_port`), worst in the input buffer's lane queues, free counts and
-  the window's pop lane decode. The transmit link misses by 132.1 ps on its
+  the window's pop lane decode. The transmit link misses by 116.4 ps on its
   own (`make synth-unit UNIT=iw_tx_link`): `i_link_up` to `o_tx_valid` and
   `o_link_active_nxt` cannot meet their budgets while the port must offer
   nothing and be DOWN in the cycle `i_link_up` is low, and the charge to the
