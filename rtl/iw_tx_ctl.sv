@@ -328,6 +328,12 @@ module iw_tx_ctl
     else $error("port %0d: NAK request lost", i_port);
   end
 
+  a_answer_kept :
+  assert property (@(posedge i_clk) disable iff (!check_on)
+    (state_r == HS_ACTIVE) && (state_nxt == HS_ACTIVE) && ctl_init && ctl_ack && !i_ctl_issue
+      |=> answer_r && (o_ctl_req || (settle_r != '0)))
+  else $error("port %0d: INIT with INIT_ACK in ACTIVE left without a control beat request", i_port);
+
   a_down_without_link :
   assert property (@(posedge i_clk) disable iff (!check_on) !i_link_ok |=> o_state == LINK_DOWN)
   else $error("port %0d: link state not DOWN after the link fell", i_port);
