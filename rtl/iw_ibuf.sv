@@ -243,10 +243,13 @@ module iw_ibuf
   logic  [      BEATS_W-1:0]                  arr_beats;
   logic  [       TIME_W-1:0]                  arr_time;
   logic                                       arr_bad;
+  logic                                       arr_seq;
   logic                                       vrd_valid;
   logic                                       vrd_bad;
+  logic                                       vrd_seq;
   logic  [       CELL_W-1:0]                  vrd_head;
   logic  [    NUM_CELLS-1:0]                  bad;
+  logic  [    NUM_CELLS-1:0]                  seq;
   logic  [              1:0][     CELL_W-1:0] query_head;
   logic  [              1:0]                  query_pend;
   logic  [              1:0]                  query_cut;
@@ -313,10 +316,13 @@ module iw_ibuf
       .o_arr_beats   (arr_beats),
       .o_arr_time    (arr_time),
       .o_arr_bad     (arr_bad),
+      .o_arr_seq     (arr_seq),
       .o_vrd_valid   (vrd_valid),
       .o_vrd_bad     (vrd_bad),
+      .o_vrd_seq     (vrd_seq),
       .o_vrd_head    (vrd_head),
       .o_bad         (bad),
+      .o_seq         (seq),
       .i_query_head  (query_head),
       .o_query_pend  (query_pend),
       .o_query_cut   (query_cut)
@@ -346,6 +352,7 @@ module iw_ibuf
     push_desc.credits  = arr_credits;
     push_desc.arrival  = arr_time;
     push_desc.bad      = arr_bad;
+    push_desc.seq      = arr_seq;
   end
 
   // Hold the descriptor a cycle ahead of the queues
@@ -373,6 +380,7 @@ module iw_ibuf
   always_comb begin
     queue_desc     = queue_desc_r;
     queue_desc.bad = queue_desc_r.bad || (vrd_bad && (vrd_head == queue_desc_r.head));
+    queue_desc.seq = queue_desc_r.seq || (vrd_seq && (vrd_head == queue_desc_r.head));
   end
 
   // Register the drain state ahead of the groups
@@ -436,8 +444,10 @@ module iw_ibuf
       .i_push_tag  (push_tag),
       .i_epoch     (epoch),
       .i_vrd_bad   (vrd_bad),
+      .i_vrd_seq   (vrd_seq),
       .i_vrd_head  (vrd_head),
       .i_bad       (bad),
+      .i_seq       (seq),
       .o_q_valid   (o_q_valid),
       .o_q_desc    (o_q_desc),
       .i_q_pop     (q_pop),

@@ -21,10 +21,12 @@ module iw_ibuf_laneq
     // Group epochs: a head whose tag names an older epoch is retired
     input logic [NUM_GROUPS-1:0] i_epoch,
 
-    // Verdict known bad this cycle, and every verdict known bad before
+    // Verdict known bad this cycle, and every verdict known bad before, with those for sequence
     input logic                 i_vrd_bad,
+    input logic                 i_vrd_seq,
     input logic [   CELL_W-1:0] i_vrd_head,
     input logic [NUM_CELLS-1:0] i_bad,
+    input logic [NUM_CELLS-1:0] i_seq,
 
     // Lane queue heads to the window
     output logic  [NUM_LANES-1:0] o_q_valid,
@@ -161,6 +163,7 @@ module iw_ibuf_laneq
     fill_desc.credits  = fill_stored.credits;
     fill_desc.arrival  = fill_stored.arrival;
     fill_desc.bad      = i_bad[fill_head_r] || (i_vrd_bad && (i_vrd_head == fill_head_r));
+    fill_desc.seq      = i_seq[fill_head_r] || (i_vrd_seq && (i_vrd_head == fill_head_r));
   end
 
   assign o_ecc_single = fill_valid_r && (fill_single || (fill_more_r && next_single));
@@ -467,6 +470,7 @@ module iw_ibuf_laneq
         marked[e] = front_r[l][e];
         if (i_vrd_bad && (front_r[l][e].head == i_vrd_head)) begin
           marked[e].bad = 1'b1;
+          marked[e].seq = i_vrd_seq;
         end
       end
       pop = lane_pop[l];

@@ -92,13 +92,16 @@ module iw_ibuf_wr
     output logic  [      BEATS_W-1:0] o_arr_beats,
     output logic  [       TIME_W-1:0] o_arr_time,
     output logic                      o_arr_bad,
+    output logic                      o_arr_seq,
 
     // Verdict of a stored packet this cycle, known bad, and every verdict
     // known bad before
     output logic                 o_vrd_valid,
     output logic                 o_vrd_bad,
+    output logic                 o_vrd_seq,
     output logic [   CELL_W-1:0] o_vrd_head,
     output logic [NUM_CELLS-1:0] o_bad,
+    output logic [NUM_CELLS-1:0] o_seq,
 
     // Verdict still to come for the packets at these heads, and a packet past
     // its LEN waiting for its verdict
@@ -449,22 +452,28 @@ module iw_ibuf_wr
     end
   end
 
-  // Record known-bad packets by head
+  // Record known-bad packets by head, and those dropped for sequence
   logic [NUM_CELLS-1:0] bad_r;
+  logic [NUM_CELLS-1:0] seq_r;
   logic                 vrd_bad;
+  logic                 vrd_seq;
 
   // A packet cut at its LEN counts as bad whatever its verdict
   assign vrd_bad = tail_out.valid && tail_out.stored && ((i_vrd != VRD_GOOD) || tail_out.cut);
+  assign vrd_seq = vrd_bad && (i_vrd == VRD_SEQ);
 
   always_ff @(posedge i_clk) begin
     if (clear) begin
       bad_r <= '0;
+      seq_r <= '0;
     end else begin
       if (tail_out.valid && tail_out.stored) begin
         bad_r[tail_out.head] <= vrd_bad;
+        seq_r[tail_out.head] <= vrd_seq;
       end
       if (accept) begin
         bad_r[wr_cell] <= 1'b0;
+        seq_r[wr_cell] <= 1'b0;
       end
     end
   end
@@ -515,8 +524,10 @@ module iw_ibuf_wr
   assign o_arr_beats = arrival_out.beats;
   assign o_arr_time = arrival_out.arrival;
   assign o_arr_bad = bad_r[arrival_out.head] || (vrd_bad && (tail_out.head == arrival_out.head));
+  assign o_arr_seq = seq_r[arrival_out.head] || (vrd_seq && (tail_out.head == arrival_out.head));
   assign o_vrd_valid = tail_out.valid && tail_out.stored;
   assign o_vrd_bad = vrd_bad;
+  assign o_vrd_seq = vrd_seq;
   assign o_tail_valid = tail_out.valid && (tail_out.lane < LANE_W'(NUM_DATA_VLS));
   assign o_tail_stored = tail_out.stored;
   assign o_tail_drop = tail_out.counted && ((i_vrd == VRD_BAD) || (i_vrd == VRD_SEQ));
@@ -524,6 +535,7 @@ module iw_ibuf_wr
   assign o_tail_credits = tail_out.credits;
   assign o_vrd_head = tail_out.head;
   assign o_bad = bad_r;
+  assign o_seq = seq_r;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -87,6 +87,7 @@ module iw_order_lane
 
   // Discard state
   logic  [        SLOTS-1:0]                    bad_r;
+  logic  [        SLOTS-1:0]                    seq_r;
   logic  [        SLOTS-1:0]                    stranded_r;
   logic  [        SLOTS-1:0]                    stranded_nxt;
   logic  [        SLOTS-1:0]                    expired_r;
@@ -318,7 +319,7 @@ module iw_order_lane
     for (int j = 0; j < SLOTS; j++) begin
       o_disc_reason[j] = DISC_NONE;
       if (bad_r[j]) begin
-        o_disc_reason[j] = DISC_BAD_PKT;
+        o_disc_reason[j] = seq_r[j] ? DISC_SEQ : DISC_BAD_PKT;
       end else if (stranded_r[j]) begin
         o_disc_reason[j] = DISC_STRANDED;
       end else if (expired_r[j]) begin
@@ -439,6 +440,7 @@ module iw_order_lane
       pred_r       <= '0;
       broken_r     <= '0;
       bad_r        <= '0;
+      seq_r        <= '0;
       stranded_r   <= '0;
       expired_r    <= '0;
       hoq_r        <= '0;
@@ -460,8 +462,10 @@ module iw_order_lane
         if (fill_at[j]) begin
           gen_r[j] <= gen_r[j] + GEN_W'(1);
           bad_r[j] <= fill_desc.bad;
+          seq_r[j] <= fill_desc.seq;
         end else if (!live_nxt[j]) begin
           bad_r[j] <= 1'b0;
+          seq_r[j] <= 1'b0;
         end
       end
     end

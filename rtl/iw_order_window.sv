@@ -344,8 +344,9 @@ module iw_order_window
 
   a_window_reasons :
   assert property (@(posedge i_clk) disable iff (!rst_n)
-      (o_disc_evt & ~(NUM_DISC'(1) << DISC_BAD_PKT | NUM_DISC'(1) << DISC_HOQ |
-                      NUM_DISC'(1) << DISC_LIFETIME | NUM_DISC'(1) << DISC_STRANDED)) == '0)
+      (o_disc_evt & ~(NUM_DISC'(1) << DISC_BAD_PKT | NUM_DISC'(1) << DISC_SEQ |
+                      NUM_DISC'(1) << DISC_HOQ | NUM_DISC'(1) << DISC_LIFETIME |
+                      NUM_DISC'(1) << DISC_STRANDED)) == '0)
   else $error("port %0d: window raised a reason it does not own", i_port);
 
 endmodule

@@ -205,6 +205,7 @@ package iw_pkg;
     logic [PKT_CREDITS_W-1:0] credits;
     logic [TIME_W-1:0]        arrival;
     logic                     bad;
+    logic                     seq;
   } desc_t;
 
   // Allocator request from one window lane, normal or dependent on a pending packet

@@ -395,8 +395,32 @@ module iw_port
       .o_tx_pkt_lane    (o_tx_pkt_lane)
   );
 
-  // Merge unit events; each reason has one source unit
-  assign o_disc_evt = rx_disc | lkp_disc | buf_disc | win_disc | tx_disc;
+  // Pass the window's DISC_SEQ in a cycle that the receive link leaves free
+  // Both units count DISC_SEQ, and the counter takes one event of a reason a cycle. The receive
+  // link can count one in many cycles in a row, so the window's events wait in a count.
+  localparam int SEQ_OWED_W = CELL_W + 1;
+
+  logic [SEQ_OWED_W-1:0] seq_owed_r;
+  logic                  seq_pass;
+  logic [  NUM_DISC-1:0] win_other;
+
+  assign seq_pass = !rx_disc[DISC_SEQ] && (win_disc[DISC_SEQ] || (seq_owed_r != '0));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_owed_r <= '0;
+    end else begin
+      seq_owed_r <= seq_owed_r + SEQ_OWED_W'(win_disc[DISC_SEQ]) - SEQ_OWED_W'(seq_pass);
+    end
+  end
+
+  always_comb begin
+    win_other           = win_disc;
+    win_other[DISC_SEQ] = seq_pass;
+  end
+
+  // Merge unit events; each other reason has one source unit
+  assign o_disc_evt = rx_disc | lkp_disc | buf_disc | win_other | tx_disc;
 
   // Count ACK or NAK outside the window with bad control beats
   // The transmit link flags a good beat in the cycle the receive link hands
@@ -422,10 +446,14 @@ module iw_port
 
   a_disc_sources_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((rx_disc & (lkp_disc | buf_disc | win_disc | tx_disc))
+    ((rx_disc & (lkp_disc | buf_disc | win_other | tx_disc))
      | (lkp_disc & (buf_disc | win_disc | tx_disc))
      | (buf_disc & (win_disc | tx_disc))
      | (win_disc & tx_disc)) == '0);
+
+  a_seq_owed_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&seq_owed_r))
+  else $error("port %0d: DISC_SEQ events of the window overflow their count", i_port);
 `endif
 
 endmodule

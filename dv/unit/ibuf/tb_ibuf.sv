@@ -370,6 +370,9 @@ module tb_ibuf #(
     r = $urandom_range(99);
     if (r < p_bad) begin
       p.verdict = ($urandom_range(1) == 0) ? VRD_BAD : VRD_STOMP;
+      if (RETRY_EN && (lane != MGMT_LANE) && ($urandom_range(2) == 0)) begin
+        p.verdict = VRD_SEQ;
+      end
     end
     if ((p.beats > 1) && ($urandom_range(99) < p_trunc)) begin
       p.written = $urandom_range(p.beats - 1, 1);
@@ -626,10 +629,12 @@ module tb_ibuf #(
       p.vrd_seen = 1'b1;
       vrd_id_at[cyc] = e.id;
 
-      // Take a bad packet out of blocks received and replay it, as the retry link does
+      // Take a bad or out-of-sequence packet out of blocks received and replay it, as the retry
+      // link does
       // The replay goes ahead of other packets with no new charge.
       // A refused packet was never counted and is already being replayed.
-      if (RETRY_EN && (p.lane != MGMT_LANE) && (p.verdict == VRD_BAD) && p.dut_stored) begin
+      if (RETRY_EN && (p.lane != MGMT_LANE) && ((p.verdict == VRD_BAD) || (p.verdict == VRD_SEQ))
+          && p.dut_stored) begin
         Packet r;
         blocks[p.lane] = blocks[p.lane] - CREDIT_W'(p.credits);
         replay_owed[p.lane] += p.credits;
@@ -846,6 +851,14 @@ module tb_ibuf #(
           id,
           d.bad,
           exp_bad,
+          p.vrd_cycle,
+          cyc
+          ));
+    check(d.seq == (exp_bad && (p.verdict == VRD_SEQ)), $sformatf(
+          "packet %0d: sequence flag %0b with verdict %s (verdict cycle %0d, pop %0d)",
+          id,
+          d.seq,
+          p.verdict.name(),
           p.vrd_cycle,
           cyc
           ));

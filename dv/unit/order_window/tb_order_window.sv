@@ -192,7 +192,7 @@ module tb_order_window;
     h  = hidx(c - 1);
     ht = hidx(c - 2);
     if (pk[id].desc.bad) begin
-      return DISC_BAD_PKT;
+      return pk[id].desc.seq ? DISC_SEQ : DISC_BAD_PKT;
     end
     stranded = 1;
     for (int k = 0; k < NUM_CAND; k++) begin
@@ -277,6 +277,7 @@ module tb_order_window;
     d.credits = PKT_CREDITS_W'($urandom_range(65, 1));
     d.block = LID_W'($urandom_range(blocks - 1) * 4);
     d.bad = ($urandom_range(99) < bad_pct);
+    d.seq = d.bad && ($urandom_range(1) == 0);
     d.arrival = time_now - TIME_W'(($urandom_range(99) < old_pct) ? $urandom_range(400) : 0);
     d.adaptive = ADAPTIVE_EN && lane != MGMT_LANE && ($urandom_range(99) < adaptive_pct);
     n = d.adaptive ? (($urandom_range(1) == 0) ? 2 : 4) : 1;
@@ -1048,7 +1049,7 @@ module tb_order_window;
         $display(
             "tb_order_window: cycle %0d, %0d packets, %0d commits (%0d dependent), %0d discards",
             c, n_gen, n_commit, n_dep_commit,
-            n_disc[DISC_BAD_PKT] + n_disc[DISC_HOQ] + n_disc[DISC_LIFETIME] + n_disc[DISC_STRANDED]);
+            n_disc[DISC_BAD_PKT] + n_disc[DISC_SEQ] + n_disc[DISC_HOQ] + n_disc[DISC_LIFETIME] + n_disc[DISC_STRANDED]);
       end
       // Check the generations right after each port reset
       if (!reset_now && port_rst) begin
@@ -1080,15 +1081,15 @@ module tb_order_window;
         "tb_order_window: %0d requests masked as slow, %0d commits of packets marked slow after their request",
         n_slow_masked, n_slow_commit);
     $display(
-        "tb_order_window: discards bad %0d, hoq %0d, lifetime %0d, stranded %0d, reset drops %0d",
-        n_disc[DISC_BAD_PKT], n_disc[DISC_HOQ], n_disc[DISC_LIFETIME], n_disc[DISC_STRANDED],
-        n_reset_drop);
+        "tb_order_window: discards bad %0d, sequence %0d, hoq %0d, lifetime %0d, stranded %0d, reset drops %0d",
+        n_disc[DISC_BAD_PKT], n_disc[DISC_SEQ], n_disc[DISC_HOQ], n_disc[DISC_LIFETIME],
+        n_disc[DISC_STRANDED], n_reset_drop);
     $display("tb_order_window: %0d adaptive commits, %0d adaptive passes of an older same block",
              n_adaptive_commit, n_blocked);
 
     // Require that every path was taken
     if (n_commit == 0 || n_dep_commit == 0 || n_chain_deep == 0 || n_pred_fail == 0 ||
-        n_paced == 0 || n_slow_masked == 0 || n_disc[DISC_BAD_PKT] == 0 ||
+        n_paced == 0 || n_slow_masked == 0 || n_disc[DISC_BAD_PKT] == 0 || n_disc[DISC_SEQ] == 0 ||
         n_disc[DISC_HOQ] == 0 || n_disc[DISC_LIFETIME] == 0 || n_disc[DISC_STRANDED] == 0 ||
         n_reset_drop == 0 || (ADAPTIVE_EN && (n_adaptive_commit == 0 || n_blocked == 0))) begin
       fail("a path was never taken");

@@ -243,8 +243,6 @@ or a weakness found by reasoning or review. The tests named here are listed in
   cycles. `strand_masks` and `strand_four` measure the counting time by
   polling two input counters, so the figure can be late by one pass of two
   reads.
-- Packets dropped for sequence at their verdict after they were written are
-  counted as DISC_BAD_PKT instead of DISC_SEQ (found by reasoning, no test).
 - A packet with a long stretch of idle cycles right after its header is not
   marked slow, because the receive link's framer holds each beat until the
   next one arrives, so the buffer never sees the stretch and the packet is
