@@ -309,6 +309,30 @@ When a predecessor fails, the window marks the dependent that was presented
 after it as broken. A broken packet ends every chain until its own outcome is
 due, even if the failed predecessor is presented again in the meantime.
 
+Among the packets of a lane that can bid in a cycle, the lane presents the
+first in its rank order. A refilled slot ranks behind every other slot of the
+lane, and a slot whose presentation failed moves behind every other slot in
+the cycle its outcome is due, ahead of a slot refilled in the same cycle. The
+rank is therefore the age order until a presentation fails. It decides only
+which of the packets that may bid goes first, so the order rule, the chains and
+their pacing stay as above, and a flow whose packets all commit keeps its rate.
+The rank is a registered matrix beside the age matrix. In the cycle a slot's
+outcome is due, the choice ranks that slot last without looking at the commit,
+which arrives late in the cycle. A committed slot cannot bid, so this gives the
+same choice as the registered rank of the next cycle.
+
+The rank keeps packets that cannot commit from holding out the rest of their
+lane. Credit is not part of an output's availability, so a packet without
+credit can bid whenever it is not pending. Three one-beat packets of one flow
+without credit would be presented in three cycles in a row, the first as a
+normal request and the others as dependents, and the first could bid again
+in the fourth, so a lane that always presented its oldest packet that can bid
+would never present its fourth slot. With the rank, each slot ranked ahead of a packet that can bid
+is presented at most once before it commits and leaves or fails and moves
+behind it. A packet that can bid is therefore passed over in at most
+``SLOTS`` - 1 (3) cycles in which it can bid, whether or not any packet of the
+lane can commit, and an assertion in ``iw_order_lane`` checks this bound.
+
 The window registers the time base before its head-of-queue and lifetime
 checks, so every stamp and age in the window lags ``i_time`` by one cycle.
 
@@ -722,16 +746,18 @@ the lag of the registered occupancy, about 48 beats. ``STAGE_DEPTH`` rounds
 this up to the next power of two.
 
 The start path model (``make model-start``) plays packets through the
-allocation loop, the booking counts, the dependent requests, simple VL classes
-and lane tiers, and the staging admission at 32 ports, one cycle at a time,
-for 50,000 cycles after 1,000 cycles of warm-up, as long as the throughput
-test measures. It leaves out credit and candidate ranking, replay room, VL
-weights and tables, adaptive routing, management traffic, discards, resets,
-slow packets, the input buffer's banks, control beats and latency. Its
-figures for the design described here, with the round using the registered
-matches of the round just ahead, are below, beside the loop exactly as first
-planned. Figures for uniform traffic are ranges over seeds 1 to 3 unless a
-single seed is named.
+allocation loop, the booking counts, the window's rank, dependent requests and
+broken chains, simple VL classes and lane tiers, and the staging admission at
+32 ports, one cycle at a time, for 50,000 cycles after 1,000 cycles of
+warm-up, as long as the throughput test measures. It leaves out credit and
+candidate ranking, replay room, VL weights and tables, adaptive routing,
+management traffic, discards, resets, slow packets, output availability, the
+input buffer's banks, control beats and latency. An output can be given no
+credit on a VL, which masks every request for it in the round. Its figures
+for the design described here, with the round using the registered matches of
+the round just ahead, are below, beside the loop exactly as first planned.
+Figures for uniform traffic are ranges over seeds 1 to 3 unless a single seed
+is named.
 
 .. list-table::
    :header-rows: 1
@@ -743,38 +769,53 @@ single seed is named.
      - Loop as first planned
    * - 256-byte packets to uniform outputs on 8 VLs: least output, beats a cycle
      - at least 0.78
-     - 0.818 to 0.824 (mean 0.831 to 0.832)
-     - 0.779 (seed 1)
+     - 0.829 to 0.835 (mean 0.843 to 0.844)
+     - 0.778 (seed 1)
    * - The same, offered at full load: least output, beats a cycle
      -
-     - 0.813 to 0.823
-     - 0.774 (seed 1)
+     - 0.823 to 0.832
+     - 0.772 (seed 1)
    * - The same with a three-cycle loop (seeds 1 and 2)
      -
-     - 0.736 to 0.739
+     - 0.743 to 0.747
+     -
+   * - The same with each lane presenting its oldest packet that can bid (seed 1)
+     -
+     - 0.825
      -
    * - 128-byte packets to uniform outputs on 8 VLs, seed 1: least output, beats a cycle
      -
-     - 0.823
+     - 0.830
      - 0.506 (without the dependent mask, over 10,000 cycles)
    * - One flow of 128-, 256-, 384- or 4,160-byte packets: fraction of the offered load carried
      - at least 0.99
      - 1.0000
      -
-   * - 32 flows of 128-byte packets in a permutation on one VL: least flow, fraction of the offered load
+   * - 32 flows in a permutation of 128-byte packets on one VL: least flow, fraction of the offered load
      - at least 0.99
      - 1.0000
+     -
+   * - One input lane with three 128-byte packets for an output without credit on its VL, then 12 for idle outputs: packets for idle outputs committed in 1,500 cycles
+     -
+     - 12, the last 50 cycles after the first packet arrives
      -
 
 The design meets the requirement's 0.78 on every seed in the model, and the
 0.80 that leaves margin for what the model leaves out. The mean output stays
 below the offered 0.868, so in the switch credit holds the senders at about
-0.83 beat a cycle (382 Gb/s). A round that ignored the round just ahead would
+0.84 beat a cycle (388 Gb/s). A round that ignored the round just ahead would
 lose more than half of its matches with 2-beat packets at commit, which is
-why the round uses the registered iteration-1 matches. Steering each input's
-lanes to different outputs in the window would add about 0.02 (0.846 on seed
-1), but it puts a chain across the nine lanes into the window's one-cycle
-request path, so it is not built. Four slots per lane are exactly enough for
+why the round uses the registered iteration-1 matches. The rank lets a lane
+present a packet for another output while a packet that failed waits, which
+adds about 0.01 over presenting the oldest packet that can bid. With the oldest
+packet first, none of the 12 packets for idle outputs in the last row commits,
+and neither do they behind three packets for three outputs without credit. The
+rank commits them all within 50 cycles in both cases. With three packets of
+two beats, pacing leaves gaps, and the oldest packet first also commits all 12,
+within 73 cycles.
+Steering each input's lanes to different outputs in the window would add about
+0.01 more (0.847 on seed 1), but it puts a chain across the nine lanes into
+the window's one-cycle request path, so it is not built. Four slots per lane are exactly enough for
 single flows. If the window saw each commit one cycle later, one flow of
 128-byte packets would carry 0.92 of its offered load. The staging FIFOs
 never overflowed, also with the transmit side not ready one cycle in eight.
