@@ -190,5 +190,8 @@ package tb_switch_pkg;
   `include "tb_test_ctl_neither.svh"
   `include "tb_test_seq_after_write.svh"
   `include "tb_test_flush_count.svh"
+  `include "tb_test_credit_backed.svh"
+  `include "tb_test_window_fourth.svh"
+  `include "tb_test_credit_starve.svh"
 
 endpackage

@@ -67,7 +67,10 @@ TOP_TESTS := \
 	len_short \
 	ctl_neither \
 	seq_after_write \
-	flush_count
+	flush_count \
+	credit_backed \
+	window_fourth \
+	credit_starve
 
 # Target measurements at 32 ports, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
