@@ -295,7 +295,13 @@ has failed. A committed packet leaves its slot in that cycle, and the slot can
 take the lane's next descriptor in the same cycle, so the pop towards the
 buffer depends on the commit of that cycle. A slot is never discarded while
 its packet is pending or its outcome is due, so a commit never meets a
-discard. Because the slot of a committed predecessor can hold a new packet
+discard. A packet with a discard reason (bad, stranded, past its lifetime or
+past the head-of-queue limit) stops bidding from the cycle in which its reason
+is registered. Its slot is then neither pending nor due within three cycles,
+and it waits only for the window's discard arbiter, which takes one slot a
+cycle in rotation over the 36 slots of the window. A packet without credit that
+its lane presents again and again is therefore still discarded at its limit.
+Because the slot of a committed predecessor can hold a new packet
 from the next cycle, the allocator must judge a dependent's predecessor by its
 own record of the commit and not by the slot's live flag.
 
@@ -331,7 +337,8 @@ would never present its fourth slot. With the rank, each slot ranked ahead of a 
 is presented at most once before it commits and leaves or fails and moves
 behind it. A packet that can bid is therefore passed over in at most
 ``SLOTS`` - 1 (3) cycles in which it can bid, whether or not any packet of the
-lane can commit, and an assertion in ``iw_order_lane`` checks this bound.
+lane can commit. An assertion in the window's lane block (``iw_order_lane``,
+one for each lane of ``iw_order_window``) checks this bound.
 
 The window registers the time base before its head-of-queue and lifetime
 checks, so every stamp and age in the window lags ``i_time`` by one cycle.
@@ -806,8 +813,9 @@ below the offered 0.868, so in the switch credit holds the senders at about
 0.84 beat a cycle (388 Gb/s). A round that ignored the round just ahead would
 lose more than half of its matches with 2-beat packets at commit, which is
 why the round uses the registered iteration-1 matches. The rank lets a lane
-present a packet for another output while a packet that failed waits, which
-adds about 0.01 over presenting the oldest packet that can bid. With the oldest
+present a packet for another output while a packet that failed waits. On seed
+1 the least output carries 0.835 with the rank and 0.825 with the oldest packet
+first. With the oldest
 packet first, none of the 12 packets for idle outputs in the last row commits,
 and neither do they behind three packets for three outputs without credit. The
 rank commits them all within 50 cycles in both cases. With three packets of

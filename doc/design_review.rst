@@ -381,7 +381,7 @@ It also answers rows 2 and 6 of the first review differently.
      - high
      - The loop holds bare arbitration: one rotating pick per grant and per accept, over a VL class and priority tiers set in earlier stages. The commit checks are computed for every request in parallel and selected by the match. The loop is built and timed first.
      - ``make synth-unit UNIT=iw_sw_alloc`` at 450 MHz at the slow corner with the loop intact; ``make model-start`` at 32 ports
-     - built, clock missed: ``make synth-unit UNIT=iw_sw_alloc`` misses 450 MHz by 1,575.7 ps with the loop intact; in ``make model-start`` over 50,000 cycles the loop as first planned gives 0.779 beat a cycle at the weakest output with 256-byte packets (seed 1), below the 0.78 needed, and with the round using the registered matches of the round just ahead 0.818 to 0.824 (Iwate-SW architecture, Sizing)
+     - built, clock missed: ``make synth-unit UNIT=iw_sw_alloc`` misses 450 MHz by 1,575.7 ps with the loop intact; in ``make model-start`` over 50,000 cycles the loop as first planned gives 0.778 beat a cycle at the weakest output with 256-byte packets (seed 1), below the 0.78 needed, and with the round using the registered matches of the round just ahead 0.829 to 0.835 (Iwate-SW architecture, Sizing)
    * - A 400 Gb/s PCS leaves about 5 idle cycles inside a 33-beat packet. Sending every packet with an idle cycle through store-and-forward raises its latency to about 56 cycles against 40.
      - high
      - The PCS may leave at most ``MAX_RX_IDLE`` (8) idle cycles in a packet, which the distance from first write to first read covers, so cut-through is always safe. Only a packet past the limit before its commit waits for its tail. A committed packet whose writer falls behind its reader ends with a stomped CRC and is counted as RD_UNDERRUN.
@@ -478,3 +478,40 @@ groups, the retry receiver or the loop's timing. The six cases are run by
      - The beat sideband keeps the source port (``src``) through the crossbar.
      - ``mgmt_local``
      - built (the sideband carries ``src``)
+
+Review of the window's rank order
+---------------------------------
+
+A reviewer who had only the interface specification and the architecture
+document worked through the rank that a lane uses to choose among its packets
+that can bid (Iwate-SW architecture, Dependent requests). The reviewer read the
+forwarding, order, arbitration, discard, failover, reset and register sections
+of the specification, traced the single flows, chains, broken chains, the
+bound of three cycles passed over and the cases with packets without credit by
+hand, and did not rerun the start path model or read the RTL. The cases below
+failed on the document, and every other traced case held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 20 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - A packet without credit that its lane presents every third cycle is always pending or has its outcome due, so it is never discarded at its head-of-queue or lifetime limit, and a lane with three such packets keeps its head for as long as credit is withheld.
+     - high
+     - No change to the design, which already keeps a packet with a discard reason from bidding from the cycle its reason is registered. The rule is now written in the architecture (Dependent requests): its slot is free of presentations within three cycles and then waits only for the discard arbiter. Assertions check both steps.
+     - ``order_window`` unit test (phases with an output without credit under head-of-queue and lifetime limits, and every packet with a reason must leave within 42 cycles); assertions ``a_doomed_stops`` in ``iw_order_lane`` and ``a_disc_served`` in ``iw_order_window``
+     - built; the assertions run in every test, and ``order_window`` and ``order_window_base`` pass in both simulators
+   * - The bound's assertion is said to be in ``iw_order_lane``, which the units table does not list.
+     - low
+     - The text names ``iw_order_lane`` as the window's lane block, one for each lane of ``iw_order_window``.
+     - none (document)
+     - fixed in the architecture
+   * - The gain of the rank, given as about 0.01, is at the top of what the figures support, because the design's seed-1 figure is not given.
+     - low
+     - The text gives both seed-1 figures, 0.835 with the rank and 0.825 with the oldest packet first.
+     - ``make model-start``
+     - fixed in the architecture

@@ -363,7 +363,7 @@ Make target                                                         Worst       
 ``make synth-unit UNIT=iw_xbar``                                    +98.3       +1          1,652,801     this release
 ``make synth-unit UNIT=iw_tx_link``                                 -132.1      -46         63,843        digest b6d21eb4ad8a
 ``make synth-unit UNIT=iw_port``                                    -407.4      -105        201,364       digest b6d21eb4ad8a
-``make synth-unit UNIT=iw_order_window``                            -55.0       -79         36,290        digest 0f9e074f4511
+``make synth-unit UNIT=iw_order_window``                            -34.5       -72         37,020        digest 211733688c55
 ``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        before the last lane queue and credit changes
 ``make synth-unit UNIT=iw_sw_alloc``                                -1,575.7    -1,240      2,599,453     scheduled starts
 ``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``          -108.5      -48         42,046        see below
@@ -654,11 +654,12 @@ Ordering window
 The window is timed alone with ``make synth-unit UNIT=iw_order_window``, under
 ``syn/iw_order_window.sdc``, which gives its ports the figures of its
 neighbours (see the table of unit boundaries). On sources whose digest in
-``summary.txt`` is ``0f9e074f4511`` it misses the clock by 55.0 ps by the
-timing report and by 79 ps by the estimate, with 36 failing endpoints,
-36,290 cells and 6,038 registers. Every failing endpoint is an output that
-the port reset clears in the first cycle of a reset: the request valid flags
-of ``o_req``, ``o_slot_live``, ``o_free_valid`` and ``o_disc_evt``. The reset
+``summary.txt`` is ``211733688c55``, which hold each lane's rank among its
+slots, it misses the clock by 34.5 ps by the timing report and by 72 ps by
+the estimate, with 58 failing endpoints, 37,020 cells and 6,181 registers.
+Every failing endpoint is an output that the port reset clears in the first
+cycle of a reset: the request valid flags of ``o_req``, ``o_slot_live``,
+``o_free_valid`` and ``o_disc_evt``. The rank adds no failing endpoint. The reset
 arrives after ``register_delay`` and these outputs must leave by
 ``register_logic_delay``, so 150 ps are left for one gate and for the buffers
 of a net that also resets every register of the window.
@@ -670,6 +671,7 @@ Sources (digest)          Window constraints           Worst       Estimated   F
 ``ee5735874bf3``          ``iw_switch.sdc`` alone      -435.3      -377        2,005      35,693
 ``fe6eee70f8bd``          ``iw_order_window.sdc``      -77.8       -59         254        35,370
 ``0f9e074f4511``          ``iw_order_window.sdc``      -55.0       -79         36         36,290
+``211733688c55``          ``iw_order_window.sdc``      -34.5       -72         58         37,020
 ========================  ===========================  ==========  ==========  =========  ==========
 
 With the port budget at every input, the first run missed mostly from the

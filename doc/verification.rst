@@ -1437,6 +1437,36 @@ modelled. A beat may not leave before its event has been seen, and the event
 totals must match the flips. The run fails if no single flip, data double
 flip, sideband double flip or forced stomp happened or no column filled.
 
+Ordering window testbench
+-------------------------
+
+``dv/unit/order_window`` drives one port's window from a model of the lane
+queues and of the allocator, and it checks every request against a reference
+of the window written from the architecture document. You run it with ``make
+unit-order_window``, and ``make unit-order_window_base`` runs it on the base
+build. The reference walks each lane in arrival order to find the packets
+that can bid under the order rule, the chains, pacing, slow marks, discard
+reasons and output availability, and it expects the one first in rank order,
+with a packet whose outcome is due and that did not commit moved behind every
+other packet of its lane. The allocator model commits a random request of
+``RESOLVE_LAT`` cycles before, a dependent only after its predecessor, and in
+some phases it gives one output of the phase no credit, so that its requests
+always fail.
+
+The run starts with single flows of 1-beat and 2-beat packets, which must
+commit one packet a cycle and one every other cycle. Three directed cases
+follow, each with three packets for outputs without credit at the head of
+lane 2 and 12 packets for other outputs behind them: three 1-beat packets of
+one flow, three 1-beat packets for three outputs, and three 2-beat packets of
+one flow. The 12 must commit within 200 cycles while the three wait. Random
+phases with port resets and a final flush end the run. Besides the requests,
+the testbench checks the discard reasons (DISC_SEQ for a bad packet dropped
+for sequence), that every packet with a discard reason leaves within 42
+cycles, that the lane queues are popped in rotation, and that no packet that
+can bid is passed over in more than three cycles. The run fails if one of
+its paths, such as a failed request for an output without credit or a packet
+passed over, was never taken.
+
 Transmit link tests
 -------------------
 

@@ -76,6 +76,11 @@ module iw_order_lane
   logic  [        SLOTS-1:0]                    head_keep;
   logic  [        SLOTS-1:0]                    restamp;
 
+  // Rank among the slots, row j naming the slots ranked ahead of j
+  logic  [        SLOTS-1:0][        SLOTS-1:0] rank_r;
+  logic  [        SLOTS-1:0][        SLOTS-1:0] rank_nxt;
+  logic  [        SLOTS-1:0][        SLOTS-1:0] rank_now;
+
   // Refill target
   desc_t                                        fill_desc;
   cand_t [     NUM_CAND-1:0]                    fill_cand;
@@ -382,10 +387,32 @@ module iw_order_lane
     end
   end
 
-  // Pick the oldest packet that can bid
+  // Rank a failed slot behind every other slot, and a refill behind that
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
-      pick[j] = offer_ok[j] && ((offer_ok & older_r[j]) == '0);
+      if (fill_at[j]) begin
+        rank_nxt[j] = ~(SLOTS'(1) << j);
+      end else if (failed[j]) begin
+        rank_nxt[j] = ~(SLOTS'(1) << j) & ~fill_at;
+      end else begin
+        rank_nxt[j] = rank_r[j] & ~fill_at & ~failed;
+      end
+    end
+  end
+
+  // Rank the slot whose outcome is due last
+  // Only a failed slot can still bid in that cycle, so the choice needs no commit, which comes
+  // late from the allocator.
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) begin
+      rank_now[j] = resolve_r[j] ? ~(SLOTS'(1) << j) : (rank_r[j] & ~resolve_r);
+    end
+  end
+
+  // Pick the first packet in rank order that can bid
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) begin
+      pick[j] = offer_ok[j] && ((offer_ok & rank_now[j]) == '0);
     end
     pick_dep  = ((pick & ~normal_ok) != '0);
     pick_last = ((pick & behind_last) != '0);
@@ -434,6 +461,7 @@ module iw_order_lane
       gen_r        <= '0;
       older_r      <= '0;
       same_r       <= '0;
+      rank_r       <= '0;
       shown_r      <= '0;
       shown_prev_r <= '0;
       resolve_r    <= '0;
@@ -449,6 +477,7 @@ module iw_order_lane
       live_r       <= live_nxt;
       older_r      <= older_nxt;
       same_r       <= same_nxt;
+      rank_r       <= rank_nxt;
       shown_r      <= pick;
       shown_prev_r <= shown_r;
       resolve_r    <= shown_prev_r;
@@ -492,20 +521,58 @@ module iw_order_lane
   assign o_slot_live = live_r;
 
   // Assertions
-  logic [SLOTS-1:0][SLOTS-1:0] ahead_same;
-  logic [SLOTS-1:0]            unordered;
+  localparam int PASSED_W = $clog2(SLOTS + 1);
+
+  logic [SLOTS-1:0][   SLOTS-1:0] ahead_same;
+  logic [SLOTS-1:0]               unordered;
+  logic [SLOTS-1:0]               unranked;
+  logic [SLOTS-1:0][PASSED_W-1:0] passed_r;
 
   // Check the order rule with the blocks themselves
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
       unordered[j] = 1'b0;
+      unranked[j]  = 1'b0;
       for (int i = 0; i < SLOTS; i++) begin
         ahead_same[j][i] = live_r[i] && older_r[j][i] && (block_r[i] == block_r[j]);
         if (i != j && live_r[i] && live_r[j] && (older_r[j][i] == older_r[i][j])) begin
           unordered[j] = 1'b1;
         end
+        if (i != j && live_r[i] && live_r[j] && (rank_r[j][i] == rank_r[i][j])) begin
+          unranked[j] = 1'b1;
+        end
       end
     end
+  end
+
+  // Count the cycles a slot that can bid is passed over since its refill or its last pick
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < SLOTS; j++) begin
+      if (!i_rst_n || i_port_rst || fill_at[j] || pick[j]) begin
+        passed_r[j] <= '0;
+      end else if (offer_ok[j] && (passed_r[j] != '1)) begin
+        passed_r[j] <= passed_r[j] + PASSED_W'(1);
+      end
+    end
+  end
+
+  for (genvar j = 0; j < SLOTS; j++) begin : g_slot_checks
+    a_passed_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+        passed_r[j] <= PASSED_W'(SLOTS - 1))
+    else
+      $error(
+          "port %0d lane %0d: slot %0d passed over %0d times while it can bid",
+          i_port,
+          i_lane,
+          j,
+          passed_r[j]
+      );
+
+    a_doomed_stops :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+        doomed[j] |-> ##[0:RESOLVE_LAT+1] (!doomed[j] || !(pending[j] || resolve_r[j])))
+    else $error("port %0d lane %0d: slot %0d with a discard reason still bids", i_port, i_lane, j);
   end
 
   a_commit_live :
@@ -576,6 +643,10 @@ module iw_order_lane
   a_order_total :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst) unordered == '0)
   else $error("port %0d lane %0d: slots %b unordered", i_port, i_lane, unordered);
+
+  a_rank_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst) unranked == '0)
+  else $error("port %0d lane %0d: slots %b unranked", i_port, i_lane, unranked);
 
   a_dependent_paced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)

@@ -316,6 +316,13 @@ module iw_order_window
   ) && ((disc_grant & ~disc_flat) == '0) && ((disc_flat != '0) == (disc_grant != '0)))
   else $error("port %0d: discard grant %b for requests %b", i_port, disc_grant, disc_flat);
 
+  for (genvar s = 0; s < ALL_SLOTS; s++) begin : g_disc_checks
+    a_disc_served :
+    assert property (@(posedge i_clk) disable iff (!rst_n)
+        disc_flat[s] |-> ##[0:ALL_SLOTS-1] (disc_grant[s] || !disc_flat[s]))
+    else $error("port %0d: discard of slot %0d waits more than %0d cycles", i_port, s, ALL_SLOTS);
+  end
+
   a_disc_rotation :
   assert property (@(posedge i_clk) disable iff (!rst_n)
       (~disc_upper_r & (~disc_upper_r + ALL_SLOTS'(1))) == '0)

@@ -19,6 +19,10 @@ module tb_order_window;
   localparam int BLOCKED = -2;
   localparam int FLOW_WARMUP = 100;
   localparam int FLOW_CYCLES = 400;
+  localparam int PASS_BOUND = SLOTS - 1;
+  localparam int STUCK_HEAD = 3;
+  localparam int STUCK_BEHIND = 12;
+  localparam int STUCK_BOUND = 200;
 
   // Packet states
   localparam int ST_FREE = 0;
@@ -92,11 +96,14 @@ module tb_order_window;
     longint head_from;
     logic [TIME_W-1:0] head_stamp;
     longint doom_since;
+    longint rank;
+    int passed;
   } pkt_t;
 
   pkt_t pk[IDS];
   int live_ids;
   longint next_serial;
+  longint next_rank;
 
   // Presentations by packet serial: cycle, predecessor serial and that predecessor's cycle
   longint shown_of[longint];
@@ -137,6 +144,7 @@ module tb_order_window;
   int short_pct;
   int blocks;
   int pool[$];
+  bit stuck[NUM_PORTS+1];
   int prescale;
   int tick_count;
   bit flushing;
@@ -163,6 +171,8 @@ module tb_order_window;
   longint n_blocked;
   longint n_adaptive_commit;
   longint n_flow_commit;
+  longint n_stuck_fail;
+  longint n_passed;
 
   // Report a mismatch
   task automatic fail(input string what);
@@ -240,6 +250,16 @@ module tb_order_window;
     for (int k = 0; k < NUM_CAND; k++) begin
       if (pk[id].desc.cand[k].valid && int'(pk[id].desc.cand[k].port) <= NUM_PORTS &&
           avail[pk[id].desc.cand[k].port]) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Find a candidate of a request whose output has credit
+  function automatic bit has_credit(input req_t r);
+    for (int k = 0; k < NUM_CAND; k++) begin
+      if (r.cand[k].valid && int'(r.cand[k].port) <= NUM_PORTS && !stuck[r.cand[k].port]) begin
         return 1;
       end
     end
@@ -329,7 +349,9 @@ module tb_order_window;
         last_shown: NEVER,
         head_from: NEVER,
         head_stamp: '0,
-        doom_since: NEVER
+        doom_since: NEVER,
+        rank: 0,
+        passed: 0
     };
     next_serial++;
     queue[lane].push_back(id);
@@ -412,10 +434,15 @@ module tb_order_window;
       end
     end
     out_avail[NUM_PORTS] = 1'b1;
+    // Leave one output of the pool without credit in some phases
+    stuck = '{default: 0};
+    if ($urandom_range(2) == 0) begin
+      stuck[pool[$urandom_range(pool.size()-1)]] = 1'b1;
+    end
     $display(
-        "tb_order_window: phase %0d at cycle %0d: load %0d%%, adaptive %0d%%, short %0d%%, %0d blocks, %0d outputs, commit %0d%%, slow %0d%%, drain %b, hoq %0d, lifetime %0d",
+        "tb_order_window: phase %0d at cycle %0d: load %0d%%, adaptive %0d%%, short %0d%%, %0d blocks, %0d outputs, commit %0d%%, slow %0d%%, drain %b, hoq %0d, lifetime %0d, stuck %p",
         phase, cycle, gen_pct, adaptive_pct, short_pct, blocks, pool.size(), commit_pct, slow_pct,
-        drain, cfg.hoq_limit, cfg.lifetime);
+        drain, cfg.hoq_limit, cfg.lifetime, stuck);
   endtask
 
   // Set up one flow on lane 0 that never meets a discard
@@ -431,6 +458,7 @@ module tb_order_window;
     cfg.lifetime = '0;
     drain = '0;
     out_avail = '1;
+    stuck = '{default: 0};
     pool.delete();
     pool.push_back(2);
     flow_beats = beats;
@@ -531,6 +559,7 @@ module tb_order_window;
           end
           slot_gen_seen[l][found] = slot_gen[l][found];
           slot_pkt[l][found] = id;
+          pk[id].rank = next_rank++;
           pk[id].slot = found;
           pk[id].gen = slot_gen[l][found];
           pk[id].state = ST_WINDOW;
@@ -684,6 +713,7 @@ module tb_order_window;
     life_hist[h] = cfg.lifetime;
 
     // Commit one request of RESOLVE_LAT cycles ago, a dependent only after its predecessor
+    // An output marked stuck has no credit, so a request commits only to another candidate.
     commit = '0;
     did_commit = 0;
     if (!reset_now) begin
@@ -701,6 +731,8 @@ module tb_order_window;
                   req_pred[hr][l]
               ) && commit_of[req_pred[hr][l]] < cycle)) begin
             n_pred_fail++;
+          end else if (!has_credit(r)) begin
+            n_stuck_fail++;
           end else begin
             lanes.push_back(l);
           end
@@ -713,7 +745,7 @@ module tb_order_window;
         l = lanes[$urandom_range(lanes.size()-1)];
         r = req_hist[hr][l];
         for (int k = 0; k < NUM_CAND; k++) begin
-          if (r.cand[k].valid) begin
+          if (r.cand[k].valid && !stuck[r.cand[k].port]) begin
             choices.push_back(k);
           end
         end
@@ -831,13 +863,23 @@ module tb_order_window;
     end
 
     // Work out the request the window must present next cycle
-    // Walk each lane in arrival order, carrying per block the end of the pending chain.
+    // Walk each lane in arrival order, carrying per block the end of the pending chain, and take
+    // the packet that can bid with the lowest rank. A packet whose outcome is due now and which
+    // did not commit moves behind every other packet of its lane first.
     expect_valid = !reset_now;
     for (int l = 0; l < NUM_LANES; l++) begin
       int chain_end[int];
+      int bids[$];
+      int bid_pred[$];
       chain_end.delete();
       expect_pick[l] = -1;
       expect_pred[l] = -1;
+      for (int i = 0; i < win[l].size(); i++) begin
+        if (pk[win[l][i]].state == ST_WINDOW && pk[win[l][i]].last_shown + RESOLVE_LAT == cycle)
+        begin
+          pk[win[l][i]].rank = next_rank++;
+        end
+      end
       for (int i = 0; i < win[l].size(); i++) begin
         int id;
         int blk;
@@ -862,11 +904,7 @@ module tb_order_window;
           continue;
         end
         chain_end[blk] = BLOCKED;
-        if (expect_pick[l] >= 0 || reason_at(
-                id, cycle
-            ) != DISC_NONE || !has_avail(
-                id, out_avail
-            )) begin
+        if (reason_at(id, cycle) != DISC_NONE || !has_avail(id, out_avail)) begin
           continue;
         end
         if (!pk[id].desc.adaptive && prior == BLOCKED) begin
@@ -881,8 +919,32 @@ module tb_order_window;
           n_slow_masked++;
           continue;
         end
-        expect_pick[l] = id;
-        expect_pred[l] = pk[id].desc.adaptive ? -1 : prior;
+        bids.push_back(id);
+        bid_pred.push_back(pk[id].desc.adaptive ? -1 : prior);
+      end
+
+      // Pick by rank, and bound the cycles a packet that can bid is passed over
+      foreach (bids[i]) begin
+        if (expect_pick[l] < 0 || pk[bids[i]].rank < pk[expect_pick[l]].rank) begin
+          expect_pick[l] = bids[i];
+          expect_pred[l] = bid_pred[i];
+        end
+      end
+      foreach (bids[i]) begin
+        if (bids[i] == expect_pick[l]) begin
+          pk[bids[i]].passed = 0;
+        end else begin
+          pk[bids[i]].passed++;
+          n_passed++;
+          if (pk[bids[i]].passed > PASS_BOUND) begin
+            fail($sformatf(
+                 "lane %0d: packet %0d can bid and is passed over for the %0dth time",
+                 l,
+                 bids[i],
+                 pk[bids[i]].passed
+                 ));
+          end
+        end
       end
     end
 
@@ -930,6 +992,7 @@ module tb_order_window;
     commit_pct = 100;
     drain = '0;
     out_avail = '1;
+    stuck = '{default: 0};
     cfg.hoq_limit = '0;
     slow_pct = 0;
     start = cycle;
@@ -966,6 +1029,75 @@ module tb_order_window;
     drain_all("the flow");
   endtask
 
+  // Queue packets for outputs without credit at the head of lane 2, then packets for idle outputs
+  // Every packet behind them must commit while they wait, whether the head packets form one chain
+  // or go to different outputs.
+  task automatic run_stuck_head(input int beats, input bit one_flow);
+    longint behind[$];
+    longint start;
+    int left;
+    flow_phase(0);
+    flushing = 1;
+    for (int i = 0; i < STUCK_HEAD; i++) begin
+      int id;
+      int port;
+      desc_t d;
+      port = one_flow ? NUM_PORTS - 1 : NUM_PORTS - 1 - i;
+      stuck[port] = 1'b1;
+      id = new_id();
+      d = new_desc(2, id);
+      d.adaptive = 1'b0;
+      d.beats = BEATS_W'(beats);
+      d.block = LID_W'(port * 4);
+      d.cand = '0;
+      d.cand[0].valid = 1'b1;
+      d.cand[0].port = PORT_W'(port);
+      d.cand[0].vl = VL_W'(2);
+      add_packet(2, d, id);
+    end
+    for (int i = 0; i < STUCK_BEHIND; i++) begin
+      int id;
+      int port;
+      desc_t d;
+      port = i % (NUM_PORTS - STUCK_HEAD);
+      id = new_id();
+      d = new_desc(2, id);
+      d.adaptive = 1'b0;
+      d.beats = BEATS_W'(beats);
+      d.block = LID_W'(port * 4);
+      d.cand = '0;
+      d.cand[0].valid = 1'b1;
+      d.cand[0].port = PORT_W'(port);
+      d.cand[0].vl = VL_W'(2);
+      behind.push_back(next_serial);
+      add_packet(2, d, id);
+    end
+    $display("tb_order_window: %0d %0d-beat packets without credit ahead of %0d at cycle %0d, %s",
+             STUCK_HEAD, beats, STUCK_BEHIND, cycle, one_flow ? "one flow" : "three outputs");
+    start = cycle;
+    left  = STUCK_BEHIND;
+    while (left > 0 && cycle - start < STUCK_BOUND) begin
+      tick(0);
+      left = 0;
+      foreach (behind[i]) begin
+        if (!commit_of.exists(behind[i])) begin
+          left++;
+        end
+      end
+    end
+    $display("tb_order_window: %0d of %0d packets behind committed in %0d cycles",
+             STUCK_BEHIND - left, STUCK_BEHIND, cycle - start);
+    if (left > 0) begin
+      fail($sformatf(
+           "%0d of %0d packets behind packets without credit not committed in %0d cycles",
+           left,
+           STUCK_BEHIND,
+           STUCK_BOUND
+           ));
+    end
+    drain_all("the packets without credit");
+  endtask
+
   // Run the flows, the phases, the resets and the final flush
   initial begin
     int phase;
@@ -981,6 +1113,8 @@ module tb_order_window;
     errors = 0;
     live_ids = 0;
     next_serial = 0;
+    next_rank = 0;
+    stuck = '{default: 0};
     rst_n = 1'b0;
     port_rst = 1'b0;
     cfg = '0;
@@ -1000,6 +1134,9 @@ module tb_order_window;
     reset_req = 0;
     for (int i = 0; i < IDS; i++) begin
       pk[i].state = ST_FREE;
+    end
+    for (int l = 0; l < NUM_LANES; l++) begin
+      pending_fill[l] = -1;
     end
     for (int h = 0; h < HIST; h++) begin
       time_hist[h]  = time_now;
@@ -1028,6 +1165,9 @@ module tb_order_window;
     // Single flows, which an allocator that takes every request commits back to back
     run_flow(1);
     run_flow(2);
+    run_stuck_head(1, 1);
+    run_stuck_head(1, 0);
+    run_stuck_head(2, 1);
     new_phase(0);
 
     // Port resets at fixed points in the run
@@ -1086,12 +1226,15 @@ module tb_order_window;
         n_disc[DISC_STRANDED], n_reset_drop);
     $display("tb_order_window: %0d adaptive commits, %0d adaptive passes of an older same block",
              n_adaptive_commit, n_blocked);
+    $display(
+        "tb_order_window: %0d requests failed for an output without credit, %0d cycles a packet that can bid was passed over",
+        n_stuck_fail, n_passed);
 
     // Require that every path was taken
     if (n_commit == 0 || n_dep_commit == 0 || n_chain_deep == 0 || n_pred_fail == 0 ||
         n_paced == 0 || n_slow_masked == 0 || n_disc[DISC_BAD_PKT] == 0 || n_disc[DISC_SEQ] == 0 ||
         n_disc[DISC_HOQ] == 0 || n_disc[DISC_LIFETIME] == 0 || n_disc[DISC_STRANDED] == 0 ||
-        n_reset_drop == 0 || (ADAPTIVE_EN && (n_adaptive_commit == 0 || n_blocked == 0))) begin
+        n_reset_drop == 0 || n_stuck_fail == 0 || n_passed == 0 || (ADAPTIVE_EN && (n_adaptive_commit == 0 || n_blocked == 0))) begin
       fail("a path was never taken");
     end
     if (errors != 0) begin

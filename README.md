@@ -52,7 +52,10 @@ What is built and runs at the top level:
   until free and runs a round every cycle, two grant and accept iterations in
   a two-cycle loop, with up to four candidates per request. The ordering
   window presents normal requests and requests dependent on a pending packet,
-  so one flow of single-beat packets commits every cycle.
+  so one flow of single-beat packets commits every cycle. Each lane presents
+  the first of its packets that can bid in a rank order in which a packet
+  whose presentation failed goes last, so every packet that can bid is
+  presented within three cycles in which it can bid.
 - Input buffers of 1,024 cells in eight banks, with per-VL reserved and shared
   credit within a pool of 896 cells, so that a write always finds a bank that
   is not being read and reads never wait. A packet with more than
@@ -141,14 +144,14 @@ Figures from the team simulator unless the row says otherwise.
 | Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed on the previous start path: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build; not measured on this release; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
 | Allocator at 450 MHz, slow corner, 32 ports | met | missed by 1,575.7 ps (-1,240 ps estimated, 2,599,453 cells) in the first cycle of the allocation loop, on sources before its last three changes | `make synth-unit UNIT=iw_sw_alloc` |
 | One port at 450 MHz, slow corner, 32 ports | met | missed by 407.4 ps (-105 ps estimated) with the allocator, monitor and register inputs at their neighbours' delays, worst in the input buffer's lane queues, on sources digest b6d21eb4ad8a | `make synth-unit UNIT=iw_port` |
-| Ordering window at 450 MHz, slow corner, 32 ports | met | missed by 55.0 ps (-79 ps estimated, 36,290 cells) with its inputs at their neighbours' delays, on sources digest 0f9e074f4511, only on the outputs that the port reset clears | `make synth-unit UNIT=iw_order_window` |
+| Ordering window at 450 MHz, slow corner, 32 ports | met | missed by 34.5 ps (-72 ps estimated, 37,020 cells) with its inputs at their neighbours' delays, on sources digest 211733688c55, only on the outputs that the port reset clears | `make synth-unit UNIT=iw_order_window` |
 | Transmit link layer with retry at 450 MHz, slow corner | met | missed by 132.1 ps (-46 ps estimated, 25 failing endpoints) with its inputs at their neighbours' delays; `i_link_up` to `o_tx_valid` cannot meet its budgets under the specification's cycle rules (Iwate-SW synthesis, "Transmit link layer") | `make synth-unit UNIT=iw_tx_link` |
 | Registers at 450 MHz, slow corner, 32 ports | met | +163.7 ps, +3 ps estimated, on the previous release's sources (the register map has since gained RD_UNDERRUN) | `make synth-unit UNIT=iw_regs` |
 | Crossbar with RAM staging FIFOs at 450 MHz, slow corner, 32 ports | met | +98.3 ps, +1 ps estimated, 1,652,801 cells with 627 register-file macros | `make synth-unit UNIT=iw_xbar` |
 | Error monitor at 450 MHz, slow corner, 32 ports | met | +260.4 ps, +48 ps estimated, on the previous release's sources, before the RD_UNDERRUN and staging ECC counters | `make synth-unit UNIT=iw_err_mon` |
 | Receive link layer at 450 MHz, slow corner | met | +124.1 ps, +22 ps estimated, on the previous release's sources, before its position became an input | `make synth-unit UNIT=iw_rx_link` |
 | Mutant table, 32 single-line faults | every row killed, proved equivalent or one of at most two waivers | 29 of 32 killed, m20 proved equivalent at 4 ports, m03 and m37 survive the allocator's unit test and are listed as known issues | `make mutants` |
-| Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.818 to 0.824 beat a cycle over 50,000 cycles (seeds 1 to 3), mean 0.831 to 0.832; 0.736 to 0.739 with a three-cycle loop; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry all of the offered load; the loop as first planned gives 0.779 | `make model-start` |
+| Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.829 to 0.835 beat a cycle over 50,000 cycles (seeds 1 to 3), mean 0.843 to 0.844; 0.825 on seed 1 with each lane presenting its oldest packet that can bid; 0.743 to 0.747 with a three-cycle loop; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry all of the offered load; the 12 packets for idle outputs behind three packets without credit in one lane commit within 50 cycles; the loop as first planned gives 0.778 | `make model-start` |
 | Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
 | Link pipeline model | no error, no deadlock | 414,440 states, all properties hold | `make model` |
 
@@ -167,7 +170,7 @@ or a weakness found by reasoning or review. The tests named here are listed in
   commits too few matches. Its own
   32-port throughput test carries 0.630 beat a cycle at the least loaded
   output against 0.78 (`sw_alloc_rate`), where the start path
-  model gives 0.818 to 0.824. With the reset VL tables, where every VL has a
+  model gives 0.829 to 0.835. With the reset VL tables, where every VL has a
   weight of 4, each VL sends one 2-beat packet per pass and a pass renews only
   when all eight have sent, and only 98 of 242,166 dependent requests commit.
   How much of the gap the weight rules force was not measured. The
@@ -185,7 +188,7 @@ or a weakness found by reasoning or review. The tests named here are listed in
   favoured-lane pick, is about 1.6 ns too long, and the request stage has
   since taken on the VL weight check. In the commit cycle the port reset
   reaches the commit through the VL arbiter's clear. The loop was not
-  lengthened, because the start path model gives 0.736 to 0.739 with a
+  lengthened, because the start path model gives 0.743 to 0.747 with a
   three-cycle loop, under the 0.78 required.
 - One port misses 450 MHz by 407.4 ps (-105 ps estimated, `make synth-unit
   UNIT=iw_port`), worst in the input buffer's lane queues, free counts and
@@ -194,7 +197,7 @@ or a weakness found by reasoning or review. The tests named here are listed in
   `o_link_active_nxt` cannot meet their budgets while the port must offer
   nothing and be DOWN in the cycle `i_link_up` is low, and the charge to the
   credit counters and the replay room still fail. The ordering window misses
-  by 55.0 ps only on the outputs that the port reset clears. Synthesis merges
+  by 34.5 ps only on the outputs that the port reset clears. Synthesis merges
   the port's five reset register copies into one. The whole switch has not
   been synthesized, and nothing has been placed or routed.
 - An output reads as unavailable while its booking count is above 4 cycles,
