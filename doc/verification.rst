@@ -216,11 +216,12 @@ random_mixed         8     Random sizes (70% up to 512 bytes), all 16 SLs on all
 single_beat          8     A lone 64-byte packet on the idle switch, a burst of     Each packet once
                            256 back to back from one input to one output, and 256
                            to rotating outputs on every VL.
-rx_errors            8     Every fault of the table above on every input, short     Faulted packets forwarded
-                           and long packets, between good ones: dropped and         stomped
-                           counted, or forwarded stomped once cut-through began.
-                           The giant fault of a 3,072-byte packet sends one beat
-                           beyond its LEN, and a stomped copy must end at LEN.
+rx_errors            8     Every fault of the table above but the control flags on  Faulted packets forwarded
+                           every input, short and long packets, between good ones:  stomped
+                           dropped and counted, or forwarded stomped once
+                           cut-through began. A 3,072-byte packet gets the
+                           length-beat fault in place of the giant one, so it
+                           counts as LEN only, and a stomped copy must end at LEN.
 no_route             8     DLIDs of 16,384 and above, invalid and unwritten         Each discard reason of the
                            entries, a disabled VL, the local port for data, and     lookup
                            adaptive blocks mixing usable and unusable candidates.

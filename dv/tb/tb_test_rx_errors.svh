@@ -6,8 +6,6 @@ class tb_test_rx_errors extends tb_test;
 
   // A size that suits the fault: long ones are cut through and stomped,
   // short ones are usually dropped before they are committed
-  // A giant fault adds a beat beyond LEN, so below the largest size it is a
-  // packet longer than its LEN, which must leave cut at LEN and stomped.
   function int size_for(fault_e kind, int i);
     case (kind)
       FAULT_GIANT: return (i % 2 == 1) ? MAX_PKT_BYTES : 24 * BEAT_BYTES;
@@ -15,6 +13,13 @@ class tb_test_rx_errors extends tb_test;
       return (i % 2 == 1) ? 4 * $urandom_range(1040, 33) : 4 * $urandom_range(64, 33);
       default: return (i % 2 == 1) ? 4 * $urandom_range(1040, 512) : 4 * $urandom_range(64, 16);
     endcase
+  endfunction
+
+  // A giant fault adds a beat beyond LEN. Below the largest size the packet
+  // stays within 4,160 bytes, so it is a length beat, counted as LEN only, and
+  // it must leave cut at LEN and stomped.
+  function fault_e fault_for(fault_e kind, int i);
+    return (kind == FAULT_GIANT && i % 2 == 0) ? FAULT_LEN_BEAT : kind;
   endfunction
 
   virtual task run();
@@ -46,7 +51,7 @@ class tb_test_rx_errors extends tb_test;
           tb_packet bad = tb_traffic::make(
               p, lid_of(p), lid_of(dst), sl, sl, size_for(kinds[k], i)
           );
-          bad.fault = kinds[k];
+          bad.fault = fault_for(kinds[k], i);
           lists[p].add(tb_traffic::make(
                        p, lid_of(p), lid_of(other_port(p)), sl, sl, 4 * $urandom_range(256, 16)));
           lists[p].add(bad);
