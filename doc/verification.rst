@@ -329,11 +329,15 @@ ecc_replay           8     Port 2 holds a packet for replay while its host's    
                            ECC_LOG source 2 and causes 0 and 1 are checked. The
                            base build has no replay buffer and only sends a packet
                            through the port.
-ecc_mgmt             8     Single errors in a cell and a next pointer of management None
-                           packets for the local port, and in a descriptor of ten
-                           management packets waiting behind a stalled output: each
-                           corrected, counted and logged, and every packet
-                           delivered intact.
+ecc_mgmt             8     Single errors in a cell and a next pointer of management Packets sent before the
+                           packets for the local port: each corrected, counted and  descriptor write
+                           logged, and every packet delivered intact. One-beat
+                           management packets are then sent one at a time to a
+                           stalled output until the first lane-queue descriptor is
+                           written. A single error in it is corrected, counted and
+                           logged as source 3, every packet is delivered intact
+                           once the output resumes, and none is counted
+                           DISC_MGMT_FULL.
 vl_arb               8     Every VL of one output backlogged from five inputs:      Bytes per VL in each phase
                            byte shares follow the arbitration model within one
                            packet per table pass, on the low table with

@@ -10,6 +10,8 @@ class tb_test_ecc extends tb_failure_test;
   localparam int INPUT = 0;
   localparam int REPLAY_OUT = 2;
   localparam int LOCAL_LID = 3000;
+  localparam int SEND_LIMIT = 128;
+  localparam int DESC_SETTLE = 24;
 
   function new(string name, tb_env env);
     super.new(name, env);
@@ -485,20 +487,16 @@ class tb_test_ecc extends tb_failure_test;
     if (env.sb.pending.exists(pkt.id)) tb_report::fail("port did not carry traffic after its link restart");
   endtask
 
-  // One single-bit error in a word written for a burst of management packets
-  // Packets for the local port are read from the receive queue. Packets for a data port wait
-  // behind its stalled PCS, so that more of them queue than the window holds.
-  task mgmt_single(ram_e rams[$], int skip, int source, string what, int out = -1);
+  // One single-bit error in a word written for a burst of management packets for the local port
+  task mgmt_single(ram_e rams[$], int skip, int source, string what);
     tb_packet sent[$];
     bit [31:0] status;
-    int count, value;
+    int count;
     bit applied;
     tb_backdoor::spy(INPUT);
     tb_backdoor::arm(rams, skip, '{3});
-    if (out >= 0) env.chan[out].ready_pct = 0;
-    for (int i = 0; i < (out >= 0 ? 10 : 4); i++) begin
-      sent.push_back(tb_traffic::make(INPUT, lid_of(INPUT), out >= 0 ? lid_of(out) : LOCAL_LID, 0, MGMT_VL,
-                                      out >= 0 ? MIN_PKT_BYTES : 256));
+    for (int i = 0; i < 4; i++) begin
+      sent.push_back(tb_traffic::make(INPUT, lid_of(INPUT), LOCAL_LID, 0, MGMT_VL, 256));
       env.host[INPUT].enqueue(sent[$]);
     end
     env.wait_cycles(400);
@@ -509,24 +507,23 @@ class tb_test_ecc extends tb_failure_test;
                                    tb_backdoor::arm_addr, what));
 
     // Every packet arrives intact
-    if (out >= 0) begin
-      env.chan[out].ready_pct = 100;
-      env.wait_cycles(600);
-      env.host[out].max_ctl_gap = 0;
-    end else begin
-      for (int i = 0; i < sent.size(); i++) begin
-        env.apb.read(REG_MRX_STATUS, status);
-        if (status[31]) tb_report::fail($sformatf("management packet with a corrected %s shows STOMPED", what));
-        pop_local(count);
-        if (count == 0) break;
-      end
+    for (int i = 0; i < sent.size(); i++) begin
+      env.apb.read(REG_MRX_STATUS, status);
+      if (status[31]) tb_report::fail($sformatf("management packet with a corrected %s shows STOMPED", what));
+      pop_local(count);
+      if (count == 0) break;
     end
     foreach (sent[i]) begin
       if (env.sb.pending.exists(sent[i].id))
         tb_report::fail($sformatf("management packet %0d lost after a corrected %s", sent[i].id, what));
     end
     if (!applied) return;
+    check_single(source);
+  endtask
 
+  // ERR_COUNT[ECC_SINGLE] of the input rose by one, and ECC_LOG names the source
+  task check_single(int source);
+    int value;
     env.sb.ecc_expect[INPUT][0]++;
     read_err(INPUT, ERR_ECC_SINGLE, value);
     if (value != env.sb.ecc_expect[INPUT][0])
@@ -536,12 +533,61 @@ class tb_test_ecc extends tb_failure_test;
     check_log(1'b0, source, INPUT);
   endtask
 
+  // One single-bit error in a lane-queue descriptor of management packets behind a stalled output
+  // The output takes packets until it has no room left, and the lane's four window slots hold
+  // the next ones, so packets are sent one at a time until the first descriptor write.
+  // Stopping there keeps the input's management region (16 cells) from filling, so no packet
+  // is dropped. The cap only bounds the loop.
+  task mgmt_descriptor(int out);
+    tb_packet sent[$];
+    int full_before, full_after;
+    bit applied;
+
+    // Send until a descriptor is written
+    tb_backdoor::spy(INPUT);
+    tb_backdoor::arm('{RAM_DESC}, 0, '{3});
+    read_disc(INPUT, DISC_MGMT_FULL, full_before);
+    env.chan[out].ready_pct = 0;
+    while (tb_backdoor::arm_on && sent.size() < SEND_LIMIT) begin
+      sent.push_back(tb_traffic::make(INPUT, lid_of(INPUT), lid_of(out), 0, MGMT_VL, MIN_PKT_BYTES));
+      env.host[INPUT].enqueue(sent[$]);
+      for (int waited = 0; waited < 200 && sent[$].arrival_cycle < 0; waited++) env.wait_cycles(1);
+      env.wait_cycles(DESC_SETTLE);
+    end
+    applied = !tb_backdoor::arm_on;
+    tb_backdoor::arm_on = 1'b0;
+    if (!applied) tb_report::fail($sformatf("no write of a descriptor seen for %0d management packets", sent.size()));
+    else tb_report::note($sformatf("%s: flipped 1 bit of word %0d of a descriptor written for management packet %0d to output %0d",
+                                   name, tb_backdoor::arm_addr, sent.size(), out));
+
+    // Release the output and wait for every packet
+    env.wait_cycles(100);
+    env.chan[out].ready_pct = 100;
+    for (int waited = 0; waited < 2000; waited += 20) begin
+      bit left = 1'b0;
+      foreach (sent[i]) left |= env.sb.pending.exists(sent[i].id);
+      if (!left) break;
+      env.wait_cycles(20);
+    end
+    env.wait_cycles(100);
+    env.host[out].max_ctl_gap = 0;
+    foreach (sent[i]) begin
+      if (env.sb.pending.exists(sent[i].id))
+        tb_report::fail($sformatf("management packet %0d lost after a corrected descriptor", sent[i].id));
+    end
+    read_disc(INPUT, DISC_MGMT_FULL, full_after);
+    if (full_after != full_before)
+      tb_report::fail($sformatf("DISC_MGMT_FULL of port %0d rose by %0d for %0d management packets", INPUT,
+                                full_after - full_before, sent.size()));
+    if (applied) check_single(SOURCE_POINTER);
+  endtask
+
   task run_mgmt();
     route(LOCAL_LID, env.num_ports);
     env.wait_cycles(20);
     mgmt_single('{RAM_CELL0, RAM_CELL1}, 1, SOURCE_BUFFER, "cell");
     mgmt_single('{RAM_LINK, RAM_LIST}, 0, SOURCE_POINTER, "next pointer");
-    mgmt_single('{RAM_DESC}, 0, SOURCE_POINTER, "descriptor", 5);
+    mgmt_descriptor(5);
     check_irq(IRQ_SINGLE);
     env.apb.write(REG_IRQ_STATUS, 32'hFF);
   endtask

@@ -246,9 +246,6 @@ or a weakness found by reasoning or review. The tests named here are listed in
   cycles. `strand_masks` and `strand_four` measure the counting time by
   polling two input counters, so the figure can be late by one pass of two
   reads.
-- `ecc_mgmt`'s descriptor case sees no descriptor write, because the output's
-  staging FIFO takes all ten one-beat management packets, so none queue long
-  enough to reach the descriptor RAM.
 - `link_pair` fails at Verilator seed 3 with "port 1 replayed LSN 1299 out of
   go-back-N order", as it did on the previous release, not traced. CI runs
   seed 1.
