@@ -1195,7 +1195,8 @@ ECC errors are made by flipping bits through the RAM wrappers' simulation task
 wrappers' write ports to find the word that holds a waiting packet's cell,
 descriptor, next pointer or table entry, and flip bit 0 for a single error or
 bits 0 and 1 for a double one, which share a check word in any layout of the
-code words.
+code words. The management cases of ``ecc_mgmt`` flip bit 3 for their single
+error.
 
 With retry, the final counter check bounds DISC_BAD_PKT and DISC_SEQ from
 below only, because the bad copies of damaged packets and the packets
