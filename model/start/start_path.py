@@ -19,6 +19,7 @@ FLOW_TOLERANCE = 0.01
 RING = 64
 NEVER = -1 << 30
 BLOCKED = -2
+STARVE_LIMIT = 256
 
 
 def first_at_or_after(width):
@@ -44,7 +45,8 @@ FIRST_LANE = first_at_or_after(NUM_LANES)
 class Design:
     def __init__(self, loop=2, seen=1, slots=4, stage_depth=STAGE_DEPTH, stall=0.0,
                  ahead="blind", dependents="booking", fresh=False, iterations=2,
-                 lanes="oldest", classes=True, tiers=True):
+                 lanes="oldest", classes=True, tiers=True, guard=False,
+                 starve_limit=STARVE_LIMIT):
         self.loop = loop
         self.seen = seen
         self.slots = slots
@@ -57,12 +59,86 @@ class Design:
         self.lanes = lanes
         self.classes = classes
         self.tiers = tiers
+        self.guard = guard
+        self.starve_limit = starve_limit
+
+
+class Credit:
+    # Partner of every output: a window of credit blocks per VL, blocks that arrive a fixed
+    # time after their commit, a drain of some blocks every period, and control beats that
+    # return the freed blocks once they pass a threshold or the interval runs out
+    def __init__(self, window, drain=None, period=1, threshold=8, interval=256, arrive=13,
+                 delay=20, outputs=None):
+        self.window = window
+        self.drain = drain
+        self.period = period
+        self.threshold = threshold
+        self.interval = interval
+        self.arrive = arrive
+        self.delay = delay
+        self.outputs = outputs
+
+
+class Partners:
+    def __init__(self, credit):
+        self.config = credit
+        self.count = [[credit.window] * NUM_DATA_VLS for _ in range(NUM_OUTPUTS)]
+        self.count[NUM_PORTS] = [1 << 30] * NUM_DATA_VLS
+        self.arrivals = {}
+        self.held = {}
+        self.freed = {}
+        self.last_beat = {}
+        self.returns = {}
+
+    def congested(self, out):
+        outputs = self.config.outputs
+        return self.config.drain is not None and (outputs is None or out in outputs)
+
+    def charge(self, cycle, out, vl, credits):
+        if out == NUM_PORTS:
+            return
+        self.count[out][vl] -= credits
+        if self.count[out][vl] < 0:
+            raise AssertionError(f"output {out} VL {vl} charged past its credit")
+        self.arrivals.setdefault(cycle + self.config.arrive, []).append((out, vl, credits))
+
+    def step(self, cycle):
+        config = self.config
+        for (out, vl, credits) in self.arrivals.pop(cycle, ()):
+            key = (out, vl)
+            self.held[key] = self.held.get(key, 0) + credits
+            self.last_beat.setdefault(key, cycle)
+
+        # Free blocks at each partner and send a control beat past the threshold or interval
+        for key in list(self.held):
+            held = self.held[key]
+            if self.congested(key[0]):
+                free = min(held, config.drain) if cycle % config.period == 0 else 0
+            else:
+                free = held
+            if free:
+                self.held[key] = held - free
+                self.freed[key] = self.freed.get(key, 0) + free
+            waiting = self.freed.get(key, 0)
+            if waiting and (waiting > config.threshold
+                            or cycle - self.last_beat[key] >= config.interval):
+                self.returns.setdefault(cycle + config.delay, []).append((key, waiting))
+                self.freed[key] = 0
+                self.last_beat[key] = cycle
+            if not self.held[key] and not self.freed.get(key, 0):
+                del self.held[key]
+                self.freed.pop(key, None)
+                self.last_beat.pop(key, None)
+        for ((out, vl), blocks) in self.returns.pop(cycle, ()):
+            self.count[out][vl] += blocks
 
 
 class Uniform:
     def __init__(self, beats, load):
         self.beats = beats
         self.load = load
+        self.credits = 2 * beats
+        self.extra = {}
 
     def sources(self):
         return list(range(NUM_PORTS))
@@ -73,11 +149,13 @@ class Uniform:
 
 
 class Flows:
-    def __init__(self, flows, beats, load, lane=0):
+    def __init__(self, flows, beats, load, lane=0, credits=None, extra=None):
         self.flows = dict(flows)
         self.beats = beats
         self.load = load
         self.lane = lane
+        self.credits = 2 * beats if credits is None else credits
+        self.extra = extra or {}
 
     def sources(self):
         return sorted(self.flows)
@@ -135,7 +213,7 @@ def iterate(by_output, used_in, used_out, grant_ptr, accept_ptr, class_vl, tier_
     return matches
 
 
-def simulate(design, traffic, cycles, warmup, seed):
+def simulate(design, traffic, cycles, warmup, seed, credit=None):
     rnd = random.Random(seed)
     loop = design.loop
     seen = design.seen
@@ -151,11 +229,13 @@ def simulate(design, traffic, cycles, warmup, seed):
     total = warmup + cycles
 
     # Packet fields
-    p_in, p_lane, p_dest, p_beats = [], [], [], []
+    p_in, p_lane, p_dest, p_beats, p_credits = [], [], [], [], []
     p_shown, p_commit = [], []
 
     # Inputs and windows
     sources = traffic.sources()
+    presenters = sorted(set(sources) | {packet[0] for packets in traffic.extra.values()
+                                        for packet in packets})
     queue = [[deque() for _ in range(NUM_LANES)] for _ in range(NUM_PORTS)]
     window = [[[] for _ in range(NUM_LANES)] for _ in range(NUM_PORTS)]
     tokens = [0.0] * NUM_PORTS
@@ -188,31 +268,50 @@ def simulate(design, traffic, cycles, warmup, seed):
     booked = [0] * NUM_OUTPUTS
     carried = [0] * NUM_OUTPUTS
 
+    # Credit, one starvation tracker per input and one reservation per output
+    partners = Partners(credit) if credit else None
+    guard = design.guard and partners is not None
+    trackers = {}
+    track_ptr = [0] * NUM_PORTS
+    reserved = [None] * NUM_OUTPUTS
+    claim_ptr = [0] * NUM_OUTPUTS
+    watched = {}
+
     stats = dict.fromkeys(("requests", "dependent", "masked", "kept_out", "matches",
                            "committed", "drop_input", "drop_output", "drop_pred", "drop_stage",
-                           "drop_twice"), 0)
+                           "drop_twice", "drop_credit", "short", "reservations"), 0)
+
+    def offer(port, lane, dest, beats, credits):
+        p_in.append(port)
+        p_lane.append(lane)
+        p_dest.append(dest)
+        p_beats.append(beats)
+        p_credits.append(credits)
+        p_shown.append(NEVER)
+        p_commit.append(-1)
+        queue[port][lane].append(len(p_in) - 1)
+        refill.add((port, lane))
+        cells[port] += beats
+        return len(p_in) - 1
 
     dependent = 0
     for cycle in range(total):
         measuring = cycle >= warmup
 
-        # Offer paced packets
+        # Offer paced packets, and the single packets due now
         for port in sources:
             tokens[port] += step
             while tokens[port] >= 1.0:
                 tokens[port] -= 1.0
                 lane, dest, beats = traffic.packet(rnd, port)
-                p_in.append(port)
-                p_lane.append(lane)
-                p_dest.append(dest)
-                p_beats.append(beats)
-                p_shown.append(NEVER)
-                p_commit.append(-1)
-                queue[port][lane].append(len(p_in) - 1)
-                refill.add((port, lane))
-                cells[port] += beats
+                offer(port, lane, dest, beats, traffic.credits)
                 if cells[port] > peak_cells:
                     peak_cells = cells[port]
+        for (port, lane, dest, beats, credits) in traffic.extra.get(cycle, ()):
+            pid = offer(port, lane, dest, beats, credits)
+            watched[pid] = dict(input=port, arrival=cycle, short=None, reserved=None, commit=None)
+        if partners:
+            partners.step(cycle)
 
         # Free the slots of commits the window sees now
         for pid in seen_at.pop(cycle, ()):
@@ -249,9 +348,24 @@ def simulate(design, traffic, cycles, warmup, seed):
                     else depth - stage_used[out] - booked[out] for out in range(NUM_OUTPUTS)]
         chosen = {}
         masked = 0
+        shorts = {}
         for entry in requests:
             inp, lane, pid, pred, out = entry
-            if in_busy[inp] or p_beats[pid] > out_room[out]:
+
+            # Hold back a request short of credit, and start tracking its lane's packet
+            # A reserved output takes only its own packet on the reserved VL.
+            short = (partners is not None and lane < NUM_DATA_VLS
+                     and partners.count[out][lane] < p_credits[pid])
+            if short:
+                stats["short"] += 1
+                shorts.setdefault(inp, {})[lane] = (pid, out)
+                if pid in watched and watched[pid]["short"] is None:
+                    watched[pid]["short"] = cycle
+            holder = reserved[out]
+            if guard and holder and holder[3] == lane and holder[2] != pid:
+                masked += 1
+                continue
+            if short or in_busy[inp] or p_beats[pid] > out_room[out]:
                 masked += 1
                 continue
             if kept_out and pid in kept_out:
@@ -267,6 +381,15 @@ def simulate(design, traffic, cycles, warmup, seed):
                                  < (other[1] - lane_ptr[inp]) % NUM_LANES):
                 chosen[key] = entry
         stats["masked"] += masked
+
+        # Track one short lane per input, the lanes taken in turn
+        for inp, lanes in shorts.items():
+            if inp in trackers:
+                continue
+            lane = min(lanes, key=lambda x: (x - track_ptr[inp]) % NUM_DATA_VLS)
+            track_ptr[inp] = (lane + 1) % NUM_DATA_VLS
+            pid, out = lanes[lane]
+            trackers[inp] = [pid, cycle, out, False, lane]
         by_output = {}
         class_mask = [0] * NUM_OUTPUTS
         for entry in chosen.values():
@@ -316,10 +439,17 @@ def simulate(design, traffic, cycles, warmup, seed):
             if stage_used[out] + booked[out] + beats > depth:
                 stats["drop_stage"] += 1
                 continue
+            if partners and lane < NUM_DATA_VLS:
+                if partners.count[out][lane] < p_credits[pid]:
+                    stats["drop_credit"] += 1
+                    continue
+                partners.charge(cycle, out, lane, p_credits[pid])
             in_free[inp] = cycle + beats
             out_free[out] = cycle + beats
             p_commit[pid] = cycle
             cells[inp] -= beats
+            if pid in watched:
+                watched[pid]["commit"] = cycle
             seen_at.setdefault(cycle + seen, []).append(pid)
             for beat in range(beats):
                 column = writes[(cycle + issue_lat + beat) % RING]
@@ -337,6 +467,28 @@ def simulate(design, traffic, cycles, warmup, seed):
             if lane < NUM_DATA_VLS:
                 vl_ptr[out] = (lane + 1) % NUM_DATA_VLS
             stats["committed"] += 1
+
+        # Release the trackers and reservations of committed packets
+        for inp in [inp for inp, track in trackers.items() if p_commit[track[0]] >= 0]:
+            pid, start, out, holding, lane = trackers.pop(inp)
+            if holding:
+                reserved[out] = None
+
+        # Claim reservations: each free output takes one ripe tracker, in turn over the inputs
+        if guard:
+            claims = {}
+            for inp, (pid, start, out, holding, lane) in trackers.items():
+                if not holding and reserved[out] is None and cycle - start >= design.starve_limit:
+                    claims.setdefault(out, []).append(inp)
+            for out, inputs in claims.items():
+                inp = min(inputs, key=lambda x: (x - claim_ptr[out]) % NUM_PORTS)
+                track = trackers[inp]
+                track[3] = True
+                reserved[out] = (inp, track[4], track[0], track[4])
+                claim_ptr[out] = (inp + 1) % NUM_PORTS
+                stats["reservations"] += 1
+                if track[0] in watched:
+                    watched[track[0]]["reserved"] = cycle
 
         # Move the pointers on iteration 1 accepts only
         for (inp, lane, pid, pred, out) in first:
@@ -379,7 +531,7 @@ def simulate(design, traffic, cycles, warmup, seed):
         shown_round = cycle + 1
         known = cycle - resolve
         requests = []
-        for inp in sources:
+        for inp in presenters:
             asked = set()
             lane = -1
             for slots_now in window[inp]:
@@ -422,6 +574,7 @@ def simulate(design, traffic, cycles, warmup, seed):
         refill.clear()
 
     stats["dependent"] = dependent
+    stats["watched"] = [watched[pid] for pid in sorted(watched)]
     return [carried[out] / cycles for out in range(NUM_PORTS)], peak_cells, stats
 
 
@@ -507,6 +660,76 @@ def run_flows(args):
     return rows
 
 
+# Credit: ample partners, and one congested partner that frees 8 blocks every 16 cycles of
+# an 80-block window
+GUARDED = Design(ahead="passing", dependents="matched", guard=True)
+AMPLE = Credit(256)
+CONGESTED_OUTPUT = 7
+CONGESTED = Credit(80, drain=8, period=16, outputs={CONGESTED_OUTPUT})
+STARVE_CYCLES = 20000
+LARGE_BEATS = 33
+LARGE_CREDITS = 65
+
+
+def credit_bound(credit, waiting):
+    # Give each packet served so far the partner's time to free and return its whole window,
+    # with 64 cycles to spare
+    drain = credit.window * credit.period // credit.drain + credit.delay + 64
+    return STARVE_LIMIT + (waiting + 1) * drain
+
+
+def run_credit(args):
+    rows = []
+    missed = []
+
+    # Uniform traffic with ample credit and the guard on
+    lows, means = [], []
+    for seed in args.seeds:
+        rates, peak, stats = simulate(GUARDED, Uniform(2, LINE_LOAD), args.cycles, args.warmup,
+                                      seed, credit=AMPLE)
+        lows.append(min(rates))
+        means.append(sum(rates) / len(rates))
+        print(f"  guard, ample credit, 2-beat packets, 400 Gb/s, seed {seed}: least output "
+              f"{lows[-1]:.3f}, mean {means[-1]:.3f} beat a cycle, {stats['short']} requests "
+              f"short of credit, {stats['reservations']} reservations", flush=True)
+    rows.append(("uniform 256-byte packets, ample credit, guard", f"{min(lows):.3f}-{max(lows):.3f}",
+                 f"mean {min(means):.3f}-{max(means):.3f}"))
+    if min(lows) < TARGET_MIN:
+        missed.append(f"least output {min(lows):.3f} against {TARGET_MIN} with the guard")
+
+    # Small packets from inputs 1 and 2 and large ones at cycle 800 to the congested output
+    for large in ((0,), (0, 3, 4)):
+        extra = {800: [(port, 0, CONGESTED_OUTPUT, LARGE_BEATS, LARGE_CREDITS) for port in large]}
+        for name, design in (("no guard", BUILT), ("guard", GUARDED)):
+            traffic = Flows({1: CONGESTED_OUTPUT, 2: CONGESTED_OUTPUT}, 1, 1.0, credits=1,
+                            extra=extra)
+            rates, peak, stats = simulate(design, traffic, STARVE_CYCLES, 0, args.seeds[0],
+                                          credit=CONGESTED)
+            waits = []
+            for order, packet in enumerate(sorted(stats["watched"],
+                                                  key=lambda x: x["commit"] or NEVER)):
+                bound = credit_bound(CONGESTED, order)
+                if packet["commit"] is None:
+                    waits.append("starved")
+                    if design is GUARDED:
+                        missed.append(f"large packet of input {packet['input']} starves with "
+                                      f"the guard")
+                    continue
+                wait = packet["commit"] - packet["short"]
+                waits.append(f"{wait}")
+                if design is GUARDED and wait > bound:
+                    missed.append(f"large packet of input {packet['input']} waits {wait} "
+                                  f"cycles against {bound}")
+            case = (f"{len(large)} large, 64-byte flows from 2 inputs, "
+                    f"congested output, {name}")
+            print(f"  {case}: cycles from the first credit refusal to the commit "
+                  f"{', '.join(waits)} over {STARVE_CYCLES} cycles, output "
+                  f"{CONGESTED_OUTPUT} {rates[CONGESTED_OUTPUT]:.3f} beat a cycle, "
+                  f"{stats['reservations']} reservations", flush=True)
+            rows.append((case, ", ".join(waits), f"output {rates[CONGESTED_OUTPUT]:.3f}"))
+    return rows, missed
+
+
 def main():
     parser = argparse.ArgumentParser(description="Cycle-level model of scheduled starts")
     parser.add_argument("--cycles", type=int, default=50000, help="measured cycles a run")
@@ -550,6 +773,12 @@ def main():
     print("Flows at 400 Gb/s", flush=True)
     flows = run_flows(args)
 
+    # Run credit and the starvation guard
+    print(f"Credit and the starvation guard, after {STARVE_LIMIT} cycles short of credit",
+          flush=True)
+    credit_rows, credit_missed = run_credit(args)
+    missed += credit_missed
+
     # Summarize
     print()
     print(f"{'loop':17s} {'variant':52s} {'beats':>5s} {'offered':9s} {'least output':>13s} "
@@ -566,6 +795,9 @@ def main():
         print(f"{name:55s} {variant:9s} {worst:.4f} of offered")
         if design is BUILT and worst < 1.0 - FLOW_TOLERANCE:
             missed.append(f"{name} carries {worst:.4f} of offered")
+    print()
+    for case, result, note in credit_rows:
+        print(f"{case:65s} {result:14s} {note}")
     print(f"\nProcessor time {time.process_time():.0f} s")
 
     # Report the built design's missed targets
