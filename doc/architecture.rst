@@ -35,8 +35,8 @@ Module              Instances  Job
                                rule, normal and dependent requests, window
                                discards.
 ``iw_sw_alloc``     one        Booking counts, the two-cycle allocation loop,
-                               commit checks, staging admission, starts and
-                               refunds.
+                               commit checks, staging admission, starts,
+                               refunds and credit starvation reservations.
 ``iw_vl_arb``       per output Weighted high and low tables with the high limit,
                                inside the allocator.
 ``iw_xbar``         one        Crossbar with one-hot column selects and a fixed
@@ -217,8 +217,8 @@ arbitration, from registered state, and the match only selects them.
 Everything else is prepared outside the loop. The window registers its
 requests with their candidates, and iteration 1 reads that register directly,
 with no allocator register in between. The VL classes, the tiers and the
-credit, replay-room, staging-room and VL-weight prechecks come from
-registered state. The candidates of each request are ranked by credit, from
+credit, replay-room, staging-room, VL-weight and reservation prechecks come
+from registered state. The candidates of each request are ranked by credit, from
 registered credit, in parallel with the grant of iteration 1 and in time for
 the accept. The window does not rank candidates.
 
@@ -352,6 +352,105 @@ unavailable while its port is in reset. An assertion in the allocator checks
 that it stops committing to a port within 4 cycles of the port's
 ``i_link_up`` falling. The same bound of 4 cycles holds after
 ``i_out_ready`` falls.
+
+Credit starvation
+~~~~~~~~~~~~~~~~~
+
+A request is masked unless the credit of its VL covers the whole packet, so
+small packets from other inputs can take every credit that a congested partner
+returns and hold a large packet back until it is discarded. The allocator
+guards against this with one starvation tracker per input and one reservation
+per output, both in ``iw_alloc_starve``. They are registered and read by the
+request stage like the credit precheck, and nothing is added to the allocation
+loop. The behaviour seen at the ports, with its bounds, is given in the
+Iwate-SW interface specification (Output arbitration, Credit starvation).
+
+The request stage marks a lane short when its request names a data packet and
+no candidate's credit level covers the packet. An input whose tracker is free
+takes the first short lane at or after its track pointer, which then moves
+past that lane. The tracker keeps the lane, the packet's slot and generation,
+the output and VL of the packet's first candidate, and a count of the cycles
+since it started. It keeps the packet until the packet commits or leaves its
+slot, even through cycles in which credit covers it, because the small packets
+can take that credit before the large packet wins a round.
+
+Once the count reaches ``STARVE_CYCLES``, the tracker claims its output. An
+output without a reservation grants one claim a cycle, the first at or after
+its claim pointer over the inputs, and the pointer moves past the winner. The
+reservation holds the input and the VL, and a registered mask of its class is
+handed to the request stage. There every request at that output on that class
+is masked except the tracked packet's own, which the request stage knows by
+its lane, slot and generation. A masked request does not count as waiting at
+the output's ``iw_vl_arb``, as a request short of credit does not, so the
+reserved VL holds no pass open while its credit builds. The management lane and
+the output's other VLs are not masked.
+
+The claim is decided from registered trackers and reservations, and the request
+stage sees the reservation in the next cycle. The two rounds already under way
+can still commit other packets on the reserved VL, so none is committed from
+the second cycle after the reservation is registered. The reserved packet
+itself needs nothing but credit. The window presents it at least every third
+cycle while it waits, and it commits in the round after the credit level
+covers it, as any request does.
+
+A tracker lets go, and releases its reservation, in the cycle after any of the
+following:
+
+* The registered commit names its lane and slot, on whichever candidate.
+* Its slot is no longer live or holds another generation, because the window
+  discarded the packet (HOQ, lifetime, stranded) or the input was reset.
+* Its input is in reset.
+* The link of its output is down or the output is in reset. The reservation
+  of that output is cleared in the same cycle.
+
+A packet whose tracker let go for its output restarts with a count of zero
+when it is next short. An adaptive packet is tracked on its first candidate,
+among those the window offered, and can still commit on any other candidate
+that has credit, which also ends the reservation. A dependent request is
+tracked like any other, and the packets behind the tracked packet in its block
+cannot pass it anyway. The reservation never forces a commit and only masks
+requests, so the stop within 4 cycles of a link drop is unchanged. Assertions
+in the allocator check that a reservation always has exactly one tracker
+holding it, that from the second cycle of a reservation its output commits on
+the reserved VL only the tracked packet, that a claim comes only from a tracker
+whose count has reached ``STARVE_CYCLES``, and that a reservation is gone
+within 2 cycles of its packet's commit and of its output's link falling.
+
+The start path model (``make model-start``, see Sizing) runs the guard with
+credit. Each output's partner there holds a window of credit per VL, takes a
+committed packet's blocks 13 cycles after its commit, frees them as its drain
+allows, and returns freed blocks 20 cycles after it has more than 8 of them or
+256 cycles have passed. With 256 blocks per VL freed at once, no request is
+ever short of credit in uniform traffic and no reservation is made. In the
+congested case, output 7's partner frees 8 blocks of an 80-block window every
+16 cycles, inputs 1 and 2 send 64-byte packets to output 7 on VL 0 at full
+rate, and 4,160-byte packets (65 credits) arrive at cycle 800 on VL 0 for
+output 7. The figures are cycles from the first request short of credit to the
+commit, seed 1, over 20,000 cycles. The model requires each large packet to
+commit within ``STARVE_CYCLES`` plus 244 cycles for itself and for every large
+packet served before it, which is the time the partner takes to free its whole
+window (160 cycles) and return it (20 cycles), with 64 cycles to spare.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Traffic at 32 ports
+     - Requirement
+     - Guard
+     - No guard
+   * - 256-byte packets to uniform outputs on 8 VLs, 400 Gb/s offered, 256 blocks of credit per VL: least output, beats a cycle
+     - at least 0.78
+     - 0.818 to 0.824 (mean 0.831 to 0.832), no reservation made
+     - 0.818 to 0.824 without credit
+   * - One 4,160-byte packet from input 0, congested output: cycles to its commit
+     - at most 500
+     - 373
+     - never
+   * - 4,160-byte packets from inputs 0, 3 and 4, congested output: cycles to their commits
+     - at most 500, 744 and 988
+     - 373, 532, 676
+     - never
 
 Reads never wait
 ~~~~~~~~~~~~~~~~
@@ -703,18 +802,20 @@ VL follow the weights.
 Sizing
 ------
 
-=============== ===== =======================================================
-Constant        Value Sets
-=============== ===== =======================================================
-``START_LAT``   5     Cycles from a start to the packet's first beat on its
-                      crossbar row.
-``RESOLVE_LAT`` 2     Cycles from a request to its registered commit.
-``XBAR_LAT``    3     Cycles from a crossbar row to the staging FIFO write.
-``STAGE_DEPTH`` 64    Beats in each staging FIFO.
-``POOL_CELLS``  896   Most cells held plus credit promised at one input.
-``MAX_RX_IDLE`` 8     Most idle cycles the PCS may leave inside one packet.
-``SLOTS``       4     Window slots per lane.
-=============== ===== =======================================================
+================= ===== =======================================================
+Constant          Value Sets
+================= ===== =======================================================
+``START_LAT``     5     Cycles from a start to the packet's first beat on its
+                        crossbar row.
+``RESOLVE_LAT``   2     Cycles from a request to its registered commit.
+``XBAR_LAT``      3     Cycles from a crossbar row to the staging FIFO write.
+``STAGE_DEPTH``   64    Beats in each staging FIFO.
+``POOL_CELLS``    896   Most cells held plus credit promised at one input.
+``MAX_RX_IDLE``   8     Most idle cycles the PCS may leave inside one packet.
+``SLOTS``         4     Window slots per lane.
+``STARVE_CYCLES`` 256   Cycles a tracked packet waits before it claims a
+                        reservation.
+================= ===== =======================================================
 
 A back-to-back stream of largest packets at full rate needs a staging FIFO
 that holds one largest packet plus the beats in flight from commit to FIFO and
@@ -725,8 +826,9 @@ The start path model (``make model-start``) plays packets through the
 allocation loop, the booking counts, the dependent requests, simple VL classes
 and lane tiers, and the staging admission at 32 ports, one cycle at a time,
 for 50,000 cycles after 1,000 cycles of warm-up, as long as the throughput
-test measures. It leaves out credit and candidate ranking, replay room, VL
-weights and tables, adaptive routing, management traffic, discards, resets,
+test measures. Credit is an option, used for the starvation guard (see Credit
+starvation), and the figures below are without it. The model leaves out
+candidate ranking, replay room, VL weights and tables, adaptive routing, management traffic, discards, resets,
 slow packets, the input buffer's banks, control beats and latency. Its
 figures for the design described here, with the round using the registered
 matches of the round just ahead, are below, beside the loop exactly as first

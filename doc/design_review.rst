@@ -109,9 +109,9 @@ Cases of the second review
      - open: a registered commit makes one flow commit every other cycle (``sw_alloc_flow`` is a known failure); ``line_rate`` at 32 ports misses
    * - Small packets keep a large packet's credit below its size until it is discarded at the HOQ limit.
      - high
-     - A request refused for credit for long enough reserves its output and VL until credit covers it.
-     - allocator test
-     - allocator test (its starvation phase) passes
+     - A packet held back for credit for ``STARVE_CYCLES`` reserves its output and VL, and no other data packet commits there on that VL until it does. Reservations at one output rotate over the inputs (Iwate-SW architecture, Credit starvation).
+     - start path model (``make model-start``, credit cases); allocator test (its starvation phase); a top-level directed test of the case
+     - open: planned and run in the start path model, where the large packet commits within its bound with the guard and starves without it; not yet built, so the allocator test has no starvation phase and the top-level test does not exist
    * - A reset input port leaves its committed packets at the head of other outputs' queues.
      - high
      - An input reset cancels its matches, removes its unstarted commits from both queues and refunds their credit.

@@ -622,6 +622,54 @@ apart. A pass cut by the start or the end of the period can leave a VL short or
 ahead by up to its own weight, so each end adds the VL's weight to the
 tolerance.
 
+Credit starvation
+~~~~~~~~~~~~~~~~~
+
+A packet is committed to an output only when the credit of its VL there covers
+the whole packet. Smaller packets from other inputs could otherwise take every
+credit that the partner returns and keep a larger packet waiting until it is
+discarded. The switch prevents this with reservations.
+
+Each input tracks one data packet at a time that none of its candidates has
+credit for, taking its VLs in turn. Once the tracked packet has been held back
+for ``STARVE_CYCLES`` (256) cycles, it reserves the output and mapped VL of one
+of its candidates, for a deterministic packet its only one. While
+the reservation holds, no other data packet is committed to that output on
+that VL, so the VL's credit grows as the partner returns it, and the reserved
+packet is committed once the credit covers it. The other VLs of the output and
+the management lane are served as before, under the rules above. An output
+holds one reservation at a time, and packets that wait for it take it in turn
+over the input ports.
+
+A reservation ends when its packet is committed, on any of its candidates, or
+discarded, when its input or output port is reset, and when the output's link
+goes down. Tracking ends on the same events, so a packet whose output went
+down is tracked again from zero once it is held back for credit again.
+
+For a data packet P with no older packet of its input VL in the switch and no
+other packet of its input tracked, the bounds below hold. They count cycles of
+``i_clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Event
+     - Bound
+   * - Tracking of P starts, if no candidate has credit for it
+     - 16 cycles after P's first beat arrives
+   * - P reserves its output and VL
+     - ``STARVE_CYCLES`` + 2 cycles after tracking starts, if the output holds no reservation and no other input waits for one there
+   * - Other data packets on the reserved VL
+     - None is committed to the output from 2 cycles after the reservation until P is.
+   * - P is committed
+     - 8 cycles after the first cycle in which the VL's credit (its last LIMIT minus the blocks charged, see `Flow control`_) covers P, if its input and output are not booked by earlier commits and the output arbitration lets P's VL send
+   * - The reservation ends
+     - 2 cycles after P's commit or discard, a reset of either port, or the output's link falling
+
+A packet that waits behind the reservations of other inputs at the same output
+is served after at most ``NUM_PORTS`` - 1 of them.
+
 Discards and counters
 ---------------------
 
