@@ -20,6 +20,7 @@ RING = 64
 NEVER = -1 << 30
 BLOCKED = -2
 STARVE_LIMIT = 256
+RESERVE_LIMIT = 512
 
 
 def first_at_or_after(width):
@@ -46,7 +47,7 @@ class Design:
     def __init__(self, loop=2, seen=1, slots=4, stage_depth=STAGE_DEPTH, stall=0.0,
                  ahead="blind", dependents="booking", fresh=False, iterations=2,
                  lanes="oldest", classes=True, tiers=True, guard=False,
-                 starve_limit=STARVE_LIMIT):
+                 starve_limit=STARVE_LIMIT, reserve_limit=RESERVE_LIMIT, track_dependents=False):
         self.loop = loop
         self.seen = seen
         self.slots = slots
@@ -61,6 +62,8 @@ class Design:
         self.tiers = tiers
         self.guard = guard
         self.starve_limit = starve_limit
+        self.reserve_limit = reserve_limit
+        self.track_dependents = track_dependents
 
 
 class Credit:
@@ -268,18 +271,18 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
     booked = [0] * NUM_OUTPUTS
     carried = [0] * NUM_OUTPUTS
 
-    # Credit, one starvation tracker per input and one reservation per output
+    # Credit, one starvation tracker per input and one reservation per output and VL
     partners = Partners(credit) if credit else None
     guard = design.guard and partners is not None
     trackers = {}
     track_ptr = [0] * NUM_PORTS
-    reserved = [None] * NUM_OUTPUTS
-    claim_ptr = [0] * NUM_OUTPUTS
+    reserved = {}
+    claim_ptr = {}
     watched = {}
 
     stats = dict.fromkeys(("requests", "dependent", "masked", "kept_out", "matches",
                            "committed", "drop_input", "drop_output", "drop_pred", "drop_stage",
-                           "drop_twice", "drop_credit", "short", "reservations"), 0)
+                           "drop_twice", "drop_credit", "short", "reservations", "expired"), 0)
 
     def offer(port, lane, dest, beats, credits):
         p_in.append(port)
@@ -358,11 +361,12 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
                      and partners.count[out][lane] < p_credits[pid])
             if short:
                 stats["short"] += 1
-                shorts.setdefault(inp, {})[lane] = (pid, out)
+                if pred < 0 or design.track_dependents:
+                    shorts.setdefault(inp, {})[lane] = (pid, out)
                 if pid in watched and watched[pid]["short"] is None:
                     watched[pid]["short"] = cycle
-            holder = reserved[out]
-            if guard and holder and holder[3] == lane and holder[2] != pid:
+            holder = reserved.get((out, lane))
+            if guard and holder and holder[2] != pid:
                 masked += 1
                 continue
             if short or in_busy[inp] or p_beats[pid] > out_room[out]:
@@ -389,7 +393,7 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
             lane = min(lanes, key=lambda x: (x - track_ptr[inp]) % NUM_DATA_VLS)
             track_ptr[inp] = (lane + 1) % NUM_DATA_VLS
             pid, out = lanes[lane]
-            trackers[inp] = [pid, cycle, out, False, lane]
+            trackers[inp] = [pid, cycle, out, False, lane, NEVER]
         by_output = {}
         class_mask = [0] * NUM_OUTPUTS
         for entry in chosen.values():
@@ -468,26 +472,32 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
                 vl_ptr[out] = (lane + 1) % NUM_DATA_VLS
             stats["committed"] += 1
 
-        # Release the trackers and reservations of committed packets
-        for inp in [inp for inp, track in trackers.items() if p_commit[track[0]] >= 0]:
-            pid, start, out, holding, lane = trackers.pop(inp)
+        # Release the trackers of committed packets and of reservations past their limit
+        for inp in [inp for inp, track in trackers.items() if p_commit[track[0]] >= 0
+                    or track[3] and cycle - track[5] >= design.reserve_limit]:
+            pid, start, out, holding, lane, held_from = trackers.pop(inp)
             if holding:
-                reserved[out] = None
+                del reserved[(out, lane)]
+                if p_commit[pid] < 0:
+                    stats["expired"] += 1
 
-        # Claim reservations: each free output takes one ripe tracker, in turn over the inputs
+        # Claim reservations: each free output and VL takes one ripe tracker, in turn over the
+        # inputs
         if guard:
             claims = {}
-            for inp, (pid, start, out, holding, lane) in trackers.items():
-                if not holding and reserved[out] is None and cycle - start >= design.starve_limit:
-                    claims.setdefault(out, []).append(inp)
-            for out, inputs in claims.items():
-                inp = min(inputs, key=lambda x: (x - claim_ptr[out]) % NUM_PORTS)
+            for inp, (pid, start, out, holding, lane, held_from) in trackers.items():
+                key = (out, lane)
+                if not holding and key not in reserved and cycle - start >= design.starve_limit:
+                    claims.setdefault(key, []).append(inp)
+            for key, inputs in claims.items():
+                inp = min(inputs, key=lambda x: (x - claim_ptr.get(key, 0)) % NUM_PORTS)
                 track = trackers[inp]
                 track[3] = True
-                reserved[out] = (inp, track[4], track[0], track[4])
-                claim_ptr[out] = (inp + 1) % NUM_PORTS
+                track[5] = cycle
+                reserved[key] = (inp, track[4], track[0])
+                claim_ptr[key] = (inp + 1) % NUM_PORTS
                 stats["reservations"] += 1
-                if track[0] in watched:
+                if track[0] in watched and watched[track[0]]["reserved"] is None:
                     watched[track[0]]["reserved"] = cycle
 
         # Move the pointers on iteration 1 accepts only
@@ -666,6 +676,7 @@ GUARDED = Design(ahead="passing", dependents="matched", guard=True)
 AMPLE = Credit(256)
 CONGESTED_OUTPUT = 7
 CONGESTED = Credit(80, drain=8, period=16, outputs={CONGESTED_OUTPUT})
+NARROW = Credit(60, drain=8, period=16, outputs={CONGESTED_OUTPUT})
 STARVE_CYCLES = 20000
 LARGE_BEATS = 33
 LARGE_CREDITS = 65
@@ -727,6 +738,33 @@ def run_credit(args):
                   f"{CONGESTED_OUTPUT} {rates[CONGESTED_OUTPUT]:.3f} beat a cycle, "
                   f"{stats['reservations']} reservations", flush=True)
             rows.append((case, ", ".join(waits), f"output {rates[CONGESTED_OUTPUT]:.3f}"))
+
+    # A 2-beat packet and a large one behind it in one block, both short of credit
+    extra = {800: [(0, 0, CONGESTED_OUTPUT, 2, 4), (0, 0, CONGESTED_OUTPUT, LARGE_BEATS,
+                                                  LARGE_CREDITS)]}
+    traffic = Flows({1: CONGESTED_OUTPUT, 2: CONGESTED_OUTPUT}, 1, 1.0, credits=1, extra=extra)
+    rates, peak, stats = simulate(GUARDED, traffic, STARVE_CYCLES, 0, args.seeds[0],
+                                  credit=CONGESTED)
+    commits = [packet["commit"] for packet in stats["watched"]]
+    case = "2-beat and large packet of one block, congested output, guard"
+    print(f"  {case}: commits at {commits} for arrivals at 800, {stats['reservations']} "
+          f"reservations", flush=True)
+    if None in commits or commits[1] - 800 > credit_bound(CONGESTED, 0):
+        missed.append(f"{case}: commits at {commits}")
+    rows.append((case, ", ".join(str(c - 800) if c else "starved" for c in commits),
+                 f"output {rates[CONGESTED_OUTPUT]:.3f}"))
+
+    # A large packet that the partner's 60-block window can never cover
+    extra = {800: [(0, 0, CONGESTED_OUTPUT, LARGE_BEATS, LARGE_CREDITS)]}
+    for name, design in (("no guard", BUILT), ("guard", GUARDED)):
+        traffic = Flows({1: CONGESTED_OUTPUT, 2: CONGESTED_OUTPUT}, 1, 1.0, credits=1,
+                        extra=extra)
+        rates, peak, stats = simulate(design, traffic, STARVE_CYCLES, 0, args.seeds[0],
+                                      credit=NARROW)
+        case = f"large packet over a 60-block window, {name}"
+        print(f"  {case}: output {CONGESTED_OUTPUT} {rates[CONGESTED_OUTPUT]:.3f} beat a cycle, "
+              f"{stats['reservations']} reservations, {stats['expired']} expired", flush=True)
+        rows.append((case, "never", f"output {rates[CONGESTED_OUTPUT]:.3f}"))
     return rows, missed
 
 
