@@ -360,38 +360,43 @@ A request is masked unless the credit of its VL covers the whole packet, so
 small packets from other inputs can take every credit that a congested partner
 returns and hold a large packet back until it is discarded. The allocator
 guards against this with one starvation tracker per input and one reservation
-per output, both in ``iw_alloc_starve``. They are registered and read by the
-request stage like the credit precheck, and nothing is added to the allocation
-loop. The behaviour seen at the ports, with its bounds, is given in the
-Iwate-SW interface specification (Output arbitration, Credit starvation).
+per output and VL, both in ``iw_alloc_starve``. They are registered and read
+by the request stage like the credit precheck, and nothing is added to the
+allocation loop. The behaviour seen at the ports, with its bounds, is given in
+the Iwate-SW interface specification (Output arbitration, Credit starvation).
 
-The request stage marks a lane short when its request names a data packet and
-no candidate's credit level covers the packet. An input whose tracker is free
-takes the first short lane at or after its track pointer, which then moves
-past that lane. The tracker keeps the lane, the packet's slot and generation,
-the output and VL of the packet's first candidate, and a count of the cycles
-since it started. It keeps the packet until the packet commits or leaves its
-slot, even through cycles in which credit covers it, because the small packets
-can take that credit before the large packet wins a round.
+The request stage marks a lane short when its request is a normal request for
+a data packet and no candidate's credit level covers the packet. A dependent
+request is never marked short, because its packet cannot commit before the
+older packets of its block, and a reservation held for it would mask them.
+An input whose tracker is free takes the first short lane at or after its
+track pointer, which then moves past that lane. The tracker keeps the lane,
+the packet's slot and generation, the output and VL of the request's first
+valid candidate, and a count of cycles. It keeps the packet until the packet
+commits or leaves its slot, even through cycles in which credit covers it,
+because the small packets can take that credit before the large packet wins a
+round.
 
-Once the count reaches ``STARVE_CYCLES``, the tracker claims its output. An
-output without a reservation grants one claim a cycle, the first at or after
-its claim pointer over the inputs, and the pointer moves past the winner. The
-reservation holds the input and the VL, and a registered mask of its class is
-handed to the request stage. There every request at that output on that class
-is masked except the tracked packet's own, which the request stage knows by
-its lane, slot and generation. A masked request does not count as waiting at
-the output's ``iw_vl_arb``, as a request short of credit does not, so the
-reserved VL holds no pass open while its credit builds. The management lane and
-the output's other VLs are not masked.
+Once the count reaches ``STARVE_CYCLES``, the tracker claims its output and
+VL. Each output and VL without a reservation grants one claim a cycle, the
+first at or after its claim pointer over the inputs, and the pointer moves
+past the winner. The tracker then counts the cycles of its reservation. A
+registered mask per output and class is handed to the request stage, and
+there every request at that output on that class is masked except the tracked
+packet's own, which the request stage knows by its lane, slot and generation.
+A masked request does not count as waiting at the output's ``iw_vl_arb``, as a
+request short of credit does not, so the reserved VL holds no pass open while
+its credit builds. The management lane and the output's other VLs are not
+masked.
 
 The claim is decided from registered trackers and reservations, and the request
-stage sees the reservation in the next cycle. The two rounds already under way
-can still commit other packets on the reserved VL, so none is committed from
-the second cycle after the reservation is registered. The reserved packet
-itself needs nothing but credit. The window presents it at least every third
-cycle while it waits, and it commits in the round after the credit level
-covers it, as any request does.
+stage sees the reservation in the next cycle, R. The rounds that started
+before R can still commit other packets on the reserved VL, registered in R
+and R + 1, so none is registered from R + 2 on. The reserved packet itself
+needs nothing but credit. While it is the oldest packet of its lane that can
+bid, the window presents it at least every fourth cycle, and it commits in the
+round after the credit level covers it when its output grants its VL and its
+input accepts its lane, as for any request.
 
 A tracker lets go, and releases its reservation, in the cycle after any of the
 following:
@@ -400,21 +405,35 @@ following:
 * Its slot is no longer live or holds another generation, because the window
   discarded the packet (HOQ, lifetime, stranded) or the input was reset.
 * Its input is in reset.
-* The link of its output is down or the output is in reset. The reservation
-  of that output is cleared in the same cycle.
+* The link of its output is down or the output is in reset. The reservations
+  of that output are cleared in the same cycle.
+* Its reservation has lasted ``RESERVE_CYCLES``. The claim pointer has already
+  moved past its input, so every other input that waits for the same output
+  and VL is served before it can reserve again, and it must first wait
+  ``STARVE_CYCLES`` again.
 
-A packet whose tracker let go for its output restarts with a count of zero
-when it is next short. An adaptive packet is tracked on its first candidate,
-among those the window offered, and can still commit on any other candidate
-that has credit, which also ends the reservation. A dependent request is
-tracked like any other, and the packets behind the tracked packet in its block
-cannot pass it anyway. The reservation never forces a commit and only masks
-requests, so the stop within 4 cycles of a link drop is unchanged. Assertions
-in the allocator check that a reservation always has exactly one tracker
-holding it, that from the second cycle of a reservation its output commits on
-the reserved VL only the tracked packet, that a claim comes only from a tracker
-whose count has reached ``STARVE_CYCLES``, and that a reservation is gone
-within 2 cycles of its packet's commit and of its output's link falling.
+The last rule bounds the time that one packet can close a VL. A packet that
+its partner's credit can never cover, for example one larger than the
+partner's reserved and shared cells of its VL, is reserved for
+``RESERVE_CYCLES`` of every ``STARVE_CYCLES`` + ``RESERVE_CYCLES`` cycles at
+the most, until it is discarded. It also bounds the tracking of a packet that
+cannot leave, so that the track pointer reaches the input's other short
+lanes. A tracker that waits for its claim is not limited, because each
+reservation ahead of it ends within ``RESERVE_CYCLES`` and the claim pointer
+serves it after at most ``NUM_PORTS`` - 1 of them.
+
+A packet whose tracker let go restarts with a count of zero when it is next
+tracked. An adaptive packet is tracked on the first valid candidate of its
+request, which the window has limited to the candidates whose output is
+available, and it can still commit on any other candidate that has credit,
+which also ends the reservation. The reservation never forces a commit and
+only masks requests, so the stop within 4 cycles of a link drop is unchanged.
+Assertions in the allocator check that a tracker starts only on a normal
+request, that each reservation has exactly one tracker holding it, that from
+the third cycle of a reservation (R + 2) its output commits on the reserved VL
+only the tracked packet, that a claim comes only from a tracker whose count
+has reached ``STARVE_CYCLES``, and that a reservation is gone within 2 cycles
+of its packet's commit, of its output's link falling and of its limit.
 
 The start path model (``make model-start``, see Sizing) runs the guard with
 credit. Each output's partner there holds a window of credit per VL, takes a
@@ -422,25 +441,27 @@ committed packet's blocks 13 cycles after its commit, frees them as its drain
 allows, and returns freed blocks 20 cycles after it has more than 8 of them or
 256 cycles have passed. With 256 blocks per VL freed at once, no request is
 ever short of credit in uniform traffic and no reservation is made. In the
-congested case, output 7's partner frees 8 blocks of an 80-block window every
+congested cases, output 7's partner frees 8 blocks of an 80-block window every
 16 cycles, inputs 1 and 2 send 64-byte packets to output 7 on VL 0 at full
-rate, and 4,160-byte packets (65 credits) arrive at cycle 800 on VL 0 for
-output 7. The figures are cycles from the first request short of credit to the
-commit, seed 1, over 20,000 cycles. The model requires each large packet to
-commit within ``STARVE_CYCLES`` plus 244 cycles for itself and for every large
-packet served before it, which is the time the partner takes to free its whole
-window (160 cycles) and return it (20 cycles), with 64 cycles to spare.
+rate, and packets arrive at cycle 800 on VL 0 for output 7. The figures are
+cycles from the first request short of credit to the commit, seed 1, over
+20,000 cycles. The model's target for each large packet is ``STARVE_CYCLES``
+plus 244 cycles for itself and for every large packet served before it, which
+is the time the partner takes to free its whole window (160 cycles) and return
+it (20 cycles), with 64 cycles to spare. The model has no VL tables, adaptive
+routing, discards or resets, and its window presents the oldest packet that
+can bid.
 
 .. list-table::
    :header-rows: 1
    :widths: 46 18 18 18
 
    * - Traffic at 32 ports
-     - Requirement
+     - Model target
      - Guard
      - No guard
    * - 256-byte packets to uniform outputs on 8 VLs, 400 Gb/s offered, 256 blocks of credit per VL: least output, beats a cycle
-     - at least 0.78
+     - at least 0.78 (requirement)
      - 0.818 to 0.824 (mean 0.831 to 0.832), no reservation made
      - 0.818 to 0.824 without credit
    * - One 4,160-byte packet from input 0, congested output: cycles to its commit
@@ -451,6 +472,14 @@ window (160 cycles) and return it (20 cycles), with 64 cycles to spare.
      - at most 500, 744 and 988
      - 373, 532, 676
      - never
+   * - A 256-byte packet and a 4,160-byte packet behind it in one block from input 0, congested output: cycles from arrival to their commits
+     - at most 500 for the large packet
+     - 24, 407
+     -
+   * - One 4,160-byte packet from input 0, the partner's window 60 blocks: output 7, beats a cycle
+     -
+     - 0.222, the packet never commits, 24 reservations expire
+     - 0.501, the packet never commits
 
 Reads never wait
 ~~~~~~~~~~~~~~~~
@@ -802,20 +831,21 @@ VL follow the weights.
 Sizing
 ------
 
-================= ===== =======================================================
-Constant          Value Sets
-================= ===== =======================================================
-``START_LAT``     5     Cycles from a start to the packet's first beat on its
-                        crossbar row.
-``RESOLVE_LAT``   2     Cycles from a request to its registered commit.
-``XBAR_LAT``      3     Cycles from a crossbar row to the staging FIFO write.
-``STAGE_DEPTH``   64    Beats in each staging FIFO.
-``POOL_CELLS``    896   Most cells held plus credit promised at one input.
-``MAX_RX_IDLE``   8     Most idle cycles the PCS may leave inside one packet.
-``SLOTS``         4     Window slots per lane.
-``STARVE_CYCLES`` 256   Cycles a tracked packet waits before it claims a
-                        reservation.
-================= ===== =======================================================
+================== ===== =======================================================
+Constant           Value Sets
+================== ===== =======================================================
+``START_LAT``      5     Cycles from a start to the packet's first beat on its
+                         crossbar row.
+``RESOLVE_LAT``    2     Cycles from a request to its registered commit.
+``XBAR_LAT``       3     Cycles from a crossbar row to the staging FIFO write.
+``STAGE_DEPTH``    64    Beats in each staging FIFO.
+``POOL_CELLS``     896   Most cells held plus credit promised at one input.
+``MAX_RX_IDLE``    8     Most idle cycles the PCS may leave inside one packet.
+``SLOTS``          4     Window slots per lane.
+``STARVE_CYCLES``  256   Cycles a tracked packet waits before it claims a
+                         reservation.
+``RESERVE_CYCLES`` 512   Cycles a reservation lasts at the most.
+================== ===== =======================================================
 
 A back-to-back stream of largest packets at full rate needs a staging FIFO
 that holds one largest packet plus the beats in flight from commit to FIFO and

@@ -478,3 +478,72 @@ groups, the retry receiver or the loop's timing. The six cases are run by
      - The beat sideband keeps the source port (``src``) through the crossbar.
      - ``mgmt_local``
      - built (the sideband carries ``src``)
+
+Review of the credit starvation guard
+-------------------------------------
+
+The guard (Iwate-SW architecture, Credit starvation) was written up and run in
+the start path model before it was built, and then reviewed from the
+specification and that text alone by a reviewer who had no part in it. The
+reviewer ran no model. The plan was changed for the cases below before the
+RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 20 12
+
+   * - Case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - A dependent request, tracked behind an older short packet of its own block, reserves the VL and masks that older packet, so neither ever commits and the VL is closed for good.
+     - high
+     - Only a normal request is marked short, so a tracked packet has no older uncommitted packet of its block. An assertion checks that a tracker starts only on a normal request.
+     - start path model (a 256-byte and a 4,160-byte packet of one block, both short); assertion ``a_track_normal``
+     - STATUS_R1
+   * - A reservation whose packet the partner's credit can never cover (for example 60 blocks for 65 credits) closes the VL for good.
+     - high
+     - A reservation lasts at most ``RESERVE_CYCLES`` (512). The claim pointer has moved past the input, and the packet must wait ``STARVE_CYCLES`` again. The specification states that such a packet is never sent and how long it can close its VL.
+     - start path model (a 60-block window: output 7 carries 0.222 beat a cycle with the guard, 0.501 without); allocator test (its starvation phase, reservation limit)
+     - STATUS_R2
+   * - With one reservation per output, a low-table packet that the high table keeps out holds the output's only reservation, and a high-table packet waits behind it for good.
+     - high
+     - One reservation per output and VL, each with its own claim pointer, and the reservation limit.
+     - start path model (three large packets in turn); allocator test (its starvation phase)
+     - STATUS_R3
+   * - The window presents the reserved packet at least every third cycle only while it is the oldest packet of its lane that can bid. Behind older packets for another output it may never be presented.
+     - high
+     - The interface's bounds require no older packet of the input VL, the architecture says "at least every fourth cycle" for the oldest packet that can bid, and the reservation limit bounds the other case.
+     - none beyond the reservation limit; the model's window always presents the oldest packet that can bid
+     - STATUS_R4
+   * - A tracker held by a packet that cannot leave (its partner stopped returning credit) keeps the input's other VLs from being tracked.
+     - high
+     - The reservation limit ends the tracking too, and the track pointer has moved past the lane. A tracker that waits for its claim waits at most ``NUM_PORTS`` - 1 reservations of at most ``RESERVE_CYCLES`` each.
+     - allocator test (its starvation phase, reservation limit)
+     - STATUS_R5
+   * - The 16-cycle bound on the start of tracking fails when the output is busy or unavailable, or when another lane of the input is short in the same cycle.
+     - medium
+     - The interface's bounds require the candidates' outputs to stay available and no other packet of the input to be short or tracked.
+     - ``credit_starve`` (top level, bound of 1,000 cycles from arrival to departure)
+     - STATUS_R6
+   * - The 8-cycle commit bound misses the output's class choice, which lags the requests, and the input's favoured lane.
+     - medium
+     - The bound is stated for a reserved VL that is the only VL with packets waiting at its output and at P's input. Otherwise the reservation limit bounds the wait.
+     - ``credit_starve``
+     - STATUS_R7
+   * - The masking assertion as worded starts one cycle before the rule it checks.
+     - medium
+     - Worded as "from the third cycle of a reservation (R + 2)", and built that way.
+     - assertion ``a_reserved_commit``
+     - STATUS_R8
+   * - The specification does not say which candidate an adaptive packet reserves.
+     - low
+     - The first candidate in table order whose output was up, ACTIVE, not replaying and not busy when tracking began.
+     - none (no top-level test of an adaptive reservation)
+     - stated in the specification, not tested
+   * - The model covers none of the failing cases, and its table labels its own figures as requirements.
+     - low
+     - The model has the cases of a tracked block with two short packets and of a partner window under the packet's credits, per output and VL reservations and the reservation limit. The column is titled "Model target". The case of a reserved packet that the window does not present is not modelled, because the model's window always presents the oldest packet that can bid.
+     - ``make model-start``
+     - done

@@ -631,23 +631,34 @@ credit that the partner returns and keep a larger packet waiting until it is
 discarded. The switch prevents this with reservations.
 
 Each input tracks one data packet at a time that none of its candidates has
-credit for, taking its VLs in turn. Once the tracked packet has been held back
-for ``STARVE_CYCLES`` (256) cycles, it reserves the output and mapped VL of one
-of its candidates, for a deterministic packet its only one. While
-the reservation holds, no other data packet is committed to that output on
-that VL, so the VL's credit grows as the partner returns it, and the reserved
-packet is committed once the credit covers it. The other VLs of the output and
-the management lane are served as before, under the rules above. An output
-holds one reservation at a time, and packets that wait for it take it in turn
-over the input ports.
+credit for and that has no older packet of its input VL and destination block
+left to send, taking its VLs in turn. Once the tracked packet has been held
+back for ``STARVE_CYCLES`` (256) cycles, it reserves the output and mapped VL
+of its first candidate in table order among those whose output was up,
+ACTIVE, not replaying and not busy sending when tracking began. For a
+deterministic packet that is its only candidate. While the reservation holds,
+no other data packet is committed to that output on that VL, so the VL's
+credit grows as the partner returns it, and the reserved packet is committed
+once the credit covers it. The other VLs of the output and the management
+lane are served as before, under the rules above. Each output and VL holds
+one reservation at a time, and packets that wait for it take it in turn over
+the input ports.
 
 A reservation ends when its packet is committed, on any of its candidates, or
-discarded, when its input or output port is reset, and when the output's link
-goes down. Tracking ends on the same events, so a packet whose output went
-down is tracked again from zero once it is held back for credit again.
+discarded, when its input or output port is reset, when the output's link
+goes down, and after ``RESERVE_CYCLES`` (512) cycles. Tracking ends on the
+same events. A packet whose reservation ran out is tracked again only after
+the input's other VLs that wait for credit have had their turn, and it can
+reserve again only after every other input that waits for the same output and
+VL has reserved it. A packet that the partner's credit can never cover, for
+example one larger than the cells the partner's input buffer can hold for its
+VL, is never sent, and until it is discarded it closes its VL at the output
+for up to ``RESERVE_CYCLES`` of every ``STARVE_CYCLES`` + ``RESERVE_CYCLES``
+cycles.
 
-For a data packet P with no older packet of its input VL in the switch and no
-other packet of its input tracked, the bounds below hold. They count cycles of
+For a data packet P with no older packet of its input VL in the switch, whose
+candidates' outputs stay available and on whose input no other packet is
+short of credit or tracked, the bounds below hold. They count cycles of
 ``i_clk``.
 
 .. list-table::
@@ -659,16 +670,17 @@ other packet of its input tracked, the bounds below hold. They count cycles of
    * - Tracking of P starts, if no candidate has credit for it
      - 16 cycles after P's first beat arrives
    * - P reserves its output and VL
-     - ``STARVE_CYCLES`` + 2 cycles after tracking starts, if the output holds no reservation and no other input waits for one there
+     - ``STARVE_CYCLES`` + 2 cycles after tracking starts, if no other input holds or waits for that output and VL
    * - Other data packets on the reserved VL
-     - None is committed to the output from 2 cycles after the reservation until P is.
+     - None is committed to the output from 2 cycles after the reservation until P is or the reservation ends.
    * - P is committed
-     - 8 cycles after the first cycle in which the VL's credit (its last LIMIT minus the blocks charged, see `Flow control`_) covers P, if its input and output are not booked by earlier commits and the output arbitration lets P's VL send
+     - 8 cycles after the first cycle in which the VL's credit (its last LIMIT minus the blocks charged, see `Flow control`_) covers P, if no other VL of the output and no other VL of P's input has packets waiting, and the reservation still holds
    * - The reservation ends
-     - 2 cycles after P's commit or discard, a reset of either port, or the output's link falling
+     - 2 cycles after P's commit or discard, a reset of either port, the output's link falling, or ``RESERVE_CYCLES`` after it began
 
-A packet that waits behind the reservations of other inputs at the same output
-is served after at most ``NUM_PORTS`` - 1 of them.
+A packet that waits for an output and VL that other inputs hold or wait for is
+served after at most ``NUM_PORTS`` - 1 reservations of others, each lasting
+at most ``RESERVE_CYCLES``.
 
 Discards and counters
 ---------------------
