@@ -17,6 +17,12 @@ package iw_alloc_pkg;
   // Booking counts, cycles until a port is free
   localparam int BOOK_W = BEATS_W;
 
+  // Credit starvation: cycles a tracked packet waits before it claims a reservation, and the
+  // longest reservation
+  localparam int STARVE_CYCLES = 256;
+  localparam int RESERVE_CYCLES = 512;
+  localparam int STARVE_W = $clog2(RESERVE_CYCLES + 1);
+
   // VL arbiter table and pass number
   localparam int PASS_W = 3;
   localparam int ARB_ENTRIES = 16;

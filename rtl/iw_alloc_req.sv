@@ -30,11 +30,21 @@ module iw_alloc_req
     // Rotating lane pointer
     input logic [LANE_W-1:0] i_lane_ptr,
 
+    // Reserved classes of each output, and this input's packet that holds a reservation
+    input logic [ NUM_OUTS-1:0][NUM_CLASSES-1:0] i_res_busy,
+    input logic [NUM_LANES-1:0]                  i_own_lane,
+    input logic [ NUM_OUTS-1:0]                  i_own_out,
+    input logic [   SLOT_W-1:0]                  i_own_slot,
+    input logic [    GEN_W-1:0]                  i_own_gen,
+
     // One request per output, after the lane choice
     output out_req_t [NUM_OUTS-1:0] o_req,
 
     // Classes waiting at each output whatever the booking
-    output logic [NUM_OUTS-1:0][NUM_CLASSES-1:0] o_waiting
+    output logic [NUM_OUTS-1:0][NUM_CLASSES-1:0] o_waiting,
+
+    // Data lanes whose normal request no candidate has credit for
+    output logic [NUM_DATA_VLS-1:0] o_short
 );
 
   localparam int NC = ADAPTIVE_EN ? NUM_CAND : 1;
@@ -55,7 +65,9 @@ module iw_alloc_req
   logic [ NUM_OUTS-1:0][NUM_LANES-1:0][      NC-1:0] want_hot;
   logic [ NUM_OUTS-1:0][NUM_LANES-1:0][ CLASS_W-1:0] want_cls;
   logic [ NUM_OUTS-1:0][NUM_LANES-1:0][   LVL_W-1:0] want_lvl;
+  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               credit_fit;
   logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               fits;
+  logic [NUM_LANES-1:0]                              own_pkt;
   logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               ok;
   logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               pick;
 
@@ -117,29 +129,37 @@ module iw_alloc_req
     end
   end
 
-  // Check credit, replay room, staging room, and that the output's arbiter would take the
-  // class
+  // Find the lanes that present this input's reserved packet
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      own_pkt[l] = i_own_lane[l] && (i_req[l].slot == i_own_slot) && (i_req[l].gen == i_own_gen);
+    end
+  end
+
+  // Check credit, replay room, staging room, reservations, and that the output's arbiter would
+  // take the class
   // A class the commit would refuse is held back, because its grant would take the output
   // from a class that can go.
   always_comb begin
     for (int o = 0; o < NUM_OUTS; o++) begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        logic credit_fit;
         logic room_fit;
         logic stage_fit;
+        logic res_ok;
         if ((o == NUM_PORTS) || (l == MGMT_LANE)) begin
           want_lvl[o][l] = LVL_MAX;
         end else begin
           want_lvl[o][l] = i_cred_lvl[o%NUM_PORTS][want_cls[o][l][2:0]];
         end
-        credit_fit = want_lvl[o][l] >= LVL_W'(i_req[l].credits);
+        credit_fit[o][l] = want_lvl[o][l] >= LVL_W'(i_req[l].credits);
         if (!RETRY_EN || (o == NUM_PORTS)) begin
           room_fit = 1'b1;
         end else begin
           room_fit = i_room_lvl[o%NUM_PORTS] >= ROOM_LVL_W'(i_req[l].beats);
         end
         stage_fit = {1'b0, i_req[l].beats} <= (BEATS_W + 1)'(i_stage_room[o]);
-        fits[o][l] = credit_fit && room_fit;
+        res_ok = !class_bit(i_res_busy[o], want_cls[o][l]) || (own_pkt[l] && i_own_out[o]);
+        fits[o][l] = credit_fit[o][l] && room_fit && res_ok;
         ok[o][l] = want[o][l] && fits[o][l] && stage_fit && lane_ok[l] && i_out_ok[o] &&
             class_bit(i_allow[o], want_cls[o][l]);
       end
@@ -191,6 +211,23 @@ module iw_alloc_req
               cand_rank[l][k]);
         end
       end
+    end
+  end
+
+  // Mark the data lanes whose normal request no candidate has credit for
+  // A dependent is left out, because a reservation for it would mask the older packets of its
+  // block that it waits for.
+  always_comb begin
+    for (int l = 0; l < NUM_DATA_VLS; l++) begin
+      logic wanted;
+      logic covered;
+      wanted  = 1'b0;
+      covered = 1'b0;
+      for (int o = 0; o < NUM_OUTS; o++) begin
+        wanted  = wanted | want[o][l];
+        covered = covered | (want[o][l] && credit_fit[o][l]);
+      end
+      o_short[l] = i_req[l].valid && !i_req[l].dep && wanted && !covered;
     end
   end
 

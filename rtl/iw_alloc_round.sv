@@ -36,6 +36,13 @@ module iw_alloc_round
     input logic [NUM_OUTS-1:0][NUM_CLASSES-1:0] i_go_now,
     input logic [NUM_OUTS-1:0][NUM_CLASSES-1:0] i_go_ahead,
 
+    // Reserved classes of each output, and the packet of each input that holds a reservation
+    input logic [ NUM_OUTS-1:0][NUM_CLASSES-1:0] i_res_busy,
+    input logic [NUM_PORTS-1:0][  NUM_LANES-1:0] i_own_lane,
+    input logic [NUM_PORTS-1:0][   NUM_OUTS-1:0] i_own_out,
+    input logic [NUM_PORTS-1:0][     SLOT_W-1:0] i_own_slot,
+    input logic [NUM_PORTS-1:0][      GEN_W-1:0] i_own_gen,
+
     // Iteration-1 matches of the round just ahead, registered
     output match_t [NUM_PORTS-1:0] o_ahead,
 
@@ -49,7 +56,10 @@ module iw_alloc_round
 
     // Classes requested at each output, masked and not
     output logic [NUM_OUTS-1:0][NUM_CLASSES-1:0] o_has,
-    output logic [NUM_OUTS-1:0][NUM_CLASSES-1:0] o_waiting
+    output logic [NUM_OUTS-1:0][NUM_CLASSES-1:0] o_waiting,
+
+    // Data lanes of each input whose request no candidate has credit for
+    output logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0] o_short
 );
 
   // Pointers and tiers
@@ -139,8 +149,14 @@ module iw_alloc_round
         .i_ahead     (o_ahead[i]),
         .i_committed (i_committed[i]),
         .i_lane_ptr  (lane_ptr_r[i]),
+        .i_res_busy  (i_res_busy),
+        .i_own_lane  (i_own_lane[i]),
+        .i_own_out   (i_own_out[i]),
+        .i_own_slot  (i_own_slot[i]),
+        .i_own_gen   (i_own_gen[i]),
         .o_req       (req1[i]),
-        .o_waiting   (waiting[i])
+        .o_waiting   (waiting[i]),
+        .o_short     (o_short[i])
     );
   end
 

@@ -87,6 +87,14 @@ module iw_sw_alloc
   // Commits
   logic     [NUM_PORTS-1:0][         IN_W-1:0]                    charge_src;
 
+  // Credit starvation
+  logic     [NUM_PORTS-1:0][ NUM_DATA_VLS-1:0]                    short;
+  logic     [ NUM_OUTS-1:0][  NUM_CLASSES-1:0]                    res_busy;
+  logic     [NUM_PORTS-1:0][    NUM_LANES-1:0]                    own_lane;
+  logic     [NUM_PORTS-1:0][     NUM_OUTS-1:0]                    own_out;
+  logic     [NUM_PORTS-1:0][       SLOT_W-1:0]                    own_slot;
+  logic     [NUM_PORTS-1:0][        GEN_W-1:0]                    own_gen;
+
   // Booking checks
   logic     [ NUM_OUTS-1:0][    NUM_PORTS-1:0]                    start_at;
   logic     [NUM_PORTS-1:0][       BOOK_W-1:0]                    in_left_r;
@@ -115,13 +123,42 @@ module iw_sw_alloc
       .i_tag       (tag),
       .i_go_now    (go_now),
       .i_go_ahead  (go_ahead),
+      .i_res_busy  (res_busy),
+      .i_own_lane  (own_lane),
+      .i_own_out   (own_out),
+      .i_own_slot  (own_slot),
+      .i_own_gen   (own_gen),
       .o_ahead     (ahead),
       .o_match     (match),
       .o_match_hot (match_hot),
       .o_round     (round),
       .o_pkt       (pkt),
       .o_has       (has),
-      .o_waiting   (waiting)
+      .o_waiting   (waiting),
+      .o_short     (short)
+  );
+
+  // Starvation trackers and reservations
+  iw_alloc_starve #(
+      .NUM_PORTS  (NUM_PORTS),
+      .ADAPTIVE_EN(ADAPTIVE_EN)
+  ) u_starve (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_req       (i_req),
+      .i_short     (short),
+      .i_slot_gen  (i_slot_gen),
+      .i_slot_live (i_slot_live),
+      .i_commit    (o_commit),
+      .i_charge    (o_charge),
+      .i_charge_src(charge_src),
+      .i_link_up   (i_link_up),
+      .i_port_rst  (i_port_rst),
+      .o_res_busy  (res_busy),
+      .o_own_lane  (own_lane),
+      .o_own_out   (own_out),
+      .o_own_slot  (own_slot),
+      .o_own_gen   (own_gen)
   );
 
   // Credits of the round just ahead's matches per output and VL

@@ -8,6 +8,7 @@ rtl/iw_alloc_commit.sv
 rtl/iw_alloc_grant.sv
 rtl/iw_alloc_pick.sv
 rtl/iw_alloc_refund.sv
+rtl/iw_alloc_starve.sv
 rtl/iw_alloc_req.sv
 rtl/iw_alloc_round.sv
 rtl/iw_crc32.sv

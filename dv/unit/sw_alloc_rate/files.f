@@ -7,6 +7,7 @@ rtl/iw_alloc_accept.sv
 rtl/iw_alloc_round.sv
 rtl/iw_alloc_commit.sv
 rtl/iw_alloc_refund.sv
+rtl/iw_alloc_starve.sv
 rtl/iw_rr_arb.sv
 rtl/iw_vl_arb.sv
 rtl/iw_sw_alloc.sv
