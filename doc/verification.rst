@@ -1191,6 +1191,18 @@ Order                           Deterministic packets of one lane and destinatio
 No starvation                   Every phase ends with a drain, in which no packet
                                 is added and every obstacle is removed, and every
                                 packet must commit within 4,000 cycles.
+Credit starvation               Output 1's partner frees 8 of 80 blocks every 16
+                                cycles and returns them in steps of 16, inputs 2
+                                and 3 keep single-credit packets queued for it,
+                                and inputs 0 and 4 each add a 4,160-byte packet.
+                                The first large packet commits within 476 cycles
+                                of its entry and the second within 204 cycles of
+                                the first, no small packet commits from 276 cycles
+                                after the entry until the first large one, and at
+                                least 20 commit after it. With a 60-block window
+                                the large packet never commits, and small packets
+                                commit again within 256 cycles of the
+                                reservation's limit.
 =============================== ==================================================
 
 The testbench runs three cases at once:
@@ -1208,7 +1220,8 @@ The directed phases hold a packet at one credit block or one replay beat
 short of its size, present two single-beat packets to one output in
 consecutive rounds with credit or room for one, fill a blocked output and the
 management column to their last packet, put a 33-beat packet without credit
-between two single-beat packets of its block, run single flows of 1 to 3
+between two single-beat packets of its block, starve two 4,160-byte packets
+of credit behind two flows of single-credit packets, run single flows of 1 to 3
 beats beside an input that alternates outputs, drop the link of an output
 that streams are bound for, and reset an input at every offset of its
 stream. The random phases mix normal, adaptive and management packets of 1

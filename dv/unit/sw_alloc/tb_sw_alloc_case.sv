@@ -33,6 +33,18 @@ module tb_sw_alloc_case
   localparam int REFUND_LIMIT = 32;
   localparam int DRAIN_LIMIT = 4_000;
   localparam int BLOCKS_PER_OUT = 4;
+  // Credit starvation: cycles a tracked packet waits before it reserves, the cycles from a
+  // packet's entry to its tracking and to the end of other commits on the reserved VL, and the
+  // congested partner of the starvation phase
+  localparam int STARVE_CYCLES = 256;
+  localparam int TRACK_LEAD = 16;
+  localparam int RESERVE_LEAD = TRACK_LEAD + STARVE_CYCLES + 2 + 2;
+  localparam int PARTNER_WINDOW = 80;
+  localparam int PARTNER_FREE = 8;
+  localparam int PARTNER_PERIOD = 16;
+  localparam int PARTNER_STEP = 16;
+  localparam int NARROW_WINDOW = 60;
+  localparam int RESERVE_CYCLES = 512;
   localparam longint NEVER = -(64'sd1 <<< 40);
   // Offered load of a 400 Gb/s host on the 460.8 Gb/s beat rate
   localparam real LINE_LOAD = 400.0 / 460.8;
@@ -141,6 +153,8 @@ module tb_sw_alloc_case
   // Values driven in the cycle before, for the commit checks
   int          cred_p          [   P] [NUM_DATA_VLS];
   int          room_p          [   P];
+  int          cred_driven     [   P] [NUM_DATA_VLS];
+  int          room_driven     [   P];
   int          q_p             [  NO];
   bit          rst_p           [   P];
   bit          link_p          [   P];
@@ -395,8 +409,8 @@ module tb_sw_alloc_case
   // Drive the inputs of the cycle that has just begun
   function automatic void drive_inputs();
     for (int o = 0; o < P; o++) begin
-      cred_p[o] = cred[o];
-      room_p[o] = room[o];
+      cred_p[o] = cred_driven[o];
+      room_p[o] = room_driven[o];
       rst_p[o] = port_rst[o];
       link_p[o] = link_up[o];
       ready_p[o] = out_ready[o];
@@ -436,6 +450,8 @@ module tb_sw_alloc_case
         credit[o][v] = CREDIT_W'(cred[o][v]);
       end
       replay_room[o] = (REPLAY_W + 1)'(room[o]);
+      cred_driven[o] = cred[o];
+      room_driven[o] = room[o];
     end
     for (int o = 0; o < NO; o++) begin
       occ[o] = occ[o] - int'(pop[o]) + land[rix(cyc)][o];
@@ -1112,6 +1128,159 @@ module tb_sw_alloc_case
     settle(out, 400, REPLAY_BEATS);
   endtask
 
+  // Return credit as a congested partner of output 1 on VL 0 would
+  // The partner frees PARTNER_FREE blocks every PARTNER_PERIOD cycles and returns them once
+  // more than PARTNER_STEP are free. Replay room comes back as usual.
+  function automatic void partner_step(input int window, inout int freed);
+    int used;
+    room[1] += held_room[1];
+    held_room[1] = 0;
+    used = window - cred[1][0] - freed;
+    if (cyc % PARTNER_PERIOD == 0) begin
+      freed += (used < PARTNER_FREE) ? used : PARTNER_FREE;
+    end
+    if (freed >= PARTNER_STEP) begin
+      cred[1][0] += freed;
+      freed = 0;
+    end
+  endfunction
+
+  // Small packets from inputs 2 and 3 take every credit returned at output 1, and large
+  // packets from inputs 0 and 4 must still commit within their bounds, in turn
+  task automatic starvation();
+    longint c0;
+    longint d0;
+    longint r0;
+    longint entered;
+    longint reserved_by;
+    longint first_done;
+    int     large_ids       [2];
+    int     small_ids       [$];
+    int     freed;
+    int     late;
+    int     after;
+    phase("starvation");
+    c0 = n_commits;
+    d0 = n_dep_commit;
+    r0 = n_refunds;
+    credit_hold[1] = 1'b1;
+    settle(1, PARTNER_WINDOW, REPLAY_BEATS);
+    freed = 0;
+    large_ids = '{-1, -1};
+    entered = NEVER;
+    for (int t = 0; t < 1_600; t++) begin
+      for (int i = 2; i < 4; i++) begin
+        if (backlog[i][0].size() < 4) begin
+          small_ids.push_back(add_exact(i, 0, 1, 1, 1));
+        end
+      end
+      if (t == 200) begin
+        large_ids[0] = add_exact(0, 0, 1, 33, 65);
+        large_ids[1] = add_exact(4, 0, 1, 33, 65);
+        entered = cyc;
+      end
+      partner_step(PARTNER_WINDOW, freed);
+      step();
+    end
+
+    // Check the first large packet's bound, the pause of the small flows, and the second's turn
+    reserved_by = entered + RESERVE_LEAD;
+    first_done = -1;
+    foreach (large_ids[k]) begin
+      longint done;
+      done = pk_commit[pidx(large_ids[k])];
+      $display("case %0d: large packet %0d of input %0d entered at %0d, committed at %0d", CASE_ID,
+               large_ids[k], pk_src[pidx(large_ids[k])], entered, done);
+      if (done < 0) begin
+        fail($sformatf("large packet %0d of input %0d starved for %0d cycles", large_ids[k],
+                       pk_src[pidx(large_ids[k])], cyc - entered));
+      end else if (first_done < 0 || done < first_done) begin
+        first_done = done;
+      end
+    end
+    if (first_done >= 0 && first_done > reserved_by + 2 * PARTNER_WINDOW + 2 * PARTNER_PERIOD + 8) begin
+      fail($sformatf("first large packet committed %0d cycles after entry, over the bound %0d",
+                     first_done - entered,
+                     RESERVE_LEAD + 2 * PARTNER_WINDOW + 2 * PARTNER_PERIOD + 8));
+    end
+    foreach (large_ids[k]) begin
+      longint done;
+      done = pk_commit[pidx(large_ids[k])];
+      if (first_done >= 0 && done > first_done + 2 * PARTNER_WINDOW + 2 * PARTNER_PERIOD + 12) begin
+        fail($sformatf("second large packet committed %0d cycles after the first", done - first_done));
+      end
+    end
+    late  = 0;
+    after = 0;
+    foreach (small_ids[k]) begin
+      longint done;
+      done = pk_commit[pidx(small_ids[k])];
+      if (done >= reserved_by && (first_done < 0 || done < first_done)) begin
+        late++;
+      end
+      if (first_done >= 0 && done > first_done) begin
+        after++;
+      end
+    end
+    $display("case %0d: %0d small packets committed after the reservation bound, %0d after the first large packet",
+             CASE_ID, late, after);
+    if (late > 0) begin
+      fail($sformatf("%0d small packets committed on the reserved VL", late));
+    end
+    if (first_done >= 0 && after < 20) begin
+      fail($sformatf("only %0d small packets committed after the large one", after));
+    end
+    credit_hold[1] = 1'b0;
+    cred[1][0] += 200;
+    drain("starvation");
+    restore(1);
+    phase_done(c0, d0, r0);
+
+    // A large packet that a 60-block window never covers closes its VL only for a reservation
+    phase("starvation limit");
+    c0 = n_commits;
+    d0 = n_dep_commit;
+    r0 = n_refunds;
+    credit_hold[1] = 1'b1;
+    settle(1, NARROW_WINDOW, REPLAY_BEATS);
+    freed = 0;
+    small_ids.delete();
+    entered = NEVER;
+    for (int t = 0; t < 1_400; t++) begin
+      for (int i = 2; i < 4; i++) begin
+        if (backlog[i][0].size() < 4) begin
+          small_ids.push_back(add_exact(i, 0, 1, 1, 1));
+        end
+      end
+      if (t == 200) begin
+        large_ids[0] = add_exact(0, 0, 1, 33, 65);
+        entered = cyc;
+      end
+      partner_step(NARROW_WINDOW, freed);
+      step();
+    end
+    expect_commit(large_ids[0], 1'b0, "large packet over a 60-block window");
+    after = 0;
+    foreach (small_ids[k]) begin
+      longint done;
+      done = pk_commit[pidx(small_ids[k])];
+      if (done > entered + TRACK_LEAD + STARVE_CYCLES + 2 + RESERVE_CYCLES + 2 &&
+          done <= entered + TRACK_LEAD + STARVE_CYCLES + 2 + RESERVE_CYCLES + 2 + 256) begin
+        after++;
+      end
+    end
+    $display("case %0d: %0d small packets committed in the 256 cycles after the reservation's limit",
+             CASE_ID, after);
+    if (after == 0) begin
+      fail("no small packet committed after the reservation's limit");
+    end
+    credit_hold[1] = 1'b0;
+    cred[1][0] += 200;
+    drain("starvation limit");
+    restore(1);
+    phase_done(c0, d0, r0);
+  endtask
+
   task automatic run_directed();
     longint c0;
     longint d0;
@@ -1217,6 +1386,9 @@ module tb_sw_alloc_case
     drain("order");
     restore(1);
     phase_done(c0, d0, r0);
+
+    // Large packets behind two flows of single-credit packets at a congested output
+    starvation();
 
     // Single flows of 1, 2 and 3 beats, and alternating outputs
     for (int beats = 1; beats <= 3; beats++) begin
@@ -1556,6 +1728,8 @@ module tb_sw_alloc_case
       ready_fell_p[o] = 0;
       cred_p[o] = cred[o];
       room_p[o] = room[o];
+      cred_driven[o] = cred[o];
+      room_driven[o] = room[o];
     end
     quiet_settings();
   endtask
