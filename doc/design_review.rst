@@ -109,9 +109,9 @@ Cases of the second review
      - open: a registered commit makes one flow commit every other cycle (``sw_alloc_flow`` is a known failure); ``line_rate`` at 32 ports misses
    * - Small packets keep a large packet's credit below its size until it is discarded at the HOQ limit.
      - high
-     - A packet held back for credit for ``STARVE_CYCLES`` reserves its output and VL, and no other data packet commits there on that VL until it does. Reservations at one output rotate over the inputs (Iwate-SW architecture, Credit starvation).
-     - start path model (``make model-start``, credit cases); allocator test (its starvation phase); a top-level directed test of the case
-     - open: planned and run in the start path model, where the large packet commits within its bound with the guard and starves without it; not yet built, so the allocator test has no starvation phase and the top-level test does not exist
+     - A packet held back for credit for ``STARVE_CYCLES`` reserves its output and VL for at most ``RESERVE_CYCLES``, and no other data packet commits there on that VL meanwhile. Reservations of one output and VL rotate over the inputs (Iwate-SW architecture, Credit starvation).
+     - start path model (``make model-start``, credit cases); allocator test (its starvation phases); ``credit_starve``
+     - built; ``credit_starve`` passes on both builds (the largest packet leaves 409 cycles after it came in, limit 1,000), the allocator test passes, and the model commits the large packet 373 cycles after its first refusal, where it starves without the guard
    * - A reset input port leaves its committed packets at the head of other outputs' queues.
      - high
      - An input reset cancels its matches, removes its unstarted commits from both queues and refunds their credit.
@@ -501,42 +501,42 @@ RTL was written.
      - high
      - Only a normal request is marked short, so a tracked packet has no older uncommitted packet of its block. An assertion checks that a tracker starts only on a normal request.
      - start path model (a 256-byte and a 4,160-byte packet of one block, both short); assertion ``a_track_normal``
-     - STATUS_R1
+     - built; ``a_track_normal`` holds in the allocator test and the top-level tests run; the model commits both packets, 24 and 407 cycles after their arrival
    * - A reservation whose packet the partner's credit can never cover (for example 60 blocks for 65 credits) closes the VL for good.
      - high
      - A reservation lasts at most ``RESERVE_CYCLES`` (512). The claim pointer has moved past the input, and the packet must wait ``STARVE_CYCLES`` again. The specification states that such a packet is never sent and how long it can close its VL.
      - start path model (a 60-block window: output 7 carries 0.222 beat a cycle with the guard, 0.501 without); allocator test (its starvation phase, reservation limit)
-     - STATUS_R2
+     - built; the allocator test's starvation limit phase passes in all three cases (166 small packets commit in the 256 cycles after the limit)
    * - With one reservation per output, a low-table packet that the high table keeps out holds the output's only reservation, and a high-table packet waits behind it for good.
      - high
      - One reservation per output and VL, each with its own claim pointer, and the reservation limit.
      - start path model (three large packets in turn); allocator test (its starvation phase)
-     - STATUS_R3
+     - built; no test has a low-table reservation that the high table keeps out
    * - The window presents the reserved packet at least every third cycle only while it is the oldest packet of its lane that can bid. Behind older packets for another output it may never be presented.
      - high
      - The interface's bounds require no older packet of the input VL, the architecture says "at least every fourth cycle" for the oldest packet that can bid, and the reservation limit bounds the other case.
      - none beyond the reservation limit; the model's window always presents the oldest packet that can bid
-     - STATUS_R4
+     - open: not tested, listed in the README's known issues
    * - A tracker held by a packet that cannot leave (its partner stopped returning credit) keeps the input's other VLs from being tracked.
      - high
      - The reservation limit ends the tracking too, and the track pointer has moved past the lane. A tracker that waits for its claim waits at most ``NUM_PORTS`` - 1 reservations of at most ``RESERVE_CYCLES`` each.
      - allocator test (its starvation phase, reservation limit)
-     - STATUS_R5
+     - built; no test has a tracker held by a packet that cannot leave
    * - The 16-cycle bound on the start of tracking fails when the output is busy or unavailable, or when another lane of the input is short in the same cycle.
      - medium
      - The interface's bounds require the candidates' outputs to stay available and no other packet of the input to be short or tracked.
      - ``credit_starve`` (top level, bound of 1,000 cycles from arrival to departure)
-     - STATUS_R6
+     - stated in the specification; ``credit_starve`` passes on both builds (409 cycles)
    * - The 8-cycle commit bound misses the output's class choice, which lags the requests, and the input's favoured lane.
      - medium
      - The bound is stated for a reserved VL that is the only VL with packets waiting at its output and at P's input. Otherwise the reservation limit bounds the wait.
      - ``credit_starve``
-     - STATUS_R7
+     - stated in the specification and listed in the README's known issues; ``credit_starve`` passes on both builds
    * - The masking assertion as worded starts one cycle before the rule it checks.
      - medium
      - Worded as "from the third cycle of a reservation (R + 2)", and built that way.
      - assertion ``a_reserved_commit``
-     - STATUS_R8
+     - built; ``a_reserved_commit`` holds in the allocator test and the top-level tests run
    * - The specification does not say which candidate an adaptive packet reserves.
      - low
      - The first candidate in table order whose output was up, ACTIVE, not replaying and not busy when tracking began.

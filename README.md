@@ -66,6 +66,9 @@ What is built and runs at the top level:
   admission counted at commit. A downed or reset output discards what its
   staging FIFO holds and receives and counts it as DISC_FLUSH.
 - Output VL arbitration with high and low weighted tables and the high limit.
+- Credit starvation reservations: a data packet held back for credit for 256
+  cycles reserves its output and VL for up to 512 cycles, so that smaller
+  packets from other inputs cannot take every credit returned.
 - Link-down failover, HOQ and switch lifetime discards, stranded-packet
   counting, per-port reset (registered once in each port), registers,
   per-port discard, error and lane counters, error logs, interrupts, and the
@@ -147,8 +150,9 @@ Figures from the team simulator unless the row says otherwise.
 | Crossbar with RAM staging FIFOs at 450 MHz, slow corner, 32 ports | met | +98.3 ps, +1 ps estimated, 1,652,801 cells with 627 register-file macros | `make synth-unit UNIT=iw_xbar` |
 | Error monitor at 450 MHz, slow corner, 32 ports | met | +260.4 ps, +48 ps estimated, on the previous release's sources, before the RD_UNDERRUN and staging ECC counters | `make synth-unit UNIT=iw_err_mon` |
 | Receive link layer at 450 MHz, slow corner | met | +124.1 ps, +22 ps estimated, on the previous release's sources, before its position became an input | `make synth-unit UNIT=iw_rx_link` |
+| Credit starvation, 8 ports: a 4,160-byte packet behind two flows of 64-byte packets at an output whose partner frees 8 blocks every 16 cycles | leaves within 1,000 cycles of its arrival while the small flows go on | the largest packet left 409 cycles after it came in on both builds, while 75 and 72 small packets of inputs 1 and 2 left meanwhile and 257 and 241 in the next 1,000 cycles | `make test` (`credit_starve.default`, `credit_starve.base`) |
 | Mutant table, 32 single-line faults | every row killed, proved equivalent or one of at most two waivers | 29 of 32 killed, m20 proved equivalent at 4 ports, m03 and m37 survive the allocator's unit test and are listed as known issues | `make mutants` |
-| Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.818 to 0.824 beat a cycle over 50,000 cycles (seeds 1 to 3), mean 0.831 to 0.832; 0.736 to 0.739 with a three-cycle loop; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry all of the offered load; the loop as first planned gives 0.779 | `make model-start` |
+| Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.818 to 0.824 beat a cycle over 50,000 cycles (seeds 1 to 3), mean 0.831 to 0.832; 0.736 to 0.739 with a three-cycle loop; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry all of the offered load; the loop as first planned gives 0.779; with credit and the starvation guard the same 0.818 to 0.824, no reservation made, and a 4,160-byte packet behind 64-byte flows at a congested output commits 373 cycles after its first credit refusal, where it starves without the guard | `make model-start` |
 | Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
 | Link pipeline model | no error, no deadlock | 414,440 states, all properties hold | `make model` |
 
@@ -203,6 +207,21 @@ or a weakness found by reasoning or review. The tests named here are listed in
   load in its long-packet phases (95.5% from 97.9% with 4,160-byte packets on
   the low table, 86.3% from 95.7% with mixed packets and an 8 KB high limit),
   not traced.
+- The credit starvation guard has not been synthesized. Its trackers and
+  reservations are registered and masked in the request stage beside the
+  credit precheck, but the mask adds one term to the request stage's AND.
+  A packet that its partner's credit can never cover closes its VL at that
+  output for up to 512 of every 768 cycles until it is discarded, as
+  specified. In the start path model output 7 then carries 0.222 beat a cycle
+  where it carries 0.501 without the guard (`make model-start`). A reserved
+  packet commits within 8 cycles of its credit only while its VL is the only
+  one with packets at its output and its input, because the output's class
+  choice and the input's favoured lane can hold it back until the
+  reservation's limit. A reserved packet behind older packets of its lane for
+  another output may not be presented at all, and its reservation then holds
+  for its full 512 cycles (found by review, no test). The review's cases of a
+  low-table reservation kept out by the high table and of a tracker held by a
+  packet that cannot leave have no test.
 - A pass tag within one pass of the current one may start a new pass, so two
   grants ranked for the same new pass in overlapping rounds can both start
   one (found by reasoning, no test). The allocator's unit test checks no VL
