@@ -19,6 +19,8 @@ FLOW_TOLERANCE = 0.01
 RING = 64
 NEVER = -1 << 30
 BLOCKED = -2
+STARVE_LIMIT = 256
+RESERVE_LIMIT = 512
 
 
 def first_at_or_after(width):
@@ -44,7 +46,8 @@ FIRST_LANE = first_at_or_after(NUM_LANES)
 class Design:
     def __init__(self, loop=2, seen=1, slots=4, stage_depth=STAGE_DEPTH, stall=0.0,
                  ahead="blind", dependents="booking", fresh=False, iterations=2,
-                 lanes="oldest", classes=True, tiers=True, window="oldest"):
+                 lanes="oldest", classes=True, tiers=True, guard=False,
+                 starve_limit=STARVE_LIMIT, reserve_limit=RESERVE_LIMIT, track_dependents=False):
         self.loop = loop
         self.seen = seen
         self.slots = slots
@@ -57,16 +60,88 @@ class Design:
         self.lanes = lanes
         self.classes = classes
         self.tiers = tiers
+        self.guard = guard
+        self.starve_limit = starve_limit
+        self.reserve_limit = reserve_limit
+        self.track_dependents = track_dependents
+
+
+class Credit:
+    # Partner of every output: a window of credit blocks per VL, blocks that arrive a fixed
+    # time after their commit, a drain of some blocks every period, and control beats that
+    # return the freed blocks once they pass a threshold or the interval runs out
+    def __init__(self, window, drain=None, period=1, threshold=8, interval=256, arrive=13,
+                 delay=20, outputs=None):
         self.window = window
+        self.drain = drain
+        self.period = period
+        self.threshold = threshold
+        self.interval = interval
+        self.arrive = arrive
+        self.delay = delay
+        self.outputs = outputs
+
+
+class Partners:
+    def __init__(self, credit):
+        self.config = credit
+        self.count = [[credit.window] * NUM_DATA_VLS for _ in range(NUM_OUTPUTS)]
+        self.count[NUM_PORTS] = [1 << 30] * NUM_DATA_VLS
+        self.arrivals = {}
+        self.held = {}
+        self.freed = {}
+        self.last_beat = {}
+        self.returns = {}
+
+    def congested(self, out):
+        outputs = self.config.outputs
+        return self.config.drain is not None and (outputs is None or out in outputs)
+
+    def charge(self, cycle, out, vl, credits):
+        if out == NUM_PORTS:
+            return
+        self.count[out][vl] -= credits
+        if self.count[out][vl] < 0:
+            raise AssertionError(f"output {out} VL {vl} charged past its credit")
+        self.arrivals.setdefault(cycle + self.config.arrive, []).append((out, vl, credits))
+
+    def step(self, cycle):
+        config = self.config
+        for (out, vl, credits) in self.arrivals.pop(cycle, ()):
+            key = (out, vl)
+            self.held[key] = self.held.get(key, 0) + credits
+            self.last_beat.setdefault(key, cycle)
+
+        # Free blocks at each partner and send a control beat past the threshold or interval
+        for key in list(self.held):
+            held = self.held[key]
+            if self.congested(key[0]):
+                free = min(held, config.drain) if cycle % config.period == 0 else 0
+            else:
+                free = held
+            if free:
+                self.held[key] = held - free
+                self.freed[key] = self.freed.get(key, 0) + free
+            waiting = self.freed.get(key, 0)
+            if waiting and (waiting > config.threshold
+                            or cycle - self.last_beat[key] >= config.interval):
+                self.returns.setdefault(cycle + config.delay, []).append((key, waiting))
+                self.freed[key] = 0
+                self.last_beat[key] = cycle
+            if not self.held[key] and not self.freed.get(key, 0):
+                del self.held[key]
+                self.freed.pop(key, None)
+                self.last_beat.pop(key, None)
+        for ((out, vl), blocks) in self.returns.pop(cycle, ()):
+            self.count[out][vl] += blocks
 
 
 class Uniform:
-    blocked = frozenset()
-    script = None
-
     def __init__(self, beats, load):
         self.beats = beats
         self.load = load
+        self.credits = 2 * beats
+        self.extra = {}
 
     def sources(self):
         return list(range(NUM_PORTS))
@@ -77,37 +152,19 @@ class Uniform:
 
 
 class Flows:
-    blocked = frozenset()
-    script = None
-
-    def __init__(self, flows, beats, load, lane=0):
+    def __init__(self, flows, beats, load, lane=0, credits=None, extra=None):
         self.flows = dict(flows)
         self.beats = beats
         self.load = load
         self.lane = lane
+        self.credits = 2 * beats if credits is None else credits
+        self.extra = extra or {}
 
     def sources(self):
         return sorted(self.flows)
 
     def packet(self, rnd, port):
         return self.lane, self.flows[port], self.beats
-
-
-class Script:
-    """Packets sent in given cycles, with outputs that give no credit on some VLs"""
-
-    load = 1.0
-    beats = 1
-
-    def __init__(self, packets, blocked):
-        self.packets = {}
-        for cycle, port, lane, dest, beats in packets:
-            self.packets.setdefault(cycle, []).append((port, lane, dest, beats))
-        self.blocked = frozenset(blocked)
-        self.script = self.packets
-
-    def sources(self):
-        return sorted({port for sent in self.packets.values() for port, _, _, _ in sent})
 
 
 def iterate(by_output, used_in, used_out, grant_ptr, accept_ptr, class_vl, tier_lane):
@@ -159,7 +216,7 @@ def iterate(by_output, used_in, used_out, grant_ptr, accept_ptr, class_vl, tier_
     return matches
 
 
-def simulate(design, traffic, cycles, warmup, seed):
+def simulate(design, traffic, cycles, warmup, seed, credit=None):
     rnd = random.Random(seed)
     loop = design.loop
     seen = design.seen
@@ -175,14 +232,13 @@ def simulate(design, traffic, cycles, warmup, seed):
     total = warmup + cycles
 
     # Packet fields
-    p_in, p_lane, p_dest, p_beats = [], [], [], []
-    p_shown, p_commit, p_rank, p_pred, p_broken = [], [], [], [], []
-    ranked = 0
-    failed_last = design.window == "failed_last"
-    blocked = traffic.blocked
+    p_in, p_lane, p_dest, p_beats, p_credits = [], [], [], [], []
+    p_shown, p_commit = [], []
 
     # Inputs and windows
     sources = traffic.sources()
+    presenters = sorted(set(sources) | {packet[0] for packets in traffic.extra.values()
+                                        for packet in packets})
     queue = [[deque() for _ in range(NUM_LANES)] for _ in range(NUM_PORTS)]
     window = [[[] for _ in range(NUM_LANES)] for _ in range(NUM_PORTS)]
     tokens = [0.0] * NUM_PORTS
@@ -215,39 +271,50 @@ def simulate(design, traffic, cycles, warmup, seed):
     booked = [0] * NUM_OUTPUTS
     carried = [0] * NUM_OUTPUTS
 
+    # Credit, one starvation tracker per input and one reservation per output and VL
+    partners = Partners(credit) if credit else None
+    guard = design.guard and partners is not None
+    trackers = {}
+    track_ptr = [0] * NUM_PORTS
+    reserved = {}
+    claim_ptr = {}
+    watched = {}
+
     stats = dict.fromkeys(("requests", "dependent", "masked", "kept_out", "matches",
                            "committed", "drop_input", "drop_output", "drop_pred", "drop_stage",
-                           "drop_twice"), 0)
+                           "drop_twice", "drop_credit", "short", "reservations", "expired"), 0)
+
+    def offer(port, lane, dest, beats, credits):
+        p_in.append(port)
+        p_lane.append(lane)
+        p_dest.append(dest)
+        p_beats.append(beats)
+        p_credits.append(credits)
+        p_shown.append(NEVER)
+        p_commit.append(-1)
+        queue[port][lane].append(len(p_in) - 1)
+        refill.add((port, lane))
+        cells[port] += beats
+        return len(p_in) - 1
 
     dependent = 0
     for cycle in range(total):
         measuring = cycle >= warmup
 
-        # Offer paced packets, or the script's packets of this cycle
-        offered = []
-        if traffic.script is not None:
-            offered = traffic.script.get(cycle, [])
-        else:
-            for port in sources:
-                tokens[port] += step
-                while tokens[port] >= 1.0:
-                    tokens[port] -= 1.0
-                    offered.append((port,) + traffic.packet(rnd, port))
-        for port, lane, dest, beats in offered:
-            p_in.append(port)
-            p_lane.append(lane)
-            p_dest.append(dest)
-            p_beats.append(beats)
-            p_shown.append(NEVER)
-            p_commit.append(-1)
-            p_rank.append(0)
-            p_pred.append(-1)
-            p_broken.append(False)
-            queue[port][lane].append(len(p_in) - 1)
-            refill.add((port, lane))
-            cells[port] += beats
-            if cells[port] > peak_cells:
-                peak_cells = cells[port]
+        # Offer paced packets, and the single packets due now
+        for port in sources:
+            tokens[port] += step
+            while tokens[port] >= 1.0:
+                tokens[port] -= 1.0
+                lane, dest, beats = traffic.packet(rnd, port)
+                offer(port, lane, dest, beats, traffic.credits)
+                if cells[port] > peak_cells:
+                    peak_cells = cells[port]
+        for (port, lane, dest, beats, credits) in traffic.extra.get(cycle, ()):
+            pid = offer(port, lane, dest, beats, credits)
+            watched[pid] = dict(input=port, arrival=cycle, short=None, reserved=None, commit=None)
+        if partners:
+            partners.step(cycle)
 
         # Free the slots of commits the window sees now
         for pid in seen_at.pop(cycle, ()):
@@ -284,9 +351,25 @@ def simulate(design, traffic, cycles, warmup, seed):
                     else depth - stage_used[out] - booked[out] for out in range(NUM_OUTPUTS)]
         chosen = {}
         masked = 0
+        shorts = {}
         for entry in requests:
             inp, lane, pid, pred, out = entry
-            if in_busy[inp] or p_beats[pid] > out_room[out] or (out, lane) in blocked:
+
+            # Hold back a request short of credit, and start tracking its lane's packet
+            # A reserved output takes only its own packet on the reserved VL.
+            short = (partners is not None and lane < NUM_DATA_VLS
+                     and partners.count[out][lane] < p_credits[pid])
+            if short:
+                stats["short"] += 1
+                if pred < 0 or design.track_dependents:
+                    shorts.setdefault(inp, {})[lane] = (pid, out)
+                if pid in watched and watched[pid]["short"] is None:
+                    watched[pid]["short"] = cycle
+            holder = reserved.get((out, lane))
+            if guard and holder and holder[2] != pid:
+                masked += 1
+                continue
+            if short or in_busy[inp] or p_beats[pid] > out_room[out]:
                 masked += 1
                 continue
             if kept_out and pid in kept_out:
@@ -302,6 +385,15 @@ def simulate(design, traffic, cycles, warmup, seed):
                                  < (other[1] - lane_ptr[inp]) % NUM_LANES):
                 chosen[key] = entry
         stats["masked"] += masked
+
+        # Track one short lane per input, the lanes taken in turn
+        for inp, lanes in shorts.items():
+            if inp in trackers:
+                continue
+            lane = min(lanes, key=lambda x: (x - track_ptr[inp]) % NUM_DATA_VLS)
+            track_ptr[inp] = (lane + 1) % NUM_DATA_VLS
+            pid, out = lanes[lane]
+            trackers[inp] = [pid, cycle, out, False, lane, NEVER]
         by_output = {}
         class_mask = [0] * NUM_OUTPUTS
         for entry in chosen.values():
@@ -351,10 +443,17 @@ def simulate(design, traffic, cycles, warmup, seed):
             if stage_used[out] + booked[out] + beats > depth:
                 stats["drop_stage"] += 1
                 continue
+            if partners and lane < NUM_DATA_VLS:
+                if partners.count[out][lane] < p_credits[pid]:
+                    stats["drop_credit"] += 1
+                    continue
+                partners.charge(cycle, out, lane, p_credits[pid])
             in_free[inp] = cycle + beats
             out_free[out] = cycle + beats
             p_commit[pid] = cycle
             cells[inp] -= beats
+            if pid in watched:
+                watched[pid]["commit"] = cycle
             seen_at.setdefault(cycle + seen, []).append(pid)
             for beat in range(beats):
                 column = writes[(cycle + issue_lat + beat) % RING]
@@ -372,6 +471,34 @@ def simulate(design, traffic, cycles, warmup, seed):
             if lane < NUM_DATA_VLS:
                 vl_ptr[out] = (lane + 1) % NUM_DATA_VLS
             stats["committed"] += 1
+
+        # Release the trackers of committed packets and of reservations past their limit
+        for inp in [inp for inp, track in trackers.items() if p_commit[track[0]] >= 0
+                    or track[3] and cycle - track[5] >= design.reserve_limit]:
+            pid, start, out, holding, lane, held_from = trackers.pop(inp)
+            if holding:
+                del reserved[(out, lane)]
+                if p_commit[pid] < 0:
+                    stats["expired"] += 1
+
+        # Claim reservations: each free output and VL takes one ripe tracker, in turn over the
+        # inputs
+        if guard:
+            claims = {}
+            for inp, (pid, start, out, holding, lane, held_from) in trackers.items():
+                key = (out, lane)
+                if not holding and key not in reserved and cycle - start >= design.starve_limit:
+                    claims.setdefault(key, []).append(inp)
+            for key, inputs in claims.items():
+                inp = min(inputs, key=lambda x: (x - claim_ptr.get(key, 0)) % NUM_PORTS)
+                track = trackers[inp]
+                track[3] = True
+                track[5] = cycle
+                reserved[key] = (inp, track[4], track[0])
+                claim_ptr[key] = (inp + 1) % NUM_PORTS
+                stats["reservations"] += 1
+                if track[0] in watched and watched[track[0]]["reserved"] is None:
+                    watched[track[0]]["reserved"] = cycle
 
         # Move the pointers on iteration 1 accepts only
         for (inp, lane, pid, pred, out) in first:
@@ -410,61 +537,42 @@ def simulate(design, traffic, cycles, warmup, seed):
 
         # Register each lane's request for the next round
         # A presented packet is held until the window can know its outcome, and a dependent waits
-        # for the first round that can commit it after its predecessor's beats. A pending packet
-        # whose predecessor failed is broken and ends every chain. With failed_last a packet whose
-        # presentation failed goes behind every other packet of its lane in the cycle its outcome
-        # is known, and a refill goes behind that.
+        # for the first round that can commit it after its predecessor's beats.
         shown_round = cycle + 1
         known = cycle - resolve
         requests = []
-        for inp in sources:
+        for inp in presenters:
             asked = set()
             lane = -1
             for slots_now in window[inp]:
                 lane += 1
                 if not slots_now:
                     continue
-                bids = []
+                choice = -1
+                choice_pred = -1
                 before = {}
-                for pid in slots_now:
-                    if p_shown[pid] == known:
-                        for later in slots_now:
-                            pred = p_pred[later]
-                            if p_shown[later] > known and pred >= 0 and (pred == pid
-                                                                         or p_broken[pred]):
-                                p_broken[later] = True
-                        if failed_last:
-                            ranked += 1
-                            p_rank[pid] = ranked
                 for pid in slots_now:
                     dest = p_dest[pid]
                     prior = before.get(dest, -1)
                     if p_shown[pid] > known:
-                        linked = use_deps and prior != BLOCKED and not p_broken[pid]
-                        before[dest] = pid if linked else BLOCKED
+                        before[dest] = pid if use_deps and prior != BLOCKED else BLOCKED
                         continue
                     before[dest] = BLOCKED
                     if prior == BLOCKED or (prior >= 0 and
                                             shown_round < p_shown[prior] + p_beats[prior]):
                         continue
-                    bids.append((pid, prior))
-                if failed_last:
-                    bids.sort(key=lambda bid: p_rank[bid[0]])
-                if not bids:
-                    continue
-                choice, choice_pred = bids[0]
-                if distinct:
-                    for pid, prior in bids:
-                        if p_dest[pid] not in asked:
-                            choice, choice_pred = pid, prior
+                    if choice < 0 or dest not in asked:
+                        choice = pid
+                        choice_pred = prior
+                        if not distinct or dest not in asked:
                             break
-                    asked.add(p_dest[choice])
-                p_shown[choice] = shown_round
-                p_pred[choice] = choice_pred
-                p_broken[choice] = False
-                requests.append((inp, lane, choice, choice_pred, p_dest[choice]))
-                if choice_pred >= 0:
-                    dependent += 1
+                if choice >= 0:
+                    p_shown[choice] = shown_round
+                    if distinct:
+                        asked.add(p_dest[choice])
+                    requests.append((inp, lane, choice, choice_pred, p_dest[choice]))
+                    if choice_pred >= 0:
+                        dependent += 1
         stats["requests"] += len(requests)
 
         # Refill free slots in arrival order
@@ -472,14 +580,11 @@ def simulate(design, traffic, cycles, warmup, seed):
             waiting = queue[inp][lane]
             slots_now = window[inp][lane]
             while waiting and len(slots_now) < slots:
-                ranked += 1
-                p_rank[waiting[0]] = ranked
                 slots_now.append(waiting.popleft())
         refill.clear()
 
     stats["dependent"] = dependent
-    stats["commit_cycle"] = p_commit
-    stats["dest"] = p_dest
+    stats["watched"] = [watched[pid] for pid in sorted(watched)]
     return [carried[out] / cycles for out in range(NUM_PORTS)], peak_cells, stats
 
 
@@ -497,16 +602,14 @@ PLAN = Design()
 
 # The design as built: the round uses the registered iteration-1 matches of the
 # round just ahead, and a dependent waits for its predecessor's match
-BUILT = Design(ahead="passing", dependents="matched", window="failed_last")
+BUILT = Design(ahead="passing", dependents="matched")
 
 VARIATIONS = [
     ("plan as written", PLAN, 2, ("400 Gb/s", "full")),
     ("plan, dependents matched", Design(dependents="matched"), 1, ("400 Gb/s",)),
-    ("built, distinct outputs", Design(ahead="passing", lanes="distinct", dependents="matched",
-                                       window="failed_last"), 2, ("400 Gb/s",)),
+    ("built, distinct outputs", Design(ahead="passing", lanes="distinct", dependents="matched"),
+     2, ("400 Gb/s",)),
     ("built", BUILT, 1, ("400 Gb/s",)),
-    ("built, oldest packet first", Design(ahead="passing", dependents="matched"), 2,
-     ("400 Gb/s",)),
 ]
 
 
@@ -515,8 +618,7 @@ def uniform_cases(args):
     for load_name in LOADS:
         cases.append(("two-cycle loop", "built", BUILT, 2, load_name, args.seeds))
     cases.append(("three-cycle loop", "built", Design(loop=3, ahead="passing",
-                                                       dependents="matched",
-                                                       window="failed_last"), 2, "400 Gb/s",
+                                                       dependents="matched"), 2, "400 Gb/s",
                   args.seeds[:2]))
     if not args.no_variations:
         for variant, design, beats, load_names in VARIATIONS:
@@ -554,7 +656,7 @@ def run_flows(args):
     cases.append(("32 flows in a permutation, 1-beat packets", "built", BUILT,
                   Flows(derangement(random.Random(7)), 1, LINE_LOAD)))
     if not args.no_variations:
-        late = Design(seen=2, ahead="passing", dependents="matched", window="failed_last")
+        late = Design(seen=2, ahead="passing", dependents="matched")
         cases.append(("one flow, 1-beat packets, commit seen a cycle later", "built", late,
                       Flows({0: 1}, 1, LINE_LOAD)))
         cases.append(("one flow, 2-beat packets, commit seen a cycle later", "built", late,
@@ -568,38 +670,102 @@ def run_flows(args):
     return rows
 
 
-def blocked_head(beats, blocked_outputs, idle_outputs):
-    # Three packets for outputs without credit on lane 2, then twelve for idle outputs
-    packets = []
-    for index in range(3):
-        packets.append((index, 1, 2, blocked_outputs[index % len(blocked_outputs)], beats))
-    for index in range(12):
-        packets.append((3 + index, 1, 2, idle_outputs[index % len(idle_outputs)], beats))
-    return Script(packets, {(out, 2) for out in blocked_outputs})
+# Credit: ample partners, and one congested partner that frees 8 blocks every 16 cycles of
+# an 80-block window
+GUARDED = Design(ahead="passing", dependents="matched", guard=True)
+AMPLE = Credit(256)
+CONGESTED_OUTPUT = 7
+CONGESTED = Credit(80, drain=8, period=16, outputs={CONGESTED_OUTPUT})
+NARROW = Credit(60, drain=8, period=16, outputs={CONGESTED_OUTPUT})
+STARVE_CYCLES = 20000
+LARGE_BEATS = 33
+LARGE_CREDITS = 65
 
 
-def run_blocked(args):
+def credit_bound(credit, waiting):
+    # Give each packet served so far the partner's time to free and return its whole window,
+    # with 64 cycles to spare
+    drain = credit.window * credit.period // credit.drain + credit.delay + 64
+    return STARVE_LIMIT + (waiting + 1) * drain
+
+
+def run_credit(args):
     rows = []
-    cases = [
-        ("three 1-beat packets for output 7", blocked_head(1, [7], [2, 3, 4, 5])),
-        ("three 1-beat packets for outputs 5, 6 and 7", blocked_head(1, [5, 6, 7], [0, 2, 3, 4])),
-        ("three 2-beat packets for output 7", blocked_head(2, [7], [2, 3, 4, 5])),
-    ]
-    designs = [("built", BUILT)]
-    if not args.no_variations:
-        designs.append(("oldest first", Design(ahead="passing", dependents="matched")))
-    for name, traffic in cases:
-        for variant, design in designs:
-            _, _, stats = simulate(design, traffic, 1500, 0, args.seeds[0])
-            idle = [cycle for pid, cycle in enumerate(stats["commit_cycle"])
-                    if (stats["dest"][pid], 2) not in traffic.blocked]
-            sent = sum(1 for cycle in idle if cycle >= 0)
-            last = max(idle) if sent == len(idle) else None
-            timing = f"the last in cycle {last}" if last is not None else "in 1,500 cycles"
-            print(f"  {name}, {variant}: {sent} of {len(idle)} packets for idle outputs "
-                  f"committed {timing}", flush=True)
-            rows.append((name, variant, design, sent, len(idle), last))
-    return rows
+    missed = []
+
+    # Uniform traffic with ample credit and the guard on
+    lows, means = [], []
+    for seed in args.seeds:
+        rates, peak, stats = simulate(GUARDED, Uniform(2, LINE_LOAD), args.cycles, args.warmup,
+                                      seed, credit=AMPLE)
+        lows.append(min(rates))
+        means.append(sum(rates) / len(rates))
+        print(f"  guard, ample credit, 2-beat packets, 400 Gb/s, seed {seed}: least output "
+              f"{lows[-1]:.3f}, mean {means[-1]:.3f} beat a cycle, {stats['short']} requests "
+              f"short of credit, {stats['reservations']} reservations", flush=True)
+    rows.append(("uniform 256-byte packets, ample credit, guard", f"{min(lows):.3f}-{max(lows):.3f}",
+                 f"mean {min(means):.3f}-{max(means):.3f}"))
+    if min(lows) < TARGET_MIN:
+        missed.append(f"least output {min(lows):.3f} against {TARGET_MIN} with the guard")
+
+    # Small packets from inputs 1 and 2 and large ones at cycle 800 to the congested output
+    for large in ((0,), (0, 3, 4)):
+        extra = {800: [(port, 0, CONGESTED_OUTPUT, LARGE_BEATS, LARGE_CREDITS) for port in large]}
+        for name, design in (("no guard", BUILT), ("guard", GUARDED)):
+            traffic = Flows({1: CONGESTED_OUTPUT, 2: CONGESTED_OUTPUT}, 1, 1.0, credits=1,
+                            extra=extra)
+            rates, peak, stats = simulate(design, traffic, STARVE_CYCLES, 0, args.seeds[0],
+                                          credit=CONGESTED)
+            waits = []
+            for order, packet in enumerate(sorted(stats["watched"],
+                                                  key=lambda x: x["commit"] or NEVER)):
+                bound = credit_bound(CONGESTED, order)
+                if packet["commit"] is None:
+                    waits.append("starved")
+                    if design is GUARDED:
+                        missed.append(f"large packet of input {packet['input']} starves with "
+                                      f"the guard")
+                    continue
+                wait = packet["commit"] - packet["short"]
+                waits.append(f"{wait}")
+                if design is GUARDED and wait > bound:
+                    missed.append(f"large packet of input {packet['input']} waits {wait} "
+                                  f"cycles against {bound}")
+            case = (f"{len(large)} large, 64-byte flows from 2 inputs, "
+                    f"congested output, {name}")
+            print(f"  {case}: cycles from the first credit refusal to the commit "
+                  f"{', '.join(waits)} over {STARVE_CYCLES} cycles, output "
+                  f"{CONGESTED_OUTPUT} {rates[CONGESTED_OUTPUT]:.3f} beat a cycle, "
+                  f"{stats['reservations']} reservations", flush=True)
+            rows.append((case, ", ".join(waits), f"output {rates[CONGESTED_OUTPUT]:.3f}"))
+
+    # A 2-beat packet and a large one behind it in one block, both short of credit
+    extra = {800: [(0, 0, CONGESTED_OUTPUT, 2, 4), (0, 0, CONGESTED_OUTPUT, LARGE_BEATS,
+                                                  LARGE_CREDITS)]}
+    traffic = Flows({1: CONGESTED_OUTPUT, 2: CONGESTED_OUTPUT}, 1, 1.0, credits=1, extra=extra)
+    rates, peak, stats = simulate(GUARDED, traffic, STARVE_CYCLES, 0, args.seeds[0],
+                                  credit=CONGESTED)
+    commits = [packet["commit"] for packet in stats["watched"]]
+    case = "2-beat and large packet of one block, congested output, guard"
+    print(f"  {case}: commits at {commits} for arrivals at 800, {stats['reservations']} "
+          f"reservations", flush=True)
+    if None in commits or commits[1] - 800 > credit_bound(CONGESTED, 0):
+        missed.append(f"{case}: commits at {commits}")
+    rows.append((case, ", ".join(str(c - 800) if c else "starved" for c in commits),
+                 f"output {rates[CONGESTED_OUTPUT]:.3f}"))
+
+    # A large packet that the partner's 60-block window can never cover
+    extra = {800: [(0, 0, CONGESTED_OUTPUT, LARGE_BEATS, LARGE_CREDITS)]}
+    for name, design in (("no guard", BUILT), ("guard", GUARDED)):
+        traffic = Flows({1: CONGESTED_OUTPUT, 2: CONGESTED_OUTPUT}, 1, 1.0, credits=1,
+                        extra=extra)
+        rates, peak, stats = simulate(design, traffic, STARVE_CYCLES, 0, args.seeds[0],
+                                      credit=NARROW)
+        case = f"large packet over a 60-block window, {name}"
+        print(f"  {case}: output {CONGESTED_OUTPUT} {rates[CONGESTED_OUTPUT]:.3f} beat a cycle, "
+              f"{stats['reservations']} reservations, {stats['expired']} expired", flush=True)
+        rows.append((case, "never", f"output {rates[CONGESTED_OUTPUT]:.3f}"))
+    return rows, missed
 
 
 def main():
@@ -630,10 +796,9 @@ def main():
             for seed in args.seeds:
                 rates, peak, stats = simulate(design, Uniform(args.beats, LOADS[load_name]),
                                               args.cycles, args.warmup, seed)
-                counts = {name: value for name, value in stats.items() if isinstance(value, int)}
                 print(f"  {load_name}, seed {seed}: least output {min(rates):.3f}, mean "
                       f"{sum(rates) / len(rates):.3f} beat a cycle, peak input queue {peak} "
-                      f"cells, {counts}", flush=True)
+                      f"cells, {stats}", flush=True)
         return 0
 
     # Run uniform traffic
@@ -646,9 +811,11 @@ def main():
     print("Flows at 400 Gb/s", flush=True)
     flows = run_flows(args)
 
-    # Run a lane whose head packets never get credit
-    print("Packets for idle outputs behind packets without credit, one input lane", flush=True)
-    blocked = run_blocked(args)
+    # Run credit and the starvation guard
+    print(f"Credit and the starvation guard, after {STARVE_LIMIT} cycles short of credit",
+          flush=True)
+    credit_rows, credit_missed = run_credit(args)
+    missed += credit_missed
 
     # Summarize
     print()
@@ -667,11 +834,8 @@ def main():
         if design is BUILT and worst < 1.0 - FLOW_TOLERANCE:
             missed.append(f"{name} carries {worst:.4f} of offered")
     print()
-    for name, variant, design, sent, count, last in blocked:
-        timing = f"last in cycle {last}" if last is not None else "not all"
-        print(f"{name:55s} {variant:13s} {sent:2d} of {count} committed, {timing}")
-        if design is BUILT and sent < count:
-            missed.append(f"{name}: {count - sent} packets for idle outputs never commit")
+    for case, result, note in credit_rows:
+        print(f"{case:65s} {result:14s} {note}")
     print(f"\nProcessor time {time.process_time():.0f} s")
 
     # Report the built design's missed targets
