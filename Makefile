@@ -37,6 +37,8 @@ TEST_SIMS ?= $(SIM) $(filter-out $(SIM),verilator)
 endif
 TIMEOUT ?= 3600
 TIMEOUT_32 ?= 2400
+# The target measurements run for 45 minutes to over an hour each in the team simulator.
+TIMEOUT_TARGET ?= 10800
 
 # A top-level test runs once per build, named <test>.<build>
 # Verilator runs the 8-port top-level tests on both builds only with
@@ -281,7 +283,7 @@ $(SIM_DIR)/fabric-%/build.status: FORCE
 	@$(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_fabric,$(MODEL_FILES) $(FILES_$*) $(FABRIC_TB_FILES),$(PARAMS_$*))' > $(@D)/build.log 2>&1; echo $$? > $@
 
 $(FABRIC_RESULTS) $(TARGET_FABRIC_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/fabric-$$(call build_of,$$*)/build.status
-	@scripts/run_test $(TEST_DIR) $(TIMEOUT_32) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_fabric,$(MODEL_FILES) $(FILES_$(call build_of,$*)) $(FABRIC_TB_FILES),$(PARAMS_$(call build_of,$*)),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
+	@scripts/run_test $(TEST_DIR) $(if $(filter $@,$(TARGET_FABRIC_RESULTS)),$(TIMEOUT_TARGET),$(TIMEOUT_32)) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_fabric,$(MODEL_FILES) $(FILES_$(call build_of,$*)) $(FABRIC_TB_FILES),$(PARAMS_$(call build_of,$*)),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
 
 # Synthesize the switch unit by unit at full size
 # The flat 32-port switch does not fit in the build machine's memory.
@@ -304,7 +306,7 @@ synth:
 	exit $$status
 
 $(TOP32_RESULTS) $(TARGET32_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/switch32-$$(call build_of,$$*)/build.status
-	@scripts/run_test $(TEST_DIR) $(TIMEOUT_32) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_switch,$(MODEL_FILES) $(FILES_$(call build_of,$*)) $(TOP_TB_FILES),$(PARAMS_$(call build_of,$*)) $(TOP_PARAMS_32),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
+	@scripts/run_test $(TEST_DIR) $(if $(filter $@,$(TARGET32_RESULTS)),$(TIMEOUT_TARGET),$(TIMEOUT_32)) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_switch,$(MODEL_FILES) $(FILES_$(call build_of,$*)) $(TOP_TB_FILES),$(PARAMS_$(call build_of,$*)) $(TOP_PARAMS_32),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
 
 # Synthesize one unit alone, for example UNIT=iw_xbar UNIT_PARAMS=NUM_PORTS=8
 synth-unit:
