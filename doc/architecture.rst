@@ -92,18 +92,19 @@ the bank that holds its cell. A write goes to a bank that is not being read in
 that cycle, and it prefers the one with the most free cells.
 
 A rule on the credit pool guarantees that the write finds a cell. The pool
-holds the reserved and shared cells of every data VL and the management region,
-and the buffer keeps the cells held plus the credit promised at or below seven
-banks' worth (``POOL_CELLS``). The management region counts as promised in full
-because it has no credit. An arriving beat was promised, so at most
-``POOL_CELLS`` - 1 cells are held when it is written, and the seven banks that
-are not being read then have at least one free cell. The rule is global and
-static. A VL held without credit downstream never takes cells from another VL's
-reserve, and no credit is withheld because of where cells happen to sit. A
-discarded packet's cells count as held until they are back on a free list, and
-only then can their credit be promised again. Assertions check that cells held
-plus credit promised never exceed ``POOL_CELLS`` and that every write finds a
-free cell outside the bank being read.
+holds the reserved and shared cells of every data VL, the management region
+and, with retry, the verdict reserve (``VERDICT_CELLS``). The buffer keeps the
+cells charged to the data VLs, the credit promised, the management region and
+the verdict reserve at or below seven banks' worth (``POOL_CELLS``), where the
+cells that the reserve has lent out count once, as cells held. The management
+region and the verdict reserve count in full because they have no credit. An arriving beat was charged when its
+packet was admitted, so at most ``POOL_CELLS`` - 1 cells are held when it is
+written, and the seven banks that are not being read then have at least one
+free cell. The rule is global and static. A VL held without credit downstream
+never takes cells from another VL's reserve, and no credit is withheld because
+of where cells happen to sit. A discarded packet's cells stay charged at least
+until they are back on a free list. Assertions check the rule and that every write
+finds a free cell outside the bank being read.
 
 The write takes the bank with the most free cells as counted in the cycle
 before, among the seven that are not being read, so that the choice comes from
@@ -112,33 +113,151 @@ with a free cell. The read engine and the freer each have their own copy of
 the link RAM, written together, because the read engine uses its read port in
 every cycle of a booked packet.
 
+Credit
+~~~~~~
+
 The buffer promises credit per data VL from its reserved cells and from the
 shared pool, one cell for every 64-byte credit, and advertises blocks received
-plus the credit promised and not yet seen used. A stored packet occupies one
-cell per two credits, so the rest of its promise comes back as spare cells.
-Without retry they are promised again at once. With retry they stay set aside
-until the packet's verdict.
+plus the credit promised and not yet seen used. Every promised credit is
+charged against a cell of the pool. A packet of C credits is charged C cells when it is
+admitted. It occupies only ceil(C/2) of them, and the other floor(C/2) are its
+spare cells. Without retry the spare cells and the cells that a truncated
+packet never writes are charged off at once, and a packet's cells are charged
+off as they return to a free list.
+
+With retry a packet stays charged with all C cells until its verdict. The
+spare cells and the cells it never writes are set aside until then. The read
+engine and the freer can return some of its cells to a free list before the
+verdict (a cut-through packet of more than 11 beats, or the packet of a
+lookup discard). Those cells are counted as early cells of the VL, and they
+stay charged until the verdict, so that no grant can give them to another VL.
+The counters of each data VL are listed below.
+
+=========== ==============================================================
+Counter     Cells or credits
+=========== ==============================================================
+held        Cells of the VL's packets that are in the buffer or still to be
+            written.
+promised    Credit promised and not yet used.
+spare       Cells set aside until the verdict: the spare cells and the cells
+            never written of packets whose verdict is still to come.
+early       Cells returned to a free list before their packet's verdict.
+debt        Cells that the verdict reserve has lent to the VL's packets
+            dropped at their verdicts.
+=========== ==============================================================
+
+The table below gives the change of each counter with retry, for a stored
+packet of C credits on the VL that wrote w cells. At the verdict, e is the
+packet's early cells and r = w - e the cells that it still holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 11 17 10 14
+
+   * - Event
+     - held
+     - promised
+     - spare
+     - early
+     - debt
+   * - Admission
+     - + ceil(C/2)
+     - - C
+     - + floor(C/2)
+     -
+     -
+   * - Last beat, with ceil(C/2) - w cells never written
+     - - (ceil(C/2) - w)
+     -
+     - + (ceil(C/2) - w)
+     -
+     -
+   * - Cell returned before the verdict
+     - - 1
+     -
+     -
+     - + 1
+     -
+   * - Cell returned after the verdict
+     - - 1
+     -
+     -
+     -
+     - - 1 while above 0
+   * - Good or stomped verdict
+     -
+     -
+     - - (C - w)
+     - - e
+     -
+   * - Drop at the verdict
+     -
+     - + C
+     - - (C - w)
+     - - e
+     - + r
 
 With retry the receive link takes a packet that it drops at the verdict (bad,
 or out of sequence) back out of blocks received, and the buffer promises the
-packet's credit again in the same steps, so the advertised limit never moves
-back. The credit backed by the spare cells set aside for the packet is
-promised again at the verdict, and the rest as the packet's own cells return
-to a free list. Until then the rest is owed. Every cell of the VL that returns
-while credit is owed is promised again at once, before a grant can give its
-room to another VL. A replay that arrives before then can find its VL without
-credit, and it is then refused and replayed again. Note that the cells of a
-packet read through before its verdict have mostly gone back to the pool by
-the time it is dropped. If the VL then holds no other cell, the owed credit
-waits for a cell of the VL that may never come, and a sender whose next
-packet is that replay stalls. This is a known issue of this release. A packet that the buffer
-refuses at admission is left out of blocks received, so it uses no credit and
-gives none back, and the sender replays it. Counting it would raise the limit
-by blocks that no cell backs. A link restart clears blocks received, and a
-drop at the verdict of a packet caught in the restart promises nothing. The
-restart also takes the owed credit out of the limit and forgets it, so the
-limit sent after a restart is backed by promised credit alone, and the owed
-cells go back to the pool as they return.
+packet's whole credit again in the same cycle. The advertised limit therefore
+never moves back, and the replay finds its credit however early it arrives.
+The C cells of the promise are the packet's own charge. Its spare and early
+cells are already free of data, and the r cells that it still holds are taken
+over by the verdict reserve as a debt of the VL. The debt is paid by the next
+cells of the VL that return after their verdicts, which are usually the
+dropped packet's own cells. A cut-through packet is read out within about r
+cycles after its verdict, and a packet still queued reaches the window and is freed
+there. A drop never changes the sum of held, promised, spare and early minus
+debt, so the grants and the VL's ``RESERVED`` and ``SHARED_MAX`` see the
+packet's charge move to its promise and nothing else.
+
+Grants treat held plus promised plus spare plus early minus debt as the VL's
+use, and they keep it within the VL's ``RESERVED`` and ``SHARED_MAX`` and the
+shared pool as they do without retry. The shared pool is ``POOL_CELLS`` less
+the management region, the reserved cells and the verdict reserve. The pool
+rule above then holds as long as the debts of all VLs together stay within
+``VERDICT_CELLS``.
+
+``VERDICT_CELLS`` covers every drop of one bad verdict. A bad verdict drops the
+packet and every packet whose verdict is still to come, and packets that
+arrive after it are out of sequence and not written. The dropped packets are
+the bad one, of at most 33 cells, the packets whose first beats arrived in the
+``VRD_LAT`` cycles after its last beat, and the rest of the last of them, so
+they hold at most 2 x 33 + ``VRD_LAT`` = 70 cells. A second bad verdict comes
+no earlier than the replay that follows the NAK. If the cells of earlier drops
+are still in the buffer then, because they wait behind a VL that does not
+drain, a drop can find less of the reserve free than it needs. It then
+promises only the credit that its charge and the free part of the reserve
+back. The rest is promised as further cells of the VL return after their
+verdicts, and only then do returned cells pay the debt. The advertised limit
+includes that rest before it is promised, and a packet sent within it can be
+refused and replayed.
+
+A packet that the buffer refuses at admission is left out of blocks received,
+so it uses no credit and gives none back, and the sender replays it. Counting
+it would raise the limit by blocks that no cell backs. A link restart clears
+blocks received, and a packet caught in the restart releases its charge at its
+verdict as a good one does and promises nothing. The restart also takes any
+credit still to be promised out of the limit and forgets it, so the limit sent
+after a restart is backed by promised credit alone. Debts survive a restart,
+because the cells that they stand for stay in the buffer. A port reset clears
+every counter.
+
+The verdict reserve costs the default build 70 of the 896 cells, so the default
+configuration (``RESERVED`` of 80 per VL and ``MGMT_CELLS`` of 16) leaves a
+shared pool of 170 cells instead of 240. Early cells are kept only while their
+packet's verdict is still to come. A packet's first read trails its first
+write by ``MAX_RX_IDLE`` + ``VRD_LAT`` + 1 cycles and its verdict follows its
+last beat by ``VRD_LAT`` cycles, so without idle cycles only packets of more
+than 11 beats have early cells, at most ceil(C/2) - 11 of them. Each is held
+back for less than the packet's beats plus ``MAX_RX_IDLE`` cycles, and only
+one packet of a port has early cells at a time, because every packet's cells
+are first returned after every earlier packet's verdict. The 256-byte packets of the throughput target (2 beats) never have
+early cells. The allocator, the starts and the lane queues do not change, and
+a VL still holds at least its ``RESERVED`` cells (80, or 40 such packets),
+many more than the four window slots of its lane need. Neither the reserve
+nor the early cells therefore reach the start path or the throughput target,
+which is why the start path model leaves out credit and the buffer's cells.
 
 Allocation
 ----------
@@ -703,18 +822,20 @@ VL follow the weights.
 Sizing
 ------
 
-=============== ===== =======================================================
-Constant        Value Sets
-=============== ===== =======================================================
-``START_LAT``   5     Cycles from a start to the packet's first beat on its
-                      crossbar row.
-``RESOLVE_LAT`` 2     Cycles from a request to its registered commit.
-``XBAR_LAT``    3     Cycles from a crossbar row to the staging FIFO write.
-``STAGE_DEPTH`` 64    Beats in each staging FIFO.
-``POOL_CELLS``  896   Most cells held plus credit promised at one input.
-``MAX_RX_IDLE`` 8     Most idle cycles the PCS may leave inside one packet.
-``SLOTS``       4     Window slots per lane.
-=============== ===== =======================================================
+================= ===== =======================================================
+Constant          Value Sets
+================= ===== =======================================================
+``START_LAT``     5     Cycles from a start to the packet's first beat on its
+                        crossbar row.
+``RESOLVE_LAT``   2     Cycles from a request to its registered commit.
+``XBAR_LAT``      3     Cycles from a crossbar row to the staging FIFO write.
+``STAGE_DEPTH``   64    Beats in each staging FIFO.
+``POOL_CELLS``    896   Most cells charged plus credit promised at one input.
+``VERDICT_CELLS`` 70    Cells kept, with retry, for packets dropped at their
+                        verdicts.
+``MAX_RX_IDLE``   8     Most idle cycles the PCS may leave inside one packet.
+``SLOTS``         4     Window slots per lane.
+================= ===== =======================================================
 
 A back-to-back stream of largest packets at full rate needs a staging FIFO
 that holds one largest packet plus the beats in flight from commit to FIFO and
