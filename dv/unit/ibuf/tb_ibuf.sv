@@ -32,6 +32,10 @@ module tb_ibuf #(
   // cycles to a start, and the start must come 12 cycles after the first write
   localparam int QUEUE_LEAD = MAX_RX_IDLE + VRD_LAT - RESOLVE_LAT - 2;
 
+  // Cells that back no configured credit with retry, because they are kept for
+  // packets dropped at their verdicts
+  localparam int KEPT_CELLS = RETRY_EN ? 70 : 0;
+
   // ---------------------------------------------------------------------------
   // Device under test
   logic                                        clk;
@@ -216,14 +220,14 @@ module tb_ibuf #(
   longint                                replay_due     [$];
 
   // Configuration as the buffer takes it: MGMT_CELLS first, then RESERVED
-  // from VL 0 up, each cut to what is left of the pool
+  // from VL 0 up, each cut to what is left of the cells that back credit
   logic   [NUM_DATA_VLS-1:0][CELL_W-1:0] cfg_reserved;
   logic   [NUM_DATA_VLS-1:0][CELL_W-1:0] cfg_shared_max;
   int                                    cfg_mgmt;
 
   task automatic fit_config(input int reserved[NUM_DATA_VLS], input int mgmt);
     int left;
-    left = POOL_CELLS;
+    left = POOL_CELLS - KEPT_CELLS;
     cfg_mgmt = (mgmt < left) ? mgmt : left;
     left -= cfg_mgmt;
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
@@ -234,7 +238,7 @@ module tb_ibuf #(
 
   function automatic int pool_size();
     int s;
-    s = POOL_CELLS - cfg_mgmt;
+    s = POOL_CELLS - KEPT_CELLS - cfg_mgmt;
     for (int v = 0; v < NUM_DATA_VLS; v++) s -= cfg_reserved[v];
     return (s < 0) ? 0 : s;
   endfunction
@@ -327,6 +331,8 @@ module tb_ibuf #(
   // their replays not yet counted again
   int     rejected;
   int     admission_misses;
+  int     held_refusals;
+  bit     held_refusals_ok;
   int     refused_counted;
   int     replay_owed        [NUM_DATA_VLS];
   int     replay_owed_prev   [NUM_DATA_VLS];
@@ -420,6 +426,7 @@ module tb_ibuf #(
     case (size_mode)
       1: return $urandom_range(32, 16);
       2: return ($urandom_range(3) == 0) ? $urandom_range(1040, 16) : $urandom_range(96, 16);
+      3: return $urandom_range(1040, 769);
       default: return $urandom_range(1040, 16);
     endcase
   endfunction
@@ -568,14 +575,22 @@ module tb_ibuf #(
       p = pkts[e.id];
 
       // Follow the buffer where its admission differs from the limit seen
-      // With retry the limit takes back a dropped packet's credit at once, but
-      // the buffer promises part of it only as the packet's cells return. A
-      // packet can then find less credit than advertised, and it is refused and
-      // replayed. A packet stored against the limit seen is an error.
+      // Every credit in the limit must be backed by a cell, so a packet within it
+      // is never refused. The run goes on with the buffer's decision, and a
+      // refused packet is replayed.
       if (RETRY_EN && (p.lane != MGMT_LANE) && !fatal_mode && (p.drop_reason != DISC_RESET)
           && (u_dut.u_wr.arrival_out.stored != p.stored)) begin
         check(!u_dut.u_wr.arrival_out.stored, $sformatf(
               "%s packet %0d on VL %0d of %0d credits: stored without the credit seen",
+              p.replay ? "replayed" : "new",
+              p.id,
+              p.lane,
+              p.credits
+              ));
+        if (held_refusals_ok && (p.lane == hold_lane) && !u_dut.u_wr.arrival_out.stored) begin
+          held_refusals++;
+        end else check(u_dut.u_wr.arrival_out.stored, $sformatf(
+              "%s packet %0d on VL %0d of %0d credits: refused within the limit seen",
               p.replay ? "replayed" : "new",
               p.id,
               p.lane,
@@ -1660,6 +1675,8 @@ module tb_ibuf #(
     strand_check = 1'b0;
     rejected = 0;
     admission_misses = 0;
+    held_refusals = 0;
+    held_refusals_ok = 1'b0;
     refused_counted = 0;
     win_delay = 12;
     p_long = 0;
@@ -1741,6 +1758,63 @@ module tb_ibuf #(
     set_consumer(60, 30, 50);
     run("pressure", 20_000);
     drain("pressure");
+
+    // Large bad packets cut through, so that the read engine returns most of
+    // their cells before the verdict, each followed by a short packet on the
+    // next VL. The window stops taking packets at the last verdict, and the
+    // sender then uses every credit on every VL.
+    if (RETRY_EN) begin
+      int    misses_before;
+      int    rejected_before;
+      int    refused_before;
+      Packet last_bad;
+      misses_before = admission_misses;
+      rejected_before = rejected;
+      refused_before = exp_disc[DISC_NO_CREDIT];
+      send_en = 1'b0;
+      p_long = 0;
+      win_delay = 1;
+      set_traffic(9'h0FF, 0, 0, 0, 0, 0, 0, 0);
+      set_consumer(100, 0, 100);
+      for (int round = 0; round < 3; round++) begin
+        for (int v = 0; v < NUM_DATA_VLS; v++) begin
+          Packet p;
+          Packet q;
+          p = make_packet(v, 1040);
+          p.verdict = VRD_BAD;
+          force_q.push_back(p);
+          q = make_packet((v + 1) % NUM_DATA_VLS, 16);
+          force_q.push_back(q);
+          last_bad = p;
+        end
+        while (!last_bad.vrd_seen) @(posedge clk);
+        if (round < 2) begin
+          while ((replay_q.size() != 0) || sending) @(posedge clk);
+          wait_cycles(200);
+        end
+      end
+      pop_en = 1'b0;
+      $display("tb_ibuf: verdict drops: %0d packets dropped at their verdicts, window stopped at cycle %0d",
+               rejected - rejected_before, cyc);
+      check(rejected - rejected_before == 3 * NUM_DATA_VLS, $sformatf(
+            "verdict drops: %0d packets dropped at their verdicts, expected %0d",
+            rejected - rejected_before, 3 * NUM_DATA_VLS));
+      send_en = 1'b1;
+      run("verdict stall", 4_000);
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        $display("tb_ibuf: verdict stall: VL %0d has %0d credits left", v, credit_seen(v));
+        check(credit_seen(v) < 65, $sformatf(
+              "verdict stall: VL %0d still has %0d credits", v, credit_seen(v)));
+      end
+      check(admission_misses == misses_before, $sformatf(
+            "verdict stall: %0d packets refused within the limit seen",
+            admission_misses - misses_before));
+      check(exp_disc[DISC_NO_CREDIT] == refused_before, $sformatf(
+            "verdict stall: %0d packets counted as DISC_NO_CREDIT",
+            exp_disc[DISC_NO_CREDIT] - refused_before));
+      win_delay = 12;
+      drain("verdict stall");
+    end
 
     // Starts that catch up with a slow writer: underruns and slow packets
     begin
@@ -1980,7 +2054,7 @@ module tb_ibuf #(
       reserved   = '{96, 880, 0, 0, 0, 0, 0, 0};
       shared_max = '{32, 0, 0, 0, 0, 0, 0, 0};
       reconfigure(reserved, shared_max, 16);
-      check(int'(cfg_reserved[1]) == POOL_CELLS - 16 - 96,
+      check(int'(cfg_reserved[1]) == POOL_CELLS - KEPT_CELLS - 16 - 96,
             "bank pressure: VL 1 not cut to the pool");
       fallbacks_before = bank_fallbacks;
       used_max = 0;
@@ -1989,7 +2063,16 @@ module tb_ibuf #(
       set_consumer(100, 30, 100);
       pop_mask  = 9'h003;
       hold_lane = 1;
+
+      // Allow refusals within the limit on the held VL
+      // Its packets dropped at their verdicts keep their cells while the window
+      // takes nothing from it, so they outgrow the verdict reserve and the rest
+      // of their credit waits for cells of the VL. This is a known limitation.
+      held_refusals_ok = 1'b1;
       run("bank pressure", 20_000);
+      held_refusals_ok = 1'b0;
+      $display("tb_ibuf: bank pressure: %0d packets of the held VL refused within the limit seen",
+               held_refusals);
       $display("tb_ibuf: bank pressure: up to %0d cells used, %0d writes off the fullest bank",
                used_max, bank_fallbacks - fallbacks_before);
       check(used_max > 600, $sformatf("bank pressure: only %0d cells used", used_max));
