@@ -119,19 +119,26 @@ Credit
 The buffer promises credit per data VL from its reserved cells and from the
 shared pool, one cell for every 64-byte credit, and advertises blocks received
 plus the credit promised and not yet seen used. Every promised credit is
-charged against a cell of the pool. A packet of C credits is charged C cells when it is
+charged against a cell of the pool. An admission moves a packet's credit from
+promised to blocks received in one step, because the receive link counts the
+packet at its first beat and takes it back out if it drops the packet. A packet of C credits is charged C cells when it is
 admitted. It occupies only ceil(C/2) of them, and the other floor(C/2) are its
 spare cells. Without retry the spare cells and the cells that a truncated
 packet never writes are charged off at once, and a packet's cells are charged
 off as they return to a free list.
 
-With retry a packet stays charged with all C cells until its verdict. The
-spare cells and the cells it never writes are set aside until then. The read
-engine and the freer can return some of its cells to a free list before the
-verdict (a cut-through packet of more than 11 beats, or the packet of a
-lookup discard). Those cells are counted as early cells of the VL, and they
-stay charged until the verdict, so that no grant can give them to another VL.
-The counters of each data VL are listed below.
+With retry a packet stays charged with all C cells until its verdict or until
+it is dropped, whichever comes first. The spare cells and the cells it never
+writes are set aside until then. Cells of the packet can return to a free list
+before that, and they are then counted as early cells of the VL, which stay
+charged, so that no grant can give them to another VL. Early cells come from
+the read engine, which frees each cell of a cut-through packet as it reads it,
+and from the freer, which frees the cells of a packet discarded at its lookup
+or in the window (for example DISC_HOQ or DISC_STRANDED) as they are linked.
+The head cell and the last cell are always freed after the verdict. Only one
+packet of a port has early cells at a time, because no cell of a packet
+returns sooner than 8 cycles after its first beat, and every earlier packet's
+verdict has come by then. The counters of each data VL are listed below.
 
 =========== ==============================================================
 Counter     Cells or credits
@@ -140,19 +147,36 @@ held        Cells of the VL's packets that are in the buffer or still to be
             written.
 promised    Credit promised and not yet used.
 spare       Cells set aside until the verdict: the spare cells and the cells
-            never written of packets whose verdict is still to come.
+            never written of packets that are neither judged nor dropped.
 early       Cells returned to a free list before their packet's verdict.
-debt        Cells that the verdict reserve has lent to the VL's packets
-            dropped at their verdicts.
+debt        Cells that the verdict reserve has lent to the VL's dropped
+            packets.
+short       Credit of dropped packets that is in the advertised limit but
+            not yet promised, because the verdict reserve was lent out.
 =========== ==============================================================
 
+A verdict that puts later packets out of sequence (a bad packet, or a refused
+packet still in sequence) is a rewind. The receive link takes every packet
+that it drops back out of blocks received at the packet's own verdict, and the
+buffer then raises the limit by the packet's credit, so that the advertised
+limit never moves back. The buffer promises the credit of every dropped packet
+earlier, at the rewind, so that a replay finds its credit however early it
+arrives. At a rewind the buffer drops the packet judged and every packet
+written before the rewind whose verdict is still to come, together. A dropped
+packet's credit is promised whole, and the cells it still holds or will still
+write are taken over by the verdict reserve as a debt of its VL. The
+promise is made from the packet's own charge. Its spare and early cells are
+already free of data, and the reserve stands in for the rest. At its own
+verdict a packet dropped at a rewind only raises the limit.
+
 The table below gives the change of each counter with retry, for a stored
-packet of C credits on the VL that wrote w cells. At the verdict, e is the
-packet's early cells and r = w - e the cells that it still holds.
+packet of C credits that has written w cells. The cells it holds or will
+still write are h, which is w - e once its last beat has come and
+ceil(C/2) - e before, and e is its early cells.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 14 11 17 10 14
+   :widths: 30 12 11 14 9 12 12
 
    * - Event
      - held
@@ -160,104 +184,136 @@ packet's early cells and r = w - e the cells that it still holds.
      - spare
      - early
      - debt
+     - short
    * - Admission
      - + ceil(C/2)
      - - C
      - + floor(C/2)
      -
      -
-   * - Last beat, with ceil(C/2) - w cells never written
+     -
+   * - Last beat, ceil(C/2) - w cells never written, packet not dropped
      - - (ceil(C/2) - w)
      -
      - + (ceil(C/2) - w)
      -
      -
-   * - Cell returned before the verdict
+     -
+   * - Last beat, packet dropped
+     - - (ceil(C/2) - w)
+     -
+     -
+     -
+     - as a return
+     - as a return
+   * - Cell returned before the verdict, packet not dropped
      - - 1
      -
      -
      - + 1
      -
-   * - Cell returned after the verdict
+     -
+   * - Other cell returned
      - - 1
+     - + 1 while short
+     -
+     -
+     - - 1 while not short and debt
+     - - 1 while short
+   * - Grant of g cells
+     -
+     - + g
      -
      -
      -
-     - - 1 while above 0
+     - - min(g, short)
    * - Good or stomped verdict
      -
      -
      - - (C - w)
      - - e
      -
-   * - Drop at the verdict
+     -
+   * - Drop with the reserve free
      -
      - + C
-     - - (C - w)
+     - - (C - w) or - floor(C/2)
      - - e
-     - + r
+     - + h
+     -
+   * - Drop with x cells of the reserve missing
+     -
+     - + C - x
+     - - (C - w) or - floor(C/2)
+     - - e
+     - + h - x
+     - + x
 
-With retry the receive link takes a packet that it drops at the verdict (bad,
-or out of sequence) back out of blocks received, and the buffer promises the
-packet's whole credit again in the same cycle. The advertised limit therefore
-never moves back, and the replay finds its credit however early it arrives.
-The C cells of the promise are the packet's own charge. Its spare and early
-cells are already free of data, and the r cells that it still holds are taken
-over by the verdict reserve as a debt of the VL. The debt is paid by the next
-cells of the VL that return after their verdicts, which are usually the
-dropped packet's own cells. A cut-through packet is read out within about r
-cycles after its verdict, and a packet still queued reaches the window and is freed
-there. A drop never changes the sum of held, promised, spare and early minus
-debt, so the grants and the VL's ``RESERVED`` and ``SHARED_MAX`` see the
-packet's charge move to its promise and nothing else.
+The spare cells released at a drop are C - w after the last beat and
+floor(C/2) before it. A drop never changes held plus promised plus spare plus
+early minus debt, which is the VL's use as the grants see it, so the grants
+and the VL's ``RESERVED`` and ``SHARED_MAX`` see the packet's charge move to
+its promise and nothing else. Grants keep each VL's use within its
+``RESERVED`` and ``SHARED_MAX`` and the shared pool as they do without retry.
+A grant to a VL with short credit promises that credit first and raises the
+limit only by the rest. The shared pool is ``POOL_CELLS`` less the management
+region, the reserved cells and the verdict reserve. The pool rule above then
+holds as long as the debts of all VLs together stay within ``VERDICT_CELLS``.
 
-Grants treat held plus promised plus spare plus early minus debt as the VL's
-use, and they keep it within the VL's ``RESERVED`` and ``SHARED_MAX`` and the
-shared pool as they do without retry. The shared pool is ``POOL_CELLS`` less
-the management region, the reserved cells and the verdict reserve. The pool
-rule above then holds as long as the debts of all VLs together stay within
-``VERDICT_CELLS``.
+``VERDICT_CELLS`` covers the drops of one rewind. The packets dropped at a
+rewind are the one judged, of at most 33 cells, the packets whose first beats
+came in the ``VRD_LAT`` - 1 cycles after its last beat, and the packet still
+arriving, so they hold or will write at most 33 + 3 + 33 = 69 cells. Packets
+that arrive after the rewind are out of sequence and not written, so a rewind
+that drops further written packets comes no earlier than the replay. The
+debt is paid by the next cells of the VL that return after their packets are
+judged or dropped, which are usually the dropped packets' own cells. A
+cut-through packet is read out within about h cycles of its drop, and a
+packet still queued is freed when it reaches the window.
 
-``VERDICT_CELLS`` covers every drop of one bad verdict. A bad verdict drops the
-packet and every packet whose verdict is still to come, and packets that
-arrive after it are out of sequence and not written. The dropped packets are
-the bad one, of at most 33 cells, the packets whose first beats arrived in the
-``VRD_LAT`` cycles after its last beat, and the rest of the last of them, so
-they hold at most 2 x 33 + ``VRD_LAT`` = 70 cells. A second bad verdict comes
-no earlier than the replay that follows the NAK. If the cells of earlier drops
-are still in the buffer then, because they wait behind a VL that does not
-drain, a drop can find less of the reserve free than it needs. It then
-promises only the credit that its charge and the free part of the reserve
-back. The rest is promised as further cells of the VL return after their
-verdicts, and only then do returned cells pay the debt. The advertised limit
-includes that rest before it is promised, and a packet sent within it can be
-refused and replayed.
+The reserve is taken packet by packet at a rewind, the packet judged first and
+then the others whole or not at all. A packet that finds too little of the
+reserve free is dropped at its own verdict instead, with what is free by then,
+and the credit that its charge and the reserve do not back becomes short. This
+happens only while the cells of earlier drops are still in the buffer, which
+takes a queued dropped packet whose lane does not drain before a second bad
+packet arrives. Short credit is promised as further cells of the VL return and
+as grants give the VL room. The advertised limit includes it before it is
+promised, so a packet sent within the limit can then be refused and replayed,
+and if no cell of the VL returns, every replay of that packet is refused
+again. This is a known limitation of the design. Bounding it needs the cells
+of a queued dropped packet freed at its drop rather than in the window.
 
 A packet that the buffer refuses at admission is left out of blocks received,
 so it uses no credit and gives none back, and the sender replays it. Counting
-it would raise the limit by blocks that no cell backs. A link restart clears
-blocks received, and a packet caught in the restart releases its charge at its
-verdict as a good one does and promises nothing. The restart also takes any
-credit still to be promised out of the limit and forgets it, so the limit sent
-after a restart is backed by promised credit alone. Debts survive a restart,
-because the cells that they stand for stay in the buffer. A port reset clears
-every counter.
+it would raise the limit by blocks that no cell backs. At a control beat with
+RESYNC, blocks received on each VL is set to SENT plus the blocks of the
+packets written after the beat that are still waiting for their verdicts,
+because an admission has already moved their credit from promised to blocks
+received. A link restart clears blocks received. A packet caught in the
+restart releases its charge at its verdict as a good one does, and a packet
+dropped at a rewind before the restart takes its promise back at its verdict,
+because the limit will not include it. The restart also takes short credit
+out of the limit and forgets it, so the limit sent after a restart is backed
+by promised credit alone. Debts survive a restart, because the cells that they
+stand for stay in the buffer. A port reset clears every counter.
 
-The verdict reserve costs the default build 70 of the 896 cells, so the default
-configuration (``RESERVED`` of 80 per VL and ``MGMT_CELLS`` of 16) leaves a
-shared pool of 170 cells instead of 240. Early cells are kept only while their
-packet's verdict is still to come. A packet's first read trails its first
-write by ``MAX_RX_IDLE`` + ``VRD_LAT`` + 1 cycles and its verdict follows its
-last beat by ``VRD_LAT`` cycles, so without idle cycles only packets of more
-than 11 beats have early cells, at most ceil(C/2) - 11 of them. Each is held
-back for less than the packet's beats plus ``MAX_RX_IDLE`` cycles, and only
-one packet of a port has early cells at a time, because every packet's cells
-are first returned after every earlier packet's verdict. The 256-byte packets of the throughput target (2 beats) never have
-early cells. The allocator, the starts and the lane queues do not change, and
-a VL still holds at least its ``RESERVED`` cells (80, or 40 such packets),
-many more than the four window slots of its lane need. Neither the reserve
-nor the early cells therefore reach the start path or the throughput target,
-which is why the start path model leaves out credit and the buffer's cells.
+The verdict reserve costs the default build 70 of the 896 cells, so the
+default configuration (``RESERVED`` of 80 per VL and ``MGMT_CELLS`` of 16)
+leaves a shared pool of 170 cells instead of 240. Early cells are kept only
+until their packet's verdict. A packet's first read trails its first write by
+``MAX_RX_IDLE`` + ``VRD_LAT`` + 1 cycles and its verdict follows its last beat
+by ``VRD_LAT`` cycles, so a cut-through packet without idle cycles has early
+cells only if it has more than 11 beats, and then at most ceil(C/2) - 11. The
+freer can return cells of a shorter packet early, but only for a packet that
+is discarded. Each early cell is held back for less than the packet's beats
+plus ``MAX_RX_IDLE`` cycles. The 256-byte packets of the throughput target (2
+beats) are never read before their verdicts, so they have no early cells. The
+allocator, the starts and the lane queues do not change, and a VL still holds
+at least its ``RESERVED`` cells (80, or 40 such packets), many more than the
+four window slots of its lane need. Neither the reserve nor the early cells
+therefore reach the start path or the throughput target, which is why the
+start path model leaves out credit and the buffer's cells.
 
 Allocation
 ----------

@@ -478,3 +478,56 @@ groups, the retry receiver or the loop's timing. The six cases are run by
      - The beat sideband keeps the source port (``src``) through the crossbar.
      - ``mgmt_local``
      - built (the sideband carries ``src``)
+
+Cases of the review of credit across drops at the verdict
+---------------------------------------------------------
+
+A reviewer who had only the interface specification and the architecture
+worked these cases by hand against the input buffer's credit with retry, as
+planned with early cells, debts and the verdict reserve. The status column
+gives the runs named in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 20 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - With a round trip under about 30 cycles, the replay of a 65-credit packet put out of sequence by an earlier bad packet arrives before its own verdict and finds no credit, because only that verdict promised its credit again.
+     - high
+     - A rewind (a bad packet, or a refused packet still in sequence) drops every written packet still waiting for its verdict together and promises their whole credit at once. The verdict reserve takes over the cells they hold or will write, and their own verdicts only raise the limit.
+     - ``ibuf_retry`` (verdict-drop phase); the directed top-level test of this case
+     - open
+   * - Two bad packets on a VL whose dropped packets wait in their lane use up the verdict reserve, and the fallback then leaves credit in the limit that no cell backs.
+     - high
+     - None built. A bound needs the cells of a queued packet freed at its drop, with its descriptor marked so that the window discards it without reading them, which changes the lane queues, the window and the freer. The fallback and its short credit are described in the architecture and listed as a known issue.
+     - ``ibuf_retry`` (bank pressure phase, refusals on the held VL counted, not failed)
+     - open
+   * - Once the fallback applies on a VL whose head is blocked downstream, every replay of the refused packet is refused again, and the link sends nothing new on any VL.
+     - high
+     - None beyond the case above, which it follows from. Listed as a known issue.
+     - none
+     - open
+   * - RESYNC sets blocks received to SENT, and the architecture did not say how packets still waiting for their verdicts are kept in it.
+     - medium
+     - Written into the architecture: blocks received is set to SENT plus the blocks of the packets written after the beat and still waiting for their verdicts, as the receive link already does.
+     - ``credit_wrap``; ``retry_errors``
+     - open
+   * - The fallback's credit was neither a counter nor a row of the table.
+     - medium
+     - The short credit is a counter with its rows, and it is left out of the use that grants see.
+     - ``ibuf_retry``; assertion that the limit holds only promised, short and in-flight credit
+     - open
+   * - The early-cell text named only cut-through packets, where the freer returns cells of discarded packets early too.
+     - low
+     - The architecture lists every source of early cells and applies the 11-beat figure to cut-through packets only.
+     - assertion that only one packet of a port has early cells at a time
+     - open
+   * - "A second bad verdict comes no earlier than the replay" is wrong when the packet still arriving is itself bad.
+     - low
+     - Reworded: a rewind that drops further written packets comes no earlier than the replay.
+     - none (wording)
+     - built
