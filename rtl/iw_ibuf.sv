@@ -33,6 +33,7 @@ module iw_ibuf
     input logic                                      i_link_restart,
     input logic                                      i_vrd_valid,
     input verdict_e                                  i_vrd,
+    input logic                                      i_vrd_rewind,
     input logic     [NUM_DATA_VLS-1:0][CREDIT_W-1:0] i_blocks_rcvd,
 
     // Lookup results
@@ -83,6 +84,7 @@ module iw_ibuf
   localparam int SHARED_GROUPS = 8;
   localparam int NUM_GROUPS = NUM_PORTS + SHARED_GROUPS;
   localparam int TAG_W = $clog2(NUM_GROUPS) + 2;
+  localparam int KEPT_CELLS = RETRY_EN ? VERDICT_CELLS : 0;
 
   // Run outside reset
   logic clear;
@@ -98,8 +100,8 @@ module iw_ibuf
 
   // Fit the reservations into the pool after reset
   // MGMT_CELLS is taken first and then RESERVED from VL 0 up, one a cycle,
-  // each cut to what is left of POOL_CELLS. A configuration within the
-  // specification's limit passes unchanged.
+  // each cut to what is left of POOL_CELLS after the verdict reserve. A
+  // configuration within the specification's limit passes unchanged.
   logic [      INIT_W-1:0]             init_count_r;
   logic                                init_done_r;
   logic                                halt_r;
@@ -122,7 +124,7 @@ module iw_ibuf
       reserved_r   <= i_port_cfg.reserved;
       shared_max_r <= i_port_cfg.shared_max;
       mgmt_cells_r <= i_port_cfg.mgmt_cells;
-      pool_left_r  <= COUNT_W'(POOL_CELLS);
+      pool_left_r  <= COUNT_W'(POOL_CELLS - KEPT_CELLS);
     end else if (init_count_r <= INIT_W'(NUM_DATA_VLS)) begin
       pool_left_r <= pool_left_r - fit_take;
       if (init_count_r == '0) begin
@@ -155,6 +157,7 @@ module iw_ibuf
   logic [NUM_FREES-1:0]                   free;
   logic [NUM_FREES-1:0][      CELL_W-1:0] free_cell;
   logic [NUM_FREES-1:0][      LANE_W-1:0] free_lane;
+  logic [NUM_FREES-1:0]                   free_early;
 
   iw_ibuf_free #(
       .NUM_FREES(NUM_FREES)
@@ -170,53 +173,71 @@ module iw_ibuf
   );
 
   // Credit
-  logic [ NUM_DATA_VLS-1:0][COUNT_W-1:0] promised;
-  logic [      COUNT_W-1:0]              mgmt_held;
-  logic [      COUNT_W+3:0]              pool_used;
-  logic                                  adm_valid;
-  logic                                  accept;
-  logic [       CELL_W-1:0]              accept_head;
-  logic [      BEATS_W-1:0]              adm_cells;
-  logic                                  ret_valid;
-  logic [       LANE_W-1:0]              ret_lane;
-  logic [      BEATS_W-1:0]              ret_cells;
-  logic                                  tail_valid;
-  logic                                  tail_stored;
-  logic                                  tail_drop;
-  logic [       LANE_W-1:0]              tail_lane;
-  logic [PKT_CREDITS_W-1:0]              tail_credits;
+  logic [ NUM_DATA_VLS-1:0][      COUNT_W-1:0] promised;
+  logic [      COUNT_W-1:0]                    mgmt_held;
+  logic [      COUNT_W+3:0]                    pool_used;
+  logic                                        adm_valid;
+  logic                                        accept;
+  logic [       CELL_W-1:0]                    accept_head;
+  logic [      BEATS_W-1:0]                    adm_cells;
+  logic                                        ret_valid;
+  logic [       LANE_W-1:0]                    ret_lane;
+  logic [      BEATS_W-1:0]                    ret_cells;
+  logic                                        tail_valid;
+  logic                                        tail_stored;
+  logic                                        tail_drop;
+  logic [       LANE_W-1:0]                    tail_lane;
+  logic [PKT_CREDITS_W-1:0]                    tail_credits;
+  logic [      BEATS_W-1:0]                    tail_cells;
+  logic                                        tail_dropped;
+  logic                                        ret_dropped;
+  logic [      VRD_LAT-1:0]                    member_valid;
+  logic [      VRD_LAT-1:0][       LANE_W-1:0] member_lane;
+  logic [      VRD_LAT-1:0][PKT_CREDITS_W-1:0] member_credits;
+  logic [      VRD_LAT-1:0][      BEATS_W-1:0] member_cells;
+  logic                                        members_drop;
 
   iw_ibuf_credit #(
       .NUM_FREES(NUM_FREES),
       .RETRY_EN (RETRY_EN)
   ) u_credit (
-      .i_clk         (i_clk),
-      .i_rst_n       (run_rst_n),
-      .i_reserved    (reserved_r),
-      .i_shared_max  (shared_max_r),
-      .i_mgmt_cells  (mgmt_cells_r),
-      .i_grant_en    (init_done_r && !halt_r),
-      .i_link_restart(i_link_restart),
-      .i_adm_valid   (adm_valid),
-      .i_adm_store   (accept),
-      .i_adm_lane    (i_wr_lane),
-      .i_adm_credits (i_wr_credits),
-      .i_adm_cells   (adm_cells),
-      .i_tail_valid  (tail_valid),
-      .i_tail_stored (tail_stored),
-      .i_tail_drop   (tail_drop),
-      .i_tail_lane   (tail_lane),
-      .i_tail_credits(tail_credits),
-      .i_ret_valid   (ret_valid),
-      .i_ret_lane    (ret_lane),
-      .i_ret_cells   (ret_cells),
-      .i_free        (free),
-      .i_free_lane   (free_lane),
-      .i_blocks_rcvd (i_blocks_rcvd),
-      .o_limit       (o_limit),
-      .o_promised    (promised),
-      .o_mgmt_held   (mgmt_held),
-      .o_pool_used   (pool_used)
+      .i_clk           (i_clk),
+      .i_rst_n         (run_rst_n),
+      .i_reserved      (reserved_r),
+      .i_shared_max    (shared_max_r),
+      .i_mgmt_cells    (mgmt_cells_r),
+      .i_grant_en      (init_done_r && !halt_r),
+      .i_link_restart  (i_link_restart),
+      .i_rewind        (i_vrd_rewind),
+      .i_adm_valid     (adm_valid),
+      .i_adm_store     (accept),
+      .i_adm_lane      (i_wr_lane),
+      .i_adm_credits   (i_wr_credits),
+      .i_adm_cells     (adm_cells),
+      .i_tail_valid    (tail_valid),
+      .i_tail_stored   (tail_stored),
+      .i_tail_drop     (tail_drop),
+      .i_tail_lane     (tail_lane),
+      .i_tail_credits  (tail_credits),
+      .i_tail_cells    (tail_cells),
+      .i_tail_dropped  (tail_dropped),
+      .i_member_valid  (member_valid),
+      .i_member_lane   (member_lane),
+      .i_member_credits(member_credits),
+      .i_member_cells  (member_cells),
+      .o_members_drop  (members_drop),
+      .i_ret_valid     (ret_valid),
+      .i_ret_lane      (ret_lane),
+      .i_ret_cells     (ret_cells),
+      .i_ret_dropped   (ret_dropped),
+      .i_free          (free),
+      .i_free_lane     (free_lane),
+      .i_free_early    (free_early),
+      .i_blocks_rcvd   (i_blocks_rcvd),
+      .o_limit         (o_limit),
+      .o_promised      (promised),
+      .o_mgmt_held     (mgmt_held),
+      .o_pool_used     (pool_used)
   );
 
   // Writer
@@ -249,77 +270,87 @@ module iw_ibuf
   logic  [    NUM_CELLS-1:0]                  bad;
   logic  [              1:0][     CELL_W-1:0] query_head;
   logic  [              1:0]                  query_pend;
+  logic  [              1:0]                  query_early;
   logic  [              1:0]                  query_cut;
 
   iw_ibuf_wr u_wr (
-      .i_clk         (i_clk),
-      .i_rst_n       (run_rst_n),
-      .i_port        (i_port),
-      .i_init_done   (init_done_r),
-      .i_halt        (halt_r),
-      .i_mgmt_cells  (mgmt_cells_r),
-      .i_promised    (promised),
-      .i_mgmt_held   (mgmt_held),
-      .i_time        (i_time),
-      .i_wr_valid    (i_wr_valid),
-      .i_wr_start    (i_wr_start),
-      .i_wr_last     (i_wr_last),
-      .i_wr_bytes    (i_wr_bytes),
-      .i_wr_data     (i_wr_data),
-      .i_wr_lane     (i_wr_lane),
-      .i_wr_credits  (i_wr_credits),
-      .i_link_restart(i_link_restart),
-      .i_vrd_valid   (i_vrd_valid),
-      .i_vrd         (i_vrd),
-      .i_lkp_valid   (i_lkp_valid),
-      .i_cand_valid  (cand_valid),
-      .i_cand        (cand),
-      .i_count_vis   (count_vis),
-      .o_alloc       (alloc),
-      .o_free_vis    (free_vis),
-      .o_adm_valid   (adm_valid),
-      .o_accept      (accept),
-      .o_accept_head (accept_head),
-      .o_adm_cells   (adm_cells),
-      .o_ret_valid   (ret_valid),
-      .o_ret_lane    (ret_lane),
-      .o_ret_cells   (ret_cells),
-      .o_tail_valid  (tail_valid),
-      .o_tail_stored (tail_stored),
-      .o_tail_drop   (tail_drop),
-      .o_tail_lane   (tail_lane),
-      .o_tail_credits(tail_credits),
-      .i_rd_en       (rd_en),
-      .i_rd_cell     (rd_cell),
-      .o_rdata       (bank_rdata),
-      .o_slow_valid  (o_slow_valid),
-      .o_slow_head   (o_slow_head),
-      .o_link_we     (link_we),
-      .o_link_addr   (link_addr),
-      .o_link_next   (link_next),
-      .o_link_last   (link_last),
-      .o_link_bytes  (link_bytes),
-      .o_link_lane   (link_lane),
-      .o_open_valid  (open_valid),
-      .o_open_head   (open_head),
-      .o_open_count  (open_count),
-      .o_open_need   (open_need),
-      .o_arr_valid   (arr_valid),
-      .o_arr_stored  (arr_stored),
-      .o_arr_reason  (arr_reason),
-      .o_arr_head    (arr_head),
-      .o_arr_lane    (arr_lane),
-      .o_arr_credits (arr_credits),
-      .o_arr_beats   (arr_beats),
-      .o_arr_time    (arr_time),
-      .o_arr_bad     (arr_bad),
-      .o_vrd_valid   (vrd_valid),
-      .o_vrd_bad     (vrd_bad),
-      .o_vrd_head    (vrd_head),
-      .o_bad         (bad),
-      .i_query_head  (query_head),
-      .o_query_pend  (query_pend),
-      .o_query_cut   (query_cut)
+      .i_clk           (i_clk),
+      .i_rst_n         (run_rst_n),
+      .i_port          (i_port),
+      .i_init_done     (init_done_r),
+      .i_halt          (halt_r),
+      .i_mgmt_cells    (mgmt_cells_r),
+      .i_promised      (promised),
+      .i_mgmt_held     (mgmt_held),
+      .i_time          (i_time),
+      .i_wr_valid      (i_wr_valid),
+      .i_wr_start      (i_wr_start),
+      .i_wr_last       (i_wr_last),
+      .i_wr_bytes      (i_wr_bytes),
+      .i_wr_data       (i_wr_data),
+      .i_wr_lane       (i_wr_lane),
+      .i_wr_credits    (i_wr_credits),
+      .i_link_restart  (i_link_restart),
+      .i_vrd_valid     (i_vrd_valid),
+      .i_vrd           (i_vrd),
+      .i_lkp_valid     (i_lkp_valid),
+      .i_cand_valid    (cand_valid),
+      .i_cand          (cand),
+      .i_count_vis     (count_vis),
+      .o_alloc         (alloc),
+      .o_free_vis      (free_vis),
+      .o_adm_valid     (adm_valid),
+      .o_accept        (accept),
+      .o_accept_head   (accept_head),
+      .o_adm_cells     (adm_cells),
+      .o_ret_valid     (ret_valid),
+      .o_ret_lane      (ret_lane),
+      .o_ret_cells     (ret_cells),
+      .o_tail_valid    (tail_valid),
+      .o_tail_stored   (tail_stored),
+      .o_tail_drop     (tail_drop),
+      .o_tail_lane     (tail_lane),
+      .o_tail_credits  (tail_credits),
+      .o_tail_cells    (tail_cells),
+      .o_tail_dropped  (tail_dropped),
+      .o_member_valid  (member_valid),
+      .o_member_lane   (member_lane),
+      .o_member_credits(member_credits),
+      .o_member_cells  (member_cells),
+      .i_members_drop  (members_drop),
+      .o_ret_dropped   (ret_dropped),
+      .i_rd_en         (rd_en),
+      .i_rd_cell       (rd_cell),
+      .o_rdata         (bank_rdata),
+      .o_slow_valid    (o_slow_valid),
+      .o_slow_head     (o_slow_head),
+      .o_link_we       (link_we),
+      .o_link_addr     (link_addr),
+      .o_link_next     (link_next),
+      .o_link_last     (link_last),
+      .o_link_bytes    (link_bytes),
+      .o_link_lane     (link_lane),
+      .o_open_valid    (open_valid),
+      .o_open_head     (open_head),
+      .o_open_count    (open_count),
+      .o_open_need     (open_need),
+      .o_arr_valid     (arr_valid),
+      .o_arr_stored    (arr_stored),
+      .o_arr_reason    (arr_reason),
+      .o_arr_head      (arr_head),
+      .o_arr_lane      (arr_lane),
+      .o_arr_credits   (arr_credits),
+      .o_arr_beats     (arr_beats),
+      .o_arr_time      (arr_time),
+      .o_arr_bad       (arr_bad),
+      .o_vrd_valid     (vrd_valid),
+      .o_vrd_bad       (vrd_bad),
+      .o_vrd_head      (vrd_head),
+      .o_bad           (bad),
+      .i_query_head    (query_head),
+      .o_query_pend    (query_pend),
+      .o_query_early   (query_early),
+      .o_query_cut     (query_cut)
   );
 
   // Tell the receive link of a start beat that was not stored
@@ -543,6 +574,14 @@ module iw_ibuf
 
   assign query_head[0] = freer_head;
 
+  // Mark cells returned while their packet still waits for its verdict
+  // Only the read engine's and the freer's body cells can be early, because
+  // both free a head cell only after its packet's verdict.
+  assign free_early[0] = RETRY_EN && query_early[1];
+  assign free_early[1] = 1'b0;
+  assign free_early[2] = RETRY_EN && query_early[0];
+  assign free_early[3] = 1'b0;
+
   // Read engine
   // A start while halted is sent as its head cell alone.
   start_t start;
@@ -740,6 +779,12 @@ module iw_ibuf
             READ_LEAD
         );
     end
+  end
+
+  if (RETRY_EN) begin : g_rewind_check
+    a_rewind_no_start :
+    assert property (@(posedge i_clk) disable iff (clear) i_vrd_rewind |-> !(i_wr_valid && i_wr_start))
+    else $error("port %0d: first beat written in the cycle of a rewind", i_port);
   end
 
   a_halt_quiet :

@@ -23,24 +23,39 @@ module iw_ibuf_credit
     input logic [PKT_CREDITS_W-1:0] i_adm_credits,
     input logic [      BEATS_W-1:0] i_adm_cells,
 
-    // Link restart, which clears blocks received
+    // Link restart, which clears blocks received, and a verdict that puts
+    // later packets out of sequence
     input logic i_link_restart,
+    input logic i_rewind,
 
-    // Verdict of a data packet, and whether it leaves blocks received
+    // Verdict of a data packet, whether it leaves blocks received, the cells
+    // it wrote and whether a rewind dropped it before
     input logic                     i_tail_valid,
     input logic                     i_tail_stored,
     input logic                     i_tail_drop,
     input logic [       LANE_W-1:0] i_tail_lane,
     input logic [PKT_CREDITS_W-1:0] i_tail_credits,
+    input logic [      BEATS_W-1:0] i_tail_cells,
+    input logic                     i_tail_dropped,
+
+    // Packets that a rewind in this cycle drops, with the cells each holds or
+    // will still write
+    input  logic [VRD_LAT-1:0]                    i_member_valid,
+    input  logic [VRD_LAT-1:0][       LANE_W-1:0] i_member_lane,
+    input  logic [VRD_LAT-1:0][PKT_CREDITS_W-1:0] i_member_credits,
+    input  logic [VRD_LAT-1:0][      BEATS_W-1:0] i_member_cells,
+    output logic                                  o_members_drop,
 
     // Cells set aside for a packet and never written
     input logic               i_ret_valid,
     input logic [ LANE_W-1:0] i_ret_lane,
     input logic [BEATS_W-1:0] i_ret_cells,
+    input logic               i_ret_dropped,
 
-    // Cells returned
+    // Cells returned, and whether their packet still waits for its verdict
     input logic [NUM_FREES-1:0]             i_free,
     input logic [NUM_FREES-1:0][LANE_W-1:0] i_free_lane,
+    input logic [NUM_FREES-1:0]             i_free_early,
 
     // Credit limits
     input  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] i_blocks_rcvd,
@@ -57,6 +72,7 @@ module iw_ibuf_credit
   localparam int PHASE_W = 2;
   localparam int VL_IDX_W = $clog2(NUM_DATA_VLS);
   localparam int DELAY = BLOCKS_LAG - 1;
+  localparam int KEPT_CELLS = RETRY_EN ? VERDICT_CELLS : 0;
 
   typedef enum logic [PHASE_W-1:0] {
     PHASE_SAMPLE = 2'd0,
@@ -86,59 +102,30 @@ module iw_ibuf_credit
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] grant;
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit_r;
 
-  // Keep a packet's spare cells until its verdict, with retry
-  // A packet takes one credit per block but one cell per two blocks. The spare
-  // cells of a stored packet stay set aside until its verdict. When the receive
-  // link drops the packet at its verdict, it takes the blocks back out of blocks
-  // received, and the replay will need the credit again. The limit takes the
-  // whole credit back at once, so it never moves back, but only the credit of
-  // the spare cells is promised then. The rest is owed, and each cell of the
-  // VL that returns pays one credit of it before any grant can take the room,
-  // so cells held plus credit promised stay within the pool. A replay that
-  // comes before then finds too little credit and is refused.
-  // A refused packet is left out of blocks received, so it uses no credit and
-  // gives none back. Counting it would raise the limit by its blocks with no
-  // cell behind them, and a replay refused again and again would run the limit
-  // away from the cells.
+  // Charge kept with retry until a packet's verdict or its drop
+  // Spare cells are the credits beyond a packet's cells and the cells it never
+  // wrote, early cells came back before the verdict, debt is what the verdict
+  // reserve lent to dropped packets, and short is credit in the limit that the
+  // reserve could not back.
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] spare_r;
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] spare_nxt;
-  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] rej_add;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] rej_promise;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] spare_add;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] spare_free;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] owed_r;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] owed_nxt;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] owed_add;
-
-  always_comb begin
-    for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      rej_add[v]     = '0;
-      rej_promise[v] = '0;
-      spare_add[v]   = '0;
-      spare_free[v]  = '0;
-      owed_add[v]    = '0;
-      if (RETRY_EN && i_tail_valid && i_tail_stored && (i_tail_lane == LANE_W'(v))) begin
-        spare_free[v] = COUNT_W'(i_tail_credits >> 1);
-        if (i_tail_drop) begin
-          rej_add[v]     = CREDIT_W'(i_tail_credits);
-          rej_promise[v] = COUNT_W'(i_tail_credits >> 1);
-          owed_add[v]    = COUNT_W'(i_tail_credits) - COUNT_W'(i_tail_credits >> 1);
-        end
-      end
-      if (RETRY_EN && i_adm_valid && i_adm_store && (i_adm_lane == LANE_W'(v))) begin
-        spare_add[v] = COUNT_W'(i_adm_credits >> 1);
-      end
-    end
-  end
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] early_r;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] early_nxt;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] debt_r;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] debt_nxt;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] short_r;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] short_nxt;
+  logic [     COUNT_W-1:0]               lent_r;
+  logic [     COUNT_W-1:0]               lent_nxt;
 
   // Credit used by the admitted or refused packet
   // Without retry a refused packet still counts in blocks received, so it uses
-  // what credit there is.
-  logic [VL_IDX_W-1:0] adm_vl;
-  logic                adm_data;
-  logic [ COUNT_W-1:0] adm_use;
-  use_t                use_now;
-  use_t [   DELAY-1:0] use_r;
+  // what credit there is. With retry it is left out of blocks received.
+  logic [    VL_IDX_W-1:0]               adm_vl;
+  logic                                  adm_data;
+  logic [     COUNT_W-1:0]               adm_use;
+  use_t                                  use_now;
+  use_t [       DELAY-1:0]               use_r;
 
   assign adm_vl   = i_adm_lane[VL_IDX_W-1:0];
   assign adm_data = i_adm_valid && (i_adm_lane < LANE_W'(NUM_DATA_VLS));
@@ -170,6 +157,7 @@ module iw_ibuf_credit
   // counts wait as long and never promise a cell that cannot yet be allocated.
   logic [NUM_FREES-1:0]             free_r;
   logic [NUM_FREES-1:0][LANE_W-1:0] free_lane_r;
+  logic [NUM_FREES-1:0]             free_early_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -177,12 +165,19 @@ module iw_ibuf_credit
     end else begin
       free_r <= i_free;
     end
-    free_lane_r <= i_free_lane;
+    free_lane_r  <= i_free_lane;
+    free_early_r <= i_free_early;
   end
 
-  // Update held cells and promised credit
-  logic [NUM_LANES-1:0][COUNT_W-1:0] returned;
-  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] owed_pay;
+  // Count the cells returned per lane, early or not
+  // A dropped packet's never-written cells come back as returned cells.
+  logic [   NUM_LANES-1:0][COUNT_W-1:0] returned;
+  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] early_in;
+  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] late;
+  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] ret_aside;
+  logic                                 ret_data;
+
+  assign ret_data = RETRY_EN && i_ret_valid && (i_ret_lane < LANE_W'(NUM_DATA_VLS));
 
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -190,20 +185,160 @@ module iw_ibuf_credit
       for (int f = 0; f < NUM_FREES; f++) begin
         returned[l] = returned[l] + COUNT_W'(free_r[f] && (free_lane_r[f] == LANE_W'(l)));
       end
-      if (i_ret_valid && (i_ret_lane == LANE_W'(l))) begin
-        returned[l] = returned[l] + COUNT_W'(i_ret_cells);
+    end
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      early_in[v] = '0;
+      for (int f = 0; f < NUM_FREES; f++) begin
+        early_in[v] = early_in[v]
+            + COUNT_W'(RETRY_EN && free_r[f] && free_early_r[f] && (free_lane_r[f] == LANE_W'(v)));
       end
+      late[v]      = returned[v] - early_in[v];
+      ret_aside[v] = '0;
+      if (ret_data && (i_ret_lane == LANE_W'(v))) begin
+        if (i_ret_dropped) begin
+          late[v] = late[v] + COUNT_W'(i_ret_cells);
+        end else begin
+          ret_aside[v] = COUNT_W'(i_ret_cells);
+        end
+      end
+    end
+  end
+
+  // Settle the verdict of a packet not dropped before
+  // A drop promises the packet's whole credit. The verdict reserve takes over
+  // the cells the packet still holds, as far as it has cells free, and any
+  // rest is short.
+  logic [VL_IDX_W-1:0] tail_vl;
+  logic                judged;
+  logic                fresh;
+  logic                own_drop;
+  logic [ COUNT_W-1:0] own_early;
+  logic [ COUNT_W-1:0] own_hold;
+  logic [ COUNT_W-1:0] own_take;
+  logic [ COUNT_W-1:0] own_miss;
+  logic [ COUNT_W-1:0] room;
+  logic [ COUNT_W-1:0] room_left;
+
+  assign tail_vl   = i_tail_lane[VL_IDX_W-1:0];
+  assign judged    = RETRY_EN && i_tail_valid && i_tail_stored;
+  assign fresh     = judged && !i_tail_dropped;
+  assign own_drop  = fresh && i_tail_drop;
+  assign own_early = early_r[tail_vl] + early_in[tail_vl];
+  assign own_hold  = COUNT_W'(i_tail_cells) - own_early;
+  assign room      = COUNT_W'(KEPT_CELLS) - lent_r;
+
+  always_comb begin
+    own_take = '0;
+    if (own_drop) begin
+      own_take = (own_hold < room) ? own_hold : room;
+    end
+    own_miss  = own_drop ? own_hold - own_take : '0;
+    room_left = room - own_take;
+  end
+
+  // Drop the packets still waiting at a rewind, all of them or none
+  // The judged packet takes the reserve first. The others go whole or wait
+  // for their own verdicts.
+  logic [     COUNT_W-1:0]              member_need;
+  logic                                 members_drop;
+  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] member_credits;
+  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] member_cells;
+
+  always_comb begin
+    member_need = '0;
+    for (int m = 0; m < VRD_LAT; m++) begin
+      if (i_member_valid[m]) begin
+        member_need = member_need + COUNT_W'(i_member_cells[m]);
+      end
+    end
+    members_drop = RETRY_EN && i_rewind && !i_link_restart && (i_member_valid != '0)
+        && (member_need <= room_left);
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      member_credits[v] = '0;
+      member_cells[v]   = '0;
+      for (int m = 0; m < VRD_LAT; m++) begin
+        if (members_drop && i_member_valid[m] && (i_member_lane[m] == LANE_W'(v))) begin
+          member_credits[v] = member_credits[v] + COUNT_W'(i_member_credits[m]);
+          member_cells[v]   = member_cells[v] + COUNT_W'(i_member_cells[m]);
+        end
+      end
+    end
+  end
+
+  assign o_members_drop = members_drop;
+
+  // Update held cells, promised credit and the charge kept until the verdict
+  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] rej_add;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] promise_add;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] promise_back;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] spare_add;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] spare_free;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] debt_add;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] pay_short;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] pay_debt;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] grant_pay;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] short_left;
+  logic [     COUNT_W-1:0]               lent_add;
+  logic [     COUNT_W-1:0]               lent_pay;
+
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
       held_nxt[l] = held_r[l] - returned[l];
+      if (i_ret_valid && (i_ret_lane == LANE_W'(l))) begin
+        held_nxt[l] = held_nxt[l] - COUNT_W'(i_ret_cells);
+      end
       if (i_adm_valid && i_adm_store && (i_adm_lane == LANE_W'(l))) begin
         held_nxt[l] = held_nxt[l] + COUNT_W'(i_adm_cells);
       end
     end
+    lent_add = '0;
+    lent_pay = '0;
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      owed_pay[v]       = (returned[v] < owed_r[v]) ? returned[v] : owed_r[v];
-      owed_nxt[v]       = owed_r[v] - owed_pay[v] + owed_add[v];
-      spare_nxt[v]      = spare_r[v] + spare_add[v] - spare_free[v];
-      promised_nxt[v]   = promised_r[v] + grant[v] + rej_promise[v] + owed_pay[v];
-      limit_part_nxt[v] = limit_part_r[v] + grant[v] + COUNT_W'(rej_add[v]);
+      logic own_vl;
+      own_vl          = tail_vl == VL_IDX_W'(v);
+      rej_add[v]      = '0;
+      promise_add[v]  = member_credits[v];
+      promise_back[v] = '0;
+      spare_add[v]    = ret_aside[v];
+      spare_free[v]   = member_credits[v] - member_cells[v];
+      debt_add[v]     = member_cells[v];
+      early_nxt[v]    = early_r[v] + early_in[v];
+      short_nxt[v]    = short_r[v];
+      if (RETRY_EN && i_adm_valid && i_adm_store && (i_adm_lane == LANE_W'(v))) begin
+        spare_add[v] = spare_add[v] + COUNT_W'(i_adm_credits >> 1);
+      end
+
+      // The judged packet's own verdict
+      if (judged && own_vl) begin
+        if (i_tail_drop) begin
+          rej_add[v] = CREDIT_W'(i_tail_credits);
+        end else if (i_tail_dropped) begin
+          promise_back[v] = COUNT_W'(i_tail_credits);
+        end
+      end
+      if (fresh && own_vl) begin
+        spare_free[v] = spare_free[v] + COUNT_W'(i_tail_credits) - COUNT_W'(i_tail_cells);
+        early_nxt[v]  = '0;
+      end
+      if (own_drop && own_vl) begin
+        promise_add[v] = promise_add[v] + COUNT_W'(i_tail_credits) - own_miss;
+        debt_add[v]    = debt_add[v] + own_take;
+        short_nxt[v]   = short_nxt[v] + own_miss;
+      end
+
+      // Returned cells promise short credit first, then pay the debt
+      pay_short[v] = (late[v] < short_r[v]) ? late[v] : short_r[v];
+      pay_debt[v] = ((late[v] - pay_short[v]) < debt_r[v]) ? late[v] - pay_short[v] : debt_r[v];
+      short_left[v] = short_r[v] - pay_short[v];
+      grant_pay[v] = (grant[v] < short_left[v]) ? grant[v] : short_left[v];
+      short_nxt[v] = short_nxt[v] - pay_short[v] - grant_pay[v];
+      debt_nxt[v] = debt_r[v] + debt_add[v] - pay_debt[v];
+      lent_add = lent_add + debt_add[v];
+      lent_pay = lent_pay + pay_debt[v];
+
+      spare_nxt[v] = spare_r[v] + spare_add[v] - spare_free[v];
+      promised_nxt[v] = promised_r[v] + grant[v] + promise_add[v] + pay_short[v] - promise_back[v];
+      limit_part_nxt[v] = limit_part_r[v] + grant[v] - grant_pay[v] + COUNT_W'(rej_add[v]);
       if (use_now.valid && (use_now.vl == VL_IDX_W'(v))) begin
         promised_nxt[v] = promised_nxt[v] - COUNT_W'(use_now.credits);
       end
@@ -211,15 +346,16 @@ module iw_ibuf_credit
         limit_part_nxt[v] = limit_part_nxt[v] - COUNT_W'(use_r[DELAY-1].credits);
       end
 
-      // Forget owed credit at a link restart
-      // The limit starts again from blocks received of zero, and owed credit
+      // Forget short credit at a link restart
+      // The limit starts again from blocks received of zero, and short credit
       // in it would let a first transmission past the promise, where it is
-      // refused. The owed cells go back to the pool as they return.
+      // refused.
       if (RETRY_EN && i_link_restart) begin
-        limit_part_nxt[v] = limit_part_nxt[v] - owed_nxt[v];
-        owed_nxt[v]       = '0;
+        limit_part_nxt[v] = limit_part_nxt[v] - short_nxt[v];
+        short_nxt[v]      = '0;
       end
     end
+    lent_nxt = lent_r + lent_add - lent_pay;
   end
 
   always_ff @(posedge i_clk) begin
@@ -228,13 +364,19 @@ module iw_ibuf_credit
       promised_r   <= '0;
       limit_part_r <= '0;
       spare_r      <= '0;
-      owed_r       <= '0;
+      early_r      <= '0;
+      debt_r       <= '0;
+      short_r      <= '0;
+      lent_r       <= '0;
     end else begin
       held_r       <= held_nxt;
       promised_r   <= promised_nxt;
       limit_part_r <= limit_part_nxt;
-      spare_r      <= spare_nxt;
-      owed_r       <= owed_nxt;
+      spare_r      <= RETRY_EN ? spare_nxt : '0;
+      early_r      <= RETRY_EN ? early_nxt : '0;
+      debt_r       <= RETRY_EN ? debt_nxt : '0;
+      short_r      <= RETRY_EN ? short_nxt : '0;
+      lent_r       <= RETRY_EN ? lent_nxt : '0;
     end
   end
 
@@ -245,7 +387,7 @@ module iw_ibuf_credit
   logic [USE_W-1:0] pool_size_r;
 
   always_comb begin
-    reserved_all = reserved_lo_r + reserved_hi_r;
+    reserved_all = reserved_lo_r + reserved_hi_r + SUM_W'(KEPT_CELLS);
   end
 
   always_ff @(posedge i_clk) begin
@@ -260,7 +402,8 @@ module iw_ibuf_credit
   // Grant pipeline
   // Grants are made in one phase of four from a sample taken in the first phase.
   // Between sample and grant the use of every VL can only fall, so a grant never
-  // promises a cell twice.
+  // promises a cell twice. A VL's use leaves out what the verdict reserve lent
+  // it.
   phase_e                                 phase_r;
   logic   [NUM_DATA_VLS-1:0][  USE_W-1:0] use_sample_r;
   logic   [NUM_DATA_VLS-1:0][COUNT_W-1:0] room_reserved_r;
@@ -274,11 +417,14 @@ module iw_ibuf_credit
   logic   [    VL_IDX_W-1:0]              shared_idx;
   logic   [     COUNT_W-1:0]              shared_grant;
   logic                                   granting;
+  logic   [NUM_DATA_VLS-1:0][  USE_W-1:0] use_now_vl;
 
   always_comb begin
     pool_used_nxt = '0;
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
       pool_used_nxt = pool_used_nxt + SUM_W'(shared_used_r[v]);
+      use_now_vl[v] = USE_W'(held_r[v]) + USE_W'(promised_r[v]) + USE_W'(spare_r[v])
+          + USE_W'(early_r[v]) - USE_W'(debt_r[v]);
     end
   end
 
@@ -293,7 +439,7 @@ module iw_ibuf_credit
   always_ff @(posedge i_clk) begin
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
       if (phase_r == PHASE_SAMPLE) begin
-        use_sample_r[v] <= USE_W'(held_r[v]) + USE_W'(promised_r[v]) + USE_W'(spare_r[v]);
+        use_sample_r[v] <= use_now_vl[v];
       end
       if (phase_r == PHASE_SPLIT) begin
         room_reserved_r[v] <= (use_sample_r[v] < USE_W'(i_reserved[v]))
@@ -363,12 +509,14 @@ module iw_ibuf_credit
     end
   end
 
-  // Cells held plus credit promised, with the management region in full
+  // Cells charged and credit promised, with the management region and the
+  // verdict reserve in full
   always_comb begin
-    o_pool_used = (COUNT_W + 4)'(i_mgmt_cells);
+    o_pool_used = (COUNT_W + 4)'(i_mgmt_cells) + (COUNT_W + 4)'(KEPT_CELLS)
+        - (COUNT_W + 4)'(lent_r);
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
       o_pool_used = o_pool_used + (COUNT_W + 4)'(held_r[v]) + (COUNT_W + 4)'(promised_r[v])
-          + (COUNT_W + 4)'(spare_r[v]);
+          + (COUNT_W + 4)'(spare_r[v]) + (COUNT_W + 4)'(early_r[v]);
     end
   end
 
@@ -395,6 +543,38 @@ module iw_ibuf_credit
     blocks_past_r <= i_blocks_rcvd;
   end
 
+  // Follow the credit promised at a rewind that the limit takes in later
+  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] ahead_r;
+  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] in_flight;
+  logic [     COUNT_W-1:0]              debt_sum;
+  int                                   early_vls;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_r <= '0;
+    end else begin
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        ahead_r[v] <= ahead_r[v] + member_credits[v]
+            - ((judged && i_tail_dropped && (tail_vl == VL_IDX_W'(v))) ? COUNT_W'(i_tail_credits) : '0);
+      end
+    end
+  end
+
+  always_comb begin
+    debt_sum  = '0;
+    early_vls = 0;
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      debt_sum = debt_sum + debt_r[v];
+      early_vls += int'(early_r[v] != '0);
+      in_flight[v] = '0;
+      for (int s = 0; s < DELAY; s++) begin
+        if (use_r[s].valid && (use_r[s].vl == VL_IDX_W'(v))) begin
+          in_flight[v] = in_flight[v] + COUNT_W'(use_r[s].credits);
+        end
+      end
+    end
+  end
+
   for (genvar v = 0; v < NUM_DATA_VLS; v++) begin : g_vl_checks
     a_use_within_promise :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -403,13 +583,28 @@ module iw_ibuf_credit
 
     a_within_vl_maximum :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      USE_W'(held_r[v]) + USE_W'(promised_r[v]) <= USE_W'(i_reserved[v]) + USE_W'(i_shared_max[v]))
+      use_now_vl[v] <= USE_W'(i_reserved[v]) + USE_W'(i_shared_max[v]))
     else
       $error(
-          "VL %0d: %0d cells held and %0d promised, past reserved plus shared maximum",
+          "VL %0d: use %0d (%0d held, %0d promised) past reserved plus shared maximum",
           v,
+          use_now_vl[v],
           held_r[v],
           promised_r[v]
+      );
+
+    a_limit_backed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      limit_part_r[v] + ahead_r[v] == promised_r[v] + short_r[v] + in_flight[v])
+    else
+      $error(
+          "VL %0d: limit holds %0d credits, %0d promised, %0d short, %0d in flight, %0d promised ahead",
+          v,
+          limit_part_r[v],
+          promised_r[v],
+          short_r[v],
+          in_flight[v],
+          ahead_r[v]
       );
 
     a_limit_forward :
@@ -425,6 +620,11 @@ module iw_ibuf_credit
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       USE_W'(spare_r[v]) + USE_W'(spare_add[v]) >= USE_W'(spare_free[v]))
     else $error("VL %0d: %0d spare cells, fewer than a verdict frees", v, spare_r[v]);
+
+    a_promise_back :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      promise_back[v] <= promised_r[v] + grant[v] + promise_add[v] + pay_short[v])
+    else $error("VL %0d: %0d credits taken back, more than promised", v, promise_back[v]);
   end
 
   a_pool_kept :
@@ -436,6 +636,25 @@ module iw_ibuf_credit
   a_held_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r[MGMT_LANE] <= COUNT_W'(NUM_CELLS))
   else $error("management cells held %0d", held_r[MGMT_LANE]);
+
+  a_lent_within :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lent_r <= COUNT_W'(KEPT_CELLS))
+  else $error("verdict reserve lent %0d cells of %0d", lent_r, KEPT_CELLS);
+
+  a_lent_debts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lent_r == debt_sum)
+  else $error("verdict reserve lent %0d cells, debts %0d", lent_r, debt_sum);
+
+  a_early_one_packet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) early_vls <= 1)
+  else $error("early cells on %0d VLs", early_vls);
+
+  a_early_judged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fresh |-> (own_early <= COUNT_W'(i_tail_cells))
+              && ((early_r == '0) || (early_r[tail_vl] != '0)))
+  else
+    $error("VL %0d: %0d early cells at a verdict of %0d cells", tail_vl, own_early, i_tail_cells);
 `endif
 
 endmodule

@@ -58,6 +58,19 @@ module iw_ibuf_wr
     output logic                     o_tail_drop,
     output logic [       LANE_W-1:0] o_tail_lane,
     output logic [PKT_CREDITS_W-1:0] o_tail_credits,
+    output logic [      BEATS_W-1:0] o_tail_cells,
+    output logic                     o_tail_dropped,
+
+    // Packets waiting for their verdicts that a rewind would drop: the tail
+    // stages ahead of the verdict, then the packet still arriving
+    output logic [VRD_LAT-1:0]                    o_member_valid,
+    output logic [VRD_LAT-1:0][       LANE_W-1:0] o_member_lane,
+    output logic [VRD_LAT-1:0][PKT_CREDITS_W-1:0] o_member_credits,
+    output logic [VRD_LAT-1:0][      BEATS_W-1:0] o_member_cells,
+    input  logic                                  i_members_drop,
+
+    // Never-written cells of a packet already dropped
+    output logic o_ret_dropped,
 
     // Data read, never refused
     input  logic                                  i_rd_en,
@@ -100,10 +113,12 @@ module iw_ibuf_wr
     output logic [   CELL_W-1:0] o_vrd_head,
     output logic [NUM_CELLS-1:0] o_bad,
 
-    // Verdict still to come for the packets at these heads, and a packet past
-    // its LEN waiting for its verdict
+    // Verdict still to come for the packets at these heads, the same after
+    // this cycle's verdict for a packet not dropped, and a packet past its LEN
+    // waiting for its verdict
     input  logic [1:0][CELL_W-1:0] i_query_head,
     output logic [1:0]             o_query_pend,
+    output logic [1:0]             o_query_early,
     output logic [1:0]             o_query_cut
 );
 
@@ -131,7 +146,9 @@ module iw_ibuf_wr
     logic [CELL_W-1:0]        head;
     logic [LANE_W-1:0]        lane;
     logic [PKT_CREDITS_W-1:0] credits;
+    logic [BEATS_W-1:0]       cells;
     logic                     counted;
+    logic                     dropped;
     logic                     cut;
   } tail_t;
 
@@ -143,6 +160,19 @@ module iw_ibuf_wr
     hit = open_valid && (open_head == head);
     for (int s = 0; s < VRD_LAT; s++) begin
       hit = hit || (tails[s].valid && tails[s].stored && (tails[s].head == head));
+    end
+    return hit;
+  endfunction
+
+  // Verdict still to come after this cycle, and the packet not yet dropped
+  function automatic logic undecided(input logic [CELL_W-1:0] head, input logic open_live,
+                                     input logic [CELL_W-1:0] open_head,
+                                     input tail_t [VRD_LAT-1:0] tails);
+    logic hit;
+    hit = open_live && (open_head == head);
+    for (int s = 0; s < VRD_LAT - 1; s++) begin
+      hit = hit || (tails[s].valid && tails[s].stored && !tails[s].dropped
+                    && (tails[s].head == head));
     end
     return hit;
   endfunction
@@ -162,6 +192,10 @@ module iw_ibuf_wr
   logic  [       LANE_W-1:0] wr_lane_r;
   logic  [PKT_CREDITS_W-1:0] wr_credits_r;
   logic                      wr_counted_r;
+  logic                      wr_dropped_r;
+  logic  [      VRD_LAT-1:0] member_valid;
+  logic                      open_member;
+  logic                      open_member_drop;
   logic                      wr_cut_r;
   logic                      tail_pend_r;
   logic  [       CELL_W-1:0] tail_cell_r;
@@ -335,6 +369,11 @@ module iw_ibuf_wr
       end
       tail_pend_r <= last_beat && pkt_stored;
     end
+    if (clear) begin
+      wr_dropped_r <= 1'b0;
+    end else if (start_beat || open_member_drop) begin
+      wr_dropped_r <= !start_beat;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -413,7 +452,9 @@ module iw_ibuf_wr
     tail_in.head       = i_wr_start ? wr_cell : wr_head_r;
     tail_in.lane       = pkt_lane;
     tail_in.credits    = i_wr_start ? i_wr_credits : wr_credits_r;
+    tail_in.cells      = count_after;
     tail_in.counted    = (i_wr_start || wr_counted_r) && !i_link_restart;
+    tail_in.dropped    = !i_wr_start && (wr_dropped_r || open_member_drop);
     tail_in.cut        = !i_wr_start && (wr_cut_r || beat_past_len);
   end
 
@@ -430,17 +471,43 @@ module iw_ibuf_wr
       for (int s = 1; s < VRD_LAT; s++) begin
         tail_r[s] <= tail_r[s-1];
         tail_r[s].counted <= tail_r[s-1].counted && !i_link_restart;
+        tail_r[s].dropped <= tail_r[s-1].dropped || (i_members_drop && member_valid[s-1]);
       end
     end
   end
 
   assign arrival_out = arrival_r[LKP_LAT-1];
-  assign tail_out    = tail_r[VRD_LAT-1];
+  assign tail_out = tail_r[VRD_LAT-1];
+
+  // List the packets that a rewind in this cycle would drop
+  // A tail stage ahead of the verdict has written all its cells and set the
+  // others aside. The packet still arriving holds all the cells of its LEN.
+  assign open_member = wr_open_r && wr_store_r && wr_counted_r && !wr_dropped_r
+      && (wr_lane_r < LANE_W'(NUM_DATA_VLS));
+  assign open_member_drop = i_members_drop && open_member;
+
+  always_comb begin
+    for (int s = 0; s < VRD_LAT - 1; s++) begin
+      member_valid[s]     = tail_r[s].valid && tail_r[s].stored && tail_r[s].counted
+          && !tail_r[s].dropped && (tail_r[s].lane < LANE_W'(NUM_DATA_VLS));
+      o_member_lane[s] = tail_r[s].lane;
+      o_member_credits[s] = tail_r[s].credits;
+      o_member_cells[s] = tail_r[s].cells;
+    end
+    member_valid[VRD_LAT-1]     = open_member;
+    o_member_lane[VRD_LAT-1]    = wr_lane_r;
+    o_member_credits[VRD_LAT-1] = wr_credits_r;
+    o_member_cells[VRD_LAT-1]   = wr_max_r;
+  end
+
+  assign o_member_valid = member_valid;
+  assign o_ret_dropped  = !i_wr_start && (wr_dropped_r || open_member_drop);
 
   for (genvar q = 0; q < 2; q++) begin : g_query
     always_comb begin
       o_query_pend[q] = pending(i_query_head[q], open_valid, wr_head_r, tail_r);
-      o_query_cut[q]  = 1'b0;
+      o_query_early[q] = undecided(i_query_head[q], open_valid && !wr_dropped_r, wr_head_r, tail_r);
+      o_query_cut[q] = 1'b0;
       for (int t = 0; t < VRD_LAT; t++) begin
         if (tail_r[t].valid && tail_r[t].stored && tail_r[t].cut && (tail_r[t].head == i_query_head[q])) begin
           o_query_cut[q] = 1'b1;
@@ -522,6 +589,8 @@ module iw_ibuf_wr
   assign o_tail_drop = tail_out.counted && ((i_vrd == VRD_BAD) || (i_vrd == VRD_SEQ));
   assign o_tail_lane = tail_out.lane;
   assign o_tail_credits = tail_out.credits;
+  assign o_tail_cells = tail_out.cells;
+  assign o_tail_dropped = tail_out.dropped;
   assign o_vrd_head = tail_out.head;
   assign o_bad = bad_r;
 

@@ -89,6 +89,9 @@ package iw_pkg;
   localparam int BANK_W = 3;
   localparam int POOL_CELLS = 896;
 
+  // Cells kept with retry for the packets that one rewind drops
+  localparam int VERDICT_CELLS = 2 * MAX_PKT_BEATS + VRD_LAT;
+
   // Packet kind
   typedef enum logic {
     KIND_DATA = 1'b0,

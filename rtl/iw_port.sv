@@ -112,6 +112,7 @@ module iw_port
   hdr_t                                          hdr;
   logic                                          vrd_valid;
   verdict_e                                      vrd;
+  logic                                          vrd_rewind;
   logic        [ NUM_DATA_VLS-1:0][CREDIT_W-1:0] blocks_rcvd;
 
   // Receive link to transmit link
@@ -214,6 +215,7 @@ module iw_port
       .o_hdr            (hdr),
       .o_vrd_valid      (vrd_valid),
       .o_vrd            (vrd),
+      .o_vrd_rewind     (vrd_rewind),
       .o_blocks_rcvd    (blocks_rcvd),
       .o_ctl_valid      (ctl_valid),
       .o_ctl            (ctl),
@@ -295,6 +297,7 @@ module iw_port
       .o_wr_refused  (wr_refused),
       .i_vrd_valid   (vrd_valid),
       .i_vrd         (vrd),
+      .i_vrd_rewind  (vrd_rewind),
       .i_blocks_rcvd (blocks_rcvd),
       .i_lkp_valid   (lkp_valid),
       .i_lkp         (lkp),

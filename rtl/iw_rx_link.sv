@@ -41,9 +41,10 @@ module iw_rx_link
     output logic o_hdr_valid,
     output hdr_t o_hdr,
 
-    // Tail verdict
+    // Tail verdict, and a verdict that puts later packets out of sequence
     output logic     o_vrd_valid,
     output verdict_e o_vrd,
+    output logic     o_vrd_rewind,
 
     // Credit
     output logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] o_blocks_rcvd,
@@ -147,6 +148,7 @@ module iw_rx_link
       .o_seq_rewind     (seq_rewind),
       .o_vrd_valid      (o_vrd_valid),
       .o_vrd            (o_vrd),
+      .o_vrd_rewind     (o_vrd_rewind),
       .o_blocks_rcvd    (o_blocks_rcvd),
       .o_ctl_valid      (o_ctl_valid),
       .o_ctl            (o_ctl),

@@ -37,9 +37,10 @@ module iw_rx_verdict
     output logic o_seq_cut,
     output logic o_seq_rewind,
 
-    // Tail verdict
+    // Tail verdict, and a verdict that puts later packets out of sequence
     output logic     o_vrd_valid,
     output verdict_e o_vrd,
+    output logic     o_vrd_rewind,
 
     // Credit
     output logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] o_blocks_rcvd,
@@ -186,6 +187,7 @@ module iw_rx_verdict
   end
 
   logic                  vrd_valid_r;
+  logic                  vrd_rewind_r;
   verdict_e              vrd_r;
   logic                  ctl_valid_r;
   ctl_t                  ctl_r;
@@ -245,12 +247,14 @@ module iw_rx_verdict
   always_ff @(posedge i_clk) begin
     if (clear) begin
       vrd_valid_r <= 1'b0;
+      vrd_rewind_r <= 1'b0;
       ctl_valid_r <= 1'b0;
       rx_err_r    <= '0;
       rx_pkt_r    <= 1'b0;
       seq_evt_r   <= 1'b0;
     end else begin
       vrd_valid_r <= last_item.tail && last_item.wr;
+      vrd_rewind_r <= bad_now || refused_cut;
       ctl_valid_r <= ctl_good;
       rx_err_r    <= err_nxt;
       rx_pkt_r    <= RETRY_EN ? accept : last_item.tail;
@@ -321,6 +325,7 @@ module iw_rx_verdict
   end
 
   assign o_vrd_valid   = vrd_valid_r;
+  assign o_vrd_rewind  = vrd_rewind_r;
   assign o_vrd         = vrd_r;
   assign o_ctl_valid   = ctl_valid_r;
   assign o_ctl         = ctl_r;

@@ -52,6 +52,7 @@ module tb_ibuf #(
   logic      [PKT_CREDITS_W-1:0]               wr_credits;
   logic                                        vrd_valid;
   verdict_e                                    vrd;
+  logic                                        vrd_rewind;
   logic      [ NUM_DATA_VLS-1:0][CREDIT_W-1:0] blocks;
   logic                                        lkp_valid;
   lkp_t                                        lkp;
@@ -107,6 +108,7 @@ module tb_ibuf #(
       .i_link_restart(1'b0),
       .i_vrd_valid   (vrd_valid),
       .i_vrd         (vrd),
+      .i_vrd_rewind  (vrd_rewind),
       .i_blocks_rcvd (blocks),
       .i_lkp_valid   (lkp_valid),
       .i_lkp         (lkp),
@@ -153,6 +155,8 @@ module tb_ibuf #(
     int       ecc_word;
     bit       replay;
     bit       owes;
+    bit       out_seq;
+    bit       replayed;
     bit       cut;
     bit       underran;
     int       bad_link;
@@ -330,9 +334,10 @@ module tb_ibuf #(
   // Packets taken out of blocks received at their verdict, and the credit of
   // their replays not yet counted again
   int     rejected;
+  int     rewinds;
+  int     seq_drops;
   int     admission_misses;
-  int     held_refusals;
-  bit     held_refusals_ok;
+  int     short_cycles;
   int     refused_counted;
   int     replay_owed        [NUM_DATA_VLS];
   int     replay_owed_prev   [NUM_DATA_VLS];
@@ -401,8 +406,10 @@ module tb_ibuf #(
         default: p.result.disc = DISC_LOCAL_DATA;
       endcase
     end
-    p.cut  = 1'b0;
-    p.owes = 1'b0;
+    p.cut      = 1'b0;
+    p.owes     = 1'b0;
+    p.out_seq  = 1'b0;
+    p.replayed = 1'b0;
     if ((p.written == p.beats) && (p.beats < MAX_PKT_BEATS) && ($urandom_range(99) < p_long)) begin
       p.written = p.beats + $urandom_range(2, 1);
       p.last_bytes = 4 * $urandom_range(32, 1);
@@ -438,6 +445,7 @@ module tb_ibuf #(
     wr_start   = 1'b0;
     wr_last    = 1'b0;
     vrd_valid  = 1'b0;
+    vrd_rewind = 1'b0;
     lkp_valid  = 1'b0;
     q_pop      = 1'b0;
     free_valid = 1'b0;
@@ -478,9 +486,53 @@ module tb_ibuf #(
     end
   endtask
 
+  // A verdict that puts later packets out of sequence, as the receive link
+  // judges it: a bad packet, or a data packet refused while in sequence
+  function automatic bit is_rewind(input Packet p);
+    return RETRY_EN && ((p.verdict == VRD_BAD) || (!p.dut_stored && !p.out_seq
+                        && (p.lane != MGMT_LANE) && (p.drop_reason == DISC_NO_CREDIT)));
+  endfunction
+
+  function automatic bit rewind_due();
+    return (vrd_q.size() != 0) && (vrd_q[0].due == cyc) && is_rewind(pkts[vrd_q[0].id]);
+  endfunction
+
+  // Replay a packet as the sender does, ahead of new packets and with no new charge
+  task automatic replay(input Packet p);
+    Packet r;
+    r = make_packet(p.lane, p.words);
+    r.verdict = VRD_GOOD;
+    r.written = r.beats;
+    r.last_bytes = r.words * 4 - 128 * (r.beats - 1);
+    r.cut = 1'b0;
+    r.result = p.result;
+    r.replay = 1'b1;
+    r.owes = 1'b1;
+    replay_q.push_back(r);
+    replay_due.push_back(cyc + LINK_DELAY);
+    p.replayed = 1'b1;
+  endtask
+
+  // Put every packet still waiting for its verdict out of sequence, and replay it
+  // No first beat is written in the cycle of a rewind, so the packets waiting
+  // are those in the verdict queue and the one still arriving.
+  task automatic rewind_pending();
+    Packet waiting[$];
+    foreach (vrd_q[i]) waiting.push_back(pkts[vrd_q[i].id]);
+    if (sending && (cur_k > 0)) waiting.push_back(cur);
+    foreach (waiting[i]) begin
+      Packet x;
+      x = waiting[i];
+      x.out_seq = 1'b1;
+      if (x.verdict != VRD_BAD) x.verdict = VRD_SEQ;
+      if ((x.lane != MGMT_LANE) && x.dut_stored && !x.replayed) replay(x);
+    end
+  endtask
+
   task automatic drive_sender();
     if (!sending) begin
       Packet p;
+      if (rewind_due()) return;
       pick_packet(p);
       if (p == null) return;
       cur = p;
@@ -531,7 +583,8 @@ module tb_ibuf #(
         end else begin
           mgmt_used += cur.beats;
         end
-      end else begin
+      end else if (!(RETRY_EN && cur.replay)) begin
+        // A replay uses the credit charged for its first transmission
         int seen_now;
         seen_now = int'(CREDIT_W'(limit[cur.lane] - blocks[cur.lane]));
         if ((seen_now >= 2048) || (seen_now < cur.credits)) begin
@@ -587,9 +640,7 @@ module tb_ibuf #(
               p.lane,
               p.credits
               ));
-        if (held_refusals_ok && (p.lane == hold_lane) && !u_dut.u_wr.arrival_out.stored) begin
-          held_refusals++;
-        end else check(u_dut.u_wr.arrival_out.stored, $sformatf(
+        check(u_dut.u_wr.arrival_out.stored, $sformatf(
               "%s packet %0d on VL %0d of %0d credits: refused within the limit seen",
               p.replay ? "replayed" : "new",
               p.id,
@@ -641,24 +692,21 @@ module tb_ibuf #(
       p.vrd_seen = 1'b1;
       vrd_id_at[cyc] = e.id;
 
-      // Take a bad packet out of blocks received and replay it, as the retry link does
-      // The replay goes ahead of other packets with no new charge.
-      // A refused packet was never counted and is already being replayed.
-      if (RETRY_EN && (p.lane != MGMT_LANE) && (p.verdict == VRD_BAD) && p.dut_stored) begin
-        Packet r;
+      // Take a dropped packet out of blocks received and replay it, as the retry link does
+      // A packet put out of sequence was replayed at its rewind, and a refused
+      // packet was never counted and is already being replayed.
+      if (RETRY_EN && (p.lane != MGMT_LANE) && ((p.verdict == VRD_BAD) || (p.verdict == VRD_SEQ))
+          && p.dut_stored) begin
         blocks[p.lane] = blocks[p.lane] - CREDIT_W'(p.credits);
         replay_owed[p.lane] += p.credits;
-        r = make_packet(p.lane, p.words);
-        r.verdict = VRD_GOOD;
-        r.written = r.beats;
-        r.last_bytes = r.words * 4 - 128 * (r.beats - 1);
-        r.cut = 1'b0;
-        r.result = p.result;
-        r.replay = 1'b1;
-        r.owes = 1'b1;
-        replay_q.push_back(r);
-        replay_due.push_back(cyc + LINK_DELAY);
-        rejected++;
+        if (!p.replayed) replay(p);
+        if (p.verdict == VRD_BAD) rejected++;
+        else seq_drops++;
+      end
+      if (is_rewind(p)) begin
+        vrd_rewind = 1'b1;
+        rewinds++;
+        rewind_pending();
       end
     end
 
@@ -1228,12 +1276,13 @@ module tb_ibuf #(
       end
 
       if (log_cells && u_dut.u_wr.store) cells_of[beat_id].push_back(int'(u_dut.u_wr.wr_cell));
+      if (RETRY_EN && (u_dut.u_credit.short_r != '0)) short_cycles++;
       limit_hist[cyc%HISTORY] = limit;
       limit_prev = limit;
       blocks_prev = blocks;
       replay_owed_prev = replay_owed;
       for (int v = 0; v < NUM_DATA_VLS; v++) begin
-        owed_prev[v] = RETRY_EN ? int'(u_dut.u_credit.owed_r[v]) : 0;
+        owed_prev[v] = RETRY_EN ? int'(u_dut.u_credit.short_r[v]) : 0;
       end
       if (init_done) link_cycles++;
     end
@@ -1323,8 +1372,8 @@ module tb_ibuf #(
     if (promised != expect_promised) begin
       for (int v = 0; v < NUM_DATA_VLS; v++) begin
         $display(
-            "tb_ibuf: %s: VL %0d limit %0d, blocks %0d, promised %0d, owed %0d, held %0d, spare %0d",
-            name, v, limit[v], blocks[v], u_dut.u_credit.promised_r[v], u_dut.u_credit.owed_r[v],
+            "tb_ibuf: %s: VL %0d limit %0d, blocks %0d, promised %0d, short %0d, held %0d, spare %0d",
+            name, v, limit[v], blocks[v], u_dut.u_credit.promised_r[v], u_dut.u_credit.short_r[v],
             u_dut.u_credit.held_r[v], u_dut.u_credit.spare_r[v]);
       end
     end
@@ -1674,9 +1723,10 @@ module tb_ibuf #(
     slow_marks = 0;
     strand_check = 1'b0;
     rejected = 0;
+    rewinds = 0;
+    seq_drops = 0;
     admission_misses = 0;
-    held_refusals = 0;
-    held_refusals_ok = 1'b0;
+    short_cycles = 0;
     refused_counted = 0;
     win_delay = 12;
     p_long = 0;
@@ -1761,8 +1811,9 @@ module tb_ibuf #(
 
     // Large bad packets cut through, so that the read engine returns most of
     // their cells before the verdict, each followed by a short packet on the
-    // next VL. The window stops taking packets at the last verdict, and the
-    // sender then uses every credit on every VL.
+    // next VL, and short bad packets followed by a large one, whose replay comes
+    // before its own verdict. The window stops taking packets at the last
+    // verdict, and the sender then uses every credit on every VL.
     if (RETRY_EN) begin
       int    misses_before;
       int    rejected_before;
@@ -1780,10 +1831,10 @@ module tb_ibuf #(
         for (int v = 0; v < NUM_DATA_VLS; v++) begin
           Packet p;
           Packet q;
-          p = make_packet(v, 1040);
+          p = make_packet(v, (round == 1) ? 16 : 1040);
           p.verdict = VRD_BAD;
           force_q.push_back(p);
-          q = make_packet((v + 1) % NUM_DATA_VLS, 16);
+          q = make_packet((v + 1) % NUM_DATA_VLS, (round == 1) ? 1040 : 16);
           force_q.push_back(q);
           last_bad = p;
         end
@@ -2063,16 +2114,7 @@ module tb_ibuf #(
       set_consumer(100, 30, 100);
       pop_mask  = 9'h003;
       hold_lane = 1;
-
-      // Allow refusals within the limit on the held VL
-      // Its packets dropped at their verdicts keep their cells while the window
-      // takes nothing from it, so they outgrow the verdict reserve and the rest
-      // of their credit waits for cells of the VL. This is a known limitation.
-      held_refusals_ok = 1'b1;
       run("bank pressure", 20_000);
-      held_refusals_ok = 1'b0;
-      $display("tb_ibuf: bank pressure: %0d packets of the held VL refused within the limit seen",
-               held_refusals);
       $display("tb_ibuf: bank pressure: up to %0d cells used, %0d writes off the fullest bank",
                used_max, bank_fallbacks - fallbacks_before);
       check(used_max > 600, $sformatf("bank pressure: only %0d cells used", used_max));
@@ -2308,9 +2350,12 @@ module tb_ibuf #(
     check(queue_lead_checks > 1000, $sformatf("only %0d lane queue heads checked", queue_lead_checks));
     if (RETRY_EN) begin
       $display(
-          "tb_ibuf: %0d packets taken out of blocks received at a bad verdict, %0d refused against the limit seen and replayed",
-          rejected, admission_misses);
+          "tb_ibuf: %0d packets taken out of blocks received at a bad verdict and %0d out of sequence, %0d rewinds, %0d refused against the limit seen and replayed",
+          rejected, seq_drops, rewinds, admission_misses);
+      $display("tb_ibuf: %0d cycles with credit in the limit that the verdict reserve could not back",
+               short_cycles);
       check(rejected > 100, "retry: few packets dropped at their verdict");
+      check(seq_drops > 100, "retry: few packets put out of sequence");
     end
     if (errors == 0) begin
       $display("TEST %s PASSED", NAME);

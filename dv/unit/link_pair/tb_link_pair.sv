@@ -177,6 +177,7 @@ module tb_link_pair #(
         .o_hdr            (hdr[s]),
         .o_vrd_valid      (vrd_valid[s]),
         .o_vrd            (vrd[s]),
+        .o_vrd_rewind     (),
         .o_blocks_rcvd    (blocks_rcvd[s]),
         .o_ctl_valid      (ctl_valid[s]),
         .o_ctl            (ctl[s]),

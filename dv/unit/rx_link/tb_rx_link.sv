@@ -136,6 +136,7 @@ module tb_rx_link;
       .o_hdr            (o_hdr),
       .o_vrd_valid      (o_vrd_valid),
       .o_vrd            (o_vrd),
+      .o_vrd_rewind     (),
       .o_blocks_rcvd    (o_blocks_rcvd),
       .o_ctl_valid      (o_ctl_valid),
       .o_ctl            (o_ctl),

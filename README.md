@@ -217,8 +217,6 @@ or a weakness found by reasoning or review. The tests named here are listed in
   cells its VL still holds can pay, so owed credit can exceed them and a
   sender whose next packet is a replay on that VL can stall (seen once in the
   input buffer's unit test in Verilator, not reproduced at seeds 1 to 3).
-  The input buffer's unit test with retry now checks that no packet within the
-  limit is refused and fails its verdict-drop phase (`ibuf_retry`).
 - The transmit link takes each packet's length from the header of its first
   beat. A double-bit error in the header word in the staging FIFO could
   change LEN and leave replay room and start-table entries charged (found by
