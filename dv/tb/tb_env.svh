@@ -29,7 +29,6 @@ class tb_env;
   int               flush_low           [MAX_PORTS];
   int               restart_low         [MAX_PORTS];
   int               restart_slack       [MAX_PORTS];
-  int               refused_slack       [MAX_PORTS];
 
   function new(int num_ports, bit adaptive_en, bit retry_en, virtual tb_apb_if apb_vif);
     this.num_ports = num_ports;
@@ -48,7 +47,6 @@ class tb_env;
       flush_low[p] = 0;
       restart_low[p] = 0;
       restart_slack[p] = 0;
-      refused_slack[p] = 0;
     end
     ctl_gap_limit = CTL_INTERVAL_RESET + MAX_PKT_BEATS + 8;
     model = new(num_ports, adaptive_en, retry_en);
@@ -364,8 +362,6 @@ class tb_env;
       exact[p][DISC_FLUSH] += flush_low[p];
       slack[p][DISC_FLUSH] += flush_slack[p];
       lossy[p] += flush_slack[p];
-      slack[p][DISC_NO_CREDIT] += refused_slack[p];
-      lossy[p] += refused_slack[p];
     end
 
     // With retry the bad copies and the packets dropped behind them are not

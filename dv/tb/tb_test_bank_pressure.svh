@@ -10,11 +10,14 @@ class tb_test_bank_pressure extends tb_failure_test;
   localparam real TOLERANCE = 0.01;
   localparam int RESET_CYCLES = 50;
 
-  // Buffer split of the input: the held VL reserves half of the 896 cells that
+  // Buffer split of the input: the held VL reserves about half of the cells that
   // back credit and may take the whole shared pool as well
   // A credit is one cell, so the draining VL gets 300 cells to cover the credit
-  // round trip at 400 Gb/s with 4,160-byte packets of 65 credits each.
+  // round trip at 400 Gb/s with 4,160-byte packets of 65 credits each. With retry
+  // 70 of the 896 cells are kept for packets dropped at their verdicts, and the
+  // held VL reserves that much less.
   localparam int HELD_RESERVED = 440;
+  localparam int KEPT_CELLS = 70;
   localparam int DRAIN_RESERVED = 300;
   localparam int OTHER_RESERVED = 20;
   localparam int MGMT_CELLS = 16;
@@ -28,8 +31,9 @@ class tb_test_bank_pressure extends tb_failure_test;
   // Write the input's buffer split, which takes effect at its next reset
   task split_buffer();
     int restarts = env.host[SRC].restarts;
+    int held_reserved = HELD_RESERVED - (env.retry_en ? KEPT_CELLS : 0);
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      int reserved = (v == HELD_VL) ? HELD_RESERVED : (v == DRAIN_VL) ? DRAIN_RESERVED : OTHER_RESERVED;
+      int reserved = (v == HELD_VL) ? held_reserved : (v == DRAIN_VL) ? DRAIN_RESERVED : OTHER_RESERVED;
       env.apb.write(port_reg(SRC, PREG_RESERVED + 20'(4 * v)), 32'(reserved));
       env.apb.write(port_reg(SRC, PREG_SHARED_MAX + 20'(4 * v)), 32'(SHARED_CELLS));
     end
@@ -47,7 +51,7 @@ class tb_test_bank_pressure extends tb_failure_test;
                     "%s: port %0d reserves %0d cells for VL %0d, %0d for VL %0d, shared pool %0d",
                     name,
                     SRC,
-                    HELD_RESERVED,
+                    held_reserved,
                     HELD_VL,
                     DRAIN_RESERVED,
                     DRAIN_VL,

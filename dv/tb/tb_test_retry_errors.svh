@@ -64,9 +64,6 @@ class tb_test_retry_errors extends tb_test;
       env.chan[p].ready_pct = 100;
       env.chan[p].out_corrupt_pm = 0;
     end
-    // A replay that meets the cells still held by its own out-of-sequence copy may be refused
-    // once, counted DISC_NO_CREDIT and replayed again
-    if (retry) foreach (env.host[p]) env.refused_slack[p] = env.host[p].replays;
     finish();
     if (retry) check_replays();
   endtask

@@ -65,11 +65,6 @@ class tb_test_rx_errors extends tb_test;
         ));
     env.ctl_gap_limit = 0;
     wait_traffic(2000, 300000);
-
-    // Allow each replayed copy to be refused
-    // A replay of a bad packet can arrive before the bad copy's cells are back on a free
-    // list, and it is then refused for want of credit and counted DISC_NO_CREDIT.
-    if (env.retry_en) foreach (env.host[p]) env.refused_slack[p] = env.host[p].replays;
     finish();
     report_outcomes();
   endtask
