@@ -275,14 +275,18 @@ The reserve is taken packet by packet at a rewind, the packet judged first and
 then the others whole or not at all. A packet that finds too little of the
 reserve free is dropped at its own verdict instead, with what is free by then,
 and the credit that its charge and the reserve do not back becomes short. This
-happens only while the cells of earlier drops are still in the buffer, which
-takes a queued dropped packet whose lane does not drain before a second bad
-packet arrives. Short credit is promised as further cells of the VL return and
+happens only while the cells of earlier drops are still in the buffer, for
+example when dropped packets wait in their lane behind packets for busy
+outputs and a second bad packet is judged before they reach the window. A
+queued dropped packet keeps its cells until then, because the lane queue
+stores its descriptor at its head cell's address, so its head cell cannot be
+freed while the descriptor is queued. Short credit is promised as further cells of the VL return and
 as grants give the VL room. The advertised limit includes it before it is
 promised, so a packet sent within the limit can then be refused and replayed,
 and if no cell of the VL returns, every replay of that packet is refused
-again. This is a known limitation of the design. Bounding it needs the cells
-of a queued dropped packet freed at its drop rather than in the window.
+again. This is a known limitation of the design. Bounding it needs descriptors
+kept apart from the head cells, so that a queued dropped packet's cells can be
+freed at its drop.
 
 A packet that the buffer refuses at admission is left out of blocks received,
 so it uses no credit and gives none back, and the sender replays it. Counting

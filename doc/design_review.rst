@@ -485,7 +485,8 @@ Cases of the review of credit across drops at the verdict
 A reviewer who had only the interface specification and the architecture
 worked these cases by hand against the input buffer's credit with retry, as
 planned with early cells, debts and the verdict reserve. The status column
-gives the runs named in it.
+gives the runs named in it, in the team simulator unless it names
+Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -499,12 +500,12 @@ gives the runs named in it.
    * - With a round trip under about 30 cycles, the replay of a 65-credit packet put out of sequence by an earlier bad packet arrives before its own verdict and finds no credit, because only that verdict promised its credit again.
      - high
      - A rewind (a bad packet, or a refused packet still in sequence) drops every written packet still waiting for its verdict together and promises their whole credit at once. The verdict reserve takes over the cells they hold or will write, and their own verdicts only raise the limit.
-     - ``ibuf_retry`` (verdict-drop phase); the directed top-level test of this case
-     - open
+     - ``ibuf_retry`` (verdict-drop phase, with short bad packets followed by 4,160-byte ones whose replays come before their own verdicts); ``credit_backed``
+     - built; ``ibuf_retry`` passes in both simulators, ``credit_backed`` and ``retry_errors`` (which no longer allow a refused replay) pass on both builds
    * - Two bad packets on a VL whose dropped packets wait in their lane use up the verdict reserve, and the fallback then leaves credit in the limit that no cell backs.
      - high
-     - None built. A bound needs the cells of a queued packet freed at its drop, with its descriptor marked so that the window discards it without reading them, which changes the lane queues, the window and the freer. The fallback and its short credit are described in the architecture and listed as a known issue.
-     - ``ibuf_retry`` (bank pressure phase, refusals on the held VL counted, not failed)
+     - None built. The reviewer's fix frees a queued dropped packet's cells at its drop and marks its descriptor dead, but the lane queue stores each descriptor at its head cell's address and links the lists through those addresses, so the head cell cannot be freed while the descriptor is queued, and freeing only the body still leaves one cell per dead descriptor without a bound. A bound needs descriptors kept apart from the head cells. The fallback and its short credit are described in the architecture and listed as a known issue.
+     - none reaches it; ``ibuf_retry`` counts the cycles with short credit
      - open
    * - Once the fallback applies on a VL whose head is blocked downstream, every replay of the refused packet is refused again, and the link sends nothing new on any VL.
      - high
@@ -515,17 +516,17 @@ gives the runs named in it.
      - medium
      - Written into the architecture: blocks received is set to SENT plus the blocks of the packets written after the beat and still waiting for their verdicts, as the receive link already does.
      - ``credit_wrap``; ``retry_errors``
-     - open
+     - written; both pass on both builds
    * - The fallback's credit was neither a counter nor a row of the table.
      - medium
      - The short credit is a counter with its rows, and it is left out of the use that grants see.
      - ``ibuf_retry``; assertion that the limit holds only promised, short and in-flight credit
-     - open
+     - built; ``ibuf_retry`` passes in both simulators with the assertion
    * - The early-cell text named only cut-through packets, where the freer returns cells of discarded packets early too.
      - low
      - The architecture lists every source of early cells and applies the 11-beat figure to cut-through packets only.
      - assertion that only one packet of a port has early cells at a time
-     - open
+     - built; the assertion holds in ``ibuf_retry`` and in the top-level tests run
    * - "A second bad verdict comes no earlier than the replay" is wrong when the packet still arriving is itself bad.
      - low
      - Reworded: a rewind that drops further written packets comes no earlier than the replay.

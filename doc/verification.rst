@@ -365,10 +365,12 @@ rx_idle_limit        8     Packets of one input, each alone, with idle cycles   
                            ended) with a stomped CRC and counted once in
                            RD_UNDERRUN. No other counter moves, and a packet
                            behind each leaves whole.
-bank_pressure        8     One input reserves 440 of its 896 cells for VL 1, which  VL 0 Gb/s beside the held VL
-                           its output never credits, and 300 for VL 0, and sends
-                           VL 1 to its full credit while VL 0 runs at 400 Gb/s to
-                           another output with packets of 128 to 4,160 bytes.
+bank_pressure        8     One input reserves 440 of its 896 cells for VL 1 (370    VL 0 Gb/s beside the held VL
+                           with retry, which keeps 70 for drops at the verdict),
+                           which its output never credits, and 300 for VL 0, and
+                           sends VL 1 to its full credit while VL 0 runs at 400
+                           Gb/s to another output with packets of 128 to 4,160
+                           bytes.
                            VL 0 must carry 400 Gb/s within 1% and its pacing,
                            with no discard anywhere, no stomped packet and
                            RD_UNDERRUN at 0.
@@ -907,10 +909,8 @@ Test                Stimulus and checks
                     toward the hosts and damaged control beats. Every packet
                     arrives once, in order, and every retransmission of a host
                     shows in its port's RX_PKTS, DISC_BAD_PKT, DISC_SEQ and
-                    DISC_NO_CREDIT. A replay that reaches the input buffer
-                    while its own out-of-sequence copy still holds the cells
-                    may be refused and counted DISC_NO_CREDIT, at most once
-                    per packet a host replays.
+                    DISC_NO_CREDIT. No packet sent within the advertised
+                    credit, replays included, may be counted DISC_NO_CREDIT.
 ``retry_wrap``      4,300 small packets from host 0 to host 1. LSN 4,095 is
                     damaged in both directions while every NAK is lost, so the
                     replay timeouts recover across the LSN wrap.

@@ -295,7 +295,7 @@ module iw_ibuf_credit
     lent_pay = '0;
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
       logic own_vl;
-      own_vl          = tail_vl == VL_IDX_W'(v);
+      own_vl          = i_tail_lane == LANE_W'(v);
       rej_add[v]      = '0;
       promise_add[v]  = member_credits[v];
       promise_back[v] = '0;

@@ -40,10 +40,11 @@ What is built and runs at the top level:
 - Receive checks: CRC-32, length, runt, giant and framing errors, stomped
   CRCs, bad headers and out-of-sequence packets.
 - Absolute per-VL credit limits in 64-byte blocks, control beats on interval
-  and threshold, resynchronization of blocks received. With retry, a packet
-  dropped at its verdict gives its credit back at once, and a packet the
-  buffer refuses takes no credit, so that the advertised limit never moves
-  back.
+  and threshold, resynchronization of blocks received. With retry, a bad
+  packet and every packet that it puts out of sequence have their whole
+  credit promised again at once, backed by their own cells and 70 cells kept
+  for such drops, and a packet the buffer refuses takes no credit, so that
+  the advertised limit never moves back.
 - Forwarding tables of 16,384 entries in four interleaved banks per port with
   SECDED and hitless writes from APB. Adaptive blocks of 2^A entries
   (A = 0, 1, 2), per-candidate SL-to-VL mapping and candidate removal.
@@ -55,7 +56,8 @@ What is built and runs at the top level:
   so one flow of single-beat packets commits every cycle.
 - Input buffers of 1,024 cells in eight banks, with per-VL reserved and shared
   credit within a pool of 896 cells, so that a write always finds a bank that
-  is not being read and reads never wait. A packet with more than
+  is not being read and reads never wait. With retry, 70 of the 896 cells are
+  kept for the cells of packets dropped at their verdicts. A packet with more than
   MAX_RX_IDLE idle cycles waits for its tail, and a packet whose writer falls
   behind its reader is ended with a stomped CRC and counted in RD_UNDERRUN.
   A double-bit error in a pointer or descriptor halts the port until it is
@@ -212,11 +214,18 @@ or a weakness found by reasoning or review. The tests named here are listed in
 - Adaptive spreading over two switches was measured on an earlier start path
   and missed its target: 585.8 Gb/s over the four links (1.46 links' worth).
   The periodic-traffic test has not been run.
-- With retry, the read engine frees most of a packet's cells before its
-  verdict. A packet dropped at its verdict then owes credit that only the
-  cells its VL still holds can pay, so owed credit can exceed them and a
-  sender whose next packet is a replay on that VL can stall (seen once in the
-  input buffer's unit test in Verilator, not reproduced at seeds 1 to 3).
+- With retry, the 70 cells kept for drops at the verdict cover the packets
+  of one rewind. A queued packet dropped at its verdict keeps its cells until
+  its descriptor reaches the window, because the lane queue keeps each
+  descriptor at its head cell's address. If the cells of earlier drops are
+  still queued when a second bad packet is judged, the reserve can run short,
+  and the rest of the dropped credit is then in the limit before any cell
+  backs it (short credit), so a packet sent within the limit can be refused
+  and replayed, and on a VL whose head is blocked downstream every replay of
+  it is refused again and the link sends nothing new (found by review). The
+  input buffer's unit test with retry (`ibuf_retry`) has short credit in 117
+  cycles at seed 2 and in none at seeds 1 and 3, and no packet was refused
+  within the limit in any of them.
 - The transmit link takes each packet's length from the header of its first
   beat. A double-bit error in the header word in the staging FIFO could
   change LEN and leave replay room and start-table entries charged (found by
