@@ -97,14 +97,16 @@ and, with retry, the verdict reserve (``VERDICT_CELLS``). The buffer keeps the
 cells charged to the data VLs, the credit promised, the management region and
 the verdict reserve at or below seven banks' worth (``POOL_CELLS``), where the
 cells that the reserve has lent out count once, as cells held. The management
-region and the verdict reserve count in full because they have no credit. An arriving beat was charged when its
-packet was admitted, so at most ``POOL_CELLS`` - 1 cells are held when it is
-written, and the seven banks that are not being read then have at least one
-free cell. The rule is global and static. A VL held without credit downstream
-never takes cells from another VL's reserve, and no credit is withheld because
-of where cells happen to sit. A discarded packet's cells stay charged at least
-until they are back on a free list. Assertions check the rule and that every write
-finds a free cell outside the bank being read.
+region and the verdict reserve count in full because they have no credit. An
+arriving beat was charged when its packet was admitted, so at most
+``POOL_CELLS`` - 1 cells are held when it is written, and the seven banks that
+are not being read then have at least one free cell. The rule is global and
+static. A VL held without credit downstream never takes another VL's reserved
+cells, and no credit is withheld because of where cells happen to sit. Such a
+VL can hold part of the verdict reserve, as described under Credit. A
+discarded packet's cells stay charged at least until they are back on a free
+list. Assertions check the rule and that every write finds a free cell outside
+the bank being read.
 
 The write takes the bank with the most free cells as counted in the cycle
 before, among the seven that are not being read, so that the choice comes from
@@ -153,6 +155,8 @@ debt        Cells that the verdict reserve has lent to the VL's dropped
             packets.
 short       Credit of dropped packets that is in the advertised limit but
             not yet promised, because the verdict reserve was lent out.
+ahead       Credit promised at a rewind for packets whose own verdicts have
+            not come. It is left out of the advertised limit.
 =========== ==============================================================
 
 A verdict that puts later packets out of sequence (a bad packet, or a refused
@@ -162,7 +166,13 @@ buffer then raises the limit by the packet's credit, so that the advertised
 limit never moves back. The buffer promises the credit of every dropped packet
 earlier, at the rewind, so that a replay finds its credit however early it
 arrives. At a rewind the buffer drops the packet judged and every packet
-written before the rewind whose verdict is still to come, together. A dropped
+written before the rewind whose verdict is still to come, together. A packet
+whose first beat comes in the cycle of the rewind is out of sequence and is
+not written. The credit promised at a rewind is also counted as ahead, because
+blocks received still holds the packet until its own verdict. The advertised
+limit is blocks received plus the promised and short credit, less the credit
+ahead, so it does not move at the rewind. At the packet's own verdict blocks
+received falls by its credit and ahead falls with it. A dropped
 packet's credit is promised whole, and the cells it still holds or will still
 write are taken over by the verdict reserve as a debt of its VL. The
 promise is made from the packet's own charge. Its spare and early cells are
@@ -261,9 +271,11 @@ region, the reserved cells and the verdict reserve. The pool rule above then
 holds as long as the debts of all VLs together stay within ``VERDICT_CELLS``.
 
 ``VERDICT_CELLS`` covers the drops of one rewind. The packets dropped at a
-rewind are the one judged, of at most 33 cells, the packets whose first beats
-came in the ``VRD_LAT`` - 1 cycles after its last beat, and the packet still
-arriving, so they hold or will write at most 33 + 3 + 33 = 69 cells. Packets
+rewind are the one judged, of at most 33 cells, and the packets whose first
+beats were written in the ``VRD_LAT`` - 1 cycles after its last beat and before
+the rewind. The last of these can still be arriving and is charged all 33
+cells, so the packets of one rewind hold or will write at most 33 + 2 + 33 =
+68 cells. Packets
 that arrive after the rewind are out of sequence and not written, so a rewind
 that drops further written packets comes no earlier than the replay. The
 debt is paid by the next cells of the VL that return after their packets are
@@ -273,20 +285,26 @@ packet still queued is freed when it reaches the window.
 
 The reserve is taken packet by packet at a rewind, the packet judged first and
 then the others whole or not at all. A packet that finds too little of the
-reserve free is dropped at its own verdict instead, with what is free by then,
-and the credit that its charge and the reserve do not back becomes short. This
-happens only while the cells of earlier drops are still in the buffer, for
-example when dropped packets wait in their lane behind packets for busy
-outputs and a second bad packet is judged before they reach the window. A
-queued dropped packet keeps its cells until then, because the lane queue
-stores its descriptor at its head cell's address, so its head cell cannot be
-freed while the descriptor is queued. Short credit is promised as further cells of the VL return and
-as grants give the VL room. The advertised limit includes it before it is
+reserve free is deferred to its own verdict, where it is dropped with what is
+free by then, and the credit that its charge and the reserve do not back
+becomes short. A deferred packet's replay can arrive before that verdict and
+is then refused. This happens only while the cells of an earlier rewind are
+still in the buffer when a second rewind drops written packets, for example
+when a replayed packet is bad, or when a packet of the first rewind is itself
+bad and its verdict comes after the replay has begun. The freer returns one
+cell a cycle, and a queued dropped packet keeps all its cells until its
+descriptor reaches the window, because the lane queue stores the descriptor at
+the head cell's address, so the head cell cannot be freed while the
+descriptor is queued. A lane that does not drain can therefore keep part of
+the reserve for as long as it is held, and a drop on another VL then finds
+too little of it. Short credit is promised as further cells of the VL return
+and as grants give the VL room. The advertised limit includes it before it is
 promised, so a packet sent within the limit can then be refused and replayed,
 and if no cell of the VL returns, every replay of that packet is refused
-again. This is a known limitation of the design. Bounding it needs descriptors
-kept apart from the head cells, so that a queued dropped packet's cells can be
-freed at its drop.
+again. This is a known limitation of the design. Bounding it needs
+descriptors kept apart from the head cells, so that a queued dropped packet's
+cells can be freed at its drop, and a packet dropped while still arriving
+written no further.
 
 A packet that the buffer refuses at admission is left out of blocks received,
 so it uses no credit and gives none back, and the sender replays it. Counting
@@ -891,8 +909,8 @@ Constant          Value Sets
 ``XBAR_LAT``      3     Cycles from a crossbar row to the staging FIFO write.
 ``STAGE_DEPTH``   64    Beats in each staging FIFO.
 ``POOL_CELLS``    896   Most cells charged plus credit promised at one input.
-``VERDICT_CELLS`` 70    Cells kept, with retry, for packets dropped at their
-                        verdicts.
+``VERDICT_CELLS`` 70    Cells kept, with retry, for packets dropped at a
+                        rewind or at their verdicts.
 ``MAX_RX_IDLE``   8     Most idle cycles the PCS may leave inside one packet.
 ``SLOTS``         4     Window slots per lane.
 ================= ===== =======================================================

@@ -532,3 +532,46 @@ Verilator.
      - Reworded: a rewind that drops further written packets comes no earlier than the replay.
      - none (wording)
      - built
+
+Cases of the second review of credit across drops at the verdict
+----------------------------------------------------------------
+
+A second reviewer, who had only the interface specification, the architecture
+and the first review, worked these cases by hand against the revised plan
+with rewinds. The reviewer found R1 and R4 to R7 fixed, and R2 and R3 standing
+as stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 20 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - The architecture gave the limit as blocks received plus promised credit, so the credit promised at a rewind would raise the limit until the dropped packet's own verdict took it back.
+     - high
+     - The credit promised at a rewind is counted as ahead and left out of the limit until the packet's own verdict, as the buffer already does, because its limit adds a dropped packet's credit only at the packet's own verdict. Written into the architecture.
+     - assertion that the limit's credit equals promised plus short plus in-flight credit less ahead; ``ibuf_retry``; ``credit_backed``
+     - built; the assertion holds in ``ibuf_retry`` in both simulators and in the top-level tests run
+   * - A packet whose first beat comes in the cycle of the rewind was neither in the rewind nor left unwritten.
+     - medium
+     - Such a packet is out of sequence and not written (the receive link's framing already does this, and an assertion in the buffer checks it), so one rewind drops at most 68 cells, which ``VERDICT_CELLS`` covers.
+     - assertion that no first beat is written in the cycle of a rewind
+     - built; the assertion holds in the runs above
+   * - Two bad packets back to back, the first waiting a few cycles in its lane, leave too little of the reserve for the replay written before the second rewind, which is deferred, and its own replay is refused. With the lane held it stays short.
+     - high
+     - None built, for the reason of R2: the queued packet's cells stay until its descriptor reaches the window. A reserve of two rewinds (136 cells) would cover this case and the next one as worked, at 66 more cells of the pool, and was not taken. Listed as a known issue.
+     - none reaches it
+     - open
+   * - A VL held downstream keeps part of the reserve, and a drop on another VL is then deferred and its replay refused.
+     - high
+     - None built, as the case above.
+     - none reaches it
+     - open
+   * - The reserve was described as being for packets dropped at their verdicts, where most are dropped at a rewind.
+     - low
+     - Reworded in the interface and the Sizing table.
+     - none (wording)
+     - built

@@ -214,18 +214,21 @@ or a weakness found by reasoning or review. The tests named here are listed in
 - Adaptive spreading over two switches was measured on an earlier start path
   and missed its target: 585.8 Gb/s over the four links (1.46 links' worth).
   The periodic-traffic test has not been run.
-- With retry, the 70 cells kept for drops at the verdict cover the packets
-  of one rewind. A queued packet dropped at its verdict keeps its cells until
-  its descriptor reaches the window, because the lane queue keeps each
-  descriptor at its head cell's address. If the cells of earlier drops are
-  still queued when a second bad packet is judged, the reserve can run short,
-  and the rest of the dropped credit is then in the limit before any cell
-  backs it (short credit), so a packet sent within the limit can be refused
-  and replayed, and on a VL whose head is blocked downstream every replay of
-  it is refused again and the link sends nothing new (found by review). The
-  input buffer's unit test with retry (`ibuf_retry`) has short credit in 117
-  cycles at seed 2 and in none at seeds 1 and 3, and no packet was refused
-  within the limit in any of them.
+- With retry, the 70 cells kept for dropped packets cover the packets of one
+  rewind. A queued dropped packet keeps its cells until its descriptor
+  reaches the window, because the lane queue keeps each descriptor at its
+  head cell's address. If a second rewind drops written packets while the
+  first rewind's cells are still in the buffer, for example two bad packets
+  back to back whose first waits a few cycles in its lane, or any drop while a
+  lane held downstream keeps dropped packets, the reserve can run short. A
+  packet then waits for its own verdict to be dropped, and its replay can
+  arrive before that verdict and be refused. The credit that the reserve
+  cannot back is in the limit before any cell backs it (short credit), and
+  on a VL whose head is blocked downstream every replay of that packet is
+  refused again and the link sends nothing new (found by review). The input
+  buffer's unit test with retry (`ibuf_retry`) has short credit in 117 cycles
+  at seed 2 and in none at seeds 1 and 3, and no packet was refused within
+  the limit in any of them.
 - The transmit link takes each packet's length from the header of its first
   beat. A double-bit error in the header word in the staging FIFO could
   change LEN and leave replay room and start-table entries charged (found by
