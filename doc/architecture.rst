@@ -137,7 +137,8 @@ charged, so that no grant can give them to another VL. Early cells come from
 the read engine, which frees each cell of a cut-through packet as it reads it,
 and from the freer, which frees the cells of a packet discarded at its lookup
 or in the window (for example DISC_HOQ or DISC_STRANDED) as they are linked.
-The head cell and the last cell are always freed after the verdict. Only one
+The head cell is always freed after the verdict, and so is the last cell of a
+packet that the read engine reads. Only one
 packet of a port has early cells at a time, because no cell of a packet
 returns sooner than 8 cycles after its first beat, and every earlier packet's
 verdict has come by then. The counters of each data VL are listed below.

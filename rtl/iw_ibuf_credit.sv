@@ -102,7 +102,7 @@ module iw_ibuf_credit
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] grant;
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit_r;
 
-  // Charge kept with retry until a packet's verdict or its drop
+  // Keep the charge with retry until a packet's verdict or its drop
   // Spare cells are the credits beyond a packet's cells and the cells it never
   // wrote, early cells came back before the verdict, debt is what the verdict
   // reserve lent to dropped packets, and short is credit in the limit that the
