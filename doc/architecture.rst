@@ -92,18 +92,21 @@ the bank that holds its cell. A write goes to a bank that is not being read in
 that cycle, and it prefers the one with the most free cells.
 
 A rule on the credit pool guarantees that the write finds a cell. The pool
-holds the reserved and shared cells of every data VL and the management region,
-and the buffer keeps the cells held plus the credit promised at or below seven
-banks' worth (``POOL_CELLS``). The management region counts as promised in full
-because it has no credit. An arriving beat was promised, so at most
+holds the reserved and shared cells of every data VL, the management region
+and, with retry, the verdict reserve (``VERDICT_CELLS``). The buffer keeps the
+cells charged to the data VLs, the credit promised, the management region and
+the verdict reserve at or below seven banks' worth (``POOL_CELLS``), where the
+cells that the reserve has lent out count once, as cells held. The management
+region and the verdict reserve count in full because they have no credit. An
+arriving beat was charged when its packet was admitted, so at most
 ``POOL_CELLS`` - 1 cells are held when it is written, and the seven banks that
 are not being read then have at least one free cell. The rule is global and
-static. A VL held without credit downstream never takes cells from another VL's
-reserve, and no credit is withheld because of where cells happen to sit. A
-discarded packet's cells count as held until they are back on a free list, and
-only then can their credit be promised again. Assertions check that cells held
-plus credit promised never exceed ``POOL_CELLS`` and that every write finds a
-free cell outside the bank being read.
+static. A VL held without credit downstream never takes another VL's reserved
+cells, and no credit is withheld because of where cells happen to sit. Such a
+VL can hold part of the verdict reserve, as described under Credit. A
+discarded packet's cells stay charged at least until they are back on a free
+list. Assertions check the rule and that every write finds a free cell outside
+the bank being read.
 
 The write takes the bank with the most free cells as counted in the cycle
 before, among the seven that are not being read, so that the choice comes from
@@ -112,33 +115,228 @@ with a free cell. The read engine and the freer each have their own copy of
 the link RAM, written together, because the read engine uses its read port in
 every cycle of a booked packet.
 
+Credit
+~~~~~~
+
 The buffer promises credit per data VL from its reserved cells and from the
 shared pool, one cell for every 64-byte credit, and advertises blocks received
-plus the credit promised and not yet seen used. A stored packet occupies one
-cell per two credits, so the rest of its promise comes back as spare cells.
-Without retry they are promised again at once. With retry they stay set aside
-until the packet's verdict.
+plus the credit promised and not yet seen used. Every promised credit is
+charged against a cell of the pool. An admission moves a packet's credit from
+promised to blocks received in one step, because the receive link counts the
+packet at its first beat and takes it back out if it drops the packet. A packet of C credits is charged C cells when it is
+admitted. It occupies only ceil(C/2) of them, and the other floor(C/2) are its
+spare cells. Without retry the spare cells and the cells that a truncated
+packet never writes are charged off at once, and a packet's cells are charged
+off as they return to a free list.
 
-With retry the receive link takes a packet that it drops at the verdict (bad,
-or out of sequence) back out of blocks received, and the buffer promises the
-packet's credit again in the same steps, so the advertised limit never moves
-back. The credit backed by the spare cells set aside for the packet is
-promised again at the verdict, and the rest as the packet's own cells return
-to a free list. Until then the rest is owed. Every cell of the VL that returns
-while credit is owed is promised again at once, before a grant can give its
-room to another VL. A replay that arrives before then can find its VL without
-credit, and it is then refused and replayed again. Note that the cells of a
-packet read through before its verdict have mostly gone back to the pool by
-the time it is dropped. If the VL then holds no other cell, the owed credit
-waits for a cell of the VL that may never come, and a sender whose next
-packet is that replay stalls. This is a known issue of this release. A packet that the buffer
-refuses at admission is left out of blocks received, so it uses no credit and
-gives none back, and the sender replays it. Counting it would raise the limit
-by blocks that no cell backs. A link restart clears blocks received, and a
-drop at the verdict of a packet caught in the restart promises nothing. The
-restart also takes the owed credit out of the limit and forgets it, so the
-limit sent after a restart is backed by promised credit alone, and the owed
-cells go back to the pool as they return.
+With retry a packet stays charged with all C cells until its verdict or until
+it is dropped, whichever comes first. The spare cells and the cells it never
+writes are set aside until then. Cells of the packet can return to a free list
+before that, and they are then counted as early cells of the VL, which stay
+charged, so that no grant can give them to another VL. Early cells come from
+the read engine, which frees each cell of a cut-through packet as it reads it,
+and from the freer, which frees the cells of a packet discarded at its lookup
+or in the window (for example DISC_HOQ or DISC_STRANDED) as they are linked.
+The head cell is always freed after the verdict, and so is the last cell of a
+packet that the read engine reads. Only one
+packet of a port has early cells at a time, because no cell of a packet
+returns sooner than 8 cycles after its first beat, and every earlier packet's
+verdict has come by then. The counters of each data VL are listed below.
+
+=========== ==============================================================
+Counter     Cells or credits
+=========== ==============================================================
+held        Cells of the VL's packets that are in the buffer or still to be
+            written.
+promised    Credit promised and not yet used.
+spare       Cells set aside until the verdict: the spare cells and the cells
+            never written of packets that are neither judged nor dropped.
+early       Cells returned to a free list before their packet's verdict.
+debt        Cells that the verdict reserve has lent to the VL's dropped
+            packets.
+short       Credit of dropped packets that is in the advertised limit but
+            not yet promised, because the verdict reserve was lent out.
+ahead       Credit promised at a rewind for packets whose own verdicts have
+            not come. It is left out of the advertised limit.
+=========== ==============================================================
+
+A verdict that puts later packets out of sequence (a bad packet, or a refused
+packet still in sequence) is a rewind. The receive link takes every packet
+that it drops back out of blocks received at the packet's own verdict, and the
+buffer then raises the limit by the packet's credit, so that the advertised
+limit never moves back. The buffer promises the credit of every dropped packet
+earlier, at the rewind, so that a replay finds its credit however early it
+arrives. At a rewind the buffer drops the packet judged and every packet
+written before the rewind whose verdict is still to come, together. A packet
+whose first beat comes in the cycle of the rewind is out of sequence and is
+not written. The credit promised at a rewind is also counted as ahead, because
+blocks received still holds the packet until its own verdict. The advertised
+limit is blocks received plus the promised and short credit, less the credit
+ahead, so it does not move at the rewind. At the packet's own verdict blocks
+received falls by its credit and ahead falls with it. A dropped
+packet's credit is promised whole, and the cells it still holds or will still
+write are taken over by the verdict reserve as a debt of its VL. The
+promise is made from the packet's own charge. Its spare and early cells are
+already free of data, and the reserve stands in for the rest. At its own
+verdict a packet dropped at a rewind only raises the limit.
+
+The table below gives the change of each counter with retry, for a stored
+packet of C credits that has written w cells. The cells it holds or will
+still write are h, which is w - e once its last beat has come and
+ceil(C/2) - e before, and e is its early cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 11 14 9 12 12
+
+   * - Event
+     - held
+     - promised
+     - spare
+     - early
+     - debt
+     - short
+   * - Admission
+     - + ceil(C/2)
+     - - C
+     - + floor(C/2)
+     -
+     -
+     -
+   * - Last beat, ceil(C/2) - w cells never written, packet not dropped
+     - - (ceil(C/2) - w)
+     -
+     - + (ceil(C/2) - w)
+     -
+     -
+     -
+   * - Last beat, packet dropped
+     - - (ceil(C/2) - w)
+     -
+     -
+     -
+     - as a return
+     - as a return
+   * - Cell returned before the verdict, packet not dropped
+     - - 1
+     -
+     -
+     - + 1
+     -
+     -
+   * - Other cell returned
+     - - 1
+     - + 1 while short
+     -
+     -
+     - - 1 while not short and debt
+     - - 1 while short
+   * - Grant of g cells
+     -
+     - + g
+     -
+     -
+     -
+     - - min(g, short)
+   * - Good or stomped verdict
+     -
+     -
+     - - (C - w)
+     - - e
+     -
+     -
+   * - Drop with the reserve free
+     -
+     - + C
+     - - (C - w) or - floor(C/2)
+     - - e
+     - + h
+     -
+   * - Drop with x cells of the reserve missing
+     -
+     - + C - x
+     - - (C - w) or - floor(C/2)
+     - - e
+     - + h - x
+     - + x
+
+The spare cells released at a drop are C - w after the last beat and
+floor(C/2) before it. A drop never changes held plus promised plus spare plus
+early minus debt, which is the VL's use as the grants see it, so the grants
+and the VL's ``RESERVED`` and ``SHARED_MAX`` see the packet's charge move to
+its promise and nothing else. Grants keep each VL's use within its
+``RESERVED`` and ``SHARED_MAX`` and the shared pool as they do without retry.
+A grant to a VL with short credit promises that credit first and raises the
+limit only by the rest. The shared pool is ``POOL_CELLS`` less the management
+region, the reserved cells and the verdict reserve. The pool rule above then
+holds as long as the debts of all VLs together stay within ``VERDICT_CELLS``.
+
+``VERDICT_CELLS`` covers the drops of one rewind. The packets dropped at a
+rewind are the one judged, of at most 33 cells, and the packets whose first
+beats were written in the ``VRD_LAT`` - 1 cycles after its last beat and before
+the rewind. The last of these can still be arriving and is charged all 33
+cells, so the packets of one rewind hold or will write at most 33 + 2 + 33 =
+68 cells. Packets
+that arrive after the rewind are out of sequence and not written, so a rewind
+that drops further written packets comes no earlier than the replay. The
+debt is paid by the next cells of the VL that return after their packets are
+judged or dropped, which are usually the dropped packets' own cells. A
+cut-through packet is read out within about h cycles of its drop, and a
+packet still queued is freed when it reaches the window.
+
+The reserve is taken packet by packet at a rewind, the packet judged first and
+then the others whole or not at all. A packet that finds too little of the
+reserve free is deferred to its own verdict, where it is dropped with what is
+free by then, and the credit that its charge and the reserve do not back
+becomes short. A deferred packet's replay can arrive before that verdict and
+is then refused. This happens only while the cells of an earlier rewind are
+still in the buffer when a second rewind drops written packets, for example
+when a replayed packet is bad, or when a packet of the first rewind is itself
+bad and its verdict comes after the replay has begun. The freer returns one
+cell a cycle, and a queued dropped packet keeps all its cells until its
+descriptor reaches the window, because the lane queue stores the descriptor at
+the head cell's address, so the head cell cannot be freed while the
+descriptor is queued. A lane that does not drain can therefore keep part of
+the reserve for as long as it is held, and a drop on another VL then finds
+too little of it. Short credit is promised as further cells of the VL return
+and as grants give the VL room. The advertised limit includes it before it is
+promised, so a packet sent within the limit can then be refused and replayed,
+and if no cell of the VL returns, every replay of that packet is refused
+again. This is a known limitation of the design. Bounding it needs
+descriptors kept apart from the head cells, so that a queued dropped packet's
+cells can be freed at its drop, and a packet dropped while still arriving
+written no further.
+
+A packet that the buffer refuses at admission is left out of blocks received,
+so it uses no credit and gives none back, and the sender replays it. Counting
+it would raise the limit by blocks that no cell backs. At a control beat with
+RESYNC, blocks received on each VL is set to SENT plus the blocks of the
+packets written after the beat that are still waiting for their verdicts,
+because an admission has already moved their credit from promised to blocks
+received. A link restart clears blocks received. A packet caught in the
+restart releases its charge at its verdict as a good one does, and a packet
+dropped at a rewind before the restart takes its promise back at its verdict,
+because the limit will not include it. The restart also takes short credit
+out of the limit and forgets it, so the limit sent after a restart is backed
+by promised credit alone. Debts survive a restart, because the cells that they
+stand for stay in the buffer. A port reset clears every counter.
+
+The verdict reserve costs the default build 70 of the 896 cells, so the
+default configuration (``RESERVED`` of 80 per VL and ``MGMT_CELLS`` of 16)
+leaves a shared pool of 170 cells instead of 240. Early cells are kept only
+until their packet's verdict. A packet's first read trails its first write by
+``MAX_RX_IDLE`` + ``VRD_LAT`` + 1 cycles and its verdict follows its last beat
+by ``VRD_LAT`` cycles, so a cut-through packet without idle cycles has early
+cells only if it has more than 11 beats, and then at most ceil(C/2) - 11. The
+freer can return cells of a shorter packet early, but only for a packet that
+is discarded. Each early cell is held back for less than the packet's beats
+plus ``MAX_RX_IDLE`` cycles. The 256-byte packets of the throughput target (2
+beats) are never read before their verdicts, so they have no early cells. The
+allocator, the starts and the lane queues do not change, and a VL still holds
+at least its ``RESERVED`` cells (80, or 40 such packets), many more than the
+four window slots of its lane need. Neither the reserve nor the early cells
+therefore reach the start path or the throughput target, which is why the
+start path model leaves out credit and the buffer's cells.
 
 Allocation
 ----------
@@ -902,7 +1100,9 @@ Constant           Value Sets
 ``RESOLVE_LAT``    2     Cycles from a request to its registered commit.
 ``XBAR_LAT``       3     Cycles from a crossbar row to the staging FIFO write.
 ``STAGE_DEPTH``    64    Beats in each staging FIFO.
-``POOL_CELLS``     896   Most cells held plus credit promised at one input.
+``POOL_CELLS``     896   Most cells charged plus credit promised at one input.
+``VERDICT_CELLS``  70    Cells kept, with retry, for packets dropped at a
+                         rewind or at their verdicts.
 ``MAX_RX_IDLE``    8     Most idle cycles the PCS may leave inside one packet.
 ``SLOTS``          4     Window slots per lane.
 ``STARVE_CYCLES``  256   Cycles a tracked packet waits before it claims a

@@ -584,3 +584,100 @@ RTL was written.
      - The model has the cases of a tracked block with two short packets and of a partner window under the packet's credits, per output and VL reservations and the reservation limit. The column is titled "Model target". The case of a reserved packet that the window does not present is not modelled, because the model's window always presents the oldest packet that can bid.
      - ``make model-start``
      - done
+
+Cases of the review of credit across drops at the verdict
+---------------------------------------------------------
+
+A reviewer who had only the interface specification and the architecture
+worked these cases by hand against the input buffer's credit with retry, as
+planned with early cells, debts and the verdict reserve. The status column
+gives the runs named in it, in the team simulator unless it names
+Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 20 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - With a round trip under about 30 cycles, the replay of a 65-credit packet put out of sequence by an earlier bad packet arrives before its own verdict and finds no credit, because only that verdict promised its credit again.
+     - high
+     - A rewind (a bad packet, or a refused packet still in sequence) drops every written packet still waiting for its verdict together and promises their whole credit at once. The verdict reserve takes over the cells they hold or will write, and their own verdicts only raise the limit.
+     - ``ibuf_retry`` (verdict-drop phase, with short bad packets followed by 4,160-byte ones whose replays come before their own verdicts); ``credit_backed``
+     - built; ``ibuf_retry`` passes in both simulators, ``credit_backed`` and ``retry_errors`` (which no longer allow a refused replay) pass on both builds
+   * - Two bad packets on a VL whose dropped packets wait in their lane use up the verdict reserve, and the fallback then leaves credit in the limit that no cell backs.
+     - high
+     - None built. The reviewer's fix frees a queued dropped packet's cells at its drop and marks its descriptor dead, but the lane queue stores each descriptor at its head cell's address and links the lists through those addresses, so the head cell cannot be freed while the descriptor is queued, and freeing only the body still leaves one cell per dead descriptor without a bound. A bound needs descriptors kept apart from the head cells. The fallback and its short credit are described in the architecture and listed as a known issue.
+     - none reaches it; ``ibuf_retry`` counts the cycles with short credit
+     - open
+   * - Once the fallback applies on a VL whose head is blocked downstream, every replay of the refused packet is refused again, and the link sends nothing new on any VL.
+     - high
+     - None beyond the case above, which it follows from. Listed as a known issue.
+     - none
+     - open
+   * - RESYNC sets blocks received to SENT, and the architecture did not say how packets still waiting for their verdicts are kept in it.
+     - medium
+     - Written into the architecture: blocks received is set to SENT plus the blocks of the packets written after the beat and still waiting for their verdicts, as the receive link already does.
+     - ``credit_wrap``; ``retry_errors``
+     - written; both pass on both builds
+   * - The fallback's credit was neither a counter nor a row of the table.
+     - medium
+     - The short credit is a counter with its rows, and it is left out of the use that grants see.
+     - ``ibuf_retry``; assertion that the limit holds only promised, short and in-flight credit
+     - built; ``ibuf_retry`` passes in both simulators with the assertion
+   * - The early-cell text named only cut-through packets, where the freer returns cells of discarded packets early too.
+     - low
+     - The architecture lists every source of early cells and applies the 11-beat figure to cut-through packets only.
+     - assertion that only one packet of a port has early cells at a time
+     - built; the assertion holds in ``ibuf_retry`` and in the top-level tests run
+   * - "A second bad verdict comes no earlier than the replay" is wrong when the packet still arriving is itself bad.
+     - low
+     - Reworded: a rewind that drops further written packets comes no earlier than the replay.
+     - none (wording)
+     - built
+
+Cases of the second review of credit across drops at the verdict
+----------------------------------------------------------------
+
+A second reviewer, who had only the interface specification, the architecture
+and the first review, worked these cases by hand against the revised plan
+with rewinds. The reviewer found R1 and R4 to R7 fixed, and R2 and R3 standing
+as stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 20 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - The architecture gave the limit as blocks received plus promised credit, so the credit promised at a rewind would raise the limit until the dropped packet's own verdict took it back.
+     - high
+     - The credit promised at a rewind is counted as ahead and left out of the limit until the packet's own verdict, as the buffer already does, because its limit adds a dropped packet's credit only at the packet's own verdict. Written into the architecture.
+     - assertion that the limit's credit equals promised plus short plus in-flight credit less ahead; ``ibuf_retry``; ``credit_backed``
+     - built; the assertion holds in ``ibuf_retry`` in both simulators and in the top-level tests run
+   * - A packet whose first beat comes in the cycle of the rewind was neither in the rewind nor left unwritten.
+     - medium
+     - Such a packet is out of sequence and not written (the receive link's framing already does this, and an assertion in the buffer checks it), so one rewind drops at most 68 cells, which ``VERDICT_CELLS`` covers.
+     - assertion that no first beat is written in the cycle of a rewind
+     - built; the assertion holds in the runs above
+   * - Two bad packets back to back, the first waiting a few cycles in its lane, leave too little of the reserve for the replay written before the second rewind, which is deferred, and its own replay is refused. With the lane held it stays short.
+     - high
+     - None built, for the reason of R2: the queued packet's cells stay until its descriptor reaches the window. A reserve of two rewinds (136 cells) would cover this case and the next one as worked, at 66 more cells of the pool, and was not taken. Listed as a known issue.
+     - none reaches it
+     - open
+   * - A VL held downstream keeps part of the reserve, and a drop on another VL is then deferred and its replay refused.
+     - high
+     - None built, as the case above.
+     - none reaches it
+     - open
+   * - The reserve was described as being for packets dropped at their verdicts, where most are dropped at a rewind.
+     - low
+     - Reworded in the interface and the Sizing table.
+     - none (wording)
+     - built
