@@ -466,22 +466,25 @@ only the tracked packet, that a claim comes only from a tracker whose count
 has reached ``STARVE_CYCLES``, and that a reservation is gone within 2 cycles
 of its packet's commit, of its output's link falling and of its limit.
 
-The start path model (``make model-start``, see Sizing) runs the guard with
-credit. Each output's partner there holds a window of credit per VL, takes a
-committed packet's blocks 13 cycles after its commit, frees them as its drain
-allows, and returns freed blocks 20 cycles after it has more than 8 of them or
-256 cycles have passed. With 256 blocks per VL freed at once, no request is
-ever short of credit in uniform traffic and no reservation is made. In the
-congested cases, output 7's partner frees 8 blocks of an 80-block window every
-16 cycles, inputs 1 and 2 send 64-byte packets to output 7 on VL 0 at full
-rate, and packets arrive at cycle 800 on VL 0 for output 7. The figures are
-cycles from the first request short of credit to the commit, seed 1, over
-20,000 cycles. The model's target for each large packet is ``STARVE_CYCLES``
-plus 244 cycles for itself and for every large packet served before it, which
-is the time the partner takes to free its whole window (160 cycles) and return
-it (20 cycles), with 64 cycles to spare. The model has no VL tables, adaptive
-routing, discards or resets, and its window presents the oldest packet that
-can bid.
+The start path model (see Sizing) runs the guard with credit, and the figures
+below are those that ``make model-start`` prints. Each output's partner there
+holds a window of credit per VL, takes a committed packet's blocks 13 cycles
+after its commit, frees them as its drain allows, and returns freed blocks 20
+cycles after it has more than 8 of them or 256 cycles have passed. With 256
+blocks per VL freed at once, no request is ever short of credit in uniform
+traffic and no reservation is made. In the congested cases, output 7's partner
+frees 8 blocks of an 80-block window every 16 cycles, inputs 1 and 2 send
+64-byte packets to output 7 on VL 0 at full rate, and packets arrive at cycle
+800 on VL 0 for output 7. The figures are cycles from the first request short
+of credit to the commit, seed 1, over 20,000 cycles. The model's target for
+each large packet is ``STARVE_CYCLES`` plus 244 cycles for itself and for
+every large packet served before it, which is the time the partner takes to
+free its whole window (160 cycles) and return it (20 cycles), with 64 cycles
+to spare. The model has no VL tables, adaptive routing, discards or resets.
+Its window uses the rank described in Dependent requests, which raises the
+uniform case to the figures given in Sizing. Every packet of a lane in the
+congested cases is for output 7, so a lane there never has more than one packet
+that can bid, and the rank leaves those cases as they were.
 
 .. list-table::
    :header-rows: 1
@@ -493,8 +496,8 @@ can bid.
      - No guard
    * - 256-byte packets to uniform outputs on 8 VLs, 400 Gb/s offered, 256 blocks of credit per VL: least output, beats a cycle
      - at least 0.78 (requirement)
-     - 0.818 to 0.824 (mean 0.831 to 0.832), no reservation made
-     - 0.818 to 0.824 without credit
+     - 0.829 to 0.835 (mean 0.843 to 0.844), no reservation made
+     - 0.829 to 0.835 without credit
    * - One 4,160-byte packet from input 0, congested output: cycles to its commit
      - at most 500
      - 373
@@ -925,10 +928,11 @@ are without it. An output can also be given no credit on a VL, which masks
 every request for it in the round. The model leaves out candidate ranking,
 replay room, VL weights and tables, adaptive routing, management traffic,
 discards, resets, slow packets, output availability, the input buffer's banks,
-control beats and latency. Its figures for the design described here, with the
-round using the registered matches of the round just ahead, are below, beside
-the loop exactly as first planned. Figures for uniform traffic are ranges over
-seeds 1 to 3 unless a single seed is named.
+control beats and latency. The figures below are those that
+``make model-start`` prints for the design described here, with the round
+using the registered matches of the round just ahead, beside the loop exactly
+as first planned. Figures for uniform traffic are ranges over seeds 1 to 3
+unless a single seed is named.
 
 .. list-table::
    :header-rows: 1
@@ -957,7 +961,7 @@ seeds 1 to 3 unless a single seed is named.
    * - 128-byte packets to uniform outputs on 8 VLs, seed 1: least output, beats a cycle
      -
      - 0.830
-     - 0.506 (without the dependent mask, over 10,000 cycles)
+     - 0.823 (with the dependent mask)
    * - One flow of 128-, 256-, 384- or 4,160-byte packets: fraction of the offered load carried
      - at least 0.99
      - 1.0000
@@ -975,22 +979,24 @@ The design meets the requirement's 0.78 on every seed in the model, and the
 0.80 that leaves margin for what the model leaves out. The mean output stays
 below the offered 0.868, so in the switch credit holds the senders at about
 0.84 beat a cycle (388 Gb/s). A round that ignored the round just ahead would
-lose more than half of its matches with 2-beat packets at commit, which is
-why the round uses the registered iteration-1 matches. The rank lets a lane
+lose more than half of its matches with 2-beat packets at commit, which is why
+the round uses the registered iteration-1 matches. The rank lets a lane
 present a packet for another output while a packet that failed waits. On seed
-1 the least output carries 0.835 with the rank and 0.825 with the oldest packet
-first. With the oldest
-packet first, none of the 12 packets for idle outputs in the last row commits,
-and neither do they behind three packets for three outputs without credit. The
-rank commits them all within 50 cycles in both cases. With three packets of
-two beats, pacing leaves gaps, and the oldest packet first also commits all 12,
-within 73 cycles.
-Steering each input's lanes to different outputs in the window would add about
-0.01 more (0.847 on seed 1), but it puts a chain across the nine lanes into
-the window's one-cycle request path, so it is not built. Four slots per lane are exactly enough for
-single flows. If the window saw each commit one cycle later, one flow of
-128-byte packets would carry 0.92 of its offered load. The staging FIFOs
-never overflowed, also with the transmit side not ready one cycle in eight.
+1 the least output carries 0.835 with the rank and 0.825 with the oldest
+packet first. With the oldest packet first, none of the 12 packets for idle
+outputs in the last row commits, and neither do they behind three packets for
+three outputs without credit. The rank commits them all within 50 cycles in
+both cases. With three packets of two beats, pacing leaves gaps, and the
+oldest packet first also commits all 12, within 73 cycles. Steering each
+input's lanes to different outputs in the window would add about 0.01 more
+(0.847 on seed 1), but it puts a chain across the nine lanes into the window's
+one-cycle request path, so it is not built. Four slots per lane are exactly
+enough for single flows. If the window saw each commit one cycle later, one
+flow of 128-byte packets would carry 0.92 of its offered load. The staging
+FIFOs never overflowed in these runs. They did not overflow either with the
+transmit side not ready one cycle in eight, which ``make model-start`` does
+not run (``python3 model/start/start_path.py --design ahead=passing
+dependents=matched window=failed_last stall=0.125 --seeds 1``).
 
 Start path signals
 ------------------

@@ -46,7 +46,7 @@ FIRST_LANE = first_at_or_after(NUM_LANES)
 class Design:
     def __init__(self, loop=2, seen=1, slots=4, stage_depth=STAGE_DEPTH, stall=0.0,
                  ahead="blind", dependents="booking", fresh=False, iterations=2,
-                 lanes="oldest", classes=True, tiers=True, guard=False,
+                 lanes="oldest", classes=True, tiers=True, window="oldest", guard=False,
                  starve_limit=STARVE_LIMIT, reserve_limit=RESERVE_LIMIT, track_dependents=False):
         self.loop = loop
         self.seen = seen
@@ -60,6 +60,7 @@ class Design:
         self.lanes = lanes
         self.classes = classes
         self.tiers = tiers
+        self.window = window
         self.guard = guard
         self.starve_limit = starve_limit
         self.reserve_limit = reserve_limit
@@ -137,6 +138,9 @@ class Partners:
 
 
 class Uniform:
+    blocked = frozenset()
+    script = None
+
     def __init__(self, beats, load):
         self.beats = beats
         self.load = load
@@ -152,6 +156,9 @@ class Uniform:
 
 
 class Flows:
+    blocked = frozenset()
+    script = None
+
     def __init__(self, flows, beats, load, lane=0, credits=None, extra=None):
         self.flows = dict(flows)
         self.beats = beats
@@ -165,6 +172,24 @@ class Flows:
 
     def packet(self, rnd, port):
         return self.lane, self.flows[port], self.beats
+
+
+class Script:
+    """Packets sent in given cycles, with outputs that give no credit on some VLs"""
+
+    load = 1.0
+    beats = 1
+    extra = {}
+
+    def __init__(self, packets, blocked):
+        self.packets = {}
+        for cycle, port, lane, dest, beats in packets:
+            self.packets.setdefault(cycle, []).append((port, lane, dest, beats, 2 * beats))
+        self.blocked = frozenset(blocked)
+        self.script = self.packets
+
+    def sources(self):
+        return sorted({sent[0] for packets in self.packets.values() for sent in packets})
 
 
 def iterate(by_output, used_in, used_out, grant_ptr, accept_ptr, class_vl, tier_lane):
@@ -233,7 +258,10 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
 
     # Packet fields
     p_in, p_lane, p_dest, p_beats, p_credits = [], [], [], [], []
-    p_shown, p_commit = [], []
+    p_shown, p_commit, p_rank, p_pred, p_broken = [], [], [], [], []
+    ranked = 0
+    failed_last = design.window == "failed_last"
+    blocked = traffic.blocked
 
     # Inputs and windows
     sources = traffic.sources()
@@ -292,6 +320,9 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
         p_credits.append(credits)
         p_shown.append(NEVER)
         p_commit.append(-1)
+        p_rank.append(0)
+        p_pred.append(-1)
+        p_broken.append(False)
         queue[port][lane].append(len(p_in) - 1)
         refill.add((port, lane))
         cells[port] += beats
@@ -301,15 +332,20 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
     for cycle in range(total):
         measuring = cycle >= warmup
 
-        # Offer paced packets, and the single packets due now
-        for port in sources:
-            tokens[port] += step
-            while tokens[port] >= 1.0:
-                tokens[port] -= 1.0
-                lane, dest, beats = traffic.packet(rnd, port)
-                offer(port, lane, dest, beats, traffic.credits)
-                if cells[port] > peak_cells:
-                    peak_cells = cells[port]
+        # Offer paced packets or the script's packets, and the single packets due now
+        if traffic.script is not None:
+            offered = traffic.script.get(cycle, [])
+        else:
+            offered = []
+            for port in sources:
+                tokens[port] += step
+                while tokens[port] >= 1.0:
+                    tokens[port] -= 1.0
+                    offered.append((port,) + traffic.packet(rnd, port) + (traffic.credits,))
+        for (port, lane, dest, beats, credits) in offered:
+            offer(port, lane, dest, beats, credits)
+            if cells[port] > peak_cells:
+                peak_cells = cells[port]
         for (port, lane, dest, beats, credits) in traffic.extra.get(cycle, ()):
             pid = offer(port, lane, dest, beats, credits)
             watched[pid] = dict(input=port, arrival=cycle, short=None, reserved=None, commit=None)
@@ -369,7 +405,8 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
             if guard and holder and holder[2] != pid:
                 masked += 1
                 continue
-            if short or in_busy[inp] or p_beats[pid] > out_room[out]:
+            if (short or in_busy[inp] or p_beats[pid] > out_room[out]
+                    or (out, lane) in blocked):
                 masked += 1
                 continue
             if kept_out and pid in kept_out:
@@ -537,7 +574,10 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
 
         # Register each lane's request for the next round
         # A presented packet is held until the window can know its outcome, and a dependent waits
-        # for the first round that can commit it after its predecessor's beats.
+        # for the first round that can commit it after its predecessor's beats. A pending packet
+        # whose predecessor failed is broken and ends every chain. With failed_last a packet whose
+        # presentation failed goes behind every other packet of its lane in the cycle its outcome
+        # is known, and a refill goes behind that.
         shown_round = cycle + 1
         known = cycle - resolve
         requests = []
@@ -548,31 +588,47 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
                 lane += 1
                 if not slots_now:
                     continue
-                choice = -1
-                choice_pred = -1
+                bids = []
                 before = {}
+                for pid in slots_now:
+                    if p_shown[pid] == known:
+                        for later in slots_now:
+                            pred = p_pred[later]
+                            if p_shown[later] > known and pred >= 0 and (pred == pid
+                                                                         or p_broken[pred]):
+                                p_broken[later] = True
+                        if failed_last:
+                            ranked += 1
+                            p_rank[pid] = ranked
                 for pid in slots_now:
                     dest = p_dest[pid]
                     prior = before.get(dest, -1)
                     if p_shown[pid] > known:
-                        before[dest] = pid if use_deps and prior != BLOCKED else BLOCKED
+                        linked = use_deps and prior != BLOCKED and not p_broken[pid]
+                        before[dest] = pid if linked else BLOCKED
                         continue
                     before[dest] = BLOCKED
                     if prior == BLOCKED or (prior >= 0 and
                                             shown_round < p_shown[prior] + p_beats[prior]):
                         continue
-                    if choice < 0 or dest not in asked:
-                        choice = pid
-                        choice_pred = prior
-                        if not distinct or dest not in asked:
+                    bids.append((pid, prior))
+                if failed_last:
+                    bids.sort(key=lambda bid: p_rank[bid[0]])
+                if not bids:
+                    continue
+                choice, choice_pred = bids[0]
+                if distinct:
+                    for pid, prior in bids:
+                        if p_dest[pid] not in asked:
+                            choice, choice_pred = pid, prior
                             break
-                if choice >= 0:
-                    p_shown[choice] = shown_round
-                    if distinct:
-                        asked.add(p_dest[choice])
-                    requests.append((inp, lane, choice, choice_pred, p_dest[choice]))
-                    if choice_pred >= 0:
-                        dependent += 1
+                    asked.add(p_dest[choice])
+                p_shown[choice] = shown_round
+                p_pred[choice] = choice_pred
+                p_broken[choice] = False
+                requests.append((inp, lane, choice, choice_pred, p_dest[choice]))
+                if choice_pred >= 0:
+                    dependent += 1
         stats["requests"] += len(requests)
 
         # Refill free slots in arrival order
@@ -580,11 +636,15 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
             waiting = queue[inp][lane]
             slots_now = window[inp][lane]
             while waiting and len(slots_now) < slots:
+                ranked += 1
+                p_rank[waiting[0]] = ranked
                 slots_now.append(waiting.popleft())
         refill.clear()
 
     stats["dependent"] = dependent
     stats["watched"] = [watched[pid] for pid in sorted(watched)]
+    stats["commit_cycle"] = p_commit
+    stats["dest"] = p_dest
     return [carried[out] / cycles for out in range(NUM_PORTS)], peak_cells, stats
 
 
@@ -602,14 +662,16 @@ PLAN = Design()
 
 # The design as built: the round uses the registered iteration-1 matches of the
 # round just ahead, and a dependent waits for its predecessor's match
-BUILT = Design(ahead="passing", dependents="matched")
+BUILT = Design(ahead="passing", dependents="matched", window="failed_last")
 
 VARIATIONS = [
     ("plan as written", PLAN, 2, ("400 Gb/s", "full")),
     ("plan, dependents matched", Design(dependents="matched"), 1, ("400 Gb/s",)),
-    ("built, distinct outputs", Design(ahead="passing", lanes="distinct", dependents="matched"),
-     2, ("400 Gb/s",)),
+    ("built, distinct outputs", Design(ahead="passing", lanes="distinct", dependents="matched",
+                                       window="failed_last"), 2, ("400 Gb/s",)),
     ("built", BUILT, 1, ("400 Gb/s",)),
+    ("built, oldest packet first", Design(ahead="passing", dependents="matched"), 2,
+     ("400 Gb/s",)),
 ]
 
 
@@ -618,7 +680,8 @@ def uniform_cases(args):
     for load_name in LOADS:
         cases.append(("two-cycle loop", "built", BUILT, 2, load_name, args.seeds))
     cases.append(("three-cycle loop", "built", Design(loop=3, ahead="passing",
-                                                       dependents="matched"), 2, "400 Gb/s",
+                                                       dependents="matched",
+                                                       window="failed_last"), 2, "400 Gb/s",
                   args.seeds[:2]))
     if not args.no_variations:
         for variant, design, beats, load_names in VARIATIONS:
@@ -656,7 +719,7 @@ def run_flows(args):
     cases.append(("32 flows in a permutation, 1-beat packets", "built", BUILT,
                   Flows(derangement(random.Random(7)), 1, LINE_LOAD)))
     if not args.no_variations:
-        late = Design(seen=2, ahead="passing", dependents="matched")
+        late = Design(seen=2, ahead="passing", dependents="matched", window="failed_last")
         cases.append(("one flow, 1-beat packets, commit seen a cycle later", "built", late,
                       Flows({0: 1}, 1, LINE_LOAD)))
         cases.append(("one flow, 2-beat packets, commit seen a cycle later", "built", late,
@@ -670,9 +733,43 @@ def run_flows(args):
     return rows
 
 
+def blocked_head(beats, blocked_outputs, idle_outputs):
+    # Three packets for outputs without credit on lane 2, then twelve for idle outputs
+    packets = []
+    for index in range(3):
+        packets.append((index, 1, 2, blocked_outputs[index % len(blocked_outputs)], beats))
+    for index in range(12):
+        packets.append((3 + index, 1, 2, idle_outputs[index % len(idle_outputs)], beats))
+    return Script(packets, {(out, 2) for out in blocked_outputs})
+
+
+def run_blocked(args):
+    rows = []
+    cases = [
+        ("three 1-beat packets for output 7", blocked_head(1, [7], [2, 3, 4, 5])),
+        ("three 1-beat packets for outputs 5, 6 and 7", blocked_head(1, [5, 6, 7], [0, 2, 3, 4])),
+        ("three 2-beat packets for output 7", blocked_head(2, [7], [2, 3, 4, 5])),
+    ]
+    designs = [("built", BUILT)]
+    if not args.no_variations:
+        designs.append(("oldest first", Design(ahead="passing", dependents="matched")))
+    for name, traffic in cases:
+        for variant, design in designs:
+            _, _, stats = simulate(design, traffic, 1500, 0, args.seeds[0])
+            idle = [cycle for pid, cycle in enumerate(stats["commit_cycle"])
+                    if (stats["dest"][pid], 2) not in traffic.blocked]
+            sent = sum(1 for cycle in idle if cycle >= 0)
+            last = max(idle) if sent == len(idle) else None
+            timing = f"the last in cycle {last}" if last is not None else "in 1,500 cycles"
+            print(f"  {name}, {variant}: {sent} of {len(idle)} packets for idle outputs "
+                  f"committed {timing}", flush=True)
+            rows.append((name, variant, design, sent, len(idle), last))
+    return rows
+
+
 # Credit: ample partners, and one congested partner that frees 8 blocks every 16 cycles of
 # an 80-block window
-GUARDED = Design(ahead="passing", dependents="matched", guard=True)
+GUARDED = Design(ahead="passing", dependents="matched", window="failed_last", guard=True)
 AMPLE = Credit(256)
 CONGESTED_OUTPUT = 7
 CONGESTED = Credit(80, drain=8, period=16, outputs={CONGESTED_OUTPUT})
@@ -796,9 +893,10 @@ def main():
             for seed in args.seeds:
                 rates, peak, stats = simulate(design, Uniform(args.beats, LOADS[load_name]),
                                               args.cycles, args.warmup, seed)
+                counts = {name: value for name, value in stats.items() if isinstance(value, int)}
                 print(f"  {load_name}, seed {seed}: least output {min(rates):.3f}, mean "
                       f"{sum(rates) / len(rates):.3f} beat a cycle, peak input queue {peak} "
-                      f"cells, {stats}", flush=True)
+                      f"cells, {counts}", flush=True)
         return 0
 
     # Run uniform traffic
@@ -810,6 +908,10 @@ def main():
     # Run single flows and the permutation
     print("Flows at 400 Gb/s", flush=True)
     flows = run_flows(args)
+
+    # Run a lane whose head packets never get credit
+    print("Packets for idle outputs behind packets without credit, one input lane", flush=True)
+    blocked = run_blocked(args)
 
     # Run credit and the starvation guard
     print(f"Credit and the starvation guard, after {STARVE_LIMIT} cycles short of credit",
@@ -833,6 +935,12 @@ def main():
         print(f"{name:55s} {variant:9s} {worst:.4f} of offered")
         if design is BUILT and worst < 1.0 - FLOW_TOLERANCE:
             missed.append(f"{name} carries {worst:.4f} of offered")
+    print()
+    for name, variant, design, sent, count, last in blocked:
+        timing = f"last in cycle {last}" if last is not None else "not all"
+        print(f"{name:55s} {variant:13s} {sent:2d} of {count} committed, {timing}")
+        if design is BUILT and sent < count:
+            missed.append(f"{name}: {count - sent} packets for idle outputs never commit")
     print()
     for case, result, note in credit_rows:
         print(f"{case:65s} {result:14s} {note}")

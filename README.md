@@ -158,7 +158,7 @@ Figures from the team simulator unless the row says otherwise.
 | Receive link layer at 450 MHz, slow corner | met | +124.1 ps, +22 ps estimated, on the previous release's sources, before its position became an input | `make synth-unit UNIT=iw_rx_link` |
 | Credit starvation, 8 ports: a 4,160-byte packet behind two flows of 64-byte packets at an output whose partner frees 8 blocks every 16 cycles | leaves within 1,000 cycles of its arrival while the small flows go on | the largest packet left 409 cycles after it came in on both builds, while 75 and 72 small packets of inputs 1 and 2 left meanwhile and 257 and 241 in the next 1,000 cycles | `make test` (`credit_starve.default`, `credit_starve.base`) |
 | Mutant table, 32 single-line faults | every row killed, proved equivalent or one of at most two waivers | 29 of 32 killed, m20 proved equivalent at 4 ports, m03 and m37 survive the allocator's unit test and are listed as known issues | `make mutants` |
-| Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.829 to 0.835 beat a cycle over 50,000 cycles (seeds 1 to 3), mean 0.843 to 0.844; 0.825 on seed 1 with each lane presenting its oldest packet that can bid; 0.743 to 0.747 with a three-cycle loop; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry all of the offered load; the 12 packets for idle outputs behind three packets without credit in one lane commit within 50 cycles; the loop as first planned gives 0.778; with credit and the starvation guard, in the model before the window's rank, the uniform case carries the same as without the guard and makes no reservation, and a 4,160-byte packet behind 64-byte flows at a congested output commits 373 cycles after its first credit refusal, where it starves without the guard | `make model-start` |
+| Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.829 to 0.835 beat a cycle over 50,000 cycles (seeds 1 to 3), mean 0.843 to 0.844; 0.825 on seed 1 with each lane presenting its oldest packet that can bid; 0.743 to 0.747 with a three-cycle loop; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry all of the offered load; the 12 packets for idle outputs behind three packets without credit in one lane commit within 50 cycles; the loop as first planned gives 0.778; with credit and the starvation guard the uniform case gives the same 0.829 to 0.835 and makes no reservation, and a 4,160-byte packet behind 64-byte flows at a congested output commits 373 cycles after its first credit refusal, where it starves without the guard | `make model-start` |
 | Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
 | Link pipeline model | no error, no deadlock | 414,440 states, all properties hold | `make model` |
 
