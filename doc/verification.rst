@@ -1318,7 +1318,7 @@ replay room never limit the traffic, because the model leaves them out, and
 the staging FIFOs are popped every cycle. After 1,000 cycles of warm-up, every
 output must carry at least 0.78 beat a cycle over 10,000 cycles, which is the
 requirement's figure. The test prints each output's figure and, beside the
-least, the start path model's 0.818 to 0.824 for the same traffic over
+least, the start path model's 0.829 to 0.835 for the same traffic over
 50,000 cycles.
 
 All three take ``+seed=N``. To follow a case, add ``+trace_until=C`` with

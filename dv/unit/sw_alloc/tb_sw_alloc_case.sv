@@ -50,8 +50,8 @@ module tb_sw_alloc_case
   localparam real LINE_LOAD = 400.0 / 460.8;
   // Requirement for the least loaded output, and the start path model's range for reference
   localparam real RATE_BAR = 0.78;
-  localparam real MODEL_LOW = 0.818;
-  localparam real MODEL_HIGH = 0.824;
+  localparam real MODEL_LOW = 0.829;
+  localparam real MODEL_HIGH = 0.835;
 
   // DUT ports
   logic                                                         rst_n;
