@@ -368,7 +368,7 @@ Make target                                                         Worst       
 ``make synth-unit UNIT=iw_port``                                    -407.4      -105        201,364       digest b6d21eb4ad8a
 ``make synth-unit UNIT=iw_order_window``                            -34.5       -72         37,020        digest 211733688c55
 ``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        before the last lane queue and credit changes
-``make synth-unit UNIT=iw_sw_alloc``                                -1,575.7    -1,240      2,599,453     scheduled starts
+``make synth-unit UNIT=iw_sw_alloc``                                -2,634.2    -1,931      3,067,692     digest c7a3465f54ce
 ``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``          -108.5      -48         41,588        see below
 ==================================================================  ==========  ==========  ============  ===========
 
@@ -497,34 +497,41 @@ not tuned further.
 Allocator
 ~~~~~~~~~
 
-The allocator for scheduled starts was synthesized at 32 ports with its
-repeated modules kept (sources digest ``95e23c25bb9d`` in ``summary.txt`` for
-the first run, then the sources with the one-hot match and the registered
-staging room). The later changes to the accept's tiers, the refunds and the
-pass tags have not been synthesized. The second run took 327 s and 2.1 GB at
-its peak. It misses the
-2,222 ps clock by 1,575.7 ps by the timing report and by 1,240 ps by the
-estimate, with 18,396 failing endpoints. The worst groups are these:
+The allocator was synthesized at 32 ports with its repeated modules kept, on
+the sources with the credit starvation guard (digest ``c7a3465f54ce`` in
+``summary.txt``) and with every input at its driver's figure in the table of
+set ports above. The run took 1,290 s of wall time on a loaded machine, 354 s
+of CPU time and 3.1 GB at its peak. It misses the 2,222 ps clock by 2,634.2 ps
+by the timing report and by 1,931 ps by the estimate, with 31,175 failing
+endpoints. The worst groups are these:
 
 =========================================  ===============================  ==========
 Start                                      End                              Slack (ps)
 =========================================  ===============================  ==========
-``u_commit.out_count_r``                   ``u_round.tier_lane_r``          -1,575.7
-``u_commit.out_count_r``                   ``u_round.o_ahead``              -1,485.9
-``u_commit.out_count_r``                   ``u_round.grant_ptr_r``          -1,407.3
-``i_port_rst``                             ``u_commit.booked_r``            -1,266.5
-``i_port_rst``                             ``u_commit.done_gen_r``          -1,136.3
+``u_commit.o_upd_valid``                   ``u_round.tier_lane_r``          -2,634.2
+``u_commit.o_upd_valid``                   ``u_round.o_ahead``              -2,599.5
+``u_commit.o_upd_valid``                   ``u_round.accept_ptr_r``         -2,535.7
+``u_commit.o_upd_valid``                   ``u_round.grant_ptr_r``          -2,467.8
+``i_req``                                  ``u_starve.trk_out_r``           -979.6
+``i_link_up``                              ``u_starve.res_in_r``            -919.4
 =========================================  ===============================  ==========
 
-The first cycle of the loop is too long. The booking counts pass through the
-check of the round just ahead's matches and their output's busy flags before
-the request stage, which reaches the grant about 1.75 ns after the clock, and
-the grant, the accept and the next round's favoured lane follow. In the second
-cycle the port reset reaches the commit through the VL arbiter's clear and its
-weight state, which the commit checks read as they are updated. The loop has
-not been lengthened. Taking the one-hot matches into the ahead check,
-registering the arbiter's clear, and moving the favoured-lane pick out of the
-cycle are the next steps.
+The first cycle of the loop is too long. The commit's update of an output's
+VL arbiter reaches the arbiter's weight state and, through the VL weight
+check, the request stage in the same cycle, and the grant, the accept, the
+check of the round just ahead and the next round's favoured lane follow. A
+run on the sources before the guard, with the same constraints, gave
+-2,656.6 ps (-1,999 ps estimated, 2,781,176 cells) on the same path. The
+first run of the scheduled-start allocator, before the accept's tiers, the
+refunds, the pass tags and the VL weight check, gave -1,575.7 ps under
+constraints that timed every input at ``register_delay``. The guard's
+trackers and reservations fail on their own on paths from ``i_req`` and
+``i_link_up``. With the inputs at their drivers' figures, the worst path from
+an input into the loop's own registers fails by 72.2 ps (``i_req`` to
+``u_round.round_r``, on the sources before the guard). The loop
+has not been lengthened. Registering the arbiter's update before the weight
+check, taking the one-hot matches into the ahead check and moving the
+favoured-lane pick out of the cycle are the next steps.
 
 One port
 ~~~~~~~~

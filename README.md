@@ -150,7 +150,7 @@ Figures from the team simulator unless the row says otherwise.
 | Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | missed: 296.8 Gb/s at the weakest output (296.8 to 308.0), default build, on sources before the allocator's last fix (dependents that can only fail no longer count as waiting at the VL arbiter); 250.1 before the allocator's last two changes and 159.8 on the previous start path | `make targets` (`throughput.default`) |
 | Line rate, 128-byte packets, 32 ports, a permutation on one VL | every output within 1% of the offered 400 Gb/s | not measured on this release; one flow of single-beat packets commits every cycle and one of 2-beat packets every other cycle in the allocator's unit test (`sw_alloc_flow`) | `make targets` (`line_rate.default`) |
 | Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed on the previous start path: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build; not measured on this release; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
-| Allocator at 450 MHz, slow corner, 32 ports | met | missed by 1,575.7 ps (-1,240 ps estimated, 2,599,453 cells) in the first cycle of the allocation loop, on sources before its last three changes | `make synth-unit UNIT=iw_sw_alloc` |
+| Allocator at 450 MHz, slow corner, 32 ports | met | missed by 2,634.2 ps (-1,931 ps estimated, 3,067,692 cells) in the first cycle of the allocation loop, with every input at its driver's figure, on this release's sources with the credit starvation guard; the guard's own trackers fail by up to 979.6 ps from `i_req` and `i_link_up` | `make synth-unit UNIT=iw_sw_alloc` |
 | One port at 450 MHz, slow corner, 32 ports | met | missed by 407.4 ps (-105 ps estimated) with the allocator, monitor and register inputs at their neighbours' delays, worst in the input buffer's lane queues, on sources digest b6d21eb4ad8a | `make synth-unit UNIT=iw_port` |
 | Ordering window at 450 MHz, slow corner, 32 ports | met | missed by 34.5 ps (-72 ps estimated, 37,020 cells) with its inputs at their neighbours' delays, on sources digest 211733688c55, only on the outputs that the port reset clears | `make synth-unit UNIT=iw_order_window` |
 | Transmit link layer with retry at 450 MHz, slow corner | met | missed by 116.4 ps (-42 ps estimated, 16 failing endpoints) with its inputs at their neighbours' delays; `i_link_up` to `o_tx_valid` cannot meet its budgets under the specification's cycle rules (Iwate-SW synthesis, "Transmit link layer") | `make synth-unit UNIT=iw_tx_link` |
@@ -190,15 +190,16 @@ or a weakness found by reasoning or review. The tests named here are listed in
   input's buffer filled and its host waited for credit (`make targets`,
   `line_rate.default`). The single-flow phase was not reached to a verdict,
   and the saturated-throughput test was not run to a verdict.
-- The allocator misses 450 MHz by 1,575.7 ps (`make synth-unit
-  UNIT=iw_sw_alloc`, on sources before its last three changes). The first
-  cycle of the allocation loop, from the booking counts through the previous
-  round's match check, the request stage, the grant, the accept and the
-  favoured-lane pick, is about 1.6 ns too long, and the request stage has
-  since taken on the VL weight check. In the commit cycle the port reset
-  reaches the commit through the VL arbiter's clear. The loop was not
-  lengthened, because the start path model gives 0.743 to 0.747 with a
-  three-cycle loop, under the 0.78 required.
+- The allocator misses 450 MHz by 2,634.2 ps (-1,931 ps estimated, `make
+  synth-unit UNIT=iw_sw_alloc`), with every input timed at its driver's
+  figure plus the crossing between units and `i_link_up` at the chip port's
+  budget plus its gating. The first cycle of the allocation loop, from the
+  commit's update of the VL arbiter through the VL weight check, the request
+  stage, the grant, the accept and the favoured-lane pick, is about 2.6 ns
+  too long. The credit starvation guard's trackers and reservations fail by
+  up to 979.6 ps on their own paths from `i_req` and `i_link_up`. The loop
+  was not lengthened, because the start path model gives 0.743 to 0.747 with
+  a three-cycle loop, under the 0.78 required.
 - One port misses 450 MHz by 407.4 ps (-105 ps estimated, `make synth-unit
   UNIT=iw_port`), worst in the input buffer's lane queues, free counts and
   the window's pop lane decode. The transmit link misses by 116.4 ps on its
@@ -215,10 +216,9 @@ or a weakness found by reasoning or review. The tests named here are listed in
   load in its long-packet phases (95.5% from 97.9% with 4,160-byte packets on
   the low table, 86.3% from 95.7% with mixed packets and an 8 KB high limit),
   not traced.
-- The credit starvation guard has not been synthesized. Its trackers and
-  reservations are registered and masked in the request stage beside the
-  credit precheck, but the mask adds one term to the request stage's AND.
-  A packet that its partner's credit can never cover closes its VL at that
+- The credit starvation guard's reservations are registered and masked in
+  the request stage beside the credit precheck, and the mask adds one term to
+  the request stage's AND. A packet that its partner's credit can never cover closes its VL at that
   output for up to 512 of every 768 cycles until it is discarded, as
   specified. In the start path model output 7 then carries 0.222 beat a cycle
   where it carries 0.501 without the guard (`make model-start`). A reserved
