@@ -946,7 +946,6 @@ An access in the first cycle after reset         Completes normally with reset v
 ``PORT_RESET`` set while the port transfers      As a reset during a transfer.
 ``MTX_CTRL.GO`` written while busy               Ignored, ``o_pslverr`` high.
 ``MTX_DATA`` written while GO is set             Ignored, ``o_pslverr`` high.
-``IRQ_STATUS`` clear and an event of its cause   The cause stays set.
 ``ECC_LOG`` or ``CRC_LOG`` clear and an error    The new error is logged.
 ``MTX_CTRL.CANCEL`` as the port comes up         The packet is withdrawn or sent whole, never in
                                                  part. ``CANCELLED`` tells which.
