@@ -93,6 +93,8 @@ module tb_crc32;
     end
 
     // Check the result port
+    // The outputs hold their power-up values until the first edge with reset low, so
+    // nothing is checked before reset_seen is set.
     if (reset_seen && $isunknown(out_valid)) begin
       errors++;
       $error("cycle %0d: o_valid is unknown", cycle);
@@ -117,7 +119,7 @@ module tb_crc32;
         end
       end
       void'(pending.pop_front());
-    end else if (out_valid === 1'b1) begin
+    end else if (reset_seen && out_valid === 1'b1) begin
       errors++;
       $error("cycle %0d: result with no packet due", cycle);
     end
