@@ -170,6 +170,13 @@ module tb_ram_case #(
       do_write   = ($urandom_range(99) < write_percent);
       do_read    = ($urandom_range(99) < read_percent) && (TWO_PORT || !do_write);
       next_write = ADDR_W'($urandom_range(DEPTH - 1));
+
+      // Aim some writes without a read at the address last read, because at the larger
+      // depths a random address meets it too rarely to reach the hold case at every seed
+      if (do_write && !do_read && $urandom_range(99) < 5) begin
+        next_write = read_addr;
+      end
+
       wr_en   <= do_write;
       wr_addr <= next_write;
       wr_data <= random_word();
