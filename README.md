@@ -281,6 +281,11 @@ or a weakness found by reasoning or review. The tests named here are listed in
 - `link_pair` fails at Verilator seed 3 with "port 1 replayed LSN 1299 out of
   go-back-N order", as it did on the previous release, not traced. CI runs
   seed 1.
+- The 8-port top-level tests were run at seeds 2 and 3 on both builds before
+  the starvation guard and the buffer's verdict reserve were merged, with no
+  failure beyond the known ones. 34 of the 68 tests are directed tests whose
+  runs do not depend on the seed (their traffic signatures are the same at
+  seeds 2 and 3), so other seeds add nothing there.
 - `retry_link_drop` and `adaptive_no_credit` drop links with a direct call
   from the test thread, which can run before the hosts' step of the same
   edge, so the beat that the test judges the drop by may be off by one. Both
