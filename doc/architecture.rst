@@ -594,29 +594,38 @@ by the request stage like the credit precheck, and nothing is added to the
 allocation loop. The behaviour seen at the ports, with its bounds, is given in
 the Iwate-SW interface specification (Output arbitration, Credit starvation).
 
-The request stage marks a lane short when its request is a normal request for
-a data packet and no candidate's credit level covers the packet. A dependent
+The request stage marks a lane short when its request is a normal request for a
+data packet and no candidate's credit level covers the packet. A dependent
 request is never marked short, because its packet cannot commit before the
-older packets of its block, and a reservation held for it would mask them.
-An input whose tracker is free takes the first short lane at or after its
-track pointer, which then moves past that lane. The tracker keeps the lane,
-the packet's slot and generation, the output and VL of the request's first
-valid candidate, and a count of cycles. It keeps the packet until the packet
-commits or leaves its slot, even through cycles in which credit covers it,
-because the small packets can take that credit before the large packet wins a
-round.
+older packets of its block, and a reservation held for it would mask them. The
+short flags and the requests of the data lanes reach the guard late in the
+cycle, so they are registered in ``iw_alloc_starve`` first, together with each
+lane's first valid candidate. A lane whose slot the registered commit names in
+that cycle is not registered as short. An input whose tracker is free takes the
+first registered short lane at or after its track pointer, which then moves
+past that lane, unless the registered commit of the current cycle names that
+lane and slot. Tracking therefore starts one cycle after the request that was
+short. The tracker keeps the lane, the packet's slot and generation, the output
+and VL of the request's first valid candidate, and a count of cycles. It keeps
+the packet until the packet commits or leaves its slot, even through cycles in
+which credit covers it, because the small packets can take that credit before
+the large packet wins a round.
 
-Once the count reaches ``STARVE_CYCLES``, the tracker claims its output and
-VL. Each output and VL without a reservation grants one claim a cycle, the
-first at or after its claim pointer over the inputs, and the pointer moves
-past the winner. The tracker then counts the cycles of its reservation. A
-registered mask per output and class is handed to the request stage, and
-there every request at that output on that class is masked except the tracked
-packet's own, which the request stage knows by its lane, slot and generation.
-A masked request does not count as waiting at the output's ``iw_vl_arb``, as a
-request short of credit does not, so the reserved VL holds no pass open while
-its credit builds. The management lane and the output's other VLs are not
-masked.
+Once the count reaches ``STARVE_CYCLES``, the tracker claims its output and VL.
+Each output and VL without a reservation grants one claim a cycle, the first at
+or after its claim pointer over the inputs, and the pointer moves past the
+winner. A discard of the tracked packet, a reset of its input or output and a
+fall of the output's link are seen late in the cycle, so they are left out of
+the claim and cancel the winner's grant instead, and the pointer then stays
+where it was. After a discard or an input reset the output's other claims wait
+one cycle, because the winner's tracker lets go in that cycle. The tracker then
+counts the cycles of its reservation. A registered mask per output and class is
+handed to the request stage, and there every request at that output on that
+class is masked except the tracked packet's own, which the request stage knows
+by its lane, slot and generation. A masked request does not count as waiting at
+the output's ``iw_vl_arb``, as a request short of credit does not, so the
+reserved VL holds no pass open while its credit builds. The management lane and
+the output's other VLs are not masked.
 
 The claim is decided from registered trackers and reservations, and the request
 stage sees the reservation in the next cycle, R. The rounds that started

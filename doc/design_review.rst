@@ -559,7 +559,7 @@ RTL was written.
      - The reservation limit ends the tracking too, and the track pointer has moved past the lane. A tracker that waits for its claim waits at most ``NUM_PORTS`` - 1 reservations of at most ``RESERVE_CYCLES`` each.
      - allocator test (its starvation phase, reservation limit)
      - built; no test has a tracker held by a packet that cannot leave
-   * - The 16-cycle bound on the start of tracking fails when the output is busy or unavailable, or when another lane of the input is short in the same cycle.
+   * - The 17-cycle bound on the start of tracking fails when the output is busy or unavailable, or when another lane of the input is short in the same cycle.
      - medium
      - The interface's bounds require the candidates' outputs to stay available and no other packet of the input to be short or tracked.
      - ``credit_starve`` (top level, bound of 1,000 cycles from arrival to departure)

@@ -698,7 +698,7 @@ short of credit or tracked, the bounds below hold. They count cycles of
    * - Event
      - Bound
    * - Tracking of P starts, if no candidate has credit for it
-     - 16 cycles after P's first beat arrives
+     - 17 cycles after P's first beat arrives
    * - P reserves its output and VL
      - ``STARVE_CYCLES`` + 2 cycles after tracking starts, if no other input holds or waits for that output and VL
    * - Other data packets on the reserved VL

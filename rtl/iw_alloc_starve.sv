@@ -40,44 +40,104 @@ module iw_alloc_starve
   localparam int DATA_LANE_W = $clog2(NUM_DATA_VLS);
 
   // Trackers, one per input
-  logic [NUM_PORTS-1:0]                                  trk_valid_r;
-  logic [NUM_PORTS-1:0]                                  trk_hold_r;
-  logic [NUM_PORTS-1:0][ DATA_LANE_W-1:0]                trk_lane_r;
-  logic [NUM_PORTS-1:0][      SLOT_W-1:0]                trk_slot_r;
-  logic [NUM_PORTS-1:0][       GEN_W-1:0]                trk_gen_r;
-  logic [NUM_PORTS-1:0][      PORT_W-1:0]                trk_out_r;
-  logic [NUM_PORTS-1:0][ DATA_LANE_W-1:0]                trk_vl_r;
-  logic [NUM_PORTS-1:0][    STARVE_W-1:0]                trk_count_r;
-  logic [NUM_PORTS-1:0][ DATA_LANE_W-1:0]                track_ptr_r;
+  logic [NUM_PORTS-1:0]                                    trk_valid_r;
+  logic [NUM_PORTS-1:0]                                    trk_hold_r;
+  logic [NUM_PORTS-1:0][ DATA_LANE_W-1:0]                  trk_lane_r;
+  logic [NUM_PORTS-1:0][      SLOT_W-1:0]                  trk_slot_r;
+  logic [NUM_PORTS-1:0][       GEN_W-1:0]                  trk_gen_r;
+  logic [NUM_PORTS-1:0][      PORT_W-1:0]                  trk_out_r;
+  logic [NUM_PORTS-1:0][ DATA_LANE_W-1:0]                  trk_vl_r;
+  logic [NUM_PORTS-1:0][    STARVE_W-1:0]                  trk_count_r;
+  logic [NUM_PORTS-1:0][ DATA_LANE_W-1:0]                  track_ptr_r;
 
-  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0]                start_pick;
-  logic [NUM_PORTS-1:0]                                  start;
-  logic [NUM_PORTS-1:0][ DATA_LANE_W-1:0]                start_lane;
-  logic [NUM_PORTS-1:0][      PORT_W-1:0]                start_out;
-  logic [NUM_PORTS-1:0][ DATA_LANE_W-1:0]                start_vl;
-  logic [NUM_PORTS-1:0]                                  start_dep;
-  logic [NUM_PORTS-1:0]                                  commit_hit;
-  logic [NUM_PORTS-1:0]                                  slot_gone;
-  logic [NUM_PORTS-1:0]                                  out_down;
-  logic [NUM_PORTS-1:0]                                  expired;
-  logic [NUM_PORTS-1:0]                                  clear;
-  logic [NUM_PORTS-1:0]                                  ripe;
-  logic [NUM_PORTS-1:0]                                  granted;
+  // Short lanes and their requests, one cycle late
+  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0]                  short_nxt;
+  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0]                  short_r;
+  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0]                  req_dep_r;
+  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][     SLOT_W-1:0] req_slot_r;
+  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][      GEN_W-1:0] req_gen_r;
+  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][     PORT_W-1:0] req_out_nxt;
+  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][     PORT_W-1:0] req_out_r;
+  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][DATA_LANE_W-1:0] req_vl_nxt;
+  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][DATA_LANE_W-1:0] req_vl_r;
+
+  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0]                  start_pick;
+  logic [NUM_PORTS-1:0]                                    start;
+  logic [NUM_PORTS-1:0][ DATA_LANE_W-1:0]                  start_lane;
+  logic [NUM_PORTS-1:0][      PORT_W-1:0]                  start_out;
+  logic [NUM_PORTS-1:0][ DATA_LANE_W-1:0]                  start_vl;
+  logic [NUM_PORTS-1:0]                                    start_dep;
+  logic [NUM_PORTS-1:0][      SLOT_W-1:0]                  start_slot;
+  logic [NUM_PORTS-1:0][       GEN_W-1:0]                  start_gen;
+  logic [NUM_PORTS-1:0]                                    commit_hit;
+  logic [NUM_PORTS-1:0]                                    slot_gone;
+  logic [NUM_PORTS-1:0]                                    out_rst;
+  logic [NUM_PORTS-1:0]                                    out_link_down;
+  logic [NUM_PORTS-1:0]                                    expired;
+  logic [NUM_PORTS-1:0]                                    ended;
+  logic [NUM_PORTS-1:0]                                    clear;
+  logic [NUM_PORTS-1:0]                                    ripe;
+  logic [NUM_PORTS-1:0]                                    granted;
 
   // Reservations, one per output and VL
-  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0]                res_valid_r;
-  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][     IN_W-1:0] res_in_r;
-  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][     IN_W-1:0] claim_ptr_r;
-  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][NUM_PORTS-1:0] claim;
-  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][NUM_PORTS-1:0] grant;
-  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0]                release_now;
+  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0]                  res_valid_r;
+  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][       IN_W-1:0] res_in_r;
+  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][       IN_W-1:0] claim_ptr_r;
+  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][  NUM_PORTS-1:0] claim;
+  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][  NUM_PORTS-1:0] grant;
+  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0][  NUM_PORTS-1:0] grant_ok;
+  logic [NUM_PORTS-1:0][NUM_DATA_VLS-1:0]                  release_now;
 
-  // Pick the short lane each free tracker takes, and its first candidate
+  // Take each lane's first candidate and drop lanes that commit or reset
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int l = 0; l < NUM_DATA_VLS; l++) begin
+        req_out_nxt[i][l] = '0;
+        req_vl_nxt[i][l]  = '0;
+        for (int k = NC - 1; k >= 0; k--) begin
+          if (i_req[i][l].cand[k].valid && (i_req[i][l].cand[k].port < PORT_W'(NUM_PORTS))) begin
+            req_out_nxt[i][l] = i_req[i][l].cand[k].port;
+            req_vl_nxt[i][l]  = i_req[i][l].cand[k].vl[DATA_LANE_W-1:0];
+          end
+        end
+        short_nxt[i][l] = i_short[i][l] && !i_port_rst[i] &&
+            !(i_commit[i].valid && (i_commit[i].lane == LANE_W'(l)) &&
+              (i_commit[i].slot == i_req[i][l].slot));
+      end
+    end
+  end
+
+  // Register the short lanes
+  // The request stage's short flags and the window's requests arrive late in the cycle, so a
+  // tracker starts from them one cycle later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      short_r    <= '0;
+      req_dep_r  <= '0;
+      req_slot_r <= '0;
+      req_gen_r  <= '0;
+      req_out_r  <= '0;
+      req_vl_r   <= '0;
+    end else begin
+      short_r   <= short_nxt;
+      req_out_r <= req_out_nxt;
+      req_vl_r  <= req_vl_nxt;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int l = 0; l < NUM_DATA_VLS; l++) begin
+          req_dep_r[i][l]  <= i_req[i][l].dep;
+          req_slot_r[i][l] <= i_req[i][l].slot;
+          req_gen_r[i][l]  <= i_req[i][l].gen;
+        end
+      end
+    end
+  end
+
+  // Pick the short lane each free tracker takes
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_track_pick
     iw_alloc_pick #(
         .N(NUM_DATA_VLS)
     ) u_track_pick (
-        .i_req  (i_short[i]),
+        .i_req  (short_r[i]),
         .i_ptr  (track_ptr_r[i]),
         .o_grant(start_pick[i])
     );
@@ -87,25 +147,30 @@ module iw_alloc_starve
     for (int i = 0; i < NUM_PORTS; i++) begin
       start_lane[i] = '0;
       start_dep[i]  = 1'b0;
+      start_slot[i] = '0;
+      start_gen[i]  = '0;
       start_out[i]  = '0;
       start_vl[i]   = '0;
       for (int l = 0; l < NUM_DATA_VLS; l++) begin
         if (start_pick[i][l]) begin
           start_lane[i] = DATA_LANE_W'(l);
-          start_dep[i]  = i_req[i][l].dep;
-          for (int k = NC - 1; k >= 0; k--) begin
-            if (i_req[i][l].cand[k].valid && (i_req[i][l].cand[k].port < PORT_W'(NUM_PORTS))) begin
-              start_out[i] = i_req[i][l].cand[k].port;
-              start_vl[i]  = i_req[i][l].cand[k].vl[DATA_LANE_W-1:0];
-            end
-          end
+          start_dep[i]  = req_dep_r[i][l];
+          start_slot[i] = req_slot_r[i][l];
+          start_gen[i]  = req_gen_r[i][l];
+          start_out[i]  = req_out_r[i][l];
+          start_vl[i]   = req_vl_r[i][l];
         end
       end
-      start[i] = !trk_valid_r[i] && !i_port_rst[i] && (i_short[i] != '0);
+      start[i] = !trk_valid_r[i] && !i_port_rst[i] && (short_r[i] != '0) &&
+          !(i_commit[i].valid && (i_commit[i].lane == LANE_W'(start_lane[i])) &&
+            (i_commit[i].slot == start_slot[i]));
     end
   end
 
   // Decide what ends each tracker
+  // Discards, port resets and the output's link are left out of the claim and applied to the
+  // grant, because they arrive late. The holder's output is the reservation's own, so the
+  // release takes the link directly.
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       commit_hit[i] = i_commit[i].valid && (i_commit[i].lane == LANE_W'(trk_lane_r[i])) &&
@@ -117,16 +182,19 @@ module iw_alloc_starve
               (i_slot_gen[i][l][trk_slot_r[i]] != trk_gen_r[i]);
         end
       end
-      out_down[i] = 1'b0;
+      out_rst[i] = 1'b0;
+      out_link_down[i] = 1'b0;
       for (int o = 0; o < NUM_PORTS; o++) begin
         if (trk_out_r[i] == PORT_W'(o)) begin
-          out_down[i] = !i_link_up[o] || i_port_rst[o];
+          out_rst[i] = i_port_rst[o];
+          out_link_down[i] = !i_link_up[o];
         end
       end
       expired[i] = trk_hold_r[i] && (trk_count_r[i] >= STARVE_W'(RESERVE_CYCLES - 1));
-      clear[i] = i_port_rst[i] ||
-          (trk_valid_r[i] && (commit_hit[i] || slot_gone[i] || out_down[i] || expired[i]));
-      ripe[i] = trk_valid_r[i] && !trk_hold_r[i] && !clear[i] &&
+      ended[i] = i_port_rst[i] ||
+          (trk_valid_r[i] && (commit_hit[i] || slot_gone[i] || out_rst[i] || expired[i]));
+      clear[i] = ended[i] || (trk_valid_r[i] && out_link_down[i]);
+      ripe[i] = trk_valid_r[i] && !trk_hold_r[i] && !commit_hit[i] &&
           (trk_count_r[i] >= STARVE_W'(STARVE_CYCLES));
     end
   end
@@ -155,15 +223,18 @@ module iw_alloc_starve
     end
   end
 
+  // Drop grants to discarded packets, ports in reset and outputs whose link is down
   always_comb begin
     granted = '0;
     for (int o = 0; o < NUM_PORTS; o++) begin
       for (int v = 0; v < NUM_DATA_VLS; v++) begin
-        granted = granted | grant[o][v];
+        grant_ok[o][v] = grant[o][v] & ~slot_gone & ~i_port_rst &
+            {NUM_PORTS{i_link_up[o] && !i_port_rst[o]}};
+        granted = granted | grant_ok[o][v];
         release_now[o][v] = !i_link_up[o] || i_port_rst[o];
         for (int i = 0; i < NUM_PORTS; i++) begin
           if (res_in_r[o][v] == IN_W'(i)) begin
-            release_now[o][v] = release_now[o][v] || clear[i];
+            release_now[o][v] = release_now[o][v] || ended[i];
           end
         end
       end
@@ -193,14 +264,10 @@ module iw_alloc_starve
           trk_lane_r[i]  <= start_lane[i];
           trk_out_r[i]   <= start_out[i];
           trk_vl_r[i]    <= start_vl[i];
+          trk_slot_r[i]  <= start_slot[i];
+          trk_gen_r[i]   <= start_gen[i];
           trk_count_r[i] <= '0;
           track_ptr_r[i] <= start_lane[i] + DATA_LANE_W'(1);
-          for (int l = 0; l < NUM_DATA_VLS; l++) begin
-            if (start_pick[i][l]) begin
-              trk_slot_r[i] <= i_req[i][l].slot;
-              trk_gen_r[i]  <= i_req[i][l].gen;
-            end
-          end
         end else if (granted[i]) begin
           trk_hold_r[i]  <= 1'b1;
           trk_count_r[i] <= '0;
@@ -221,10 +288,10 @@ module iw_alloc_starve
     end else begin
       for (int o = 0; o < NUM_PORTS; o++) begin
         for (int v = 0; v < NUM_DATA_VLS; v++) begin
-          if (grant[o][v] != '0) begin
+          if (grant_ok[o][v] != '0) begin
             res_valid_r[o][v] <= 1'b1;
             for (int i = 0; i < NUM_PORTS; i++) begin
-              if (grant[o][v][i]) begin
+              if (grant_ok[o][v][i]) begin
                 res_in_r[o][v]    <= IN_W'(i);
                 claim_ptr_r[o][v] <= (i == NUM_PORTS - 1) ? '0 : IN_W'(i + 1);
               end
