@@ -368,7 +368,7 @@ Make target                                                         Worst       
 ``make synth-unit UNIT=iw_port``                                    -407.4      -105        201,364       digest b6d21eb4ad8a
 ``make synth-unit UNIT=iw_order_window``                            -34.5       -72         37,020        digest 211733688c55
 ``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        before the last lane queue and credit changes
-``make synth-unit UNIT=iw_sw_alloc``                                -2,634.2    -1,931      3,067,692     digest c7a3465f54ce
+``make synth-unit UNIT=iw_sw_alloc``                                -3,105.7    -2,225      2,854,475     digest 36b038602d72
 ``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``          -108.5      -48         41,588        see below
 ==================================================================  ==========  ==========  ============  ===========
 
@@ -498,40 +498,42 @@ Allocator
 ~~~~~~~~~
 
 The allocator was synthesized at 32 ports with its repeated modules kept, on
-the sources with the credit starvation guard (digest ``c7a3465f54ce`` in
-``summary.txt``) and with every input at its driver's figure in the table of
-set ports above. The run took 1,290 s of wall time on a loaded machine, 354 s
-of CPU time and 3.1 GB at its peak. It misses the 2,222 ps clock by 2,634.2 ps
-by the timing report and by 1,931 ps by the estimate, with 31,175 failing
-endpoints. The worst groups are these:
+this release's sources with the credit starvation guard (digest
+``36b038602d72`` in ``summary.txt``) and with every input at its driver's
+figure in the table of set ports above. The run took 568 s of wall time,
+387 s of CPU time and 3.1 GB at its peak. It misses the 2,222 ps clock by
+3,105.7 ps by the timing report and by 2,225 ps by the estimate, with 30,365
+failing endpoints. The worst groups are these:
 
 =========================================  ===============================  ==========
 Start                                      End                              Slack (ps)
 =========================================  ===============================  ==========
-``u_commit.o_upd_valid``                   ``u_round.tier_lane_r``          -2,634.2
-``u_commit.o_upd_valid``                   ``u_round.o_ahead``              -2,599.5
-``u_commit.o_upd_valid``                   ``u_round.accept_ptr_r``         -2,535.7
-``u_commit.o_upd_valid``                   ``u_round.grant_ptr_r``          -2,467.8
-``i_req``                                  ``u_starve.trk_out_r``           -979.6
-``i_link_up``                              ``u_starve.res_in_r``            -919.4
+``u_commit.o_upd_cls``                     ``u_round.tier_lane_r``          -3,105.7
+``u_commit.o_upd_cls``                     ``u_round.o_ahead``              -3,040.3
+``u_commit.o_upd_cls``                     ``u_round.accept_ptr_r``         -2,999.3
+``u_commit.o_upd_cls``                     ``u_round.lane_ptr_r``           -2,901.0
+``i_slot_live``                            ``u_starve.trk_count_r``         -400.5
+``i_link_up``                              ``u_starve.trk_count_r``         -378.6
+``i_req``                                  ``u_round.round_r``              -149.9
 =========================================  ===============================  ==========
 
 The first cycle of the loop is too long. The commit's update of an output's
 VL arbiter reaches the arbiter's weight state and, through the VL weight
 check, the request stage in the same cycle, and the grant, the accept, the
-check of the round just ahead and the next round's favoured lane follow. A
-run on the sources before the guard, with the same constraints, gave
--2,656.6 ps (-1,999 ps estimated, 2,781,176 cells) on the same path. The
-first run of the scheduled-start allocator, before the accept's tiers, the
-refunds, the pass tags and the VL weight check, gave -1,575.7 ps under
-constraints that timed every input at ``register_delay``. The guard's
-trackers and reservations fail on their own on paths from ``i_req`` and
-``i_link_up``. With the inputs at their drivers' figures, the worst path from
-an input into the loop's own registers fails by 72.2 ps (``i_req`` to
-``u_round.round_r``, on the sources before the guard). The loop
-has not been lengthened. Registering the arbiter's update before the weight
-check, taking the one-hot matches into the ahead check and moving the
-favoured-lane pick out of the cycle are the next steps.
+check of the round just ahead and the next round's favoured lane follow. The
+figure varies from run to run by more than the changes outside the loop
+explain: runs with the same loop gave -2,634.2 ps (the guard before its
+inputs were registered), -2,644.2 ps and -3,105.7 ps, and a run on the
+sources before the guard gave -2,656.6 ps (-1,999 ps estimated, 2,781,176
+cells). The first run of the scheduled-start allocator, before the accept's
+tiers, the refunds, the pass tags and the VL weight check, gave -1,575.7 ps
+under constraints that timed every input at ``register_delay``. The guard's
+trackers and reservations fail by up to 400.5 ps on paths from the discard
+and link inputs and from its registered slot through the claim and its
+32-input pick. The loop has not been lengthened. Registering the arbiter's
+update before the weight check, taking the one-hot matches into the ahead
+check, moving the favoured-lane pick out of the cycle and registering the
+guard's claim are the next steps.
 
 One port
 ~~~~~~~~

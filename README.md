@@ -150,7 +150,7 @@ Figures from the team simulator unless the row says otherwise.
 | Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | missed: 296.8 Gb/s at the weakest output (296.8 to 308.0), default build, on sources before the allocator's last fix (dependents that can only fail no longer count as waiting at the VL arbiter); 250.1 before the allocator's last two changes and 159.8 on the previous start path | `make targets` (`throughput.default`) |
 | Line rate, 128-byte packets, 32 ports, a permutation on one VL | every output within 1% of the offered 400 Gb/s | not measured on this release; one flow of single-beat packets commits every cycle and one of 2-beat packets every other cycle in the allocator's unit test (`sw_alloc_flow`) | `make targets` (`line_rate.default`) |
 | Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed on the previous start path: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build; not measured on this release; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
-| Allocator at 450 MHz, slow corner, 32 ports | met | missed by 2,634.2 ps (-1,931 ps estimated, 3,067,692 cells) in the first cycle of the allocation loop, with every input at its driver's figure, on this release's sources with the credit starvation guard; the guard's own trackers fail by up to 979.6 ps from `i_req` and `i_link_up` | `make synth-unit UNIT=iw_sw_alloc` |
+| Allocator at 450 MHz, slow corner, 32 ports | met | missed by 3,105.7 ps (-2,225 ps estimated, 2,854,475 cells) in the first cycle of the allocation loop, with every input at its driver's figure, on this release's sources; runs with the same loop gave -2,634.2 to -3,105.7 ps; the credit starvation guard's own paths fail by up to 400.5 ps | `make synth-unit UNIT=iw_sw_alloc` |
 | One port at 450 MHz, slow corner, 32 ports | met | missed by 407.4 ps (-105 ps estimated) with the allocator, monitor and register inputs at their neighbours' delays, worst in the input buffer's lane queues, on sources digest b6d21eb4ad8a | `make synth-unit UNIT=iw_port` |
 | Ordering window at 450 MHz, slow corner, 32 ports | met | missed by 34.5 ps (-72 ps estimated, 37,020 cells) with its inputs at their neighbours' delays, on sources digest 211733688c55, only on the outputs that the port reset clears | `make synth-unit UNIT=iw_order_window` |
 | Transmit link layer with retry at 450 MHz, slow corner | met | missed by 116.4 ps (-42 ps estimated, 16 failing endpoints) with its inputs at their neighbours' delays; `i_link_up` to `o_tx_valid` cannot meet its budgets under the specification's cycle rules (Iwate-SW synthesis, "Transmit link layer") | `make synth-unit UNIT=iw_tx_link` |
@@ -190,14 +190,17 @@ or a weakness found by reasoning or review. The tests named here are listed in
   input's buffer filled and its host waited for credit (`make targets`,
   `line_rate.default`). The single-flow phase was not reached to a verdict,
   and the saturated-throughput test was not run to a verdict.
-- The allocator misses 450 MHz by 2,634.2 ps (-1,931 ps estimated, `make
+- The allocator misses 450 MHz by 3,105.7 ps (-2,225 ps estimated, `make
   synth-unit UNIT=iw_sw_alloc`), with every input timed at its driver's
   figure plus the crossing between units and `i_link_up` at the chip port's
-  budget plus its gating. The first cycle of the allocation loop, from the
-  commit's update of the VL arbiter through the VL weight check, the request
-  stage, the grant, the accept and the favoured-lane pick, is about 2.6 ns
-  too long. The credit starvation guard's trackers and reservations fail by
-  up to 979.6 ps on their own paths from `i_req` and `i_link_up`. The loop
+  budget plus its gating. Runs with the same loop gave -2,634.2 to
+  -3,105.7 ps. The first cycle of the allocation loop, from the commit's
+  update of the VL arbiter through the VL weight check, the request stage,
+  the grant, the accept and the favoured-lane pick, is 2.6 to 3.1 ns too
+  long. The credit starvation guard's trackers and reservations fail by up to
+  400.5 ps on their own paths from the discard and link inputs and through
+  its claim's 32-input pick. The worst input path into the loop, `i_req` to
+  the round's registers, fails by 149.9 ps. The loop
   was not lengthened, because the start path model gives 0.743 to 0.747 with
   a three-cycle loop, under the 0.78 required.
 - One port misses 450 MHz by 407.4 ps (-105 ps estimated, `make synth-unit
