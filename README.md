@@ -43,8 +43,9 @@ What is built and runs at the top level:
   and threshold, resynchronization of blocks received. With retry, a bad
   packet and every packet that it puts out of sequence have their whole
   credit promised again at once, backed by their own cells and 70 cells kept
-  for such drops, and a packet the buffer refuses takes no credit, so that
-  the advertised limit never moves back.
+  for such drops (see the known issues for the case in which those run
+  short), and a packet the buffer refuses takes no credit, so that the
+  advertised limit never moves back.
 - Forwarding tables of 16,384 entries in four interleaved banks per port with
   SECDED and hitless writes from APB. Adaptive blocks of 2^A entries
   (A = 0, 1, 2), per-candidate SL-to-VL mapping and candidate removal.
@@ -120,8 +121,9 @@ simulator runs every unit test and every top-level test on both builds: the
 8-port tests of `tb_switch`, the two-switch test of `tb_fabric`, and the
 32-port latency, recovery and stranded-packet tests. Verilator runs every
 unit test except the allocator's testbenches. Each simulator ends with a line
-`N passed, N failed`. Tests listed in `dv/tests/known_failing.txt` are
-reported as known issues and do not fail the target. `make elab` runs the
+`N passed, N failed`. A test listed in `dv/tests/known_failing.txt` is
+reported as a known issue, and does not fail the target, only when every
+error of its run matches the pattern of its listed failure. `make elab` runs the
 synthesis lint with chip rules on both builds. `make mutants` runs the mutant
 table, each row on its own copy of `rtl/` against its unit test or an 8-port
 top-level test, and prints the count of each outcome. `.ci/run` installs what the run needs and calls
