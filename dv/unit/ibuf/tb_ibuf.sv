@@ -557,6 +557,13 @@ module tb_ibuf #(
     end else if (cur_lead > 0) begin
       cur_lead--;
       if (cur_lead > 0) return;
+
+      // Hold the first beat past a rewind, as the receive link does, and count the cycle as idle
+      if (rewind_due()) begin
+        cur_lead = 1;
+        if (cur.idle <= MAX_RX_IDLE) cur.idle++;
+        return;
+      end
     end else if ($urandom_range(99) < p_idle) begin
       // Mark a stored packet slow on its idle cycle past the limit
       cur.idle++;

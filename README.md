@@ -256,10 +256,9 @@ or a weakness found by reasoning or review. The tests named here are listed in
   cannot back is in the limit before any cell backs it (short credit), and
   on a VL whose head is blocked downstream every replay of that packet is
   refused again and the link sends nothing new (found by review). The input
-  buffer's unit test with retry (`ibuf_retry`) has short credit in 117 cycles
-  at seed 2 and in none at seeds 1 and 3 in the team simulator, and in 747
-  cycles at seed 2 and none at seed 3 in Verilator, and no packet was refused
-  within the limit in any of these runs.
+  buffer's unit test with retry (`ibuf_retry`, listed as failing) has short
+  credit in 1,793 cycles at seed 1 and refuses one replayed packet within the
+  limit there, and four at seed 2 (team simulator).
 - The transmit link takes each packet's length from the header of its first
   beat. A double-bit error in the header word in the staging FIFO could
   change LEN and leave replay room and start-table entries charged (found by
