@@ -149,7 +149,7 @@ Figures from the team simulator unless the row says otherwise.
 | Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | default build: all 165 stranded packets counted between 933 and 1,068 cycles after the drop, 14 of them as DISC_FLUSH at the dropped port; base build: all 197 counted in the same span | `make test` (`recovery.default`, `recovery.base`) |
 | Stranded packets of 56 candidate sets on one input, 8 ports | within HOQ limit + 64 cycles (1,088) | all 300 counted 1,052 cycles after the drop on both builds | `make test` (`strand_masks.default`, `strand_masks.base`) |
 | Allocation to a downed port | stops within 4 cycles | last commit to the port 3 cycles before `i_link_up` fell on the default build and 1 cycle before it on the base build; the allocator asserts the limit of 4 cycles on every port in every test | `make test` (`recovery.default`, `recovery.base`) |
-| Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | missed: 296.8 Gb/s at the weakest output (296.8 to 308.0), default build, on sources before the allocator's last fix (dependents that can only fail no longer count as waiting at the VL arbiter); 250.1 before the allocator's last two changes and 159.8 on the previous start path | `make targets` (`throughput.default`) |
+| Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | missed: 290.1 Gb/s at the weakest output (290.1 to 299.0), default build, seed 1, on this release's sources before the input buffer's verdict reserve and the registered inputs of the starvation guard were merged; 296.8 on the previous release's sources before the allocator's last fix, 250.1 before its last two changes and 159.8 on the previous start path | `make targets` (`throughput.default`) |
 | Line rate, 128-byte packets, 32 ports, a permutation on one VL | every output within 1% of the offered 400 Gb/s | not measured on this release; one flow of single-beat packets commits every cycle and one of 2-beat packets every other cycle in the allocator's unit test (`sw_alloc_flow`) | `make targets` (`line_rate.default`) |
 | Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed on the previous start path: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build; not measured on this release; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
 | Allocator at 450 MHz, slow corner, 32 ports | met | missed by 3,105.7 ps (-2,225 ps estimated, 2,854,475 cells) in the first cycle of the allocation loop, with every input at its driver's figure, on this release's sources; runs with the same loop gave -2,634.2 to -3,105.7 ps; the credit starvation guard's own paths fail by up to 400.5 ps | `make synth-unit UNIT=iw_sw_alloc` |
@@ -172,13 +172,14 @@ Each line is a missing feature, a missed or unmeasured target, a failing test
 or a weakness found by reasoning or review. The tests named here are listed in
 `dv/tests/known_failing.txt` with their reasons.
 
-- Throughput misses its target: the weakest of 32 outputs carried 296.8 Gb/s
+- Throughput misses its target: the weakest of 32 outputs carried 290.1 Gb/s
   against 360 Gb/s with uniform 256-byte packets on 8 VLs (`make targets`,
-  `throughput.default`), after two attempts at the allocator's rate (250.1
-  before the second), where the commit-order start path of the previous
-  release gave 159.8. Every output sent in 65.6% of its cycles and idled in
-  33.7%, and the hosts waited for credit in 32.8% of theirs, so the allocator
-  commits too few matches. Its own
+  `throughput.default`, on sources before the verdict reserve and the
+  registered inputs of the starvation guard), after two attempts at the
+  allocator's rate (296.8 and 250.1 on earlier sources), where the
+  commit-order start path gave 159.8. Every output sent in 63.8% of its
+  cycles on average and idled in 35.5%, and the hosts waited for credit in
+  34.6% of theirs, so the allocator commits too few matches. Its own
   32-port throughput test carries 0.630 beat a cycle at the least loaded
   output against 0.78 (`sw_alloc_rate`), where the start path
   model gives 0.829 to 0.835. With the reset VL tables, where every VL has a
