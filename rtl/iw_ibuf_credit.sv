@@ -192,6 +192,14 @@ module iw_ibuf_credit
         early_in[v] = early_in[v]
             + COUNT_W'(RETRY_EN && free_r[f] && free_early_r[f] && (free_lane_r[f] == LANE_W'(v)));
       end
+    end
+  end
+
+  // Split the late returns from the early ones
+  // This block stays apart from the counts above, because the drop flag of a
+  // return depends on the early count through the rewind's decision.
+  always_comb begin
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
       late[v]      = returned[v] - early_in[v];
       ret_aside[v] = '0;
       if (ret_data && (i_ret_lane == LANE_W'(v))) begin
