@@ -307,13 +307,14 @@ or a weakness found by reasoning or review. The tests named here are listed in
   allocator's testbenches have not been run in Verilator in CI
   (Iwate-SW verification, "Verilator builds").
 - CI was measured on 8 cores only: `.ci/run` on a fresh clone with an empty
-  HOME passed in 14 minutes 55 seconds and used 116 CPU-minutes (team
-  simulator 140 passed, 0 failed, 5 known; Verilator 16 passed, 0 failed;
+  HOME passed in 22 minutes 25 seconds and used 175.3 CPU-minutes (team
+  simulator 164 passed, 0 failed, 2 known; Verilator 17 passed, 0 failed;
   mutants 32 rows, 29 killed, 1 equivalent, 2 known). By its CPU time it
-  needs at least 58 minutes on 2 cores, where the aim is under 100, but it
-  was not run confined to two CPUs. Each Verilator lint of a 32-port build
-  holds about 5.5 to 6 GB, so the two take turns (Iwate-SW verification,
-  "CI cost").
+  needs at least 88 minutes on 2 cores, where the aim is under 100, but it
+  was not run confined to two CPUs. The allocator's unit tests and the two
+  known mutant rows that run them take about a third of it. Each Verilator
+  lint of a 32-port build holds about 6.3 GB, so the two take turns
+  (Iwate-SW verification, "CI cost").
 - Five mutant kills (m09, m30, m34, m35, m39) stop first at an RTL assertion, not at a testbench
   check.
 - Coverage has a target (`make coverage`) that is not in CI and has not been
