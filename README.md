@@ -312,7 +312,7 @@ or a weakness found by reasoning or review. The tests named here are listed in
   mutants 32 rows, 29 killed, 1 equivalent, 2 known). By its CPU time it
   needs at least 88 minutes on 2 cores, where the aim is under 100, but it
   was not run confined to two CPUs. The allocator's unit tests and the two
-  known mutant rows that run them take about a third of it. Each Verilator
+  known mutant rows that run them take about two fifths of it. Each Verilator
   lint of a 32-port build holds about 6.3 GB, so the two take turns
   (Iwate-SW verification, "CI cost").
 - Five mutant kills (m09, m30, m34, m35, m39) stop first at an RTL assertion, not at a testbench
