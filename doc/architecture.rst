@@ -102,8 +102,10 @@ arriving beat was charged when its packet was admitted, so at most
 ``POOL_CELLS`` - 1 cells are held when it is written, and the seven banks that
 are not being read then have at least one free cell. The rule is global and
 static. A VL held without credit downstream never takes another VL's reserved
-cells, and no credit is withheld because of where cells happen to sit. Such a
-VL can hold part of the verdict reserve, as described under Credit. A
+cells, and no credit is withheld because of where cells happen to sit. A
+dropped packet never waits for its lane (see Dropped packets), so a VL held
+downstream keeps none of the verdict reserve for longer than the freer takes
+to reach the dropped packet's cells. A
 discarded packet's cells stay charged at least until they are back on a free
 list. Assertions check the rule and that every write finds a free cell outside
 the bank being read.
@@ -154,8 +156,6 @@ spare       Cells set aside until the verdict: the spare cells and the cells
 early       Cells returned to a free list before their packet's verdict.
 debt        Cells that the verdict reserve has lent to the VL's dropped
             packets.
-short       Credit of dropped packets that is in the advertised limit but
-            not yet promised, because the verdict reserve was lent out.
 ahead       Credit promised at a rewind for packets whose own verdicts have
             not come. It is left out of the advertised limit.
 =========== ==============================================================
@@ -171,7 +171,7 @@ written before the rewind whose verdict is still to come, together. A packet
 whose first beat comes in the cycle of the rewind is out of sequence and is
 not written. The credit promised at a rewind is also counted as ahead, because
 blocks received still holds the packet until its own verdict. The advertised
-limit is blocks received plus the promised and short credit, less the credit
+limit is blocks received plus the promised credit, less the credit
 ahead, so it does not move at the rewind. At the packet's own verdict blocks
 received falls by its credit and ahead falls with it. A dropped
 packet's credit is promised whole, and the cells it still holds or will still
@@ -187,7 +187,7 @@ ceil(C/2) - e before, and e is its early cells.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 12 11 14 9 12 12
+   :widths: 34 13 13 15 10 15
 
    * - Event
      - held
@@ -195,12 +195,10 @@ ceil(C/2) - e before, and e is its early cells.
      - spare
      - early
      - debt
-     - short
    * - Admission
      - + ceil(C/2)
      - - C
      - + floor(C/2)
-     -
      -
      -
    * - Last beat, ceil(C/2) - w cells never written, packet not dropped
@@ -209,56 +207,42 @@ ceil(C/2) - e before, and e is its early cells.
      - + (ceil(C/2) - w)
      -
      -
-     -
    * - Last beat, packet dropped
      - - (ceil(C/2) - w)
      -
      -
      -
-     - as a return
-     - as a return
+     - - (ceil(C/2) - w)
    * - Cell returned before the verdict, packet not dropped
      - - 1
      -
      -
      - + 1
      -
-     -
    * - Other cell returned
      - - 1
-     - + 1 while short
      -
      -
-     - - 1 while not short and debt
-     - - 1 while short
+     -
+     - - 1 while debt
    * - Grant of g cells
      -
      - + g
      -
      -
      -
-     - - min(g, short)
    * - Good or stomped verdict
      -
      -
      - - (C - w)
      - - e
      -
-     -
-   * - Drop with the reserve free
+   * - Drop
      -
      - + C
      - - (C - w) or - floor(C/2)
      - - e
      - + h
-     -
-   * - Drop with x cells of the reserve missing
-     -
-     - + C - x
-     - - (C - w) or - floor(C/2)
-     - - e
-     - + h - x
-     - + x
 
 The spare cells released at a drop are C - w after the last beat and
 floor(C/2) before it. A drop never changes held plus promised plus spare plus
@@ -266,46 +250,44 @@ early minus debt, which is the VL's use as the grants see it, so the grants
 and the VL's ``RESERVED`` and ``SHARED_MAX`` see the packet's charge move to
 its promise and nothing else. Grants keep each VL's use within its
 ``RESERVED`` and ``SHARED_MAX`` and the shared pool as they do without retry.
-A grant to a VL with short credit promises that credit first and raises the
-limit only by the rest. The shared pool is ``POOL_CELLS`` less the management
+The shared pool is ``POOL_CELLS`` less the management
 region, the reserved cells and the verdict reserve. The pool rule above then
 holds as long as the debts of all VLs together stay within ``VERDICT_CELLS``.
 
-``VERDICT_CELLS`` covers the drops of one rewind. The packets dropped at a
-rewind are the one judged, of at most 33 cells, and the packets whose first
-beats were written in the ``VRD_LAT`` - 1 cycles after its last beat and before
-the rewind. The last of these can still be arriving and is charged all 33
-cells, so the packets of one rewind hold or will write at most 33 + 2 + 33 =
-68 cells. Packets
-that arrive after the rewind are out of sequence and not written, so a rewind
-that drops further written packets comes no earlier than the replay. The
-debt is paid by the next cells of the VL that return after their packets are
-judged or dropped, which are usually the dropped packets' own cells. A
-cut-through packet is read out within about h cycles of its drop, and a
-packet still queued is freed when it reaches the window.
+``VERDICT_CELLS`` (140) bounds the cells of dropped packets that are still in
+the buffer, so every drop finds enough of the reserve free and promises its
+whole credit at once. Assertions check that the debts never exceed it. The
+bound has three parts.
 
-The reserve is taken packet by packet at a rewind, the packet judged first and
-then the others whole or not at all. A packet that finds too little of the
-reserve free is deferred to its own verdict, where it is dropped with what is
-free by then, and the credit that its charge and the reserve do not back
-becomes short. A deferred packet's replay can arrive before that verdict and
-is then refused. This happens only while the cells of an earlier rewind are
-still in the buffer when a second rewind drops written packets, for example
-when a replayed packet is bad, or when a packet of the first rewind is itself
-bad and its verdict comes after the replay has begun. The freer returns one
-cell a cycle, and a queued dropped packet keeps all its cells until its
-descriptor reaches the window, because the lane queue stores the descriptor at
-the head cell's address, so the head cell cannot be freed while the
-descriptor is queued. A lane that does not drain can therefore keep part of
-the reserve for as long as it is held, and a drop on another VL then finds
-too little of it. Short credit is promised as further cells of the VL return
-and as grants give the VL room. The advertised limit includes it before it is
-promised, so a packet sent within the limit can then be refused and replayed,
-and if no cell of the VL returns, every replay of that packet is refused
-again. This is a known limitation of the design. Bounding it needs
-descriptors kept apart from the head cells, so that a queued dropped packet's
-cells can be freed at its drop, and a packet dropped while still arriving
-written no further.
+* One rewind drops at most 68 cells: the packet judged, of at most 33 cells,
+  and the packets whose first beats were written in the ``VRD_LAT`` - 1 cycles
+  after its last beat and before the rewind. The last of these can still be
+  arriving and writes up to 33 cells, so together 33 + 2 + 33 = 68. A
+  rewind drops only packets written since the rewind before it, because every
+  packet written before that was judged or dropped then, and packets that
+  arrive after a rewind are out of sequence until the replay.
+* A dropped packet's cells return without waiting for its lane (see Dropped
+  packets). A committed one is read out at one cell a cycle and ends within
+  ``START_LAT`` + ``MAX_PKT_BEATS`` cycles of its commit. The freer takes the
+  others ahead of every head but the read engine's rests, and frees one cell a
+  cycle of them, following the writer where a packet is still arriving. It
+  starts at most ``MAX_PKT_BEATS`` + ``VRD_LAT`` + 1 cycles after they reach
+  it, the walk it is in, and spends one cycle on each packet it takes and at
+  most ``VRD_LAT`` + 1 cycles waiting for a packet's verdict before it frees
+  the head.
+* Cells are written at most one a cycle, so dropped cells arrive no faster
+  than the freer returns them once it is on them. The dropped cells in the
+  buffer exceed the newest batch only by those of earlier batches that the
+  freer has not reached, which are at most what it could not free during its
+  start and its overheads.
+
+The packets of one batch are at most four, because at most three first beats
+fit into the ``VRD_LAT`` - 1 cycles. The start and the overheads of one batch
+are therefore at most 38 + 4 x 6 = 62 cycles, and the dropped cells in the
+buffer at most 68 + 62 = 130, within the 140 kept. The reserve is taken
+packet by packet at a rewind, the packet judged first, and the debt is paid
+by the next cells of the VL that return after their packets are judged or
+dropped, which are the dropped packets' own cells.
 
 A packet that the buffer refuses at admission is left out of blocks received,
 so it uses no credit and gives none back, and the sender replays it. Counting
@@ -316,14 +298,12 @@ because an admission has already moved their credit from promised to blocks
 received. A link restart clears blocks received. A packet caught in the
 restart releases its charge at its verdict as a good one does, and a packet
 dropped at a rewind before the restart takes its promise back at its verdict,
-because the limit will not include it. The restart also takes short credit
-out of the limit and forgets it, so the limit sent after a restart is backed
-by promised credit alone. Debts survive a restart, because the cells that they
+because the limit will not include it. Debts survive a restart, because the cells that they
 stand for stay in the buffer. A port reset clears every counter.
 
-The verdict reserve costs the default build 70 of the 896 cells, so the
+The verdict reserve costs the default build 140 of the 896 cells, so the
 default configuration (``RESERVED`` of 80 per VL and ``MGMT_CELLS`` of 16)
-leaves a shared pool of 170 cells instead of 240. Early cells are kept only
+leaves a shared pool of 100 cells instead of 240. Early cells are kept only
 until their packet's verdict. A packet's first read trails its first write by
 ``MAX_RX_IDLE`` + ``VRD_LAT`` + 1 cycles and its verdict follows its last beat
 by ``VRD_LAT`` cycles, so a cut-through packet without idle cycles has early
@@ -337,6 +317,56 @@ at least its ``RESERVED`` cells (80, or 40 such packets), many more than the
 four window slots of its lane need. Neither the reserve nor the early cells
 therefore reach the start path or the throughput target, which is why the
 start path model leaves out credit and the buffer's cells.
+
+Dropped packets
+~~~~~~~~~~~~~~~
+
+A packet dropped at its verdict, or with retry at a rewind, never waits for
+its lane. Its cells are lent by the verdict reserve until they return (see
+Credit), and a queued packet behind a lane that does not drain would keep them
+for as long as the lane is held.
+
+#. A descriptor is queued ``LKP_LAT`` + 1 cycles after its packet's first
+   beat. The packets that a rewind drops besides the one judged have their
+   first beats in the ``VRD_LAT`` - 1 cycles before the rewind, so none of them
+   is queued yet. A packet known to be dropped when its descriptor would be
+   queued is never queued. It goes to the freer as a packet discarded at its
+   lookup does, which frees its cells as they are linked and its head after
+   its verdict, and it joins no strand group.
+#. Every packet after the judged one in arrival order is at most
+   ``VRD_LAT`` - 1 cycles old at the verdict, so a judged packet whose
+   descriptor is in a lane queue is the youngest packet of its lane. The lane
+   queue removes it in the cycle after the verdict: from the list in RAM if it
+   is the list's last entry, and from the front FIFO if it is the FIFO's last
+   entry and the list is empty. Each lane keeps the list's last entry from
+   before its latest push, and that entry becomes the last one again. The link
+   written towards the removed descriptor is never followed, because the
+   lane's count ends the list before it, and the next push writes it again. A
+   descriptor that is being read from the list in the cycle after the verdict
+   lands in the front FIFO marked bad, and it is removed from there in the
+   next cycle. A removed descriptor leaves its strand group as a pop does. One
+   whose group has retired was counted as stranded and is not counted again.
+#. The window takes the verdict, registered, and marks as bad the slot whose
+   head it names, or the descriptor that fills a slot in that cycle. A
+   descriptor that the window pops in the cycle of the verdict reaches it
+   this way. A bad slot is discarded as soon as it is neither shown nor waiting
+   for its outcome. A packet already committed is read out with a stomped CRC
+   and ends within ``START_LAT`` + ``MAX_PKT_BEATS`` cycles of its commit.
+#. The freer takes dropped packets from a queue of their own of
+   ``DROP_DEPTH`` heads, after the rests of the read engine and before every
+   other head. The packets of rules 1 and 2 and the window's discards of bad
+   slots go into it. One rewind puts at most four packets into it, and the
+   queue holds the packets of the batches that the bound under Credit allows
+   in the buffer at once. An assertion checks that it never overflows.
+#. The buffer counts each packet of rules 1 and 2 once, as DISC_BAD_PKT, or
+   as DISC_SEQ if it was dropped for sequence, as the window counts a bad
+   slot, when the freer frees its head, which is after its own verdict. The
+   window counts the packets that it discards, as before.
+
+The same rules hold without retry, where a dropped packet is a bad one and
+they only return its cells sooner. The start path is unchanged, because a
+dropped packet is never offered to the allocator, and the start path model,
+whose packets are never dropped, applies as before.
 
 Allocation
 ----------
@@ -1113,8 +1143,9 @@ Constant           Value Sets
 ``XBAR_LAT``       3     Cycles from a crossbar row to the staging FIFO write.
 ``STAGE_DEPTH``    64    Beats in each staging FIFO.
 ``POOL_CELLS``     896   Most cells charged plus credit promised at one input.
-``VERDICT_CELLS``  70    Cells kept, with retry, for packets dropped at a
+``VERDICT_CELLS``  140   Cells kept, with retry, for packets dropped at a
                          rewind or at their verdicts.
+``DROP_DEPTH``     16    Dropped packets waiting for the freer.
 ``MAX_RX_IDLE``    8     Most idle cycles the PCS may leave inside one packet.
 ``SLOTS``          4     Window slots per lane.
 ``STARVE_CYCLES``  256   Cycles a tracked packet waits before it claims a

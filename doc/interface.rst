@@ -1063,9 +1063,9 @@ share an output equally after reset. Other entries reset to weight 0.
 
 The buffer configuration (``RESERVED``, ``SHARED_MAX`` and ``MGMT_CELLS``) takes
 effect at the next reset of the port or of the block. Of the buffer's 1,024
-cells, 896 back credit. With retry, 70 of the 896 are kept for the cells of
-dropped packets, and 826 are left for the configuration. The sum of ``RESERVED`` and
-``MGMT_CELLS`` must not exceed the cells left (896, or 826 with retry), and
+cells, 896 back credit. With retry, 140 of the 896 are kept for the cells of
+dropped packets, and 756 are left for the configuration. The sum of ``RESERVED`` and
+``MGMT_CELLS`` must not exceed the cells left (896, or 756 with retry), and
 the rest of them form the shared pool. If the sum is larger, the port takes
 ``MGMT_CELLS`` first and then ``RESERVED`` of VL 0 upward, each cut to what is
 left of those cells. A VL needs at least 65 reserved cells to pass a 4,160-byte
