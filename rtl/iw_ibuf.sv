@@ -50,6 +50,11 @@ module iw_ibuf
     input  logic                  i_q_pop,
     input  logic  [   LANE_W-1:0] i_q_pop_lane,
 
+    // Bad verdict, a cycle late, for the window's slots
+    output logic              o_bad_valid,
+    output logic              o_bad_seq,
+    output logic [CELL_W-1:0] o_bad_head,
+
     // Packets to free
     input logic              i_free_valid,
     input logic [CELL_W-1:0] i_free_head,
@@ -360,6 +365,28 @@ module iw_ibuf
       .o_query_early    (query_early),
       .o_query_cut      (query_cut)
   );
+
+  // Register the bad verdict towards the window
+  logic              bad_valid_r;
+  logic              bad_seq_r;
+  logic [CELL_W-1:0] bad_head_r;
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      bad_valid_r <= 1'b0;
+    end else begin
+      bad_valid_r <= vrd_bad;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bad_seq_r  <= vrd_seq;
+    bad_head_r <= vrd_head;
+  end
+
+  assign o_bad_valid = bad_valid_r;
+  assign o_bad_seq   = bad_seq_r;
+  assign o_bad_head  = bad_head_r;
 
   // Tell the receive link of a start beat that was not stored
   assign o_wr_refused = adm_valid && !accept;

@@ -278,6 +278,10 @@ module iw_port
   );
 
   // Input buffer
+  logic              bad_valid;
+  logic              bad_seq;
+  logic [CELL_W-1:0] bad_head;
+
   iw_ibuf #(
       .NUM_PORTS(NUM_PORTS),
       .RETRY_EN (RETRY_EN)
@@ -309,6 +313,9 @@ module iw_port
       .o_q_desc      (q_desc),
       .i_q_pop       (q_pop),
       .i_q_pop_lane  (q_pop_lane),
+      .o_bad_valid   (bad_valid),
+      .o_bad_seq     (bad_seq),
+      .o_bad_head    (bad_head),
       .i_free_valid  (free_valid),
       .i_free_head   (free_head),
       .i_start       (i_start),
