@@ -156,6 +156,8 @@ spare       Cells set aside until the verdict: the spare cells and the cells
 early       Cells returned to a free list before their packet's verdict.
 debt        Cells that the verdict reserve has lent to the VL's dropped
             packets.
+short       Credit of dropped packets that is in the advertised limit but
+            not yet promised, because the verdict reserve was lent out.
 ahead       Credit promised at a rewind for packets whose own verdicts have
             not come. It is left out of the advertised limit.
 =========== ==============================================================
@@ -171,7 +173,7 @@ written before the rewind whose verdict is still to come, together. A packet
 whose first beat comes in the cycle of the rewind is out of sequence and is
 not written. The credit promised at a rewind is also counted as ahead, because
 blocks received still holds the packet until its own verdict. The advertised
-limit is blocks received plus the promised credit, less the credit
+limit is blocks received plus the promised and short credit, less the credit
 ahead, so it does not move at the rewind. At the packet's own verdict blocks
 received falls by its credit and ahead falls with it. A dropped
 packet's credit is promised whole, and the cells it still holds or will still
@@ -187,7 +189,7 @@ ceil(C/2) - e before, and e is its early cells.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 13 13 15 10 15
+   :widths: 30 12 11 14 9 12 12
 
    * - Event
      - held
@@ -195,10 +197,12 @@ ceil(C/2) - e before, and e is its early cells.
      - spare
      - early
      - debt
+     - short
    * - Admission
      - + ceil(C/2)
      - - C
      - + floor(C/2)
+     -
      -
      -
    * - Last beat, ceil(C/2) - w cells never written, packet not dropped
@@ -207,42 +211,56 @@ ceil(C/2) - e before, and e is its early cells.
      - + (ceil(C/2) - w)
      -
      -
+     -
    * - Last beat, packet dropped
      - - (ceil(C/2) - w)
      -
      -
      -
-     - - (ceil(C/2) - w)
+     - as a return
+     - as a return
    * - Cell returned before the verdict, packet not dropped
      - - 1
      -
      -
      - + 1
      -
+     -
    * - Other cell returned
      - - 1
+     - + 1 while short
      -
      -
-     -
-     - - 1 while debt
+     - - 1 while not short and debt
+     - - 1 while short
    * - Grant of g cells
      -
      - + g
      -
      -
      -
+     - - min(g, short)
    * - Good or stomped verdict
      -
      -
      - - (C - w)
      - - e
      -
-   * - Drop
+     -
+   * - Drop with the reserve free
      -
      - + C
      - - (C - w) or - floor(C/2)
      - - e
      - + h
+     -
+   * - Drop with x cells of the reserve missing
+     -
+     - + C - x
+     - - (C - w) or - floor(C/2)
+     - - e
+     - + h - x
+     - + x
 
 The spare cells released at a drop are C - w after the last beat and
 floor(C/2) before it. A drop never changes held plus promised plus spare plus
@@ -250,44 +268,51 @@ early minus debt, which is the VL's use as the grants see it, so the grants
 and the VL's ``RESERVED`` and ``SHARED_MAX`` see the packet's charge move to
 its promise and nothing else. Grants keep each VL's use within its
 ``RESERVED`` and ``SHARED_MAX`` and the shared pool as they do without retry.
-The shared pool is ``POOL_CELLS`` less the management
+A grant to a VL with short credit promises that credit first and raises the
+limit only by the rest. The shared pool is ``POOL_CELLS`` less the management
 region, the reserved cells and the verdict reserve. The pool rule above then
 holds as long as the debts of all VLs together stay within ``VERDICT_CELLS``.
 
 ``VERDICT_CELLS`` (140) bounds the cells of dropped packets that are still in
-the buffer, so every drop finds enough of the reserve free and promises its
-whole credit at once. Assertions check that the debts never exceed it. The
-bound has three parts.
+the buffer, so a drop finds enough of the reserve free and promises its whole
+credit at once. The bound has three parts.
 
-* One rewind drops at most 68 cells: the packet judged, of at most 33 cells,
-  and the packets whose first beats were written in the ``VRD_LAT`` - 1 cycles
-  after its last beat and before the rewind. The last of these can still be
-  arriving and writes up to 33 cells, so together 33 + 2 + 33 = 68. A
-  rewind drops only packets written since the rewind before it, because every
-  packet written before that was judged or dropped then, and packets that
-  arrive after a rewind are out of sequence until the replay.
+* One rewind drops at most 68 cells in at most four packets: the packet
+  judged, of at most 33 cells, and the packets whose first beats were written
+  in the ``VRD_LAT`` - 1 cycles after its last beat and before the rewind. The
+  last of these can still be arriving and writes up to 33 cells, so together
+  33 + 2 + 33 = 68. A rewind drops only packets written since the rewind
+  before it, because every packet written before that was judged or dropped
+  then, and packets that arrive after a rewind are out of sequence until the
+  replay.
 * A dropped packet's cells return without waiting for its lane (see Dropped
-  packets). A committed one is read out at one cell a cycle and ends within
-  ``START_LAT`` + ``MAX_PKT_BEATS`` cycles of its commit. The freer takes the
-  others ahead of every head but the read engine's rests, and frees one cell a
-  cycle of them, following the writer where a packet is still arriving. It
-  starts at most ``MAX_PKT_BEATS`` + ``VRD_LAT`` + 1 cycles after they reach
-  it, the walk it is in, and spends one cycle on each packet it takes and at
-  most ``VRD_LAT`` + 1 cycles waiting for a packet's verdict before it frees
-  the head.
-* Cells are written at most one a cycle, so dropped cells arrive no faster
-  than the freer returns them once it is on them. The dropped cells in the
-  buffer exceed the newest batch only by those of earlier batches that the
-  freer has not reached, which are at most what it could not free during its
-  start and its overheads.
+  packets). A committed one is read out at one cell a cycle. Every other one
+  is in the urgent queue, which holds only packets that arrived since the
+  freer last ran dry of urgent work, and the freer frees one of their cells
+  a cycle, following the writer where a packet is still arriving. It stops
+  only for the walk it is in when urgent work comes (at most ``MAX_PKT_BEATS``
+  + 1 cycles, a packet that is judged), for rests, and for a verdict still to
+  come at a packet's last link, which can happen only when it has caught up
+  with the writer.
+* Cells are written at most one a cycle, and the freer frees at least one a
+  cycle while it has urgent work and does not stop. Rests come from packets
+  that the read engine ended early, and no cells are dropped while a rest
+  follows a packet that is still arriving, because no other packet arrives
+  then. The urgent cells in the buffer therefore exceed the newest batch only
+  by the cells written while the freer stopped: at most 34 for the walk it was
+  in and ``VRD_LAT`` + 1 for a verdict wait.
 
-The packets of one batch are at most four, because at most three first beats
-fit into the ``VRD_LAT`` - 1 cycles. The start and the overheads of one batch
-are therefore at most 38 + 4 x 6 = 62 cycles, and the dropped cells in the
-buffer at most 68 + 62 = 130, within the 140 kept. The reserve is taken
-packet by packet at a rewind, the packet judged first, and the debt is paid
-by the next cells of the VL that return after their packets are judged or
-dropped, which are the dropped packets' own cells.
+The dropped cells in the buffer are thus at most 68 + 34 + 5 = 107, within the
+140 kept. If a drop still finds too little of the reserve free, the pool rule
+comes first: the drop promises what its charge and the free reserve back,
+and the rest of its credit is in the limit with no cell behind it until cells
+of the VL return or grants give the VL room (short credit). A packet sent
+within the limit could then be refused, so an assertion reports every drop
+that finds too little of the reserve free as an error. The reserve is taken packet by packet at a rewind, the
+packet judged first, and the debt is paid by the next cells of the VL that
+return after their packets are judged or dropped, which are the dropped
+packets' own cells. A packet caught in a link restart takes the row of a good
+or stomped verdict whatever its verdict, so it takes no debt.
 
 A packet that the buffer refuses at admission is left out of blocks received,
 so it uses no credit and gives none back, and the sender replays it. Counting
@@ -298,7 +323,9 @@ because an admission has already moved their credit from promised to blocks
 received. A link restart clears blocks received. A packet caught in the
 restart releases its charge at its verdict as a good one does, and a packet
 dropped at a rewind before the restart takes its promise back at its verdict,
-because the limit will not include it. Debts survive a restart, because the cells that they
+because the limit will not include it. The restart also takes short credit
+out of the limit and forgets it, so the limit sent after a restart is backed
+by promised credit alone. Debts survive a restart, because the cells that they
 stand for stay in the buffer. A port reset clears every counter.
 
 The verdict reserve costs the default build 140 of the 896 cells, so the
@@ -324,44 +351,66 @@ Dropped packets
 A packet dropped at its verdict, or with retry at a rewind, never waits for
 its lane. Its cells are lent by the verdict reserve until they return (see
 Credit), and a queued packet behind a lane that does not drain would keep them
-for as long as the lane is held.
+for as long as the lane is held. The rules below rest on the relation
+``LKP_LAT`` >= ``VRD_LAT`` + 1 (6 and 4), which a static assertion checks.
 
 #. A descriptor is queued ``LKP_LAT`` + 1 cycles after its packet's first
    beat. The packets that a rewind drops besides the one judged have their
    first beats in the ``VRD_LAT`` - 1 cycles before the rewind, so none of them
-   is queued yet. A packet known to be dropped when its descriptor would be
-   queued is never queued. It goes to the freer as a packet discarded at its
-   lookup does, which frees its cells as they are linked and its head after
-   its verdict, and it joins no strand group.
+   is queued yet. A packet that the lookup would queue and that is known to be
+   dropped by then is never queued. It goes to the freer as a packet discarded
+   at its lookup does, and it joins no strand group. A packet that the lookup
+   discards is counted with the lookup's reason whatever its verdict, as
+   before.
 #. Every packet after the judged one in arrival order is at most
-   ``VRD_LAT`` - 1 cycles old at the verdict, so a judged packet whose
-   descriptor is in a lane queue is the youngest packet of its lane. The lane
-   queue removes it in the cycle after the verdict: from the list in RAM if it
-   is the list's last entry, and from the front FIFO if it is the FIFO's last
-   entry and the list is empty. Each lane keeps the list's last entry from
-   before its latest push, and that entry becomes the last one again. The link
-   written towards the removed descriptor is never followed, because the
-   lane's count ends the list before it, and the next push writes it again. A
-   descriptor that is being read from the list in the cycle after the verdict
-   lands in the front FIFO marked bad, and it is removed from there in the
-   next cycle. A removed descriptor leaves its strand group as a pop does. One
-   whose group has retired was counted as stranded and is not counted again.
-#. The window takes the verdict, registered, and marks as bad the slot whose
-   head it names, or the descriptor that fills a slot in that cycle. A
-   descriptor that the window pops in the cycle of the verdict reaches it
-   this way. A bad slot is discarded as soon as it is neither shown nor waiting
-   for its outcome. A packet already committed is read out with a stomped CRC
-   and ends within ``START_LAT`` + ``MAX_PKT_BEATS`` cycles of its commit.
-#. The freer takes dropped packets from a queue of their own of
-   ``DROP_DEPTH`` heads, after the rests of the read engine and before every
-   other head. The packets of rules 1 and 2 and the window's discards of bad
-   slots go into it. One rewind puts at most four packets into it, and the
-   queue holds the packets of the batches that the bound under Credit allows
-   in the buffer at once. An assertion checks that it never overflows.
-#. The buffer counts each packet of rules 1 and 2 once, as DISC_BAD_PKT, or
-   as DISC_SEQ if it was dropped for sequence, as the window counts a bad
-   slot, when the freer frees its head, which is after its own verdict. The
-   window counts the packets that it discards, as before.
+   ``VRD_LAT`` - 1 cycles old at the verdict, and its descriptor is queued no
+   earlier than ``LKP_LAT`` + 2 cycles after the judged packet's last beat. A
+   judged packet whose descriptor is in a lane queue is therefore the youngest
+   packet of its lane until at least two cycles after the verdict. The lane
+   queue finds it by its head cell and removes it from the tail: from the list
+   in RAM in the cycle after the verdict if it is the list's last entry, or
+   from the front FIFO if it is the FIFO's last entry and the list is empty.
+   A descriptor that is being read from the list in the cycle after the
+   verdict lands in the front FIFO marked bad and is removed from there in the
+   next cycle. Each lane keeps the list's last entry from before its latest
+   push, which becomes the last one again if the count after the removal is at
+   least one. The count alone says whether a list is empty, so a push into an
+   empty list writes its first entry, and the link written towards the removed
+   descriptor is never followed. A removed descriptor leaves its strand group
+   as a pop in that cycle does, and one whose group has retired is not counted
+   again. An assertion checks that no bad descriptor is left in a lane queue
+   three cycles after its verdict.
+#. A front FIFO entry marked bad is never valid towards the window, so the
+   window never takes a packet after its bad verdict and the lane queue alone
+   removes it. A descriptor that the window pops in the cycle of the verdict
+   reaches a slot unmarked. The window takes the verdict, registered, and
+   marks as bad the slot whose head it names. A bad slot is discarded as soon
+   as it is neither shown nor waiting for its outcome, ahead of the slots
+   with other discard reasons. A slot shown in the cycle of its verdict can
+   still commit in the next two cycles, and its packet is then read out with a
+   stomped CRC, within ``START_LAT`` + ``MAX_PKT_BEATS`` cycles of its commit.
+#. The freer has two command queues of ``NUM_CELLS`` heads each, so neither
+   can overflow, because a head is in at most one of them and at most once.
+   The urgent queue takes every packet sent to the freer before its verdict
+   or dropped at it: the packets of rules 1 and 2, the packets discarded at
+   their lookups, and the window's discards of packets that are bad or whose
+   verdicts are still to come. The ordinary queue takes the window's other
+   discards and the retired heads. The freer takes the read engine's rests
+   first, then the urgent queue and then the ordinary one, and it takes the
+   next packet in the cycle in which the last link of the one before comes
+   back, so a packet costs it no cycle beyond its cells. A rest is the unread
+   end of a packet that the read engine ended early (an underrun, a cut at the
+   booked length or a verdict still to come at the last beat). Ordinary heads
+   wait while urgent ones come, which only delays the return of cells that
+   stay charged to their VLs.
+#. The buffer counts each packet of rules 1 and 2 once, by its own verdict:
+   DISC_BAD_PKT if the verdict is bad, and DISC_SEQ if it is good or stomped.
+   A packet of rule 2 is counted at its removal, which follows its own bad
+   verdict. A packet of rule 1 is counted when it would be queued if its
+   verdict has come by then, and otherwise at its verdict. A port reset that
+   comes before that verdict counts it as DISC_SEQ, because it was dropped for
+   sequence first. The window counts the packets that it discards, by the
+   same rule.
 
 The same rules hold without retry, where a dropped packet is a bad one and
 they only return its cells sooner. The start path is unchanged, because a
@@ -1145,7 +1194,10 @@ Constant           Value Sets
 ``POOL_CELLS``     896   Most cells charged plus credit promised at one input.
 ``VERDICT_CELLS``  140   Cells kept, with retry, for packets dropped at a
                          rewind or at their verdicts.
-``DROP_DEPTH``     16    Dropped packets waiting for the freer.
+``VRD_LAT``        4     Cycles from a packet's last beat to its verdict.
+``LKP_LAT``        6     Cycles from a packet's first beat to its lookup
+                         result.
+``MAX_PKT_BEATS``  33    Beats of the largest packet (4,160 bytes).
 ``MAX_RX_IDLE``    8     Most idle cycles the PCS may leave inside one packet.
 ``SLOTS``          4     Window slots per lane.
 ``STARVE_CYCLES``  256   Cycles a tracked packet waits before it claims a
