@@ -28,10 +28,13 @@ Part                      Job
                           go-back-N replay), sends packets within the switch's credit and
                           checks everything it receives. A test can make it a congested
                           receiver that frees a number of blocks of each VL per period and
-                          returns credit only for freed blocks.
+                          returns credit only for freed blocks, and can have it put CRC
+                          errors on its new packets at a rate, higher right behind a largest
+                          packet or a damaged one.
 ``tb_channel``            Link channel. Delays each direction, drives ``i_link_up``, drives
                           random ``i_tx_ready`` back-pressure and puts receive faults on the
-                          packets a test marks.
+                          packets a test marks, and with retry CRC errors on replayed copies
+                          at a rate.
 ``tb_packet``             A packet or control beat with its beats, header and CRC.
 ``tb_traffic`` and kin    Traffic sources: a fixed list, or random destinations, sizes and SLs.
 ``tb_subnet_manager``     Up*/down* routes for the test topology and the register writes that

@@ -37,6 +37,9 @@ class tb_channel;
   int                       drop_naks_out;
   bit                       drop_ctl_in;
 
+  // Replayed copies toward the switch given a CRC error, per mille
+  int                       replay_crc_pm;
+
   // Switch output counts, and the cycles with nothing offered inside a data packet
   longint                   tx_beats;
   longint                   tx_data_beats;
@@ -79,6 +82,7 @@ class tb_channel;
     drop_naks_in = 0;
     drop_naks_out = 0;
     drop_ctl_in = 1'b0;
+    replay_crc_pm = 0;
     tx_beats = 0;
     tx_gaps = 0;
     tx_in_packet = 1'b0;
@@ -176,6 +180,7 @@ class tb_channel;
     tb_packet w = pkt;
     int nb = pkt.num_beats();
     beats.delete();
+    if (!first && replay_crc_pm > 0 && $urandom_range(999, 0) < replay_crc_pm) fault = FAULT_CRC;
 
     // Rebuild the packet at another length with a good CRC
     // A giant and a length beat both add one beat beyond LEN.

@@ -95,6 +95,14 @@ class tb_host;
   int                  bad_rcvd;
   int                  all_rcvd           [   NUM_LANES];
 
+  // CRC errors on first transmissions, per mille: at random, right behind a
+  // packet of MAX_PKT_BEATS and right behind a damaged packet
+  int                  crc_pm;
+  int                  crc_after_large_pm;
+  int                  crc_after_bad_pm;
+  bit                  last_large;
+  bit                  last_bad;
+
   // A test's own packets and control beats, sent as they are at the next packet
   // boundary, the packets in sequence and without credit
   tb_packet            raw_q              [           $];
@@ -108,6 +116,11 @@ class tb_host;
   // NAKs taken and the last control beat taken
   int                  naks_rcvd;
   ctl_t                last_ctl_in;
+
+  // Most credit the partner offered at an active control beat, its limit less
+  // the blocks charged, per VL and over all data VLs, modulo 4,096
+  int                  offer_peak         [NUM_DATA_VLS];
+  int                  offer_peak_sum;
 
   // Totals
   int                  data_sent;
@@ -148,6 +161,13 @@ class tb_host;
     last_data_end = -1;
     allow_cut = 1'b0;
     fault_lsn = -1;
+    crc_pm = 0;
+    crc_after_large_pm = 0;
+    crc_after_bad_pm = 0;
+    last_large = 1'b0;
+    last_bad = 1'b0;
+    foreach (offer_peak[v]) offer_peak[v] = 0;
+    offer_peak_sum = 0;
     bad_rcvd = 0;
     foreach (all_rcvd[l]) all_rcvd[l] = 0;
     raw_ctl_cycle = -1;
@@ -340,6 +360,7 @@ class tb_host;
       fault_lsn = -1;
       tb_report::note($sformatf("host %0d: LSN %0d goes out with a CRC error", port, pkt.hdr.lsn));
     end
+    if (crc_pm > 0 || crc_after_large_pm > 0 || crc_after_bad_pm > 0) pick_crc_fault(pkt);
     if (retry) next_lsn++;
     if (retry && replay_q.size() == 0) last_ack_cycle = cycle;
     pkt.src = port;
@@ -360,6 +381,15 @@ class tb_host;
     cur_idle.push_back(pkt.idle_before.exists(b) ? pkt.idle_before[b] : 0);
     if (retry) replay_q.push_back(pkt);
     data_sent++;
+  endfunction
+
+  // Damage a data packet's CRC at the rate its place in the stream asks for
+  function void pick_crc_fault(tb_packet pkt);
+    int rate = last_bad ? crc_after_bad_pm : last_large ? crc_after_large_pm : crc_pm;
+    bit data = lane_or_none(pkt.hdr.vl) < NUM_DATA_VLS;
+    if (data && pkt.fault == FAULT_NONE && $urandom_range(999, 0) < rate) pkt.fault = FAULT_CRC;
+    last_large = pkt.num_beats() == MAX_PKT_BEATS;
+    last_bad   = pkt.fault != FAULT_NONE;
   endfunction
 
   function bit ctl_due(longint cycle);
@@ -648,6 +678,7 @@ class tb_host;
              ));
       else limit[v] = c.limit[v];
     end
+    note_offer();
     if (c.flags.resync_vld && (!retry || c.resync_tag == exp_lsn)) begin
       foreach (rx_blocks[v]) begin
         bit [11:0] diff = c.sent[v] - 12'(rx_blocks[v]);
@@ -660,6 +691,17 @@ class tb_host;
       take_ack(c.nak_lsn, cycle);
       replay_wanted = 1'b1;
     end
+  endfunction
+
+  // Keep the most credit offered, per VL and in all
+  function void note_offer();
+    int sum = 0;
+    foreach (limit[v]) begin
+      bit [11:0] offered = limit[v] - charged[v];
+      sum += int'(offered);
+      if (int'(offered) > offer_peak[v]) offer_peak[v] = int'(offered);
+    end
+    if (sum > offer_peak_sum) offer_peak_sum = sum;
   endfunction
 
   // Free replay copies before an LSN
