@@ -462,6 +462,22 @@ credit_starve        8     Output 7's partner offers 80 blocks of credit on VL 0
                            the bound of the interface specification's credit
                            starvation rules with margin, while small packets keep
                            leaving, and the small flows must continue after it.
+rewind_storm         8     Every host sends to every other at full credit on all    CRC errors, replays,
+                           eight VLs, 35% of its packets of 64 bytes and 35% of     stalled outputs and
+                           4,160. CRC errors hit 6% of first transmissions, 25%     withheld VLs every 4,000
+                           right behind a largest packet and 30% right behind a     cycles
+                           bad one, and with retry 4% of replayed copies. For
+                           80,000 cycles each output's PCS stops for 100 to 2,500
+                           cycles at a time, and up to six output VLs return no
+                           credit for 2,000 to 8,000 cycles, so dropped packets
+                           sit behind held lanes. No input may count
+                           DISC_NO_CREDIT, and every packet leaves once and in
+                           order, after its replays. No limit may move back, and
+                           no input may offer more than 2,047 blocks on a VL,
+                           more than its RESERVED and SHARED_MAX cells (208), or
+                           more over all VLs than the cells that back credit less
+                           MGMT_CELLS (740 with retry, 880 without). Once
+                           drained, every input offers all of those cells.
 recovery             32    Three inputs flood one output on four VLs with           Cycles from the drop to the
                            deterministic and adaptive packets, then its link        last count
                            drops. Its transmit side offers nothing, every packet

@@ -508,6 +508,10 @@ module tb_switch #(
         automatic tb_test_credit_starve t = new(name, env);
         test = t;
       end
+      "rewind_storm": begin
+        automatic tb_test_rewind_storm t = new(name, env);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
     fork

@@ -193,5 +193,6 @@ package tb_switch_pkg;
   `include "tb_test_credit_backed.svh"
   `include "tb_test_window_fourth.svh"
   `include "tb_test_credit_starve.svh"
+  `include "tb_test_rewind_storm.svh"
 
 endpackage

@@ -259,7 +259,14 @@ or a weakness found by reasoning or review. The tests named here are listed in
   refused again and the link sends nothing new (found by review). The input
   buffer's unit test with retry (`ibuf_retry`, listed as failing) has short
   credit in 1,793 cycles at seed 1 and refuses one replayed packet within the
-  limit there, and four at seed 2 (team simulator).
+  limit there, and four at seed 2 (team simulator). At the top level,
+  `rewind_storm` (listed as failing on the default build) puts CRC errors on
+  about 15% of new packets and 4% of replayed ones while outputs stall and
+  VLs are held downstream. Every input then refuses packets sent within its
+  limit, 125 to 377 per input over 80,000 cycles at seeds 1 to 3. The
+  interface specification keeps 140 cells for dropped packets where the input
+  buffer keeps 70, so every input offers 810 blocks of credit over its data
+  VLs where 740 are allowed. The base build passes the test.
 - The transmit link takes each packet's length from the header of its first
   beat. A double-bit error in the header word in the staging FIFO could
   change LEN and leave replay room and start-table entries charged (found by
