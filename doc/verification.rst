@@ -459,6 +459,39 @@ credit_starve        8     Output 7's partner offers 80 blocks of credit on VL 0
                            the bound of the interface specification's credit
                            starvation rules with margin, while small packets keep
                            leaving, and the small flows must continue after it.
+rewind_pair          8     Four rounds on inputs 0 to 3, each round with its own    Refusals by input and round,
+                           output of 4 to 7, whose partner gives no credit on any   credit left and the next
+                           VL until the round ends, and a new pairing of the eight  packet's need by VL, replays
+                           VLs, one pair per input. Each input queues six 64-byte
+                           packets for that output on its first VL, and in even
+                           rounds on its second, so the lane's window slots and
+                           its queue head wait, and fills the held lanes until one
+                           to two largest packets of credit are left. It then
+                           sends a 4,160-byte packet with a CRC error on the first
+                           VL and, at most 3 cycles after its last beat, another
+                           on the second, leaving less than a largest packet of
+                           credit on the first VL. From then on every lane of the
+                           input is kept queued. After 2,000 cycles the output's
+                           partner gives credit. No input may count
+                           DISC_NO_CREDIT, every packet leaves once and in order
+                           per flow, and the counters reconcile. Without retry the
+                           bad packets are dropped at their verdicts.
+held_reserve         8     Four rounds on inputs 0 to 3. The partners of outputs 0  Refusals by input and round,
+                           to 3 offer 80 blocks a VL and free 8 every 16 cycles,    packets of the flowing VL
+                           and in each round one output of 4 to 7 gives no credit   delivered while held
+                           on one VL of each input. Each input queues six 64-byte
+                           packets for it on that VL, then twice sends a packet
+                           with a CRC error there, of the VL's credit up to 4,160
+                           bytes, with a 64-byte packet on a third VL right behind
+                           it, and waits for the replays. It uses its credit on a
+                           fourth, flowing VL until exactly a largest packet's
+                           worth is back, and sends a 64-byte packet with a CRC
+                           error on the third VL and, at most 3 cycles after it,
+                           a 4,160-byte packet on the flowing VL. Every lane is
+                           then kept queued for 2,000 cycles. No input may count
+                           DISC_NO_CREDIT, the 4,160-byte packet and at least one
+                           more of its VL must leave while the other VL is held,
+                           and every packet leaves once the output gives credit.
 recovery             32    Three inputs flood one output on four VLs with           Cycles from the drop to the
                            deterministic and adaptive packets, then its link        last count
                            drops. Its transmit side offers nothing, every packet

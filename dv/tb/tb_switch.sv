@@ -508,6 +508,14 @@ module tb_switch #(
         automatic tb_test_credit_starve t = new(name, env);
         test = t;
       end
+      "rewind_pair": begin
+        automatic tb_test_rewind_pair t = new(name, env);
+        test = t;
+      end
+      "held_reserve": begin
+        automatic tb_test_held_reserve t = new(name, env);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
     fork

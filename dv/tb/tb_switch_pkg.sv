@@ -193,5 +193,8 @@ package tb_switch_pkg;
   `include "tb_test_credit_backed.svh"
   `include "tb_test_window_fourth.svh"
   `include "tb_test_credit_starve.svh"
+  `include "tb_rewind_test.svh"
+  `include "tb_test_rewind_pair.svh"
+  `include "tb_test_held_reserve.svh"
 
 endpackage

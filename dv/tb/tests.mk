@@ -70,7 +70,9 @@ TOP_TESTS := \
 	flush_count \
 	credit_backed \
 	window_fourth \
-	credit_starve
+	credit_starve \
+	rewind_pair \
+	held_reserve
 
 # Target measurements at 32 ports, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
