@@ -259,7 +259,13 @@ or a weakness found by reasoning or review. The tests named here are listed in
   refused again and the link sends nothing new (found by review). The input
   buffer's unit test with retry (`ibuf_retry`, listed as failing) has short
   credit in 1,793 cycles at seed 1 and refuses one replayed packet within the
-  limit there, and four at seed 2 (team simulator).
+  limit there, and four at seed 2 (team simulator). The top-level tests
+  `rewind_pair` (two bad 4,160-byte packets back to back, the first queued
+  behind a held lane) and `held_reserve` (a drop on one VL while a lane held
+  without downstream credit keeps dropped packets) fail on the default build
+  for this reason. At seed 1 the four inputs of `rewind_pair` refuse 65 to
+  130 packets sent within their credit, most while the lane is held, and
+  those of `held_reserve` refuse 4 to 6. Every packet still leaves once.
 - The transmit link takes each packet's length from the header of its first
   beat. A double-bit error in the header word in the staging FIFO could
   change LEN and leave replay room and start-table entries charged (found by
