@@ -442,6 +442,9 @@ credit_backed        8     Inputs 0 to 3 each send three packets of 300 to 4,160
                            every VL is out of credit. No input may count
                            DISC_NO_CREDIT, after the bad packets or with every VL
                            full, and every packet leaves once the outputs run.
+credit_backed_32     32    ``credit_backed`` with the lower half of the ports       Bad packets cut through,
+                           sending to the upper half, inputs 0 to 15 to outputs     credit left on each VL
+                           16 to 31.
 window_fourth        8     Output 7 gives no credit on VL 2. Input 1 sends back to  Cycle the last of the
                            back on VL 2 three 64-byte packets for output 7, then    twelve left
                            twelve for outputs 2 to 5. The twelve must leave within

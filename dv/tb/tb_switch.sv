@@ -496,7 +496,7 @@ module tb_switch #(
         automatic tb_test_flush_count t = new(name, env);
         test = t;
       end
-      "credit_backed": begin
+      "credit_backed", "credit_backed_32": begin
         automatic tb_test_credit_backed t = new(name, env);
         test = t;
       end

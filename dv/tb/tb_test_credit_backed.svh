@@ -1,7 +1,5 @@
 // Credit after drops at the verdict
 class tb_test_credit_backed extends tb_test;
-  localparam int FIRST_OUT = 4;
-  localparam int NUM_SENDERS = 4;
   localparam int BAD_PER_SENDER = 3;
   localparam int BAD_MIN_BYTES = 300;
   localparam int SETTLE_LIMIT = 20000;
@@ -11,15 +9,21 @@ class tb_test_credit_backed extends tb_test;
   // Cells a VL can hold with the reset buffer configuration, RESERVED and SHARED_MAX
   localparam int VL_CELLS = 80 + 128;
 
+  // The lower half of the ports send to the upper half
+  int first_out;
+  int num_senders;
   tb_packet sent[$];
-  int refused_seen[NUM_SENDERS];
+  int refused_seen[];
 
   function new(string name, tb_env env);
     super.new(name, env);
+    num_senders = env.num_ports / 2;
+    first_out = num_senders;
+    refused_seen = new[num_senders];
   endfunction
 
   function int idle_output();
-    return FIRST_OUT + $urandom_range(NUM_SENDERS - 1, 0);
+    return first_out + $urandom_range(num_senders - 1, 0);
   endfunction
 
   // Every lane of the sender is queued and short of credit
@@ -39,7 +43,7 @@ class tb_test_credit_backed extends tb_test;
 
   // No sender may find its input without credit
   task check_refusals(string phase);
-    for (int p = 0; p < NUM_SENDERS; p++) begin
+    for (int p = 0; p < num_senders; p++) begin
       int refused;
       read_disc(p, DISC_NO_CREDIT, refused);
       tb_report::note($sformatf("%s: input %0d DISC_NO_CREDIT %0d %s", name, p, refused, phase));
@@ -124,9 +128,10 @@ class tb_test_credit_backed extends tb_test;
     int waited = 0;
     int queued = 0;
     int stomped = 0;
+    int replays = 0;
     longint stall_start;
     tb_report::cycle_limit = 300000;
-    refused_seen = '{default: 0};
+    foreach (refused_seen[p]) refused_seen[p] = 0;
     start(0);
 
     // Cut bad packets through to the idle outputs
@@ -134,14 +139,14 @@ class tb_test_credit_backed extends tb_test;
                     "%s: %0d bad packets from each of inputs 0 to %0d, retry %0d",
                     name,
                     BAD_PER_SENDER,
-                    NUM_SENDERS - 1,
+                    num_senders - 1,
                     retry
                     ));
 
     // Wait for the senders alone, because the environment runs in a sibling thread
     fork
       begin
-        for (int p = 0; p < NUM_SENDERS; p++) begin
+        for (int p = 0; p < num_senders; p++) begin
           automatic int sender = p;
           fork
             send_bad(sender);
@@ -164,38 +169,41 @@ class tb_test_credit_backed extends tb_test;
       tb_report::fail($sformatf("the bad packets' round did not settle in %0d cycles", SETTLE_LIMIT
                       ));
     env.wait_cycles(200);
-    for (int p = 0; p < NUM_SENDERS; p++) stomped += env.sb.stomped_rx[p];
+    for (int p = 0; p < num_senders; p++) begin
+      stomped += env.sb.stomped_rx[p];
+      replays += env.host[p].replays;
+    end
     tb_report::note($sformatf(
                     "%s: bad round settled after %0d cycles, %0d stomped copies cut through, %0d replays",
                     name,
                     waited,
                     stomped,
-                    env.host[0].replays + env.host[1].replays + env.host[2].replays + env.host[3].replays
+                    replays
                     ));
     if (stomped == 0) tb_report::fail("no bad packet was cut through before its verdict");
     check_refusals("after the bad packets");
 
     // Stall the outputs and use every credit on every VL
-    for (int q = FIRST_OUT; q < FIRST_OUT + NUM_SENDERS; q++) env.chan[q].ready_pct = 0;
+    for (int q = first_out; q < first_out + num_senders; q++) env.chan[q].ready_pct = 0;
     stall_start = env.cycle;
-    for (int p = 0; p < NUM_SENDERS; p++) fill(p, queued);
+    for (int p = 0; p < num_senders; p++) fill(p, queued);
     tb_report::note($sformatf(
                     "%s: outputs %0d to %0d stalled, %0d packets queued on the inputs' eight VLs",
                     name,
-                    FIRST_OUT,
-                    FIRST_OUT + NUM_SENDERS - 1,
+                    first_out,
+                    first_out + num_senders - 1,
                     queued
                     ));
     waited = 0;
     while (waited < FILL_LIMIT) begin
       int full = 0;
-      for (int p = 0; p < NUM_SENDERS; p++) full += credit_used(p);
-      if (full == NUM_SENDERS) break;
-      for (int p = 0; p < NUM_SENDERS; p++) top_up(p, queued);
+      for (int p = 0; p < num_senders; p++) full += credit_used(p);
+      if (full == num_senders) break;
+      for (int p = 0; p < num_senders; p++) top_up(p, queued);
       env.wait_cycles(100);
       waited += 100;
     end
-    for (int p = 0; p < NUM_SENDERS; p++) begin
+    for (int p = 0; p < num_senders; p++) begin
       tb_report::note($sformatf(
                       "%s: input %0d credit left and next packet's need by VL:%s", name, p, lanes(p)
                       ));
@@ -213,7 +221,7 @@ class tb_test_credit_backed extends tb_test;
     check_refusals("with every VL full");
 
     // Release the outputs and check that nothing was lost
-    for (int q = FIRST_OUT; q < FIRST_OUT + NUM_SENDERS; q++) env.chan[q].ready_pct = 100;
+    for (int q = first_out; q < first_out + num_senders; q++) env.chan[q].ready_pct = 100;
     env.ctl_gap_limit += int'(env.cycle - stall_start);
     finish();
   endtask

@@ -79,7 +79,8 @@ TOP_TESTS_32 := \
 	latency \
 	latency_idle \
 	recovery \
-	strand_all_32
+	strand_all_32 \
+	credit_backed_32
 
 # Runs of TOP_TESTS_32 that make targets takes instead of make test
 TOP32_LONG :=

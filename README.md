@@ -119,8 +119,8 @@ runs Verilator `-Wall` and slang on the default build and on the base build.
 `make test` runs both simulators at once from one pool of jobs. The team
 simulator runs every unit test and every top-level test on both builds: the
 8-port tests of `tb_switch`, the two-switch test of `tb_fabric`, and the
-32-port latency, recovery and stranded-packet tests. Verilator runs every
-unit test except the allocator's testbenches. Each simulator ends with a line
+32-port latency, recovery, stranded-packet and credit tests. Verilator runs
+every unit test except the allocator's testbenches. Each simulator ends with a line
 `N passed, N failed`. A test listed in `dv/tests/known_failing.txt` is
 reported as a known issue, and does not fail the target, only when every
 error of its run matches the pattern of its listed failure. `make elab` runs the
