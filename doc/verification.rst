@@ -487,8 +487,8 @@ held_reserve         8     Four rounds on inputs 0 to 3. The partners of outputs
                            with a CRC error there, of the VL's credit up to 4,160
                            bytes, with a 64-byte packet on a third VL right behind
                            it, and waits for the replays. It uses its credit on a
-                           fourth, flowing VL until exactly a largest packet's
-                           worth is back, and sends a 64-byte packet with a CRC
+                           fourth, flowing VL and waits until a largest packet's
+                           worth is back, then sends a 64-byte packet with a CRC
                            error on the third VL and, at most 3 cycles after it,
                            a 4,160-byte packet on the flowing VL. Every lane is
                            then kept queued for 2,000 cycles. No input may count

@@ -136,7 +136,7 @@ class tb_rewind_test extends tb_test;
                     ));
   endtask
 
-  // Use a flowing lane's credit up, then wait until exactly one largest packet's worth is back
+  // Use a flowing lane's credit up, then wait until a largest packet's worth is back
   task automatic pin_flowing(int p, int vl, int dst, output bit ok);
     int waited = 0;
     ok = 1'b0;

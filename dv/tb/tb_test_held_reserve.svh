@@ -91,7 +91,7 @@ class tb_test_held_reserve extends tb_rewind_test;
     // Fill the held VL
     feed[p][held] = 1'b1;
 
-    // Leave exactly one largest packet of credit on the flowing VL
+    // Wait on the flowing VL for the credit of one largest packet, and little more
     pin_flowing(p, flow, flow_out, ok);
     if (!ok) return;
 
