@@ -119,8 +119,8 @@ runs Verilator `-Wall` and slang on the default build and on the base build.
 `make test` runs both simulators at once from one pool of jobs. The team
 simulator runs every unit test and every top-level test on both builds: the
 8-port tests of `tb_switch`, the two-switch test of `tb_fabric`, and the
-32-port latency, recovery and stranded-packet tests. Verilator runs every
-unit test except the allocator's testbenches. Each simulator ends with a line
+32-port latency, recovery, stranded-packet and credit tests. Verilator runs
+every unit test except the allocator's testbenches. Each simulator ends with a line
 `N passed, N failed`. A test listed in `dv/tests/known_failing.txt` is
 reported as a known issue, and does not fail the target, only when every
 error of its run matches the pattern of its listed failure. `make elab` runs the
@@ -267,6 +267,13 @@ or a weakness found by reasoning or review. The tests named here are listed in
   interface specification keeps 140 cells for dropped packets where the input
   buffer keeps 70, so every input offers 810 blocks of credit over its data
   VLs where 740 are allowed. The base build passes the test.
+  The top-level tests
+  `rewind_pair` (two bad 4,160-byte packets back to back, the first queued
+  behind a held lane) and `held_reserve` (a drop on one VL while a lane held
+  without downstream credit keeps dropped packets) fail on the default build
+  for this reason. At seed 1 the four inputs of `rewind_pair` refuse 65 to
+  130 packets sent within their credit, most while the lane is held, and
+  those of `held_reserve` refuse 4 to 6. Every packet still leaves once.
 - The transmit link takes each packet's length from the header of its first
   beat. A double-bit error in the header word in the staging FIFO could
   change LEN and leave replay room and start-table entries charged (found by
