@@ -24,6 +24,11 @@ module iw_order_lane
     input logic              i_slow_valid,
     input logic [CELL_W-1:0] i_slow_head,
 
+    // Bad verdict of the buffer
+    input logic              i_bad_valid,
+    input logic              i_bad_seq,
+    input logic [CELL_W-1:0] i_bad_head,
+
     // Refill
     output logic  o_has_free,
     input  logic  i_fill,
@@ -43,6 +48,7 @@ module iw_order_lane
 
     // Discard
     output logic  [SLOTS-1:0]             o_disc_req,
+    output logic  [SLOTS-1:0]             o_disc_bad,
     output disc_e [SLOTS-1:0]             o_disc_reason,
     output logic  [SLOTS-1:0][CELL_W-1:0] o_slot_head,
     input  logic  [SLOTS-1:0]             i_disc
@@ -93,6 +99,7 @@ module iw_order_lane
   // Discard state
   logic  [        SLOTS-1:0]                    bad_r;
   logic  [        SLOTS-1:0]                    seq_r;
+  logic  [        SLOTS-1:0]                    bad_hit;
   logic  [        SLOTS-1:0]                    stranded_r;
   logic  [        SLOTS-1:0]                    stranded_nxt;
   logic  [        SLOTS-1:0]                    expired_r;
@@ -242,12 +249,15 @@ module iw_order_lane
   assign fill_block   = fill_desc.block;
   assign fill_arrival = fill_desc.arrival;
 
-  // Decode commit, discard and the slow mark
+  // Decode commit, discard, the slow mark and the bad verdict
+  // The buffer hides a bad descriptor from the window, but one popped in the cycle of its verdict
+  // reaches a slot unmarked, so the verdict is matched against every slot's head cell.
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
       commit_at[j] = i_commit && (i_commit_slot == SLOT_W'(j));
       disc_at[j]   = i_disc[j];
       slow[j]      = i_slow_valid && (head_r[j] == i_slow_head);
+      bad_hit[j]   = i_bad_valid && (head_r[j] == i_bad_head);
     end
   end
 
@@ -334,6 +344,7 @@ module iw_order_lane
       end
       doomed[j]      = live_r[j] && (bad_r[j] || stranded_r[j] || expired_r[j] || hoq_r[j]);
       o_disc_req[j]  = doomed[j] && !pending[j] && !resolve_r[j];
+      o_disc_bad[j]  = o_disc_req[j] && bad_r[j];
       o_slot_head[j] = head_r[j];
     end
   end
@@ -382,8 +393,8 @@ module iw_order_lane
       normal_ok[j] = adaptive_r[j] || (ahead[j] == '0);
       dep_ok[j] = !normal_ok[j] && ((ahead[j] & ~link) == '0) &&
           (behind_last[j] ? pace_last : pace_prev);
-      offer_ok[j] = remain[j] && !pending[j] && !doomed[j] && !slow[j] && (avail[j] != '0) &&
-          (normal_ok[j] || dep_ok[j]);
+      offer_ok[j] = remain[j] && !pending[j] && !doomed[j] && !bad_hit[j] && !slow[j] &&
+          (avail[j] != '0) && (normal_ok[j] || dep_ok[j]);
     end
   end
 
@@ -495,6 +506,9 @@ module iw_order_lane
         end else if (!live_nxt[j]) begin
           bad_r[j] <= 1'b0;
           seq_r[j] <= 1'b0;
+        end else if (bad_hit[j]) begin
+          bad_r[j] <= 1'b1;
+          seq_r[j] <= i_bad_seq;
         end
       end
     end
@@ -569,6 +583,26 @@ module iw_order_lane
           passed_r[j]
       );
 
+    a_bad_marked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+        bad_hit[j] && keep[j] |=>
+        bad_r[j] && (seq_r[j] == $past(
+        i_bad_seq
+    )))
+    else $error("port %0d lane %0d: slot %0d not marked at its bad verdict", i_port, i_lane, j);
+
+    a_bad_commit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+        commit_at[j] && bad_r[j] |-> $past(
+        bad_hit[j]
+    ) || $past(
+        bad_hit[j], 2
+    ))
+    else
+      $error(
+          "port %0d lane %0d: slot %0d committed though it was bad when shown", i_port, i_lane, j
+      );
+
     a_doomed_stops :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
         doomed[j] |-> ##[0:RESOLVE_LAT+1] (!doomed[j] || !(pending[j] || resolve_r[j])))
@@ -586,6 +620,11 @@ module iw_order_lane
         i_commit_slot,
         RESOLVE_LAT
     );
+
+  a_bad_not_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+      (pick & (bad_r | bad_hit)) == '0)
+  else $error("port %0d lane %0d: slot chosen after its bad verdict", i_port, i_lane);
 
   a_commit_cand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)

@@ -20,6 +20,11 @@ module iw_order_window
     input logic              i_slow_valid,
     input logic [CELL_W-1:0] i_slow_head,
 
+    // Bad verdicts of stored packets, registered in the input buffer
+    input logic              i_bad_valid,
+    input logic              i_bad_seq,
+    input logic [CELL_W-1:0] i_bad_head,
+
     // Lane queues of the input buffer
     input  logic  [NUM_LANES-1:0] i_q_valid,
     input  desc_t [NUM_LANES-1:0] i_q_desc,
@@ -64,9 +69,9 @@ module iw_order_window
   logic  [    NUM_LANES-1:0]                        base_req;
   logic  [    NUM_LANES-1:0]                        base_reach;
   logic  [    NUM_LANES-1:0]                        base_grant;
-  logic  [    NUM_LANES-1:0]                        with_req     [NUM_LANES];
-  logic  [    NUM_LANES-1:0]                        with_reach   [NUM_LANES];
-  logic  [    NUM_LANES-1:0]                        with_grant   [NUM_LANES];
+  logic  [    NUM_LANES-1:0]                        with_req      [NUM_LANES];
+  logic  [    NUM_LANES-1:0]                        with_reach    [NUM_LANES];
+  logic  [    NUM_LANES-1:0]                        with_grant    [NUM_LANES];
   logic  [    NUM_LANES-1:0]                        fill_reach;
   logic  [    NUM_LANES-1:0]                        fill_grant;
   logic  [   LANE_IDX_W-1:0]                        fill_idx;
@@ -81,12 +86,15 @@ module iw_order_window
 
   // Discard
   logic  [    NUM_LANES-1:0][SLOTS-1:0]             disc_req;
+  logic  [    NUM_LANES-1:0][SLOTS-1:0]             disc_bad;
   disc_e [    NUM_LANES-1:0][SLOTS-1:0]             disc_reason;
   logic  [    NUM_LANES-1:0][SLOTS-1:0][CELL_W-1:0] slot_head;
   logic  [    ALL_SLOTS-1:0]                        disc_flat;
+  logic  [    ALL_SLOTS-1:0]                        disc_bad_flat;
   logic  [    ALL_SLOTS-1:0]                        disc_reach;
   logic  [    ALL_SLOTS-1:0]                        disc_grant;
   logic  [    ALL_SLOTS-1:0]                        disc_upper_r;
+  logic  [    ALL_SLOTS-1:0]                        bad_upper_r;
   logic                                             disc_any;
   logic  [       CELL_W-1:0]                        disc_head;
   logic  [$bits(disc_e)-1:0]                        disc_why;
@@ -215,6 +223,9 @@ module iw_order_window
         .i_out_avail  (i_out_avail),
         .i_slow_valid (i_slow_valid),
         .i_slow_head  (i_slow_head),
+        .i_bad_valid  (i_bad_valid),
+        .i_bad_seq    (i_bad_seq),
+        .i_bad_head   (i_bad_head),
         .o_has_free   (has_free[l]),
         .i_fill       (fill_grant[l] && !i_port_rst),
         .i_fill_desc  (i_q_desc[l]),
@@ -225,6 +236,7 @@ module iw_order_window
         .o_slot_gen   (o_slot_gen[l]),
         .o_slot_live  (lane_live[l]),
         .o_disc_req   (disc_req[l]),
+        .o_disc_bad   (disc_bad[l]),
         .o_disc_reason(disc_reason[l]),
         .o_slot_head  (slot_head[l]),
         .i_disc       (disc_grant[l*SLOTS+:SLOTS] & {SLOTS{!i_port_rst}})
@@ -240,15 +252,28 @@ module iw_order_window
     o_slot_live = i_port_rst ? '0 : lane_live;
   end
 
-  // Discard one slot a cycle, rotating over every slot with a reason
-  assign disc_flat  = disc_req;
-  assign disc_reach = rotate_reach(disc_flat, disc_upper_r);
+  // Discard one slot a cycle, bad slots first, each group in its own rotation
+  // A bad packet's cells are lent by the verdict reserve until they return, so its slot goes
+  // ahead of the other reasons. The other rotation stands still meanwhile and keeps its bound.
+  assign disc_flat     = disc_req;
+  assign disc_bad_flat = disc_bad;
+
+  always_comb begin
+    disc_reach = rotate_reach(disc_flat, disc_upper_r);
+    if (disc_bad_flat != '0) begin
+      disc_reach = rotate_reach(disc_bad_flat, bad_upper_r);
+    end
+  end
+
   assign disc_grant = lowest(disc_reach);
   assign disc_any   = (disc_flat != '0) && !i_port_rst;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       disc_upper_r <= '1;
+      bad_upper_r  <= '1;
+    end else if (disc_bad_flat != '0) begin
+      bad_upper_r <= disc_reach << 1;
     end else if (disc_flat != '0) begin
       disc_upper_r <= disc_reach << 1;
     end
@@ -316,17 +341,56 @@ module iw_order_window
   ) && ((disc_grant & ~disc_flat) == '0) && ((disc_flat != '0) == (disc_grant != '0)))
   else $error("port %0d: discard grant %b for requests %b", i_port, disc_grant, disc_flat);
 
+  // Count the cycles a slot waits for its discard with no bad slot ahead of it
+  localparam int WAIT_W = $clog2(ALL_SLOTS + 1);
+
+  logic [ALL_SLOTS-1:0][WAIT_W-1:0] disc_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < ALL_SLOTS; s++) begin
+      if (!rst_n || !disc_flat[s] || disc_grant[s]) begin
+        disc_wait_r[s] <= '0;
+      end else if (disc_bad_flat == '0 && disc_wait_r[s] != '1) begin
+        disc_wait_r[s] <= disc_wait_r[s] + WAIT_W'(1);
+      end
+    end
+  end
+
   for (genvar s = 0; s < ALL_SLOTS; s++) begin : g_disc_checks
     a_disc_served :
+    assert property (@(posedge i_clk) disable iff (!rst_n) disc_wait_r[s] <= WAIT_W'(ALL_SLOTS - 1))
+    else
+      $error(
+          "port %0d: discard of slot %0d passed over in %0d cycles without a bad slot",
+          i_port,
+          s,
+          disc_wait_r[s]
+      );
+
+    a_bad_disc_served :
     assert property (@(posedge i_clk) disable iff (!rst_n)
-        disc_flat[s] |-> ##[0:ALL_SLOTS-1] (disc_grant[s] || !disc_flat[s]))
-    else $error("port %0d: discard of slot %0d waits more than %0d cycles", i_port, s, ALL_SLOTS);
+        disc_bad_flat[s] |-> ##[0:ALL_SLOTS-1] (disc_grant[s] || !disc_bad_flat[s]))
+    else
+      $error("port %0d: discard of bad slot %0d waits more than %0d cycles", i_port, s, ALL_SLOTS);
   end
+
+  a_bad_disc_first :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      (disc_bad_flat != '0) |-> ((disc_grant & disc_bad_flat) != '0))
+  else $error("port %0d: discard of a slot without a bad packet while one waits", i_port);
+
+  a_disc_bad_subset :
+  assert property (@(posedge i_clk) disable iff (!rst_n) (disc_bad_flat & ~disc_flat) == '0)
+  else $error("port %0d: bad discard request %b outside the requests", i_port, disc_bad_flat);
 
   a_disc_rotation :
   assert property (@(posedge i_clk) disable iff (!rst_n)
-      (~disc_upper_r & (~disc_upper_r + ALL_SLOTS'(1))) == '0)
-  else $error("port %0d: discard rotation mask %b has a gap", i_port, disc_upper_r);
+      (~disc_upper_r & (~disc_upper_r + ALL_SLOTS'(1))) == '0 &&
+      (~bad_upper_r & (~bad_upper_r + ALL_SLOTS'(1))) == '0)
+  else
+    $error(
+        "port %0d: discard rotation masks %b and %b have a gap", i_port, disc_upper_r, bad_upper_r
+    );
 
   a_pop_not_idle :
   assert property (@(posedge i_clk) disable iff (!rst_n) (fill_req != '0) |-> o_q_pop)
