@@ -23,12 +23,23 @@ module tb_order_window;
   localparam int STUCK_HEAD = 3;
   localparam int STUCK_BEHIND = 12;
   localparam int STUCK_BOUND = 200;
+  localparam int HELD_PACKETS = 12;
+  localparam int HELD_LANE = 4;
+  localparam int HELD_BOUND = 400;
 
   // Packet states
   localparam int ST_FREE = 0;
   localparam int ST_QUEUED = 1;
   localparam int ST_WINDOW = 2;
   localparam int ST_COMMITTED = 3;
+
+  // Where a packet was when its bad verdict reached the window
+  localparam int VK_NONE = 0;
+  localparam int VK_QUEUED = 1;
+  localparam int VK_POPPED = 2;
+  localparam int VK_WAITING = 3;
+  localparam int VK_SHOWN = 4;
+  localparam int VK_KINDS = 5;
 
   // Clock and reset
   logic clk;
@@ -56,6 +67,9 @@ module tb_order_window;
   logic free_valid;
   logic [CELL_W-1:0] free_head;
   logic [NUM_DISC-1:0] disc_evt;
+  logic bad_valid;
+  logic bad_seq;
+  logic [CELL_W-1:0] bad_head;
 
   iw_order_window #(
       .NUM_PORTS  (NUM_PORTS),
@@ -79,6 +93,9 @@ module tb_order_window;
       .i_commit    (commit),
       .i_out_avail (out_avail),
       .i_drain     (drain),
+      .i_bad_valid (bad_valid),
+      .i_bad_seq   (bad_seq),
+      .i_bad_head  (bad_head),
       .o_free_valid(free_valid),
       .o_free_head (free_head),
       .o_disc_evt  (disc_evt)
@@ -96,8 +113,13 @@ module tb_order_window;
     longint head_from;
     logic [TIME_W-1:0] head_stamp;
     longint doom_since;
+    longint doom_bad;
     longint rank;
     int passed;
+    longint popped_at;
+    longint verdict_at;
+    bit verdict_seq;
+    int verdict_kind;
   } pkt_t;
 
   pkt_t pk[IDS];
@@ -152,6 +174,9 @@ module tb_order_window;
   int slow_left;
   bit stepping;
   bit reset_req;
+  int verdict_pct;
+  bit held_verdicts;
+  int judged_free;
 
   // Statistics
   longint n_gen;
@@ -173,6 +198,11 @@ module tb_order_window;
   longint n_flow_commit;
   longint n_stuck_fail;
   longint n_passed;
+  longint n_vrd[VK_KINDS];
+  longint n_vrd_disc[VK_KINDS];
+  longint n_vrd_commit;
+  longint n_bad_disc;
+  longint n_bad_ahead;
 
   // Report a mismatch
   task automatic fail(input string what);
@@ -203,6 +233,9 @@ module tb_order_window;
     ht = hidx(c - 2);
     if (pk[id].desc.bad) begin
       return pk[id].desc.seq ? DISC_SEQ : DISC_BAD_PKT;
+    end
+    if (pk[id].verdict_at != NEVER && pk[id].verdict_at < c) begin
+      return pk[id].verdict_seq ? DISC_SEQ : DISC_BAD_PKT;
     end
     stranded = 1;
     for (int k = 0; k < NUM_CAND; k++) begin
@@ -285,6 +318,34 @@ module tb_order_window;
     end
   endtask
 
+  // Check that no bad slot could have gone ahead of a discard of another reason
+  // Count the discards that went to a bad slot while a slot of another reason also waited.
+  task automatic check_bad_first(input int id, input disc_e want);
+    bit bad_want;
+    bit other_waits;
+    bad_want = (want == DISC_BAD_PKT || want == DISC_SEQ);
+    other_waits = 0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      foreach (win[l][i]) begin
+        int o;
+        disc_e why;
+        o = win[l][i];
+        if (o == id || pk[o].state != ST_WINDOW || cycle - 1 - pk[o].last_shown <= RESOLVE_LAT)
+        begin
+          continue;
+        end
+        why = reason_at(o, cycle - 1);
+        if (!bad_want && (why == DISC_BAD_PKT || why == DISC_SEQ)) begin
+          fail($sformatf(
+               "packet %0d discarded with reason %0d while bad packet %0d waits", id, want, o));
+        end else if (bad_want && why != DISC_NONE && why != DISC_BAD_PKT && why != DISC_SEQ) begin
+          other_waits = 1;
+        end
+      end
+    end
+    n_bad_ahead += other_waits;
+  endtask
+
   // Make a random descriptor for a lane
   function automatic desc_t new_desc(input int lane, input int id);
     desc_t d;
@@ -321,16 +382,17 @@ module tb_order_window;
   endfunction
 
   // Find a free head cell for a new packet
+  // A cell that a verdict names in this cycle cannot start a packet in the same cycle.
   function automatic int new_id();
     int id;
     for (int t = 0; t < 64; t++) begin
       id = $urandom_range(IDS - 1);
-      if (pk[id].state == ST_FREE) begin
+      if (pk[id].state == ST_FREE && id != judged_free) begin
         return id;
       end
     end
     for (int i = 0; i < IDS; i++) begin
-      if (pk[i].state == ST_FREE) begin
+      if (pk[i].state == ST_FREE && i != judged_free) begin
         return i;
       end
     end
@@ -350,8 +412,13 @@ module tb_order_window;
         head_from: NEVER,
         head_stamp: '0,
         doom_since: NEVER,
+        doom_bad: 0,
         rank: 0,
-        passed: 0
+        passed: 0,
+        popped_at: NEVER,
+        verdict_at: NEVER,
+        verdict_seq: 0,
+        verdict_kind: VK_NONE
     };
     next_serial++;
     queue[lane].push_back(id);
@@ -409,6 +476,7 @@ module tb_order_window;
     short_pct = $urandom_range(100);
     blocks = $urandom_range(8, 1);
     prescale = $urandom_range(3);
+    verdict_pct = $urandom_range(4);
     cfg.hoq_limit = ($urandom_range(99) < 30) ? '0 : TIME_W'($urandom_range(500, 5));
     cfg.lifetime = ($urandom_range(99) < 30) ? '0 : TIME_W'($urandom_range(3000, 100));
     pool.delete();
@@ -440,9 +508,9 @@ module tb_order_window;
       stuck[pool[$urandom_range(pool.size()-1)]] = 1'b1;
     end
     $display(
-        "tb_order_window: phase %0d at cycle %0d: load %0d%%, adaptive %0d%%, short %0d%%, %0d blocks, %0d outputs, commit %0d%%, slow %0d%%, drain %b, hoq %0d, lifetime %0d, stuck %p",
+        "tb_order_window: phase %0d at cycle %0d: load %0d%%, adaptive %0d%%, short %0d%%, %0d blocks, %0d outputs, commit %0d%%, slow %0d%%, verdicts %0d%%, drain %b, hoq %0d, lifetime %0d, stuck %p",
         phase, cycle, gen_pct, adaptive_pct, short_pct, blocks, pool.size(), commit_pct, slow_pct,
-        drain, cfg.hoq_limit, cfg.lifetime, stuck);
+        verdict_pct, drain, cfg.hoq_limit, cfg.lifetime, stuck);
   endtask
 
   // Set up one flow on lane 0 that never meets a discard
@@ -453,6 +521,7 @@ module tb_order_window;
     old_pct = 0;
     commit_pct = 100;
     slow_pct = 0;
+    verdict_pct = 0;
     blocks = 1;
     cfg.hoq_limit = '0;
     cfg.lifetime = '0;
@@ -462,6 +531,117 @@ module tb_order_window;
     pool.delete();
     pool.push_back(2);
     flow_beats = beats;
+  endtask
+
+  // Send the window a bad verdict, as the buffer does a cycle after its own
+  // The window holds the slot bad from the next cycle. The buffer hides a queued packet from the
+  // window once it is judged and removes it itself, so a queued target leaves the model's lane
+  // queue at once. Once its lane has been full, the held run judges a waiting, a shown and a just
+  // popped packet in turn, and it waits for a pop while a judged packet is still to leave with
+  // packets queued behind it.
+  int held_turn;
+  bit held_full;
+
+  task automatic drive_verdict(input bit reset_now);
+    int l;
+    int id;
+    int r;
+    int kind;
+    bit seq;
+    int popped [$];
+    int shown  [$];
+    int waiting[$];
+    bad_valid   = 1'b0;
+    bad_seq     = 1'b0;
+    bad_head    = '0;
+    judged_free = -1;
+    if (reset_now || (!held_verdicts && $urandom_range(99) >= verdict_pct)) begin
+      return;
+    end
+    l = held_verdicts ? HELD_LANE : $urandom_range(NUM_LANES - 1);
+    foreach (win[l][i]) begin
+      id = win[l][i];
+      if (pk[id].state != ST_WINDOW || pk[id].desc.bad || pk[id].verdict_at != NEVER) begin
+        continue;
+      end
+      if (pk[id].popped_at == cycle - 1) begin
+        popped.push_back(id);
+      end else if (cycle - pk[id].last_shown <= RESOLVE_LAT) begin
+        shown.push_back(id);
+      end else begin
+        waiting.push_back(id);
+      end
+    end
+
+    id   = -1;
+    kind = VK_NONE;
+    if (held_verdicts) begin
+      bit outstanding;
+      outstanding = 0;
+      foreach (win[l][i]) begin
+        if (pk[win[l][i]].state == ST_WINDOW && pk[win[l][i]].verdict_at != NEVER) begin
+          outstanding = 1;
+        end
+      end
+      held_full |= (win[l].size() == SLOTS);
+      if (held_turn == 2 && popped.size() == 0 && !(outstanding && queue[l].size() > 0)) begin
+        held_turn = 0;
+      end
+      if (!held_full) begin
+        return;
+      end
+      if (held_turn == 0 && waiting.size() > 0) begin
+        id   = waiting[$urandom_range(waiting.size()-1)];
+        kind = VK_WAITING;
+      end else if (held_turn == 1 && shown.size() > 0) begin
+        id   = shown[$urandom_range(shown.size()-1)];
+        kind = VK_SHOWN;
+      end else if (held_turn == 2 && popped.size() > 0) begin
+        id   = popped[$urandom_range(popped.size()-1)];
+        kind = VK_POPPED;
+      end else begin
+        return;
+      end
+      held_turn = (held_turn + 1) % 3;
+    end else begin
+      r = $urandom_range(99);
+      if (r < 10) begin
+        id = new_id();
+      end else if (popped.size() > 0 && r < 40) begin
+        id   = popped[$urandom_range(popped.size()-1)];
+        kind = VK_POPPED;
+      end else if (shown.size() > 0 && r < 60) begin
+        id   = shown[$urandom_range(shown.size()-1)];
+        kind = VK_SHOWN;
+      end else if (waiting.size() > 0 && r < 85) begin
+        id   = waiting[$urandom_range(waiting.size()-1)];
+        kind = VK_WAITING;
+      end else if (queue[l].size() > 0) begin
+        id   = queue[l][$];
+        kind = VK_QUEUED;
+      end
+    end
+    if (id < 0) begin
+      return;
+    end
+
+    seq       = $urandom_range(1);
+    bad_valid = 1'b1;
+    bad_seq   = seq;
+    bad_head  = CELL_W'(id);
+    n_vrd[kind]++;
+    if (kind == VK_NONE) begin
+      judged_free = id;
+    end else if (kind == VK_QUEUED) begin
+      void'(queue[l].pop_back());
+      pk[id].state = ST_FREE;
+      live_ids--;
+      judged_free = id;
+    end else begin
+      pk[id].verdict_at   = cycle;
+      pk[id].verdict_seq  = seq;
+      pk[id].verdict_kind = kind;
+    end
   endtask
 
   // Clock
@@ -517,6 +697,13 @@ module tb_order_window;
           fail($sformatf("packet %0d discarded before the outcome of its request", id));
         end
         n_disc[want]++;
+        if (want == DISC_BAD_PKT || want == DISC_SEQ) begin
+          n_bad_disc++;
+          if (pk[id].verdict_kind != VK_NONE) begin
+            n_vrd_disc[pk[id].verdict_kind]++;
+          end
+        end
+        check_bad_first(id, want);
         slot_pkt[pk[id].lane][pk[id].slot] = -1;
         for (int i = 0; i < win[pk[id].lane].size(); i++) begin
           if (win[pk[id].lane][i] == id) begin
@@ -650,6 +837,7 @@ module tb_order_window;
     end
 
     // Check that every doomed packet leaves in time
+    // Every bad slot discarded meanwhile adds a cycle, because bad slots go first.
     for (int l = 0; l < NUM_LANES; l++) begin
       for (int i = 0; i < win[l].size(); i++) begin
         int id;
@@ -657,7 +845,8 @@ module tb_order_window;
         if (reason_at(id, cycle) != DISC_NONE) begin
           if (pk[id].doom_since == NEVER) begin
             pk[id].doom_since = cycle;
-          end else if (cycle - pk[id].doom_since > DOOM_BOUND) begin
+            pk[id].doom_bad   = n_bad_disc;
+          end else if (cycle - pk[id].doom_since > DOOM_BOUND + n_bad_disc - pk[id].doom_bad) begin
             fail($sformatf(
                  "packet %0d waits %0d cycles with discard reason %0d",
                  id,
@@ -667,6 +856,7 @@ module tb_order_window;
                  )
                  ));
             pk[id].doom_since = cycle;
+            pk[id].doom_bad   = n_bad_disc;
           end
         end else begin
           pk[id].doom_since = NEVER;
@@ -706,6 +896,7 @@ module tb_order_window;
         end
       end
     end
+    drive_verdict(reset_now);
     time_hist[h] = time_now;
     drain_hist[h] = drain;
     avail_hist[h] = out_avail;
@@ -780,6 +971,16 @@ module tb_order_window;
         if (slow_valid && slow_head == CELL_W'(id)) begin
           n_slow_commit++;
         end
+        if (pk[id].desc.bad || (pk[id].verdict_at != NEVER && pk[id].last_shown > pk[id].verdict_at))
+        begin
+          fail($sformatf(
+               "bad packet %0d committed, shown in cycle %0d after its verdict in cycle %0d",
+               id,
+               pk[id].last_shown,
+               pk[id].verdict_at
+               ));
+        end
+        n_vrd_commit += (pk[id].verdict_at != NEVER);
         pk[id].state = ST_COMMITTED;
         commit_of[pk[id].serial] = cycle;
         slot_pkt[l][commit.slot] = -1;
@@ -838,6 +1039,7 @@ module tb_order_window;
           fail($sformatf("pop for lane %0d with no free slot", l));
         end else begin
           pending_fill[l] = queue[l].pop_front();
+          pk[pending_fill[l]].popped_at = cycle;
           n_pop++;
         end
       end
@@ -905,6 +1107,9 @@ module tb_order_window;
         end
         chain_end[blk] = BLOCKED;
         if (reason_at(id, cycle) != DISC_NONE || !has_avail(id, out_avail)) begin
+          continue;
+        end
+        if (pk[id].verdict_at == cycle) begin
           continue;
         end
         if (!pk[id].desc.adaptive && prior == BLOCKED) begin
@@ -995,6 +1200,7 @@ module tb_order_window;
     stuck = '{default: 0};
     cfg.hoq_limit = '0;
     slow_pct = 0;
+    verdict_pct = 0;
     start = cycle;
     while (live_ids > 0) begin
       tick(0);
@@ -1098,6 +1304,76 @@ module tb_order_window;
     drain_all("the packets without credit");
   endtask
 
+  // Hold a lane whose output has no credit, and judge its packets bad one by one
+  // Nothing else can empty the lane, so every packet must leave through its verdict, whether it
+  // was waiting, shown or popped in the cycle before when the verdict came.
+  task automatic run_held_verdicts();
+    int ids[$];
+    longint start;
+    longint base[VK_KINDS];
+    longint got[VK_KINDS];
+    int left;
+    int port;
+    flow_phase(0);
+    flushing = 1;
+    port = NUM_PORTS - 1;
+    stuck[port] = 1'b1;
+    for (int i = 0; i < HELD_PACKETS; i++) begin
+      int id;
+      desc_t d;
+      id = new_id();
+      d = new_desc(HELD_LANE, id);
+      d.adaptive = 1'b0;
+      d.bad = 1'b0;
+      d.seq = 1'b0;
+      d.beats = BEATS_W'($urandom_range(2, 1));
+      d.block = LID_W'(port * 4);
+      d.cand = '0;
+      d.cand[0].valid = 1'b1;
+      d.cand[0].port = PORT_W'(port);
+      d.cand[0].vl = VL_W'(HELD_LANE);
+      add_packet(HELD_LANE, d, id);
+      ids.push_back(id);
+    end
+    base = n_vrd_disc;
+    held_turn = 0;
+    held_full = 0;
+    held_verdicts = 1;
+    $display("tb_order_window: %0d packets without credit on lane %0d judged bad at cycle %0d",
+             HELD_PACKETS, HELD_LANE, cycle);
+    start = cycle;
+    left  = HELD_PACKETS;
+    while (left > 0 && cycle - start < HELD_BOUND) begin
+      tick(0);
+      left = 0;
+      foreach (ids[i]) begin
+        if (pk[ids[i]].state != ST_FREE) begin
+          left++;
+        end
+      end
+    end
+    held_verdicts = 0;
+    for (int k = 0; k < VK_KINDS; k++) begin
+      got[k] = n_vrd_disc[k] - base[k];
+    end
+    $display(
+        "tb_order_window: %0d of %0d held packets discarded in %0d cycles: %0d waiting, %0d shown, %0d popped in the cycle before",
+        HELD_PACKETS - left, HELD_PACKETS, cycle - start, got[VK_WAITING], got[VK_SHOWN],
+        got[VK_POPPED]);
+    if (left > 0) begin
+      fail($sformatf(
+           "%0d of %0d packets judged bad on a held lane still there after %0d cycles",
+           left,
+           HELD_PACKETS,
+           HELD_BOUND
+           ));
+    end
+    if (got[VK_WAITING] == 0 || got[VK_SHOWN] == 0 || got[VK_POPPED] == 0) begin
+      fail("held lane: a kind of verdict was never discarded");
+    end
+    drain_all("the held lane");
+  endtask
+
   // Run the flows, the phases, the resets and the final flush
   initial begin
     int phase;
@@ -1132,6 +1408,14 @@ module tb_order_window;
     tick_count = 0;
     stepping = 0;
     reset_req = 0;
+    verdict_pct = 0;
+    held_verdicts = 0;
+    held_turn = 0;
+    held_full = 0;
+    judged_free = -1;
+    bad_valid = 1'b0;
+    bad_seq = 1'b0;
+    bad_head = '0;
     for (int i = 0; i < IDS; i++) begin
       pk[i].state = ST_FREE;
     end
@@ -1168,6 +1452,7 @@ module tb_order_window;
     run_stuck_head(1, 1);
     run_stuck_head(1, 0);
     run_stuck_head(2, 1);
+    run_held_verdicts();
     new_phase(0);
 
     // Port resets at fixed points in the run
@@ -1229,12 +1514,21 @@ module tb_order_window;
     $display(
         "tb_order_window: %0d requests failed for an output without credit, %0d cycles a packet that can bid was passed over",
         n_stuck_fail, n_passed);
+    $display(
+        "tb_order_window: bad verdicts sent (discarded): popped the cycle before %0d (%0d), waiting %0d (%0d), shown %0d (%0d, %0d committed), removed from a lane queue %0d, no packet %0d",
+        n_vrd[VK_POPPED], n_vrd_disc[VK_POPPED], n_vrd[VK_WAITING], n_vrd_disc[VK_WAITING],
+        n_vrd[VK_SHOWN], n_vrd_disc[VK_SHOWN], n_vrd_commit, n_vrd[VK_QUEUED], n_vrd[VK_NONE]);
+    $display("tb_order_window: %0d bad slots discarded ahead of slots with other reasons",
+             n_bad_ahead);
 
     // Require that every path was taken
     if (n_commit == 0 || n_dep_commit == 0 || n_chain_deep == 0 || n_pred_fail == 0 ||
         n_paced == 0 || n_slow_masked == 0 || n_disc[DISC_BAD_PKT] == 0 || n_disc[DISC_SEQ] == 0 ||
         n_disc[DISC_HOQ] == 0 || n_disc[DISC_LIFETIME] == 0 || n_disc[DISC_STRANDED] == 0 ||
-        n_reset_drop == 0 || n_stuck_fail == 0 || n_passed == 0 || (ADAPTIVE_EN && (n_adaptive_commit == 0 || n_blocked == 0))) begin
+        n_reset_drop == 0 || n_stuck_fail == 0 || n_passed == 0 || n_vrd_disc[VK_POPPED] == 0 ||
+        n_vrd_disc[VK_WAITING] == 0 || n_vrd_disc[VK_SHOWN] == 0 || n_vrd_commit == 0 ||
+        n_vrd[VK_QUEUED] == 0 || n_vrd[VK_NONE] == 0 || n_bad_ahead == 0 ||
+        (ADAPTIVE_EN && (n_adaptive_commit == 0 || n_blocked == 0))) begin
       fail("a path was never taken");
     end
     if (errors != 0) begin
