@@ -1512,14 +1512,23 @@ commit one packet a cycle and one every other cycle. Three directed cases
 follow, each with three packets for outputs without credit at the head of
 lane 2 and 12 packets for other outputs behind them: three 1-beat packets of
 one flow, three 1-beat packets for three outputs, and three 2-beat packets of
-one flow. The 12 must commit within 200 cycles while the three wait. Random
-phases with port resets and a final flush end the run. Besides the requests,
-the testbench checks the discard reasons (DISC_SEQ for a bad packet dropped
-for sequence), that every packet with a discard reason leaves within 42
-cycles, that the lane queues are popped in rotation, and that no packet that
-can bid is passed over in more than three cycles. The run fails if one of
-its paths, such as a failed request for an output without credit or a packet
-passed over, was never taken.
+one flow. The 12 must commit within 200 cycles while the three wait. In a
+fourth case 12 packets for an output without credit fill lane 4 and its queue,
+and the model of the buffer sends a bad verdict, one cycle after its own, for
+a waiting slot, a shown slot and a slot filled in the cycle before, in turn.
+All 12 must be discarded within 400 cycles. Random phases with port resets,
+bad verdicts for every kind of slot, for packets that the buffer removes from
+its lane queues and for cells that hold no packet, and a final flush end the
+run. Besides the requests, the testbench checks the discard reasons
+(DISC_SEQ for a bad packet dropped for sequence), that a slot named by a
+verdict is never shown again and commits only if it was shown before, that
+no slot with another reason is discarded while a bad slot could be, that
+every packet with a discard reason leaves within 42 cycles plus one for each
+bad slot discarded meanwhile, that the lane queues are popped in rotation,
+and that no packet that can bid is passed over in more than three cycles.
+The run fails if one of its paths, such as a failed request for an output
+without credit, a packet passed over, a committed packet shown before its
+verdict or a bad slot discarded ahead of another reason, was never taken.
 
 Transmit link tests
 -------------------
