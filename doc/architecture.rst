@@ -383,12 +383,18 @@ for as long as the lane is held. The rules below rest on the relation
 #. A front FIFO entry marked bad is never valid towards the window, so the
    window never takes a packet after its bad verdict and the lane queue alone
    removes it. A descriptor that the window pops in the cycle of the verdict
-   reaches a slot unmarked. The window takes the verdict, registered, and
-   marks as bad the slot whose head it names. A bad slot is discarded as soon
-   as it is neither shown nor waiting for its outcome, ahead of the slots
-   with other discard reasons. A slot shown in the cycle of its verdict can
-   still commit in the next two cycles, and its packet is then read out with a
-   stomped CRC, within ``START_LAT`` + ``MAX_PKT_BEATS`` cycles of its commit.
+   reaches a slot unmarked. The buffer registers the verdict towards the
+   window, which takes it a cycle later and marks as bad the slot whose head
+   it names. That slot is left out of the choice made in that cycle, so a
+   packet that has not been shown by then is never committed. A bad slot is
+   discarded as soon as it is neither shown nor waiting for its outcome,
+   ahead of the slots with other discard reasons, and the bad slots have a
+   rotation of their own. A slot shown in the cycle in which the window takes
+   the verdict, or in the cycle before, can still commit ``RESOLVE_LAT``
+   cycles after it was shown, and its packet is then read out with a stomped
+   CRC, within ``START_LAT`` + ``MAX_PKT_BEATS`` cycles of its commit. The
+   specification forwards a packet stomped only if it was committed before
+   its verdict, so this is listed as a known issue.
 #. The freer has two command queues of ``NUM_CELLS`` heads each, so neither
    can overflow, because a head is in at most one of them and at most once.
    The urgent queue takes every packet sent to the freer before its verdict
@@ -576,7 +582,9 @@ discard. A packet with a discard reason (bad, stranded, past its lifetime or
 past the head-of-queue limit) stops bidding from the cycle in which its reason
 is registered. Its slot is then neither pending nor due within three cycles,
 and it waits only for the window's discard arbiter, which takes one slot a
-cycle in rotation over the 36 slots of the window. A packet without credit that
+cycle in rotation over the 36 slots of the window, bad slots first (see
+Dropped packets). Any other slot waits for at most 35 discards of its own
+group besides the bad slots discarded meanwhile. A packet without credit that
 its lane presents again and again is therefore still discarded at its limit.
 Because the slot of a committed predecessor can hold a new packet
 from the next cycle, the allocator must judge a dependent's predecessor by its

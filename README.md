@@ -260,6 +260,11 @@ or a weakness found by reasoning or review. The tests named here are listed in
   buffer's unit test with retry (`ibuf_retry`, listed as failing) has short
   credit in 1,793 cycles at seed 1 and refuses one replayed packet within the
   limit there, and four at seed 2 (team simulator).
+- A window slot shown in the cycle in which the window takes its packet's bad
+  verdict, or in the cycle before, can still commit, and the packet is then
+  forwarded with a stomped CRC and not counted in DISC_BAD_PKT. The
+  specification forwards a packet stomped only if it was committed before its
+  verdict (found by review).
 - The transmit link takes each packet's length from the header of its first
   beat. A double-bit error in the header word in the staging FIFO could
   change LEN and leave replay room and start-table entries charged (found by
