@@ -297,7 +297,8 @@ Unit                 Ports                                               Delay, 
                                                                          (output)
 ``iw_port``          ``o_req``, ``o_slot_live``                          cycle - ``register_logic_delay``
                                                                          (output)
-``iw_order_window``  ``i_port_rst``, ``i_slow_valid``, ``i_slow_head``   ``register_delay`` (input)
+``iw_order_window``  ``i_port_rst``, ``i_slow_valid``, ``i_slow_head``,  ``register_delay`` (input)
+                     ``i_bad_valid``, ``i_bad_seq``, ``i_bad_head``
 ``iw_order_window``  ``i_q_valid``, ``i_q_desc``                         ``register_logic_delay`` (input)
 ``iw_order_window``  ``i_commit``, ``i_out_avail``, ``i_time``,          ``register_delay`` +
                      ``i_drain``                                         ``crossing_delay`` (input)
@@ -366,7 +367,7 @@ Make target                                                         Worst       
 ``make synth-unit UNIT=iw_xbar``                                    +98.3       +1          1,652,801     this release
 ``make synth-unit UNIT=iw_tx_link``                                 -116.4      -42         64,295        digest 42606ffe4b58
 ``make synth-unit UNIT=iw_port``                                    -407.4      -105        201,364       digest b6d21eb4ad8a
-``make synth-unit UNIT=iw_order_window``                            -34.5       -72         37,020        digest 211733688c55
+``make synth-unit UNIT=iw_order_window``                            -38.3       -71         37,798        digest 175a28e5292a
 ``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        before the last lane queue and credit changes
 ``make synth-unit UNIT=iw_sw_alloc``                                -3,105.7    -2,225      2,854,475     digest 36b038602d72
 ``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``          -108.5      -48         41,588        see below
@@ -678,12 +679,14 @@ Ordering window
 The window is timed alone with ``make synth-unit UNIT=iw_order_window``, under
 ``syn/iw_order_window.sdc``, which gives its ports the figures of its
 neighbours (see the table of unit boundaries). On sources whose digest in
-``summary.txt`` is ``211733688c55``, which hold each lane's rank among its
-slots, it misses the clock by 34.5 ps by the timing report and by 72 ps by
-the estimate, with 58 failing endpoints, 37,020 cells and 6,181 registers.
-Every failing endpoint is an output that the port reset clears in the first
-cycle of a reset: the request valid flags of ``o_req``, ``o_slot_live``,
-``o_free_valid`` and ``o_disc_evt``. The rank adds no failing endpoint. The reset
+``summary.txt`` is ``175a28e5292a``, which mark slots bad from the buffer's
+verdicts and discard bad slots first, it misses the clock by 38.3 ps by the
+timing report and by 71 ps by the estimate, with 49 failing endpoints, 37,798
+cells and 6,215 registers. Every failing endpoint is an output that the port
+reset clears in the first cycle of a reset: the request valid flags of
+``o_req``, ``o_slot_live``, ``o_free_valid`` and ``o_disc_evt``, as on the
+earlier sources in the table below. Neither the lanes' rank nor the verdict's
+marks add a failing endpoint. The reset
 arrives after ``register_delay`` and these outputs must leave by
 ``register_logic_delay``, so 150 ps are left for one gate and for the buffers
 of a net that also resets every register of the window.
@@ -696,6 +699,7 @@ Sources (digest)          Window constraints           Worst       Estimated   F
 ``fe6eee70f8bd``          ``iw_order_window.sdc``      -77.8       -59         254        35,370
 ``0f9e074f4511``          ``iw_order_window.sdc``      -55.0       -79         36         36,290
 ``211733688c55``          ``iw_order_window.sdc``      -34.5       -72         58         37,020
+``175a28e5292a``          ``iw_order_window.sdc``      -38.3       -71         49         37,798
 ========================  ===========================  ==========  ==========  =========  ==========
 
 With the port budget at every input, the first run missed mostly from the

@@ -154,7 +154,7 @@ Figures from the team simulator unless the row says otherwise.
 | Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed on the previous start path: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build; not measured on this release; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
 | Allocator at 450 MHz, slow corner, 32 ports | met | missed by 3,105.7 ps (-2,225 ps estimated, 2,854,475 cells) in the first cycle of the allocation loop, with every input at its driver's figure, on this release's sources; runs with the same loop gave -2,634.2 to -3,105.7 ps; the credit starvation guard's own paths fail by up to 400.5 ps | `make synth-unit UNIT=iw_sw_alloc` |
 | One port at 450 MHz, slow corner, 32 ports | met | missed by 407.4 ps (-105 ps estimated) with the allocator, monitor and register inputs at their neighbours' delays, worst in the input buffer's lane queues, on sources digest b6d21eb4ad8a | `make synth-unit UNIT=iw_port` |
-| Ordering window at 450 MHz, slow corner, 32 ports | met | missed by 34.5 ps (-72 ps estimated, 37,020 cells) with its inputs at their neighbours' delays, on sources digest 211733688c55, only on the outputs that the port reset clears | `make synth-unit UNIT=iw_order_window` |
+| Ordering window at 450 MHz, slow corner, 32 ports | met | missed by 38.3 ps (-71 ps estimated, 37,798 cells) with its inputs at their neighbours' delays, on sources digest 175a28e5292a, only on the outputs that the port reset clears | `make synth-unit UNIT=iw_order_window` |
 | Transmit link layer with retry at 450 MHz, slow corner | met | missed by 116.4 ps (-42 ps estimated, 16 failing endpoints) with its inputs at their neighbours' delays; `i_link_up` to `o_tx_valid` cannot meet its budgets under the specification's cycle rules (Iwate-SW synthesis, "Transmit link layer") | `make synth-unit UNIT=iw_tx_link` |
 | Registers at 450 MHz, slow corner, 32 ports | met | +163.7 ps, +3 ps estimated, on the previous release's sources (the register map has since gained RD_UNDERRUN) | `make synth-unit UNIT=iw_regs` |
 | Crossbar with RAM staging FIFOs at 450 MHz, slow corner, 32 ports | met | +98.3 ps, +1 ps estimated, 1,652,801 cells with 627 register-file macros | `make synth-unit UNIT=iw_xbar` |
@@ -213,7 +213,7 @@ or a weakness found by reasoning or review. The tests named here are listed in
   `o_link_active_nxt` cannot meet their budgets while the port must offer
   nothing and be DOWN in the cycle `i_link_up` is low, and the charge to the
   credit counters and the replay room still fail. The ordering window misses
-  by 34.5 ps only on the outputs that the port reset clears. Synthesis merges
+  by 38.3 ps only on the outputs that the port reset clears. Synthesis merges
   the port's five reset register copies into one. The whole switch has not
   been synthesized, and nothing has been placed or routed.
 - An output reads as unavailable while its booking count is above 4 cycles,
