@@ -28,7 +28,9 @@ module iw_ibuf_cmdq
   localparam int RAM_ADDR_W = QUEUE_SLOT_W - 1;
   localparam int COUNT_W = QUEUE_SLOT_W + 1;
   localparam int CODE_W = CELL_W + secded_par_w(CELL_W);
-  localparam int OUT_DEPTH = 2;
+  // Three entries let a fetch start from registered counts and still keep up
+  // with a pop every cycle.
+  localparam int OUT_DEPTH = 3;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   logic [QUEUE_SLOT_W-1:0]             wr_slot_r;
@@ -39,20 +41,33 @@ module iw_ibuf_cmdq
   logic                                fetch_valid_r;
   logic                                fetch_ram_r;
 
+  // Encode both heads ahead of the slot order
+  // The push flags arrive late, so they only select among finished codes.
+  logic [             1:0][CODE_W-1:0] push_code;
+
+  for (genvar p = 0; p < 2; p++) begin : g_enc
+    iw_secded_enc #(
+        .DATA_W(CELL_W)
+    ) u_enc (
+        .i_data(i_push_head[p]),
+        .o_code(push_code[p])
+    );
+  end
+
   // Order the pushes into consecutive slots
-  logic [             1:0]             slot_used;
-  logic [             1:0][CELL_W-1:0] slot_head;
-  logic [             1:0]             push_count;
+  logic [1:0]             slot_used;
+  logic [1:0][CODE_W-1:0] slot_code;
+  logic [1:0]             push_count;
 
   always_comb begin
     slot_used = '0;
-    slot_head = i_push_head;
+    slot_code = push_code;
     if (i_push[0]) begin
       slot_used[0] = 1'b1;
       slot_used[1] = i_push[1];
     end else if (i_push[1]) begin
       slot_used[0] = 1'b1;
-      slot_head[0] = i_push_head[1];
+      slot_code[0] = push_code[1];
     end
     push_count = 2'(i_push[0]) + 2'(i_push[1]);
   end
@@ -62,16 +77,6 @@ module iw_ibuf_cmdq
   logic [NUM_RAMS-1:0][RAM_ADDR_W-1:0] ram_wr_addr;
   logic [NUM_RAMS-1:0][    CODE_W-1:0] ram_wr_code;
   logic [NUM_RAMS-1:0][    CODE_W-1:0] ram_rd_code;
-  logic [         1:0][    CODE_W-1:0] slot_code;
-
-  for (genvar s = 0; s < 2; s++) begin : g_enc
-    iw_secded_enc #(
-        .DATA_W(CELL_W)
-    ) u_enc (
-        .i_data(slot_head[s]),
-        .o_code(slot_code[s])
-    );
-  end
 
   always_comb begin
     ram_wr_en   = '0;
