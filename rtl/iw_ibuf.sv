@@ -531,22 +531,36 @@ module iw_ibuf
 
   assign window_free = i_free_valid && run_rst_n;
 
+  // Remove no descriptor from a lane's tail
+  logic              remove_valid;
+  logic [CELL_W-1:0] remove_head;
+  logic              remove_take;
+  logic              unused_remove;
+
+  assign remove_valid  = 1'b0;
+  assign remove_head   = '0;
+  assign unused_remove = remove_take;
+
   iw_ibuf_release u_release (
-      .i_clk         (i_clk),
-      .i_rst_n       (run_rst_n),
-      .i_port        (i_port),
-      .i_window_free (window_free),
-      .i_window_head (i_free_head),
-      .i_discard     (lkp_discard),
-      .i_discard_head(arr_head),
-      .i_dead_valid  (dead_valid),
-      .i_dead_head   (dead_head),
-      .o_dead_take   (dead_take),
-      .o_valid       (cmd_valid),
-      .o_head        (cmd_head),
-      .i_pop         (cmd_pop),
-      .o_ecc_single  (cmd_ecc_single),
-      .o_ecc_double  (cmd_ecc_double)
+      .i_clk          (i_clk),
+      .i_rst_n        (run_rst_n),
+      .i_port         (i_port),
+      .i_window_free  (window_free),
+      .i_window_head  (i_free_head),
+      .i_window_urgent(bad[i_free_head]),
+      .i_discard      (lkp_discard),
+      .i_discard_head (arr_head),
+      .i_remove_valid (remove_valid),
+      .i_remove_head  (remove_head),
+      .o_remove_take  (remove_take),
+      .i_dead_valid   (dead_valid),
+      .i_dead_head    (dead_head),
+      .o_dead_take    (dead_take),
+      .o_valid        (cmd_valid),
+      .o_head         (cmd_head),
+      .i_pop          (cmd_pop),
+      .o_ecc_single   (cmd_ecc_single),
+      .o_ecc_double   (cmd_ecc_double)
   );
 
   // Links and freer
