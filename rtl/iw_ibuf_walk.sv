@@ -275,71 +275,102 @@ module iw_ibuf_walk
   logic [ CELL_W-1:0] fr_head_r;
   logic [BEATS_W-1:0] fr_index_r;
   logic [ LANE_W-1:0] fr_lane_r;
-  logic               fr_take;
-  logic               fr_active;
-  logic               fr_done;
+  logic               fr_busy;
   logic               fr_wait;
   logic [ CELL_W-1:0] fr_cell;
   logic [ CELL_W-1:0] fr_head;
   logic [BEATS_W-1:0] fr_index;
   logic [ LANE_W-1:0] fr_lane;
-  logic               link_lost;
 
-  // A pointer read with an uncorrectable error is never followed
+  // Prepare the next packet and the read checks from registers
+  // The decoded tail flag of the link arrives late in the cycle, so it only
+  // gates a take whose packet and readability are already known.
+  logic               next_valid;
+  logic               next_rest;
+  logic [ CELL_W-1:0] next_cell;
+  logic [ CELL_W-1:0] next_head;
+  logic [BEATS_W-1:0] next_index;
+  logic               next_readable;
+  logic               step_readable;
+  logic               retry_readable;
+
+  assign next_rest      = !rest_empty;
+  assign next_valid     = (!rest_empty || i_cmd_valid) && !i_halt;
+  assign next_cell      = next_rest ? rest_out.cell_id : i_cmd_head;
+  assign next_head      = next_rest ? rest_out.head : i_cmd_head;
+  assign next_index     = next_rest ? rest_out.index : '0;
+  assign next_readable  = readable(next_head, next_index);
+  assign step_readable  = readable(fr_head_r, fr_index_r + BEATS_W'(1));
+  assign retry_readable = readable(fr_head_r, fr_index_r);
+
+  // Free the walked cell, and the head once its verdict is in
+  // A pointer read with an uncorrectable error is never followed.
+  logic link_lost;
+  logic link_end;
+  logic head_done;
+
   assign link_lost = link_double || i_halt;
-  assign rest_take = !fr_busy_r && !rest_empty && !i_halt;
-  assign fr_take   = !fr_busy_r && rest_empty && i_cmd_valid && !i_halt;
+  assign link_end  = fr_inflight_r && !link_lost && link.last;
+  assign head_done = (link_end || (fr_wait_r && !i_halt)) && !i_free_pend;
 
   always_comb begin
-    fr_cell     = fr_cell_r;
-    fr_head     = fr_head_r;
-    fr_index    = fr_index_r;
-    fr_lane     = fr_lane_r;
-    fr_active   = fr_busy_r && !fr_wait_r;
-    fr_wait     = fr_wait_r;
-    fr_done     = 1'b0;
     o_free      = '0;
     o_free_cell = '0;
     o_free_lane = '0;
-    if (rest_take) begin
-      fr_cell   = rest_out.cell_id;
-      fr_head   = rest_out.head;
-      fr_index  = rest_out.index;
-      fr_active = 1'b1;
-    end else if (fr_take) begin
-      fr_cell   = i_cmd_head;
-      fr_head   = i_cmd_head;
-      fr_index  = '0;
-      fr_active = 1'b1;
-    end else if (fr_inflight_r && link_lost) begin
-      fr_active = 1'b0;
-    end else if (fr_inflight_r) begin
-      fr_lane        = link.lane;
-      o_free[0]      = fr_index_r != '0;
+    if (fr_inflight_r && !link_lost && (fr_index_r != '0)) begin
+      o_free[0]      = 1'b1;
       o_free_cell[0] = fr_cell_r;
       o_free_lane[0] = link.lane;
+    end
+    if (head_done) begin
+      o_free[1]      = 1'b1;
+      o_free_cell[1] = fr_head_r;
+      o_free_lane[1] = link_end ? link.lane : fr_lane_r;
+    end
+  end
+
+  // Take the next packet as the one in hand lets go of its head
+  logic take;
+
+  assign take      = next_valid && (!fr_busy_r || head_done);
+  assign rest_take = take && next_rest;
+  assign o_cmd_pop = take && !next_rest;
+
+  // Follow the links of the packet in hand
+  always_comb begin
+    fr_busy  = fr_busy_r;
+    fr_wait  = fr_wait_r;
+    fr_cell  = fr_cell_r;
+    fr_head  = fr_head_r;
+    fr_index = fr_index_r;
+    fr_lane  = fr_lane_r;
+    fr_read  = 1'b0;
+    if (take) begin
+      fr_busy  = 1'b1;
+      fr_wait  = 1'b0;
+      fr_cell  = next_cell;
+      fr_head  = next_head;
+      fr_index = next_index;
+      fr_read  = next_readable;
+    end else if (fr_inflight_r && !link_lost) begin
+      fr_lane = link.lane;
       if (link.last) begin
-        fr_active = 1'b0;
-        fr_wait   = i_free_pend;
-        fr_done   = !i_free_pend;
+        fr_busy = i_free_pend;
+        fr_wait = i_free_pend;
       end else begin
         fr_cell  = link.next;
         fr_index = fr_index_r + BEATS_W'(1);
+        fr_read  = step_readable;
       end
-    end else if (fr_wait_r && !i_free_pend && !i_halt) begin
-      fr_wait = 1'b0;
-      fr_done = 1'b1;
+    end else if (fr_wait_r) begin
+      fr_busy = !head_done;
+      fr_wait = !head_done;
+    end else if (!fr_inflight_r) begin
+      fr_read = fr_busy_r && retry_readable && !i_halt;
     end
-    if (fr_done) begin
-      o_free[1]      = 1'b1;
-      o_free_cell[1] = fr_head_r;
-      o_free_lane[1] = fr_lane;
-    end
-    fr_read = fr_active && readable(fr_head, fr_index) && !i_halt;
     fr_addr = fr_cell;
   end
 
-  assign o_cmd_pop   = fr_take;
   assign o_free_head = fr_head_r;
   assign o_free_idle = !fr_busy_r;
 
@@ -349,7 +380,7 @@ module iw_ibuf_walk
       fr_inflight_r <= 1'b0;
       fr_wait_r     <= 1'b0;
     end else begin
-      fr_busy_r     <= rest_take || fr_take || (fr_busy_r && !fr_done);
+      fr_busy_r     <= fr_busy;
       fr_inflight_r <= fr_read;
       fr_wait_r     <= fr_wait;
     end
@@ -373,6 +404,29 @@ module iw_ibuf_walk
   a_rest_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rest_valid |-> !rest_full)
   else $error("rest of head %0d finds the rest queue full", i_rest_head);
+
+  a_cmd_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_pop |-> i_cmd_valid)
+  else $error("pop of an empty free command stream");
+
+  a_take_new_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take && fr_busy_r |-> next_head != fr_head_r)
+  else $error("head %0d taken again while it is being freed", next_head);
+
+  // Free each taken head once
+  logic head_freed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || take) begin
+      head_freed_r <= 1'b0;
+    end else if (head_done) begin
+      head_freed_r <= 1'b1;
+    end
+  end
+
+  a_head_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_done |-> fr_busy_r && !head_freed_r)
+  else $error("head %0d freed twice", fr_head_r);
 
   a_ram_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fr_inflight_r && !i_halt |-> !$isunknown(
