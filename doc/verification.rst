@@ -380,8 +380,8 @@ rx_idle_limit        8     Packets of one input, each alone, with idle cycles   
                            ended) with a stomped CRC and counted once in
                            RD_UNDERRUN. No other counter moves, and a packet
                            behind each leaves whole.
-bank_pressure        8     One input reserves 440 of its 896 cells for VL 1 (370    VL 0 Gb/s beside the held VL
-                           with retry, which keeps 70 for drops at the verdict),
+bank_pressure        8     One input reserves 440 of its 896 cells for VL 1 (300    VL 0 Gb/s beside the held VL
+                           with retry, which keeps 140 for drops at the verdict),
                            which its output never credits, and 300 for VL 0, and
                            sends VL 1 to its full credit while VL 0 runs at 400
                            Gb/s to another output with packets of 128 to 4,160

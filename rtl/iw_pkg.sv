@@ -95,8 +95,8 @@ package iw_pkg;
   localparam int BANK_W = 3;
   localparam int POOL_CELLS = 896;
 
-  // Cells kept with retry for the packets that one rewind drops
-  localparam int VERDICT_CELLS = 2 * MAX_PKT_BEATS + VRD_LAT;
+  // Cells kept with retry for dropped packets, twice the cells of one rewind
+  localparam int VERDICT_CELLS = 2 * (2 * MAX_PKT_BEATS + VRD_LAT);
 
   // Packet kind
   typedef enum logic {

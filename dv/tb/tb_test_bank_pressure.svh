@@ -14,10 +14,10 @@ class tb_test_bank_pressure extends tb_failure_test;
   // back credit and may take the whole shared pool as well
   // A credit is one cell, so the draining VL gets 300 cells to cover the credit
   // round trip at 400 Gb/s with 4,160-byte packets of 65 credits each. With retry
-  // 70 of the 896 cells are kept for packets dropped at their verdicts, and the
+  // 140 of the 896 cells are kept for packets dropped at their verdicts, and the
   // held VL reserves that much less.
   localparam int HELD_RESERVED = 440;
-  localparam int KEPT_CELLS = 70;
+  localparam int KEPT_CELLS = 140;
   localparam int DRAIN_RESERVED = 300;
   localparam int OTHER_RESERVED = 20;
   localparam int MGMT_CELLS = 16;

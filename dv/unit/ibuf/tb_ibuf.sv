@@ -34,7 +34,7 @@ module tb_ibuf #(
 
   // Cells that back no configured credit with retry, because they are kept for
   // packets dropped at their verdicts
-  localparam int KEPT_CELLS = RETRY_EN ? 70 : 0;
+  localparam int KEPT_CELLS = RETRY_EN ? 140 : 0;
 
   // ---------------------------------------------------------------------------
   // Device under test
@@ -341,6 +341,7 @@ module tb_ibuf #(
   int     seq_drops;
   int     admission_misses;
   int     short_cycles;
+  int     lent_most;
   int     refused_counted;
   int     replay_owed        [NUM_DATA_VLS];
   int     replay_owed_prev   [NUM_DATA_VLS];
@@ -1318,6 +1319,9 @@ module tb_ibuf #(
 
       if (log_cells && u_dut.u_wr.store) cells_of[beat_id].push_back(int'(u_dut.u_wr.wr_cell));
       if (RETRY_EN && (u_dut.u_credit.short_r != '0)) short_cycles++;
+      if (RETRY_EN && (int'(u_dut.u_credit.lent_r) > lent_most)) begin
+        lent_most = int'(u_dut.u_credit.lent_r);
+      end
       limit_hist[cyc%HISTORY] = limit;
       limit_prev = limit;
       blocks_prev = blocks;
@@ -1768,6 +1772,7 @@ module tb_ibuf #(
     seq_drops = 0;
     admission_misses = 0;
     short_cycles = 0;
+    lent_most = 0;
     refused_counted = 0;
     win_delay = 12;
     p_long = 0;
@@ -2396,6 +2401,8 @@ module tb_ibuf #(
           rejected, seq_drops, rewinds, admission_misses);
       $display("tb_ibuf: %0d cycles with credit in the limit that the verdict reserve could not back",
                short_cycles);
+      $display("tb_ibuf: the verdict reserve lent up to %0d of its %0d cells at once", lent_most,
+               KEPT_CELLS);
       check(rejected > 100, "retry: few packets dropped at their verdict");
       check(seq_drops > 100, "retry: few packets put out of sequence");
     end
