@@ -303,16 +303,19 @@ credit at once. The bound has three parts.
   in and ``VRD_LAT`` + 1 for a verdict wait.
 
 The dropped cells in the buffer are thus at most 68 + 34 + 5 = 107, within the
-140 kept. If a drop still finds too little of the reserve free, the pool rule
-comes first: the drop promises what its charge and the free reserve back,
-and the rest of its credit is in the limit with no cell behind it until cells
-of the VL return or grants give the VL room (short credit). A packet sent
-within the limit could then be refused, so an assertion reports every drop
-that finds too little of the reserve free as an error. The reserve is taken packet by packet at a rewind, the
-packet judged first, and the debt is paid by the next cells of the VL that
-return after their packets are judged or dropped, which are the dropped
-packets' own cells. A packet caught in a link restart takes the row of a good
-or stomped verdict whatever its verdict, so it takes no debt.
+140 kept. At a rewind the packet judged takes the reserve first, and the
+other packets are dropped with it only if what is left covers all of their
+cells. Otherwise each of them is dropped at its own verdict. If a drop still
+finds too little of the reserve free, the pool rule comes first: the drop
+promises what its charge and the free reserve back, and the rest of its credit
+is in the limit with no cell behind it until cells of the VL return or grants
+give the VL room (short credit). A packet sent within the limit could then be
+refused, so assertions report as an error every drop that finds too little of
+the reserve free and every rewind that leaves its other packets to their own
+verdicts. The debt is paid by the next cells of the VL that return after their
+packets are judged or dropped, which are the dropped packets' own cells. A
+packet caught in a link restart takes the row of a good or stomped verdict
+whatever its verdict, so it takes no debt.
 
 A packet that the buffer refuses at admission is left out of blocks received,
 so it uses no credit and gives none back, and the sender replays it. Counting

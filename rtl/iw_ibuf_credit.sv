@@ -653,6 +653,33 @@ module iw_ibuf_credit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lent_r == debt_sum)
   else $error("verdict reserve lent %0d cells, debts %0d", lent_r, debt_sum);
 
+  // Report every drop that finds too little of the verdict reserve free
+  // Short credit and the wait of a rewind's packets for their own verdicts
+  // keep the pool rule then, but a packet sent within the limit can be refused.
+  logic rewind_members;
+
+  assign rewind_members = RETRY_EN && i_rewind && !i_link_restart && (i_member_valid != '0);
+
+  a_drop_backed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) own_miss == '0)
+  else
+    $error(
+        "VL %0d: drop at the verdict found %0d cells of the verdict reserve free for %0d, %0d credits short",
+        tail_vl,
+        room,
+        own_hold,
+        own_miss
+    );
+
+  a_members_backed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rewind_members |-> members_drop)
+  else
+    $error(
+        "rewind left waiting packets of %0d cells for their own verdicts with %0d cells of the verdict reserve free",
+        member_need,
+        room_left
+    );
+
   a_early_one_packet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) early_vls <= 1)
   else $error("early cells on %0d VLs", early_vls);
