@@ -283,6 +283,7 @@ module iw_ibuf_credit
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] spare_free;
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] debt_add;
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] pay_short;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] debt_due;
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] pay_debt;
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] grant_pay;
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] short_left;
@@ -335,12 +336,15 @@ module iw_ibuf_credit
       end
 
       // Returned cells promise short credit first, then pay the debt
+      // The debt includes this cycle's, because the cells a packet still arriving
+      // never writes come back in the cycle of the rewind that drops it.
       pay_short[v] = (late[v] < short_r[v]) ? late[v] : short_r[v];
-      pay_debt[v] = ((late[v] - pay_short[v]) < debt_r[v]) ? late[v] - pay_short[v] : debt_r[v];
+      debt_due[v] = debt_r[v] + debt_add[v];
+      pay_debt[v] = ((late[v] - pay_short[v]) < debt_due[v]) ? late[v] - pay_short[v] : debt_due[v];
       short_left[v] = short_r[v] - pay_short[v];
       grant_pay[v] = (grant[v] < short_left[v]) ? grant[v] : short_left[v];
       short_nxt[v] = short_nxt[v] - pay_short[v] - grant_pay[v];
-      debt_nxt[v] = debt_r[v] + debt_add[v] - pay_debt[v];
+      debt_nxt[v] = debt_due[v] - pay_debt[v];
       lent_add = lent_add + debt_add[v];
       lent_pay = lent_pay + pay_debt[v];
 
@@ -624,6 +628,20 @@ module iw_ibuf_credit
     )) < CREDIT_W'(2 * NUM_CELLS)))
     else $error("VL %0d: limit moved back from %0d to %0d", v, $past(limit_r[v]), limit_r[v]);
 
+    a_debt_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) debt_r[v] <= held_r[v])
+    else
+      $error(
+          "VL %0d: debt of %0d cells, more than the %0d cells held",
+          v,
+          $sampled(
+              debt_r[v]
+          ),
+          $sampled(
+              held_r[v]
+          )
+      );
+
     a_spare_no_wrap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       USE_W'(spare_r[v]) + USE_W'(spare_add[v]) >= USE_W'(spare_free[v]))
@@ -665,10 +683,18 @@ module iw_ibuf_credit
   else
     $error(
         "VL %0d: drop at the verdict found %0d cells of the verdict reserve free for %0d, %0d credits short",
-        tail_vl,
-        room,
-        own_hold,
-        own_miss
+        $sampled(
+            tail_vl
+        ),
+        $sampled(
+            room
+        ),
+        $sampled(
+            own_hold
+        ),
+        $sampled(
+            own_miss
+        )
     );
 
   a_members_backed :
@@ -676,8 +702,12 @@ module iw_ibuf_credit
   else
     $error(
         "rewind left waiting packets of %0d cells for their own verdicts with %0d cells of the verdict reserve free",
-        member_need,
-        room_left
+        $sampled(
+            member_need
+        ),
+        $sampled(
+            room_left
+        )
     );
 
   a_early_one_packet :

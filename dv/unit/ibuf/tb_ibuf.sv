@@ -1417,9 +1417,10 @@ module tb_ibuf #(
     if (promised != expect_promised) begin
       for (int v = 0; v < NUM_DATA_VLS; v++) begin
         $display(
-            "tb_ibuf: %s: VL %0d limit %0d, blocks %0d, promised %0d, short %0d, held %0d, spare %0d",
+            "tb_ibuf: %s: VL %0d limit %0d, blocks %0d, promised %0d, short %0d, held %0d, spare %0d, early %0d, debt %0d",
             name, v, limit[v], blocks[v], u_dut.u_credit.promised_r[v], u_dut.u_credit.short_r[v],
-            u_dut.u_credit.held_r[v], u_dut.u_credit.spare_r[v]);
+            u_dut.u_credit.held_r[v], u_dut.u_credit.spare_r[v], u_dut.u_credit.early_r[v],
+            u_dut.u_credit.debt_r[v]);
       end
     end
     $display("tb_ibuf: %s drained at cycle %0d: %0d cells free, %0d credits promised", name, cyc,
