@@ -28,10 +28,13 @@ Part                      Job
                           go-back-N replay), sends packets within the switch's credit and
                           checks everything it receives. A test can make it a congested
                           receiver that frees a number of blocks of each VL per period and
-                          returns credit only for freed blocks.
+                          returns credit only for freed blocks, and can have it put CRC
+                          errors on its new packets at a rate, higher right behind a largest
+                          packet or a damaged one.
 ``tb_channel``            Link channel. Delays each direction, drives ``i_link_up``, drives
                           random ``i_tx_ready`` back-pressure and puts receive faults on the
-                          packets a test marks.
+                          packets a test marks, and with retry CRC errors on replayed copies
+                          at a rate.
 ``tb_packet``             A packet or control beat with its beats, header and CRC.
 ``tb_traffic`` and kin    Traffic sources: a fixed list, or random destinations, sizes and SLs.
 ``tb_subnet_manager``     Up*/down* routes for the test topology and the register writes that
@@ -442,6 +445,9 @@ credit_backed        8     Inputs 0 to 3 each send three packets of 300 to 4,160
                            every VL is out of credit. No input may count
                            DISC_NO_CREDIT, after the bad packets or with every VL
                            full, and every packet leaves once the outputs run.
+credit_backed_32     32    ``credit_backed`` with the lower half of the ports       Bad packets cut through,
+                           sending to the upper half, inputs 0 to 15 to outputs     credit left on each VL
+                           16 to 31.
 window_fourth        8     Output 7 gives no credit on VL 2. Input 1 sends back to  Cycle the last of the
                            back on VL 2 three 64-byte packets for output 7, then    twelve left
                            twelve for outputs 2 to 5. The twelve must leave within
@@ -459,6 +465,55 @@ credit_starve        8     Output 7's partner offers 80 blocks of credit on VL 0
                            the bound of the interface specification's credit
                            starvation rules with margin, while small packets keep
                            leaving, and the small flows must continue after it.
+rewind_storm         8     Every host sends to every other at full credit on all    CRC errors, replays,
+                           eight VLs, 35% of its packets of 64 bytes and 35% of     stalled outputs and
+                           4,160. CRC errors hit 6% of first transmissions, 25%     withheld VLs every 4,000
+                           right behind a largest packet and 30% right behind a     cycles
+                           bad one, and with retry 4% of replayed copies. For
+                           80,000 cycles each output's PCS stops for 100 to 2,500
+                           cycles at a time, and up to six output VLs return no
+                           credit for 2,000 to 8,000 cycles, so dropped packets
+                           sit behind held lanes. No input may count
+                           DISC_NO_CREDIT, and every packet leaves once and in
+                           order, after its replays. No limit may move back, and
+                           no input may offer more than 2,047 blocks on a VL,
+                           more than its RESERVED and SHARED_MAX cells (208), or
+                           more over all VLs than the cells that back credit less
+                           MGMT_CELLS (740 with retry, 880 without). Once
+                           drained, every input offers all of those cells.
+rewind_pair          8     Four rounds on inputs 0 to 3, each round with its own    Refusals by input and round,
+                           output of 4 to 7, whose partner gives no credit on any   credit left and the next
+                           VL until the round ends, and a new pairing of the eight  packet's need by VL, replays
+                           VLs, one pair per input. Each input queues six 64-byte
+                           packets for that output on its first VL, and in even
+                           rounds on its second, so the lane's window slots and
+                           its queue head wait, and fills the held lanes until one
+                           to two largest packets of credit are left. It then
+                           sends a 4,160-byte packet with a CRC error on the first
+                           VL and, at most 3 cycles after its last beat, another
+                           on the second, leaving less than a largest packet of
+                           credit on the first VL. From then on every lane of the
+                           input is kept queued. After 2,000 cycles the output's
+                           partner gives credit. No input may count
+                           DISC_NO_CREDIT, every packet leaves once and in order
+                           per flow, and the counters reconcile. Without retry the
+                           bad packets are dropped at their verdicts.
+held_reserve         8     Four rounds on inputs 0 to 3. The partners of outputs 0  Refusals by input and round,
+                           to 3 offer 80 blocks a VL and free 8 every 16 cycles,    packets of the flowing VL
+                           and in each round one output of 4 to 7 gives no credit   delivered while held
+                           on one VL of each input. Each input queues six 64-byte
+                           packets for it on that VL, then twice sends a packet
+                           with a CRC error there, of the VL's credit up to 4,160
+                           bytes, with a 64-byte packet on a third VL right behind
+                           it, and waits for the replays. It uses its credit on a
+                           fourth, flowing VL and waits until a largest packet's
+                           worth is back, then sends a 64-byte packet with a CRC
+                           error on the third VL and, at most 3 cycles after it,
+                           a 4,160-byte packet on the flowing VL. Every lane is
+                           then kept queued for 2,000 cycles. No input may count
+                           DISC_NO_CREDIT, the 4,160-byte packet and at least one
+                           more of its VL must leave while the other VL is held,
+                           and every packet leaves once the output gives credit.
 recovery             32    Three inputs flood one output on four VLs with           Cycles from the drop to the
                            deterministic and adaptive packets, then its link        last count
                            drops. Its transmit side offers nothing, every packet

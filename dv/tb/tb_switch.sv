@@ -496,7 +496,7 @@ module tb_switch #(
         automatic tb_test_flush_count t = new(name, env);
         test = t;
       end
-      "credit_backed": begin
+      "credit_backed", "credit_backed_32": begin
         automatic tb_test_credit_backed t = new(name, env);
         test = t;
       end
@@ -506,6 +506,18 @@ module tb_switch #(
       end
       "credit_starve": begin
         automatic tb_test_credit_starve t = new(name, env);
+        test = t;
+      end
+      "rewind_storm": begin
+        automatic tb_test_rewind_storm t = new(name, env);
+        test = t;
+      end
+      "rewind_pair": begin
+        automatic tb_test_rewind_pair t = new(name, env);
+        test = t;
+      end
+      "held_reserve": begin
+        automatic tb_test_held_reserve t = new(name, env);
         test = t;
       end
       default: $fatal(1, "unknown test %s", name);

@@ -70,14 +70,18 @@ TOP_TESTS := \
 	flush_count \
 	credit_backed \
 	window_fourth \
-	credit_starve
+	credit_starve \
+	rewind_storm \
+	rewind_pair \
+	held_reserve
 
 # Target measurements at 32 ports, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
 	latency \
 	latency_idle \
 	recovery \
-	strand_all_32
+	strand_all_32 \
+	credit_backed_32
 
 # Runs of TOP_TESTS_32 that make targets takes instead of make test
 TOP32_LONG :=
