@@ -41,6 +41,13 @@ module iw_ibuf_laneq
     output logic [ TAG_W-1:0] o_dead_tag,
     input  logic              i_dead_take,
 
+    // Descriptor removed in the cycle after its bad verdict, with its group tag
+    output logic              o_remove_valid,
+    output logic [CELL_W-1:0] o_remove_head,
+    output logic              o_remove_seq,
+    output logic [ TAG_W-1:0] o_remove_tag,
+    output logic              o_remove_retired,
+
     // Check bit events
     output logic o_ecc_single,
     output logic o_ecc_double
@@ -179,7 +186,44 @@ module iw_ibuf_laneq
     end
   end
 
+  // Find the descriptor that a bad verdict names
+  // Every later packet is pushed at least two cycles after the verdict of an
+  // earlier one, so a judged packet still queued is the latest push, and it is
+  // removed from the tail of its lane in the cycle after the verdict: from the
+  // list, from a refill in flight, which then never lands, or from the front
+  // FIFO. Only the latest push is tracked, with the list's last entry before it.
+  logic                  last_valid_r;
+  logic [    CELL_W-1:0] last_head_r;
+  logic [LANE_IDX_W-1:0] last_lane_r;
+  tag_t                  last_tag_r;
+  logic [    CELL_W-1:0] last_before_r;
+  logic                  remove_r;
+  logic                  remove_seq_r;
+  logic                  remove;
+  logic                  remove_list;
+  logic                  remove_flight;
+  logic                  remove_front;
+  logic [   COUNT_W-1:0] remove_count;
+  logic [   FRONT_W-1:0] remove_front_count;
+
+  always_comb begin
+    remove_count       = '0;
+    remove_front_count = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (last_lane_r == LANE_IDX_W'(l)) begin
+        remove_count       = count_r[l];
+        remove_front_count = front_count_r[l];
+      end
+    end
+    remove        = remove_r && last_valid_r && !i_halt;
+    remove_list   = remove && (remove_count != '0);
+    remove_flight = remove && !remove_list && fill_valid_r && (fill_lane_r == last_lane_r);
+    remove_front  = remove && !remove_list && !remove_flight;
+  end
+
   // Pick a lane to refill
+  // A lane whose list loses its last entry in this cycle is not refilled, so a
+  // refill never reads the removed descriptor.
   logic [ NUM_LANES-1:0] fill_req;
   logic [ NUM_LANES-1:0] fill_grant;
   logic [LANE_IDX_W-1:0] fill_idx;
@@ -191,7 +235,8 @@ module iw_ibuf_laneq
       taken = (FRONT_W + 1)'(front_count_r[l])
           + (FRONT_W + 1)'(fill_valid_r && (fill_lane_r == LANE_IDX_W'(l)));
       fill_req[l] = (count_r[l] != '0) && (taken < (FRONT_W + 1)'(FRONT_DEPTH)) && !i_halt
-          && !(hold_r && (hold_lane_r == LANE_IDX_W'(l)));
+          && !(hold_r && (hold_lane_r == LANE_IDX_W'(l)))
+          && !(remove_list && (last_lane_r == LANE_IDX_W'(l)));
     end
   end
 
@@ -257,7 +302,7 @@ module iw_ibuf_laneq
       tag_t head_tag;
       head_tag = front_tag_r[l][0];
       head_dead[l] = (front_count_r[l] != '0) && head_tag.valid
-          && (head_tag.epoch != epoch_all[head_tag.group]) && !i_halt;
+          && (head_tag.epoch != epoch_all[head_tag.group]) && !front_r[l][0].bad && !i_halt;
     end
     for (int l = NUM_LANES - 1; l >= 0; l--) begin
       if (head_dead[l]) begin
@@ -295,6 +340,39 @@ module iw_ibuf_laneq
       end
     end
   end
+
+  // Follow the latest push until it leaves its lane or is removed
+  logic last_popped;
+
+  always_comb begin
+    last_popped = 1'b0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if ((last_lane_r == LANE_IDX_W'(l)) && lane_pop[l] && (front_r[l][0].head == last_head_r)) begin
+        last_popped = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_valid_r <= 1'b0;
+      remove_r     <= 1'b0;
+    end else begin
+      last_valid_r <= i_push || (last_valid_r && !remove && !last_popped);
+      remove_r <= i_vrd_bad && !i_halt && ((i_push && (i_push_desc.head == i_vrd_head))
+          || (last_valid_r && (last_head_r == i_vrd_head)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    remove_seq_r <= i_vrd_seq;
+  end
+
+  assign o_remove_valid   = remove;
+  assign o_remove_head    = last_head_r;
+  assign o_remove_seq     = remove_seq_r;
+  assign o_remove_tag     = last_tag_r;
+  assign o_remove_retired = last_tag_r.valid && (last_tag_r.epoch != epoch_all[last_tag_r.group]);
 
   // Queue a pushed packet: straight into its front FIFO while the RAM list is empty
   logic    [LANE_IDX_W-1:0] push_lane;
@@ -371,6 +449,15 @@ module iw_ibuf_laneq
   end
 
   always_ff @(posedge i_clk) begin
+    if (i_push) begin
+      last_head_r   <= i_push_desc.head;
+      last_lane_r   <= push_lane;
+      last_tag_r    <= tag_t'(i_push_tag);
+      last_before_r <= push_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (push_list) begin
       desc_addr_r   <= i_push_desc.head;
       desc_stored_r <= push_stored;
@@ -437,6 +524,12 @@ module iw_ibuf_laneq
       if (fill && (fill_idx == LANE_IDX_W'(l))) begin
         count_nxt[l] = count_nxt[l] - COUNT_W'(1);
       end
+      if (remove_list && (last_lane_r == LANE_IDX_W'(l))) begin
+        count_nxt[l] = count_nxt[l] - COUNT_W'(1);
+        if (count_r[l] > COUNT_W'(1)) begin
+          last_nxt[l] = last_before_r;
+        end
+      end
       if (push_list && (push_lane == LANE_IDX_W'(l))) begin
         count_nxt[l] = count_nxt[l] + COUNT_W'(1);
         last_nxt[l]  = i_push_desc.head;
@@ -460,7 +553,8 @@ module iw_ibuf_laneq
     last_r  <= last_nxt;
   end
 
-  // Update the front FIFOs: mark bad, pop, then write the refill or the pushed packet
+  // Update the front FIFOs: mark bad, pop, drop a removed tail, then write the
+  // refill or the pushed packet
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
       desc_t [FRONT_DEPTH-1:0] marked;
@@ -482,9 +576,10 @@ module iw_ibuf_laneq
           front_tag_nxt[l][e] = front_tag_r[l][e+1];
         end
       end
-      fill_at = front_count_r[l] - FRONT_W'(pop);
+      fill_at = front_count_r[l] - FRONT_W'(pop)
+          - FRONT_W'(remove_front && (last_lane_r == LANE_IDX_W'(l)));
       front_count_nxt[l] = fill_at;
-      if (fill_valid_r && (fill_lane_r == LANE_IDX_W'(l))) begin
+      if (fill_valid_r && (fill_lane_r == LANE_IDX_W'(l)) && !remove_flight) begin
         front_nxt[l][fill_at] = fill_desc;
         front_tag_nxt[l][fill_at] = fill_stored.tag;
         front_count_nxt[l] = fill_at + FRONT_W'(1);
@@ -511,10 +606,11 @@ module iw_ibuf_laneq
 
   // Show a head's descriptor while its FIFO holds one, even a retired head
   // The window reads it only with the valid flag, so the retire check, which
-  // reads the group epochs, stays off the descriptor's wide output.
+  // reads the group epochs, stays off the descriptor's wide output. A head
+  // marked bad is never valid, because the lane queue removes it.
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      o_q_valid[l] = (front_count_r[l] != '0) && !head_dead[l] && !i_halt;
+      o_q_valid[l] = (front_count_r[l] != '0) && !head_dead[l] && !front_r[l][0].bad && !i_halt;
       o_q_desc[l]  = '0;
       if (front_count_r[l] != '0) begin
         o_q_desc[l]      = front_r[l][0];
@@ -593,6 +689,89 @@ module iw_ibuf_laneq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_en && link_wr_en |-> rd_addr != link_wr_addr)
   else $error("refill reads list link %0d in the cycle it is written", rd_addr);
+
+  // Heads held in a lane queue, a refill in flight included
+  logic [NUM_CELLS-1:0] queued_r;
+  logic [NUM_CELLS-1:0] removed_now;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queued_r <= '0;
+    end else begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (lane_pop[l]) begin
+          queued_r[front_r[l][0].head] <= 1'b0;
+        end
+      end
+      if (remove) begin
+        queued_r[last_head_r] <= 1'b0;
+      end
+      if (i_push) begin
+        queued_r[i_push_desc.head] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    removed_now = '0;
+    removed_now[last_head_r] = remove;
+  end
+
+  a_bad_removed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_halt)
+    (queued_r & i_bad & ~removed_now) == '0)
+  else $error("bad descriptor left in a lane queue after the cycle of its removal");
+
+  a_remove_list_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    remove_list |-> last_r[last_lane_r] == last_head_r)
+  else
+    $error(
+        "lane %0d: head %0d removed from its list, which ends at %0d",
+        last_lane_r,
+        last_head_r,
+        last_r[last_lane_r]
+    );
+
+  a_remove_flight_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    remove_flight |-> fill_head_r == last_head_r)
+  else
+    $error(
+        "lane %0d: head %0d removed while head %0d is read", last_lane_r, last_head_r, fill_head_r
+    );
+
+  a_remove_front_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    remove_front |-> (remove_front_count != '0)
+      && (front_r[last_lane_r][remove_front_count-FRONT_W'(1)].head == last_head_r)
+      && front_r[last_lane_r][remove_front_count-FRONT_W'(1)].bad)
+  else
+    $error(
+        "lane %0d: head %0d removed, which is not the front FIFO's last entry",
+        last_lane_r,
+        last_head_r
+    );
+
+  a_remove_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) remove |-> !i_push)
+  else $error("lane %0d: head %0d removed in the cycle of a push", last_lane_r, last_head_r);
+
+  a_verdict_names_latest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_halt)
+    i_vrd_bad && queued_r[i_vrd_head] |-> last_valid_r && (last_head_r == i_vrd_head) && !i_push)
+  else $error("bad verdict for head %0d, which is queued but not the latest push", i_vrd_head);
+
+  a_refill_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_en |-> queued_r[rd_addr])
+  else $error("refill reads head %0d, which is not queued", rd_addr);
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_shown_checks
+    a_bad_hidden :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_q_valid[l] |-> !i_bad[o_q_desc[l].head] && !o_q_desc[l].bad)
+    else $error("lane %0d: head %0d shown after its bad verdict", l, o_q_desc[l].head);
+  end
 
   a_fill_lands_in_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -23,6 +23,10 @@ module iw_ibuf_strand
     input logic             i_dead,
     input logic [TAG_W-1:0] i_dead_tag,
 
+    // Descriptor removed after its bad verdict
+    input logic             i_remove,
+    input logic [TAG_W-1:0] i_remove_tag,
+
     // Current epoch of each group; a queued tag of another epoch is retired
     output logic [NUM_GROUPS-1:0] o_epoch,
 
@@ -55,9 +59,13 @@ module iw_ibuf_strand
   tag_t                                    pop_tag;
   tag_t                                    dead_tag;
   tag_t                                    push_tag;
+  tag_t                                    remove_tag;
+  logic                                    remove_live;
+  logic                                    remove_dead;
 
-  assign pop_tag  = tag_t'(i_pop_tag);
+  assign pop_tag = tag_t'(i_pop_tag);
   assign dead_tag = tag_t'(i_dead_tag);
+  assign remove_tag = tag_t'(i_remove_tag);
 
   // Collect the candidate outputs
   logic [NUM_PORTS-1:0] push_mask;
@@ -145,7 +153,8 @@ module iw_ibuf_strand
     end
     retire = eligible != '0;
     retire_count = count_r[retire_group]
-        - COUNT_W'(i_pop && pop_tag.valid && (pop_tag.group == retire_group));
+        - COUNT_W'(i_pop && pop_tag.valid && (pop_tag.group == retire_group))
+        - COUNT_W'(remove_live && (remove_tag.group == retire_group));
   end
 
   // Tag the pushed packet; one pushed into a retiring group takes the new epoch
@@ -170,6 +179,10 @@ module iw_ibuf_strand
   logic [SHARED_GROUPS-1:0] alloc_at;
 
   assign epoch_all = (2 ** GROUP_W)'(epoch_r);
+
+  // Take a removed descriptor out as a pop, or as a retired head once its group retired
+  assign remove_live = i_remove && remove_tag.valid && (remove_tag.epoch == epoch_all[remove_tag.group]);
+  assign remove_dead = i_remove && remove_tag.valid && (remove_tag.epoch != epoch_all[remove_tag.group]);
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -224,12 +237,17 @@ module iw_ibuf_strand
     for (int g = 0; g < NUM_GROUPS; g++) begin
       logic               pop_here;
       logic               dead_here;
+      logic               removed_here;
+      logic               removed_dead_here;
       logic [COUNT_W-1:0] count_kept;
       pop_here = i_pop && pop_tag.valid && (pop_tag.group == GROUP_W'(g));
       dead_here = i_dead && dead_tag.valid && (dead_tag.group == GROUP_W'(g));
-      count_kept = retire_at[g] ? '0 : count_r[g] - COUNT_W'(pop_here);
+      removed_here = remove_live && (remove_tag.group == GROUP_W'(g));
+      removed_dead_here = remove_dead && (remove_tag.group == GROUP_W'(g));
+      count_kept = retire_at[g] ? '0 : count_r[g] - COUNT_W'(pop_here) - COUNT_W'(removed_here);
       count_nxt[g] = push_at[g] ? count_kept + COUNT_W'(1) : count_kept;
-      dead_nxt[g] = retire_at[g] ? retire_count : dead_r[g] - COUNT_W'(dead_here);
+      dead_nxt[g] = retire_at[g] ? retire_count
+          : dead_r[g] - COUNT_W'(dead_here) - COUNT_W'(removed_dead_here);
       if (g >= NUM_PORTS) begin
         used_nxt[g-NUM_PORTS] = alloc_at[g-NUM_PORTS] || (used_r[g-NUM_PORTS]
             && (push_at[g] || (count_kept != '0) || (dead_nxt[g] != '0)));
@@ -275,6 +293,13 @@ module iw_ibuf_strand
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dead |-> dead_tag.valid && (dead_tag.epoch != epoch_r[dead_tag.group]) && (dead_r[dead_tag.group] != '0))
   else $error("retired head of group %0d that holds none", dead_tag.group);
+
+  a_remove_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (remove_live |-> count_r[remove_tag.group] != '0)
+    and (remove_dead |-> dead_r[remove_tag.group] != '0)
+    and (i_remove && remove_tag.valid |-> 32'(remove_tag.group) < NUM_GROUPS))
+  else $error("removed descriptor of group %0d, which holds none", remove_tag.group);
 
   a_match_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(match))
