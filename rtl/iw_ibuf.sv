@@ -92,6 +92,11 @@ module iw_ibuf
   localparam int TAG_W = $clog2(NUM_GROUPS) + 2;
   localparam int KEPT_CELLS = RETRY_EN ? VERDICT_CELLS : 0;
 
+  // A judged packet must still be the latest push of its lane when it is removed
+  if (LKP_LAT < VRD_LAT + 1) begin : g_latency_check
+    $error("LKP_LAT %0d must be at least VRD_LAT + 1 (%0d)", LKP_LAT, VRD_LAT + 1);
+  end
+
   // Run outside reset
   logic clear;
   logic run_rst_n;
@@ -271,6 +276,11 @@ module iw_ibuf
   logic  [       TIME_W-1:0]                  arr_time;
   logic                                       arr_bad;
   logic                                       arr_seq;
+  logic                                       arr_dropped;
+  logic                                       arr_pend;
+  logic                                       unqueued;
+  logic                                       vrd_unqueued;
+  logic                                       window_pend;
   logic                                       vrd_valid;
   logic                                       vrd_bad;
   logic                                       vrd_seq;
@@ -283,87 +293,93 @@ module iw_ibuf
   logic  [              1:0]                  query_cut;
 
   iw_ibuf_wr u_wr (
-      .i_clk            (i_clk),
-      .i_rst_n          (run_rst_n),
-      .i_port           (i_port),
-      .i_init_done      (init_done_r),
-      .i_halt           (halt_r),
-      .i_mgmt_cells     (mgmt_cells_r),
-      .i_promised       (promised),
-      .i_mgmt_held      (mgmt_held),
-      .i_time           (i_time),
-      .i_wr_valid       (i_wr_valid),
-      .i_wr_start       (i_wr_start),
-      .i_wr_last        (i_wr_last),
-      .i_wr_bytes       (i_wr_bytes),
-      .i_wr_data        (i_wr_data),
-      .i_wr_lane        (i_wr_lane),
-      .i_wr_credits     (i_wr_credits),
-      .i_wr_idle        (i_wr_idle),
-      .i_link_restart   (i_link_restart),
-      .i_vrd_valid      (i_vrd_valid),
-      .i_vrd            (i_vrd),
-      .i_lkp_valid      (i_lkp_valid),
-      .i_cand_valid     (cand_valid),
-      .i_cand           (cand),
-      .i_count_vis      (count_vis),
-      .o_alloc          (alloc),
-      .o_free_vis       (free_vis),
-      .o_adm_valid      (adm_valid),
-      .o_accept         (accept),
-      .o_accept_head    (accept_head),
-      .o_adm_cells      (adm_cells),
-      .o_ret_valid      (ret_valid),
-      .o_ret_lane       (ret_lane),
-      .o_ret_cells      (ret_cells),
-      .o_tail_valid     (tail_valid),
-      .o_tail_stored    (tail_stored),
-      .o_tail_drop      (tail_drop),
-      .o_tail_lane      (tail_lane),
-      .o_tail_credits   (tail_credits),
-      .o_tail_cells     (tail_cells),
-      .o_tail_dropped   (tail_dropped),
-      .o_member_valid   (member_valid),
-      .o_member_lane    (member_lane),
-      .o_member_credits (member_credits),
-      .o_member_cells   (member_cells),
-      .i_members_drop   (members_drop),
-      .o_ret_dropped    (ret_dropped),
-      .i_rd_en          (rd_en),
-      .i_rd_cell        (rd_cell),
-      .o_rdata          (bank_rdata),
-      .o_slow_valid     (o_slow_valid),
-      .o_slow_head      (o_slow_head),
-      .o_link_we        (link_we),
-      .o_link_addr      (link_addr),
-      .o_link_next      (link_next),
-      .o_link_last      (link_last),
-      .o_link_bytes     (link_bytes),
-      .o_link_lane      (link_lane),
-      .o_open_valid     (open_valid),
-      .o_open_head      (open_head),
-      .o_open_count     (open_count),
-      .o_open_need      (open_need),
-      .o_arr_valid      (arr_valid),
-      .o_arr_stored     (arr_stored),
-      .o_arr_reason     (arr_reason),
-      .o_arr_head       (arr_head),
-      .o_arr_lane       (arr_lane),
-      .o_arr_credits    (arr_credits),
-      .o_arr_beats      (arr_beats),
-      .o_arr_time       (arr_time),
-      .o_arr_bad        (arr_bad),
-      .o_arr_seq        (arr_seq),
-      .o_vrd_valid      (vrd_valid),
-      .o_vrd_bad        (vrd_bad),
-      .o_vrd_seq        (vrd_seq),
-      .o_vrd_head       (vrd_head),
-      .o_bad            (bad),
-      .o_seq            (seq),
-      .i_query_head     (query_head),
-      .o_query_pend     (query_pend),
-      .o_query_early    (query_early),
-      .o_query_cut      (query_cut)
+      .i_clk           (i_clk),
+      .i_rst_n         (run_rst_n),
+      .i_port          (i_port),
+      .i_init_done     (init_done_r),
+      .i_halt          (halt_r),
+      .i_mgmt_cells    (mgmt_cells_r),
+      .i_promised      (promised),
+      .i_mgmt_held     (mgmt_held),
+      .i_time          (i_time),
+      .i_wr_valid      (i_wr_valid),
+      .i_wr_start      (i_wr_start),
+      .i_wr_last       (i_wr_last),
+      .i_wr_bytes      (i_wr_bytes),
+      .i_wr_data       (i_wr_data),
+      .i_wr_lane       (i_wr_lane),
+      .i_wr_credits    (i_wr_credits),
+      .i_wr_idle       (i_wr_idle),
+      .i_link_restart  (i_link_restart),
+      .i_vrd_valid     (i_vrd_valid),
+      .i_vrd           (i_vrd),
+      .i_lkp_valid     (i_lkp_valid),
+      .i_cand_valid    (cand_valid),
+      .i_cand          (cand),
+      .i_count_vis     (count_vis),
+      .o_alloc         (alloc),
+      .o_free_vis      (free_vis),
+      .o_adm_valid     (adm_valid),
+      .o_accept        (accept),
+      .o_accept_head   (accept_head),
+      .o_adm_cells     (adm_cells),
+      .o_ret_valid     (ret_valid),
+      .o_ret_lane      (ret_lane),
+      .o_ret_cells     (ret_cells),
+      .o_tail_valid    (tail_valid),
+      .o_tail_stored   (tail_stored),
+      .o_tail_drop     (tail_drop),
+      .o_tail_lane     (tail_lane),
+      .o_tail_credits  (tail_credits),
+      .o_tail_cells    (tail_cells),
+      .o_tail_dropped  (tail_dropped),
+      .o_member_valid  (member_valid),
+      .o_member_lane   (member_lane),
+      .o_member_credits(member_credits),
+      .o_member_cells  (member_cells),
+      .i_members_drop  (members_drop),
+      .o_ret_dropped   (ret_dropped),
+      .i_rd_en         (rd_en),
+      .i_rd_cell       (rd_cell),
+      .o_rdata         (bank_rdata),
+      .o_slow_valid    (o_slow_valid),
+      .o_slow_head     (o_slow_head),
+      .o_link_we       (link_we),
+      .o_link_addr     (link_addr),
+      .o_link_next     (link_next),
+      .o_link_last     (link_last),
+      .o_link_bytes    (link_bytes),
+      .o_link_lane     (link_lane),
+      .o_open_valid    (open_valid),
+      .o_open_head     (open_head),
+      .o_open_count    (open_count),
+      .o_open_need     (open_need),
+      .o_arr_valid     (arr_valid),
+      .o_arr_stored    (arr_stored),
+      .o_arr_reason    (arr_reason),
+      .o_arr_head      (arr_head),
+      .o_arr_lane      (arr_lane),
+      .o_arr_credits   (arr_credits),
+      .o_arr_beats     (arr_beats),
+      .o_arr_time      (arr_time),
+      .o_arr_bad       (arr_bad),
+      .o_arr_seq       (arr_seq),
+      .o_arr_dropped   (arr_dropped),
+      .o_arr_pend      (arr_pend),
+      .i_unqueued      (unqueued),
+      .o_vrd_valid     (vrd_valid),
+      .o_vrd_bad       (vrd_bad),
+      .o_vrd_seq       (vrd_seq),
+      .o_vrd_head      (vrd_head),
+      .o_bad           (bad),
+      .o_seq           (seq),
+      .o_vrd_unqueued  (vrd_unqueued),
+      .i_window_head   (i_free_head),
+      .o_window_pend   (window_pend),
+      .i_query_head    (query_head),
+      .o_query_pend    (query_pend),
+      .o_query_early   (query_early),
+      .o_query_cut     (query_cut)
   );
 
   // Register the bad verdict towards the window
@@ -385,21 +401,39 @@ module iw_ibuf
   end
 
   assign o_bad_valid = bad_valid_r;
-  assign o_bad_seq   = bad_seq_r;
-  assign o_bad_head  = bad_head_r;
+  assign o_bad_seq = bad_seq_r;
+  assign o_bad_head = bad_head_r;
 
   // Tell the receive link of a start beat that was not stored
   assign o_wr_refused = adm_valid && !accept;
 
   // Act on the lookup result
+  // A packet known to be dropped at its lookup result, by its verdict or by a
+  // rewind, is never queued and goes to the freer as a lookup discard does. It
+  // is counted now if its verdict has come, and otherwise at its verdict.
   logic  lkp_drop_count;
   logic  lkp_discard;
+  logic  lkp_dropped;
   logic  lkp_queue;
+  logic  drop_now;
+  logic  drop_now_seq;
+  logic  drop_vrd;
+  logic  drop_vrd_seq;
   desc_t push_desc;
 
   assign lkp_drop_count = arr_valid && !arr_stored && (i_lkp.disc == DISC_NONE);
-  assign lkp_discard    = arr_valid && arr_stored && (i_lkp.disc != DISC_NONE);
-  assign lkp_queue      = arr_valid && arr_stored && (i_lkp.disc == DISC_NONE);
+  assign lkp_discard = arr_valid && arr_stored && (i_lkp.disc != DISC_NONE);
+  assign lkp_dropped    = arr_valid && arr_stored && (i_lkp.disc == DISC_NONE) && (arr_bad || arr_dropped);
+  assign lkp_queue      = arr_valid && arr_stored && (i_lkp.disc == DISC_NONE) && !(arr_bad || arr_dropped);
+  assign unqueued = lkp_dropped && arr_pend && run_rst_n;
+  assign drop_now = lkp_dropped && !arr_pend && run_rst_n;
+  assign drop_vrd = vrd_unqueued && run_rst_n;
+
+  // Count a drop by the packet's own verdict: DISC_BAD_PKT if it is bad, and
+  // DISC_SEQ for a good or stomped packet out of sequence or a packet dropped
+  // at a rewind whose verdict is good
+  assign drop_now_seq = arr_seq || !arr_bad;
+  assign drop_vrd_seq = vrd_seq || !vrd_bad;
 
   always_comb begin
     push_desc          = '0;
@@ -467,6 +501,12 @@ module iw_ibuf
   logic                  dead_take;
   logic                  retire_valid;
   logic [   COUNT_W-1:0] retire_count;
+  logic                  lane_remove;
+  logic [    CELL_W-1:0] lane_remove_head;
+  logic                  lane_remove_seq;
+  logic [     TAG_W-1:0] remove_tag;
+  logic                  remove_retired;
+  logic                  remove_now;
 
   assign q_pop = i_q_pop && run_rst_n;
 
@@ -483,6 +523,8 @@ module iw_ibuf
       .i_pop_tag     (pop_tag),
       .i_dead        (dead_take),
       .i_dead_tag    (dead_tag),
+      .i_remove      (remove_now),
+      .i_remove_tag  (remove_tag),
       .o_epoch       (epoch),
       .i_drain       (drain_r),
       .o_retire_valid(retire_valid),
@@ -496,29 +538,34 @@ module iw_ibuf
   iw_ibuf_laneq #(
       .NUM_GROUPS(NUM_GROUPS)
   ) u_laneq (
-      .i_clk       (i_clk),
-      .i_rst_n     (run_rst_n),
-      .i_halt      (halt_r),
-      .i_push      (queue_push_r),
-      .i_push_desc (queue_desc),
-      .i_push_tag  (push_tag),
-      .i_epoch     (epoch),
-      .i_vrd_bad   (vrd_bad),
-      .i_vrd_seq   (vrd_seq),
-      .i_vrd_head  (vrd_head),
-      .i_bad       (bad),
-      .i_seq       (seq),
-      .o_q_valid   (o_q_valid),
-      .o_q_desc    (o_q_desc),
-      .i_q_pop     (q_pop),
-      .i_q_pop_lane(i_q_pop_lane),
-      .o_pop_tag   (pop_tag),
-      .o_dead_valid(dead_valid),
-      .o_dead_head (dead_head),
-      .o_dead_tag  (dead_tag),
-      .i_dead_take (dead_take),
-      .o_ecc_single(q_ecc_single),
-      .o_ecc_double(q_ecc_double)
+      .i_clk           (i_clk),
+      .i_rst_n         (run_rst_n),
+      .i_halt          (halt_r),
+      .i_push          (queue_push_r),
+      .i_push_desc     (queue_desc),
+      .i_push_tag      (push_tag),
+      .i_epoch         (epoch),
+      .i_vrd_bad       (vrd_bad),
+      .i_vrd_seq       (vrd_seq),
+      .i_vrd_head      (vrd_head),
+      .i_bad           (bad),
+      .i_seq           (seq),
+      .o_q_valid       (o_q_valid),
+      .o_q_desc        (o_q_desc),
+      .i_q_pop         (q_pop),
+      .i_q_pop_lane    (i_q_pop_lane),
+      .o_pop_tag       (pop_tag),
+      .o_dead_valid    (dead_valid),
+      .o_dead_head     (dead_head),
+      .o_dead_tag      (dead_tag),
+      .i_dead_take     (dead_take),
+      .o_remove_valid  (lane_remove),
+      .o_remove_head   (lane_remove_head),
+      .o_remove_seq    (lane_remove_seq),
+      .o_remove_tag    (remove_tag),
+      .o_remove_retired(remove_retired),
+      .o_ecc_single    (q_ecc_single),
+      .o_ecc_double    (q_ecc_double)
   );
 
   // Release commands
@@ -531,15 +578,37 @@ module iw_ibuf
 
   assign window_free = i_free_valid && run_rst_n;
 
-  // Remove no descriptor from a lane's tail
+  // Hold a descriptor removed from its lane until the urgent queue takes it
+  // Removals are at least five cycles apart, because a removed packet was queued
+  // before its verdict and so has at least five beats.
+  logic              remove_wait_r;
+  logic [CELL_W-1:0] remove_wait_head_r;
   logic              remove_valid;
   logic [CELL_W-1:0] remove_head;
   logic              remove_take;
-  logic              unused_remove;
 
-  assign remove_valid  = 1'b0;
-  assign remove_head   = '0;
-  assign unused_remove = remove_take;
+  assign remove_now   = lane_remove && run_rst_n;
+  assign remove_valid = remove_wait_r || remove_now;
+  assign remove_head  = remove_wait_r ? remove_wait_head_r : lane_remove_head;
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      remove_wait_r <= 1'b0;
+    end else begin
+      remove_wait_r <= remove_valid && !remove_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (remove_now) begin
+      remove_wait_head_r <= lane_remove_head;
+    end
+  end
+
+  // Send the window's frees of bad packets, and of packets still to be judged, urgently
+  logic window_urgent;
+
+  assign window_urgent = bad[i_free_head] || (vrd_bad && (vrd_head == i_free_head)) || window_pend;
 
   iw_ibuf_release u_release (
       .i_clk          (i_clk),
@@ -547,8 +616,8 @@ module iw_ibuf
       .i_port         (i_port),
       .i_window_free  (window_free),
       .i_window_head  (i_free_head),
-      .i_window_urgent(bad[i_free_head]),
-      .i_discard      (lkp_discard),
+      .i_window_urgent(window_urgent),
+      .i_discard      (lkp_discard || lkp_dropped),
       .i_discard_head (arr_head),
       .i_remove_valid (remove_valid),
       .i_remove_head  (remove_head),
@@ -738,28 +807,38 @@ module iw_ibuf
 
   // Held packets and discard events
   iw_ibuf_held u_held (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_port_rst    (i_port_rst),
-      .i_port        (i_port),
-      .i_accept      (accept),
-      .i_accept_head (accept_head),
-      .i_discard     (lkp_discard),
-      .i_discard_head(arr_head),
-      .i_drop_count  (lkp_drop_count),
-      .i_drop_reason (arr_reason),
-      .i_window_free (window_free),
-      .i_window_head (i_free_head),
-      .i_start_valid (start.valid),
-      .i_start_head  (start.head),
-      .i_dead_take   (dead_take),
-      .i_dead_head   (dead_head),
-      .i_retire_valid(retire_valid),
-      .i_retire_count(retire_count),
-      .i_cancel_count(cancel_count),
-      .o_strand_valid(o_strand_valid),
-      .o_strand_count(o_strand_count),
-      .o_disc_evt    (o_disc_evt)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_port_rst      (i_port_rst),
+      .i_port          (i_port),
+      .i_accept        (accept),
+      .i_accept_head   (accept_head),
+      .i_discard       (lkp_discard || lkp_dropped),
+      .i_discard_head  (arr_head),
+      .i_drop_count    (lkp_drop_count),
+      .i_drop_reason   (arr_reason),
+      .i_drop_now      (drop_now),
+      .i_drop_now_seq  (drop_now_seq),
+      .i_drop_later    (unqueued),
+      .i_drop_vrd      (drop_vrd),
+      .i_drop_vrd_seq  (drop_vrd_seq),
+      .i_remove        (remove_now),
+      .i_remove_head   (lane_remove_head),
+      .i_remove_retired(remove_retired),
+      .i_remove_seq    (lane_remove_seq),
+      .i_window_count  (i_free_valid),
+      .i_window_free   (window_free),
+      .i_window_head   (i_free_head),
+      .i_start_valid   (start.valid),
+      .i_start_head    (start.head),
+      .i_dead_take     (dead_take),
+      .i_dead_head     (dead_head),
+      .i_retire_valid  (retire_valid),
+      .i_retire_count  (retire_count),
+      .i_cancel_count  (cancel_count),
+      .o_strand_valid  (o_strand_valid),
+      .o_strand_count  (o_strand_count),
+      .o_disc_evt      (o_disc_evt)
   );
 
   // Check bit events
@@ -839,6 +918,20 @@ module iw_ibuf
     assert property (@(posedge i_clk) disable iff (clear) i_vrd_rewind |-> !(i_wr_valid && i_wr_start))
     else $error("port %0d: first beat written in the cycle of a rewind", i_port);
   end
+
+  a_remove_waits :
+  assert property (@(posedge i_clk) disable iff (clear) remove_now |-> !remove_wait_r)
+  else
+    $error(
+        "port %0d: head %0d removed while head %0d waits for the urgent queue",
+        i_port,
+        lane_remove_head,
+        remove_wait_head_r
+    );
+
+  a_dropped_apart :
+  assert property (@(posedge i_clk) disable iff (clear) remove_now |-> !arr_valid)
+  else $error("port %0d: lane tail removed in the cycle of a lookup result", i_port);
 
   a_halt_quiet :
   assert property (@(posedge i_clk) disable iff (clear)

@@ -20,6 +20,21 @@ module iw_ibuf_held
     input logic               i_drop_count,
     input disc_e              i_drop_reason,
 
+    // Packets dropped at their verdicts: never queued and counted at once, never
+    // queued and counted at their verdicts, or removed from their lanes
+    input logic              i_drop_now,
+    input logic              i_drop_now_seq,
+    input logic              i_drop_later,
+    input logic              i_drop_vrd,
+    input logic              i_drop_vrd_seq,
+    input logic              i_remove,
+    input logic [CELL_W-1:0] i_remove_head,
+    input logic              i_remove_retired,
+    input logic              i_remove_seq,
+
+    // The window counts a discard in the cycle of each free
+    input logic i_window_count,
+
     // Packets freed, started or retired
     input logic              i_window_free,
     input logic [CELL_W-1:0] i_window_head,
@@ -67,7 +82,7 @@ module iw_ibuf_held
 
   always_comb begin
     live_nxt = live_r + COUNT_W'(i_accept) - COUNT_W'(i_discard) - COUNT_W'(i_window_free)
-        - COUNT_W'(i_start_valid) - retired_now;
+        - COUNT_W'(i_start_valid) - retired_now - COUNT_W'(i_remove && !i_remove_retired);
   end
 
   always_ff @(posedge i_clk) begin
@@ -89,6 +104,50 @@ module iw_ibuf_held
     end else begin
       port_rst_r   <= i_port_rst;
       reset_pend_r <= reset_pend_r - PENDING_W'(reset_pend_r != '0) + reset_add;
+    end
+  end
+
+  // Count packets never queued whose verdicts are still to come
+  // A port reset cuts off their verdicts, and they count as DISC_SEQ, because
+  // only a rewind drops a packet before its verdict.
+  logic [COUNT_W-1:0] later_r;
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      later_r <= '0;
+    end else begin
+      later_r <= later_r + COUNT_W'(i_drop_later) - COUNT_W'(i_drop_vrd);
+    end
+  end
+
+  // Hold the counts of dropped packets until a cycle without a window discard
+  // The window raises DISC_BAD_PKT and DISC_SEQ too, and the counter takes one
+  // event of a reason a cycle, so these wait while the window frees.
+  logic [PENDING_W-1:0] bad_owed_r;
+  logic [PENDING_W-1:0] seq_owed_r;
+  logic [          1:0] bad_add;
+  logic [          1:0] seq_add;
+  logic                 bad_pass;
+  logic                 seq_pass;
+
+  always_comb begin
+    bad_add = 2'(i_drop_now && !i_drop_now_seq) + 2'(i_drop_vrd && !i_drop_vrd_seq)
+        + 2'(i_remove && !i_remove_retired && !i_remove_seq);
+    seq_add = 2'(i_drop_now && i_drop_now_seq) + 2'(i_drop_vrd && i_drop_vrd_seq)
+        + 2'(i_remove && !i_remove_retired && i_remove_seq);
+  end
+
+  assign bad_pass = (bad_owed_r != '0) && !i_window_count;
+  assign seq_pass = (seq_owed_r != '0) && !i_window_count;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bad_owed_r <= '0;
+      seq_owed_r <= '0;
+    end else begin
+      bad_owed_r <= bad_owed_r + PENDING_W'(bad_add) - PENDING_W'(bad_pass);
+      seq_owed_r <= seq_owed_r + PENDING_W'(seq_add) - PENDING_W'(seq_pass)
+          + (reset_entry ? PENDING_W'(later_r) : '0);
     end
   end
 
@@ -121,7 +180,11 @@ module iw_ibuf_held
 
   assign o_strand_valid = strand_valid_r;
   assign o_strand_count = strand_count_r;
-  assign o_disc_evt     = disc_r;
+  always_comb begin
+    o_disc_evt               = disc_r;
+    o_disc_evt[DISC_BAD_PKT] = bad_pass;
+    o_disc_evt[DISC_SEQ]     = seq_pass;
+  end
 
   // Assertions
 `ifndef SYNTHESIS
@@ -147,6 +210,9 @@ module iw_ibuf_held
       if (i_start_valid) begin
         live_head_r[i_start_head] <= 1'b0;
       end
+      if (i_remove) begin
+        live_head_r[i_remove_head] <= 1'b0;
+      end
     end
   end
 
@@ -165,7 +231,8 @@ module iw_ibuf_held
     if (clear) begin
       retired_r <= '0;
     end else begin
-      retired_r <= retired_r + retired_now - COUNT_W'(i_dead_take);
+      retired_r <= retired_r + retired_now - COUNT_W'(i_dead_take)
+          - COUNT_W'(i_remove && i_remove_retired);
     end
   end
 
@@ -180,6 +247,25 @@ module iw_ibuf_held
         live_r,
         retired_r
     );
+
+  a_remove_live :
+  assert property (@(posedge i_clk) disable iff (clear) i_remove |-> live_head_r[i_remove_head])
+  else $error("port %0d: removed head %0d holds no packet", i_port, i_remove_head);
+
+  a_owed_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (bad_owed_r <= PENDING_W'(NUM_CELLS)) && (seq_owed_r <= PENDING_W'(NUM_CELLS)))
+  else
+    $error(
+        "port %0d: %0d bad and %0d sequence drops wait to be counted",
+        i_port,
+        bad_owed_r,
+        seq_owed_r
+    );
+
+  a_later_known :
+  assert property (@(posedge i_clk) disable iff (clear) i_drop_vrd |-> later_r != '0)
+  else $error("port %0d: verdict of a packet never queued that was not waiting", i_port);
 
   a_dead_live :
   assert property (@(posedge i_clk) disable iff (clear) i_dead_take |-> live_head_r[i_dead_head])

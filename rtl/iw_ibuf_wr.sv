@@ -108,6 +108,14 @@ module iw_ibuf_wr
     output logic                      o_arr_bad,
     output logic                      o_arr_seq,
 
+    // Start beat at its lookup result: dropped at a rewind, and verdict still
+    // to come after this cycle
+    output logic o_arr_dropped,
+    output logic o_arr_pend,
+
+    // Start beat at its lookup result never queued, though its verdict is to come
+    input logic i_unqueued,
+
     // Verdict of a stored packet this cycle, known bad, and every verdict
     // known bad before
     output logic                 o_vrd_valid,
@@ -116,6 +124,13 @@ module iw_ibuf_wr
     output logic [   CELL_W-1:0] o_vrd_head,
     output logic [NUM_CELLS-1:0] o_bad,
     output logic [NUM_CELLS-1:0] o_seq,
+
+    // Verdict of a packet never queued
+    output logic o_vrd_unqueued,
+
+    // Verdict still to come for a packet the window frees
+    input  logic [CELL_W-1:0] i_window_head,
+    output logic              o_window_pend,
 
     // Verdict still to come for the packets at these heads, the same after
     // this cycle's verdict for a packet not dropped, and a packet past its LEN
@@ -154,6 +169,7 @@ module iw_ibuf_wr
     logic                     counted;
     logic                     dropped;
     logic                     cut;
+    logic                     unqueued;
   } tail_t;
 
   // Verdict still to come: the packet is open or its tail is in the verdict pipe
@@ -197,6 +213,8 @@ module iw_ibuf_wr
   logic  [PKT_CREDITS_W-1:0] wr_credits_r;
   logic                      wr_counted_r;
   logic                      wr_dropped_r;
+  logic                      wr_unqueued_r;
+  logic                      open_unqueued;
   logic  [      VRD_LAT-1:0] member_valid;
   logic                      open_member;
   logic                      open_member_drop;
@@ -378,6 +396,11 @@ module iw_ibuf_wr
     end else if (start_beat || open_member_drop) begin
       wr_dropped_r <= !start_beat;
     end
+    if (clear) begin
+      wr_unqueued_r <= 1'b0;
+    end else if (start_beat || open_unqueued) begin
+      wr_unqueued_r <= !start_beat;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -460,6 +483,7 @@ module iw_ibuf_wr
     tail_in.counted    = (i_wr_start || wr_counted_r) && !i_link_restart;
     tail_in.dropped    = !i_wr_start && (wr_dropped_r || open_member_drop);
     tail_in.cut        = !i_wr_start && (wr_cut_r || beat_past_len);
+    tail_in.unqueued   = !i_wr_start && (wr_unqueued_r || open_unqueued);
   end
 
   always_ff @(posedge i_clk) begin
@@ -476,6 +500,8 @@ module iw_ibuf_wr
         tail_r[s] <= tail_r[s-1];
         tail_r[s].counted <= tail_r[s-1].counted && !i_link_restart;
         tail_r[s].dropped <= tail_r[s-1].dropped || (i_members_drop && member_valid[s-1]);
+        tail_r[s].unqueued <= tail_r[s-1].unqueued || (i_unqueued && tail_r[s-1].valid
+            && tail_r[s-1].stored && (tail_r[s-1].head == arrival_out.head));
       end
     end
   end
@@ -505,6 +531,31 @@ module iw_ibuf_wr
   end
 
   assign o_member_valid = member_valid;
+
+  // Find the start beat at its lookup result among the packets still to be judged
+  // A rewind drops only packets whose first beats came in the VRD_LAT - 1 cycles
+  // before it, so the registered drop flags are settled by the lookup result.
+  logic arr_open;
+  logic arr_dropped;
+  logic arr_pend;
+
+  always_comb begin
+    arr_open    = wr_open_r && wr_store_r && (wr_head_r == arrival_out.head);
+    arr_dropped = arr_open && wr_dropped_r;
+    arr_pend    = arr_open;
+    for (int t = 0; t < VRD_LAT; t++) begin
+      if (tail_r[t].valid && tail_r[t].stored && (tail_r[t].head == arrival_out.head)) begin
+        arr_dropped = arr_dropped || tail_r[t].dropped;
+        arr_pend    = arr_pend || (t < VRD_LAT - 1);
+      end
+    end
+  end
+
+  assign open_unqueued = i_unqueued && arr_open;
+  assign o_arr_dropped = arrival_out.valid && arrival_out.stored && arr_dropped;
+  assign o_arr_pend    = arrival_out.valid && arrival_out.stored && arr_pend;
+  assign o_vrd_unqueued = tail_out.valid && tail_out.stored && tail_out.unqueued;
+  assign o_window_pend = pending(i_window_head, open_valid, wr_head_r, tail_r);
   assign o_ret_dropped  = !i_wr_start && (wr_dropped_r || open_member_drop);
 
   for (genvar q = 0; q < 2; q++) begin : g_query
