@@ -361,28 +361,32 @@ for as long as the lane is held. The rules below rest on the relation
    beat. The packets that a rewind drops besides the one judged have their
    first beats in the ``VRD_LAT`` - 1 cycles before the rewind, so none of them
    is queued yet. A packet that the lookup would queue and that is known to be
-   dropped by then is never queued. It goes to the freer as a packet discarded
-   at its lookup does, and it joins no strand group. A packet that the lookup
-   discards is counted with the lookup's reason whatever its verdict, as
-   before.
+   dropped at its lookup result, by its verdict or by a rewind, is never
+   queued. It goes to the freer as a packet discarded at its lookup does, and
+   it joins no strand group. A verdict in the next cycle finds the descriptor
+   being queued, and rule 2 removes it. A packet that the lookup discards is
+   counted with the lookup's reason whatever its verdict, as before.
 #. Every packet after the judged one in arrival order is at most
    ``VRD_LAT`` - 1 cycles old at the verdict, and its descriptor is queued no
    earlier than ``LKP_LAT`` + 2 cycles after the judged packet's last beat. A
    judged packet whose descriptor is in a lane queue is therefore the youngest
-   packet of its lane until at least two cycles after the verdict. The lane
-   queue finds it by its head cell and removes it from the tail: from the list
-   in RAM in the cycle after the verdict if it is the list's last entry, or
-   from the front FIFO if it is the FIFO's last entry and the list is empty.
-   A descriptor that is being read from the list in the cycle after the
-   verdict lands in the front FIFO marked bad and is removed from there in the
-   next cycle. Each lane keeps the list's last entry from before its latest
-   push, which becomes the last one again if the count after the removal is at
-   least one. The count alone says whether a list is empty, so a push into an
-   empty list writes its first entry, and the link written towards the removed
-   descriptor is never followed. A removed descriptor leaves its strand group
-   as a pop in that cycle does, and one whose group has retired is not counted
-   again. An assertion checks that no bad descriptor is left in a lane queue
-   three cycles after its verdict.
+   packet of its lane until at least two cycles after the verdict, and it is
+   the latest descriptor queued on any lane. The lane queues keep the latest
+   push, with its lane, its group tag and the list's last entry from before
+   it. A verdict that names its head removes it from the tail of its lane in
+   the cycle after the verdict: from the list in RAM if the list is not empty,
+   from a refill in flight, which then never lands, if the list's last entry
+   was read in the cycle of the verdict, and otherwise from the front FIFO,
+   whose last entry it is. The lane is not refilled in the cycle of a removal
+   from its list. The kept entry becomes the list's last one again if the
+   count after the removal is at least one. The count alone says whether a
+   list is empty, so a push into an empty list writes its first entry, and the
+   link written towards the removed descriptor is never followed. A removed
+   descriptor leaves its strand group as a pop in that cycle does, and one
+   whose group has retired is not counted again. Assertions check that a
+   removed descriptor is the tail of its lane, that a bad verdict never names
+   a queued descriptor other than the latest push, and that no descriptor
+   whose verdict is bad stays in a lane queue after the cycle of its removal.
 #. A front FIFO entry marked bad is never valid towards the window, so the
    window never takes a packet after its bad verdict and the lane queue alone
    removes it. A descriptor that the window pops in the cycle of the verdict
@@ -407,13 +411,16 @@ for as long as the lane is held. The rules below rest on the relation
    wait while urgent ones come, which only delays the return of cells that
    stay charged to their VLs.
 #. The buffer counts each packet of rules 1 and 2 once, by its own verdict:
-   DISC_BAD_PKT if the verdict is bad, and DISC_SEQ if it is good or stomped.
-   A packet of rule 2 is counted at its removal, which follows its own bad
-   verdict. A packet of rule 1 is counted when it would be queued if its
-   verdict has come by then, and otherwise at its verdict. A port reset that
-   comes before that verdict counts it as DISC_SEQ, because it was dropped for
+   DISC_SEQ if it is a good or stomped packet out of sequence, and
+   DISC_BAD_PKT if it is bad, or stomped or cut at its LEN in sequence. A
+   packet of rule 2 is counted at its removal, which follows its own bad
+   verdict. A packet of rule 1 is counted at its lookup result if its verdict
+   has come by then, and otherwise at its verdict. A port reset that comes
+   before that verdict counts it as DISC_SEQ, because it was dropped for
    sequence first. The window counts the packets that it discards, by the
-   same rule.
+   same rule. The window counts its discards in the cycles of its frees, and
+   the buffer's counts wait for a cycle without a free, so that the two never
+   raise one reason together.
 
 The same rules hold without retry, where a dropped packet is a bad one and
 they only return its cells sooner. The start path is unchanged, because a
