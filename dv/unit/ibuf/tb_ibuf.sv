@@ -20,6 +20,11 @@ module tb_ibuf #(
   localparam int MGMT_RELEASE = 2000;
   localparam int WINDOW_SLOTS = 4;
 
+  // A dropped packet of n cells, alone in the buffer, has its head freed this
+  // long after its verdict at most: the removal, the urgent queue's write and
+  // fetch, one cycle for each cell, and the head
+  localparam int DROP_SLACK = 8;
+
   // Retired groups are reported this soon after the drain state begins
   localparam int STRAND_BOUND = 64;
 
@@ -168,6 +173,10 @@ module tb_ibuf #(
     longint   slow_from;
     int       dut_head;
     bit       dut_stored;
+    bit       rw_dropped;
+    bit       count_later;
+    longint   drop_cycle;
+    longint   freed_cycle;
   endclass
 
   Packet pkts[int];
@@ -347,6 +356,20 @@ module tb_ibuf #(
   int     replay_owed_prev   [NUM_DATA_VLS];
   int     owed_prev          [NUM_DATA_VLS];
 
+  // Packets dropped at their verdicts or at rewinds: never queued and counted at
+  // once or at their verdicts, or removed from their lanes, with their heads
+  // until the buffer frees them
+  int     dropped_head       [int];
+  int     watch_head         [int];
+  int     drops_now;
+  int     drops_later;
+  int     later_drops;
+  int     removals;
+  int     removed_list;
+  int     removed_flight;
+  int     removed_front;
+  longint drop_free_most;
+
   // Stranding
   bit     strand_check;
   longint strand_at;
@@ -432,6 +455,10 @@ module tb_ibuf #(
     p.slow_from = -1;
     p.dut_head = -1;
     p.dut_stored = 1'b0;
+    p.rw_dropped = 1'b0;
+    p.count_later = 1'b0;
+    p.drop_cycle = -1;
+    p.freed_cycle = -1;
     return p;
   endfunction
 
@@ -538,6 +565,7 @@ module tb_ibuf #(
       x = waiting[i];
       x.out_seq = 1'b1;
       if (x.verdict != VRD_BAD) x.verdict = VRD_SEQ;
+      if ((x.lane != MGMT_LANE) && x.dut_stored) x.rw_dropped = 1'b1;
       if ((x.lane != MGMT_LANE) && x.dut_stored && !x.replayed) replay(x);
     end
   endtask
@@ -645,8 +673,96 @@ module tb_ibuf #(
     end
   endtask
 
+  // A packet is bad for the buffer when its verdict is not good or it was cut at its LEN
+  function automatic bit is_bad(input Packet p);
+    return (p.verdict != VRD_GOOD) || p.cut;
+  endfunction
+
+  // Reason of a dropped packet, by its own verdict
+  function automatic disc_e drop_reason_of(input Packet p);
+    return ((p.verdict == VRD_SEQ) || !is_bad(p)) ? DISC_SEQ : DISC_BAD_PKT;
+  endfunction
+
+  // Drop a packet before its descriptor is queued, counted now if its verdict has come
+  task automatic drop_unqueued(input Packet p);
+    live.delete(p.id);
+    mgmt_release(p);
+    dropped_head[p.dut_head] = p.id;
+    p.drop_cycle = cyc;
+    if (p.vrd_seen) begin
+      exp_disc[drop_reason_of(p)]++;
+      drops_now++;
+    end else begin
+      p.count_later = 1'b1;
+      later_drops++;
+      drops_later++;
+    end
+  endtask
+
+  // Remove a packet judged bad in the cycle before from its lane queue, where it is the tail
+  task automatic remove_judged(input Packet p);
+    int at;
+    if (!p.dut_stored || !is_bad(p) || (p.result.disc != DISC_NONE)) return;
+    at = -1;
+    foreach (exp_q[p.lane][i]) if (exp_q[p.lane][i] == p.id) at = i;
+    if (at < 0) return;
+    check(at == exp_q[p.lane].size() - 1, $sformatf(
+          "packet %0d judged bad at position %0d of lane %0d, which holds %0d",
+          p.id,
+          at,
+          p.lane,
+          exp_q[p.lane].size()
+          ));
+    exp_q[p.lane].delete(at);
+    live.delete(p.id);
+    mgmt_release(p);
+    dropped_head[p.dut_head] = p.id;
+    p.drop_cycle = cyc;
+    exp_disc[drop_reason_of(p)]++;
+    removals++;
+  endtask
+
   task automatic drive_link_events();
-    // Lookup results
+    // Verdicts
+    if ((vrd_q.size() != 0) && (vrd_q[0].due == cyc)) begin
+      Packet  p;
+      event_t e;
+      e = vrd_q.pop_front();
+      p = pkts[e.id];
+      vrd_valid = 1'b1;
+      vrd = p.verdict;
+      p.vrd_cycle = cyc;
+      p.vrd_seen = 1'b1;
+      vrd_id_at[cyc] = e.id;
+
+      // Count a packet never queued at its own verdict
+      if (p.count_later) begin
+        exp_disc[drop_reason_of(p)]++;
+        p.count_later = 1'b0;
+        later_drops--;
+      end
+
+      // Take a dropped packet out of blocks received and replay it, as the retry link does
+      // A packet put out of sequence was replayed at its rewind, and a refused
+      // packet was never counted and is already being replayed.
+      if (RETRY_EN && (p.lane != MGMT_LANE) && ((p.verdict == VRD_BAD) || (p.verdict == VRD_SEQ))
+          && p.dut_stored) begin
+        blocks[p.lane] = blocks[p.lane] - CREDIT_W'(p.credits);
+        replay_owed[p.lane] += p.credits;
+        if (!p.replayed) replay(p);
+        if (p.verdict == VRD_BAD) rejected++;
+        else seq_drops++;
+      end
+      if (is_rewind(p)) begin
+        vrd_rewind = 1'b1;
+        rewinds++;
+        rewind_pending();
+      end
+    end
+
+    // Lookup results, after the verdicts of the cycle
+    // A packet known to be dropped by its lookup result, at its verdict or at a
+    // rewind, is never queued.
     if ((lkp_q.size() != 0) && (lkp_q[0].due == cyc)) begin
       Packet  p;
       event_t e;
@@ -695,7 +811,9 @@ module tb_ibuf #(
       lkp_valid = 1'b1;
       lkp = p.result;
       if (p.stored) begin
-        if (p.result.disc == DISC_NONE) begin
+        if ((p.result.disc == DISC_NONE) && ((p.vrd_seen && is_bad(p)) || p.rw_dropped)) begin
+          drop_unqueued(p);
+        end else if (p.result.disc == DISC_NONE) begin
           exp_q[p.lane].push_back(p.id);
         end else begin
           live.delete(p.id);
@@ -703,36 +821,6 @@ module tb_ibuf #(
         end
       end else if (p.result.disc == DISC_NONE) begin
         exp_disc[p.drop_reason]++;
-      end
-    end
-
-    // Verdicts
-    if ((vrd_q.size() != 0) && (vrd_q[0].due == cyc)) begin
-      Packet  p;
-      event_t e;
-      e = vrd_q.pop_front();
-      p = pkts[e.id];
-      vrd_valid = 1'b1;
-      vrd = p.verdict;
-      p.vrd_cycle = cyc;
-      p.vrd_seen = 1'b1;
-      vrd_id_at[cyc] = e.id;
-
-      // Take a dropped packet out of blocks received and replay it, as the retry link does
-      // A packet put out of sequence was replayed at its rewind, and a refused
-      // packet was never counted and is already being replayed.
-      if (RETRY_EN && (p.lane != MGMT_LANE) && ((p.verdict == VRD_BAD) || (p.verdict == VRD_SEQ))
-          && p.dut_stored) begin
-        blocks[p.lane] = blocks[p.lane] - CREDIT_W'(p.credits);
-        replay_owed[p.lane] += p.credits;
-        if (!p.replayed) replay(p);
-        if (p.verdict == VRD_BAD) rejected++;
-        else seq_drops++;
-      end
-      if (is_rewind(p)) begin
-        vrd_rewind = 1'b1;
-        rewinds++;
-        rewind_pending();
       end
     end
 
@@ -919,7 +1007,10 @@ module tb_ibuf #(
       strandable.delete(id);
       strand_popped++;
     end
-    exp_bad = ((p.verdict != VRD_GOOD) || p.cut) && p.vrd_seen && (p.vrd_cycle < cyc);
+    // A packet judged bad is removed from its lane, so a pop never shows one
+    exp_bad = 1'b0;
+    check(!(is_bad(p) && p.vrd_seen && (p.vrd_cycle < cyc)), $sformatf(
+          "packet %0d popped %0d cycles after its bad verdict", id, cyc - p.vrd_cycle));
     check(d.lane == LANE_W'(lane), $sformatf("packet %0d: lane %0d", id, d.lane));
     check(d.beats == BEATS_W'(p.beats), $sformatf(
           "packet %0d: beats %0d, expected %0d", id, d.beats, p.beats));
@@ -956,10 +1047,11 @@ module tb_ibuf #(
           ));
     head_id[int'(d.head)] = id;
 
-    // Known-bad packets are discarded by the window
+    // A packet popped in the cycle of its bad verdict is discarded by the window,
+    // and one popped earlier may still be started
     win_ids.push_back(id);
     win_due.push_back(cyc + $urandom_range(win_delay, 1));
-    win_free.push_back(d.bad || ($urandom_range(99) < p_free));
+    win_free.push_back((p.vrd_seen && is_bad(p)) || ($urandom_range(99) < p_free));
   endtask
 
   task automatic strand_leave(input int id);
@@ -1260,7 +1352,34 @@ module tb_ibuf #(
               && !pkts[vrd_id_at[cyc-1]].cut,
               "underrun counted with no good verdict in the cycle before");
       end
+      // The buffer removes a queued packet in the cycle after its bad verdict
+      if (vrd_id_at.exists(cyc - 1) && !port_rst) remove_judged(pkts[vrd_id_at[cyc-1]]);
       if (vrd_id_at.exists(cyc - 1)) vrd_id_at.delete(cyc - 1);
+      if (u_dut.u_laneq.remove_list) removed_list++;
+      if (u_dut.u_laneq.remove_flight) removed_flight++;
+      if (u_dut.u_laneq.remove_front) removed_front++;
+
+      // Note when a dropped packet's head returns, and check that none is ever shown
+      for (int f = 0; f < 4; f++) begin
+        if (u_dut.free[f] && dropped_head.exists(int'(u_dut.free_cell[f]))) begin
+          Packet d;
+          d = pkts[dropped_head[int'(u_dut.free_cell[f])]];
+          d.freed_cycle = cyc;
+          if (cyc - d.drop_cycle > drop_free_most) drop_free_most = cyc - d.drop_cycle;
+          dropped_head.delete(int'(u_dut.free_cell[f]));
+        end
+        if (u_dut.free[f] && watch_head.exists(int'(u_dut.free_cell[f]))) begin
+          pkts[watch_head[int'(u_dut.free_cell[f])]].freed_cycle = cyc;
+          watch_head.delete(int'(u_dut.free_cell[f]));
+        end
+      end
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (q_valid[l] && dropped_head.exists(int'(q_desc[l].head))) begin
+          check(0, $sformatf("lane %0d shows head %0d of packet %0d, which was dropped at cycle %0d",
+                             l, q_desc[l].head, dropped_head[int'(q_desc[l].head)],
+                             pkts[dropped_head[int'(q_desc[l].head)]].drop_cycle));
+        end
+      end
       if (ecc.fatal && !fatal_mode) enter_halt();
       if (fatal_mode) check(q_valid == '0, "lane queue offered while halted");
       check_row();
@@ -1471,6 +1590,12 @@ module tb_ibuf #(
     int held;
     held = live.size();
     exp_disc[DISC_RESET] += held;
+
+    // Packets never queued whose verdicts the reset cuts off count as out of sequence
+    exp_disc[DISC_SEQ] += later_drops;
+    later_drops = 0;
+    foreach (pkts[i]) pkts[i].count_later = 1'b0;
+    dropped_head.delete();
 
     // Drop the underruns whose verdict the reset cuts off
     foreach (pkts[i]) begin
@@ -1728,6 +1853,154 @@ module tb_ibuf #(
     drain(name);
   endtask
 
+  // Send good packets and then a bad one of a number of beats on a lane that the
+  // window does not take
+  // With four packets ahead the bad one is the last entry of the lane's list,
+  // with one it is the front FIFO's last entry, and a single beat is judged
+  // before its descriptor would be queued. With three ahead and a refill, the
+  // window takes the lane's head in the cycle before the verdict, so that the
+  // bad one is read from the list in the cycle of its verdict. It must be gone
+  // from the lane, counted once and its cells freed while the lane is still held.
+  task automatic held_drop(input string name, input int lane, input int ahead, input int beats,
+                           input bit refill);
+    Packet  b;
+    longint limit_cycle;
+    int     list_before;
+    int     flight_before;
+    int     front_before;
+    int     now_before;
+    send_en  = 1'b0;
+    pop_en   = 1'b1;
+    p_pop    = 100;
+    pop_mask = 9'h1FF & ~(1 << lane);
+    list_before   = removed_list;
+    flight_before = removed_flight;
+    front_before  = removed_front;
+    now_before   = drops_now;
+    for (int i = 0; i < ahead; i++) begin
+      Packet g;
+      g = make_packet(lane, 16);
+      g.verdict = VRD_GOOD;
+      g.written = g.beats;
+      g.last_bytes = 64;
+      g.cut = 1'b0;
+      g.result.disc = DISC_NONE;
+      force_q.push_back(g);
+    end
+    b = make_packet(lane, beats * 32);
+    b.verdict = VRD_BAD;
+    b.written = b.beats;
+    b.last_bytes = 128;
+    b.cut = 1'b0;
+    b.result.disc = DISC_NONE;
+    force_q.push_back(b);
+    limit_cycle = cyc + 5000;
+    if (refill) begin
+      while (((b.wlast < 0) || (cyc < b.wlast + VRD_LAT - 1)) && (cyc < limit_cycle)) begin
+        @(posedge clk);
+        #1;
+      end
+      pop_mask = '1;
+      @(posedge clk);
+      #1;
+      pop_mask = 9'h1FF & ~(1 << lane);
+    end
+    while ((b.freed_cycle < 0) && (cyc < limit_cycle)) @(posedge clk);
+    wait_cycles(4);
+    $display("tb_ibuf: %s: packet %0d of %0d beats judged at cycle %0d, head freed at %0d", name,
+             b.id, beats, b.vrd_cycle, b.freed_cycle);
+    check(b.freed_cycle >= 0, $sformatf("%s: head of the bad packet never freed", name));
+    check(b.freed_cycle - b.vrd_cycle <= beats + DROP_SLACK, $sformatf(
+          "%s: head freed %0d cycles after the verdict, more than %0d", name,
+          b.freed_cycle - b.vrd_cycle, beats + DROP_SLACK));
+    check((disc_count[DISC_BAD_PKT] == exp_disc[DISC_BAD_PKT])
+            && (disc_count[DISC_SEQ] == exp_disc[DISC_SEQ]), $sformatf(
+          "%s: %0d bad and %0d sequence discards counted, expected %0d and %0d",
+          name,
+          disc_count[DISC_BAD_PKT],
+          disc_count[DISC_SEQ],
+          exp_disc[DISC_BAD_PKT],
+          exp_disc[DISC_SEQ]
+          ));
+    check(exp_q[lane].size() >= ahead - int'(refill), $sformatf(
+          "%s: the held lane holds %0d packets, %0d sent ahead and %0d taken", name,
+          exp_q[lane].size(), ahead, int'(refill)));
+    if (beats == 1) begin
+      check(drops_now - now_before == 1, $sformatf("%s: %0d packets never queued, expected 1", name,
+                                                   drops_now - now_before));
+    end else if (refill) begin
+      check(removed_flight - flight_before == 1, $sformatf(
+            "%s: %0d removals from a refill, expected 1", name, removed_flight - flight_before));
+    end else if (ahead > 3) begin
+      check(removed_list - list_before == 1, $sformatf(
+            "%s: %0d removals from a list, expected 1", name, removed_list - list_before));
+    end else begin
+      check(removed_front - front_before == 1, $sformatf(
+            "%s: %0d removals from a front FIFO, expected 1", name, removed_front - front_before));
+    end
+    pop_mask = '1;
+    drain(name);
+  endtask
+
+  // Judge a packet bad while the freer has long ordinary work queued
+  // The window holds four packets of 10 beats, which the reserved credit of
+  // their VL covers, and then frees them in four cycles, so that the ordinary queue holds their heads, and a bad packet on a
+  // lane that the window does not take is judged a few cycles later. Its head
+  // must come back before those of the ordinary packets still queued, within
+  // the walk under way and its own cells.
+  task automatic held_drop_urgent(input string name);
+    Packet  big[$];
+    Packet  b;
+    longint limit_cycle;
+    int     left;
+    send_en = 1'b0;
+    set_traffic(9'h1FF, 0, 0, 0, 0, 0, 0, 0);
+    set_consumer(100, 100, 100);
+    hold_lane = 2;
+    pop_mask = 9'h1FF & ~(1 << 4);
+    for (int i = 0; i < WINDOW_SLOTS; i++) begin
+      Packet g;
+      g = make_packet(2, 320);
+      g.verdict = VRD_GOOD;
+      g.written = g.beats;
+      g.last_bytes = 128;
+      g.cut = 1'b0;
+      g.result.disc = DISC_NONE;
+      force_q.push_back(g);
+      big.push_back(g);
+    end
+    limit_cycle = cyc + 5000;
+    while (((window_count(2) < WINDOW_SLOTS) || !big[WINDOW_SLOTS-1].vrd_seen) && (cyc < limit_cycle))
+      @(posedge clk);
+    check(window_count(2) == WINDOW_SLOTS, $sformatf("%s: the window holds %0d packets", name,
+                                                     window_count(2)));
+    foreach (big[i]) watch_head[head_of(big[i].id)] = big[i].id;
+    b = make_packet(4, 8 * 32);
+    b.verdict = VRD_BAD;
+    b.written = b.beats;
+    b.last_bytes = 128;
+    b.cut = 1'b0;
+    b.result.disc = DISC_NONE;
+    force_q.push_back(b);
+    while ((b.wcyc.size() == 0) && (cyc < limit_cycle)) @(posedge clk);
+    #1;
+    hold_lane = -1;
+    while ((b.freed_cycle < 0) && (cyc < limit_cycle)) @(posedge clk);
+    left = 0;
+    foreach (big[i]) if (big[i].freed_cycle < 0) left++;
+    $display("tb_ibuf: %s: packet %0d judged at cycle %0d, head freed at %0d with %0d of %0d ordinary heads still queued",
+             name, b.id, b.vrd_cycle, b.freed_cycle, left, WINDOW_SLOTS);
+    check(b.freed_cycle >= 0, $sformatf("%s: head of the bad packet never freed", name));
+    check(b.freed_cycle - b.vrd_cycle <= 10 + 8 + DROP_SLACK, $sformatf(
+          "%s: head freed %0d cycles after the verdict, more than %0d", name,
+          b.freed_cycle - b.vrd_cycle, 10 + 8 + DROP_SLACK));
+    check(left >= 2, $sformatf("%s: only %0d ordinary heads left when the urgent one was freed", name,
+                               left));
+    pop_mask = '1;
+    drain(name);
+    watch_head.delete();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
   initial begin
@@ -1773,6 +2046,14 @@ module tb_ibuf #(
     admission_misses = 0;
     short_cycles = 0;
     lent_most = 0;
+    drops_now = 0;
+    drops_later = 0;
+    later_drops = 0;
+    removals = 0;
+    removed_list = 0;
+    removed_flight = 0;
+    removed_front = 0;
+    drop_free_most = 0;
     refused_counted = 0;
     win_delay = 12;
     p_long = 0;
@@ -1855,6 +2136,14 @@ module tb_ibuf #(
     set_consumer(60, 30, 50);
     run("pressure", 20_000);
     drain("pressure");
+
+    // Bad packets behind a held lane
+    set_consumer(100, 0, 100);
+    held_drop("held drop from the list", 4, 4, 8, 1'b0);
+    held_drop("held drop from a refill", 4, 3, 8, 1'b1);
+    held_drop("held drop from the front FIFO", 4, 1, 8, 1'b0);
+    held_drop("held drop before queueing", 4, 1, 1, 1'b0);
+    held_drop_urgent("urgent drop");
 
     // Large bad packets cut through, so that the read engine returns most of
     // their cells before the verdict, each followed by a short packet on the
@@ -2386,6 +2675,21 @@ module tb_ibuf #(
     end
 
     check_counts("end");
+    $display(
+        "tb_ibuf: dropped packets: %0d never queued and counted at once, %0d at their verdicts, %0d removed from lanes (%0d from lists, %0d from refills, %0d from front FIFOs), heads freed up to %0d cycles after the drop",
+        drops_now, drops_later, removals, removed_list, removed_flight, removed_front,
+        drop_free_most);
+    check(removals == removed_list + removed_flight + removed_front, $sformatf(
+          "%0d removals expected, the lane queues made %0d", removals,
+          removed_list + removed_flight + removed_front));
+    check(drops_now > 100, $sformatf("only %0d packets dropped before they were queued", drops_now));
+    check(removed_list > 0, "no packet removed from a list");
+    check(removed_flight > 0, "no packet removed from a refill");
+    check(removed_front > 0, "no packet removed from a front FIFO");
+    if (RETRY_EN) begin
+      check(drops_later > 10, $sformatf("only %0d packets dropped at a rewind before their verdicts",
+                                        drops_later));
+    end
     $display(
         "tb_ibuf: %0d closing beats, %0d head cells alone, %0d starts kept the idle limit and came %0d cycles after the first write",
         close_beats, alone_beats, safe_starts, SAFE_START);
