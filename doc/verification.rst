@@ -1546,6 +1546,34 @@ modelled. A beat may not leave before its event has been seen, and the event
 totals must match the flips. The run fails if no single flip, data double
 flip, sideband double flip or forced stomp happened or no column filled.
 
+Input buffer testbench
+----------------------
+
+``dv/unit/ibuf`` drives one port's input buffer from models of the receive
+link, the lookup, the window and the allocator, and it checks every beat on
+the crossbar row, every descriptor that a lane queue shows, the credit limit,
+the bank of every write and every discard count against its own model. You run
+it with ``make unit-ibuf``, and ``make unit-ibuf_retry`` runs it with retry,
+where the model also rewinds and replays. Each phase ends with a drain, after
+which every cell must be free and every count must match.
+
+The model drops packets as the Iwate-SW architecture describes under Dropped
+packets. A stored packet whose bad verdict or rewind comes by its lookup
+result is never queued and is counted at once or at its verdict, and a queued
+one judged bad must be the last of its lane and is counted at its removal.
+No lane queue may show the head of a dropped packet before the buffer frees
+it. Five directed cases on a lane that the window does not take follow the
+random phases: a bad 8-beat packet that is the last entry of the lane's list,
+one read from the list in the cycle of its verdict, one in the front FIFO, a
+bad single-beat packet that is never queued, and a bad packet judged while
+the window's frees of four 10-beat packets wait in the ordinary queue. Each
+bad packet's head must come back within its cells plus 8 cycles of its
+verdict, or also the 10 cycles of the walk under way in the last case, in
+which at least two of the ordinary heads must still be queued. The run fails
+if no packet was removed from a list, a refill or a front FIFO, or if fewer
+than 100 packets were dropped before they were queued, and with retry if
+fewer than 11 were dropped at a rewind before their verdicts.
+
 Ordering window testbench
 -------------------------
 
