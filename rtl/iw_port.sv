@@ -411,32 +411,38 @@ module iw_port
       .o_tx_pkt_lane    (o_tx_pkt_lane)
   );
 
-  // Pass the window's DISC_SEQ in a cycle that the receive link leaves free
-  // Both units count DISC_SEQ, and the counter takes one event of a reason a cycle. The receive
-  // link can count one in many cycles in a row, so the window's events wait in a count.
+  // Pass the window's and the buffer's DISC_SEQ in a cycle that the receive link leaves free
+  // All three units count DISC_SEQ, and the counter takes one event of a reason a cycle. The
+  // receive link can count one in many cycles in a row, so the others' events wait in a count.
+  // The buffer counts only in cycles without a window discard, so the two never meet.
   localparam int SEQ_OWED_W = CELL_W + 1;
 
   logic [SEQ_OWED_W-1:0] seq_owed_r;
+  logic                  seq_in;
   logic                  seq_pass;
   logic [  NUM_DISC-1:0] win_other;
+  logic [  NUM_DISC-1:0] buf_other;
 
-  assign seq_pass = !rx_disc[DISC_SEQ] && (win_disc[DISC_SEQ] || (seq_owed_r != '0));
+  assign seq_in   = win_disc[DISC_SEQ] || buf_disc[DISC_SEQ];
+  assign seq_pass = !rx_disc[DISC_SEQ] && (seq_in || (seq_owed_r != '0));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seq_owed_r <= '0;
     end else begin
-      seq_owed_r <= seq_owed_r + SEQ_OWED_W'(win_disc[DISC_SEQ]) - SEQ_OWED_W'(seq_pass);
+      seq_owed_r <= seq_owed_r + SEQ_OWED_W'(seq_in) - SEQ_OWED_W'(seq_pass);
     end
   end
 
   always_comb begin
     win_other           = win_disc;
     win_other[DISC_SEQ] = seq_pass;
+    buf_other           = buf_disc;
+    buf_other[DISC_SEQ] = 1'b0;
   end
 
-  // Merge unit events; each other reason has one source unit
-  assign o_disc_evt = rx_disc | lkp_disc | buf_disc | win_other;
+  // Merge unit events; each other reason has one source unit at a time
+  assign o_disc_evt = rx_disc | lkp_disc | buf_other | win_other;
 
   // Count ACK or NAK outside the window with bad control beats
   // The transmit link flags a good beat in the cycle the receive link hands
@@ -462,7 +468,7 @@ module iw_port
 
   a_disc_sources_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((rx_disc & (lkp_disc | buf_disc | win_other))
+    ((rx_disc & (lkp_disc | buf_other | win_other))
      | (lkp_disc & (buf_disc | win_disc))
      | (buf_disc & win_disc)) == '0);
 
