@@ -281,28 +281,29 @@ credit at once. The bound has three parts.
   judged, of at most 33 cells, and the packets whose first beats were written
   in the ``VRD_LAT`` - 1 cycles after its last beat and before the rewind. The
   last of these can still be arriving and writes up to 33 cells, so together
-  33 + 2 + 33 = 68. A rewind drops only packets written since the rewind
-  before it, because every packet written before that was judged or dropped
-  then, and packets that arrive after a rewind are out of sequence until the
-  replay.
+  33 + 2 + 33 = 68, of which at most 36 are written at the rewind. A rewind
+  drops only packets written since the rewind before it, because every packet
+  written before that was judged or dropped then, and packets that arrive
+  after a rewind are out of sequence until the replay.
 * A dropped packet's cells return without waiting for its lane (see Dropped
   packets). A committed one is read out at one cell a cycle. Every other one
-  is in the urgent queue, which holds only packets that arrived since the
-  freer last ran dry of urgent work, and the freer frees one of their cells
-  a cycle, following the writer where a packet is still arriving. It stops
-  only for the walk it is in when urgent work comes (at most ``MAX_PKT_BEATS``
-  + 1 cycles, a packet that is judged), for rests, and for a verdict still to
-  come at a packet's last link, which can happen only when it has caught up
-  with the writer.
-* Cells are written at most one a cycle, and the freer frees at least one a
-  cycle while it has urgent work and does not stop. Rests come from packets
-  that the read engine ended early, and no cells are dropped while a rest
-  follows a packet that is still arriving, because no other packet arrives
-  then. The urgent cells in the buffer therefore exceed the newest batch only
-  by the cells written while the freer stopped: at most 34 for the walk it was
-  in and ``VRD_LAT`` + 1 for a verdict wait.
+  goes into the freer's urgent queue with the packets discarded at their
+  lookups, and the freer frees one urgent cell a cycle, following the writer
+  where a packet is still arriving. When urgent work comes, the freer first
+  finishes the packet that it is walking and at most one more that it has
+  already taken from the ordinary queue, each of at most ``MAX_PKT_BEATS``
+  cells and one cycle more. It also stops for rests, and for a verdict still
+  to come at a packet's last link, which can happen only when it has caught
+  up with the writer, for at most ``VRD_LAT`` + 1 cycles.
+* Cells are written at most one a cycle, so once the freer is on urgent work
+  the urgent cells in the buffer grow only by what is written while it
+  stops. A rest of a packet that is still arriving follows its writer, and
+  no other packet, so no dropped cell, is written then. Starting from an
+  empty urgent queue, the urgent cells are therefore at most the 36 written
+  at the first rewind, the 68 written while the freer finishes two ordinary
+  packets, and 5 written during a verdict wait.
 
-The dropped cells in the buffer are thus at most 68 + 34 + 5 = 107, within the
+The dropped cells in the buffer are thus at most 36 + 68 + 5 = 109, within the
 140 kept. At a rewind the packet judged takes the reserve first, and the
 other packets are dropped with it only if what is left covers all of their
 cells. Otherwise each of them is dropped at its own verdict. If a drop still

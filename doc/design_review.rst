@@ -610,14 +610,14 @@ Verilator.
      - built; ``ibuf_retry`` passes in both simulators, ``credit_backed`` and ``retry_errors`` (which no longer allow a refused replay) pass on both builds
    * - Two bad packets on a VL whose dropped packets wait in their lane use up the verdict reserve, and the fallback then leaves credit in the limit that no cell backs.
      - high
-     - None built. The reviewer's fix frees a queued dropped packet's cells at its drop and marks its descriptor dead, but the lane queue stores each descriptor at its head cell's address and links the lists through those addresses, so the head cell cannot be freed while the descriptor is queued, and freeing only the body still leaves one cell per dead descriptor without a bound. A bound needs descriptors kept apart from the head cells. The fallback and its short credit are described in the architecture and listed as a known issue.
-     - none reaches it; ``ibuf_retry`` counts the cycles with short credit
-     - open
+     - Built later with the rules for dropped packets: a dropped packet is never queued, or is removed from its lane's tail at its verdict, or is discarded by the window at once, and the freer takes it ahead of other work, so a held lane keeps none of its cells. The reserve is 140 cells, for a bound of 109 (see the cases of the review of dropped packets below).
+     - ``rewind_pair``; ``rewind_storm``; ``ibuf_retry``
+     - built; the three pass on the default build
    * - Once the fallback applies on a VL whose head is blocked downstream, every replay of the refused packet is refused again, and the link sends nothing new on any VL.
      - high
-     - None beyond the case above, which it follows from. Listed as a known issue.
-     - none
-     - open
+     - Follows from the row above, built with it.
+     - ``rewind_pair``; ``held_reserve``
+     - built; both pass on the default build
    * - RESYNC sets blocks received to SENT, and the architecture did not say how packets still waiting for their verdicts are kept in it.
      - medium
      - Written into the architecture: blocks received is set to SENT plus the blocks of the packets written after the beat and still waiting for their verdicts, as the receive link already does.
@@ -668,16 +668,116 @@ as stated.
      - built; the assertion holds in the runs above
    * - Two bad packets back to back, the first waiting a few cycles in its lane, leave too little of the reserve for the replay written before the second rewind, which is deferred, and its own replay is refused. With the lane held it stays short.
      - high
-     - None built, for the reason of R2: the queued packet's cells stay until its descriptor reaches the window. A reserve of two rewinds (136 cells) would cover this case and the next one as worked, at 66 more cells of the pool, and was not taken. Listed as a known issue.
-     - none reaches it
-     - open
+     - Built later with the rules for dropped packets: a dropped packet is never queued, or is removed from its lane's tail at its verdict, or is discarded by the window at once, and the freer takes it ahead of other work, so a held lane keeps none of its cells. The reserve is 140 cells, for a bound of 109 (see the cases of the review of dropped packets below).
+     - ``rewind_pair``
+     - built; passes on both builds
    * - A VL held downstream keeps part of the reserve, and a drop on another VL is then deferred and its replay refused.
      - high
-     - None built, as the case above.
-     - none reaches it
-     - open
+     - Built with the row above.
+     - ``held_reserve``; ``rewind_storm``
+     - built; both pass on both builds
    * - The reserve was described as being for packets dropped at their verdicts, where most are dropped at a rewind.
      - low
      - Reworded in the interface and the Sizing table.
      - none (wording)
      - built
+
+Cases of the review of dropped packets that never wait for their lanes
+----------------------------------------------------------------------
+
+A reviewer who had only the interface specification, the architecture with
+the planned rules for dropped packets and the change to it worked these cases
+by hand against the plan before it was built. The plan was amended on every
+case but T13 and T16, and the architecture's "Dropped packets" and "Credit"
+describe the result. The status column gives the runs named in it, in the team
+simulator unless it names Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 20 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - T1: rewinds back to back (a 33-beat bad packet, two 1-beat packets and a 33-beat one every 68 cycles, with a replay round trip under about 35 cycles) cost the freer one cycle a packet more than the cells written, so the dropped cells grow past the reserve after about 19 batches.
+     - high
+     - The freer takes the next packet in the cycle in which the last link of the one before returns, so a packet costs it no cycle beyond its cells, and dropped packets go ahead of ordinary work. The bound was worked again with the freer's stops: 36 + 68 + 5 = 109 cells within the 140 kept. An assertion reports a drop that finds too little of the reserve free.
+     - ``rewind_storm``; ``ibuf_retry`` (at most 48 of 140 cells lent at seed 1); the freer's rate measured once at 1.0 head a cycle over 1-beat discards (a run outside the repository)
+     - built; no directed test of the exact periodic case
+   * - T2: a packet already in the freer's ordinary queue (a lookup discard, or a window discard before its verdict) that is then dropped keeps its cells behind every ordinary head.
+     - high
+     - Lookup discards and the window's discards of packets that are bad or unjudged go into the urgent queue. A packet whose strand group retires before its verdict still goes to the ordinary queue, which is listed as a known issue.
+     - ``ibuf`` (a bad packet judged while ordinary frees are queued is freed first)
+     - built, except the retired packet
+   * - T3: a drop queue of 16 heads overflows under 1-beat bad or stomped packets at line rate, which the freer served one every two cycles.
+     - high
+     - Two command queues of ``NUM_CELLS`` heads each, urgent and ordinary, in which a head can be only once, so neither overflows. Assertions check that a head is queued once and that neither queue overflows.
+     - ``ibuf``; ``ibuf_retry``; the top-level tests run
+     - built
+   * - T4: the lane queue's removal could meet the window's pop of the same packet in the cycle after the verdict, or a refill landing after it, so the packet was freed or counted twice, or reached a slot unmarked.
+     - high
+     - A front entry marked bad is never valid towards the window. The window marks only the slots that hold the packet named by the verdict, which covers a pop in the verdict's own cycle.
+     - ``ibuf`` (no dropped head is shown); ``order_window`` (a slot popped in the verdict's cycle is marked)
+     - built; both pass in both simulators
+   * - T5: a packet dropped for sequence whose own verdict is bad was to be counted as DISC_SEQ, where the specification counts DISC_BAD_PKT.
+     - high
+     - Every dropped packet is counted by its own verdict: DISC_BAD_PKT if it is bad, DISC_SEQ if it is good or stomped.
+     - ``ibuf``; ``ibuf_retry``; ``seq_after_write``; ``retry_errors``
+     - built
+   * - T6: dropped packets still waiting for the freer at a port reset or a fatal stop were never counted.
+     - high
+     - A packet never queued is counted at its lookup result if its verdict has come, otherwise at its verdict, and a removed packet at its removal, so none waits for the freer. A port reset that cuts a verdict off counts the packet as DISC_SEQ.
+     - ``ibuf`` (port reset with packets waiting for their verdicts); ``port_reset_input``
+     - built
+   * - T7: a bad slot waited behind the window's discard arbiter for up to 35 cycles.
+     - medium
+     - Bad slots go ahead of every other discard reason, in a rotation of their own.
+     - ``order_window``; ``order_window_base``
+     - built; both pass in both simulators
+   * - T8: the drop queue could take three pushes in one cycle.
+     - medium
+     - The urgent queue takes the window's free and the lookup discard in every cycle, and a removal waits for a slot that neither uses. An assertion checks that it waits at most 4 cycles.
+     - the assertion, in ``ibuf``, ``ibuf_retry`` and the top-level tests run
+     - built; the bound is argued, not proven
+   * - T9: a dropped packet with a lookup discard reason had no rule for which count wins.
+     - medium
+     - The lookup's reason wins whatever the verdict, as before. The rules for dropped packets apply to packets that the lookup would queue.
+     - ``no_route``; ``rx_errors``
+     - built
+   * - T10: restoring the list's last entry was undefined when that entry leaves the list by a refill in the same cycle.
+     - medium
+     - The count alone says whether a list is empty, and the kept entry is used only if the count after the removal is at least one. An assertion checks that a refill never reads past the count.
+     - ``ibuf`` (removal from the list, from a refill in flight and from the front FIFO)
+     - built
+   * - T11: the timing premise rested on ``LKP_LAT``, ``VRD_LAT`` and ``MAX_PKT_BEATS``, which the documents did not give.
+     - medium
+     - The three are in the Sizing table, and a static check enforces ``LKP_LAT`` >= ``VRD_LAT`` + 1.
+     - the static check, at every build
+     - built
+   * - T12: the freer's start ignored rests, which were not defined.
+     - low
+     - Rests are defined, and the bound names them.
+     - none (wording)
+     - written
+   * - T13: a slot shown in the cycle of its verdict, or the one before, can commit after the verdict, and its packet is then forwarded stomped.
+     - low
+     - None. The window keeps a slot that is shown until its outcome is due, so that a commit never meets a discard. Listed as a known issue.
+     - ``order_window`` (such a slot may commit only if it was shown before)
+     - open
+   * - T14: a removal in the cycle in which its strand group retires had no rule.
+     - low
+     - It counts as a pop in that cycle.
+     - none reaches it
+     - built, not tested
+   * - T15: a packet caught in a link restart whose verdict is bad had no row in the credit table.
+     - low
+     - It takes the row of a good or stomped verdict and no debt, as the buffer already does (read in the RTL).
+     - none
+     - written
+   * - T16: the limit for ``RESERVED`` and ``MGMT_CELLS`` with retry falls from 826 to 756 cells.
+     - low
+     - Stated in the interface specification. A larger sum is cut as before.
+     - ``bank_pressure`` (split of 736 cells with retry)
+     - written

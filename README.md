@@ -42,10 +42,12 @@ What is built and runs at the top level:
 - Absolute per-VL credit limits in 64-byte blocks, control beats on interval
   and threshold, resynchronization of blocks received. With retry, a bad
   packet and every packet that it puts out of sequence have their whole
-  credit promised again at once, backed by their own cells and 70 cells kept
-  for such drops (see the known issues for the case in which those run
-  short), and a packet the buffer refuses takes no credit, so that the
-  advertised limit never moves back.
+  credit promised again at once, backed by their own cells and 140 cells kept
+  for such drops, and a packet the buffer refuses takes no credit, so that
+  the advertised limit never moves back. A dropped packet never waits for its
+  lane: it is never queued, or it is removed from its lane's tail at its
+  verdict, or the window discards it at once, and the freer takes it ahead of
+  other work.
 - Forwarding tables of 16,384 entries in four interleaved banks per port with
   SECDED and hitless writes from APB. Adaptive blocks of 2^A entries
   (A = 0, 1, 2), per-candidate SL-to-VL mapping and candidate removal.
@@ -60,7 +62,7 @@ What is built and runs at the top level:
   presented within three cycles in which it can bid.
 - Input buffers of 1,024 cells in eight banks, with per-VL reserved and shared
   credit within a pool of 896 cells, so that a write always finds a bank that
-  is not being read and reads never wait. With retry, 70 of the 896 cells are
+  is not being read and reads never wait. With retry, 140 of the 896 cells are
   kept for the cells of packets dropped at their verdicts. A packet with more than
   MAX_RX_IDLE idle cycles waits for its tail, and a packet whose writer falls
   behind its reader is ended with a stomped CRC and counted in RD_UNDERRUN.
@@ -245,35 +247,17 @@ or a weakness found by reasoning or review. The tests named here are listed in
 - Adaptive spreading over two switches was measured on an earlier start path
   and missed its target: 585.8 Gb/s over the four links (1.46 links' worth).
   The periodic-traffic test has not been run.
-- With retry, the 70 cells kept for dropped packets cover the packets of one
-  rewind. A queued dropped packet keeps its cells until its descriptor
-  reaches the window, because the lane queue keeps each descriptor at its
-  head cell's address. If a second rewind drops written packets while the
-  first rewind's cells are still in the buffer, for example two bad packets
-  back to back whose first waits a few cycles in its lane, or any drop while a
-  lane held downstream keeps dropped packets, the reserve can run short. A
-  packet then waits for its own verdict to be dropped, and its replay can
-  arrive before that verdict and be refused. The credit that the reserve
-  cannot back is in the limit before any cell backs it (short credit), and
-  on a VL whose head is blocked downstream every replay of that packet is
-  refused again and the link sends nothing new (found by review). The input
-  buffer's unit test with retry (`ibuf_retry`, listed as failing) has short
-  credit in 1,793 cycles at seed 1 and refuses one replayed packet within the
-  limit there, and four at seed 2 (team simulator). At the top level,
-  `rewind_storm` (listed as failing on the default build) puts CRC errors on
-  about 15% of new packets and 4% of replayed ones while outputs stall and
-  VLs are held downstream. Every input then refuses packets sent within its
-  limit, 125 to 377 per input over 80,000 cycles at seeds 1 to 3. The
-  interface specification keeps 140 cells for dropped packets where the input
-  buffer keeps 70, so every input offers 810 blocks of credit over its data
-  VLs where 740 are allowed. The base build passes the test.
-  The top-level tests
-  `rewind_pair` (two bad 4,160-byte packets back to back, the first queued
-  behind a held lane) and `held_reserve` (a drop on one VL while a lane held
-  without downstream credit keeps dropped packets) fail on the default build
-  for this reason. At seed 1 the four inputs of `rewind_pair` refuse 65 to
-  130 packets sent within their credit, most while the lane is held, and
-  those of `held_reserve` refuse 4 to 6. Every packet still leaves once.
+- With retry, the 140 cells kept for dropped packets rest on a bound that is
+  argued in the architecture (at most 109 dropped cells in the buffer) and
+  checked only by simulation: an assertion reports every drop that finds too
+  little of the reserve free, and none fired in the runs of this release. The
+  fallback for such a drop is the short credit of the earlier design, which
+  stands in the limit with no cell behind it. Two weaknesses are known from
+  reasoning, neither with a test: a packet whose strand group retires before
+  its verdict goes to the freer's ordinary queue and, if it is then dropped,
+  its cells wait behind ordinary work; and the review's case of rewinds back
+  to back with a replay round trip under about 35 cycles has no directed test
+  (`rewind_storm` comes closest).
 - A window slot shown in the cycle in which the window takes its packet's bad
   verdict, or in the cycle before, can still commit, and the packet is then
   forwarded with a stomped CRC and not counted in DISC_BAD_PKT. The
