@@ -378,8 +378,8 @@ for as long as the lane is held. The rules below rest on the relation
    the cycle after the verdict: from the list in RAM if the list is not empty,
    from a refill in flight, which then never lands, if the list's last entry
    was read in the cycle of the verdict, and otherwise from the front FIFO,
-   whose last entry it is. The lane is not refilled in the cycle of a removal
-   from its list. The kept entry becomes the list's last one again if the
+   whose last entry it is. The lane is not refilled in the cycle of a removal,
+   wherever the descriptor is. The kept entry becomes the list's last one again if the
    count after the removal is at least one. The count alone says whether a
    list is empty, so a push into an empty list writes its first entry, and the
    link written towards the removed descriptor is never followed. A removed

@@ -222,8 +222,9 @@ module iw_ibuf_laneq
   end
 
   // Pick a lane to refill
-  // A lane whose list loses its last entry in this cycle is not refilled, so a
-  // refill never reads the removed descriptor.
+  // A lane with a removal due in this cycle is not refilled, so a refill never
+  // reads the removed descriptor. The mask comes from registers alone, because
+  // the list's count behind the removal would lengthen the refill pick.
   logic [ NUM_LANES-1:0] fill_req;
   logic [ NUM_LANES-1:0] fill_grant;
   logic [LANE_IDX_W-1:0] fill_idx;
@@ -236,7 +237,7 @@ module iw_ibuf_laneq
           + (FRONT_W + 1)'(fill_valid_r && (fill_lane_r == LANE_IDX_W'(l)));
       fill_req[l] = (count_r[l] != '0) && (taken < (FRONT_W + 1)'(FRONT_DEPTH)) && !i_halt
           && !(hold_r && (hold_lane_r == LANE_IDX_W'(l)))
-          && !(remove_list && (last_lane_r == LANE_IDX_W'(l)));
+          && !(remove_r && last_valid_r && (last_lane_r == LANE_IDX_W'(l)));
     end
   end
 
