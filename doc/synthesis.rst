@@ -120,31 +120,28 @@ one maps to macros:
 ==============================  ===============  ======================================
 Memory                          Words x bits     Macros
 ==============================  ===============  ======================================
-Input buffer cells, 2 banks     512 x 1,152      2 x 10 ``fakeram7_256x256``
+Input buffer cells, 8 banks     128 x 1,152      8 x 5 ``fakeram7_256x256``
 Replay buffer beats             512 x 1,165      10 ``fakeram7_256x256``
 Forwarding table, 4 banks       4,096 x 12       4 x 8 ``fakeregfile_128x64``
 Lane descriptors                1,024 x 110      16 ``fakeregfile_128x64``
 Lane links                      1,024 x 15       2 ``fakeregfile_128x64``
-Walk links                      1,024 x 29       4 ``fakeregfile_128x64``
-Start commands, 2 banks         512 x 15         2 x 1 ``fakeregfile_128x64``
+Walk links, 2 copies            1,024 x 29       2 x 4 ``fakeregfile_128x64``
+Freer queues, 2 of 2 banks      512 x 15         4 x 1 ``fakeregfile_128x64``
 Replay start table              512 x 33         4 ``fakeregfile_128x64``
 Management receive queue        16 x 1,024       16 ``fakeregfile_64x64``
 Staging FIFOs, 33               64 x 1,179       33 x 19 ``fakeregfile_64x64``
 ==============================  ===============  ======================================
 
-All but the last two are in each port, so one port holds 30
-``fakeram7_256x256`` and 60 ``fakeregfile_128x64``, and the whole switch 960
-``fakeram7_256x256``, 1,920 ``fakeregfile_128x64`` and 643
-``fakeregfile_64x64``. The sizes were read from the default build by
-elaborating one port and the registers in the simulator, and the macro
-counts follow from the tiling above. The cell counts of this release's runs
-agree for the replay buffer (10 and 4 macros in ``make synth-unit
-UNIT=iw_tx_link``), for the management receive queue (16 in ``make
-synth-unit UNIT=iw_regs``) and for the staging FIFOs (627 in ``make
-synth-unit UNIT=iw_xbar``). The staging FIFOs' size was read from the
-crossbar's sources. The input buffer and the forwarding table have
-not been synthesized on this release's sources, so their counts are not
-confirmed by a run.
+All but the last two are in each port, so one port holds 50
+``fakeram7_256x256`` and 66 ``fakeregfile_128x64``, and the whole switch
+1,600 ``fakeram7_256x256``, 2,112 ``fakeregfile_128x64`` and 643
+``fakeregfile_64x64``. The port's counts are those of the netlist of ``make
+synth-unit UNIT=iw_port`` on sources digest ``c1faad932a5b``, and they agree
+with the tiling above. The walk links are kept twice, once for the read
+engine and once for the freer. The counts of this release's other runs agree
+for the management receive queue (16 in ``make synth-unit UNIT=iw_regs``)
+and for the staging FIFOs (627 in ``make synth-unit UNIT=iw_xbar``). The
+staging FIFOs' size was read from the crossbar's sources.
 
 The FIFOs (``iw_fifo``) and the heads of the staging FIFOs stay in flops. Each one puts its oldest entry on its
 output straight from the array, without a read cycle, which a macro's
@@ -161,7 +158,7 @@ Transmit beats                       6 x 1,044       6,264   ``iw_tx_link``, ``i
 Replay prefetch                      3 x 1,036       3,108   ``iw_tx_link``, ``iw_port``
 Transmit CRCs                        6 x 32          192     ``iw_tx_link``, ``iw_port``
 Read engine rests                    8 x 26          208     ``iw_ibuf``, ``iw_port``
-Start command output                 2 x 10          20      ``iw_ibuf``, ``iw_port``
+Freer queue outputs, 2               3 x 10          30      ``iw_ibuf``, ``iw_port``
 ===================================  ==============  ======  ================================
 
 The platform gives the macros no behavior, so the models in ``rtl/macros/``
@@ -352,10 +349,11 @@ layout. The column "Sources" says whether the run read the sources of this
 release or earlier ones. The rows of this release were run one at a time
 with ``SYN_THREADS=2``, on sources whose digest in ``summary.txt`` is
 ``bb54d9662446`` (the receive link already split), and under the unit files
-of the constraints above. The rows of the port and the window that name a
-digest were run the same way on those sources, after the window changes
-described under Ordering window and with the boundary figures of the table
-above. The other rows were timed under the port budget at every port.
+of the constraints above. The rows of the port and the window were run the
+same way on the sources that remove dropped packets from their lanes and
+give the freer two queues (digest ``c1faad932a5b``), with the boundary
+figures of the table above. The other rows were timed under the port budget
+at every port.
 
 ==================================================================  ==========  ==========  ============  ===========
 Make target                                                         Worst       Estimated   Cells         Sources
@@ -366,8 +364,8 @@ Make target                                                         Worst       
 ``make synth-unit UNIT=iw_rx_link``                                 +124.1      +22         21,887        this release
 ``make synth-unit UNIT=iw_xbar``                                    +98.3       +1          1,652,801     this release
 ``make synth-unit UNIT=iw_tx_link``                                 -116.4      -42         64,295        digest 42606ffe4b58
-``make synth-unit UNIT=iw_port``                                    -407.4      -105        201,364       digest b6d21eb4ad8a
-``make synth-unit UNIT=iw_order_window``                            -38.3       -71         37,798        digest 175a28e5292a
+``make synth-unit UNIT=iw_port``                                    -477.6      -154        228,209       digest c1faad932a5b
+``make synth-unit UNIT=iw_order_window``                            -38.3       -71         37,798        digest c1faad932a5b
 ``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        before the last lane queue and credit changes
 ``make synth-unit UNIT=iw_sw_alloc``                                -3,105.7    -2,225      2,854,475     digest 36b038602d72
 ``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``          -108.5      -48         41,588        see below
@@ -433,10 +431,17 @@ CONFIRM copy alone already gave it -109.9 ps, which shows how far these paths
 move between runs of nearly equal sources.
 
 Inside the port (``make synth-unit UNIT=iw_port``, sources digest
-``b6d21eb4ad8a``) the transmit link keeps 6 failing endpoints. Its groups are ``i_link_up`` to
-``o_tx_valid`` (-106.1 ps), the start table's read row to
-``g_replay.u_replay.room_r`` (-24.1 ps, 3 endpoints), ``i_charge`` to
-``u_credit.credit_r`` (-4.1 ps) and ``i_st_sb`` to
+``c1faad932a5b``) the transmit link keeps 28 failing endpoints. Its worst
+paths run from ``g_replay.u_replay.cum_add_r`` to the replay buffer's
+cumulative counts (``cum_tail_r`` -382.9 ps, ``all_cum_r`` -340.0 ps,
+``cum_r`` -327.6 ps) and to the write data of the start table (-228.0 ps),
+and from ``i_st_valid`` to the window count (-171.4 ps). ``i_link_up`` to ``o_tx_valid`` misses by 104.2 ps. These paths
+do not pass through the input buffer's changes, and the run on sources
+digest ``175a28e5292a``, before those changes, gave -384.0 ps on the same
+path. On sources digest ``b6d21eb4ad8a`` the port run kept 6 failing
+endpoints in the transmit link, ``i_link_up`` to ``o_tx_valid`` (-106.1 ps),
+the start table's read row to ``g_replay.u_replay.room_r`` (-24.1 ps, 3
+endpoints), ``i_charge`` to ``u_credit.credit_r`` (-4.1 ps) and ``i_st_sb`` to
 ``g_replay.u_replay.head_r`` (-3.7 ps). On the sources before the two
 changes below, the same run gave -320.0 ps from ``i_mtx_bytes`` to the room
 register (10 endpoints), -215.5 ps from ``i_st_valid`` to the window count
@@ -541,49 +546,108 @@ One port
 
 One port is synthesized as port 0 with the defaults of ``iw_port``, which
 are those of the 32-port switch. On sources whose digest in ``summary.txt``
-is ``0f9e074f4511``, and with the boundary figures above, ``make synth-unit
-UNIT=iw_port SYN_THREADS=2`` misses the clock by 385.2 ps by the timing
-report and by 142 ps by the estimate, with 3,453 failing endpoints and
-201,528 cells. The failing endpoints fall into these units:
+is ``c1faad932a5b``, and with the boundary figures above, ``make synth-unit
+UNIT=iw_port SYN_THREADS=2`` misses the clock by 477.6 ps by the timing
+report and by 154 ps by the estimate, with 5,403 failing endpoints, 228,209
+cells, 38,592 registers and 187,778.6 µm² of cell area. The run took 48 s and
+1,030 MB. The failing endpoints fall into these units:
 
 ==================  =========  ==========  ==================================================
 Unit                Failing    Worst       Worst group
                     endpoints  slack (ps)
 ==================  =========  ==========  ==================================================
-``u_tx_link``       62         -385.2      ``g_replay.ret_valid_r`` to ``g_replay.u_replay``
-                                           ``.room_r``
-``u_ibuf``          2,895      -377.0      ``u_laneq.fill_lane_r`` to ``u_laneq.fill_head_r``
-Port outputs        1          -126.6      ``i_link_up`` to ``o_tx_valid``
+``u_ibuf``          4,788      -477.6      ``u_wr.tail_r`` to ``u_credit.lent_r``
+``u_tx_link``       28         -382.9      ``g_replay.u_replay.cum_add_r`` to
+                                           ``g_replay.u_replay.cum_tail_r``
+Port outputs        1          -104.2      ``i_link_up`` to ``o_tx_valid``
+``u_rx_link``       25         -102.9      ``i_cfg`` to ``u_verdict.nak_timer_r``
 ``u_fwd_table``     448        -87.8       ``i_ft_rd_index`` and ``i_ft_wr_index`` to the
                                            address pins of the table macros
-``u_order_window``  46         -32.6       ``i_commit`` to ``g_lane[8].u_lane.req_r``
-``u_rx_link``       1          -0.2        ``u_verdict.pipe_r`` to ``u_verdict.blocks_r``
+``u_order_window``  113        -83.9       ``i_commit`` to ``g_lane[1].u_lane.req_r``
 ==================  =========  ==========  ==================================================
 
-Of the input buffer's endpoints, 2,461 start at ``i_commit`` and reach the
-lane queues (``u_laneq.front_r``, -234.3 ps, and ``front_tag_r``) and the
-stranded-packet state (``u_strand.count_r``, -245.0 ps) through the window's
-pop. A window run with a tight output delay on the pop, made only for this
-measurement, gives the pop by about 564 ps and the pop lane by about
-1,012 ps, inside the budget that the buffer's own run assumes. The buffer
-then takes about 1,500 ps from the pop lane to its front FIFO registers.
-The other groups of the buffer start at its own registers (the credit pool,
-the free counts and the fill lane of the lane queues), at the receive link's
-data for the cell macros (-195.7 ps) and at the global reset (-155.3 ps into
-the macros of the release logic's command queue, ``u_release.u_cmdq``). The
-forwarding table's address inputs come from the register file and keep the
-budget, because they have not been traced.
+The worst path runs from the writer's verdict pipeline (``u_wr.tail_r``) into
+the verdict reserve's count of lent cells (``u_credit.lent_r``), 61 cells
+deep, through the debt of each data VL, the cells that pay it and the sum
+over the VLs. The estimate's latest path ends there too (-154 ps, from
+``u_credit.free_lane_r``). The reserve's other counters fail from the pool
+count (``short_r`` -360.0 ps, ``limit_part_r`` -323.0 ps) and from the global
+reset (-322.4 ps). These paths do not pass through the logic that removes
+dropped packets, and the run on the sources before that logic (digest
+``175a28e5292a``) gave -454.8 ps on the same group.
 
-The estimate's latest paths run from the port's reset register to the
-window's requests and live flags (-141.5 ps). Synthesis joins the five copies
-of the port reset register into one, because they always hold the same
-value, so one register drives every reset of the port. A run with the copies
-kept apart by the attribute ``keep`` still missed these outputs by 108 ps by
-the estimate, because the window's own copy also resets all of the window's
-registers. The next are ``i_link_up`` to ``o_tx_valid`` (-70.4 ps) and
-``i_st_valid`` to ``o_st_pop`` (-34.4 ps) in the transmit link.
+Of the input buffer's endpoints, 3,887 start at ``i_commit`` and pass through
+the window's pop into the lane queues (``u_laneq.count_r`` -351.3 ps,
+``last_r`` -264.1 ps, ``front_r`` -191.9 ps) and the stranded-packet state
+(``u_strand.count_r`` -341.4 ps). The removal also writes the lane counts and
+list tails. On the sources before it, the same start reached ``count_r`` at
+-62.2 ps and ``last_r`` met the clock. A window run with a tight output delay
+on the pop, made only for this measurement on sources digest
+``0f9e074f4511``, gave the pop by about 564 ps and the pop lane by about
+1,012 ps, inside the budget that the buffer's own run assumes. The other
+groups of the buffer start at the receive link's data for the cell macros
+(-257.5 ps), at the free counts (``u_free.count_vis_r`` to ``u_wr.best_r``,
+-236.6 ps) and at the global reset (-203.2 ps into the write masks of the
+freer queues' macros). The forwarding table's address inputs come from the
+register file and keep the budget, because they have not been traced.
 
-Two earlier runs of the same target give the changes:
+Paths through the dropped-packet logic
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The paths of the removal from a lane's tail, the freer's take and its two
+queues, and the window's marks were reported from and to their registers and
+macros, in a run of the same synthesis with added path reports whose netlist
+is identical to that of the target. Names are those inside ``u_ibuf``, and
+the window's registers are inside ``u_order_window``. The worst paths are
+these:
+
+============================  ===================================  =====================================  ==========
+Logic                         Start                                End                                    Slack (ps)
+============================  ===================================  =====================================  ==========
+Removal from a lane's tail    ``u_laneq.last_lane_r``              ``u_laneq.fill_head_r``                -322.1
+Removal from a lane's tail    ``u_laneq.last_lane_r``              read slot register of the list         -263.1
+                                                                   macros
+Removal from a lane's tail    ``u_laneq.last_lane_r``              ``u_laneq.count_r``                    -160.4
+Removal from a lane's tail    ``u_laneq.last_lane_r``              read address of the descriptor and     -140.5
+                                                                   list macros
+Freer queues                  ``i_rst_n``                          write masks of the queue macros        -203.2
+Freer queues                  ``u_wr.arrival_r``                   urgent queue macros                    -76.9
+Freer queues                  window's ``free_head_r``             ordinary queue macros                  -64.0
+Freer frees                   read row of the walk link macros     ``u_free.count_r``                     -5.2
+Freer take                    read row of the walk link macros     ``u_walk.fr_cell_r``                   +330.2
+Window marks                  ``i_commit``                         ``g_lane[*].u_lane.bad_r``             +160.6
+Window marks                  ``bad_head_r``                       ``g_lane[*].u_lane.req_r``             +376.5
+============================  ===================================  =====================================  ==========
+
+The removal tests the list count of the removed packet's lane, which a
+16-way select by ``last_lane_r`` picks, and keeps that lane out of the
+refill pick. The refill's read address then drives the list macros' pins
+before layout buffers them, and the last cell takes 656 ps. In the same run
+the refill's own lane register (``fill_lane_r``) reaches ``fill_head_r`` at
+-27.5 ps, so the removal's test adds about 300 ps to this path. 131
+endpoints fail from ``last_lane_r``.
+
+The freer queues' macros are written under a decode of the pushes whose last
+cell drives 15 macro pins and takes 572 ps. The window's free goes to the
+urgent or the ordinary queue by its head's bad flag, which ``free_head_r``
+selects from 1,024 bits, and by whether its verdict is still to come. 186
+endpoints of the freer queues fail, 150 of them from the global reset. The
+freer takes its next packet with 330.2 ps to spare, and no path into its
+registers has less than +104.9 ps. The window's marks add no failing
+endpoint, and the window's own run is unchanged (see Ordering window). The
+estimate lists none of these paths among its latest.
+
+After the verdict reserve's paths, the estimate's latest run from the
+port's reset register to the window's requests and live flags (-116.6 ps).
+Synthesis joins the five copies of the port reset register into one,
+because they always hold the same value, so one register drives every reset
+of the port. A run with the copies kept apart by the attribute ``keep``
+still missed these outputs by 108 ps by the estimate, because the window's
+own copy also resets all of the window's registers. The next are
+``i_link_up`` to ``o_tx_valid`` (-44.7 ps), the global reset into the
+reserve's limits (-37.3 ps) and ``i_st_sb`` to ``o_st_pop`` (-35.6 ps).
+
+Earlier runs of the same target give the changes:
 
 ========================  ===========================  ==========  ==========  =========  ==========
 Sources (digest)          Port constraints             Worst       Estimated   Failing    Cells
@@ -594,15 +658,39 @@ Sources (digest)          Port constraints             Worst       Estimated   F
 ``0f9e074f4511``          boundary figures above       -385.2      -142        3,453      201,528
 ``46fa53672792``          boundary figures above       -396.6      -93         1,629      200,599
 ``b6d21eb4ad8a``          boundary figures above       -407.4      -105        2,888      201,364
+``175a28e5292a``          boundary figures above       -589.3      -124        5,232      226,081
+``0d7ec68865eb``          boundary figures above       -445.4      -124        5,178      224,530
+``f2ffbb4fffe3``          boundary figures above       -427.0      -111        4,925      226,365
+``02859bd51c4e``          boundary figures above       -487.5      -133        5,785      230,037
+``c1faad932a5b``          boundary figures above       -477.6      -154        5,403      228,209
 ========================  ===========================  ==========  ==========  =========  ==========
 
-The last two rows are the sources with the whole start path merged, before
-and after the transmit link's changes to the management length and the
-window counts (see Transmit link layer). In the last run the transmit link
-keeps 6 failing endpoints, the worst of them ``i_link_up`` to ``o_tx_valid``
-(-106.1 ps). The other failing groups end in the input buffer (the worst is
-the receive link's data into the buffer's cell macros, -407.4 ps), the
-receive link, the ordering window and the forwarding table.
+The rows ``46fa53672792`` and ``b6d21eb4ad8a`` are the sources with the
+whole start path merged, before and after the transmit link's changes to the
+management length and the window counts (see Transmit link layer). The
+target gives the same figures again on ``b6d21eb4ad8a``, with 35,790
+registers and 183,930.3 µm² of cell area, so runs of the same sources repeat
+exactly. Its worst path runs from the receive link's data into the buffer's
+cell macros.
+
+The last five rows add the dropped-packet changes one at a time. The sources
+``175a28e5292a`` hold the window's marks, ``0d7ec68865eb`` add the freer's
+take without a gap and its two queues, ``f2ffbb4fffe3`` double the verdict
+reserve to 140 cells and pay its debt in the cycle of the drop,
+``02859bd51c4e`` add the removal from a lane's tail and the writer's drop
+decision at the lookup result, and ``c1faad932a5b`` pass the buffer's DISC_SEQ
+through the port's owed count. Against ``175a28e5292a``, the changes add 2,128
+cells, 172 registers (34 in the lane queues, 87 in the second freer queue, 36
+in the held packet count and 15 in the writer and the buffer), 672.8 µm² of
+cell area (0.4%) and the second queue's two ``fakeregfile_128x64``. Most of
+the growth since ``b6d21eb4ad8a`` came before them. The run on
+``175a28e5292a`` missed worst from the global reset into the single freer
+queue's macros (-589.3 ps), and with the freer's changes that path gave
+-118.6 ps. The last two sources differ only in the port's DISC_SEQ merge, yet
+``last_lane_r`` to ``u_laneq.first_r`` went from -291.7 ps to over +50 ps and
+the walk's frees into the free counts from -211.1 ps to -5.2 ps. A group can
+thus move by about 300 ps between nearly equal sources, and the figures of the
+table of paths above are only a guide.
 
 The earlier file left the commit, the start, the output state, the time base,
 the drain flags and the port reset at half the cycle.
@@ -670,8 +758,7 @@ own, and it and ``i_xb_ready`` reached outputs without a register, for which
 the budget leaves no time. The port now registers the reset before any of its
 units uses it, which no synthesis run has measured yet. The estimate, which
 buffers the large fan-outs, misses the clock by 219 ps, on the path from
-``i_cfg`` to ``o_st_pop``. These paths are known issues. The port holds 20 ``fakeram7_256x256`` and 56 ``fakeregfile_128x64``,
-as the table of macros above gives.
+``i_cfg`` to ``o_st_pop``. These paths are known issues.
 
 Ordering window
 ~~~~~~~~~~~~~~~
@@ -679,17 +766,18 @@ Ordering window
 The window is timed alone with ``make synth-unit UNIT=iw_order_window``, under
 ``syn/iw_order_window.sdc``, which gives its ports the figures of its
 neighbours (see the table of unit boundaries). On sources whose digest in
-``summary.txt`` is ``175a28e5292a``, which mark slots bad from the buffer's
-verdicts and discard bad slots first, it misses the clock by 38.3 ps by the
-timing report and by 71 ps by the estimate, with 49 failing endpoints, 37,798
-cells and 6,215 registers. Every failing endpoint is an output that the port
-reset clears in the first cycle of a reset: the request valid flags of
-``o_req``, ``o_slot_live``, ``o_free_valid`` and ``o_disc_evt``, as on the
-earlier sources in the table below. Neither the lanes' rank nor the verdict's
-marks add a failing endpoint. The reset
-arrives after ``register_delay`` and these outputs must leave by
-``register_logic_delay``, so 150 ps are left for one gate and for the buffers
-of a net that also resets every register of the window.
+``summary.txt`` is ``c1faad932a5b``, which mark slots bad from the buffer's
+registered verdicts and discard bad slots first, it misses the clock by
+38.3 ps by the timing report and by 71 ps by the estimate, with 49 failing
+endpoints, 37,798 cells and 6,215 registers. The window's own files have not
+changed since the run on ``175a28e5292a``, and the figures are the same.
+Every failing endpoint is an output that the port reset clears in the first
+cycle of a reset: the request valid flags of ``o_req``, ``o_slot_live``,
+``o_free_valid`` and ``o_disc_evt``, as on the earlier sources in the table
+below. Neither the lanes' rank nor the verdict's marks add a failing
+endpoint. The reset arrives after ``register_delay`` and these outputs must
+leave by ``register_logic_delay``, so 150 ps are left for one gate and for
+the buffers of a net that also resets every register of the window.
 
 ========================  ===========================  ==========  ==========  =========  ==========
 Sources (digest)          Window constraints           Worst       Estimated   Failing    Cells
@@ -700,6 +788,7 @@ Sources (digest)          Window constraints           Worst       Estimated   F
 ``0f9e074f4511``          ``iw_order_window.sdc``      -55.0       -79         36         36,290
 ``211733688c55``          ``iw_order_window.sdc``      -34.5       -72         58         37,020
 ``175a28e5292a``          ``iw_order_window.sdc``      -38.3       -71         49         37,798
+``c1faad932a5b``          ``iw_order_window.sdc``      -38.3       -71         49         37,798
 ========================  ===========================  ==========  ==========  =========  ==========
 
 With the port budget at every input, the first run missed mostly from the
@@ -792,14 +881,19 @@ What was not run
   registers, the monitor, the crossbar, the port and both link layers were run
   one at a time, and the allocator has figures only from earlier sources (see
   the table). The port and the window were run on sources digest
-  ``0f9e074f4511``, which differ from those of the other rows in the window,
+  ``c1faad932a5b``, which differ from those of the other rows in the window,
   the input buffer and the transmit link.
 - The transmit link layer with retry misses the clock on the three paths
-  above. Inside the port it was timed only on sources digest
-  ``0f9e074f4511`` (see One port).
-- The window's reset-gated outputs and the path from ``i_commit`` to the
-  request register of lane 8 in the port run still miss the clock (see
+  above. Inside the port it was timed on sources digest
+  ``c1faad932a5b`` (see One port).
+- The window's reset-gated outputs and the paths from ``i_commit`` to the
+  window's request registers in the port run still miss the clock (see
   Ordering window and One port).
+- The verdict reserve's count of lent cells and the removal's path into the
+  lane queue's refill miss the clock in the port run (see One port). No
+  timing step has been added to either.
+- The input buffer has not been synthesized alone since the removal from a
+  lane's tail and the freer's two queues.
 - The ports of the port, the input buffer, the allocator and the monitor
   that are not in the table of unit boundaries have not been traced, and the
   crossing and gating figures are allowances until layout gives figures.
