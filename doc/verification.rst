@@ -992,13 +992,15 @@ environment class, and no RTL package has any.
 These checks are not in CI:
 
 - The 8-port top-level tests in Verilator (``make test
-  TOP_IN_VERILATOR=1``). The default build's ``tb_switch`` builds in about 12
-  minutes and 13 CPU-minutes on the loaded build machine with two compile
-  jobs, and 48 of its 52 tests pass on it, the other four failing as in the
-  team simulator. Their cost in CI is estimated under "CI cost". Its runs
-  used to stop at time 0, because the allocator's grant checks fired on the
-  random start values before reset, and they now wait for reset. The base
-  build has not been run in Verilator.
+  TOP_IN_VERILATOR=1``). On this release's sources before the lane queue's
+  refill mask, the 142 result targets of both builds were run by hand at seed
+  1 with ``SIM=verilator TOP_IN_VERILATOR=1`` and two jobs, and all 71 tests
+  passed on both builds. The default build's ``tb_switch`` took 527 CPU-s
+  and 1.51 GB with one compile job, the base build's 497 CPU-s, and the runs
+  32.4 and 26.2 CPU-minutes, 75.7 CPU-minutes in all, which would take CI past
+  its time on 2 cores. Their runs used to stop at time 0, because the
+  allocator's grant checks fired on the random start values before reset, and
+  they now wait for reset.
 - The 32-port and two-switch tests in Verilator. A 32-port build holds four
   times the port logic of the 8-port one and sixteen times the allocator's
   request stages, so its C++ would be several times the 168 MB above.

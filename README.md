@@ -291,11 +291,15 @@ or a weakness found by reasoning or review. The tests named here are listed in
 - `link_pair` fails at Verilator seed 3 with "port 1 replayed LSN 1299 out of
   go-back-N order", as it did on the previous release, not traced. CI runs
   seed 1.
-- The 8-port top-level tests were run at seeds 2 and 3 on both builds before
-  the starvation guard and the buffer's verdict reserve were merged, with no
-  failure beyond the known ones. 34 of the 68 tests are directed tests whose
-  runs do not depend on the seed (their traffic signatures are the same at
-  seeds 2 and 3), so other seeds add nothing there.
+- Seeds 2 and 3 were run on this release for the 20 8-port tests that its
+  changes touch (`rewind_pair`, `held_reserve`, `rewind_storm`,
+  `credit_backed`, `retry_errors`, `rx_errors`, `seq_after_write`,
+  `strand_verdict`, `bad_hdr_seq`, `vl_blocked`, `port_reset_input`,
+  `bank_pressure`, `credit_wrap`, `window_fourth`, `dep_order`,
+  `retry_link_drop`, `replay_in_flight`, `link_flap`, `random_mixed`,
+  `ecc_buffer`), on both builds in the team simulator, and all 80 runs passed.
+  The other 51 tests were last run at seeds 2 and 3 on the previous release,
+  before its starvation guard and verdict reserve were merged.
 - `retry_link_drop` and `adaptive_no_credit` drop links with a direct call
   from the test thread, which can run before the hosts' step of the same
   edge, so the beat that the test judges the drop by may be off by one. Both
@@ -305,11 +309,13 @@ or a weakness found by reasoning or review. The tests named here are listed in
 - A management transmit can be cancelled only until its port has been active
   once since GO.
 - Verilator runs every unit test in CI except the allocator's three
-  testbenches, and no top-level test. Its 8-port `tb_switch` build takes 790
-  CPU-s and 1.3 GB, and run by hand the 52 default-build 8-port tests of the
-  previous start path gave the same verdicts as the team simulator in 19.2
-  CPU-minutes. The base build, the 32-port and two-switch tests and the
-  allocator's testbenches have not been run in Verilator in CI
+  testbenches, and no top-level test, because its builds of the 8-port
+  `tb_switch` (527 and 497 CPU-s) and the 71 tests on both builds (58.6
+  CPU-minutes) would take CI past its time on 2 cores. Run by hand at seed 1
+  with `SIM=verilator TOP_IN_VERILATOR=1` on this release's sources before
+  the lane queue's refill mask, all 71 8-port top-level tests passed on both
+  builds. The 32-port and two-switch
+  tests and the allocator's testbenches have not been run in Verilator
   (Iwate-SW verification, "Verilator builds").
 - CI was measured on 8 cores only: `.ci/run` on a fresh clone with an empty
   HOME passed in 22 minutes 25 seconds and used 175.3 CPU-minutes (team
