@@ -281,6 +281,8 @@ module iw_ibuf
   logic                                       unqueued;
   logic                                       vrd_unqueued;
   logic                                       window_pend;
+  logic                                       dead_pend;
+  logic  [       CELL_W-1:0]                  dead_head;
   logic                                       vrd_valid;
   logic                                       vrd_bad;
   logic                                       vrd_seq;
@@ -376,6 +378,8 @@ module iw_ibuf
       .o_vrd_unqueued  (vrd_unqueued),
       .i_window_head   (i_free_head),
       .o_window_pend   (window_pend),
+      .i_dead_head     (dead_head),
+      .o_dead_pend     (dead_pend),
       .i_query_head    (query_head),
       .o_query_pend    (query_pend),
       .o_query_early   (query_early),
@@ -496,7 +500,6 @@ module iw_ibuf
   logic [     TAG_W-1:0] pop_tag;
   logic [NUM_GROUPS-1:0] epoch;
   logic                  dead_valid;
-  logic [    CELL_W-1:0] dead_head;
   logic [     TAG_W-1:0] dead_tag;
   logic                  dead_take;
   logic                  retire_valid;
@@ -624,6 +627,7 @@ module iw_ibuf
       .o_remove_take  (remove_take),
       .i_dead_valid   (dead_valid),
       .i_dead_head    (dead_head),
+      .i_dead_urgent  (dead_pend),
       .o_dead_take    (dead_take),
       .o_valid        (cmd_valid),
       .o_head         (cmd_head),

@@ -20,9 +20,10 @@ module iw_ibuf_release
     input  logic [CELL_W-1:0] i_remove_head,
     output logic              o_remove_take,
 
-    // Retired heads
+    // Retired heads, urgent while the verdict is still to come
     input  logic              i_dead_valid,
     input  logic [CELL_W-1:0] i_dead_head,
+    input  logic              i_dead_urgent,
     output logic              o_dead_take,
 
     // Next head to free, urgent ones first
@@ -50,8 +51,14 @@ module iw_ibuf_release
   // Fill the urgent slots
   // A window free and a discard can come in every cycle, so they always take
   // their slots, and a removal waits for a cycle in which one of them is idle.
+  // A retired head whose verdict is still to come can be dropped before it is
+  // freed, so it goes to the urgent queue too, in a slot left over after the
+  // removal. It waits in its lane queue meanwhile.
   logic                                          window_urgent;
   logic                                          window_ordinary;
+  logic                                          dead_urgent;
+  logic                                          dead_ordinary;
+  logic                                          dead_placed;
 
   assign window_urgent   = i_window_free && i_window_urgent;
   assign window_ordinary = i_window_free && !i_window_urgent;
@@ -72,17 +79,32 @@ module iw_ibuf_release
       push_head[URGENT][1] = i_remove_head;
       o_remove_take        = i_remove_valid;
     end
+    dead_placed = 1'b0;
+    if (dead_urgent) begin
+      if (!push[URGENT][0]) begin
+        push[URGENT][0]      = 1'b1;
+        push_head[URGENT][0] = i_dead_head;
+        dead_placed          = 1'b1;
+      end else if (!push[URGENT][1]) begin
+        push[URGENT][1]      = 1'b1;
+        push_head[URGENT][1] = i_dead_head;
+        dead_placed          = 1'b1;
+      end
+    end
   end
 
   // Fill the ordinary slots
+  assign dead_urgent   = i_dead_valid && i_dead_urgent;
+  assign dead_ordinary = i_dead_valid && !i_dead_urgent;
+
   always_comb begin
     push[ORDINARY][0]      = window_ordinary;
     push_head[ORDINARY][0] = i_window_head;
-    push[ORDINARY][1]      = i_dead_valid;
+    push[ORDINARY][1]      = dead_ordinary;
     push_head[ORDINARY][1] = i_dead_head;
   end
 
-  assign o_dead_take = i_dead_valid;
+  assign o_dead_take = dead_ordinary || dead_placed;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
     iw_ibuf_cmdq u_cmdq (

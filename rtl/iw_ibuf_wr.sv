@@ -128,9 +128,11 @@ module iw_ibuf_wr
     // Verdict of a packet never queued
     output logic o_vrd_unqueued,
 
-    // Verdict still to come for a packet the window frees
+    // Verdict still to come for a packet the window frees, and for a retired head
     input  logic [CELL_W-1:0] i_window_head,
     output logic              o_window_pend,
+    input  logic [CELL_W-1:0] i_dead_head,
+    output logic              o_dead_pend,
 
     // Verdict still to come for the packets at these heads, the same after
     // this cycle's verdict for a packet not dropped, and a packet past its LEN
@@ -556,6 +558,7 @@ module iw_ibuf_wr
   assign o_arr_pend    = arrival_out.valid && arrival_out.stored && arr_pend;
   assign o_vrd_unqueued = tail_out.valid && tail_out.stored && tail_out.unqueued;
   assign o_window_pend = pending(i_window_head, open_valid, wr_head_r, tail_r);
+  assign o_dead_pend   = pending(i_dead_head, open_valid, wr_head_r, tail_r);
   assign o_ret_dropped  = !i_wr_start && (wr_dropped_r || open_member_drop);
 
   for (genvar q = 0; q < 2; q++) begin : g_query
