@@ -408,8 +408,9 @@ for as long as the lane is held. The rules below rest on the relation
    The urgent queue takes every packet sent to the freer before its verdict
    or dropped at it: the packets of rules 1 and 2, the packets discarded at
    their lookups, and the window's discards of packets that are bad or whose
-   verdicts are still to come. The ordinary queue takes the window's other
-   discards and the retired heads. The freer takes the read engine's rests
+   verdicts are still to come, and the retired heads whose verdicts are still
+   to come, each in a push slot left over by the others. The ordinary queue
+   takes the window's other discards and the other retired heads. The freer takes the read engine's rests
    first, then the urgent queue and then the ordinary one, and it takes the
    next packet in the cycle in which the last link of the one before comes
    back, so a packet costs it no cycle beyond its cells. A rest is the unread

@@ -253,13 +253,11 @@ or a weakness found by reasoning or review. The tests named here are listed in
   argued in the architecture (at most 109 dropped cells in the buffer) and
   checked only by simulation: an assertion reports every drop that finds too
   little of the reserve free, and none fired in the runs of this release. The
-  fallback for such a drop is the short credit of the earlier design, which
-  stands in the limit with no cell behind it. Two weaknesses are known from
-  reasoning, neither with a test: a packet whose strand group retires before
-  its verdict goes to the freer's ordinary queue and, if it is then dropped,
-  its cells wait behind ordinary work; and the review's case of rewinds back
-  to back with a replay round trip under about 35 cycles has no directed test
-  (`rewind_storm` comes closest).
+  fallback for such a drop is short credit, which stands in the limit with no
+  cell behind it. The review's case of rewinds back to back with a replay
+  round trip under about 35 cycles has no directed test (`rewind_storm` comes
+  closest), and neither has a retired head whose verdict is still to come,
+  which goes to the freer's urgent queue.
 - A window slot shown in the cycle in which the window takes its packet's bad
   verdict, or in the cycle before, can still commit, and the packet is then
   forwarded with a stomped CRC and not counted in DISC_BAD_PKT. The
