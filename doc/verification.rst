@@ -1569,10 +1569,20 @@ bad single-beat packet that is never queued, and a bad packet judged while
 the window's frees of four 10-beat packets wait in the ordinary queue. Each
 bad packet's head must come back within its cells plus 8 cycles of its
 verdict, or also the 10 cycles of the walk under way in the last case, in
-which at least two of the ordinary heads must still be queued. The run fails
-if no packet was removed from a list, a refill or a front FIFO, or if fewer
-than 100 packets were dropped before they were queued, and with retry if
-fewer than 11 were dropped at a rewind before their verdicts.
+which at least two of the ordinary heads must still be queued. Two more cases
+have the window free a bad packet that it holds in the cycle in which a bad
+packet is removed from lane 4, once from the front FIFO and once from the
+list, so that both heads enter the urgent queue together, and both heads must
+come back within the cells of the two packets plus 8 cycles of the verdict.
+In every phase each cell must return exactly once for each write of it. A
+lookup result can never come in the cycle of a removal, because its packet's
+first beat would fall within the removed packet, so the second case sends a
+discarded packet right behind the removed one instead, and the wait of a
+removal for the urgent queue is not reached. The run fails if no packet was
+removed from a list, a refill or a front FIFO, if no removal came in the
+cycle of an urgent free from the window, or if fewer than 100 packets were
+dropped before they were queued, and with retry if fewer than 11 were dropped
+at a rewind before their verdicts.
 
 Ordering window testbench
 -------------------------

@@ -370,6 +370,18 @@ module tb_ibuf #(
   int     removed_front;
   longint drop_free_most;
 
+  // Removals in the cycle of an urgent free from the window, apart by whether
+  // a lookup discard came in that cycle too
+  longint urgent_free_cycle;
+  longint discard_cycle;
+  int     removal_urgent;
+  int     removal_urgent_discard;
+  int     urgent_free_id;
+  longint urgent_free_at;
+
+  // Cells written since they last returned to a free list
+  bit     cell_used          [NUM_CELLS];
+
   // Stranding
   bit     strand_check;
   longint strand_at;
@@ -813,11 +825,13 @@ module tb_ibuf #(
       if (p.stored) begin
         if ((p.result.disc == DISC_NONE) && ((p.vrd_seen && is_bad(p)) || p.rw_dropped)) begin
           drop_unqueued(p);
+          discard_cycle = cyc;
         end else if (p.result.disc == DISC_NONE) begin
           exp_q[p.lane].push_back(p.id);
         end else begin
           live.delete(p.id);
           mgmt_release(p);
+          discard_cycle = cyc;
         end
       end else if (p.result.disc == DISC_NONE) begin
         exp_disc[p.drop_reason]++;
@@ -852,6 +866,22 @@ module tb_ibuf #(
     return n;
   endfunction
 
+  // Free a window entry, noting the cycle when the packet is bad or not yet judged
+  task automatic free_entry(input int i);
+    Packet p;
+    p = pkts[win_ids[i]];
+    free_valid = 1'b1;
+    free_head = CELL_W'(head_of(p.id));
+    head_id.delete(head_of(p.id));
+    live.delete(p.id);
+    packets_freed++;
+    mgmt_release(p);
+    if (!p.vrd_seen || is_bad(p)) urgent_free_cycle = cyc;
+    win_ids.delete(i);
+    win_due.delete(i);
+    win_free.delete(i);
+  endtask
+
   task automatic drive_window();
     int lanes [$];
     bit freed;
@@ -869,8 +899,20 @@ module tb_ibuf #(
       end
     end
 
-    // Retire window entries that are due, one free a cycle
+    // Free a held entry in the cycle asked for
     freed = 1'b0;
+    if ((urgent_free_id >= 0) && (cyc == urgent_free_at)) begin
+      foreach (win_ids[i]) begin
+        if (!freed && (win_ids[i] == urgent_free_id)) begin
+          free_entry(i);
+          freed = 1'b1;
+        end
+      end
+      check(freed, $sformatf("packet %0d is not in the window at cycle %0d", urgent_free_id, cyc));
+      urgent_free_id = -1;
+    end
+
+    // Retire window entries that are due, one free a cycle
     for (int i = 0; i < win_ids.size(); i++) begin
       Packet p;
       p = pkts[win_ids[i]];
@@ -878,18 +920,13 @@ module tb_ibuf #(
       if (win_free[i]) begin
         if (freed) continue;
         freed = 1'b1;
-        free_valid = 1'b1;
-        free_head = CELL_W'(head_of(p.id));
-        head_id.delete(head_of(p.id));
-        live.delete(p.id);
-        packets_freed++;
-        mgmt_release(p);
+        free_entry(i);
       end else begin
         alloc_ids.push_back(p.id);
+        win_ids.delete(i);
+        win_due.delete(i);
+        win_free.delete(i);
       end
-      win_ids.delete(i);
-      win_due.delete(i);
-      win_free.delete(i);
       i--;
     end
   endtask
@@ -1353,11 +1390,35 @@ module tb_ibuf #(
               "underrun counted with no good verdict in the cycle before");
       end
       // The buffer removes a queued packet in the cycle after its bad verdict
-      if (vrd_id_at.exists(cyc - 1) && !port_rst) remove_judged(pkts[vrd_id_at[cyc-1]]);
+      if (vrd_id_at.exists(cyc - 1) && !port_rst) begin
+        int removals_before;
+        removals_before = removals;
+        remove_judged(pkts[vrd_id_at[cyc-1]]);
+        if ((removals != removals_before) && (urgent_free_cycle == cyc)) begin
+          if (discard_cycle == cyc) removal_urgent_discard++;
+          else removal_urgent++;
+        end
+      end
       if (vrd_id_at.exists(cyc - 1)) vrd_id_at.delete(cyc - 1);
       if (u_dut.u_laneq.remove_list) removed_list++;
       if (u_dut.u_laneq.remove_flight) removed_flight++;
       if (u_dut.u_laneq.remove_front) removed_front++;
+
+      // Check that every cell returns once for each write
+      // The free lists start full again after a port reset.
+      if (port_rst) begin
+        foreach (cell_used[c]) cell_used[c] = 1'b0;
+      end else begin
+        for (int f = 0; f < 4; f++) begin
+          if (u_dut.free[f]) begin
+            check(cell_used[int'(u_dut.free_cell[f])], $sformatf(
+                  "cell %0d returned again with no write since it last returned", u_dut.free_cell[f]
+                  ));
+            cell_used[int'(u_dut.free_cell[f])] = 1'b0;
+          end
+        end
+        if (u_dut.u_wr.store) cell_used[int'(u_dut.u_wr.wr_cell)] = 1'b1;
+      end
 
       // Note when a dropped packet's head returns, and check that none is ever shown
       for (int f = 0; f < 4; f++) begin
@@ -2002,6 +2063,122 @@ module tb_ibuf #(
     watch_head.delete();
   endtask
 
+  // Remove a bad packet from its lane in the cycle in which the window frees
+  // another bad packet
+  // A bad packet of lane 2 stays in the window past its verdict. Then a bad
+  // packet queued behind good ones on lane 4, which the window does not take,
+  // is judged, and the window frees the first one in the cycle of the removal,
+  // so that both heads go to the urgent queue at once. A lookup result can
+  // never come in that cycle, because its packet's first beat would fall
+  // within the removed packet's beats. A packet that the lookup discards then
+  // follows the removed one as closely as the link allows, when asked for.
+  task automatic urgent_removal(input string name, input int ahead, input bit discard_after);
+    Packet  w;
+    Packet  b;
+    Packet  d;
+    longint limit_cycle;
+    longint bound;
+    int     met_before;
+    int     list_before;
+    int     front_before;
+    send_en = 1'b0;
+    set_traffic(9'h1FF, 0, 0, 0, 0, 0, 0, 0);
+    set_consumer(100, 0, 100);
+    hold_lane = 2;
+    pop_mask = 9'h1FF & ~(1 << 4);
+    met_before = removal_urgent;
+    list_before = removed_list;
+    front_before = removed_front;
+
+    // Judge a packet bad after the window took it
+    w = make_packet(2, 16 * 32);
+    w.verdict = VRD_BAD;
+    w.written = w.beats;
+    w.last_bytes = 128;
+    w.cut = 1'b0;
+    w.result.disc = DISC_NONE;
+    force_q.push_back(w);
+    limit_cycle = cyc + 5000;
+    while (!(w.vrd_seen && (replay_q.size() == 0) && (force_q.size() == 0) && !sending)
+           && (cyc < limit_cycle)) begin
+      @(posedge clk);
+    end
+    wait_cycles(20);
+    check(head_of(w.id) >= 0, $sformatf("%s: packet %0d never reached the window", name, w.id));
+    if (head_of(w.id) < 0) return;
+    watch_head[head_of(w.id)] = w.id;
+
+    // Queue the bad packet behind good ones on the held lane
+    for (int i = 0; i < ahead; i++) begin
+      Packet g;
+      g = make_packet(4, 16);
+      g.verdict = VRD_GOOD;
+      g.written = g.beats;
+      g.last_bytes = 64;
+      g.cut = 1'b0;
+      g.result.disc = DISC_NONE;
+      force_q.push_back(g);
+    end
+    b = make_packet(4, 8 * 32);
+    b.verdict = VRD_BAD;
+    b.written = b.beats;
+    b.last_bytes = 128;
+    b.cut = 1'b0;
+    b.result.disc = DISC_NONE;
+    force_q.push_back(b);
+    if (discard_after) begin
+      d = make_packet(0, 64);
+      d.verdict = VRD_GOOD;
+      d.written = d.beats;
+      d.last_bytes = 128;
+      d.cut = 1'b0;
+      d.result.disc = DISC_NO_ROUTE;
+      force_q.push_back(d);
+    end
+
+    // Free the held packet in the cycle after the verdict, when the lane removes the bad one
+    while ((b.wlast < 0) && (cyc < limit_cycle)) begin
+      @(posedge clk);
+      #1;
+    end
+    urgent_free_id = w.id;
+    urgent_free_at = b.wlast + VRD_LAT + 1;
+    bound = b.wlast + VRD_LAT + w.beats + b.beats + DROP_SLACK;
+    while (((b.freed_cycle < 0) || (w.freed_cycle < 0)) && (cyc < limit_cycle)) @(posedge clk);
+
+    // Give a second walk of either head time to show
+    wait_cycles(w.beats + b.beats + DROP_SLACK);
+    $display("tb_ibuf: %s: packet %0d judged at cycle %0d and packet %0d freed by the window at %0d, heads back at %0d and %0d",
+             name, b.id, b.vrd_cycle, w.id, urgent_free_at, b.freed_cycle, w.freed_cycle);
+    if (discard_after) begin
+      $display("tb_ibuf: %s: lookup discard of packet %0d at cycle %0d, %0d cycles after the removal",
+               name, d.id, d.wcyc[0] + LKP_LAT, d.wcyc[0] + LKP_LAT - urgent_free_at);
+    end
+    check(removal_urgent - met_before == 1, $sformatf(
+          "%s: %0d removals met an urgent free from the window, expected 1", name,
+          removal_urgent - met_before));
+    check((b.freed_cycle >= 0) && (b.freed_cycle <= bound), $sformatf(
+          "%s: head of the removed packet back at cycle %0d, bound %0d", name, b.freed_cycle, bound));
+    check((w.freed_cycle >= 0) && (w.freed_cycle <= bound), $sformatf(
+          "%s: head of the packet freed by the window back at cycle %0d, bound %0d", name,
+          w.freed_cycle, bound));
+    if (ahead > 3) begin
+      check(removed_list - list_before == 1, $sformatf(
+            "%s: %0d removals from a list, expected 1", name, removed_list - list_before));
+    end else begin
+      check(removed_front - front_before == 1, $sformatf(
+            "%s: %0d removals from a front FIFO, expected 1", name, removed_front - front_before));
+    end
+    for (int r = 0; r < NUM_DISC; r++) begin
+      check(disc_count[r] == exp_disc[r], $sformatf(
+            "%s: %0d discards of reason %0d, expected %0d", name, disc_count[r], r, exp_disc[r]));
+    end
+    hold_lane = -1;
+    pop_mask = '1;
+    drain(name);
+    watch_head.delete();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
   initial begin
@@ -2055,6 +2232,13 @@ module tb_ibuf #(
     removed_flight = 0;
     removed_front = 0;
     drop_free_most = 0;
+    urgent_free_cycle = -1;
+    discard_cycle = -1;
+    removal_urgent = 0;
+    removal_urgent_discard = 0;
+    urgent_free_id = -1;
+    urgent_free_at = -1;
+    foreach (cell_used[c]) cell_used[c] = 1'b0;
     refused_counted = 0;
     win_delay = 12;
     p_long = 0;
@@ -2145,6 +2329,8 @@ module tb_ibuf #(
     held_drop("held drop from the front FIFO", 4, 1, 8, 1'b0);
     held_drop("held drop before queueing", 4, 1, 1, 1'b0);
     held_drop_urgent("urgent drop");
+    urgent_removal("removal beside an urgent free", 1, 1'b0);
+    urgent_removal("list removal beside an urgent free", 4, 1'b1);
 
     // Large bad packets cut through, so that the read engine returns most of
     // their cells before the verdict, each followed by a short packet on the
@@ -2687,6 +2873,9 @@ module tb_ibuf #(
     check(removed_list > 0, "no packet removed from a list");
     check(removed_flight > 0, "no packet removed from a refill");
     check(removed_front > 0, "no packet removed from a front FIFO");
+    $display("tb_ibuf: %0d removals in the cycle of an urgent free from the window, %0d of them with a lookup discard",
+             removal_urgent + removal_urgent_discard, removal_urgent_discard);
+    check(removal_urgent > 0, "no removal came in the cycle of an urgent free from the window");
     if (RETRY_EN) begin
       check(drops_later > 10, $sformatf("only %0d packets dropped at a rewind before their verdicts",
                                         drops_later));
