@@ -1199,6 +1199,12 @@ at an assertion in the RTL and not at a check of the testbench: m09, m30, m34,
 m35 and m39. The run does not show whether the testbench would have failed on
 its own.
 
+The three rows drawn after that run (m41, m42 and m43) were run on their own
+with ``scripts/mutants_run --record m41 m42 m43`` and were all killed. m41 and
+m43 stopped first at an assertion in the RTL. For m41 a run of ``ibuf`` that
+does not stop at the first error also fails the testbench's check of returned
+cells two cycles later, and m43 was not run that way.
+
 =====  ==========================================================================
 Row    Why it is not killed
 =====  ==========================================================================
