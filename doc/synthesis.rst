@@ -546,14 +546,17 @@ One port
 
 One port is synthesized as port 0 with the defaults of ``iw_port``, which
 are those of the 32-port switch. On sources whose digest in ``summary.txt``
-is ``3dae30295d9b``, and with the boundary figures above, ``make synth-unit
-UNIT=iw_port SYN_THREADS=2`` misses the clock by 465.4 ps by the timing
-report and by 119 ps by the estimate, with 4,929 failing endpoints, 230,504
-cells, 38,600 registers and 187,984.6 µm² of cell area. The run took 72 s and
-1,044 MB. Its worst path is the verdict reserve's path below. The table of
-units and the paths below come from the run on the sources before
-(``c1faad932a5b``), which differ only in the lane queue's refill mask during a
-removal. That run missed by 477.6 ps (154 ps estimated, 5,403 failing
+is ``9a231c4ee1c4``, and with the boundary figures above, ``make synth-unit
+UNIT=iw_port SYN_THREADS=2`` misses the clock by 499.0 ps by the timing
+report and by 162 ps by the estimate, with 4,561 failing endpoints, 229,291
+cells, 38,592 registers and 187,906.3 µm² of cell area. The run took 34 s and
+1,051 MB. Its worst path runs from the global reset into the verdict
+reserve's count of lent cells (``u_credit.lent_r``, 35 cells deep), and the
+reserve's other counters follow from the reset (-324.7 ps and less). The
+removal's path into the refill pick gives -211.9 ps there. The table of units
+and the paths below come from the run on ``c1faad932a5b``, which lacks the
+lane queue's refill mask during a removal and the urgent queue for retired
+heads whose verdicts are still to come. That run missed by 477.6 ps (154 ps estimated, 5,403 failing
 endpoints, 228,209 cells). Its failing endpoints fall into these units:
 
 ==================  =========  ==========  ==================================================
@@ -668,6 +671,7 @@ Sources (digest)          Port constraints             Worst       Estimated   F
 ``02859bd51c4e``          boundary figures above       -487.5      -133        5,785      230,037
 ``c1faad932a5b``          boundary figures above       -477.6      -154        5,403      228,209
 ``3dae30295d9b``          boundary figures above       -465.4      -119        4,929      230,504
+``9a231c4ee1c4``          boundary figures above       -499.0      -162        4,561      229,291
 ========================  ===========================  ==========  ==========  =========  ==========
 
 The rows ``46fa53672792`` and ``b6d21eb4ad8a`` are the sources with the
@@ -686,7 +690,11 @@ reserve to 140 cells and pay its debt in the cycle of the drop,
 decision at the lookup result, and ``c1faad932a5b`` pass the buffer's DISC_SEQ
 through the port's owed count, and ``3dae30295d9b`` mask a lane's refill
 in the cycle of any removal from registers alone, which takes the removal's
-path into the refill pick from -322.1 ps to -92.8 ps. Against ``175a28e5292a``, the changes add 2,128
+path into the refill pick from -322.1 ps to -92.8 ps, and ``9a231c4ee1c4``
+send retired heads whose verdicts are still to come to the urgent queue. The
+last two rows differ by 33.6 ps at the worst path, which moved from the
+writer's verdict pipeline to the global reset, about as much as runs of
+nearly equal sources moved before. Against ``175a28e5292a``, the changes add 2,128
 cells, 172 registers (34 in the lane queues, 87 in the second freer queue, 36
 in the held packet count and 15 in the writer and the buffer), 672.8 µm² of
 cell area (0.4%) and the second queue's two ``fakeregfile_128x64``. Most of
