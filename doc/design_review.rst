@@ -738,9 +738,9 @@ simulator unless it names Verilator.
      - built; both pass in both simulators
    * - T8: the drop queue could take three pushes in one cycle.
      - medium
-     - The urgent queue takes the window's free and the lookup discard in every cycle, and a removal waits for a slot that neither uses. An assertion checks that it waits at most 4 cycles.
-     - the assertion, in ``ibuf``, ``ibuf_retry`` and the top-level tests run
-     - built; the bound is argued, not proven
+     - The urgent queue takes the window's free and the lookup discard in every cycle, a removal takes a slot that neither uses, and a retired head whose verdict is still to come takes a slot left after that. A lookup result never comes in the cycle of a removal (asserted), so a removal always finds a slot. An assertion checks that it waits at most 4 cycles.
+     - ``ibuf`` (a removal in the cycle of an urgent window free, which mutant m41 needs to be killed); the assertions in the unit and top-level tests run
+     - built
    * - T9: a dropped packet with a lookup discard reason had no rule for which count wins.
      - medium
      - The lookup's reason wins whatever the verdict, as before. The rules for dropped packets apply to packets that the lookup would queue.
