@@ -995,7 +995,8 @@ These checks are not in CI:
   TOP_IN_VERILATOR=1``). On this release's sources before the lane queue's
   refill mask, the 142 result targets of both builds were run by hand at seed
   1 with ``SIM=verilator TOP_IN_VERILATOR=1`` and two jobs, and all 71 tests
-  passed on both builds. The default build's ``tb_switch`` took 527 CPU-s
+  passed on both builds. On the final sources, the 17 tests that the release
+  touches passed on both builds. The default build's ``tb_switch`` took 527 CPU-s
   and 1.51 GB with one compile job, the base build's 497 CPU-s, and the runs
   32.4 and 26.2 CPU-minutes, 75.7 CPU-minutes in all, which would take CI past
   its time on 2 cores. Their runs used to stop at time 0, because the

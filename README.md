@@ -290,7 +290,7 @@ or a weakness found by reasoning or review. The tests named here are listed in
 - `link_pair` fails at Verilator seed 3 with "port 1 replayed LSN 1299 out of
   go-back-N order", as it did on the previous release, not traced. CI runs
   seed 1.
-- Seeds 2 and 3 were run on this release for the 20 8-port tests that its
+- Seeds 2 and 3 were run on this release's final sources for the 20 8-port tests that its
   changes touch (`rewind_pair`, `held_reserve`, `rewind_storm`,
   `credit_backed`, `retry_errors`, `rx_errors`, `seq_after_write`,
   `strand_verdict`, `bad_hdr_seq`, `vl_blocked`, `port_reset_input`,
@@ -311,9 +311,10 @@ or a weakness found by reasoning or review. The tests named here are listed in
   testbenches, and no top-level test, because its builds of the 8-port
   `tb_switch` (527 and 497 CPU-s) and the 71 tests on both builds (58.6
   CPU-minutes) would take CI past its time on 2 cores. Run by hand at seed 1
-  with `SIM=verilator TOP_IN_VERILATOR=1` on this release's sources before
-  the lane queue's refill mask, all 71 8-port top-level tests passed on both
-  builds. The 32-port and two-switch
+  with `SIM=verilator TOP_IN_VERILATOR=1`, all 71 8-port top-level tests
+  passed on both builds on this release's sources before the lane queue's
+  refill mask and the urgent queue for retired heads, and the 17 tests that
+  this release touches passed on both builds on its final sources. The 32-port and two-switch
   tests and the allocator's testbenches have not been run in Verilator
   (Iwate-SW verification, "Verilator builds").
 - CI was measured on 8 cores only: `.ci/run` on a fresh clone with an empty
