@@ -290,8 +290,8 @@ or a weakness found by reasoning or review. The tests named here are listed in
 - `link_pair` fails at Verilator seed 3 with "port 1 replayed LSN 1299 out of
   go-back-N order", as it did on the previous release, not traced. CI runs
   seed 1.
-- Seeds 2 and 3 were run on this release's final sources for the 20 8-port tests that its
-  changes touch (`rewind_pair`, `held_reserve`, `rewind_storm`,
+- Seeds 2 and 3 were run on this release's final sources for the 20 8-port
+  tests that its changes touch (`rewind_pair`, `held_reserve`, `rewind_storm`,
   `credit_backed`, `retry_errors`, `rx_errors`, `seq_after_write`,
   `strand_verdict`, `bad_hdr_seq`, `vl_blocked`, `port_reset_input`,
   `bank_pressure`, `credit_wrap`, `window_fourth`, `dep_order`,
