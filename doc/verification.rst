@@ -1191,10 +1191,15 @@ tests of some rows changed:
 Results
 ^^^^^^^
 
-``make mutants MUTANT_JOBS=2`` (team simulator) ran all 32 rows of this
-release and closed with::
+``make mutants MUTANT_JOBS=2`` (team simulator) ran all 32 rows of the
+previous release and closed with::
 
     mutants: 32 rows, 29 killed, 0 survived, 1 equivalent, 0 waived, 2 known, 0 undecided
+
+With the three rows drawn since, CI's ``.ci/run`` on this release closed
+with::
+
+    mutants: 35 rows, 32 killed, 0 survived, 1 equivalent, 0 waived, 2 known, 0 undecided
 
 The run took 10 minutes on the loaded build machine and 26 minutes of CPU
 time. Every test passed without a mutant first. Five rows stopped first

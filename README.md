@@ -317,15 +317,15 @@ or a weakness found by reasoning or review. The tests named here are listed in
   this release touches passed on both builds on its final sources. The 32-port and two-switch
   tests and the allocator's testbenches have not been run in Verilator
   (Iwate-SW verification, "Verilator builds").
-- CI was measured on 8 cores only: `.ci/run` on a fresh clone with an empty
-  HOME passed in 22 minutes 25 seconds and used 175.3 CPU-minutes (team
-  simulator 164 passed, 0 failed, 2 known; Verilator 17 passed, 0 failed;
-  mutants 32 rows, 29 killed, 1 equivalent, 2 known). By its CPU time it
-  needs at least 88 minutes on 2 cores, where the aim is under 100, but it
-  was not run confined to two CPUs. The allocator's unit tests and the two
-  known mutant rows that run them take about two fifths of it. Each Verilator
-  lint of a 32-port build holds about 6.3 GB, so the two take turns
-  (Iwate-SW verification, "CI cost").
+- CI on this release's sources: `.ci/run` on a fresh clone with an empty
+  HOME passed in 23 minutes 27 seconds on 8 cores and used 183.6 CPU-minutes
+  (team simulator 173 passed, 0 failed, 1 known; Verilator 17 passed, 0
+  failed; mutants 35 rows, 32 killed, 1 equivalent, 2 known). It was not run
+  on 2 cores on these sources. Confined to 2 cores with other jobs on the
+  machine, the previous release's `.ci/run` (175.3 CPU-minutes) passed in 79
+  minutes 42 seconds, where the aim is under 100. Each Verilator lint of a
+  32-port build holds about 6.4 GB, so the two take turns (Iwate-SW
+  verification, "CI cost").
 - Five mutant kills (m09, m30, m34, m35, m39) stop first at an RTL assertion, not at a testbench
   check.
 - Coverage has a target (`make coverage`) that is not in CI and has not been
