@@ -150,6 +150,33 @@ SYN_KEEP_iw_sw_alloc := iw_alloc_req iw_alloc_grant iw_alloc_accept iw_vl_arb
 COST_DIR := build/cost
 TIMED = /usr/bin/time -f '%U %S %e %M' -o $1
 
+# Memory admission
+# Every step that can hold 1 GB or more waits until its estimate fits beside
+# the estimates of the steps running, within MEM_BUDGET_GB (by default the
+# memory of the machine or its cgroup, less a margin for the rest). Every step
+# of one make, the mutant runs included, takes its ticket in ADMIT_DIR.
+MEM_BUDGET_GB ?=
+ADMIT_DIR := $(abspath build/admit)
+export MEM_BUDGET_GB ADMIT_DIR
+ADMIT = scripts/admit
+
+# Estimates in GB, from the peaks measured in CI runs, rounded up
+# The 32-port, two-switch and allocator runs held 2.4 to 3.9 GB in the team
+# simulator, its 8-port runs 0.7 to 1.1 GB and Verilator's unit builds up to
+# 2.0 GB. Runs in Verilator, builds in the team simulator and the other unit
+# runs hold under 0.7 GB and take no estimate. The target measurements take
+# the estimate of a 32-port run, although they were not measured. A time file
+# gives the peak of a step's largest process and not the sum over its
+# processes, so a Verilator build's parallel compiles can exceed its figure.
+MEM_LINT := 7
+MEM_ELAB := 1
+MEM_BUILD_verilator := 2.5
+MEM_RUN_LARGE := 4
+MEM_RUN_TOP := 1.2
+LARGE_TESTS = $(TOP_TESTS_32) $(TARGET_TESTS_32) $(FABRIC_TESTS) $(TARGET_FABRIC_TESTS) $(LONG_UNITS)
+build_memory = $(or $(MEM_BUILD_$(SIM)),0)
+run_memory = $(if $(filter verilator,$(SIM)),0,$(if $(filter $(LARGE_TESTS),$(call test_of,$1)),$(MEM_RUN_LARGE),$(if $(call build_of,$1),$(MEM_RUN_TOP),0)))
+
 RUN_TEST = scripts/run_test $(TEST_DIR) $(TIMEOUT)
 SUMMARY = SIM_ERROR_LINE='$(SIM_ERROR_LINE)' scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING) $(SIM)
 
@@ -179,9 +206,9 @@ ci:
 	exit $$status
 
 # Lint each build
-# The builds share the caller's job slots, and their Verilator lints take turns,
-# because each holds about 5 GB and two beside the tests ran the build machine
-# out of memory.
+# The builds share the caller's job slots, and their Verilator lints wait for
+# memory like the tests, because each holds about 6.5 GB and a lint beside the
+# tests and mutant runs was killed for want of memory.
 # Verilator's lint runs the whole conversion to C++ without writing it, so its
 # DFG optimization is turned off (-fno-dfg). Its stages took 184 s of the 527 s
 # of the default build's lint. Without them the lint of the switch gave the same
@@ -193,7 +220,7 @@ lint:
 
 lint-%:
 	@mkdir -p $(COST_DIR)
-	HEAVY_SLOTS=1 HEAVY_LOCK_DIR=build/heavy-lint scripts/heavy $(call TIMED,$(COST_DIR)/lint-verilator-$*.time) verilator --lint-only $(LINT_FLAGS) $(LINT_WAIVERS) --top-module $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
+	$(ADMIT) $(MEM_LINT) lint-$* $(call TIMED,$(COST_DIR)/lint-verilator-$*.time) verilator --lint-only $(LINT_FLAGS) $(LINT_WAIVERS) --top-module $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
 	$(call TIMED,$(COST_DIR)/lint-slang-$*.time) slang -Werror --top $(TOP) -f $(MODEL_FILES) -f $(FILES_$*) $(addprefix -G,$(PARAMS_$*))
 
 # Check each build with the synthesis lint
@@ -202,7 +229,7 @@ elab:
 
 elab-%:
 	@mkdir -p $(COST_DIR)
-	$(call TIMED,$(COST_DIR)/elab-$*.time) $(call ELAB_CMD,$(TOP),$(FILES_$*),$(PARAMS_$*),$(MODEL_SOURCES))
+	$(ADMIT) $(MEM_ELAB) elab-$* $(call TIMED,$(COST_DIR)/elab-$*.time) $(call ELAB_CMD,$(TOP),$(FILES_$*),$(PARAMS_$*),$(MODEL_SOURCES))
 
 # Run every test in both simulators at once, then the totals of each
 # The two runs share one pool of JOBS slots, so Verilator's builds overlap the
@@ -257,33 +284,33 @@ top-%:
 $(SIM_DIR)/unit-%/build.status: FORCE
 	@mkdir -p $(@D)
 	@echo "building tb_$*"
-	@$(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_$*,$(UNIT_DIR)/$*/files.f)' > $(@D)/build.log 2>&1; echo $$? > $@
+	@$(ADMIT) $(build_memory) tb_$* $(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_$*,$(UNIT_DIR)/$*/files.f) > $(@D)/build.log 2>&1'; echo $$? > $@
 
 $(SIM_DIR)/switch-%/build.status: FORCE
 	@mkdir -p $(@D)
 	@echo "building tb_switch ($* build)"
-	@$(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*))' > $(@D)/build.log 2>&1; echo $$? > $@
+	@$(ADMIT) $(build_memory) tb_switch-$* $(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*)) > $(@D)/build.log 2>&1'; echo $$? > $@
 
 $(SIM_DIR)/switch32-%/build.status: FORCE
 	@mkdir -p $(@D)
 	@echo "building tb_switch ($* build, 32 ports)"
-	@$(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*) $(TOP_PARAMS_32))' > $(@D)/build.log 2>&1; echo $$? > $@
+	@$(ADMIT) $(build_memory) tb_switch32-$* $(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*) $(TOP_PARAMS_32)) > $(@D)/build.log 2>&1'; echo $$? > $@
 
 # Run one test
 $(UNIT_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/unit-%/build.status
-	@$(RUN_TEST) $* $* $(<D) $(call SIM_RUN,$(<D),tb_$*,$(UNIT_DIR)/$*/files.f,,+seed=$(SEED))
+	@$(ADMIT) $(call run_memory,$*) $* $(RUN_TEST) $* $* $(<D) $(call SIM_RUN,$(<D),tb_$*,$(UNIT_DIR)/$*/files.f,,+seed=$(SEED))
 
 $(TOP_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/switch-$$(call build_of,$$*)/build.status
-	@$(RUN_TEST) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_switch,$(MODEL_FILES) $(FILES_$(call build_of,$*)) $(TOP_TB_FILES),$(PARAMS_$(call build_of,$*)),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
+	@$(ADMIT) $(call run_memory,$*) $* $(RUN_TEST) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_switch,$(MODEL_FILES) $(FILES_$(call build_of,$*)) $(TOP_TB_FILES),$(PARAMS_$(call build_of,$*)),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
 
 # Two switches joined by four links, for the fabric tests
 $(SIM_DIR)/fabric-%/build.status: FORCE
 	@mkdir -p $(@D)
 	@echo "building tb_fabric ($* build)"
-	@$(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_fabric,$(MODEL_FILES) $(FILES_$*) $(FABRIC_TB_FILES),$(PARAMS_$*))' > $(@D)/build.log 2>&1; echo $$? > $@
+	@$(ADMIT) $(build_memory) tb_fabric-$* $(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_fabric,$(MODEL_FILES) $(FILES_$*) $(FABRIC_TB_FILES),$(PARAMS_$*)) > $(@D)/build.log 2>&1'; echo $$? > $@
 
 $(FABRIC_RESULTS) $(TARGET_FABRIC_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/fabric-$$(call build_of,$$*)/build.status
-	@scripts/run_test $(TEST_DIR) $(if $(filter $@,$(TARGET_FABRIC_RESULTS)),$(TIMEOUT_TARGET),$(TIMEOUT_32)) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_fabric,$(MODEL_FILES) $(FILES_$(call build_of,$*)) $(FABRIC_TB_FILES),$(PARAMS_$(call build_of,$*)),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
+	@$(ADMIT) $(call run_memory,$*) $* scripts/run_test $(TEST_DIR) $(if $(filter $@,$(TARGET_FABRIC_RESULTS)),$(TIMEOUT_TARGET),$(TIMEOUT_32)) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_fabric,$(MODEL_FILES) $(FILES_$(call build_of,$*)) $(FABRIC_TB_FILES),$(PARAMS_$(call build_of,$*)),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
 
 # Synthesize the switch unit by unit at full size
 # The flat 32-port switch does not fit in the build machine's memory.
@@ -306,7 +333,7 @@ synth:
 	exit $$status
 
 $(TOP32_RESULTS) $(TARGET32_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/switch32-$$(call build_of,$$*)/build.status
-	@scripts/run_test $(TEST_DIR) $(if $(filter $@,$(TARGET32_RESULTS)),$(TIMEOUT_TARGET),$(TIMEOUT_32)) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_switch,$(MODEL_FILES) $(FILES_$(call build_of,$*)) $(TOP_TB_FILES),$(PARAMS_$(call build_of,$*)) $(TOP_PARAMS_32),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
+	@$(ADMIT) $(call run_memory,$*) $* scripts/run_test $(TEST_DIR) $(if $(filter $@,$(TARGET32_RESULTS)),$(TIMEOUT_TARGET),$(TIMEOUT_32)) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_switch,$(MODEL_FILES) $(FILES_$(call build_of,$*)) $(TOP_TB_FILES),$(PARAMS_$(call build_of,$*)) $(TOP_PARAMS_32),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
 
 # Synthesize one unit alone, for example UNIT=iw_xbar UNIT_PARAMS=NUM_PORTS=8
 synth-unit:
@@ -320,9 +347,12 @@ MUTANT_JOBS ?= $(JOBS)
 MUTANT_TIMEOUT ?= 2400
 MUTANT_IDS ?=
 MUTANT_OUT ?= build/mutants
+mutant_tests := $(UNITS) $(TOP_TESTS:%=%.default)
+mutant_memory = $(strip $(foreach test,$(mutant_tests),$(if $(filter-out 0,$(call run_memory,$(test))),$(test)=$(call run_memory,$(test)))))
 
 mutants:
 	@scripts/mutants_run --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --out $(MUTANT_OUT) $(MUTANT_IDS) \
+	  --build-memory $(build_memory) --memory '$(mutant_memory)' \
 	  --switch-files '$(MODEL_FILES) $(FILES_default) $(TOP_TB_FILES)' \
 	  --build '$(call SIM_BUILD,@WORK@,@TOP@,@FILES@)' \
 	  --run '$(call SIM_RUN,@WORK@,@TOP@,@FILES@,,+seed=$(SEED) @ARGS@ $(SIM_FIRST_ERROR))'
