@@ -766,6 +766,16 @@ in ``build/cost/``. ``scripts/ci_cost`` adds them up by group, and
 costliest first, with ``scripts/ci_cost --steps``. A time file without its
 figures fails the report, because its step would otherwise count as free.
 
+Every step of CI that can hold 1 GB or more (a Verilator lint or build, the
+synthesis lint, and a top-level or allocator run in the team simulator, the
+mutant rows' runs included) waits in ``scripts/admit`` until its ticket is the
+oldest one waiting and its estimate (a peak of CI runs rounded up, in the
+Makefile's ``MEM_`` variables) fits beside those of the running steps. The
+budget is the machine's memory or its cgroup's limit (``memory.max``),
+whichever is smaller, less 3 GB, unless you set ``MEM_BUDGET_GB``, and a step
+larger than the whole budget runs alone. A waiting step keeps its job slot,
+which cannot deadlock, because the admitted steps wait for nothing.
+
 The figures below were taken one job at a time on the shared 8-core build
 machine while other work loaded it (a load average of 20 to 34), so only the
 CPU times are compared. "Before" is the flow as it was and "after" includes

@@ -324,8 +324,13 @@ or a weakness found by reasoning or review. The tests named here are listed in
   on 2 cores on these sources. Confined to 2 cores with other jobs on the
   machine, the previous release's `.ci/run` (175.3 CPU-minutes) passed in 79
   minutes 42 seconds, where the aim is under 100. Each Verilator lint of a
-  32-port build holds about 6.4 GB, so the two take turns (Iwate-SW
-  verification, "CI cost").
+  32-port build holds about 6.4 GB, and every step of CI that can hold 1 GB
+  or more waits until its estimate fits in a memory budget (Iwate-SW
+  verification, "CI cost"). That admission has been run only on a few tests,
+  builds and mutant rows with a small budget, not in a whole `.ci/run`, so
+  its effect on CI's time is not known. An estimate rests on the peak of a
+  step's largest process, so a Verilator build's parallel compiles can hold
+  more than it (found by reasoning).
 - Five mutant kills (m09, m30, m34, m35, m39) stop first at an RTL assertion, not at a testbench
   check.
 - Coverage has a target (`make coverage`) that is not in CI and has not been
