@@ -1468,12 +1468,23 @@ The model takes beats as they cross the wire, and the ports act on them a
 few cycles later, so a state may be off by up to 36 cycles before it counts
 as a failure. Management packets and refunds are not driven.
 
-The directed tests are the fourteen of the interface specification's table
-(Link-level retry, directed tests), run in that order, then a random run of
-9,000 packets per direction with errors both ways, which wraps each LSN
-twice. Each test starts from a global reset and stops at its own cycle
-budget or after ten errors. These readings were taken where the table cannot
-be followed word for word:
+A sender's window takes a new packet at its first beat on the wire, because
+the port has given it its LSN and holds it outstanding from then on, and an
+ACK or NAK that arrives while the packet's other beats are still being sent
+must count it. A NAK whose LSN no packet has yet carried onto the wire can
+name a packet that waits in the port's transmit pipeline. The model then
+allows one replay pass from the packet that next carries that LSN, before
+any later new packet, but cannot require it.
+
+The directed tests are the sixteen of the interface specification's table
+(Link-level retry, directed tests), run in that order, then ``nak_on_wire``,
+then a random run of 9,000 packets per direction with errors both ways, which
+wraps each LSN twice. ``nak_on_wire`` sends port 0 a NAK for its next LSN
+while the 33-beat packet that carries it is on the wire, and requires that
+the NAK reach port 0 before the packet's last beat and that exactly one
+replay pass follow. Each test starts from a global reset and stops at its
+own cycle budget or after ten errors. These readings were taken where the
+table cannot be followed word for word:
 
 * ``init_lost`` drops every beat with INIT set from port 0 for six control
   intervals. Port 0 must stay in CONFIRM, resending INIT with INIT_ACK,

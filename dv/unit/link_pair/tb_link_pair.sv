@@ -318,6 +318,9 @@ module tb_link_pair #(
   int last_replay_lsn[SIDES];
   bit req_pending[SIDES];
   bit spare_req[SIDES];
+  bit unseen_req[SIDES];
+  int unseen_lsn[SIDES];
+  bit wire_new[SIDES];
   longint last_req[SIDES];
   longint req_cycle[SIDES];
   longint timer_base[SIDES];
@@ -382,7 +385,6 @@ module tb_link_pair #(
   bit need_active_beat[SIDES];
   bit [BEAT_W-1:0] tx_beats[SIDES][$];
   int tx_nbytes[SIDES][$];
-  longint tx_first[SIDES];
 
   // Persistent mismatch timers
   longint ls_since[SIDES];
@@ -463,6 +465,9 @@ module tb_link_pair #(
       last_replay_lsn[s] = 0;
       req_pending[s] = 1'b0;
       spare_req[s] = 1'b0;
+      unseen_req[s] = 1'b0;
+      unseen_lsn[s] = 0;
+      wire_new[s] = 1'b0;
       last_req[s] = -1_000_000;
       req_cycle[s] = 0;
       timer_base[s] = cycle;
@@ -858,7 +863,6 @@ module tb_link_pair #(
           if (tx_beats[s].size() != 0) fail($sformatf("port %0d started a packet inside a packet", s));
           tx_beats[s].delete();
           tx_nbytes[s].delete();
-          tx_first[s] = cycle;
         end else if (tx_beats[s].size() == 0) begin
           fail($sformatf("port %0d sent a beat outside a packet", s));
         end
@@ -867,17 +871,19 @@ module tb_link_pair #(
           fail($sformatf("port %0d sent a beat of %0d bytes", s, tx_bytes[s]));
         tx_beats[s].push_back(tx_data[s]);
         tx_nbytes[s].push_back(int'(tx_bytes[s]));
+        if (tx_start[s] && tx_data[s][0] == 1'b0) wire_start(s, tx_data[s]);
         chan_push(s, tx_data[s], int'(tx_bytes[s]), tx_start[s], tx_end[s]);
         wire_open[s] = !tx_end[s];
         if (tx_end[s]) begin
           if (tx_beats[s][0][0] == 1'b1) wire_ctl(s, tx_beats[s][0], tx_nbytes[s][0]);
-          else wire_data(s, tx_beats[s], tx_nbytes[s], tx_first[s]);
+          else wire_data(s, tx_beats[s], tx_nbytes[s]);
           tx_beats[s].delete();
           tx_nbytes[s].delete();
         end
       end else if (!wire_open[s] && inject_q[s].size() > 0) begin
-        chan_push(s, make_ctl_beat(inject_q[s].pop_front()), CTL_BYTES, 1'b1, 1'b1);
-        note($sformatf("copy of an INIT beat with INIT_ACK injected toward port %0d", x));
+        automatic ctl_t c = inject_q[s].pop_front();
+        chan_push(s, make_ctl_beat(c), CTL_BYTES, 1'b1, 1'b1);
+        note($sformatf("control beat with flags %08b injected toward port %0d", c.flags, x));
       end
       if (!link_up[s] || port_rst[s]) begin
         tx_beats[s].delete();
@@ -1442,6 +1448,48 @@ module tb_link_pair #(
     if (RETRY_EN && wraps[0] == 0) fail("the LSN did not wrap");
   endtask
 
+  task automatic t_nak_on_wire();
+    int lsn;
+    int passes_before;
+    int naks_before;
+    ctl_t c;
+    begin_test("nak_on_wire", 60000);
+    cfg.replay_timeout = 16'd5000;
+    ready_pct[0] = 30;
+    bring_up();
+
+    // Deliver a few packets and wait for their ACK, so nothing is outstanding
+    for (int i = 0; i < 4; i++) order(0, i, 16);
+    while (undelivered(0) != 0 && !abort) @(negedge clk);
+    wait_cycles(2 * int'(cfg.ctl_interval));
+    if (first_unreleased(0) != win[0].size()) fail("port 0 still has packets outstanding");
+
+    // NAK the next packet while its first beats are on the wire
+    lsn = snd_next_lsn[0];
+    passes_before = passes[0];
+    naks_before = naks_taken[0];
+    order(0, 3, 1040);
+    while (tx_beats[0].size() == 0 && !abort) @(negedge clk);
+    c = '0;
+    c.flags.init_ack = 1'b1;
+    c.flags.ack_vld = 1'b1;
+    c.flags.nak_vld = 1'b1;
+    c.ack_lsn = LSN_W'(lsn);
+    c.nak_lsn = LSN_W'(lsn);
+    inject_q[1].push_back(c);
+    note($sformatf("NAK_LSN %0d sent toward port 0 while that packet is on the wire", lsn));
+    while (tx_beats[0].size() != 0 && !abort) @(negedge clk);
+    if (RETRY_EN && naks_taken[0] == naks_before) fail("the NAK did not reach port 0 while its packet was on the wire");
+
+    // The packet goes again in exactly one pass and is accepted once
+    wait_cycles(600);
+    if (RETRY_EN && passes[0] - passes_before != 1)
+      fail($sformatf("port 0 made %0d replay passes for one NAK", passes[0] - passes_before));
+    traffic[0] = 1'b1;
+    budget[0] = 100;
+    end_test();
+  endtask
+
   // Long random run, errors both ways, several LSN wraps
   task automatic t_random(int packets);
     int shown;
@@ -1523,6 +1571,7 @@ module tb_link_pair #(
     if (only == "" || only == "small_no_ack") t_small_no_ack();
     if (only == "" || only == "room_at_commit") t_room_at_commit();
     if (only == "" || only == "nak_lost_wrap") t_nak_lost_wrap();
+    if (only == "" || only == "nak_on_wire") t_nak_on_wire();
     if (only == "" || only == "random") t_random(packets);
 
     $display("tb_link_pair: %0d tests run, %0d failed%s", tests_run, failed_tests.size(),

@@ -183,6 +183,7 @@ function automatic void port_restarted(int s);
   req_pending[s] = 1'b0;
   spare_req[s] = 1'b0;
   late_reported[s] = 1'b0;
+  unseen_req[s] = 1'b0;
   for (int v = 0; v < NUM_DATA_VLS; v++) begin
     sent_blocks[s][v] = 0;
     unacc[s][v] = 0;
@@ -219,6 +220,13 @@ function automatic void take_ack(int s, int lsn, bit nak);
   int u = first_unreleased(s);
   int n = win[s].size() - u;
   int span;
+
+  // Allow one pass from the packet that next takes a NAK's LSN
+  // That packet can already hold the LSN in the transmit pipeline when the port takes the NAK.
+  if (RETRY_EN && nak && lsn == snd_next_lsn[s]) begin
+    unseen_req[s] = 1'b1;
+    unseen_lsn[s] = lsn;
+  end
   if (n == 0) begin
     if (lsn != snd_next_lsn[s]) begin
       fail($sformatf("port %0d took %s_LSN %0d with nothing outstanding, next LSN %0d", s,
@@ -309,15 +317,144 @@ function automatic void ctl_arrived(int r, ctl_t c);
   end
 endfunction
 
-// Data packet seen on the wire from side s, before the channel
-function automatic void wire_data(int s, bit [BEAT_W-1:0] beats[$], int bytes[$], longint first);
+// First beat of a data packet on the wire from side s
+// The window takes a new packet here, because the port holds it outstanding from its first
+// beat and an ACK or NAK can arrive while its other beats are still on the wire.
+function automatic void wire_start(int s, bit [BEAT_W-1:0] d);
+  bit [63:0] h = d[63:0];
+  int id = int'(d[95:64]);
+  longint key = key_of(s, id);
+  longint first = cycle;
+  pkt_info_t info;
+  int idx;
+  wire_new[s] = 1'b0;
+
+  // Unknown packets are reported at their last beat
+  if (d[103:96] != 8'(s) || !pkts.exists(key)) return;
+  info = pkts[key];
+
+  // First transmission: next LSN, in commit order
+  if (!info.transmitted || info.session != snd_session[s]) begin
+    if (RETRY_EN && int'(h[31:20]) != snd_next_lsn[s]) begin
+      fail($sformatf("port %0d gave new packet %0d LSN %0d, expected %0d", s, id, h[31:20],
+                     snd_next_lsn[s]));
+    end
+    if (id <= last_new_id[s]) fail($sformatf("port %0d sent packet %0d after packet %0d", s, id, last_new_id[s]));
+    for (int k = last_new_id[s] + 1; k < id; k++) begin
+      if (pkts[key_of(s, k)].commit_cycle >= restart_cycle[s])
+        fail($sformatf("port %0d skipped committed packet %0d without a restart", s, k));
+    end
+    last_new_id[s] = id;
+    wire_new[s] = 1'b1;
+    if (RETRY_EN) begin
+      int u;
+      u = first_unreleased(s);
+      if (in_pass[s]) begin
+        for (int i = u; i < win[s].size(); i++) begin
+          if (lsn_dist(win[s][i].lsn, last_replay_lsn[s]) >= LSN_MOD / 2) begin
+            fail($sformatf("port %0d sent new packet %0d before replaying LSN %0d of its pass", s,
+                           id, win[s][i].lsn));
+            break;
+          end
+        end
+      end
+      if (req_pending[s] && u < win[s].size() && first - req_cycle[s] > LAG + replay_lag) begin
+        fail($sformatf("port %0d sent new packet %0d %0d cycles after a replay request", s, id,
+                       first - req_cycle[s]));
+        req_pending[s] = 1'b0;
+      end
+      if (u == win[s].size()) timer_base[s] = cycle;
+      if (unseen_req[s] && int'(h[31:20]) != unseen_lsn[s]) unseen_req[s] = 1'b0;
+    end
+    in_pass[s] = 1'b0;
+    spare_req[s] = 1'b0;
+    info.transmitted = 1'b1;
+    info.lsn = int'(h[31:20]);
+    info.session = snd_session[s];
+    pkts[key] = info;
+    if (RETRY_EN) begin
+      win_t w;
+      w.id = id;
+      w.lsn = info.lsn;
+      w.beats = info.sent_beats;
+      w.released = 0;
+      win[s].push_back(w);
+      snd_next_lsn[s] = lsn_add(snd_next_lsn[s], 1);
+      if (snd_next_lsn[s] == 0) wraps[s]++;
+    end
+    sent_blocks[s][info.vl] = (sent_blocks[s][info.vl] + blocks_of(info.len)) % LSN_MOD;
+    return;
+  end
+
+  // Replay: go-back-N from the oldest outstanding packet
+  replays[s]++;
+  if (!RETRY_EN) begin
+    fail($sformatf("port %0d sent packet %0d twice without retry", s, id));
+    return;
+  end
+  if (int'(h[31:20]) != info.lsn) begin
+    fail($sformatf("port %0d replayed packet %0d with LSN %0d, first sent as %0d", s, id, h[31:20],
+                   info.lsn));
+  end
+  idx = win_find(s, id);
+  if (idx < 0) begin
+    fail($sformatf("port %0d replayed packet %0d, LSN %0d, which is not outstanding", s, id, info.lsn));
+    return;
+  end
+  begin
+    bit start_ok;
+    bit cont;
+    bit timeout_ok;
+    bit unseen;
+    longint base;
+    start_ok = 1'b1;
+    cont = in_pass[s] && info.lsn == lsn_add(last_replay_lsn[s], 1);
+    base = (timer_base[s] > last_timeout_pass[s]) ? timer_base[s] : last_timeout_pass[s];
+    timeout_ok = (first - base) >= longint'(cfg.replay_timeout) - LAG;
+    unseen = unseen_req[s] && info.lsn == unseen_lsn[s];
+    for (int i = 0; i < idx; i++) if (win[s][i].released == 0) start_ok = 1'b0;
+    if (win[s][idx].released != 0 && first - win[s][idx].released > 2 * LAG + MAX_PKT_BEATS) start_ok = 1'b0;
+    // A continuation that is also the oldest outstanding packet may be the
+    // restart that a pending request asked for, or not, so one spare restart
+    // is allowed until the next new packet.
+    if (cont && start_ok && req_pending[s]) begin
+      spare_req[s] = 1'b1;
+      req_pending[s] = 1'b0;
+    end else if (start_ok && !cont && (req_pending[s] || spare_req[s] || unseen || timeout_ok
+                                        || first - last_req[s] <= 2 * LAG + MAX_PKT_BEATS)) begin
+      passes[s]++;
+      if (!req_pending[s] && !spare_req[s] && !unseen) begin
+        timeout_passes[s]++;
+        last_timeout_pass[s] = first;
+      end
+      spare_req[s] = 1'b0;
+      req_pending[s] = 1'b0;
+      last_pass_start[s] = first;
+      late_reported[s] = 1'b0;
+    end else if (cont) begin
+      if (req_pending[s] && first - req_cycle[s] > LAG + replay_lag && start_ok == 1'b0) begin
+        fail($sformatf("port %0d continued its pass %0d cycles after a replay request", s,
+                       first - req_cycle[s]));
+      end
+    end else begin
+      fail($sformatf("port %0d replayed LSN %0d out of go-back-N order (pass %0b after LSN %0d, request %0b, oldest outstanding LSN %0d)",
+                     s, info.lsn, in_pass[s], last_replay_lsn[s], req_pending[s],
+                     win[s][first_unreleased(s) < win[s].size() ? first_unreleased(s) : 0].lsn));
+    end
+  end
+  unseen_req[s] = 1'b0;
+  in_pass[s] = 1'b1;
+  last_replay_lsn[s] = info.lsn;
+endfunction
+
+// Whole data packet seen on the wire from side s, before the channel
+function automatic void wire_data(int s, bit [BEAT_W-1:0] beats[$], int bytes[$]);
   bit [63:0] h = beats[0][63:0];
   int id = int'(beats[0][95:64]);
   int n = beats.size();
   longint key = key_of(s, id);
   pkt_info_t info;
   bit [31:0] crc, got;
-  int idx;
   if (beats[0][103:96] != 8'(s) || !pkts.exists(key)) begin
     fail($sformatf("port %0d sent an unknown data packet, header %h", s, h));
     return;
@@ -326,6 +463,16 @@ function automatic void wire_data(int s, bit [BEAT_W-1:0] beats[$], int bytes[$]
 
   // Data of a new session follows the first control beat of ACTIVE
   if (need_active_beat[s]) fail($sformatf("port %0d sent packet %0d after INIT beats and before an ACTIVE beat", s, id));
+
+  // Count a first transmission once it is whole on the wire
+  // A packet cut short gives back the room of its unsent beats then.
+  if (wire_new[s]) begin
+    new_sent[s]++;
+    if (RETRY_EN && info.sent_beats < info.beats) begin
+      outstanding_beats[s] -= info.beats - info.sent_beats;
+      room_event[s] = cycle;
+    end
+  end
 
   // Header, length and payload as staged
   if (h[0] != 1'b0 || int'(h[4:1]) != info.vl || int'(h[19:9]) != info.len || int'(h[8:5]) != id % 16
@@ -356,120 +503,6 @@ function automatic void wire_data(int s, bit [BEAT_W-1:0] beats[$], int bytes[$]
     fail($sformatf("port %0d sent packet %0d with CRC %h, expected %h (stomp %0b)", s, id, got,
                    info.stomp ? crc ^ CRC_STOMP : crc, info.stomp));
   end
-
-  // First transmission: next LSN, in commit order
-  if (!info.transmitted || info.session != snd_session[s]) begin
-    if (RETRY_EN && int'(h[31:20]) != snd_next_lsn[s]) begin
-      fail($sformatf("port %0d gave new packet %0d LSN %0d, expected %0d", s, id, h[31:20],
-                     snd_next_lsn[s]));
-    end
-    if (id <= last_new_id[s]) fail($sformatf("port %0d sent packet %0d after packet %0d", s, id, last_new_id[s]));
-    for (int k = last_new_id[s] + 1; k < id; k++) begin
-      if (pkts[key_of(s, k)].commit_cycle >= restart_cycle[s])
-        fail($sformatf("port %0d skipped committed packet %0d without a restart", s, k));
-    end
-    last_new_id[s] = id;
-    if (RETRY_EN) begin
-      int u;
-      u = first_unreleased(s);
-      if (in_pass[s]) begin
-        for (int i = u; i < win[s].size(); i++) begin
-          if (lsn_dist(win[s][i].lsn, last_replay_lsn[s]) >= LSN_MOD / 2) begin
-            fail($sformatf("port %0d sent new packet %0d before replaying LSN %0d of its pass", s,
-                           id, win[s][i].lsn));
-            break;
-          end
-        end
-      end
-      if (req_pending[s] && u < win[s].size() && first - req_cycle[s] > LAG + replay_lag) begin
-        fail($sformatf("port %0d sent new packet %0d %0d cycles after a replay request", s, id,
-                       first - req_cycle[s]));
-        req_pending[s] = 1'b0;
-      end
-      if (u == win[s].size()) timer_base[s] = cycle;
-    end
-    in_pass[s] = 1'b0;
-    spare_req[s] = 1'b0;
-    info.transmitted = 1'b1;
-    info.lsn = int'(h[31:20]);
-    info.session = snd_session[s];
-    pkts[key] = info;
-    if (RETRY_EN) begin
-      win_t w;
-      w.id = id;
-      w.lsn = info.lsn;
-      w.beats = info.sent_beats;
-      w.released = 0;
-      win[s].push_back(w);
-      // A packet cut short gives back the room of its unsent beats once sent
-      if (info.sent_beats < info.beats) begin
-        outstanding_beats[s] -= info.beats - info.sent_beats;
-        room_event[s] = cycle;
-      end
-      snd_next_lsn[s] = lsn_add(snd_next_lsn[s], 1);
-      if (snd_next_lsn[s] == 0) wraps[s]++;
-    end
-    sent_blocks[s][info.vl] = (sent_blocks[s][info.vl] + blocks_of(info.len)) % LSN_MOD;
-    new_sent[s]++;
-    return;
-  end
-
-  // Replay: go-back-N from the oldest outstanding packet
-  replays[s]++;
-  if (!RETRY_EN) begin
-    fail($sformatf("port %0d sent packet %0d twice without retry", s, id));
-    return;
-  end
-  if (int'(h[31:20]) != info.lsn) begin
-    fail($sformatf("port %0d replayed packet %0d with LSN %0d, first sent as %0d", s, id, h[31:20],
-                   info.lsn));
-  end
-  idx = win_find(s, id);
-  if (idx < 0) begin
-    fail($sformatf("port %0d replayed packet %0d, LSN %0d, which is not outstanding", s, id, info.lsn));
-    return;
-  end
-  begin
-    bit start_ok;
-    bit cont;
-    bit timeout_ok;
-    longint base;
-    start_ok = 1'b1;
-    cont = in_pass[s] && info.lsn == lsn_add(last_replay_lsn[s], 1);
-    base = (timer_base[s] > last_timeout_pass[s]) ? timer_base[s] : last_timeout_pass[s];
-    timeout_ok = (first - base) >= longint'(cfg.replay_timeout) - LAG;
-    for (int i = 0; i < idx; i++) if (win[s][i].released == 0) start_ok = 1'b0;
-    if (win[s][idx].released != 0 && first - win[s][idx].released > 2 * LAG + MAX_PKT_BEATS) start_ok = 1'b0;
-    // A continuation that is also the oldest outstanding packet may be the
-    // restart that a pending request asked for, or not, so one spare restart
-    // is allowed until the next new packet.
-    if (cont && start_ok && req_pending[s]) begin
-      spare_req[s] = 1'b1;
-      req_pending[s] = 1'b0;
-    end else if (start_ok && !cont && (req_pending[s] || spare_req[s] || timeout_ok
-                                        || first - last_req[s] <= 2 * LAG + MAX_PKT_BEATS)) begin
-      passes[s]++;
-      if (!req_pending[s] && !spare_req[s]) begin
-        timeout_passes[s]++;
-        last_timeout_pass[s] = first;
-      end
-      spare_req[s] = 1'b0;
-      req_pending[s] = 1'b0;
-      last_pass_start[s] = first;
-      late_reported[s] = 1'b0;
-    end else if (cont) begin
-      if (req_pending[s] && first - req_cycle[s] > LAG + replay_lag && start_ok == 1'b0) begin
-        fail($sformatf("port %0d continued its pass %0d cycles after a replay request", s,
-                       first - req_cycle[s]));
-      end
-    end else begin
-      fail($sformatf("port %0d replayed LSN %0d out of go-back-N order (pass %0b after LSN %0d, request %0b, oldest outstanding LSN %0d)",
-                     s, info.lsn, in_pass[s], last_replay_lsn[s], req_pending[s],
-                     win[s][first_unreleased(s) < win[s].size() ? first_unreleased(s) : 0].lsn));
-    end
-  end
-  in_pass[s] = 1'b1;
-  last_replay_lsn[s] = info.lsn;
 endfunction
 
 // Control beat seen on the wire from side s

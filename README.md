@@ -287,9 +287,11 @@ or a weakness found by reasoning or review. The tests named here are listed in
   cycles. `strand_masks` and `strand_four` measure the counting time by
   polling two input counters, so the figure can be late by one pass of two
   reads.
-- `link_pair` fails at Verilator seed 3 with "port 1 replayed LSN 1299 out of
-  go-back-N order", as it did on the previous release, not traced. CI runs
-  seed 1.
+- The link pair's model allows a replay pass for a NAK whose LSN no packet
+  has yet carried onto the wire, and cannot require one, because the packet
+  that takes that LSN may already wait in the transmit pipeline when the port
+  takes the NAK (found by reasoning). A NAK that arrives once the packet's
+  first beat is on the wire must be followed by its replay (`nak_on_wire`).
 - Seeds 2 and 3 were run on this release's final sources for the 20 8-port
   tests that its changes touch (`rewind_pair`, `held_reserve`, `rewind_storm`,
   `credit_backed`, `retry_errors`, `rx_errors`, `seq_after_write`,
