@@ -40,6 +40,16 @@ class tb_channel;
   // Replayed copies toward the switch given a CRC error, per mille
   int                       replay_crc_pm;
 
+  // One marked packet whose next replayed copies get a CRC error, and the
+  // cycles the switch takes the first and last beat of each of its copies
+  longint                   marked_id;
+  int                       marked_bad;
+  longint                   marked_first        [$];
+  longint                   marked_last         [$];
+
+  // Cycles the switch sent each NAK toward the host
+  longint                   nak_cycle           [$];
+
   // Switch output counts, and the cycles with nothing offered inside a data packet
   longint                   tx_beats;
   longint                   tx_data_beats;
@@ -83,6 +93,8 @@ class tb_channel;
     drop_naks_out = 0;
     drop_ctl_in = 1'b0;
     replay_crc_pm = 0;
+    marked_id = -1;
+    marked_bad = 0;
     tx_beats = 0;
     tx_gaps = 0;
     tx_in_packet = 1'b0;
@@ -181,6 +193,10 @@ class tb_channel;
     int nb = pkt.num_beats();
     beats.delete();
     if (!first && replay_crc_pm > 0 && $urandom_range(999, 0) < replay_crc_pm) fault = FAULT_CRC;
+    if (!first && longint'(pkt.id) == marked_id && marked_bad > 0) begin
+      fault = FAULT_CRC;
+      marked_bad--;
+    end
 
     // Rebuild the packet at another length with a good CRC
     // A giant and a length beat both add one beat beyond LEN.
@@ -284,6 +300,8 @@ class tb_channel;
       if (beat.start) driving_beats = 0;
       if (beat.valid) driving_beats++;
       if (beat.last && driving_id >= 0) sb.note_tail(driving_id[31:0], cycle + 1);
+      if (beat.start && driving_id == marked_id && marked_id >= 0) marked_first.push_back(cycle + 1);
+      if (beat.last && driving_id == marked_id && marked_id >= 0) marked_last.push_back(cycle + 1);
 
       // Keep the packet of the next beat, which a link drop can cut after its last beat was popped
       next_beat_id = driving_id;
@@ -330,6 +348,7 @@ class tb_channel;
       end
       if (beat.start && beat.last && beat.data[0] == KIND_CTL) begin
         ctl_t c = beat.data[CTL_OFFSET+:$bits(ctl_t)];
+        if (c.flags.nak_vld) nak_cycle.push_back(cycle);
         if (c.flags.nak_vld && drop_naks_out > 0) begin
           drop_naks_out--;
           tb_report::note($sformatf(

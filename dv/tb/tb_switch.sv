@@ -520,6 +520,10 @@ module tb_switch #(
         automatic tb_test_held_reserve t = new(name, env);
         test = t;
       end
+      "rewind_periodic", "rewind_periodic_held": begin
+        automatic tb_test_rewind_periodic t = new(name, env);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
     fork
