@@ -704,8 +704,8 @@ simulator unless it names Verilator.
    * - T1: rewinds back to back (a 33-beat bad packet, two 1-beat packets and a 33-beat one every 68 cycles, with a replay round trip under about 35 cycles) cost the freer one cycle a packet more than the cells written, so the dropped cells grow past the reserve after about 19 batches.
      - high
      - The freer takes the next packet in the cycle in which the last link of the one before returns, so a packet costs it no cycle beyond its cells, and dropped packets go ahead of ordinary work. The bound was worked again with the freer's stops: 36 + 68 + 5 = 109 cells within the 140 kept. An assertion reports a drop that finds too little of the reserve free.
-     - ``rewind_storm``; ``ibuf_retry`` (at most 48 of 140 cells lent at seed 1); the freer's rate measured once at 1.0 head a cycle over 1-beat discards (a run outside the repository)
-     - built; no directed test of the exact periodic case
+     - ``rewind_periodic_held`` (48 batches every 68 cycles on four inputs, a replay round trip of 13 cycles, 46 batches dropped whole with the outputs held); ``rewind_periodic`` (the same with the outputs running, where every bad copy is cut through); ``rewind_storm``; ``ibuf_retry`` (at most 48 of 140 cells lent at seed 1); the freer's rate measured once at 1.0 head a cycle over 1-beat discards (a run outside the repository)
+     - built; ``rewind_periodic`` and ``rewind_periodic_held`` pass on both builds at seeds 1 to 3
    * - T2: a packet already in the freer's ordinary queue (a lookup discard, or a window discard before its verdict) that is then dropped keeps its cells behind every ordinary head.
      - high
      - Lookup discards, the window's discards of packets that are bad or unjudged, and retired heads whose verdicts are still to come go into the urgent queue.

@@ -514,6 +514,28 @@ held_reserve         8     Four rounds on inputs 0 to 3. The partners of outputs
                            DISC_NO_CREDIT, the 4,160-byte packet and at least one
                            more of its VL must leave while the other VL is held,
                            and every packet leaves once the output gives credit.
+rewind_periodic      8     Inputs 0 to 3 each send a batch on the VL with the most  Batch period, replay round
+                           credit to outputs 4 to 7 over channels without delay: a  trip, bad copies counted
+                           4,160-byte packet with a CRC error, two 64-byte packets  and left stomped, control
+                           and a 4,160-byte one, back to back. With retry the bad   beats and limits seen
+                           packet's next 47 replays are damaged too, so the batch
+                           comes again every 68 cycles with a rewind in each, 48
+                           times, before a good replay. The outputs take every
+                           beat. Each batch must take 68 cycles (69 if the sender
+                           sent a control beat), each replay round trip must be
+                           under 35 cycles, no input may count DISC_NO_CREDIT, no
+                           limit may move back, each input counts 3 DISC_SEQ a
+                           batch and each bad copy once as DISC_BAD_PKT or left
+                           stomped, and every packet leaves once and in order.
+                           Once drained every input offers all the cells that back
+                           credit (740 with retry, 880 without). Without retry each
+                           batch is new packets, sent as credit allows, with no
+                           DISC_SEQ.
+rewind_periodic_held 8     As ``rewind_periodic``, with outputs 4 to 7 giving no    As above
+                           credit for the first 1,632 cycles (24 batches) and then
+                           holding ``i_tx_ready`` low for as long, so that the bad
+                           copies wait in their lane and the freer takes all four
+                           packets of each batch.
 recovery             32    Three inputs flood one output on four VLs with           Cycles from the drop to the
                            deterministic and adaptive packets, then its link        last count
                            drops. Its transmit side offers nothing, every packet
@@ -623,6 +645,40 @@ allows (the largest packet and one of its own packets over the window).
 sizes and with each flow spread over VLs 0 to N-1, to check the pacing where
 the switch can carry it, and such a run then fails its size check.
 The saturated throughput run lets the hosts send at the full beat rate.
+
+Rewinds back to back
+~~~~~~~~~~~~~~~~~~~~
+
+``rewind_periodic`` drives the design review's case T1 on its own. Each
+sender's channel has no delay in either direction, which is the least the
+channel allows, so the switch's NAK reaches the host while the last packet of
+the batch is still on the wire, and the host starts the replay at the next
+packet boundary. The test takes the round trip as the cycles from the switch
+taking the bad packet's last beat to the first edge at which it could take a
+replay started by the NAK. It was 13 cycles in every batch of both tests on
+the default build (``make top-rewind_periodic.default`` and ``make
+top-rewind_periodic_held.default``, seeds 1 to 3). The seed changes only the
+payloads, so every seed gives the same cycles. The senders send their own
+control beats every 4,096 cycles and time out a replay after 16,384 during the
+batches, which a partner's ``CTL_INTERVAL`` and ``REPLAY_TIMEOUT`` allow, so
+that no control beat or timeout lengthens a batch.
+
+With the outputs taking every beat, each bad copy is committed before its
+verdict and leaves stomped, so by the architecture the read engine frees the
+bad packet and the freer takes only the three behind it.
+``rewind_periodic_held`` holds the outputs, because the specification's rule
+that a sender within its credit never causes a drop holds whatever the outputs
+do. There the bad copies wait in their lanes, and 46 of the 48 are counted as
+DISC_BAD_PKT with the three packets behind them as DISC_SEQ, so the freer
+takes all four packets of those batches as in the review's case. The other two
+are committed when the outputs' credit returns and leave stomped once
+``i_tx_ready`` rises.
+
+The base build has no retry, so there is no rewind and no replay. The tests
+run there with their own expectations: every batch is four new packets sent
+as credit allows (a bad packet every 68 to 104 cycles with the outputs
+running, ``make top-rewind_periodic.base``), every bad packet is counted once as DISC_BAD_PKT or left stomped,
+nothing is counted as DISC_SEQ or DISC_NO_CREDIT, and the rest leave.
 
 Two switches
 ~~~~~~~~~~~~
