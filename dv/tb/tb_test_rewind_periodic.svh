@@ -17,8 +17,10 @@ class tb_test_rewind_periodic extends tb_test;
   localparam int POLL_PERIOD = 500;
   localparam int LOOP_LIMIT = 20000;
 
-  // Credit an empty input offers over its data VLs: the 896 cells that back
-  // credit, less the 140 kept with retry and the reset MGMT_CELLS
+  // Credit an input may offer on one VL with the reset RESERVED and
+  // SHARED_MAX, and over its data VLs: the 896 cells that back credit, less
+  // the 140 kept with retry and the reset MGMT_CELLS
+  localparam int VL_CELLS = 80 + 128;
   localparam int CREDIT_CELLS = 896;
   localparam int VERDICT_CELLS = 140;
   localparam int MGMT_CELLS = 16;
@@ -79,6 +81,31 @@ class tb_test_rewind_periodic extends tb_test;
       refused[p] = count;
     end
   endtask
+
+  // No input may offer credit that its cells do not back
+  function void check_offers();
+    int cells = CREDIT_CELLS - (env.retry_en ? VERDICT_CELLS : 0) - MGMT_CELLS;
+    foreach (env.host[p]) begin
+      foreach (env.host[p].offer_peak[v])
+      if (env.host[p].offer_peak[v] > VL_CELLS)
+        tb_report::fail($sformatf(
+                        "input %0d offered %0d blocks of credit on vl %0d, more than its %0d cells",
+                        p,
+                        env.host[p].offer_peak[v],
+                        v,
+                        VL_CELLS
+                        ));
+      if (env.host[p].offer_peak_sum > cells)
+        tb_report::fail($sformatf(
+                        "input %0d offered %0d blocks of credit over its data VLs, more than the %0d cells that back them",
+                        p,
+                        env.host[p].offer_peak_sum,
+                        cells
+                        ));
+    end
+    tb_report::note($sformatf("%s: input 0 offered at most %0d blocks of credit over its data VLs",
+                              name, env.host[0].offer_peak_sum));
+  endfunction
 
   // Pick the sender's VL with the most credit, which must take a whole batch
   function bit pick_vl(int p);
@@ -409,6 +436,7 @@ class tb_test_rewind_periodic extends tb_test;
     end
     env.drain();
     check_refusals();
+    check_offers();
     check_discards();
     check_empty();
     env.final_check();
