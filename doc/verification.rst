@@ -524,18 +524,20 @@ rewind_periodic      8     Inputs 0 to 3 each send a batch on the VL with the mo
                            beat. Each batch must take 68 cycles (69 if the sender
                            sent a control beat), each replay round trip must be
                            under 35 cycles, no input may count DISC_NO_CREDIT, no
-                           limit may move back, each input counts 3 DISC_SEQ a
-                           batch and each bad copy once as DISC_BAD_PKT or left
-                           stomped, and every packet leaves once and in order.
-                           Once drained every input offers all the cells that back
-                           credit (740 with retry, 880 without). Without retry each
-                           batch is new packets, sent as credit allows, with no
-                           DISC_SEQ.
+                           limit may move back, no input may offer more credit on a
+                           VL than its RESERVED and SHARED_MAX cells (208) or more
+                           over all VLs than the cells that back credit less
+                           MGMT_CELLS (740 with retry, 880 without), each input
+                           counts 3 DISC_SEQ a batch and each bad copy once as
+                           DISC_BAD_PKT or left stomped, and every packet leaves
+                           once and in order. Once drained every input offers all
+                           of those cells again. Without retry each batch is new
+                           packets, sent as credit allows, with no DISC_SEQ.
 rewind_periodic_held 8     As ``rewind_periodic``, with outputs 4 to 7 giving no    As above
                            credit for the first 1,632 cycles (24 batches) and then
-                           holding ``i_tx_ready`` low for as long, so that the bad
-                           copies wait in their lane and the freer takes all four
-                           packets of each batch.
+                           holding ``i_tx_ready`` low for as long, so that most bad
+                           copies wait in their lane and are dropped with the three
+                           packets behind them.
 recovery             32    Three inputs flood one output on four VLs with           Cycles from the drop to the
                            deterministic and adaptive packets, then its link        last count
                            drops. Its transmit side offers nothing, every packet

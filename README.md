@@ -260,17 +260,17 @@ or a weakness found by reasoning or review. The tests named here are listed in
   `rewind_periodic_held`). With the outputs running every bad copy is cut
   through, so only the held test gives the freer all four packets of a batch,
   in 46 of its 48 batches. The two tests judge the reserve by its effects
-  (refusals, discard counts, limits and the credit offered once empty) and not
-  by the cells it lends. With the reserve cut to 40 cells in a copy of the
-  RTL, the held test (`make top-rewind_periodic_held.default`) saw no refusal
-  and no limit move back, and failed on its discard counts (one packet at each
-  input counted as DISC_BAD_PKT where DISC_SEQ was due), on the RTL's reserve
-  assertions and on the credit offered when empty, which the smaller reserve
-  raises by 100 cells. With 70 cells only the RTL's assertions and the credit
-  offered when empty failed, so without the assertions a reserve too small for
-  this case shows only in the total it leaves for credit. A retired head whose
-  verdict is still to come, which goes to the freer's urgent queue, has no
-  directed test.
+  (refusals, discard counts, limits, and the credit offered during the run and
+  once empty) and not by the cells it lends. With the reserve cut to 40 cells
+  in a copy of the RTL, the held test (`make
+  top-rewind_periodic_held.default`) saw no refusal and no limit move back,
+  and failed on its discard counts (one packet at each input counted as
+  DISC_BAD_PKT where DISC_SEQ was due), on the RTL's reserve assertions and on
+  the credit offered, which the smaller reserve raises by 100 cells. With 70
+  cells only the RTL's assertions and the credit offered failed, so without
+  the assertions a reserve too small for this case shows only in the total it
+  leaves for credit. A retired head whose verdict is still to come, which goes
+  to the freer's urgent queue, has no directed test.
 - A window slot shown in the cycle in which the window takes its packet's bad
   verdict, or in the cycle before, can still commit, and the packet is then
   forwarded with a stomped CRC and not counted in DISC_BAD_PKT. The
