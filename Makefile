@@ -153,7 +153,7 @@ TIMED = /usr/bin/time -f '%U %S %e %M' -o $1
 RUN_TEST = scripts/run_test $(TEST_DIR) $(TIMEOUT)
 SUMMARY = SIM_ERROR_LINE='$(SIM_ERROR_LINE)' scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING) $(SIM)
 
-.PHONY: all ci lint test test-sim targets elab synth synth-unit mutants coverage model model-start check-tools clean FORCE
+.PHONY: all ci lint test test-sim targets elab synth synth-unit mutants coverage model model-start formal check-tools clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab mutants
@@ -347,6 +347,34 @@ model:
 # Run the start path model at 32 ports
 model-start:
 	python3 model/start/start_path.py
+
+# Run the formal proofs in dv/formal, FORMAL_JOBS at a time, then the summary
+# A proof is named by its file, or by file.task for a file with tasks.
+FORMAL_PROOFS := cmdq fifo.depth3 fifo.depth4 rr_arb.n3 rr_arb.n4
+FORMAL_DIR := build/formal
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 600
+
+formal:
+	@rm -f $(FORMAL_DIR)/*.result
+	@echo "running $(words $(FORMAL_PROOFS)) proofs, $(FORMAL_JOBS) at a time"
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_PROOFS:%=$(FORMAL_DIR)/%.result) || true
+	@scripts/proof_summary $(FORMAL_DIR) $(FORMAL_PROOFS)
+
+$(FORMAL_DIR)/%.result: $(FORMAL_DIR)/iw_pkg_cells4.sv FORCE
+	@scripts/run_proof $(FORMAL_DIR) $(FORMAL_TIMEOUT) $*
+
+# Copy the package with 4 cells of 2-bit index for the command queue
+# The queue takes its size from NUM_CELLS in the package, not from a parameter.
+# Its proof and its harness test read this copy.
+$(FORMAL_DIR)/iw_pkg_cells4.sv: rtl/iw_pkg.sv
+	@mkdir -p $(@D)
+	@sed -e 's/NUM_CELLS = 1024;/NUM_CELLS = 4;/' -e 's/CELL_W = 10;/CELL_W = 2;/' $< > $@.tmp
+	@grep -q 'NUM_CELLS = 4;' $@.tmp && grep -q 'CELL_W = 2;' $@.tmp || \
+	  { echo "$<: NUM_CELLS = 1024 or CELL_W = 10 not found"; rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+
+$(SIM_DIR)/unit-formal_cmdq/build.status: $(FORMAL_DIR)/iw_pkg_cells4.sv
 
 check-tools:
 	@for tool in verilator slang yosys yosys-abc $(TEAM_TOOLS); do \
