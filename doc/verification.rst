@@ -1235,6 +1235,96 @@ m37    Survives ``sw_alloc``, a known issue. The fault reads the credits of
        and not the order of service. ``sw_alloc`` has no check of that order.
 =====  ==========================================================================
 
+Formal proofs
+-------------
+
+``make formal`` runs the proofs in ``dv/formal`` with SymbiYosys, two at a
+time (``FORMAL_JOBS``), prints each result as it finishes and ends with a line
+``N passed, N failed``. A proof counts only when the prover finishes with a
+pass. A counterexample, an error, an undecided proof or a time-out
+(``FORMAL_TIMEOUT``, 600 s) fails the target, and a failed proof names its
+trace (``build/formal/<proof>/engine_0/trace.vcd``). The target is not part
+of CI.
+
+Each proof reads a harness, ``formal_<unit>``, which holds the unit and the
+registered history that the properties need, and a checker,
+``formal_<unit>_checks``, which holds the assumptions on the unit's inputs
+and the properties. Every property is a clocked assertion of one expression,
+so the prover and both simulators read the same text. The prover reads the
+unit with its own assertions left out, because Yosys does not take their
+implications. The unit tests ``formal_cmdq``, ``formal_fifo`` and
+``formal_rr_arb`` run each harness for 20,000 cycles of random stimulus within
+the assumptions, with a reset every 200 to 1,000 cycles, in both simulators
+as part of ``make test``. There the unit's own assertions run too, and the
+assumptions are checked as assertions.
+
+Order and loss are proved with a followed token. The harness takes a tag,
+which is assumed to be pushed at most once after each reset, and counts the
+entries pushed ahead of it that are still held. The tag must be popped
+exactly when that count is zero, and must not be offered at any other time.
+The tag is free, so this holds for every entry: nothing is lost, duplicated
+or reordered.
+
+================  ==========================================  ===============  =========  ==================
+Unit              Properties                                  Size             Engine     Result
+================  ==========================================  ===============  =========  ==================
+``iw_ibuf_cmdq``  ``a_token_in_order``, ``a_token_alone``     ``NUM_CELLS``    abc pdr    proved, unbounded,
+                  (order, nothing lost or duplicated),        4, ``CELL_W``               22 to 32 s
+                  ``a_slots_kept``, ``a_fetch_room``,         2
+                  ``a_held_count`` (no overflow, every head
+                  held is counted), ``a_code_clean`` (no
+                  check bit event), ``a_offer_bound`` (a
+                  held head is offered within 2 cycles)
+``iw_fifo``       ``a_token_in_order``, ``a_token_alone``,    ``DEPTH`` 3 and  abc pdr    proved, unbounded,
+                  ``a_count_held``, ``a_empty_count``,        4, ``WIDTH`` 3              4 s and 7 s
+                  ``a_full_count`` (count, empty and full
+                  match the words held)
+``iw_rr_arb``     ``a_grant_onehot``, ``a_grant_requested``,  ``N`` 3 and 4    abc pdr    proved, unbounded,
+                  ``a_grant_when_requested``,                                             1 s each
+                  ``a_grant_index``, ``a_wait_bound`` (a
+                  requester that keeps requesting is granted
+                  within N-1 grants that others take with
+                  ``i_update``)
+================  ==========================================  ===============  =========  ==================
+
+The results and times are those of ``make formal``, whose five proofs took
+32 s in all on two cores.
+
+The assumptions are the units' own rules of use. A reset is asserted in the
+first cycle. The command queue is popped only while it offers a head, and it
+holds at most ``NUM_CELLS`` heads, because each names a packet that holds
+cells. The FIFO is popped only while not empty and pushed while full only
+with a pop. The tag is never pushed on both ports of the queue at once.
+
+The command queue takes its size from ``NUM_CELLS`` and ``CELL_W`` in the
+package, not from a parameter. ``make formal`` writes a copy of the package
+with 4 cells of 2-bit index to ``build/formal/iw_pkg_cells4.sv``, and the
+proof and ``formal_cmdq`` read it. At that size each of the two RAMs holds two
+slots, and the output FIFO of three entries fills while a fetch is in flight.
+The same proof at 8 cells was stopped undecided after 4 minutes.
+
+Each proof was shown to fail on a copy of the sources with one planted fault,
+with a trace, and each fault also failed the harness's unit test in both
+simulators:
+
+========================================  ================  ======================
+Fault                                     Proof             Failed property
+========================================  ================  ======================
+Arbiter pointer stays on the grant        ``rr_arb.n4``     ``a_wait_bound``
+Arbiter grants every picked request       ``rr_arb.n4``     ``a_grant_onehot``
+FIFO read pointer wraps to 1              ``fifo.depth3``   ``a_token_in_order``
+FIFO full one entry early                 ``fifo.depth4``   ``a_full_count``
+Queue puts port 1 ahead of port 0         ``cmdq``          ``a_token_alone``
+Queue fetches into a full output FIFO     ``cmdq``          ``a_fetch_room``
+Queue read slot never advances            ``cmdq``          ``a_token_in_order``
+========================================  ================  ======================
+
+These are not proved: the output staging FIFO (``iw_stage``), whose beats
+and check words take their widths from the package; the ordering window's
+lane (``iw_order_lane``), whose harness would need its descriptors, commits,
+discards and time base; and the freer's choice between its urgent and
+ordinary queues.
+
 Limits
 ------
 
