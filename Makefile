@@ -350,7 +350,7 @@ model-start:
 
 # Run the formal proofs in dv/formal, FORMAL_JOBS at a time, then the summary
 # A proof is named by its file, or by file.task for a file with tasks.
-FORMAL_PROOFS := cmdq fifo.depth3 fifo.depth4 rr_arb.n3 rr_arb.n4
+FORMAL_PROOFS := cmdq fifo.depth3 fifo.depth4 rr_arb.n3 rr_arb.n4 stage.depth4
 FORMAL_DIR := build/formal
 FORMAL_JOBS ?= 2
 FORMAL_TIMEOUT ?= 600
@@ -361,12 +361,13 @@ formal:
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_PROOFS:%=$(FORMAL_DIR)/%.result) || true
 	@scripts/proof_summary $(FORMAL_DIR) $(FORMAL_PROOFS)
 
-$(FORMAL_DIR)/%.result: $(FORMAL_DIR)/iw_pkg_cells4.sv FORCE
+$(FORMAL_DIR)/%.result: $(FORMAL_DIR)/iw_pkg_cells4.sv $(FORMAL_DIR)/iw_pkg_beat64.sv FORCE
 	@scripts/run_proof $(FORMAL_DIR) $(FORMAL_TIMEOUT) $*
 
-# Copy the package with 4 cells of 2-bit index for the command queue
-# The queue takes its size from NUM_CELLS in the package, not from a parameter.
-# Its proof and its harness test read this copy.
+# Copy the package with smaller sizes, and fail if a size is not found
+# The command queue takes its size from NUM_CELLS and CELL_W, and the staging
+# FIFO its beat from BEAT_W, none of them parameters. Their proofs and harness
+# tests read these copies.
 $(FORMAL_DIR)/iw_pkg_cells4.sv: rtl/iw_pkg.sv
 	@mkdir -p $(@D)
 	@sed -e 's/NUM_CELLS = 1024;/NUM_CELLS = 4;/' -e 's/CELL_W = 10;/CELL_W = 2;/' $< > $@.tmp
@@ -374,7 +375,14 @@ $(FORMAL_DIR)/iw_pkg_cells4.sv: rtl/iw_pkg.sv
 	  { echo "$<: NUM_CELLS = 1024 or CELL_W = 10 not found"; rm -f $@.tmp; exit 1; }
 	@mv $@.tmp $@
 
+$(FORMAL_DIR)/iw_pkg_beat64.sv: rtl/iw_pkg.sv
+	@mkdir -p $(@D)
+	@sed -e 's/BEAT_W = 1024;/BEAT_W = 64;/' $< > $@.tmp
+	@grep -q 'BEAT_W = 64;' $@.tmp || { echo "$<: BEAT_W = 1024 not found"; rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+
 $(SIM_DIR)/unit-formal_cmdq/build.status: $(FORMAL_DIR)/iw_pkg_cells4.sv
+$(SIM_DIR)/unit-formal_stage/build.status: $(FORMAL_DIR)/iw_pkg_beat64.sv
 
 check-tools:
 	@for tool in verilator slang yosys yosys-abc $(TEAM_TOOLS); do \
