@@ -1252,10 +1252,10 @@ registered history that the properties need, and a checker,
 and the properties. Every property is a clocked assertion of one expression,
 so the prover and both simulators read the same text. The prover reads the
 unit with its own assertions left out, because Yosys does not take their
-implications. The unit tests ``formal_cmdq``, ``formal_fifo`` and
-``formal_rr_arb`` run each harness for 20,000 cycles of random stimulus within
-the assumptions, with a reset every 200 to 1,000 cycles, in both simulators
-as part of ``make test``. There the unit's own assertions run too, and the
+implications. The unit tests ``formal_cmdq``, ``formal_fifo``,
+``formal_rr_arb`` and ``formal_stage`` run each harness for 20,000 cycles of
+random stimulus within the assumptions, with a reset every 200 to 1,000
+cycles, in both simulators as part of ``make test``. There the unit's own assertions run too, and the
 assumptions are checked as assertions.
 
 Order and loss are proved with a followed token. The harness takes a tag,
@@ -1276,25 +1276,35 @@ Unit              Properties                                  Size             E
                   check bit event), ``a_offer_bound`` (a
                   held head is offered within 2 cycles)
 ``iw_fifo``       ``a_token_in_order``, ``a_token_alone``,    ``DEPTH`` 3 and  abc pdr    proved, unbounded,
-                  ``a_count_held``, ``a_empty_count``,        4, ``WIDTH`` 3              4 s and 7 s
+                  ``a_count_held``, ``a_empty_count``,        4, ``WIDTH`` 3              2 to 4 s and 6 to 8 s
                   ``a_full_count`` (count, empty and full
                   match the words held)
 ``iw_rr_arb``     ``a_grant_onehot``, ``a_grant_requested``,  ``N`` 3 and 4    abc pdr    proved, unbounded,
-                  ``a_grant_when_requested``,                                             1 s each
+                  ``a_grant_when_requested``,                                             under 2 s each
                   ``a_grant_index``, ``a_wait_bound`` (a
                   requester that keeps requesting is granted
                   within N-1 grants that others take with
                   ``i_update``)
+``iw_stage``      ``a_token_in_order``, ``a_token_alone``     ``DEPTH`` 4,     smtbmc     bounded, depth 12,
+                  (order past the RAM and its bypass),        ``BEAT_W`` 64    yices      8 to 13 s
+                  ``a_occ_held`` (``o_occ`` counts the beats
+                  held), ``a_code_clean``, ``a_offer_bound``
+                  (a held beat is offered within 2 cycles)
 ================  ==========================================  ===============  =========  ==================
 
-The results and times are those of ``make formal``, whose five proofs took
-32 s in all on two cores.
+The results and times are those of ``make formal``. Its last run, of all
+six proofs, took 29 s on two cores. A bounded proof finds every failure within its
+depth in cycles from reset, and none past it.
 
 The assumptions are the units' own rules of use. A reset is asserted in the
 first cycle. The command queue is popped only while it offers a head, and it
 holds at most ``NUM_CELLS`` heads, because each names a packet that holds
-cells. The FIFO is popped only while not empty and pushed while full only
-with a pop. The tag is never pushed on both ports of the queue at once.
+cells, and the tag is never pushed on both of its ports at once. The FIFO is
+popped only while not empty and pushed while full only with a pop. The
+staging FIFO is popped only while it offers a beat and holds at most
+``DEPTH`` beats, because the allocator admits a beat only with room for it.
+Its beats carry a free word in their low 3 bits and zeros above, with a free
+sideband.
 
 The command queue takes its size from ``NUM_CELLS`` and ``CELL_W`` in the
 package, not from a parameter. ``make formal`` writes a copy of the package
@@ -1303,9 +1313,18 @@ proof and ``formal_cmdq`` read it. At that size each of the two RAMs holds two
 slots, and the output FIFO of three entries fills while a fetch is in flight.
 The same proof at 8 cells was stopped undecided after 4 minutes.
 
+The staging FIFO takes its beat width from ``BEAT_W`` in the package, and at
+1,024 bits its RAM goes to memory macros. ``make formal`` writes a copy of the
+package with 64-bit beats (one check word) to ``build/formal/iw_pkg_beat64.sv``
+for its proof and for ``formal_stage``. At ``DEPTH`` 4 the head holds three
+beats and the fourth goes through the RAM, so a beat can meet a RAM that
+still holds an older one. ABC's pdr did not decide this proof in 7 minutes,
+so it is bounded. A longer bounded run found no failure up to step 14 and was
+stopped while solving step 15.
+
 Each proof was shown to fail on a copy of the sources with one planted fault,
-with a trace, and each fault also failed the harness's unit test in both
-simulators:
+with a trace. Each fault also failed the harness's unit test in both
+simulators, at the checker's assertion or at the unit's own:
 
 ========================================  ================  ======================
 Fault                                     Proof             Failed property
@@ -1317,12 +1336,13 @@ FIFO full one entry early                 ``fifo.depth4``   ``a_full_count``
 Queue puts port 1 ahead of port 0         ``cmdq``          ``a_token_alone``
 Queue fetches into a full output FIFO     ``cmdq``          ``a_fetch_room``
 Queue read slot never advances            ``cmdq``          ``a_token_in_order``
+Staging beat bypasses an occupied RAM     ``stage.depth4``  ``a_token_in_order``
 ========================================  ================  ======================
 
-These are not proved: the output staging FIFO (``iw_stage``), whose beats
-and check words take their widths from the package; the ordering window's
-lane (``iw_order_lane``), whose harness would need its descriptors, commits,
-discards and time base; and the freer's choice between its urgent and
+These are not proved: the staging FIFO past depth 12 and at full beat
+width, its handling of check bit errors, the ordering window's lane
+(``iw_order_lane``), whose harness would need its descriptors, commits,
+discards and time base, and the freer's choice between its urgent and
 ordinary queues.
 
 Limits

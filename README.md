@@ -140,7 +140,7 @@ Other targets, outside CI:
 | `make coverage` | Line and branch coverage in Verilator over the unit tests and the 8-port top-level tests, per RTL file |
 | `make synth`, `make synth-unit UNIT=<module>` | Synthesis of the switch unit by unit, or of one unit |
 | `make model`, `make model-start` | The link protocol models, and the cycle-level start path model of scheduled starts at 32 ports |
-| `make formal` | The formal proofs of the input buffer's command queue, the FIFO and the round-robin arbiter at small sizes, two at a time, each result printed as it finishes (Iwate-SW verification, "Formal proofs") |
+| `make formal` | The formal proofs of the input buffer's command queue, the FIFO, the round-robin arbiter and the staging FIFO at small sizes, two at a time, each result printed as it finishes (Iwate-SW verification, "Formal proofs") |
 
 ## Measured results
 
@@ -333,9 +333,9 @@ or a weakness found by reasoning or review. The tests named here are listed in
   run over the top-level tests.
 - Formal proofs (`make formal`, not in CI) cover only the input buffer's
   command queue at 4 cells (a run at 8 cells was stopped undecided after 4
-  minutes), the FIFO and the round-robin arbiter. The output staging FIFO,
-  the ordering window's lane and the freer's choice between its two queues
-  are not proved.
+  minutes), the FIFO, the round-robin arbiter, and the output staging FIFO
+  at depth 4 with 64-bit beats, bounded at 12 cycles. The ordering window's
+  lane and the freer's choice between its two queues are not proved.
 - The memory macros' simulation models assume that a read output holds until
   the next read and that a read of the word being written returns the old
   word.
