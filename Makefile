@@ -365,21 +365,21 @@ $(FORMAL_DIR)/%.result: $(FORMAL_DIR)/iw_pkg_cells4.sv $(FORMAL_DIR)/iw_pkg_beat
 	@scripts/run_proof $(FORMAL_DIR) $(FORMAL_TIMEOUT) $*
 
 # Copy the package with smaller sizes, and fail if a size is not found
+# Each copy is written under its own name and then moved, because the two
+# simulators' test runs can ask for it at once.
 # The command queue takes its size from NUM_CELLS and CELL_W, and the staging
 # FIFO its beat from BEAT_W, none of them parameters. Their proofs and harness
 # tests read these copies.
 $(FORMAL_DIR)/iw_pkg_cells4.sv: rtl/iw_pkg.sv
 	@mkdir -p $(@D)
-	@sed -e 's/NUM_CELLS = 1024;/NUM_CELLS = 4;/' -e 's/CELL_W = 10;/CELL_W = 2;/' $< > $@.tmp
-	@grep -q 'NUM_CELLS = 4;' $@.tmp && grep -q 'CELL_W = 2;' $@.tmp || \
-	  { echo "$<: NUM_CELLS = 1024 or CELL_W = 10 not found"; rm -f $@.tmp; exit 1; }
-	@mv $@.tmp $@
+	@tmp=$@.$$$$; sed -e 's/NUM_CELLS = 1024;/NUM_CELLS = 4;/' -e 's/CELL_W = 10;/CELL_W = 2;/' $< > $$tmp; \
+	grep -q 'NUM_CELLS = 4;' $$tmp && grep -q 'CELL_W = 2;' $$tmp && mv $$tmp $@ || \
+	  { echo "$<: NUM_CELLS = 1024 or CELL_W = 10 not found"; rm -f $$tmp; exit 1; }
 
 $(FORMAL_DIR)/iw_pkg_beat64.sv: rtl/iw_pkg.sv
 	@mkdir -p $(@D)
-	@sed -e 's/BEAT_W = 1024;/BEAT_W = 64;/' $< > $@.tmp
-	@grep -q 'BEAT_W = 64;' $@.tmp || { echo "$<: BEAT_W = 1024 not found"; rm -f $@.tmp; exit 1; }
-	@mv $@.tmp $@
+	@tmp=$@.$$$$; sed -e 's/BEAT_W = 1024;/BEAT_W = 64;/' $< > $$tmp; \
+	grep -q 'BEAT_W = 64;' $$tmp && mv $$tmp $@ || { echo "$<: BEAT_W = 1024 not found"; rm -f $$tmp; exit 1; }
 
 $(SIM_DIR)/unit-formal_cmdq/build.status: $(FORMAL_DIR)/iw_pkg_cells4.sv
 $(SIM_DIR)/unit-formal_stage/build.status: $(FORMAL_DIR)/iw_pkg_beat64.sv
