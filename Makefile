@@ -180,7 +180,7 @@ run_memory = $(if $(filter verilator,$(SIM)),0,$(if $(filter $(LARGE_TESTS),$(ca
 RUN_TEST = scripts/run_test $(TEST_DIR) $(TIMEOUT)
 SUMMARY = SIM_ERROR_LINE='$(SIM_ERROR_LINE)' scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING) $(SIM)
 
-.PHONY: all ci lint test test-sim targets elab synth synth-unit mutants coverage model model-start check-tools clean FORCE
+.PHONY: all ci lint test test-sim targets elab synth synth-unit mutants coverage model model-start formal check-tools clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab mutants
@@ -377,6 +377,42 @@ model:
 # Run the start path model at 32 ports
 model-start:
 	python3 model/start/start_path.py
+
+# Run the formal proofs in dv/formal, FORMAL_JOBS at a time, then the summary
+# A proof is named by its file, or by file.task for a file with tasks.
+FORMAL_PROOFS := cmdq fifo.depth3 fifo.depth4 rr_arb.n3 rr_arb.n4 stage.depth4
+FORMAL_DIR := build/formal
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 600
+
+formal:
+	@rm -f $(FORMAL_DIR)/*.result
+	@echo "running $(words $(FORMAL_PROOFS)) proofs, $(FORMAL_JOBS) at a time"
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_PROOFS:%=$(FORMAL_DIR)/%.result) || true
+	@scripts/proof_summary $(FORMAL_DIR) $(FORMAL_PROOFS)
+
+$(FORMAL_DIR)/%.result: $(FORMAL_DIR)/iw_pkg_cells4.sv $(FORMAL_DIR)/iw_pkg_beat64.sv FORCE
+	@scripts/run_proof $(FORMAL_DIR) $(FORMAL_TIMEOUT) $*
+
+# Copy the package with smaller sizes, and fail if a size is not found
+# Each copy is written under its own name and then moved, because the two
+# simulators' test runs can ask for it at once.
+# The command queue takes its size from NUM_CELLS and CELL_W, and the staging
+# FIFO its beat from BEAT_W, none of them parameters. Their proofs and harness
+# tests read these copies.
+$(FORMAL_DIR)/iw_pkg_cells4.sv: rtl/iw_pkg.sv
+	@mkdir -p $(@D)
+	@tmp=$@.$$$$; sed -e 's/NUM_CELLS = 1024;/NUM_CELLS = 4;/' -e 's/CELL_W = 10;/CELL_W = 2;/' $< > $$tmp; \
+	grep -q 'NUM_CELLS = 4;' $$tmp && grep -q 'CELL_W = 2;' $$tmp && mv $$tmp $@ || \
+	  { echo "$<: NUM_CELLS = 1024 or CELL_W = 10 not found"; rm -f $$tmp; exit 1; }
+
+$(FORMAL_DIR)/iw_pkg_beat64.sv: rtl/iw_pkg.sv
+	@mkdir -p $(@D)
+	@tmp=$@.$$$$; sed -e 's/BEAT_W = 1024;/BEAT_W = 64;/' $< > $$tmp; \
+	grep -q 'BEAT_W = 64;' $$tmp && mv $$tmp $@ || { echo "$<: BEAT_W = 1024 not found"; rm -f $$tmp; exit 1; }
+
+$(SIM_DIR)/unit-formal_cmdq/build.status: $(FORMAL_DIR)/iw_pkg_cells4.sv
+$(SIM_DIR)/unit-formal_stage/build.status: $(FORMAL_DIR)/iw_pkg_beat64.sv
 
 check-tools:
 	@for tool in verilator slang yosys yosys-abc $(TEAM_TOOLS); do \
