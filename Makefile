@@ -183,15 +183,15 @@ SUMMARY = SIM_ERROR_LINE='$(SIM_ERROR_LINE)' scripts/test_summary $(TEST_DIR) $(
 .PHONY: all ci lint test test-sim targets elab synth synth-unit mutants coverage model model-start formal check-tools clean FORCE
 .SECONDEXPANSION:
 
-all: lint test elab mutants
+all: lint test elab mutants formal
 
 # Run every step of CI from one pool of JOBS slots, then the totals of each simulator
 # Make starts the steps in the order listed whenever a slot is free. The team
 # simulator's tests come first, because they hold the longest runs and order
 # them longest first, then the mutant table, whose rows run one after another
-# in MUTANT_JOBS chains in its one slot, then each lint beside the tests,
-# Verilator's tests and elab.
-CI_STEPS := test-in-$(SIM) mutants $(BUILDS:%=lint-%) $(filter-out test-in-$(SIM),$(TEST_SIMS:%=test-in-%)) \
+# in MUTANT_JOBS chains in its one slot, then each lint beside the tests, the
+# formal proofs, Verilator's tests and elab.
+CI_STEPS := test-in-$(SIM) mutants $(BUILDS:%=lint-%) formal $(filter-out test-in-$(SIM),$(TEST_SIMS:%=test-in-%)) \
 	$(BUILDS:%=elab-%)
 
 ci:

@@ -746,11 +746,11 @@ What runs in CI
 ---------------
 
 ``.ci/run`` installs the packages it needs, checks the tools and runs
-``make -k ci``, which runs the steps of ``make lint test elab mutants`` from
+``make -k ci``, which runs the steps of ``make lint test elab mutants formal`` from
 one pool of job slots. Make starts the steps in the order they are listed
 whenever a slot is free: the team simulator's tests first, because they hold
-the longest runs, then the mutant table, each lint, Verilator's tests and each
-elab. Within each simulator the longest tests start first, so the lints and
+the longest runs, then the mutant table, each lint, the formal proofs,
+Verilator's tests and each elab. Within each simulator the longest tests start first, so the lints and
 the mutant table run beside the tests and not after them. The output of the
 steps is printed line by line as they run. The ``-k`` lets every step run and report
 even when an earlier one fails, and the run ends with the test totals of each
@@ -1311,8 +1311,8 @@ time (``FORMAL_JOBS``), prints each result as it finishes and ends with a line
 ``N passed, N failed``. A proof counts only when the prover finishes with a
 pass. A counterexample, an error, an undecided proof or a time-out
 (``FORMAL_TIMEOUT``, 600 s) fails the target, and a failed proof names its
-trace (``build/formal/<proof>/engine_0/trace.vcd``). The target is not part
-of CI.
+trace (``build/formal/<proof>/engine_0/trace.vcd``). CI runs the target as one
+of its steps.
 
 Each proof reads a harness, ``formal_<unit>``, which holds the unit and the
 registered history that the properties need, and a checker,

@@ -115,7 +115,7 @@ The test command is:
 make ci
 ```
 
-`make ci` runs `make lint test elab mutants` from one pool of job slots, the
+`make ci` runs `make lint test elab mutants formal` from one pool of job slots, the
 longest steps first, and ends with the totals of each simulator. `make lint`
 runs Verilator `-Wall` and slang on the default build and on the base build.
 `make test` runs both simulators at once from one pool of jobs. The team
@@ -350,7 +350,7 @@ or a weakness found by reasoning or review. The tests named here are listed in
   check.
 - Coverage has a target (`make coverage`) that is not in CI and has not been
   run over the top-level tests.
-- Formal proofs (`make formal`, not in CI) cover only the input buffer's
+- Formal proofs (`make formal`, in CI) cover only the input buffer's
   command queue at 4 cells (a run at 8 cells was stopped undecided after 4
   minutes), the FIFO, the round-robin arbiter, and the output staging FIFO
   at depth 4 with 64-bit beats, bounded at 12 cycles. The ordering window's
