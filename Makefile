@@ -162,19 +162,24 @@ ADMIT = scripts/admit
 
 # Estimates in GB, from the peaks measured in CI runs, rounded up
 # The 32-port, two-switch and allocator runs held 2.4 to 3.9 GB in the team
-# simulator, its 8-port runs 0.7 to 1.1 GB and Verilator's unit builds up to
-# 2.0 GB. Runs in Verilator, builds in the team simulator and the other unit
+# simulator, its 8-port runs 0.7 to 1.1 GB, Verilator's unit builds up to
+# 0.9 GB, its builds of the register and crossbar testbenches up to 2.0 GB and
+# of the 8-port switch about 2.5 GB. Runs in Verilator, builds in the team simulator and the other unit
 # runs hold under 0.7 GB and take no estimate. The target measurements take
 # the estimate of a 32-port run, although they were not measured. A time file
 # gives the peak of a step's largest process and not the sum over its
 # processes, so a Verilator build's parallel compiles can exceed its figure.
 MEM_LINT := 7
 MEM_ELAB := 1
-MEM_BUILD_verilator := 2.5
+MEM_BUILD_verilator := 1
+MEM_BUILD_LARGE_verilator := 3
+LARGE_BUILDS := regs xbar
 MEM_RUN_LARGE := 4
 MEM_RUN_TOP := 1.2
 LARGE_TESTS = $(TOP_TESTS_32) $(TARGET_TESTS_32) $(FABRIC_TESTS) $(TARGET_FABRIC_TESTS) $(LONG_UNITS)
 build_memory = $(or $(MEM_BUILD_$(SIM)),0)
+large_build_memory = $(or $(MEM_BUILD_LARGE_$(SIM)),0)
+unit_build_memory = $(if $(filter $(LARGE_BUILDS),$1),$(large_build_memory),$(build_memory))
 run_memory = $(if $(filter verilator,$(SIM)),0,$(if $(filter $(LARGE_TESTS),$(call test_of,$1)),$(MEM_RUN_LARGE),$(if $(call build_of,$1),$(MEM_RUN_TOP),0)))
 
 RUN_TEST = scripts/run_test $(TEST_DIR) $(TIMEOUT)
@@ -284,17 +289,17 @@ top-%:
 $(SIM_DIR)/unit-%/build.status: FORCE
 	@mkdir -p $(@D)
 	@echo "building tb_$*"
-	@$(ADMIT) $(build_memory) tb_$* $(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_$*,$(UNIT_DIR)/$*/files.f) > $(@D)/build.log 2>&1'; echo $$? > $@
+	@$(ADMIT) $(call unit_build_memory,$*) tb_$* $(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_$*,$(UNIT_DIR)/$*/files.f) > $(@D)/build.log 2>&1'; echo $$? > $@
 
 $(SIM_DIR)/switch-%/build.status: FORCE
 	@mkdir -p $(@D)
 	@echo "building tb_switch ($* build)"
-	@$(ADMIT) $(build_memory) tb_switch-$* $(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*)) > $(@D)/build.log 2>&1'; echo $$? > $@
+	@$(ADMIT) $(large_build_memory) tb_switch-$* $(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*)) > $(@D)/build.log 2>&1'; echo $$? > $@
 
 $(SIM_DIR)/switch32-%/build.status: FORCE
 	@mkdir -p $(@D)
 	@echo "building tb_switch ($* build, 32 ports)"
-	@$(ADMIT) $(build_memory) tb_switch32-$* $(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*) $(TOP_PARAMS_32)) > $(@D)/build.log 2>&1'; echo $$? > $@
+	@$(ADMIT) $(large_build_memory) tb_switch32-$* $(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_switch,$(MODEL_FILES) $(FILES_$*) $(TOP_TB_FILES),$(PARAMS_$*) $(TOP_PARAMS_32)) > $(@D)/build.log 2>&1'; echo $$? > $@
 
 # Run one test
 $(UNIT_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/unit-%/build.status
@@ -307,7 +312,7 @@ $(TOP_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/switch-$$(call build_of,$$*)/bu
 $(SIM_DIR)/fabric-%/build.status: FORCE
 	@mkdir -p $(@D)
 	@echo "building tb_fabric ($* build)"
-	@$(ADMIT) $(build_memory) tb_fabric-$* $(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_fabric,$(MODEL_FILES) $(FILES_$*) $(FABRIC_TB_FILES),$(PARAMS_$*)) > $(@D)/build.log 2>&1'; echo $$? > $@
+	@$(ADMIT) $(large_build_memory) tb_fabric-$* $(call TIMED,$(@D)/build.time) bash -c '$(call SIM_BUILD,$(@D),tb_fabric,$(MODEL_FILES) $(FILES_$*) $(FABRIC_TB_FILES),$(PARAMS_$*)) > $(@D)/build.log 2>&1'; echo $$? > $@
 
 $(FABRIC_RESULTS) $(TARGET_FABRIC_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/fabric-$$(call build_of,$$*)/build.status
 	@$(ADMIT) $(call run_memory,$*) $* scripts/run_test $(TEST_DIR) $(if $(filter $@,$(TARGET_FABRIC_RESULTS)),$(TIMEOUT_TARGET),$(TIMEOUT_32)) $* $(call test_of,$*) $(<D) $(call SIM_RUN,$(<D),tb_fabric,$(MODEL_FILES) $(FILES_$(call build_of,$*)) $(FABRIC_TB_FILES),$(PARAMS_$(call build_of,$*)),+test=$(call test_of,$*) +seed=$(SEED) $(TOP_PLUSARGS_$(call build_of,$*)))
