@@ -31,6 +31,10 @@ class tb_scoreboard;
   int          injected_vl                 [MAX_PORTS] [NUM_LANES];
   int          stomped_rx                  [MAX_PORTS];
 
+  // Stomped copies of each outstanding packet, and the pin cycle of the first one's first beat
+  int          stomped_copies[int unsigned];
+  longint      stomped_first[int unsigned];
+
   // Transmissions with more than MAX_RX_IDLE idle cycles inside them, replays
   // included, and the slow packets that left stomped, each an underrun
   int          slow_injected               [MAX_PORTS];
@@ -204,6 +208,13 @@ class tb_scoreboard;
     end
     pkt = pending[rx.id];
     x   = model.predict(pkt, pkt.arrival_cycle, cycle);
+    if (stomped) begin
+      if (!stomped_copies.exists(rx.id)) begin
+        stomped_copies[rx.id] = 0;
+        stomped_first[rx.id]  = cycle;
+      end
+      stomped_copies[rx.id]++;
+    end
 
     // Output and VL
     if (!x.legal[port]) begin

@@ -520,6 +520,10 @@ module tb_switch #(
         automatic tb_test_held_reserve t = new(name, env);
         test = t;
       end
+      "retire_pre_verdict": begin
+        automatic tb_test_retire_verdict t = new(name, env);
+        test = t;
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
     fork

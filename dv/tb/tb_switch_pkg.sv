@@ -197,5 +197,6 @@ package tb_switch_pkg;
   `include "tb_rewind_test.svh"
   `include "tb_test_rewind_pair.svh"
   `include "tb_test_held_reserve.svh"
+  `include "tb_test_retire_verdict.svh"
 
 endpackage

@@ -73,7 +73,8 @@ TOP_TESTS := \
 	credit_starve \
 	rewind_storm \
 	rewind_pair \
-	held_reserve
+	held_reserve \
+	retire_pre_verdict
 
 # Target measurements at 32 ports, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
