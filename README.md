@@ -257,13 +257,21 @@ or a weakness found by reasoning or review. The tests named here are listed in
   fallback for such a drop is short credit, which stands in the limit with no
   cell behind it. The review's case of rewinds back to back with a replay
   round trip under about 35 cycles has no directed test (`rewind_storm` comes
-  closest), and neither has a retired head whose verdict is still to come,
-  which goes to the freer's urgent queue.
+  closest). A retired head whose verdict is still to come goes to the freer's
+  urgent queue. `retire_pre_verdict` makes many such heads with bad verdicts
+  beside lookup and lifetime discards, but a head in the wrong queue would
+  only return its cell later, which moves no limit and no counter, so the
+  test would see it only through a refusal or a cell missing from the credit
+  offered at the end. With one bad packet at a time on each input it keeps
+  the dropped cells far below the reserve (found by reasoning).
 - A window slot shown in the cycle in which the window takes its packet's bad
   verdict, or in the cycle before, can still commit, and the packet is then
   forwarded with a stomped CRC and not counted in DISC_BAD_PKT. The
   specification forwards a packet stomped only if it was committed before its
-  verdict (found by review).
+  verdict (found by review). `retire_pre_verdict` cannot tell such a packet
+  from one that waited at its output. At seeds 1 to 3, 0 or 1 of about 530
+  stomped copies on the default build and 25 to 42 of about 1,150 on the base
+  build left too late to prove a commit before the verdict.
 - The transmit link takes each packet's length from the header of its first
   beat. A double-bit error in the header word in the staging FIFO could
   change LEN and leave replay room and start-table entries charged (found by
@@ -298,7 +306,9 @@ or a weakness found by reasoning or review. The tests named here are listed in
   `retry_link_drop`, `replay_in_flight`, `link_flap`, `random_mixed`,
   `ecc_buffer`), on both builds in the team simulator, and all 80 runs passed.
   The other 51 tests were last run at seeds 2 and 3 on the previous release,
-  before its starvation guard and verdict reserve were merged.
+  before its starvation guard and verdict reserve were merged. The new test
+  `retire_pre_verdict` passed at seeds 1 to 3 on both builds in the team
+  simulator.
 - `retry_link_drop` and `adaptive_no_credit` drop links with a direct call
   from the test thread, which can run before the hosts' step of the same
   edge, so the beat that the test judges the drop by may be off by one. Both
