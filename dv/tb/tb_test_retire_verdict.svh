@@ -9,12 +9,14 @@ class tb_test_retire_verdict extends tb_test;
   localparam int BAD_SHORT_PCT = 30;
   localparam int INVALID_LID = 300;
   localparam int LONG_VLS = 4;
+  localparam int VICTIM_LONG_PCT = 20;
   localparam int VICTIM_VL = 7;
   localparam int VICTIM_BYTES = 512;
   localparam int PRESCALE = 3;
   localparam int LIFETIME_TICKS = 150;
   localparam int CREDIT_LIMIT = 5000;
   localparam int ACK_LIMIT = 5000;
+  localparam int EMPTY_LIMIT = 5000;
   localparam int SETTLE_LIMIT = 30000;
   localparam int FILL_LIMIT = 40000;
   localparam int HOLD_CYCLES = 1000;
@@ -27,6 +29,7 @@ class tb_test_retire_verdict extends tb_test;
 
   // Fewest bad packets that must be seen committed before their verdicts
   localparam int MIN_CASES = 20;
+  localparam int MIN_SHARED_CASES = 5;
   localparam int SHOWN_LATE = 3;
 
   // Credit an empty input offers with the reset buffer configuration
@@ -44,6 +47,8 @@ class tb_test_retire_verdict extends tb_test;
   int batches[NUM_SENDERS];
   int refused[];
   bit mixing;
+  bit victims_paused[NUM_SENDERS];
+  int full_replays[NUM_SENDERS];
 
   function new(string name, tb_env env);
     super.new(name, env);
@@ -105,7 +110,7 @@ class tb_test_retire_verdict extends tb_test;
   task automatic run_victims();
     while (mixing) begin
       for (int p = 0; p < NUM_SENDERS; p++) begin
-        if (env.host[p].txq[VICTIM_VL].size() >= 2) continue;
+        if (victims_paused[p] || env.host[p].txq[VICTIM_VL].size() >= 2) continue;
         begin
           tb_packet pkt = make(p, lid_of(victim_output(p)), VICTIM_VL, VICTIM_BYTES);
           env.host[p].enqueue(pkt);
@@ -116,8 +121,36 @@ class tb_test_retire_verdict extends tb_test;
     end
   endtask
 
+  function int victims_sent_by(int p);
+    int n = 0;
+    for (int i = 0; i < victims[p].size(); i++) n += (victims[p][i].tx_cycle >= 0);
+    return n;
+  endfunction
+
+  // Wait until every victim of the input has been sent and has timed out, so that a
+  // long packet on their VL finds its lane empty
+  task automatic empty_victims(int p, output bit ok);
+    int waited = 0;
+    int expired = 0;
+    ok = 1'b0;
+    while (waited < EMPTY_LIMIT) begin
+      read_disc(p, DISC_LIFETIME, expired);
+      if (env.host[p].txq[VICTIM_VL].size() == 0 && expired == victims_sent_by(p)) begin
+        ok = 1'b1;
+        return;
+      end
+      env.wait_cycles(50);
+      waited += 50;
+    end
+    tb_report::fail($sformatf("input %0d: %0d of %0d victims timed out after %0d cycles", p, expired,
+                              victims_sent_by(p), EMPTY_LIMIT));
+  endtask
+
   // One batch: lookup discards and short packets, a long packet cut through to the
   // sender's own idle output, and short packets right behind it
+  // A long packet on the victims' VL goes when their lane is empty, and the victims
+  // then use the rest of the VL's credit, so that with retry its replay and theirs
+  // need the credit promised at its rewind.
   task automatic send_batch(int p, output bit ok);
     tb_packet batch[$];
     tb_packet long_pkt;
@@ -125,7 +158,17 @@ class tb_test_retire_verdict extends tb_test;
     int waited = 0;
     int ahead = $urandom_range(4, 0);
     int behind = $urandom_range(2, 0);
+    int long_vl = $urandom_range(LONG_VLS - 1, 0);
     ok = 1'b0;
+
+    // Empty the victims' lane for a long packet on their VL
+    if ($urandom_range(99, 0) < VICTIM_LONG_PCT) begin
+      long_vl = VICTIM_VL;
+      victims_paused[p] = 1'b1;
+      empty_victims(p, ok);
+      if (!ok) return;
+      ok = 1'b0;
+    end
 
     // Build the batch
     for (int k = 0; k < ahead; k++) begin
@@ -136,7 +179,7 @@ class tb_test_retire_verdict extends tb_test;
         batch.push_back(make_short(p));
       end
     end
-    long_pkt = make(p, lid_of(FIRST_OUT + p), $urandom_range(LONG_VLS - 1, 0),
+    long_pkt = make(p, lid_of(FIRST_OUT + p), long_vl,
                     4 * $urandom_range(MAX_PKT_BYTES / 4, LONG_MIN_BYTES / 4));
     if ($urandom_range(99, 0) < BAD_PCT) long_pkt.fault = FAULT_CRC;
     longs[p].push_back(long_pkt);
@@ -174,17 +217,23 @@ class tb_test_retire_verdict extends tb_test;
       tb_report::fail($sformatf("input %0d did not send its batch in %0d cycles", p, CREDIT_LIMIT));
       return;
     end
+    victims_paused[p] = 1'b0;
 
     // With retry the next lookup discard and the next bad packet wait for this bad
     // packet's replay, so that every bad packet is in sequence at its first beat and
     // no lookup discard is dropped at its rewind
     if (retry() && bads[p].size() != 0 && !acked(p, bads[p][$])) begin
       tb_packet bad = bads[p][$];
+      int least = env.host[p].credit_free(bad.hdr.vl);
       waited = 0;
       while (!acked(p, bad) && waited < ACK_LIMIT) begin
         env.wait_cycles(1);
         waited++;
+        if (env.host[p].credit_free(bad.hdr.vl) < least) least = env.host[p].credit_free(bad.hdr.vl);
       end
+
+      // Count the replays that came after the victims had used the VL's credit
+      if (bad.hdr.vl == VICTIM_VL && least * BLOCK_BYTES < VICTIM_BYTES) full_replays[p]++;
       if (!acked(p, bad)) begin
         tb_report::fail($sformatf("input %0d: %s was not acknowledged within %0d cycles", p,
                                   bad.describe(), ACK_LIMIT));
@@ -235,8 +284,7 @@ class tb_test_retire_verdict extends tb_test;
 
   function int victims_sent();
     int n = 0;
-    for (int p = 0; p < NUM_SENDERS; p++)
-      for (int i = 0; i < victims[p].size(); i++) n += (victims[p][i].tx_cycle >= 0);
+    for (int p = 0; p < NUM_SENDERS; p++) n += victims_sent_by(p);
     return n;
   endfunction
 
@@ -269,13 +317,15 @@ class tb_test_retire_verdict extends tb_test;
 
   // Bad packets are forwarded stomped when committed before their verdict and counted
   // as DISC_BAD_PKT otherwise, and every one is a CRC error at its input
-  task check_bad(string phase, output int cases);
+  task check_bad(string phase, output int cases, output int shared_cases);
     int total_bad = 0;
+    int shared_bad = 0;
     int total_stomped = 0;
     int cut_good = 0;
     int long_good = 0;
     int rewound = 0;
     cases = 0;
+    shared_cases = 0;
     for (int p = 0; p < NUM_SENDERS; p++) begin
       int bad = 0;
       int bad_long = 0;
@@ -296,6 +346,7 @@ class tb_test_retire_verdict extends tb_test;
         if (pkt.tx_cycle < 0) continue;
         bad++;
         bad_long += (pkt.num_bytes >= LONG_MIN_BYTES);
+        shared_bad += (pkt.num_bytes >= LONG_MIN_BYTES && pkt.hdr.vl == VICTIM_VL);
         if (!env.sb.stomped_copies.exists(pkt.id)) continue;
         if (env.sb.stomped_copies[pkt.id] != 1)
           tb_report::fail($sformatf("%s left stomped %0d times", pkt.describe(),
@@ -303,6 +354,7 @@ class tb_test_retire_verdict extends tb_test;
         stomped += env.sb.stomped_copies[pkt.id];
         if (committed_early(pkt, env.sb.stomped_first[pkt.id])) begin
           early++;
+          shared_cases += (pkt.hdr.vl == VICTIM_VL);
         end else if (phase == "after the mix" && late++ < SHOWN_LATE) begin
           tb_report::note($sformatf(
                           "%s: %s left stomped with its first beat out %0d cycles after its last beat in, too late to tell its commit from its verdict",
@@ -328,8 +380,9 @@ class tb_test_retire_verdict extends tb_test;
       cases += early;
     end
     tb_report::note($sformatf(
-                    "%s: %0d bad packets, %0d forwarded stomped, %0d of them seen committed before their verdicts at their far hosts; %0d of %0d good long packets seen committed before their verdicts; %0d good short packets forwarded stomped after a rewind",
-                    name, total_bad, total_stomped, cases, cut_good, long_good, rewound));
+                    "%s: %0d bad packets, %0d forwarded stomped, %0d of them seen committed before their verdicts at their far hosts; %0d bad long packets on vl %0d, %0d of them seen so; %0d of %0d good long packets seen committed before their verdicts; %0d good short packets forwarded stomped after a rewind",
+                    name, total_bad, total_stomped, cases, shared_bad, VICTIM_VL, shared_cases, cut_good,
+                    long_good, rewound));
   endtask
 
   // Credit left and the next packet's need on each VL of a sender
@@ -388,6 +441,7 @@ class tb_test_retire_verdict extends tb_test;
     longint stop_cycle;
     longint stall_start;
     int cases;
+    int shared_cases;
     int queued = 0;
     int waited = 0;
     int value;
@@ -396,7 +450,9 @@ class tb_test_retire_verdict extends tb_test;
     foreach (refused[p]) refused[p] = 0;
     foreach (invalids[p]) begin
       invalids[p] = 0;
-      batches[p]  = 0;
+      batches[p] = 0;
+      victims_paused[p] = 1'b0;
+      full_replays[p] = 0;
     end
 
     // The victims' outputs give no credit on their VL, so the victims time out
@@ -432,16 +488,28 @@ class tb_test_retire_verdict extends tb_test;
     mixing = 1'b0;
     settle();
     for (int p = 0; p < NUM_SENDERS; p++)
-      tb_report::note($sformatf("%s: input %0d sent %0d batches, %0d long, %0d short, %0d lookup discards, %0d victims, %0d replays",
-                                name, p, batches[p], longs[p].size(), shorts[p].size(), invalids[p],
-                                victims[p].size(), env.host[p].replays));
+      tb_report::note($sformatf(
+                      "%s: input %0d sent %0d batches, %0d long, %0d short, %0d lookup discards, %0d victims, %0d replays, %0d bad packets on vl %0d replayed with its credit used",
+                      name, p, batches[p], longs[p].size(), shorts[p].size(), invalids[p],
+                      victims[p].size(), env.host[p].replays, full_replays[p], VICTIM_VL));
+    if (retry()) begin
+      int full = 0;
+      foreach (full_replays[p]) full += full_replays[p];
+      if (full < MIN_SHARED_CASES)
+        tb_report::fail($sformatf("only %0d bad packets on vl %0d were replayed after its credit was used, fewer than %0d",
+                                  full, VICTIM_VL, MIN_SHARED_CASES));
+    end
     read_sum(DISC_INVALID, value);
     tb_report::note($sformatf("%s: DISC_INVALID %0d over the inputs", name, value));
     check_refusals("after the mix");
-    check_bad("after the mix", cases);
+    check_bad("after the mix", cases, shared_cases);
     if (cases < MIN_CASES)
       tb_report::fail($sformatf("only %0d bad packets were seen committed before their verdicts, fewer than %0d",
                                 cases, MIN_CASES));
+    if (shared_cases < MIN_SHARED_CASES)
+      tb_report::fail($sformatf(
+                      "only %0d bad packets on vl %0d were seen committed before their verdicts, fewer than %0d",
+                      shared_cases, VICTIM_VL, MIN_SHARED_CASES));
 
     // Stall the long packets' outputs and use every credit on every VL
     env.apb.write(REG_LIFETIME, 0);
@@ -469,7 +537,7 @@ class tb_test_retire_verdict extends tb_test;
     env.ctl_gap_limit += int'(env.cycle - stall_start);
     env.drain();
     check_refusals("after the drain");
-    check_bad("after the drain", cases);
+    check_bad("after the drain", cases, shared_cases);
     begin
       string first;
       int left = undelivered(first);
