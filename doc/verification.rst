@@ -516,25 +516,29 @@ held_reserve         8     Four rounds on inputs 0 to 3. The partners of outputs
                            and every packet leaves once the output gives credit.
 retire_pre_verdict   8     For 24,000 cycles inputs 0 to 3 each send batches within Bad packets forwarded
                            their credit: up to four packets, each a 64-byte packet  stomped and seen committed
-                           for an unwritten entry or a 64- to 512-byte packet on VL before their verdicts, good
-                           4 to 6 for another of ports 0 to 3, then a packet of     long packets seen so,
-                           2,000 to 4,160 bytes on VL 0 to 3 cut through to the     lookup and lifetime
-                           input's own idle output of 4 to 7, with a CRC error in   discards, replays
-                           40%, and up to two short packets right behind it. Behind
-                           30% of the good long packets comes a short packet with a
-                           CRC error. With retry a batch waits for the replay of
-                           its input's last bad packet. VL 7 carries 512-byte
-                           packets to an output without credit on it, discarded at
-                           a LIFETIME of 600 cycles. At least 20 bad packets must
-                           be seen committed before their verdicts. DISC_BAD_PKT of
-                           each input must equal its bad packets less those
-                           forwarded stomped, ERR_COUNT[CRC] its bad packets and
-                           DISC_LIFETIME the timed-out packets. Outputs 4 to 7 then
-                           stall while the inputs use every credit of every VL. No
-                           input may count DISC_NO_CREDIT, no limit may move back,
-                           every good packet and replay leaves once, and once
-                           drained every input offers all the cells that back
-                           credit.
+                           for an unwritten entry or a 64- to 512-byte packet on VL before their verdicts, on
+                           4 to 6 for another of ports 0 to 3, then a packet of     VL 7 too, good long packets
+                           2,000 to 4,160 bytes cut through to the input's own idle seen so, replays on VL 7
+                           output of 4 to 7, with a CRC error in 40%, and up to two after its credit was used,
+                           short packets right behind it. Behind 30% of the good    lookup and lifetime
+                           long packets comes a short packet with a CRC error. With discards
+                           retry a batch waits for the replay of its input's last
+                           bad packet. VL 7 carries 512-byte packets to an output
+                           without credit on it, discarded at a LIFETIME of 600
+                           cycles. The long packet goes on VL 0 to 3, or in about
+                           one batch of five on VL 7 once the input's packets there
+                           have timed out, and they then use the rest of that VL's
+                           credit, so that with retry its replay needs the credit
+                           promised at its rewind. At least 20 bad packets, 5 of
+                           them on VL 7, must be seen committed before their
+                           verdicts. DISC_BAD_PKT of each input must equal its bad
+                           packets less those forwarded stomped, ERR_COUNT[CRC] its
+                           bad packets and DISC_LIFETIME the timed-out packets.
+                           Outputs 4 to 7 then stall while the inputs use every
+                           credit of every VL. No input may count DISC_NO_CREDIT,
+                           no limit may move back, every good packet and replay
+                           leaves once, and once drained every input offers all the
+                           cells that back credit.
 recovery             32    Three inputs flood one output on four VLs with           Cycles from the drop to the
                            deterministic and adaptive packets, then its link        last count
                            drops. Its transmit side offers nothing, every packet
@@ -1296,20 +1300,22 @@ dropped behind them are not predicted one by one.
 it sends a bad packet or a lookup discard only after its input's last bad
 packet has been replayed and acknowledged, so every bad packet is in sequence
 at its first beat and no lookup discard is dropped at a rewind and counted
-again at its replay. A copy counts as committed before its verdict when its
-first beat reached the output's pins less than 12 cycles after the verdict,
-which comes ``VRD_LAT`` cycles after the packet's last beat in. The
-architecture's fewest cycles from a commit to the pins are 13, and one is left
-as a margin on the testbench's cycle stamps. The test prints the first three
-stomped copies of each input that left later, because it cannot tell whether
-such a copy waited at its output or was committed after its verdict, which the
-specification does not allow. Nor can the test tell which of the freer's
-queues a retired head took. A head in the ordinary queue only returns its cell
-later, which moves no limit and no counter, so such a fault would fail the
-test only through a refusal or a cell missing from the credit offered at the
-end. By reasoning, one bad packet at a time on each input keeps the dropped
-cells in a buffer far below the 140 of the verdict reserve, so the test does
-not bring the reserve near a refusal.
+again at its replay. With retry at least 5 bad packets on VL 7 must be
+replayed after their input's credit on VL 7 fell below one 512-byte packet. A
+copy counts as committed before its verdict when its first beat reached the
+output's pins less than 12 cycles after the verdict, which comes ``VRD_LAT``
+cycles after the packet's last beat in. The architecture's fewest cycles from
+a commit to the pins are 13, and one is left as a margin on the testbench's
+cycle stamps. The test prints the first three stomped copies of each input
+that left later, because it cannot tell whether such a copy waited at its
+output or was committed after its verdict, which the specification does not
+allow. Nor can the test tell which of the freer's queues a retired head took.
+A head in the ordinary queue only returns its cell later, which moves no limit
+and no counter, so such a fault would fail the test only through a refusal or
+a cell missing from the credit offered at the end. By reasoning, one bad
+packet at a time on each input keeps the dropped cells in a buffer far below
+the 140 of the verdict reserve, so the test does not bring the reserve near a
+refusal.
 
 The final counter check reads RD_UNDERRUN of every port. The hosts count the
 idle cycles they leave inside each packet, replays included. RD_UNDERRUN must

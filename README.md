@@ -259,19 +259,20 @@ or a weakness found by reasoning or review. The tests named here are listed in
   round trip under about 35 cycles has no directed test (`rewind_storm` comes
   closest). A retired head whose verdict is still to come goes to the freer's
   urgent queue. `retire_pre_verdict` makes many such heads with bad verdicts
-  beside lookup and lifetime discards, but a head in the wrong queue would
-  only return its cell later, which moves no limit and no counter, so the
-  test would see it only through a refusal or a cell missing from the credit
-  offered at the end. With one bad packet at a time on each input it keeps
-  the dropped cells far below the reserve (found by reasoning).
+  beside lookup and lifetime discards, and with retry it replays some of them
+  after their input has used the VL's credit, but a head in the wrong queue
+  would only return its cell later, which moves no limit and no counter, so
+  the test would see it only through a refusal or a cell missing from the
+  credit offered at the end. With one bad packet at a time on each input it
+  keeps the dropped cells far below the reserve (found by reasoning).
 - A window slot shown in the cycle in which the window takes its packet's bad
   verdict, or in the cycle before, can still commit, and the packet is then
   forwarded with a stomped CRC and not counted in DISC_BAD_PKT. The
   specification forwards a packet stomped only if it was committed before its
   verdict (found by review). `retire_pre_verdict` cannot tell such a packet
-  from one that waited at its output. At seeds 1 to 3, 0 or 1 of about 530
-  stomped copies on the default build and 25 to 42 of about 1,150 on the base
-  build left too late to prove a commit before the verdict.
+  from one that waited at its output. At seeds 1 to 3 every stomped copy on
+  the default build and all but 0 to 3 of about 300 on the base build left
+  early enough to prove a commit before the verdict.
 - The transmit link takes each packet's length from the header of its first
   beat. A double-bit error in the header word in the staging FIFO could
   change LEN and leave replay room and start-table entries charged (found by
