@@ -710,7 +710,7 @@ simulator unless it names Verilator.
      - high
      - Lookup discards, the window's discards of packets that are bad or unjudged, and retired heads whose verdicts are still to come go into the urgent queue.
      - ``ibuf`` (a bad packet judged while ordinary frees are queued is freed first); ``strand_verdict``; ``retire_pre_verdict`` (bad packets committed before their verdicts beside lookup and lifetime discards)
-     - built; ``retire_pre_verdict`` passes on both builds at seeds 1 to 3, and it sees the retired head's queue only through a refusal or a cell missing from the credit offered at the end
+     - built; ``retire_pre_verdict`` passes on both builds at seeds 1 to 3, and at seed 1 in Verilator, and it sees the retired head's queue only through a refusal or a cell missing from the credit offered at the end
    * - T3: a drop queue of 16 heads overflows under 1-beat bad or stomped packets at line rate, which the freer served one every two cycles.
      - high
      - Two command queues of ``NUM_CELLS`` heads each, urgent and ordinary, in which a head can be only once, so neither overflows. Assertions check that a head is queued once and that neither queue overflows.

@@ -309,7 +309,7 @@ or a weakness found by reasoning or review. The tests named here are listed in
   The other 51 tests were last run at seeds 2 and 3 on the previous release,
   before its starvation guard and verdict reserve were merged. The new test
   `retire_pre_verdict` passed at seeds 1 to 3 on both builds in the team
-  simulator.
+  simulator, and at seed 1 on both builds in Verilator.
 - `retry_link_drop` and `adaptive_no_credit` drop links with a direct call
   from the test thread, which can run before the hosts' step of the same
   edge, so the beat that the test judges the drop by may be off by one. Both
