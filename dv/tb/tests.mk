@@ -75,7 +75,8 @@ TOP_TESTS := \
 	rewind_pair \
 	held_reserve \
 	rewind_periodic \
-	rewind_periodic_held
+	rewind_periodic_held \
+	retire_pre_verdict
 
 # Target measurements at 32 ports, which need a build of tb_switch with these parameters
 TOP_TESTS_32 := \
