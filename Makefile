@@ -153,7 +153,7 @@ TIMED = /usr/bin/time -f '%U %S %e %M' -o $1
 RUN_TEST = scripts/run_test $(TEST_DIR) $(TIMEOUT)
 SUMMARY = SIM_ERROR_LINE='$(SIM_ERROR_LINE)' scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING) $(SIM)
 
-.PHONY: all ci lint test test-sim targets elab synth synth-unit mutants coverage model model-start check-tools clean FORCE
+.PHONY: all ci lint test test-sim targets elab synth synth-unit mutants coverage coverage-report model model-start check-tools clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab mutants
@@ -329,17 +329,29 @@ mutants:
 
 # Measure line and branch coverage in Verilator over the unit tests and the
 # 8-port top-level tests, then report it per RTL file
-COVERAGE_INFO := build/coverage/coverage.info
+COVERAGE_DIR := build/coverage
 COVERAGE_MIN ?= 90
 
 coverage:
-	@rm -rf build/coverage build/test/verilator-coverage
-	@mkdir -p build/coverage
+	@rm -rf $(COVERAGE_DIR) build/test/verilator-coverage
 	@status=0; \
 	$(MAKE) --no-print-directory test-sim SIM=verilator COVERAGE=1 TOP_IN_VERILATOR=1 || status=1; \
-	verilator_coverage --write-info $(COVERAGE_INFO) build/test/verilator-coverage/*.dat || status=1; \
-	scripts/coverage_report --min $(COVERAGE_MIN) --exclude rtl/macros/ $(COVERAGE_INFO) || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
+
+# Merge the counts of every run, annotate the sources and report each RTL file
+# The memory macros' models are left out, because they stand in for the PDK's
+# macros and are not part of the design.
+coverage-report:
+	@rm -rf $(COVERAGE_DIR)
+	@mkdir -p $(COVERAGE_DIR)
+	@echo "merging $(words $(wildcard build/test/verilator-coverage/*.dat)) coverage files"
+	@for result in build/test/verilator-coverage/*.result; do \
+	  [ -f $${result%.result}.dat ] || echo "no counts from $$(basename $$result .result): $$(cat $$result)"; \
+	done
+	verilator_coverage --write $(COVERAGE_DIR)/coverage.dat build/test/verilator-coverage/*.dat
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/coverage.dat > $(COVERAGE_DIR)/annotate.log
+	scripts/coverage_report --min $(COVERAGE_MIN) --exclude rtl/macros/ --missed $(COVERAGE_DIR)/missed.txt $(COVERAGE_DIR)/coverage.dat
 
 model:
 	bash model/run.sh
