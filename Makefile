@@ -341,7 +341,11 @@ coverage:
 
 # Merge the counts of every run, annotate the sources and report each RTL file
 # The memory macros' models are left out, because they stand in for the PDK's
-# macros and are not part of the design.
+# macros and are not part of the design. The CRC's matrix functions are left
+# out, because only the elaborator runs them, to compute its constant tables.
+COVERAGE_EXCLUDE_FUNCTIONS := $(addprefix rtl/iw_crc32.sv:,shift_forward shift_back data_row data_matrix \
+	square_columns shift_matrices)
+
 coverage-report:
 	@rm -rf $(COVERAGE_DIR)
 	@mkdir -p $(COVERAGE_DIR)
@@ -351,7 +355,7 @@ coverage-report:
 	done
 	verilator_coverage --write $(COVERAGE_DIR)/coverage.dat build/test/verilator-coverage/*.dat
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/coverage.dat > $(COVERAGE_DIR)/annotate.log
-	scripts/coverage_report --min $(COVERAGE_MIN) --exclude rtl/macros/ --missed $(COVERAGE_DIR)/missed.txt $(COVERAGE_DIR)/coverage.dat
+	scripts/coverage_report --min $(COVERAGE_MIN) --exclude rtl/macros/ $(addprefix --exclude-function ,$(COVERAGE_EXCLUDE_FUNCTIONS)) --missed $(COVERAGE_DIR)/missed.txt $(COVERAGE_DIR)/coverage.dat
 
 model:
 	bash model/run.sh
