@@ -1026,11 +1026,196 @@ Coverage
 ~~~~~~~~
 
 ``make coverage`` builds every Verilator testbench of ``make test`` again with
-line and branch counting, runs the unit tests and the 8-port top-level tests,
-merges the counts and prints the lines and branches hit in each file of
-``rtl/``. The memory macro models are left out, because they stand for the
-PDK's macros. The target fails when a test fails or when either total is
-below 90%. The report is written to ``build/coverage/coverage.info``.
+``--coverage-line``, runs the unit tests and the 8-port top-level tests on
+both builds at ``SEED`` (1 when not given), and then runs ``make
+coverage-report``. That target merges the counts of every run with
+``verilator_coverage`` into ``build/coverage/coverage.dat``, writes the
+annotated sources to ``build/coverage/annotated/``, lists every line and
+branch that was never hit in ``build/coverage/missed.txt``, and prints the
+figures of each file of ``rtl/``. It names every test result that left no
+counts, for example a run that crashed. You can run ``make coverage-report``
+again on the counts of earlier runs. ``make coverage`` fails when a test fails
+other than as ``dv/tests/known_failing.txt`` lists it, and when the lines or
+the branches of the whole RTL are below 90%. It leaves out the allocator's
+three unit testbenches, as ``make test`` does in Verilator.
+
+Verilator's ``--coverage-line`` places a counter in every block of procedural
+code (a line point) and on each arm of every ``if`` and ``?:`` (a branch
+point). The arm of an ``if`` without ``else`` has its own point. Each point
+names the source lines of its block. ``scripts/coverage_report`` reads the
+merged points and counts two figures per file:
+
+- Lines are the source lines that the points name. A line is hit when any
+  point that names it counted. A line that holds a whole one-line ``if`` is
+  hit when the condition was evaluated, so an arm on that line that never ran
+  shows only in the branches.
+- Branches are the arms of every ``if`` and ``?:`` and every case item.
+  Verilator files case items as line points, and so is the arm of an ``if``
+  whose other arm has no point of its own (the first arm of an ``else if``
+  chain, for example), and the report counts them as branches. A case
+  without ``default`` has no arm for no match.
+
+Points are merged over instances, testbenches and builds by their place in
+the source, so an arm counts as hit when any instance took it in any run. A
+continuous assignment without ``?:`` has no point and is in neither figure.
+Verilator places no point in an assertion or in an arm that calls ``$error``,
+``$fatal`` or ``$stop``, so the failure arms of the RTL's own checks are not
+counted. Verilator 5.052 does not count an ``if`` arm that returns from a
+function, even when it runs (seen on a module of a few lines), so such an arm
+and the lines that only it names read as never hit. ``missed.txt`` marks
+every missed arm that holds a ``return``. Code that no testbench elaborates,
+such as a generate arm of a parameter value that no build or unit test uses,
+has no point either. The lcov
+file of ``verilator_coverage --write-info`` is not used, because it gives
+branch records to every line with several points, blocks included, and none
+to a case item alone on its line.
+
+Every exclusion is listed here.
+
+=======================================  ======================================================
+What is left out                         Reason
+=======================================  ======================================================
+``rtl/macros/``                          Simulation models of the PDK's memory macros, which
+                                         synthesis replaces by the macros themselves.
+Code between ```ifndef SYNTHESIS`` and   Checkers that watch the design in simulation and that
+its ```endif``                           synthesis drops.
+The functions ``shift_forward``,         Only the elaborator runs them, to compute the constant
+``shift_back``, ``data_row``,            tables ``DATA_ROWS`` and ``SHIFT_ROWS``, so they leave
+``data_matrix``, ``square_columns`` and  no logic behind.
+``shift_matrices`` of ``iw_crc32``
+=======================================  ======================================================
+
+The figures below are those of ``make coverage-report`` over the runs of
+``make coverage`` at seed 1, on sources digest ``9a231c4ee1c4`` (the digest
+that synthesis prints for the files of ``rtl/iw_switch.f``). The runs were
+the 17 Verilator unit tests, the 71 8-port top-level tests on the default
+build and the 71 on the base build, and every run passed. The allocator's
+three unit testbenches were not run, so the allocator's files were measured
+by the top-level tests alone.
+
+=========================  =========  ======  =========  ======  ========
+File                       Lines      %       Branches   %       Left out
+=========================  =========  ======  =========  ======  ========
+``iw_alloc_accept.sv``     23/23      100.0%  4/4        100.0%  0
+``iw_alloc_commit.sv``     221/224    98.7%   42/44      95.5%   0
+``iw_alloc_grant.sv``      4/4        100.0%  2/2        100.0%  0
+``iw_alloc_pick.sv``       8/8        100.0%  2/2        100.0%  0
+``iw_alloc_refund.sv``     35/35      100.0%  8/8        100.0%  0
+``iw_alloc_req.sv``        90/90      100.0%  12/12      100.0%  0
+``iw_alloc_round.sv``      122/122    100.0%  22/22      100.0%  0
+``iw_alloc_starve.sv``     135/135    100.0%  28/28      100.0%  0
+``iw_crc32.sv``            64/64      100.0%  23/23      100.0%  19
+``iw_err_mon.sv``          201/201    100.0%  66/67      98.5%   0
+``iw_err_mon_port.sv``     30/30      100.0%  12/13      92.3%   1
+``iw_fifo.sv``             25/25      100.0%  17/17      100.0%  0
+``iw_fwd_table.sv``        60/60      100.0%  22/22      100.0%  0
+``iw_ibuf.sv``             99/99      100.0%  39/39      100.0%  7
+``iw_ibuf_cmdq.sv``        34/34      100.0%  7/7        100.0%  0
+``iw_ibuf_credit.sv``      194/194    100.0%  88/89      98.9%   12
+``iw_ibuf_free.sv``        49/49      100.0%  8/8        100.0%  1
+``iw_ibuf_held.sv``        53/53      100.0%  16/16      100.0%  18
+``iw_ibuf_laneq.sv``       209/209    100.0%  53/53      100.0%  11
+``iw_ibuf_rd.sv``          143/143    100.0%  41/41      100.0%  0
+``iw_ibuf_release.sv``     27/31      87.1%   8/10       80.0%   10
+``iw_ibuf_strand.sv``      116/116    100.0%  32/32      100.0%  0
+``iw_ibuf_walk.sv``        91/91      100.0%  25/25      100.0%  4
+``iw_ibuf_wr.sv``          203/203    100.0%  72/72      100.0%  0
+``iw_lookup.sv``           132/132    100.0%  47/47      100.0%  0
+``iw_order_lane.sv``       245/245    100.0%  45/45      100.0%  0
+``iw_order_window.sv``     84/84      100.0%  28/28      100.0%  0
+``iw_port.sv``             22/22      100.0%  4/4        100.0%  0
+``iw_ram_1r1w.sv``         19/19      100.0%  8/8        100.0%  17
+``iw_ram_1rw.sv``          10/10      100.0%  6/6        100.0%  6
+``iw_regs.sv``             117/120    97.5%   82/84      97.6%   0
+``iw_regs_ft.sv``          31/31      100.0%  9/9        100.0%  0
+``iw_regs_global.sv``      86/86      100.0%  49/49      100.0%  0
+``iw_regs_mrx.sv``         96/96      100.0%  36/37      97.3%   0
+``iw_regs_mtx.sv``         56/56      100.0%  20/20      100.0%  0
+``iw_regs_port.sv``        102/102    100.0%  51/53      96.2%   2
+``iw_rr_arb.sv``           11/11      100.0%  7/7        100.0%  0
+``iw_rx_frame.sv``         161/161    100.0%  78/78      100.0%  0
+``iw_rx_link.sv``          0/0        n/a     0/0        n/a     11
+``iw_rx_verdict.sv``       113/113    100.0%  42/42      100.0%  0
+``iw_secded_dec.sv``       4/4        100.0%  2/2        100.0%  0
+``iw_secded_enc.sv``       3/3        100.0%  0/0        n/a     0
+``iw_stage.sv``            83/83      100.0%  39/39      100.0%  0
+``iw_sw_alloc.sv``         25/25      100.0%  10/10      100.0%  0
+``iw_tx_credit.sv``        50/50      100.0%  24/24      100.0%  0
+``iw_tx_ctl.sv``           109/109    100.0%  56/57      98.2%   0
+``iw_tx_link.sv``          171/171    100.0%  82/83      98.8%   0
+``iw_tx_out.sv``           64/64      100.0%  31/31      100.0%  4
+``iw_tx_replay.sv``        178/178    100.0%  91/92      98.9%   0
+``iw_tx_replay_store.sv``  27/27      100.0%  5/5        100.0%  0
+``iw_vl_arb.sv``           256/256    100.0%  76/79      96.2%   0
+``iw_xbar.sv``             33/33      100.0%  4/4        100.0%  0
+Total                      4524/4534  99.8%   1581/1599  98.9%   123
+=========================  =========  ======  =========  ======  ========
+
+"Left out" counts each file's points under the exclusions above.
+
+The lines and the branches of the whole RTL are above the required 90%.
+Only ``iw_ibuf_release.sv`` is below 90%, with 27 of 31 lines and 8 of 10
+branches. Verilator's own summary in ``build/coverage/annotate.log`` gives
+lower figures (91.9% of lines and 80.1% of branches), because it counts the
+points of every instance apart and includes the testbench.
+
+Every line and branch that no run hit is listed below.
+
+===========================  ================  ============================================================
+File                         Lines             What never ran
+===========================  ================  ============================================================
+``iw_ibuf_release.sv``       88 to 91          A retired head whose verdict is still to come arriving in a
+                                               cycle in which the first urgent slot is taken, so that it
+                                               goes to the second
+``iw_alloc_commit.sv``       126 to 129        The two arms of ``weight_ok`` that return, which Verilator
+                                               does not count. The function ran 196.8 million times and
+                                               passed both arms in only 214,148 of them.
+``iw_regs.sv``               167 to 173        The two arms of ``mon_address`` that return. The function's
+                                               own counts show that the first ran 168,832 times.
+``iw_vl_arb.sv``             285, 409, 411     The high table's count saturating, and a remaining weight
+                                               larger than its register holds
+``iw_tx_ctl.sv``             205               The control beat timer at all ones
+``iw_tx_replay.sv``          374               The replay timer at all ones
+``iw_regs_port.sv``          186, 189          A read of RX_PKTS or TX_PKTS past the last lane
+``iw_err_mon_port.sv``       83                A read of a counter past the last one
+``iw_err_mon.sv``            463               A global register read that the decode refuses
+``iw_ibuf_credit.sv``        241               A dropped packet with more cells of its own than the
+                                               verdict reserve has left
+``iw_regs_mrx.sv``           171               A beat between the first and the last of a management
+                                               packet, which needs a packet over 256 bytes
+``iw_tx_link.sv``            570               A first beat whose header gives a length of no beats
+===========================  ================  ============================================================
+
+The testbenches have no covergroup and no cover property. The cover points
+of the test plan are counts that each test prints in its log, and four of
+them print a note when they were missed. In this run the note of
+``port_reset_both`` on the default build reported that no packet was leaving
+port 2 at its reset, and the notes of ``rx_errors``, ``retry_room`` and
+``link_pair`` did not appear.
+
+The full run cost is given so that you can weigh it against CI's budget.
+The run was taken with three jobs on the shared 8-core build machine, whose
+load average stood at 13 to 25 from other work, so the CPU times are the
+figures to compare.
+
+==============================================  ========  =======
+Step                                            CPU       Peak GB
+==============================================  ========  =======
+``tb_switch`` build, default build              803 s     2.2
+``tb_switch`` build, base build                 718 s     2.0
+17 unit testbench builds                        25.8 min  2.2
+71 top-level runs, default build                87.9 min  0.08
+71 top-level runs, base build                   55.8 min  0.08
+17 unit test runs                               1.2 min   0.04
+``make coverage-report``                        7.0 s     0.02
+Total                                           196 min
+==============================================  ========  =======
+
+The whole run took about 84 minutes of wall time, and on CI's 2 cores it would
+take at least 98 minutes by its CPU time alone. Counting made the top-level
+runs 2.7 times as costly on the default build and 2.1 times on the base
+build as the Verilator runs without it, which took 32.4 and 26.2
+CPU-minutes.
 
 Retry at the top level
 ----------------------
