@@ -187,7 +187,7 @@ run_memory = $(if $(filter verilator,$(SIM)),0,$(if $(filter $(LONG_UNITS),$1),$
 RUN_TEST = scripts/run_test $(TEST_DIR) $(TIMEOUT)
 SUMMARY = SIM_ERROR_LINE='$(SIM_ERROR_LINE)' scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING) $(SIM)
 
-.PHONY: all ci lint test test-sim targets elab synth synth-unit mutants coverage model model-start formal check-tools clean FORCE
+.PHONY: all ci lint test test-sim targets elab synth synth-unit mutants coverage coverage-report model model-start formal check-tools clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab mutants formal
@@ -366,17 +366,35 @@ mutants:
 
 # Measure line and branch coverage in Verilator over the unit tests and the
 # 8-port top-level tests, then report it per RTL file
-COVERAGE_INFO := build/coverage/coverage.info
+COVERAGE_DIR := build/coverage
 COVERAGE_MIN ?= 90
 
 coverage:
-	@rm -rf build/coverage build/test/verilator-coverage
-	@mkdir -p build/coverage
+	@rm -rf $(COVERAGE_DIR) build/test/verilator-coverage
 	@status=0; \
 	$(MAKE) --no-print-directory test-sim SIM=verilator COVERAGE=1 TOP_IN_VERILATOR=1 || status=1; \
-	verilator_coverage --write-info $(COVERAGE_INFO) build/test/verilator-coverage/*.dat || status=1; \
-	scripts/coverage_report --min $(COVERAGE_MIN) --exclude rtl/macros/ $(COVERAGE_INFO) || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
+
+# Merge the counts of every run, annotate the sources and report each RTL file
+# The memory macros' models are left out, because they stand in for the PDK's
+# macros and are not part of the design. The CRC's matrix functions are left
+# out, because only the elaborator runs them, to compute its constant tables.
+COVERAGE_EXCLUDE_FUNCTIONS := $(addprefix rtl/iw_crc32.sv:,shift_forward shift_back data_row data_matrix \
+	square_columns shift_matrices)
+
+coverage-report:
+	@rm -rf $(COVERAGE_DIR)
+	@mkdir -p $(COVERAGE_DIR)
+	@echo "merging $(words $(wildcard build/test/verilator-coverage/*.dat)) coverage files"
+	@missing=0; \
+	for result in build/test/verilator-coverage/*.result; do \
+	  [ -f $${result%.result}.dat ] || { echo "no counts from $$(basename $$result .result): $$(cat $$result)"; missing=1; }; \
+	done; \
+	exit $$missing
+	verilator_coverage --write $(COVERAGE_DIR)/coverage.dat build/test/verilator-coverage/*.dat
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/coverage.dat > $(COVERAGE_DIR)/annotate.log
+	scripts/coverage_report --min $(COVERAGE_MIN) --exclude rtl/macros/ $(addprefix --exclude-function ,$(COVERAGE_EXCLUDE_FUNCTIONS)) --missed $(COVERAGE_DIR)/missed.txt $(COVERAGE_DIR)/coverage.dat
 
 model:
 	bash model/run.sh
