@@ -168,6 +168,7 @@ Figures from the team simulator unless the row says otherwise.
 | Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.829 to 0.835 beat a cycle over 50,000 cycles (seeds 1 to 3), mean 0.843 to 0.844; 0.825 on seed 1 with each lane presenting its oldest packet that can bid; 0.743 to 0.747 with a three-cycle loop; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry all of the offered load; the 12 packets for idle outputs behind three packets without credit in one lane commit within 50 cycles; the loop as first planned gives 0.778; with credit and the starvation guard the uniform case gives the same 0.829 to 0.835 and makes no reservation, and a 4,160-byte packet behind 64-byte flows at a congested output commits 373 cycles after its first credit refusal, where it starves without the guard | `make model-start` |
 | Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
 | Link pipeline model | no error, no deadlock | 414,440 states, all properties hold | `make model` |
+| Line and branch coverage of the RTL, Verilator, seed 1 | 90% of lines and branches | 99.8% of lines (4,524 of 4,534) and 98.9% of branches (1,581 of 1,599) over the 17 Verilator unit tests and the 71 8-port top-level tests on both builds, on the previous release's final sources; `iw_ibuf_release.sv` is below 90% (87.1% of lines, 80.0% of branches) | `make coverage` |
 
 ## Known issues
 
@@ -359,8 +360,17 @@ or a weakness found by reasoning or review. The tests named here are listed in
   more than it (found by reasoning).
 - Five mutant kills (m09, m30, m34, m35, m39) stop first at an RTL assertion, not at a testbench
   check.
-- Coverage has a target (`make coverage`) that is not in CI and has not been
-  run over the top-level tests.
+- Coverage is not in CI: a run costs 196 CPU-minutes, at least 98 minutes on
+  2 cores. It leaves out the allocator's three unit testbenches and the tests
+  added in this release. `iw_ibuf_release.sv` is below 90%, because no test
+  frees a retired head whose verdict is still to come in a cycle in which the
+  first urgent slot is taken, and no test reaches the verdict reserve's
+  short-credit fallback in `iw_ibuf_credit.sv`. Verilator does not count an
+  `if` arm that returns from a function, so the arms of `weight_ok` and
+  `mon_address` read as never hit. The testbench has no covergroups or cover
+  properties, only counts that each test prints, and in Verilator at seed 1
+  `port_reset_both.default` missed its cover point of a packet leaving the
+  port at its reset (Iwate-SW verification, "Coverage").
 - Formal proofs (`make formal`, in CI) cover only the input buffer's
   command queue at 4 cells (a run at 8 cells was stopped undecided after 4
   minutes), the FIFO, the round-robin arbiter, and the output staging FIFO
