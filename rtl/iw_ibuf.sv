@@ -104,6 +104,15 @@ module iw_ibuf
   assign clear     = !i_rst_n || i_port_rst;
   assign run_rst_n = !clear;
 
+  // Gate events by the registered port reset alone
+  // The global reset comes late in the cycle, so it only clears registers and
+  // gates no event. An event in a cycle of the global reset reaches only
+  // registers that the same reset clears, here and in the port's other units,
+  // and RAM words that are written again before they are read.
+  logic run;
+
+  assign run = !i_port_rst;
+
   // Take the buffer configuration in reset
   logic [NUM_DATA_VLS-1:0][CELL_W-1:0] reserved_r;
   logic [NUM_DATA_VLS-1:0][CELL_W-1:0] shared_max_r;
@@ -296,7 +305,8 @@ module iw_ibuf
 
   iw_ibuf_wr u_wr (
       .i_clk           (i_clk),
-      .i_rst_n         (run_rst_n),
+      .i_rst_n         (i_rst_n),
+      .i_port_rst      (i_port_rst),
       .i_port          (i_port),
       .i_init_done     (init_done_r),
       .i_halt          (halt_r),
@@ -429,9 +439,9 @@ module iw_ibuf
   assign lkp_discard = arr_valid && arr_stored && (i_lkp.disc != DISC_NONE);
   assign lkp_dropped    = arr_valid && arr_stored && (i_lkp.disc == DISC_NONE) && (arr_bad || arr_dropped);
   assign lkp_queue      = arr_valid && arr_stored && (i_lkp.disc == DISC_NONE) && !(arr_bad || arr_dropped);
-  assign unqueued = lkp_dropped && arr_pend && run_rst_n;
-  assign drop_now = lkp_dropped && !arr_pend && run_rst_n;
-  assign drop_vrd = vrd_unqueued && run_rst_n;
+  assign unqueued = lkp_dropped && arr_pend && run;
+  assign drop_now = lkp_dropped && !arr_pend && run;
+  assign drop_vrd = vrd_unqueued && run;
 
   // Count a drop by the packet's own verdict: DISC_BAD_PKT if it is bad, and
   // DISC_SEQ for a good or stomped packet out of sequence or a packet dropped
@@ -511,7 +521,7 @@ module iw_ibuf
   logic                  remove_retired;
   logic                  remove_now;
 
-  assign q_pop = i_q_pop && run_rst_n;
+  assign q_pop = i_q_pop && run;
 
   iw_ibuf_strand #(
       .NUM_PORTS    (NUM_PORTS),
@@ -579,7 +589,7 @@ module iw_ibuf
   logic              cmd_ecc_single;
   logic              cmd_ecc_double;
 
-  assign window_free = i_free_valid && run_rst_n;
+  assign window_free = i_free_valid && run;
 
   // Hold a descriptor removed from its lane until the urgent queue takes it
   // Removals are at least five cycles apart, because a removed packet was queued
@@ -590,7 +600,7 @@ module iw_ibuf
   logic [CELL_W-1:0] remove_head;
   logic              remove_take;
 
-  assign remove_now   = lane_remove && run_rst_n;
+  assign remove_now   = lane_remove && run;
   assign remove_valid = remove_wait_r || remove_now;
   assign remove_head  = remove_wait_r ? remove_wait_head_r : lane_remove_head;
 
@@ -719,7 +729,7 @@ module iw_ibuf
 
   always_comb begin
     start       = i_start;
-    start.valid = i_start.valid && run_rst_n && init_done_r;
+    start.valid = i_start.valid && run && init_done_r;
   end
 
   iw_ibuf_rd #(

@@ -7,6 +7,7 @@ module iw_ibuf_wr
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_port_rst,
 
     // Port position, for messages
     input logic [PORT_W-1:0] i_port,
@@ -201,7 +202,7 @@ module iw_ibuf_wr
 
   logic clear;
 
-  assign clear = !i_rst_n;
+  assign clear = !i_rst_n || i_port_rst;
 
   // Writer state
   logic                      wr_open_r;
@@ -247,7 +248,7 @@ module iw_ibuf_wr
     end
   end
 
-  assign beat         = i_wr_valid && i_rst_n;
+  assign beat         = i_wr_valid && !i_port_rst;
   assign start_beat   = beat && i_wr_start;
   assign cells_needed = BEATS_W'((COUNT_W'(i_wr_credits) + COUNT_W'(1)) >> 1);
   assign lane_data    = i_wr_lane < LANE_W'(NUM_DATA_VLS);
