@@ -46,7 +46,8 @@ module iw_ibuf_credit
     input  logic [VRD_LAT-1:0][      BEATS_W-1:0] i_member_cells,
     output logic                                  o_members_drop,
 
-    // Cells set aside for a packet and never written
+    // Cells set aside for a packet and never written, and whether an earlier
+    // rewind dropped it
     input logic               i_ret_valid,
     input logic [ LANE_W-1:0] i_ret_lane,
     input logic [BEATS_W-1:0] i_ret_cells,
@@ -176,6 +177,8 @@ module iw_ibuf_credit
   logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] late;
   logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] ret_aside;
   logic                                 ret_data;
+  logic                                 ret_dropped;
+  logic                                 ret_open;
 
   assign ret_data = RETRY_EN && i_ret_valid && (i_ret_lane < LANE_W'(NUM_DATA_VLS));
 
@@ -203,7 +206,7 @@ module iw_ibuf_credit
       late[v]      = returned[v] - early_in[v];
       ret_aside[v] = '0;
       if (ret_data && (i_ret_lane == LANE_W'(v))) begin
-        if (i_ret_dropped) begin
+        if (ret_dropped) begin
           late[v] = late[v] + COUNT_W'(i_ret_cells);
         end else begin
           ret_aside[v] = COUNT_W'(i_ret_cells);
@@ -275,6 +278,11 @@ module iw_ibuf_credit
 
   assign o_members_drop = members_drop;
 
+  // Drop the returned cells of the packet still arriving with the rewind
+  // Its cells come back only with its last beat, never with a start beat.
+  assign ret_open    = i_member_valid[VRD_LAT-1];
+  assign ret_dropped = i_ret_dropped || (members_drop && ret_open);
+
   // Update held cells, promised credit and the charge kept until the verdict
   logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] rej_add;
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] promise_add;
@@ -287,8 +295,6 @@ module iw_ibuf_credit
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] pay_debt;
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] grant_pay;
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] short_left;
-  logic [     COUNT_W-1:0]               lent_add;
-  logic [     COUNT_W-1:0]               lent_pay;
 
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -300,8 +306,6 @@ module iw_ibuf_credit
         held_nxt[l] = held_nxt[l] + COUNT_W'(i_adm_cells);
       end
     end
-    lent_add = '0;
-    lent_pay = '0;
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
       logic own_vl;
       own_vl          = i_tail_lane == LANE_W'(v);
@@ -345,8 +349,6 @@ module iw_ibuf_credit
       grant_pay[v] = (grant[v] < short_left[v]) ? grant[v] : short_left[v];
       short_nxt[v] = short_nxt[v] - pay_short[v] - grant_pay[v];
       debt_nxt[v] = debt_due[v] - pay_debt[v];
-      lent_add = lent_add + debt_add[v];
-      lent_pay = lent_pay + pay_debt[v];
 
       spare_nxt[v] = spare_r[v] + spare_add[v] - spare_free[v];
       promised_nxt[v] = promised_r[v] + grant[v] + promise_add[v] + pay_short[v] - promise_back[v];
@@ -367,6 +369,49 @@ module iw_ibuf_credit
         short_nxt[v]      = '0;
       end
     end
+  end
+
+  // Count the cells that the verdict reserve lends and gets back
+  // The cells paid back are summed over the VLs for either decision of the
+  // rewind and without the judged packet's take, which are both added last
+  // because they settle late in the cycle. Cells a that pay a debt d and then a
+  // further debt x give min(a, d) and then min(a - min(a, d), x), so the take
+  // is paid only from what its own VL has left over.
+  logic [        1:0][COUNT_W-1:0] paid_sum;
+  logic [        1:0][COUNT_W-1:0] own_left;
+  logic [COUNT_W-1:0]              lent_add;
+  logic [COUNT_W-1:0]              lent_pay;
+
+  always_comb begin
+    for (int d = 0; d < 2; d++) begin
+      paid_sum[d] = '0;
+      own_left[d] = '0;
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        logic [COUNT_W-1:0] late_cells;
+        logic [COUNT_W-1:0] pay_cells;
+        logic [COUNT_W-1:0] due;
+        logic [COUNT_W-1:0] paid;
+        late_cells = returned[v] - early_in[v];
+        if (ret_data && (i_ret_lane == LANE_W'(v)) && (i_ret_dropped || ((d == 1) && ret_open))) begin
+          late_cells = late_cells + COUNT_W'(i_ret_cells);
+        end
+        pay_cells = late_cells - ((late_cells < short_r[v]) ? late_cells : short_r[v]);
+        due = debt_r[v];
+        for (int m = 0; m < VRD_LAT; m++) begin
+          if ((d == 1) && i_member_valid[m] && (i_member_lane[m] == LANE_W'(v))) begin
+            due = due + COUNT_W'(i_member_cells[m]);
+          end
+        end
+        paid = (pay_cells < due) ? pay_cells : due;
+        paid_sum[d] = paid_sum[d] + paid;
+        if (tail_vl == VL_IDX_W'(v)) begin
+          own_left[d] = pay_cells - paid;
+        end
+      end
+    end
+    lent_add = own_take + (members_drop ? member_need : '0);
+    lent_pay = paid_sum[members_drop] + ((own_left[members_drop] < own_take)
+                                         ? own_left[members_drop] : own_take);
     lent_nxt = lent_r + lent_add - lent_pay;
   end
 

@@ -71,7 +71,7 @@ module iw_ibuf_wr
     output logic [VRD_LAT-1:0][      BEATS_W-1:0] o_member_cells,
     input  logic                                  i_members_drop,
 
-    // Never-written cells of a packet already dropped
+    // Never-written cells of a packet that an earlier rewind dropped
     output logic o_ret_dropped,
 
     // Data read, never refused
@@ -560,7 +560,7 @@ module iw_ibuf_wr
   assign o_vrd_unqueued = tail_out.valid && tail_out.stored && tail_out.unqueued;
   assign o_window_pend = pending(i_window_head, open_valid, wr_head_r, tail_r);
   assign o_dead_pend   = pending(i_dead_head, open_valid, wr_head_r, tail_r);
-  assign o_ret_dropped  = !i_wr_start && (wr_dropped_r || open_member_drop);
+  assign o_ret_dropped  = !i_wr_start && wr_dropped_r;
 
   for (genvar q = 0; q < 2; q++) begin : g_query
     always_comb begin
