@@ -77,6 +77,9 @@ module iw_ibuf_cmdq
   logic [NUM_RAMS-1:0][RAM_ADDR_W-1:0] ram_wr_addr;
   logic [NUM_RAMS-1:0][    CODE_W-1:0] ram_wr_code;
   logic [NUM_RAMS-1:0][    CODE_W-1:0] ram_rd_code;
+  logic [NUM_RAMS-1:0]                 wr_en_r;
+  logic [NUM_RAMS-1:0][RAM_ADDR_W-1:0] wr_addr_r;
+  logic [NUM_RAMS-1:0][    CODE_W-1:0] wr_code_r;
 
   always_comb begin
     ram_wr_en   = '0;
@@ -93,10 +96,31 @@ module iw_ibuf_cmdq
     end
   end
 
+  // Register the writes ahead of the RAMs
+  // The push flags settle late and the macros' write pins are a heavy load, so
+  // each slot is written in the cycle after its push. A fetch in that cycle
+  // takes the slot from the write register, because the RAM still returns the
+  // old word.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_en_r <= '0;
+    end else begin
+      wr_en_r <= ram_wr_en;
+    end
+    wr_addr_r <= ram_wr_addr;
+    wr_code_r <= ram_wr_code;
+  end
+
   // Fetch the oldest slot into the output FIFO
   logic [  OUT_COUNT_W-1:0] out_count;
   logic                     out_empty;
   logic                     out_full;
+  logic                     fetch_ram;
+  logic [   RAM_ADDR_W-1:0] fetch_addr;
+  logic                     fetch_hit;
+  logic                     hit_r;
+  logic [       CODE_W-1:0] hit_code_r;
+  logic [       CODE_W-1:0] fetch_code;
   logic [       CELL_W-1:0] fetch_head;
   logic                     fetch_single;
   logic                     fetch_double;
@@ -110,25 +134,43 @@ module iw_ibuf_cmdq
       && ((OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(fetch_valid_r)
           < (OUT_COUNT_W + 1)'(OUT_DEPTH));
 
+  assign fetch_ram = rd_slot_r[0];
+  assign fetch_addr = rd_slot_r[QUEUE_SLOT_W-1:1];
+  assign fetch_hit = wr_en_r[fetch_ram] && (wr_addr_r[fetch_ram] == fetch_addr);
+
   for (genvar r = 0; r < NUM_RAMS; r++) begin : g_ram
     iw_ram_1r1w #(
         .DEPTH(RAM_DEPTH),
         .WIDTH(CODE_W)
     ) u_ram (
         .i_clk    (i_clk),
-        .i_wr_en  (ram_wr_en[r]),
-        .i_wr_addr(ram_wr_addr[r]),
-        .i_wr_data(ram_wr_code[r]),
-        .i_rd_en  (fetch && (rd_slot_r[0] == 1'(r))),
-        .i_rd_addr(rd_slot_r[QUEUE_SLOT_W-1:1]),
+        .i_wr_en  (wr_en_r[r]),
+        .i_wr_addr(wr_addr_r[r]),
+        .i_wr_data(wr_code_r[r]),
+        .i_rd_en  (fetch && (fetch_ram == 1'(r))),
+        .i_rd_addr(fetch_addr),
         .o_rd_data(ram_rd_code[r])
     );
   end
 
+  // Keep the fetched slot's code when its write is still in the register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hit_r <= 1'b0;
+    end else if (fetch) begin
+      hit_r <= fetch_hit;
+    end
+    if (fetch) begin
+      hit_code_r <= wr_code_r[fetch_ram];
+    end
+  end
+
+  assign fetch_code = hit_r ? hit_code_r : ram_rd_code[fetch_ram_r];
+
   iw_secded_dec #(
       .DATA_W(CELL_W)
   ) u_dec (
-      .i_code    (ram_rd_code[fetch_ram_r]),
+      .i_code    (fetch_code),
       .o_data    (fetch_head),
       .o_single  (fetch_single),
       .o_double  (fetch_double),
