@@ -9,6 +9,9 @@ module iw_order_window
     input logic i_rst_n,
     input logic i_port_rst,
 
+    // Copy of the port reset for the requests and live flags alone
+    input logic i_offer_rst,
+
     // Position of this port, for the checks
     input logic [PORT_W-1:0] i_port,
 
@@ -247,9 +250,9 @@ module iw_order_window
   always_comb begin
     o_req = lane_req;
     for (int l = 0; l < NUM_LANES; l++) begin
-      o_req[l].valid = lane_req[l].valid && !i_port_rst;
+      o_req[l].valid = lane_req[l].valid && !i_offer_rst;
     end
-    o_slot_live = i_port_rst ? '0 : lane_live;
+    o_slot_live = i_offer_rst ? '0 : lane_live;
   end
 
   // Discard one slot a cycle, bad slots first, each group in its own rotation
@@ -419,5 +422,9 @@ module iw_order_window
                       NUM_DISC'(1) << DISC_HOQ | NUM_DISC'(1) << DISC_LIFETIME |
                       NUM_DISC'(1) << DISC_STRANDED)) == '0)
   else $error("port %0d: window raised a reason it does not own", i_port);
+
+  a_offer_rst_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_offer_rst == i_port_rst)
+  else $error("port %0d: the offers' copy of the port reset differs", i_port);
 
 endmodule

@@ -165,15 +165,18 @@ module iw_port
   // Register the port reset beside the port, one copy per unit
   // The allocator and the error monitor take the first copy, so every unit of the
   // port and the allocator see the reset in the same cycle. The copies split the
-  // fan-out of the reset, and must not be merged.
+  // fan-out of the reset, and must not be merged. The window's offers to the
+  // allocator have a copy of their own, because the allocator reads them as
+  // registers and a gate behind the window's whole reset tree made them late.
   localparam int RST_RX = 0;
   localparam int RST_LOOKUP = 1;
   localparam int RST_BUF = 2;
   localparam int RST_WINDOW = 3;
   localparam int RST_TX = 4;
-  localparam int NUM_RST_COPIES = 5;
+  localparam int RST_OFFER = 5;
+  localparam int NUM_RST_COPIES = 6;
 
-  logic [NUM_RST_COPIES-1:0] port_rst_r;
+  (* keep *) logic [NUM_RST_COPIES-1:0] port_rst_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -342,6 +345,7 @@ module iw_port
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_port_rst  (port_rst_r[RST_WINDOW]),
+      .i_offer_rst (port_rst_r[RST_OFFER]),
       .i_port      (i_port),
       .i_cfg       (i_cfg),
       .i_time      (i_time),

@@ -78,6 +78,7 @@ module tb_order_window;
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_port_rst  (port_rst),
+      .i_offer_rst (port_rst),
       .i_port      (PORT_W'(5)),
       .i_cfg       (cfg),
       .i_time      (time_now),
