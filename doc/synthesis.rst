@@ -294,7 +294,8 @@ Unit                 Ports                                               Delay, 
                                                                          (output)
 ``iw_port``          ``o_req``, ``o_slot_live``                          cycle - ``register_logic_delay``
                                                                          (output)
-``iw_order_window``  ``i_port_rst``, ``i_slow_valid``, ``i_slow_head``,  ``register_delay`` (input)
+``iw_order_window``  ``i_port_rst``, ``i_offer_rst``,                    ``register_delay`` (input)
+                     ``i_slow_valid``, ``i_slow_head``,
                      ``i_bad_valid``, ``i_bad_seq``, ``i_bad_head``
 ``iw_order_window``  ``i_q_valid``, ``i_q_desc``                         ``register_logic_delay`` (input)
 ``iw_order_window``  ``i_commit``, ``i_out_avail``, ``i_time``,          ``register_delay`` +
@@ -546,14 +547,24 @@ One port
 
 One port is synthesized as port 0 with the defaults of ``iw_port``, which
 are those of the 32-port switch. On sources whose digest in ``summary.txt``
-is ``9a231c4ee1c4``, and with the boundary figures above, ``make synth-unit
-UNIT=iw_port SYN_THREADS=2`` misses the clock by 499.0 ps by the timing
-report and by 162 ps by the estimate, with 4,561 failing endpoints, 229,291
-cells, 38,592 registers and 187,906.3 µm² of cell area. The run took 34 s and
-1,051 MB. Its worst path runs from the global reset into the verdict
-reserve's count of lent cells (``u_credit.lent_r``, 35 cells deep), and the
-reserve's other counters follow from the reset (-324.7 ps and less). The
-removal's path into the refill pick gives -211.9 ps there. The table of units
+is ``7484aab4f44f``, and with the boundary figures above, ``make synth-unit
+UNIT=iw_port`` misses the clock by 448.8 ps by the timing report and by 41 ps
+by the estimate, with 1,769 failing endpoints, 230,526 cells, 38,743
+registers and 188,057.3 µm² of cell area. The run took 99 s and 1,273 MB.
+Its worst path runs from the read engine's cell register (``u_rd.l_cell_r``)
+into the verdict reserve's count of lent cells (``u_credit.lent_r``, 58 cells
+deep). In the RTL that register reaches the count only through the writer's
+choice of a bank away from the one being read, the cells that a packet
+ending in that cycle never writes and the reserve's payments. The reserve's
+other counters fail from the same register (-362.1 ps and less) and from the
+writer's verdict pipeline (-253.6 ps and less). The window's pop reaches the
+lane queues at -398.6 ps (``i_commit`` to ``u_laneq.last_r``), and the
+receive link's data reaches the cell macros at -245.6 ps. The estimate's
+latest path is ``i_link_up`` to ``o_tx_valid`` (see Transmit link layer).
+The changes behind these figures are listed after the table of earlier runs
+below.
+
+The table of units
 and the paths below come from the run on ``c1faad932a5b``, which lacks the
 lane queue's refill mask during a removal and the urgent queue for retired
 heads whose verdicts are still to come. That run missed by 477.6 ps (154 ps estimated, 5,403 failing
@@ -641,16 +652,16 @@ selects from 1,024 bits, and by whether its verdict is still to come. 186
 endpoints of the freer queues fail, 150 of them from the global reset. The
 freer takes its next packet with 330.2 ps to spare, and no path into its
 registers has less than +104.9 ps. The window's marks add no failing
-endpoint, and the window's own run is unchanged (see Ordering window). The
+endpoint, and the window's own run on those sources was as before. The
 estimate lists none of these paths among its latest.
 
-After the verdict reserve's paths, the estimate's latest run from the
+After the verdict reserve's paths, the estimate's latest ran from the
 port's reset register to the window's requests and live flags (-116.6 ps).
-Synthesis joins the five copies of the port reset register into one,
-because they always hold the same value, so one register drives every reset
+Synthesis joined the five copies of the port reset register into one,
+because they always hold the same value, so one register drove every reset
 of the port. A run with the copies kept apart by the attribute ``keep``
 still missed these outputs by 108 ps by the estimate, because the window's
-own copy also resets all of the window's registers. The next are
+own copy also resets all of the window's registers. The next were
 ``i_link_up`` to ``o_tx_valid`` (-44.7 ps), the global reset into the
 reserve's limits (-37.3 ps) and ``i_st_sb`` to ``o_st_pop`` (-35.6 ps).
 
@@ -672,6 +683,10 @@ Sources (digest)          Port constraints             Worst       Estimated   F
 ``c1faad932a5b``          boundary figures above       -477.6      -154        5,403      228,209
 ``3dae30295d9b``          boundary figures above       -465.4      -119        4,929      230,504
 ``9a231c4ee1c4``          boundary figures above       -499.0      -162        4,561      229,291
+``82dfa979fd46``          boundary figures above       -385.1      -103        4,216      230,467
+``4546bc88938b``          boundary figures above       -359.8      -103        4,380      231,830
+``fe4c6c59e7da``          boundary figures above       -319.6      -117        2,755      230,704
+``7484aab4f44f``          boundary figures above       -448.8      -41         1,769      230,526
 ========================  ===========================  ==========  ==========  =========  ==========
 
 The rows ``46fa53672792`` and ``b6d21eb4ad8a`` are the sources with the
@@ -682,8 +697,8 @@ registers and 183,930.3 µm² of cell area, so runs of the same sources repeat
 exactly. Its worst path runs from the receive link's data into the buffer's
 cell macros.
 
-The last five rows add the dropped-packet changes one at a time. The sources
-``175a28e5292a`` hold the window's marks, ``0d7ec68865eb`` add the freer's
+The rows from ``175a28e5292a`` to ``9a231c4ee1c4`` add the dropped-packet
+changes one at a time. The sources ``175a28e5292a`` hold the window's marks, ``0d7ec68865eb`` add the freer's
 take without a gap and its two queues, ``f2ffbb4fffe3`` double the verdict
 reserve to 140 cells and pay its debt in the cycle of the drop,
 ``02859bd51c4e`` add the removal from a lane's tail and the writer's drop
@@ -692,7 +707,7 @@ through the port's owed count, and ``3dae30295d9b`` mask a lane's refill
 in the cycle of any removal from registers alone, which takes the removal's
 path into the refill pick from -322.1 ps to -92.8 ps, and ``9a231c4ee1c4``
 send retired heads whose verdicts are still to come to the urgent queue. The
-last two rows differ by 33.6 ps at the worst path, which moved from the
+rows ``3dae30295d9b`` and ``9a231c4ee1c4`` differ by 33.6 ps at the worst path, which moved from the
 writer's verdict pipeline to the global reset, about as much as runs of
 nearly equal sources moved before. Against ``175a28e5292a``, the changes add 2,128
 cells, 172 registers (34 in the lane queues, 87 in the second freer queue, 36
@@ -701,11 +716,45 @@ cell area (0.4%) and the second queue's two ``fakeregfile_128x64``. Most of
 the growth since ``b6d21eb4ad8a`` came before them. The run on
 ``175a28e5292a`` missed worst from the global reset into the single freer
 queue's macros (-589.3 ps), and with the freer's changes that path gave
--118.6 ps. The last two sources differ only in the port's DISC_SEQ merge, yet
+-118.6 ps. The sources ``02859bd51c4e`` and ``c1faad932a5b`` differ only in
+the port's DISC_SEQ merge, yet
 ``last_lane_r`` to ``u_laneq.first_r`` went from -291.7 ps to over +50 ps and
 the walk's frees into the free counts from -211.1 ps to -5.2 ps. A group can
 thus move by about 300 ps between nearly equal sources, and the figures of the
 table of paths above are only a guide.
+
+The last four rows take the worst paths of ``9a231c4ee1c4`` one change at a
+time:
+
+- On ``9a231c4ee1c4`` the worst path started at the global reset
+  ``i_rst_n``, which is timed at half the cycle as a chip input, and not at
+  the port's registered copy. The input buffer gated the writer's beats, the
+  window's pops and frees, the lane removals and the starts by its run flag,
+  the global reset together with the registered port reset, so the reset
+  stood at the head of the paths through the writer's admission and the
+  never-written cells into the credit counters. In ``82dfa979fd46`` the buffer
+  gates these events by the registered port reset alone, and the global
+  reset only clears registers. Its paths into the credit counters no longer
+  fail. Its paths into registers whose load logic it reaches, as a clear
+  beside an enable, still fail in some runs: into the writer's bad and
+  sequence flags by 104.3 ps on ``4546bc88938b``, and into the walker's
+  ready flag by 8.4 ps on ``7484aab4f44f``.
+- ``4546bc88938b`` sums the verdict reserve's payments for either decision of
+  a rewind and without the judged packet's take, and adds both last. The
+  worst path into the count of lent cells went from -374.5 ps, from the
+  writer's verdict pipeline, to -325.2 ps, from the read engine, and other
+  paths into the reserve's counters moved by up to 204 ps the other way, as
+  on nearly equal sources before.
+- ``fe4c6c59e7da`` writes the freer queues' RAMs from a register in the cycle
+  after each push. The paths from the lane queues' group tags into the queue
+  macros (-290.4 ps) no longer fail.
+- ``7484aab4f44f`` gives the window's requests and live flags a sixth copy of
+  the port reset register, and all six copies carry the attribute ``keep``,
+  so synthesis no longer joins them. The estimate's paths from the reset
+  register to the requests and live flags went from -116.8 ps to -23.2 ps.
+  The worst path of
+  the timing report moved from -319.6 ps to -448.8 ps in the verdict
+  reserve's logic, which this change does not touch.
 
 The earlier file left the commit, the start, the output state, the time base,
 the drain flags and the port reset at half the cycle.
@@ -781,18 +830,22 @@ Ordering window
 The window is timed alone with ``make synth-unit UNIT=iw_order_window``, under
 ``syn/iw_order_window.sdc``, which gives its ports the figures of its
 neighbours (see the table of unit boundaries). On sources whose digest in
-``summary.txt`` is ``c1faad932a5b``, which mark slots bad from the buffer's
-registered verdicts and discard bad slots first, it misses the clock by
-38.3 ps by the timing report and by 71 ps by the estimate, with 49 failing
-endpoints, 37,798 cells and 6,215 registers. The window's own files have not
-changed since the run on ``175a28e5292a``, and the figures are the same.
-Every failing endpoint is an output that the port reset clears in the first
-cycle of a reset: the request valid flags of ``o_req``, ``o_slot_live``,
-``o_free_valid`` and ``o_disc_evt``, as on the earlier sources in the table
-below. Neither the lanes' rank nor the verdict's marks add a failing
-endpoint. The reset arrives after ``register_delay`` and these outputs must
-leave by ``register_logic_delay``, so 150 ps are left for one gate and for
-the buffers of a net that also resets every register of the window.
+``summary.txt`` is ``7484aab4f44f``, it misses the clock by 1.2 ps by the
+timing report and by 49 ps by the estimate, with 26 failing endpoints,
+37,933 cells and 6,217 registers. Every failing endpoint is a request valid
+flag of ``o_req`` or a bit of ``o_slot_live``, which the port reset clears in
+the first cycle of a reset through its own copy for these outputs
+(``i_offer_rst``). The reset arrives after ``register_delay`` and these
+outputs must leave by ``register_logic_delay``, so 150 ps are left for one
+gate and the buffers of the copy's net.
+
+On ``c1faad932a5b``, before the outputs had their own copy, the window missed
+by 38.3 ps by the timing report and by 71 ps by the estimate, with 49 failing
+endpoints, 37,798 cells and 6,215 registers. Its failing endpoints were
+``o_req``, ``o_slot_live``, ``o_free_valid`` and ``o_disc_evt``, which the
+window's one copy of the port reset cleared, on a net that also resets every
+register of the window. Neither the lanes' rank nor the verdict's marks
+added a failing endpoint.
 
 ========================  ===========================  ==========  ==========  =========  ==========
 Sources (digest)          Window constraints           Worst       Estimated   Failing    Cells
@@ -804,6 +857,7 @@ Sources (digest)          Window constraints           Worst       Estimated   F
 ``211733688c55``          ``iw_order_window.sdc``      -34.5       -72         58         37,020
 ``175a28e5292a``          ``iw_order_window.sdc``      -38.3       -71         49         37,798
 ``c1faad932a5b``          ``iw_order_window.sdc``      -38.3       -71         49         37,798
+``7484aab4f44f``          ``iw_order_window.sdc``      -1.2        -49         26         37,933
 ========================  ===========================  ==========  ==========  =========  ==========
 
 With the port budget at every input, the first run missed mostly from the
@@ -896,11 +950,11 @@ What was not run
   registers, the monitor, the crossbar, the port and both link layers were run
   one at a time, and the allocator has figures only from earlier sources (see
   the table). The port and the window were run on sources digest
-  ``c1faad932a5b``, which differ from those of the other rows in the window,
+  ``7484aab4f44f``, which differ from those of the other rows in the window,
   the input buffer and the transmit link.
 - The transmit link layer with retry misses the clock on the three paths
   above. Inside the port it was timed on sources digest
-  ``c1faad932a5b`` (see One port).
+  ``7484aab4f44f`` (see One port).
 - The window's reset-gated outputs and the paths from ``i_commit`` to the
   window's request registers in the port run still miss the clock (see
   Ordering window and One port).
