@@ -7,6 +7,7 @@ module iw_ibuf_wr
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_port_rst,
 
     // Port position, for messages
     input logic [PORT_W-1:0] i_port,
@@ -70,7 +71,7 @@ module iw_ibuf_wr
     output logic [VRD_LAT-1:0][      BEATS_W-1:0] o_member_cells,
     input  logic                                  i_members_drop,
 
-    // Never-written cells of a packet already dropped
+    // Never-written cells of a packet that an earlier rewind dropped
     output logic o_ret_dropped,
 
     // Data read, never refused
@@ -201,7 +202,7 @@ module iw_ibuf_wr
 
   logic clear;
 
-  assign clear = !i_rst_n;
+  assign clear = !i_rst_n || i_port_rst;
 
   // Writer state
   logic                      wr_open_r;
@@ -247,7 +248,7 @@ module iw_ibuf_wr
     end
   end
 
-  assign beat         = i_wr_valid && i_rst_n;
+  assign beat         = i_wr_valid && !i_port_rst;
   assign start_beat   = beat && i_wr_start;
   assign cells_needed = BEATS_W'((COUNT_W'(i_wr_credits) + COUNT_W'(1)) >> 1);
   assign lane_data    = i_wr_lane < LANE_W'(NUM_DATA_VLS);
@@ -559,7 +560,7 @@ module iw_ibuf_wr
   assign o_vrd_unqueued = tail_out.valid && tail_out.stored && tail_out.unqueued;
   assign o_window_pend = pending(i_window_head, open_valid, wr_head_r, tail_r);
   assign o_dead_pend   = pending(i_dead_head, open_valid, wr_head_r, tail_r);
-  assign o_ret_dropped  = !i_wr_start && (wr_dropped_r || open_member_drop);
+  assign o_ret_dropped  = !i_wr_start && wr_dropped_r;
 
   for (genvar q = 0; q < 2; q++) begin : g_query
     always_comb begin
