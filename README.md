@@ -168,7 +168,7 @@ Figures from the team simulator unless the row says otherwise.
 | Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.829 to 0.835 beat a cycle over 50,000 cycles (seeds 1 to 3), mean 0.843 to 0.844; 0.825 on seed 1 with each lane presenting its oldest packet that can bid; 0.743 to 0.747 with a three-cycle loop; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry all of the offered load; the 12 packets for idle outputs behind three packets without credit in one lane commit within 50 cycles; the loop as first planned gives 0.778; with credit and the starvation guard the uniform case gives the same 0.829 to 0.835 and makes no reservation, and a 4,160-byte packet behind 64-byte flows at a congested output commits 373 cycles after its first credit refusal, where it starves without the guard | `make model-start` |
 | Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
 | Link pipeline model | no error, no deadlock | 414,440 states, all properties hold | `make model` |
-| Line and branch coverage of the RTL, Verilator, seed 1 | 90% of lines and branches | 99.8% of lines (4,524 of 4,534) and 98.9% of branches (1,581 of 1,599) over the 17 Verilator unit tests and the 71 8-port top-level tests on both builds, on the previous release's final sources; `iw_ibuf_release.sv` is below 90% (87.1% of lines, 80.0% of branches) | `make coverage` |
+| Line and branch coverage of the RTL, Verilator, seed 1 | 90% of lines and branches | 99.8% of lines (4,524 of 4,534) and 98.9% of branches (1,581 of 1,599) over the 17 Verilator unit tests and the 71 8-port top-level tests on both builds, on this release's RTL before its timing changes to the port (sources digest 9a231c4ee1c4); `iw_ibuf_release.sv` is below 90% (87.1% of lines, 80.0% of branches) | `make coverage` |
 
 ## Known issues
 
