@@ -319,17 +319,21 @@ or a weakness found by reasoning or review. The tests named here are listed in
   that takes that LSN may already wait in the transmit pipeline when the port
   takes the NAK (found by reasoning). A NAK that arrives once the packet's
   first beat is on the wire must be followed by its replay (`nak_on_wire`).
-- Seeds 2 and 3 were run on this release's final sources for the 20 8-port
-  tests that its changes touch (`rewind_pair`, `held_reserve`, `rewind_storm`,
+- Seeds 2 and 3 were run for the 20 8-port tests that the credit changes of
+  this release touch (`rewind_pair`, `held_reserve`, `rewind_storm`,
   `credit_backed`, `retry_errors`, `rx_errors`, `seq_after_write`,
   `strand_verdict`, `bad_hdr_seq`, `vl_blocked`, `port_reset_input`,
   `bank_pressure`, `credit_wrap`, `window_fourth`, `dep_order`,
   `retry_link_drop`, `replay_in_flight`, `link_flap`, `random_mixed`,
-  `ecc_buffer`), on both builds in the team simulator, and all 80 runs passed.
-  The other 51 tests were last run at seeds 2 and 3 on the previous release,
-  before its starvation guard and verdict reserve were merged. The new test
-  `retire_pre_verdict` passed at seeds 1 to 3 on both builds in the team
-  simulator, and at seed 1 on both builds in Verilator.
+  `ecc_buffer`), on both builds in the team simulator, on the sources before
+  the port's timing changes, and all 80 runs passed. The other tests were
+  last run at seeds 2 and 3 on the previous release. The new tests
+  `rewind_periodic`, `rewind_periodic_held` and `retire_pre_verdict` passed at
+  seeds 1 to 3 on both builds in the team simulator, before the timing
+  changes. After the timing changes, 10 8-port tests (`port_reset_input`,
+  `port_reset_output`, `port_reset_both`, `reset_traffic`, `reset_committed`,
+  `credit_backed`, `rewind_pair`, `held_reserve`, `retry_errors`,
+  `random_mixed`) were run at seed 1 on both builds before CI.
 - `retry_link_drop` and `adaptive_no_credit` drop links with a direct call
   from the test thread, which can run before the hosts' step of the same
   edge, so the beat that the test judges the drop by may be off by one. Both
@@ -340,14 +344,17 @@ or a weakness found by reasoning or review. The tests named here are listed in
   once since GO.
 - Verilator runs every unit test in CI except the allocator's three
   testbenches, and no top-level test, because its builds of the 8-port
-  `tb_switch` (527 and 497 CPU-s) and the 71 tests on both builds (58.6
-  CPU-minutes) would take CI past its time on 2 cores. Run by hand at seed 1
-  with `SIM=verilator TOP_IN_VERILATOR=1`, all 71 8-port top-level tests
-  passed on both builds on this release's sources before the lane queue's
-  refill mask and the urgent queue for retired heads, and the 17 tests that
-  this release touches passed on both builds on its final sources. The 32-port and two-switch
-  tests and the allocator's testbenches have not been run in Verilator
-  (Iwate-SW verification, "Verilator builds").
+  `tb_switch` (about 700 CPU-s each) and the top-level tests on both builds
+  (about 60 CPU-minutes) would take CI past its time on 2 cores. In the
+  coverage run (`make coverage`, seed 1) all 71 8-port top-level tests that
+  existed then passed in Verilator on both builds, on the sources before the
+  port's timing changes. `rewind_periodic` (default build) and
+  `retire_pre_verdict` (both builds) passed in Verilator at seed 1 on the same
+  sources, and `rewind_periodic_held` on the default build before its credit
+  offer check was added. No top-level test has been run in Verilator on the
+  final sources. The 32-port and two-switch tests and the allocator's
+  testbenches have not been run in Verilator (Iwate-SW verification,
+  "Verilator builds").
 - CI on this release's sources: `.ci/run` on a fresh clone with an empty
   HOME passed in 23 minutes 27 seconds on 8 cores and used 183.6 CPU-minutes
   (team simulator 173 passed, 0 failed, 1 known; Verilator 17 passed, 0
