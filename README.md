@@ -356,17 +356,18 @@ or a weakness found by reasoning or review. The tests named here are listed in
   testbenches have not been run in Verilator (Iwate-SW verification,
   "Verilator builds").
 - CI on this release's sources: `.ci/run` on a fresh clone with an empty
-  HOME passed in 23 minutes 27 seconds on 8 cores and used 183.6 CPU-minutes
-  (team simulator 173 passed, 0 failed, 1 known; Verilator 17 passed, 0
-  failed; mutants 35 rows, 32 killed, 1 equivalent, 2 known). It was not run
-  on 2 cores on these sources. Confined to 2 cores with other jobs on the
-  machine, the previous release's `.ci/run` (175.3 CPU-minutes) passed in 79
-  minutes 42 seconds, where the aim is under 100. Each Verilator lint of a
-  32-port build holds about 6.4 GB, and every step of CI that can hold 1 GB
-  or more waits until its estimate fits in a memory budget (Iwate-SW
-  verification, "CI cost"). That admission has been run only on a few tests,
-  builds and mutant rows with a small budget, not in a whole `.ci/run`, so
-  its effect on CI's time is not known. An estimate rests on the peak of a
+  HOME passed in 29 minutes 46 seconds on 8 cores and used 212.5
+  CPU-minutes by its time files, which leave out the formal proofs (about
+  one minute): lint and elab clean on both builds, 6 proofs passed, team
+  simulator 183 passed, 0 failed, 1 known; Verilator 21 passed, 0 failed;
+  mutants 35 rows, 32 killed, 1 equivalent, 2 known. It was not run on 2
+  cores on these sources. Confined to 2 cores with other jobs on the machine,
+  an earlier release's `.ci/run` (175.3 CPU-minutes) passed in 79 minutes 42
+  seconds, so this one can be expected near the aim of 100 minutes there.
+  Each Verilator lint of a 32-port build holds about 6.4 GB, and every step
+  of CI that can hold 1 GB or more waits until its estimate fits in a memory
+  budget (Iwate-SW verification, "CI cost"), 21.7 GB on the build machine,
+  where 21 steps of that run waited. An estimate rests on the peak of a
   step's largest process, so a Verilator build's parallel compiles can hold
   more than it (found by reasoning).
 - Five mutant kills (m09, m30, m34, m35, m39) stop first at an RTL assertion, not at a testbench
