@@ -848,6 +848,8 @@ in ``build/cost/``. ``scripts/ci_cost`` adds them up by group, and
 ``.ci/run`` prints that table before the test totals. You list every step,
 costliest first, with ``scripts/ci_cost --steps``. A time file without its
 figures fails the report, because its step would otherwise count as free.
+The formal proofs write no time file, so the table leaves them out (under a
+minute of CPU time in all).
 
 Every step of CI that can hold 1 GB or more (a Verilator lint or build, the
 synthesis lint, and a top-level or allocator run in the team simulator, the
