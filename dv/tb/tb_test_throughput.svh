@@ -8,6 +8,12 @@ class tb_test_throughput extends tb_test;
   localparam real TARGET_GBPS = 0.9 * LINE_GBPS;
   localparam int PKT_BYTES = 256;
 
+  // The weakest output's figure that the README gives for each build at seed 1
+  // A run below it fails with its own message, which the known failure of the
+  // target does not match, so a slowdown fails even while the target is missed.
+  localparam real RELEASE_GBPS_DEFAULT = 287.3;
+  localparam real RELEASE_GBPS_BASE = 290.5;
+
   // At 400 Gb/s a 256-byte packet fills two beat slots in 2.3 cycles and brings
   // 4 blocks, and at the reset threshold of 8 blocks each end would send a
   // control beat every third packet of a VL, up to 101% of the slots with the
@@ -29,11 +35,13 @@ class tb_test_throughput extends tb_test;
     longint start_sent[];
     longint start_ctl[];
     longint stalls = 0;
+    longint total_bytes = 0;
     real offered_low = 1.0e9;
     real offered_high = 0.0;
     real ctl_share = 0.0;
     real pace_slack;
     real worst = 1.0e9;
+    real release_gbps = (env.adaptive_en && env.retry_en) ? RELEASE_GBPS_DEFAULT : RELEASE_GBPS_BASE;
     real best = 0.0;
     string line = "";
     tb_report::cycle_limit = 400000;
@@ -109,12 +117,14 @@ class tb_test_throughput extends tb_test;
       end
       if (gbps < worst) worst = gbps;
       if (gbps > best) best = gbps;
+      total_bytes += env.sb.bytes_out[p] - start_bytes[p];
       stalls += env.host[p].credit_stalls - start_stalls[p];
     end
     tb_cycle_stats::print(name, n);
     tb_report::note($sformatf("%s: hosts waited for the switch's credit in %.1f%% of cycles", name,
                               100.0 * real'(stalls) / real'(WINDOW) / real'(n)));
-    tb_report::note($sformatf("%s: outputs carried %.1f to %.1f Gb/s", name, worst, best));
+    tb_report::note($sformatf("%s: outputs carried %.1f to %.1f Gb/s, %.1f on average", name, worst, best,
+                              real'(total_bytes) * 8.0 * CLOCK_HZ / real'(WINDOW) / 1.0e9 / real'(n)));
     if (saturate) begin
       tb_report::note($sformatf("%s: minimum output %.1f Gb/s at the full beat rate", name, worst));
     end else begin
@@ -123,6 +133,9 @@ class tb_test_throughput extends tb_test;
       if (worst < TARGET_GBPS)
         tb_report::fail($sformatf(
                         "minimum output %.1f Gb/s misses the %.1f Gb/s target", worst, TARGET_GBPS));
+      if (worst < release_gbps - 0.05)
+        tb_report::fail($sformatf("minimum output %.1f Gb/s is below the README's %.1f Gb/s for this build",
+                                  worst, release_gbps));
     end
 
     // Stop and reconcile
