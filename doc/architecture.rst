@@ -613,29 +613,34 @@ after it as broken. A broken packet ends every chain until its own outcome is
 due, even if the failed predecessor is presented again in the meantime.
 
 Among the packets of a lane that can bid in a cycle, the lane presents the
-first in its rank order. A refilled slot ranks behind every other slot of the
-lane, and a slot whose presentation failed moves behind every other slot in
-the cycle its outcome is due, ahead of a slot refilled in the same cycle. The
-rank is therefore the age order until a presentation fails. It decides only
-which of the packets that may bid goes first, so the order rule, the chains and
-their pacing stay as above, and a flow whose packets all commit keeps its rate.
-The rank is a registered matrix beside the age matrix. In the cycle a slot's
-outcome is due, the choice ranks that slot last without looking at the commit,
-which arrives late in the cycle. A committed slot cannot bid, so this gives the
-same choice as the registered rank of the next cycle.
+oldest, unless one of them is urgent. Each slot counts the cycles in which it
+could bid and another slot of its lane was presented instead. The count clears
+when the slot is refilled or presented, and the slot is urgent once the count
+reaches ``PASS_LIMIT`` (8). An urgent packet goes ahead of every packet that
+is not, and among urgent packets the oldest goes first. The choice decides
+only which of the packets that may bid goes first, so the order rule, the
+chains and their pacing stay as above, and a flow whose packets all commit
+keeps its rate. The urgent flags are registered, and the choice is one pick
+over a registered priority matrix built from them and the age matrix, so it
+adds no logic after the late availability and commit inputs.
 
-The rank keeps packets that cannot commit from holding out the rest of their
-lane. Credit is not part of an output's availability, so a packet without
-credit can bid whenever it is not pending. Three one-beat packets of one flow
-without credit would be presented in three cycles in a row, the first as a
-normal request and the others as dependents, and the first could bid again
-in the fourth, so a lane that always presented its oldest packet that can bid
-would never present its fourth slot. With the rank, each slot ranked ahead of a packet that can bid
-is presented at most once before it commits and leaves or fails and moves
-behind it. A packet that can bid is therefore passed over in at most
-``SLOTS`` - 1 (3) cycles in which it can bid, whether or not any packet of the
-lane can commit. An assertion in the window's lane block (``iw_order_lane``,
-one for each lane of ``iw_order_window``) checks this bound.
+The oldest packet goes first because orders that rotate among the packets of
+a lane carried less in the 32-port throughput test (``make
+top-throughput.default``).
+
+The urgent flags keep packets that cannot commit from holding out the rest of
+their lane. Credit is not part of an output's availability, so a packet
+without credit can bid whenever it is not pending. Three one-beat packets of
+one flow without credit would be presented in three cycles in a row, the first
+as a normal request and the others as dependents, and the first could bid
+again in the fourth, so a lane that always presented its oldest packet that
+can bid would never present its fourth slot. Once a packet that can bid has
+been passed over ``PASS_LIMIT`` times it is urgent, and each urgent packet
+ahead of it is presented at most once before its count clears. A packet that
+can bid is therefore passed over in at most ``PASS_LIMIT`` + ``SLOTS`` - 1
+(11) cycles in which it can bid, whether or not any packet of the lane can
+commit. An assertion in the window's lane block (``iw_order_lane``, one for
+each lane of ``iw_order_window``) checks this bound.
 
 The window registers the time base before its head-of-queue and lifetime
 checks, so every stamp and age in the window lags ``i_time`` by one cycle.
