@@ -612,35 +612,54 @@ When a predecessor fails, the window marks the dependent that was presented
 after it as broken. A broken packet ends every chain until its own outcome is
 due, even if the failed predecessor is presented again in the meantime.
 
-Among the packets of a lane that can bid in a cycle, the lane presents the
-oldest, unless one of them is urgent. Each slot counts the cycles in which it
-could bid and another slot of its lane was presented instead. The count clears
-when the slot is refilled or presented, and the slot is urgent once the count
-reaches ``PASS_LIMIT`` (8). An urgent packet goes ahead of every packet that
-is not, and among urgent packets the oldest goes first. The choice decides
-only which of the packets that may bid goes first, so the order rule, the
-chains and their pacing stay as above, and a flow whose packets all commit
-keeps its rate. The urgent flags are registered, and the choice is one pick
-over a registered priority matrix built from them and the age matrix, so it
-adds no logic after the late availability and commit inputs.
+In each cycle a lane chooses the packet that it presents in the next cycle,
+among its packets that can bid. A packet can bid when it is live, neither
+pending nor committed, has no discard reason, bad verdict or slow mark, has a
+candidate whose output is available, and is eligible under the order rule as a
+normal request or as a dependent within its pacing. A packet whose outcome is
+due and that did not commit can bid in that cycle, so a packet presented in
+cycle t can be presented again in t + 3.
 
-The oldest packet goes first because orders that rotate among the packets of
-a lane carried less in the 32-port throughput test (``make
-top-throughput.default``).
+The lane chooses by three keys, each applied among the packets that the keys
+before it leave equal:
 
-The urgent flags keep packets that cannot commit from holding out the rest of
-their lane. Credit is not part of an output's availability, so a packet
-without credit can bid whenever it is not pending. Three one-beat packets of
-one flow without credit would be presented in three cycles in a row, the first
-as a normal request and the others as dependents, and the first could bid
-again in the fourth, so a lane that always presented its oldest packet that
-can bid would never present its fourth slot. Once a packet that can bid has
-been passed over ``PASS_LIMIT`` times it is urgent, and each urgent packet
-ahead of it is presented at most once before its count clears. A packet that
-can bid is therefore passed over in at most ``PASS_LIMIT`` + ``SLOTS`` - 1
-(11) cycles in which it can bid, whether or not any packet of the lane can
-commit. An assertion in the window's lane block (``iw_order_lane``, one for
-each lane of ``iw_order_window``) checks this bound.
+#. An urgent packet goes first, and urgent packets go in the order in which
+   they became urgent, the older first where two became urgent together.
+#. The packet whose outcome is due goes next. A packet whose presentation
+   failed is therefore presented again at once, and its request stays before
+   its output in successive rounds.
+#. The oldest packet goes last.
+
+Each slot counts the cycles in which its packet could bid and another packet
+of its lane was chosen. The count saturates at ``PASS_LIMIT`` (8) and clears
+when the slot is chosen, refilled or reset with its port. The packet is urgent
+from the cycle after the one in which its count reached ``PASS_LIMIT`` until
+it is chosen. The keys decide only which of the packets that can bid goes
+first, so the order rule, the chains and their pacing stay as above, and a
+flow whose packets all commit keeps its rate. The urgent flags, the order of
+urgency and the priority that the keys give among the slots are registered,
+so the choice is one pick over a registered priority matrix and adds no logic
+after the late availability and commit inputs. Orders that present the oldest
+packet first, or that move a failed packet behind the others, carried less in
+the 32-port throughput test (``make top-throughput.default``).
+
+Urgency keeps packets that cannot commit from holding out the rest of their
+lane. Credit is not part of an output's availability, so a packet without
+credit can bid whenever it is not pending. Three one-beat packets of one flow
+without credit are presented in three cycles in a row, the first as a normal
+request and the others as dependents, and each can bid again when its outcome
+is due, so without urgency the fourth slot would never be presented. With it,
+the fourth slot is presented in the ninth cycle in which it can bid.
+
+A packet that can bid is passed over at most ``PASS_LIMIT`` times before it
+is urgent. After that, at most ``SLOTS`` - 1 urgent packets go ahead of it,
+each is chosen at most once before it stops being urgent, and a packet that
+becomes urgent later goes behind it. A packet that can bid is therefore passed
+over in at most ``PASS_LIMIT`` + ``SLOTS`` - 1 (11) cycles in which it can
+bid, counted from its refill or its last presentation, whether or not any
+packet of the lane can commit. An assertion in the window's lane block
+(``iw_order_lane``, one for each lane of ``iw_order_window``) checks this
+bound.
 
 The window registers the time base before its head-of-queue and lifetime
 checks, so every stamp and age in the window lags ``i_time`` by one cycle.
@@ -735,10 +754,12 @@ The claim is decided from registered trackers and reservations, and the request
 stage sees the reservation in the next cycle, R. The rounds that started
 before R can still commit other packets on the reserved VL, registered in R
 and R + 1, so none is registered from R + 2 on. The reserved packet itself
-needs nothing but credit. While it is the oldest packet of its lane that can
-bid, the window presents it at least every fourth cycle, and it commits in the
-round after the credit level covers it when its output grants its VL and its
-input accepts its lane, as for any request.
+needs nothing but credit. While it can bid, its lane presents it again in the
+cycle after its outcome is due unless an urgent packet of the lane goes first,
+and at the latest after ``PASS_LIMIT`` + ``SLOTS`` - 1 cycles in which it can
+bid (see Dependent requests). It commits in the round after the credit level
+covers it when its output grants its VL and its input accepts its lane, as for
+any request.
 
 A tracker lets go, and releases its reservation, in the cycle after any of the
 following:
@@ -1225,6 +1246,8 @@ Constant           Value Sets
 ``MAX_PKT_BEATS``  33    Beats of the largest packet (4,160 bytes).
 ``MAX_RX_IDLE``    8     Most idle cycles the PCS may leave inside one packet.
 ``SLOTS``          4     Window slots per lane.
+``PASS_LIMIT``     8     Cycles a packet that can bid is passed over before it
+                         is urgent.
 ``STARVE_CYCLES``  256   Cycles a tracked packet waits before it claims a
                          reservation.
 ``RESERVE_CYCLES`` 512   Cycles a reservation lasts at the most.
