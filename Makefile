@@ -166,8 +166,9 @@ ADMIT = scripts/admit
 # Verilator's unit builds held up to 0.9 GB, its builds of the register and
 # crossbar testbenches up to 2.0 GB and of the 8-port switch about 2.5 GB.
 # Runs in Verilator, builds in the team simulator and the other unit runs hold
-# under 0.7 GB and take no estimate. The target measurements take the estimate
-# of a 32-port run, although they were not measured. A time file gives the
+# under 0.7 GB and take no estimate. The 32-port throughput runs of make targets
+# grew to 6.7 GB in the team simulator, and one was killed for want of memory
+# beside five others, so the target measurements take 7 GB. A time file gives the
 # peak of a step's largest process and not the sum over its processes, so a
 # Verilator build's parallel compiles can exceed its figure.
 MEM_LINT := 7
@@ -178,11 +179,13 @@ LARGE_BUILDS := regs xbar
 MEM_RUN_ALLOC := 4
 MEM_RUN_LARGE := 3.5
 MEM_RUN_TOP := 1.2
-LARGE_TESTS = $(TOP_TESTS_32) $(TARGET_TESTS_32) $(FABRIC_TESTS) $(TARGET_FABRIC_TESTS)
+MEM_RUN_TARGET := 7
+LARGE_TESTS = $(TOP_TESTS_32) $(FABRIC_TESTS)
+TARGET_TESTS = $(TARGET_TESTS_32) $(TARGET_FABRIC_TESTS)
 build_memory = $(or $(MEM_BUILD_$(SIM)),0)
 large_build_memory = $(or $(MEM_BUILD_LARGE_$(SIM)),0)
 unit_build_memory = $(if $(filter $(LARGE_BUILDS),$1),$(large_build_memory),$(build_memory))
-run_memory = $(if $(filter verilator,$(SIM)),0,$(if $(filter $(LONG_UNITS),$1),$(MEM_RUN_ALLOC),$(if $(filter $(LARGE_TESTS),$(call test_of,$1)),$(MEM_RUN_LARGE),$(if $(call build_of,$1),$(MEM_RUN_TOP),0))))
+run_memory = $(if $(filter verilator,$(SIM)),0,$(if $(filter $(LONG_UNITS),$1),$(MEM_RUN_ALLOC),$(if $(filter $(TARGET_TESTS),$(call test_of,$1)),$(MEM_RUN_TARGET),$(if $(filter $(LARGE_TESTS),$(call test_of,$1)),$(MEM_RUN_LARGE),$(if $(call build_of,$1),$(MEM_RUN_TOP),0)))))
 
 RUN_TEST = scripts/run_test $(TEST_DIR) $(TIMEOUT)
 SUMMARY = SIM_ERROR_LINE='$(SIM_ERROR_LINE)' scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING) $(SIM)
