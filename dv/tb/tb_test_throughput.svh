@@ -2,7 +2,7 @@
 // The target run paces every host at 400 Gb/s. The saturated run lets the hosts
 // send at the full beat rate as a stress test, and only reports its figure.
 class tb_test_throughput extends tb_test;
-  localparam int WARMUP = 5000;
+  localparam int WARMUP = 2000;
   localparam int WINDOW = 50000;
   localparam real LINE_GBPS = 400.0;
   localparam real TARGET_GBPS = 0.9 * LINE_GBPS;
@@ -17,8 +17,14 @@ class tb_test_throughput extends tb_test;
   // At 400 Gb/s a 256-byte packet fills two beat slots in 2.3 cycles and brings
   // 4 blocks, and at the reset threshold of 8 blocks each end would send a
   // control beat every third packet of a VL, up to 101% of the slots with the
-  // data. The switch and the hosts therefore run with a threshold of 32 blocks.
+  // data. The switch therefore runs with a threshold of 32 blocks.
   localparam int CTL_THRESHOLD = 32;
+
+  // Each partner advertises 1,500 blocks on every VL and returns credit once
+  // 200 blocks have moved or at its interval, so that no output waits for its
+  // partner's credit.
+  localparam int PARTNER_BLOCKS = 1500;
+  localparam int PARTNER_THRESHOLD = 200;
 
   bit saturate;
 
@@ -48,8 +54,12 @@ class tb_test_throughput extends tb_test;
     if (n != MAX_PORTS)
       tb_report::fail($sformatf(
                       "%s is measured at %0d ports, this build has %0d", name, MAX_PORTS, n));
+    foreach (env.host[p]) foreach (env.host[p].grant[v]) env.host[p].grant[v] = PARTNER_BLOCKS;
     start();
     set_ctl_threshold(CTL_THRESHOLD);
+    foreach (env.host[p]) env.host[p].ctl_threshold = PARTNER_THRESHOLD;
+    tb_report::note($sformatf("%s: partners advertise %0d blocks a VL and return credit every %0d blocks", name,
+                              PARTNER_BLOCKS, PARTNER_THRESHOLD));
 
     // Offer 256-byte packets on eight VLs to uniform random other hosts
     sources = new[n];
