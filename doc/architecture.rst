@@ -618,7 +618,8 @@ pending nor committed, has no discard reason, bad verdict or slow mark, has a
 candidate whose output is available, and is eligible under the order rule as a
 normal request or as a dependent within its pacing. A packet whose outcome is
 due and that did not commit can bid in that cycle, so a packet presented in
-cycle t can be presented again in t + 3.
+cycle t can be presented again in t + 3. A refilled packet can bid from the
+cycle after its refill.
 
 The lane chooses by three keys, each applied among the packets that the keys
 before it leave equal:
@@ -626,15 +627,16 @@ before it leave equal:
 #. An urgent packet goes first, and urgent packets go in the order in which
    they became urgent, the older first where two became urgent together.
 #. The packet whose outcome is due goes next. A packet whose presentation
-   failed is therefore presented again at once, and its request stays before
-   its output in successive rounds.
+   failed is therefore presented again at once, in every third round for as
+   long as it fails.
 #. The oldest packet goes last.
 
 Each slot counts the cycles in which its packet could bid and another packet
-of its lane was chosen. The count saturates at ``PASS_LIMIT`` (8) and clears
-when the slot is chosen, refilled or reset with its port. The packet is urgent
-from the cycle after the one in which its count reached ``PASS_LIMIT`` until
-it is chosen. The keys decide only which of the packets that can bid goes
+of its lane was chosen. The count saturates at ``PASS_LIMIT`` (8). The packet
+is urgent from the cycle after the one in which its count reached
+``PASS_LIMIT`` until it is chosen. Choosing the slot, refilling it or
+resetting its port clears its count, its urgency and its place in the order of
+urgency, and a refill takes precedence over a pass in the same cycle. The keys decide only which of the packets that can bid goes
 first, so the order rule, the chains and their pacing stay as above, and a
 flow whose packets all commit keeps its rate. The urgent flags, the order of
 urgency and the priority that the keys give among the slots are registered,
@@ -649,13 +651,15 @@ credit can bid whenever it is not pending. Three one-beat packets of one flow
 without credit are presented in three cycles in a row, the first as a normal
 request and the others as dependents, and each can bid again when its outcome
 is due, so without urgency the fourth slot would never be presented. With it,
-the fourth slot is presented in the ninth cycle in which it can bid.
+the fourth slot is chosen in the ninth cycle in which it can bid and presented
+in the next.
 
 A packet that can bid is passed over at most ``PASS_LIMIT`` times before it
-is urgent. After that, at most ``SLOTS`` - 1 urgent packets go ahead of it,
-each is chosen at most once before it stops being urgent, and a packet that
+is urgent. The packet chosen in the cycle of its last such pass is then no
+longer urgent, so at most ``SLOTS`` - 2 urgent packets go ahead of it. Each of
+them is chosen at most once before it stops being urgent, and a packet that
 becomes urgent later goes behind it. A packet that can bid is therefore passed
-over in at most ``PASS_LIMIT`` + ``SLOTS`` - 1 (11) cycles in which it can
+over in at most ``PASS_LIMIT`` + ``SLOTS`` - 2 (10) cycles in which it can
 bid, counted from its refill or its last presentation, whether or not any
 packet of the lane can commit. An assertion in the window's lane block
 (``iw_order_lane``, one for each lane of ``iw_order_window``) checks this
@@ -754,10 +758,10 @@ The claim is decided from registered trackers and reservations, and the request
 stage sees the reservation in the next cycle, R. The rounds that started
 before R can still commit other packets on the reserved VL, registered in R
 and R + 1, so none is registered from R + 2 on. The reserved packet itself
-needs nothing but credit. While it can bid, its lane presents it again in the
-cycle after its outcome is due unless an urgent packet of the lane goes first,
-and at the latest after ``PASS_LIMIT`` + ``SLOTS`` - 1 cycles in which it can
-bid (see Dependent requests). It commits in the round after the credit level
+needs nothing but credit. While it is the only packet of its lane that can
+bid, its lane presents it again in the cycle after its outcome is due, every
+third cycle. Beside other packets of its lane it is presented within the bound
+of Dependent requests. It commits in the round after the credit level
 covers it when its output grants its VL and its input accepts its lane, as for
 any request.
 

@@ -704,7 +704,7 @@ short of credit or tracked, the bounds below hold. They count cycles of
    * - Other data packets on the reserved VL
      - None is committed to the output from 2 cycles after the reservation until P is or the reservation ends.
    * - P is committed
-     - 8 + ``PASS_LIMIT`` (16) cycles after the first cycle in which the VL's credit (its last LIMIT minus the blocks charged, see `Flow control`_) covers P, if no other VL of the output and no other VL of P's input has packets waiting, and the reservation still holds
+     - 8 cycles after the first cycle in which the VL's credit (its last LIMIT minus the blocks charged, see `Flow control`_) covers P, if no other VL of the output has packets waiting, P is the only packet waiting at its input, and the reservation still holds
    * - The reservation ends
      - 2 cycles after P's commit or discard, a reset of either port, the output's link falling, or ``RESERVE_CYCLES`` after it began
 
