@@ -57,20 +57,21 @@ module iw_order_lane
   localparam int PORT_SLOTS = 2 ** PORT_W;
   localparam int CAND_BITS = $bits(cand_t) * NUM_CAND;
   localparam int SUM_W = TIME_W + 2;
+  localparam int PASS_W = $clog2(PASS_LIMIT + 1);
 
   // Slot contents
   logic  [        SLOTS-1:0]                    live_r;
   logic  [        SLOTS-1:0]                    live_nxt;
   logic  [        SLOTS-1:0][        GEN_W-1:0] gen_r;
-  cand_t [     NUM_CAND-1:0]                    cand_r        [SLOTS];
+  cand_t [     NUM_CAND-1:0]                    cand_r           [SLOTS];
   logic  [        SLOTS-1:0]                    adaptive_r;
   logic  [        SLOTS-1:0][        LID_W-1:0] block_r;
   logic  [        SLOTS-1:0][       CELL_W-1:0] head_r;
   logic  [        SLOTS-1:0][      BEATS_W-1:0] beats_r;
   logic  [        SLOTS-1:0][PKT_CREDITS_W-1:0] credits_r;
-  logic  [       TIME_W-1:0]                    arrival_r     [SLOTS];
-  logic  [       TIME_W-1:0]                    head_time_r   [SLOTS];
-  logic  [       TIME_W-1:0]                    head_time_nxt [SLOTS];
+  logic  [       TIME_W-1:0]                    arrival_r        [SLOTS];
+  logic  [       TIME_W-1:0]                    head_time_r      [SLOTS];
+  logic  [       TIME_W-1:0]                    head_time_nxt    [SLOTS];
 
   // Order among the slots, row j naming the slots older than j and those of its block
   logic  [        SLOTS-1:0][        SLOTS-1:0] older_r;
@@ -82,10 +83,20 @@ module iw_order_lane
   logic  [        SLOTS-1:0]                    head_keep;
   logic  [        SLOTS-1:0]                    restamp;
 
-  // Rank among the slots, row j naming the slots ranked ahead of j
-  logic  [        SLOTS-1:0][        SLOTS-1:0] rank_r;
-  logic  [        SLOTS-1:0][        SLOTS-1:0] rank_nxt;
-  logic  [        SLOTS-1:0][        SLOTS-1:0] rank_now;
+  // Passes and urgency, row j of the order naming the urgent slots ahead of j
+  logic  [        SLOTS-1:0][       PASS_W-1:0] passes_r;
+  logic  [        SLOTS-1:0][       PASS_W-1:0] passes_nxt;
+  logic  [        SLOTS-1:0]                    passed_over;
+  logic  [        SLOTS-1:0]                    urgent_r;
+  logic  [        SLOTS-1:0]                    urgent_nxt;
+  logic  [        SLOTS-1:0]                    urgent_kept;
+  logic  [        SLOTS-1:0]                    urgent_new;
+  logic  [        SLOTS-1:0][        SLOTS-1:0] urgent_order_r;
+  logic  [        SLOTS-1:0][        SLOTS-1:0] urgent_order_nxt;
+
+  // Priority among the slots, row j naming the slots that go ahead of j
+  logic  [        SLOTS-1:0][        SLOTS-1:0] prio_r;
+  logic  [        SLOTS-1:0][        SLOTS-1:0] prio_nxt;
 
   // Refill target
   desc_t                                        fill_desc;
@@ -143,7 +154,7 @@ module iw_order_lane
   logic  [        SLOTS-1:0]                    offer_ok;
   logic  [        SLOTS-1:0]                    pick;
   logic  [        SLOTS-1:0]                    pick_pred;
-  cand_t [     NUM_CAND-1:0]                    avail_cand    [SLOTS];
+  cand_t [     NUM_CAND-1:0]                    avail_cand       [SLOTS];
   logic  [        GEN_W-1:0]                    pick_gen;
   cand_t [     NUM_CAND-1:0]                    pick_cand;
   logic                                         pick_adaptive;
@@ -398,38 +409,67 @@ module iw_order_lane
     end
   end
 
-  // Rank a failed slot behind every other slot, and a refill behind that
+  // Pick the first packet in priority order that can bid
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
-      if (fill_at[j]) begin
-        rank_nxt[j] = ~(SLOTS'(1) << j);
-      end else if (failed[j]) begin
-        rank_nxt[j] = ~(SLOTS'(1) << j) & ~fill_at;
-      end else begin
-        rank_nxt[j] = rank_r[j] & ~fill_at & ~failed;
-      end
-    end
-  end
-
-  // Rank the slot whose outcome is due last
-  // Only a failed slot can still bid in that cycle, so the choice needs no commit, which comes
-  // late from the allocator.
-  always_comb begin
-    for (int j = 0; j < SLOTS; j++) begin
-      rank_now[j] = resolve_r[j] ? ~(SLOTS'(1) << j) : (rank_r[j] & ~resolve_r);
-    end
-  end
-
-  // Pick the first packet in rank order that can bid
-  always_comb begin
-    for (int j = 0; j < SLOTS; j++) begin
-      pick[j] = offer_ok[j] && ((offer_ok & rank_now[j]) == '0);
+      pick[j] = offer_ok[j] && ((offer_ok & prio_r[j]) == '0);
     end
     pick_dep  = ((pick & ~normal_ok) != '0);
     pick_last = ((pick & behind_last) != '0);
     pick_pred = pick_dep ? (pick_last ? shown_r : shown_prev_r) : '0;
     for (int j = 0; j < SLOTS; j++) begin
       pred_nxt[j] = pick[j] ? pick_pred : pred_r[j];
+    end
+  end
+
+  // Count passes and flag a slot urgent at the limit
+  // The count clears in an empty slot instead of at the refill, which keeps the late commit off
+  // it. A committed slot already has a count of zero, because a chosen slot cannot bid while it
+  // is pending.
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) begin
+      passed_over[j] = offer_ok[j] && !pick[j];
+      if (!live_r[j] || pick[j]) begin
+        passes_nxt[j] = '0;
+      end else if (passed_over[j] && !urgent_r[j]) begin
+        passes_nxt[j] = passes_r[j] + PASS_W'(1);
+      end else begin
+        passes_nxt[j] = passes_r[j];
+      end
+      urgent_nxt[j] = live_r[j] && !pick[j] &&
+          (urgent_r[j] || (passed_over[j] && (passes_r[j] == PASS_W'(PASS_LIMIT - 1))));
+    end
+  end
+
+  // Queue a newly urgent slot behind the urgent slots it finds
+  // Slots that turn urgent together go by age. None of them is the refill, so their order needs
+  // only older_r and not the late refill choice.
+  always_comb begin
+    urgent_kept = urgent_r & urgent_nxt;
+    urgent_new  = ~urgent_r & urgent_nxt;
+    for (int j = 0; j < SLOTS; j++) begin
+      if (!urgent_nxt[j]) begin
+        urgent_order_nxt[j] = '0;
+      end else if (urgent_r[j]) begin
+        urgent_order_nxt[j] = urgent_order_r[j] & urgent_nxt;
+      end else begin
+        urgent_order_nxt[j] = urgent_kept | (urgent_new & older_r[j]);
+      end
+    end
+  end
+
+  // Order next cycle's slots by urgency, then the due slot, then age
+  // The slot shown in the cycle before is the one whose outcome is due next. A refill is neither
+  // urgent nor due, so it goes behind every other slot.
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) begin
+      if (urgent_nxt[j]) begin
+        prio_nxt[j] = urgent_order_nxt[j];
+      end else if (shown_prev_r[j]) begin
+        prio_nxt[j] = urgent_nxt;
+      end else begin
+        prio_nxt[j] = (urgent_nxt | shown_prev_r | older_nxt[j]) & ~(SLOTS'(1) << j);
+      end
     end
   end
 
@@ -468,36 +508,42 @@ module iw_order_lane
   // Register control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_port_rst) begin
-      live_r       <= '0;
-      gen_r        <= '0;
-      older_r      <= '0;
-      same_r       <= '0;
-      rank_r       <= '0;
-      shown_r      <= '0;
-      shown_prev_r <= '0;
-      resolve_r    <= '0;
-      pred_r       <= '0;
-      broken_r     <= '0;
-      bad_r        <= '0;
-      seq_r        <= '0;
-      stranded_r   <= '0;
-      expired_r    <= '0;
-      hoq_r        <= '0;
-      req_r        <= '0;
+      live_r         <= '0;
+      gen_r          <= '0;
+      older_r        <= '0;
+      same_r         <= '0;
+      passes_r       <= '0;
+      urgent_r       <= '0;
+      urgent_order_r <= '0;
+      prio_r         <= '0;
+      shown_r        <= '0;
+      shown_prev_r   <= '0;
+      resolve_r      <= '0;
+      pred_r         <= '0;
+      broken_r       <= '0;
+      bad_r          <= '0;
+      seq_r          <= '0;
+      stranded_r     <= '0;
+      expired_r      <= '0;
+      hoq_r          <= '0;
+      req_r          <= '0;
     end else begin
-      live_r       <= live_nxt;
-      older_r      <= older_nxt;
-      same_r       <= same_nxt;
-      rank_r       <= rank_nxt;
-      shown_r      <= pick;
-      shown_prev_r <= shown_r;
-      resolve_r    <= shown_prev_r;
-      pred_r       <= pred_nxt;
-      broken_r     <= broken_nxt;
-      stranded_r   <= stranded_nxt;
-      expired_r    <= expired_nxt;
-      hoq_r        <= hoq_nxt;
-      req_r        <= req_nxt;
+      live_r         <= live_nxt;
+      older_r        <= older_nxt;
+      same_r         <= same_nxt;
+      passes_r       <= passes_nxt;
+      urgent_r       <= urgent_nxt;
+      urgent_order_r <= urgent_order_nxt;
+      prio_r         <= prio_nxt;
+      shown_r        <= pick;
+      shown_prev_r   <= shown_r;
+      resolve_r      <= shown_prev_r;
+      pred_r         <= pred_nxt;
+      broken_r       <= broken_nxt;
+      stranded_r     <= stranded_nxt;
+      expired_r      <= expired_nxt;
+      hoq_r          <= hoq_nxt;
+      req_r          <= req_nxt;
       for (int j = 0; j < SLOTS; j++) begin
         if (fill_at[j]) begin
           gen_r[j] <= gen_r[j] + GEN_W'(1);
@@ -535,25 +581,29 @@ module iw_order_lane
   assign o_slot_live = live_r;
 
   // Assertions
-  localparam int PASSED_W = $clog2(SLOTS + 1);
+  localparam int PASSED_W = $clog2(PASS_LIMIT + SLOTS + 1);
+  localparam int URGENT_PASSED_W = $clog2(SLOTS + 1);
+  localparam int CYCLE_W = 32;
 
-  logic [SLOTS-1:0][   SLOTS-1:0] ahead_same;
-  logic [SLOTS-1:0]               unordered;
-  logic [SLOTS-1:0]               unranked;
-  logic [SLOTS-1:0][PASSED_W-1:0] passed_r;
+  logic [  SLOTS-1:0][          SLOTS-1:0] ahead_same;
+  logic [  SLOTS-1:0]                      unordered;
+  logic [  SLOTS-1:0]                      prio_partial;
+  logic [  SLOTS-1:0]                      prio_wrong;
+  logic [  SLOTS-1:0]                      check_urgent;
+  logic [  SLOTS-1:0][          SLOTS-1:0] check_prio;
+  logic [  SLOTS-1:0][       PASSED_W-1:0] passed_r;
+  logic [  SLOTS-1:0][URGENT_PASSED_W-1:0] urgent_passed_r;
+  logic [CYCLE_W-1:0]                      cycle_r;
+  logic [CYCLE_W-1:0]                      urgent_since_r  [SLOTS];
 
   // Check the order rule with the blocks themselves
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
       unordered[j] = 1'b0;
-      unranked[j]  = 1'b0;
       for (int i = 0; i < SLOTS; i++) begin
         ahead_same[j][i] = live_r[i] && older_r[j][i] && (block_r[i] == block_r[j]);
         if (i != j && live_r[i] && live_r[j] && (older_r[j][i] == older_r[i][j])) begin
           unordered[j] = 1'b1;
-        end
-        if (i != j && live_r[i] && live_r[j] && (rank_r[j][i] == rank_r[i][j])) begin
-          unranked[j] = 1'b1;
         end
       end
     end
@@ -570,16 +620,110 @@ module iw_order_lane
     end
   end
 
+  // Count the passes of an urgent slot
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < SLOTS; j++) begin
+      if (!i_rst_n || i_port_rst || fill_at[j] || pick[j] || !urgent_r[j]) begin
+        urgent_passed_r[j] <= '0;
+      end else if (offer_ok[j] && (urgent_passed_r[j] != '1)) begin
+        urgent_passed_r[j] <= urgent_passed_r[j] + URGENT_PASSED_W'(1);
+      end
+    end
+  end
+
+  // Stamp the cycle in which each slot's own pass count reaches the limit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_port_rst) begin
+      cycle_r <= '0;
+    end else begin
+      cycle_r <= cycle_r + CYCLE_W'(1);
+    end
+    for (int j = 0; j < SLOTS; j++) begin
+      if (offer_ok[j] && !fill_at[j] && !pick[j] &&
+          (passed_r[j] == PASSED_W'(PASS_LIMIT - 1))) begin
+        urgent_since_r[j] <= cycle_r;
+      end
+    end
+  end
+
+  // Check that the priority is a strict total order over the live slots
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) begin
+      prio_partial[j] = live_r[j] && prio_r[j][j];
+      for (int i = 0; i < SLOTS; i++) begin
+        if (i != j && live_r[i] && live_r[j] && (prio_r[j][i] == prio_r[i][j])) begin
+          prio_partial[j] = 1'b1;
+        end
+        for (int k = 0; k < SLOTS; k++) begin
+          if (live_r[i] && live_r[j] && live_r[k] && prio_r[j][i] && prio_r[i][k] &&
+              !prio_r[j][k]) begin
+            prio_partial[j] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Check the priority against the keys formed from the check's own counts
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) begin
+      check_urgent[j] = (passed_r[j] >= PASSED_W'(PASS_LIMIT));
+    end
+    for (int j = 0; j < SLOTS; j++) begin
+      prio_wrong[j] = 1'b0;
+      for (int i = 0; i < SLOTS; i++) begin
+        if (check_urgent[j] && check_urgent[i]) begin
+          check_prio[j][i] = (urgent_since_r[i] < urgent_since_r[j]) ||
+              ((urgent_since_r[i] == urgent_since_r[j]) && older_r[j][i]);
+        end else if (check_urgent[j] || check_urgent[i]) begin
+          check_prio[j][i] = check_urgent[i];
+        end else if (resolve_r[j] || resolve_r[i]) begin
+          check_prio[j][i] = resolve_r[i];
+        end else begin
+          check_prio[j][i] = older_r[j][i];
+        end
+        if (i != j && live_r[i] && live_r[j] && (prio_r[j][i] != check_prio[j][i])) begin
+          prio_wrong[j] = 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar j = 0; j < SLOTS; j++) begin : g_slot_checks
     a_passed_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-        passed_r[j] <= PASSED_W'(SLOTS - 1))
+        passed_r[j] <= PASSED_W'(PASS_LIMIT + SLOTS - 1))
     else
       $error(
           "port %0d lane %0d: slot %0d passed over %0d times while it can bid",
           i_port,
           i_lane,
           j,
+          passed_r[j]
+      );
+
+    a_urgent_passed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+        urgent_passed_r[j] <= URGENT_PASSED_W'(SLOTS - 1))
+    else
+      $error(
+          "port %0d lane %0d: urgent slot %0d passed over %0d times while it can bid",
+          i_port,
+          i_lane,
+          j,
+          urgent_passed_r[j]
+      );
+
+    a_urgent_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+        live_r[j] |-> urgent_r[j] == check_urgent[j])
+    else
+      $error(
+          "port %0d lane %0d: slot %0d urgent flag %0d after %0d passes",
+          i_port,
+          i_lane,
+          j,
+          urgent_r[j],
           passed_r[j]
       );
 
@@ -625,6 +769,14 @@ module iw_order_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
       (pick & (bad_r | bad_hit)) == '0)
   else $error("port %0d lane %0d: slot chosen after its bad verdict", i_port, i_lane);
+
+  a_commit_unpassed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
+      i_commit |-> (passes_r[i_commit_slot] == '0) && !urgent_r[i_commit_slot])
+  else
+    $error(
+        "port %0d lane %0d: commit of slot %0d with passes counted", i_port, i_lane, i_commit_slot
+    );
 
   a_commit_cand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
@@ -683,9 +835,24 @@ module iw_order_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst) unordered == '0)
   else $error("port %0d lane %0d: slots %b unordered", i_port, i_lane, unordered);
 
-  a_rank_total :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst) unranked == '0)
-  else $error("port %0d lane %0d: slots %b unranked", i_port, i_lane, unranked);
+  a_prio_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst) prio_partial == '0)
+  else
+    $error(
+        "port %0d lane %0d: priority of slots %b not a total order", i_port, i_lane, prio_partial
+    );
+
+  a_prio_keys :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst) prio_wrong == '0)
+  else
+    $error(
+        "port %0d lane %0d: priority of slots %b differs from the keys, urgent %b, due %b",
+        i_port,
+        i_lane,
+        prio_wrong,
+        check_urgent,
+        resolve_r
+    );
 
   a_dependent_paced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)

@@ -65,6 +65,7 @@ package iw_pkg;
   localparam int NUM_CAND = 4;
   localparam int CAND_W = 2;
   localparam int SLOTS = 4;
+  localparam int PASS_LIMIT = 8;
 
   // Packets a read engine holds started and not fully issued
   localparam int RD_STARTS = 6;
