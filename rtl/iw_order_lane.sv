@@ -692,7 +692,7 @@ module iw_order_lane
   for (genvar j = 0; j < SLOTS; j++) begin : g_slot_checks
     a_passed_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-        passed_r[j] <= PASSED_W'(PASS_LIMIT + SLOTS - 1))
+        passed_r[j] <= PASSED_W'(PASS_LIMIT + SLOTS - 2))
     else
       $error(
           "port %0d lane %0d: slot %0d passed over %0d times while it can bid",
@@ -704,7 +704,7 @@ module iw_order_lane
 
     a_urgent_passed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_port_rst)
-        urgent_passed_r[j] <= URGENT_PASSED_W'(SLOTS - 1))
+        urgent_passed_r[j] <= URGENT_PASSED_W'(SLOTS - 2))
     else
       $error(
           "port %0d lane %0d: urgent slot %0d passed over %0d times while it can bid",
