@@ -645,8 +645,9 @@ latency_idle         32    As latency for 4,160-byte packets with MAX_RX_IDLE id
                            through the packet: at most 40 cycles.
 throughput           32    256-byte packets to uniform random other ports on eight  Every output and the
                            VLs, hosts paced at 400 Gb/s: every output at least      minimum, cycle accounting
-                           90% of 400 Gb/s over 50,000 cycles after a 5,000-cycle   per output and input
-                           warm-up.
+                           90% of 400 Gb/s over 50,000 cycles after a 2,000-cycle   per output and input,
+                           warm-up, and the weakest output at least the README's   mean output
+                           figure for the build.
 throughput_saturated 32    As throughput with the hosts at the full beat rate: no   As throughput
                            loss or hang, every counter reconciled.
 line_rate            32    A permutation of 128-byte packets on one VL at 400 Gb/s  Gb/s per flow, cycle
@@ -657,12 +658,17 @@ line_rate            32    A permutation of 128-byte packets on one VL at 400 Gb
 ==================== ===== ======================================================== ===========================
 
 The target tests fail when their figure misses the requirement and when they
-run at any other port count than 32.
+run at any other port count than 32. The throughput test also fails, with a
+message of its own, when its weakest output carries less than the figure that
+the README gives for the build, so that a slowdown fails it while the target
+is a known failure.
 
 The hosts of the throughput and line-rate tests are paced to 400 Gb/s of
 packet bytes, header and CRC included, and each prints the share of its beat
 slots taken by data and by control beats. Both tests set ``CTL_THRESHOLD`` to
-32 blocks in the switch and in every host. At the reset value of 8 blocks,
+32 blocks in the switch and in every host, and the throughput test then sets
+its hosts to 200 blocks and has every host advertise 1,500 blocks on each VL,
+so that no output waits for its partner's credit. At the reset value of 8 blocks,
 128-byte packets at 400 Gb/s need a control beat every fifth packet in each
 direction, so data and control beats would need 104% of the beat slots and a
 link could carry only 384 Gb/s. A host fails the test when it offers more than
