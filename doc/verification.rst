@@ -666,9 +666,8 @@ is a known failure.
 The hosts of the throughput and line-rate tests are paced to 400 Gb/s of
 packet bytes, header and CRC included, and each prints the share of its beat
 slots taken by data and by control beats. Both tests set ``CTL_THRESHOLD`` to
-32 blocks in the switch and in every host, and the throughput test then sets
-its hosts to 200 blocks and has every host advertise 1,500 blocks on each VL,
-so that no output waits for its partner's credit. At the reset value of 8 blocks,
+32 blocks in the switch and in every host. The throughput test then sets its
+hosts to 200 blocks, and every host advertises 1,500 blocks on each VL. At the reset value of 8 blocks,
 128-byte packets at 400 Gb/s need a control beat every fifth packet in each
 direction, so data and control beats would need 104% of the beat slots and a
 link could carry only 384 Gb/s. A host fails the test when it offers more than

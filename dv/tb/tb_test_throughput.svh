@@ -20,9 +20,8 @@ class tb_test_throughput extends tb_test;
   // data. The switch therefore runs with a threshold of 32 blocks.
   localparam int CTL_THRESHOLD = 32;
 
-  // Each partner advertises 1,500 blocks on every VL and returns credit once
-  // 200 blocks have moved or at its interval, so that no output waits for its
-  // partner's credit.
+  // Partners advertising 1,500 blocks on every VL and returning credit once
+  // 200 blocks have moved or at their interval
   localparam int PARTNER_BLOCKS = 1500;
   localparam int PARTNER_THRESHOLD = 200;
 
