@@ -57,9 +57,10 @@ What is built and runs at the top level:
   a two-cycle loop, with up to four candidates per request. The ordering
   window presents normal requests and requests dependent on a pending packet,
   so one flow of single-beat packets commits every cycle. Each lane presents
-  the first of its packets that can bid in a rank order in which a packet
-  whose presentation failed goes last, so every packet that can bid is
-  presented within three cycles in which it can bid.
+  an urgent packet first, then a packet whose presentation failed, again at
+  once, and otherwise its oldest packet that can bid. A packet passed over in
+  8 cycles in which it could bid becomes urgent, and no packet that can bid is
+  passed over in more than 10 such cycles.
 - Input buffers of 1,024 cells in eight banks, with per-VL reserved and shared
   credit within a pool of 896 cells, so that a write always finds a bank that
   is not being read and reads never wait. With retry, 140 of the 896 cells are
