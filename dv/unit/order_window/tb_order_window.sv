@@ -19,10 +19,34 @@ module tb_order_window;
   localparam int BLOCKED = -2;
   localparam int FLOW_WARMUP = 100;
   localparam int FLOW_CYCLES = 400;
-  localparam int PASS_BOUND = SLOTS - 1;
+  // Lane choice
+  // PASS_LIMIT is the urgent threshold of the architecture document (Dependent requests). The
+  // testbench keeps its own copy until iw_pkg defines it.
+  localparam int PASS_LIMIT = 8;
+  localparam int PASS_BOUND = PASS_LIMIT + SLOTS - 1;
+
+  // Time bounds of the cases with packets without credit at the head of a lane
+  // The three head packets never leave, so the packets behind pass one at a time through the
+  // fourth slot. The slot is refilled in the cycle of the previous commit, and the new packet is
+  // in the window and can bid one cycle later. It is passed over in at most PASS_BOUND cycles, so
+  // it is presented within 1 + PASS_BOUND cycles of that commit and commits RESOLVE_LAT + 1
+  // cycles after its presentation, 15 cycles in all. The first packet behind is popped
+  // STUCK_HEAD cycles into the case, after the head packets.
   localparam int STUCK_HEAD = 3;
   localparam int STUCK_BEHIND = 12;
-  localparam int STUCK_BOUND = 200;
+  localparam int PACKET_CYCLES = 1 + PASS_BOUND + 1 + RESOLVE_LAT;
+  localparam int STUCK_BOUND = STUCK_HEAD + STUCK_BEHIND * PACKET_CYCLES;
+
+  // Urgent case: three packets of one flow and a fourth behind them, all without credit
+  // A packet that fails can bid again RESOLVE_LAT cycles after its presentation, so the fourth
+  // packet is presented at most PASS_BOUND + RESOLVE_LAT + 1 cycles after its previous one.
+  localparam int URGENT_LANE = 1;
+  localparam int URGENT_CYCLES = 300;
+  localparam int URGENT_GAP = PASS_BOUND + RESOLVE_LAT + 1;
+
+  // Case of outputs whose availability changes with the state of the lane
+  localparam int STARVE_LANE = 5;
+  localparam int STARVE_CYCLES = 300;
   localparam int HELD_PACKETS = 12;
   localparam int HELD_LANE = 4;
   localparam int HELD_BOUND = 400;
@@ -115,8 +139,8 @@ module tb_order_window;
     logic [TIME_W-1:0] head_stamp;
     longint doom_since;
     longint doom_bad;
-    longint rank;
     int passed;
+    int passed_seen;
     longint popped_at;
     longint verdict_at;
     bit verdict_seq;
@@ -126,7 +150,6 @@ module tb_order_window;
   pkt_t pk[IDS];
   int live_ids;
   longint next_serial;
-  longint next_rank;
 
   // Presentations by packet serial: cycle, predecessor serial and that predecessor's cycle
   longint shown_of[longint];
@@ -141,6 +164,10 @@ module tb_order_window;
   logic [GEN_W-1:0] slot_gen_seen[NUM_LANES][SLOTS];
   int pending_fill[NUM_LANES];
   int pop_wait[NUM_LANES];
+
+  // Packets of each lane that could bid in the previous cycle, by head cell and serial
+  int bid_prev[NUM_LANES][$];
+  longint bid_prev_serial[NUM_LANES][$];
 
   // Input history by cycle
   logic [TIME_W-1:0] time_hist[HIST];
@@ -178,6 +205,9 @@ module tb_order_window;
   int verdict_pct;
   bit held_verdicts;
   int judged_free;
+  bit starving;
+  int starve_old[$];
+  int starve_young;
 
   // Statistics
   longint n_gen;
@@ -199,6 +229,8 @@ module tb_order_window;
   longint n_flow_commit;
   longint n_stuck_fail;
   longint n_passed;
+  longint n_urgent_pick;
+  int most_passed_seen;
   longint n_vrd[VK_KINDS];
   longint n_vrd_disc[VK_KINDS];
   longint n_vrd_commit;
@@ -414,8 +446,8 @@ module tb_order_window;
         head_stamp: '0,
         doom_since: NEVER,
         doom_bad: 0,
-        rank: 0,
         passed: 0,
+        passed_seen: 0,
         popped_at: NEVER,
         verdict_at: NEVER,
         verdict_seq: 0,
@@ -452,6 +484,8 @@ module tb_order_window;
       pending_fill[l] = -1;
       pop_wait[l] = 0;
       expect_pick[l] = -1;
+      bid_prev[l].delete();
+      bid_prev_serial[l].delete();
       for (int s = 0; s < SLOTS; s++) begin
         slot_pkt[l][s] = -1;
         slot_gen_seen[l][s] = '0;
@@ -747,7 +781,6 @@ module tb_order_window;
           end
           slot_gen_seen[l][found] = slot_gen[l][found];
           slot_pkt[l][found] = id;
-          pk[id].rank = next_rank++;
           pk[id].slot = found;
           pk[id].gen = slot_gen[l][found];
           pk[id].state = ST_WINDOW;
@@ -837,6 +870,41 @@ module tb_order_window;
       end
     end
 
+    // Count the passes of each packet that could bid, from the request seen at the port
+    for (int l = 0; l < NUM_LANES; l++) begin
+      int shown_id;
+      shown_id = -1;
+      if (!reset_now && req[l].valid && slot_pkt[l][req[l].slot] >= 0 &&
+          pk[slot_pkt[l][req[l].slot]].gen == req[l].gen) begin
+        shown_id = slot_pkt[l][req[l].slot];
+        pk[shown_id].passed_seen = 0;
+      end
+      foreach (bid_prev[l][i]) begin
+        int id;
+        id = bid_prev[l][i];
+        if (reset_now || pk[id].state != ST_WINDOW || pk[id].serial != bid_prev_serial[l][i]) begin
+          continue;
+        end
+        if (id != shown_id) begin
+          pk[id].passed_seen++;
+          if (pk[id].passed_seen > most_passed_seen) begin
+            most_passed_seen = pk[id].passed_seen;
+          end
+          if (pk[id].passed_seen == PASS_BOUND + 1) begin
+            fail($sformatf(
+                 "lane %0d: packet %0d could bid and was passed over in %0d cycles, bound %0d",
+                 l,
+                 id,
+                 pk[id].passed_seen,
+                 PASS_BOUND
+                 ));
+          end
+        end
+      end
+      bid_prev[l].delete();
+      bid_prev_serial[l].delete();
+    end
+
     // Check that every doomed packet leaves in time
     // Every bad slot discarded meanwhile adds a cycle, because bad slots go first.
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -896,6 +964,9 @@ module tb_order_window;
           slow_left  = $urandom_range(60, 3);
         end
       end
+    end
+    if (starving && !reset_now) begin
+      drive_starve();
     end
     drive_verdict(reset_now);
     time_hist[h] = time_now;
@@ -1067,8 +1138,7 @@ module tb_order_window;
 
     // Work out the request the window must present next cycle
     // Walk each lane in arrival order, carrying per block the end of the pending chain, and take
-    // the packet that can bid with the lowest rank. A packet whose outcome is due now and which
-    // did not commit moves behind every other packet of its lane first.
+    // the oldest urgent packet that can bid, or else the oldest that can bid.
     expect_valid = !reset_now;
     for (int l = 0; l < NUM_LANES; l++) begin
       int chain_end[int];
@@ -1077,12 +1147,6 @@ module tb_order_window;
       chain_end.delete();
       expect_pick[l] = -1;
       expect_pred[l] = -1;
-      for (int i = 0; i < win[l].size(); i++) begin
-        if (pk[win[l][i]].state == ST_WINDOW && pk[win[l][i]].last_shown + RESOLVE_LAT == cycle)
-        begin
-          pk[win[l][i]].rank = next_rank++;
-        end
-      end
       for (int i = 0; i < win[l].size(); i++) begin
         int id;
         int blk;
@@ -1129,28 +1193,33 @@ module tb_order_window;
         bid_pred.push_back(pk[id].desc.adaptive ? -1 : prior);
       end
 
-      // Pick by rank, and bound the cycles a packet that can bid is passed over
+      // Pick the oldest urgent packet, else the oldest
+      // The urgent flags are registered, so a count that reaches PASS_LIMIT in this cycle makes
+      // its packet urgent from the next.
       foreach (bids[i]) begin
-        if (expect_pick[l] < 0 || pk[bids[i]].rank < pk[expect_pick[l]].rank) begin
+        if (expect_pick[l] < 0 && pk[bids[i]].passed >= PASS_LIMIT) begin
           expect_pick[l] = bids[i];
           expect_pred[l] = bid_pred[i];
         end
       end
+      if (expect_pick[l] < 0 && bids.size() > 0) begin
+        expect_pick[l] = bids[0];
+        expect_pred[l] = bid_pred[0];
+      end
+      if (bids.size() > 0 && expect_pick[l] != bids[0]) begin
+        n_urgent_pick++;
+      end
+
+      // Count the passes that make a packet urgent
       foreach (bids[i]) begin
         if (bids[i] == expect_pick[l]) begin
           pk[bids[i]].passed = 0;
         end else begin
           pk[bids[i]].passed++;
           n_passed++;
-          if (pk[bids[i]].passed > PASS_BOUND) begin
-            fail($sformatf(
-                 "lane %0d: packet %0d can bid and is passed over for the %0dth time",
-                 l,
-                 bids[i],
-                 pk[bids[i]].passed
-                 ));
-          end
         end
+        bid_prev[l].push_back(bids[i]);
+        bid_prev_serial[l].push_back(pk[bids[i]].serial);
       end
     end
 
@@ -1283,7 +1352,7 @@ module tb_order_window;
              STUCK_HEAD, beats, STUCK_BEHIND, cycle, one_flow ? "one flow" : "three outputs");
     start = cycle;
     left  = STUCK_BEHIND;
-    while (left > 0 && cycle - start < STUCK_BOUND) begin
+    while (left > 0 && cycle - start <= STUCK_BOUND) begin
       tick(0);
       left = 0;
       foreach (behind[i]) begin
@@ -1292,17 +1361,176 @@ module tb_order_window;
         end
       end
     end
-    $display("tb_order_window: %0d of %0d packets behind committed in %0d cycles",
-             STUCK_BEHIND - left, STUCK_BEHIND, cycle - start);
-    if (left > 0) begin
-      fail($sformatf(
-           "%0d of %0d packets behind packets without credit not committed in %0d cycles",
-           left,
-           STUCK_BEHIND,
-           STUCK_BOUND
-           ));
+    $display("tb_order_window: %0d of %0d packets behind committed in %0d cycles, bound %0d",
+             STUCK_BEHIND - left, STUCK_BEHIND, cycle - start, STUCK_BOUND);
+
+    // Hold each packet behind to its own deadline
+    foreach (behind[i]) begin
+      longint due;
+      due = start + STUCK_HEAD + (i + 1) * PACKET_CYCLES;
+      if (!commit_of.exists(behind[i])) begin
+        fail($sformatf("packet %0d of %0d behind packets without credit not committed by cycle %0d",
+                       i + 1, STUCK_BEHIND, due));
+      end else if (commit_of[behind[i]] > due) begin
+        fail($sformatf(
+             "packet %0d of %0d behind packets without credit committed in cycle %0d, due by %0d",
+             i + 1,
+             STUCK_BEHIND,
+             commit_of[behind[i]],
+             due
+             ));
+      end
     end
     drain_all("the packets without credit");
+  endtask
+
+  // Queue one packet without credit on a lane
+  task automatic add_stuck_packet(input int lane, input int port, input int block, output int id);
+    desc_t d;
+    stuck[port] = 1'b1;
+    id = new_id();
+    d = new_desc(lane, id);
+    d.adaptive = 1'b0;
+    d.bad = 1'b0;
+    d.seq = 1'b0;
+    d.beats = BEATS_W'(1);
+    d.block = LID_W'(block);
+    d.cand = '0;
+    d.cand[0].valid = 1'b1;
+    d.cand[0].port = PORT_W'(port);
+    d.cand[0].vl = VL_W'(lane);
+    add_packet(lane, d, id);
+  endtask
+
+  // Fill a lane with three 1-beat packets of one flow and a fourth packet, all without credit
+  // The flow is presented in three cycles in a row and its first packet can bid again in the
+  // fourth, so only the urgent rule lets the fourth packet through. Its presentations are taken
+  // from the request port.
+  task automatic run_urgent();
+    int young;
+    longint start;
+    longint filled;
+    longint last;
+    longint urgent_base;
+    int shown;
+    int widest;
+    flow_phase(0);
+    flushing = 1;
+    for (int i = 0; i < SLOTS - 1; i++) begin
+      add_stuck_packet(URGENT_LANE, NUM_PORTS - 1, 4 * (NUM_PORTS - 1), young);
+    end
+    add_stuck_packet(URGENT_LANE, NUM_PORTS - 2, 4 * (NUM_PORTS - 2), young);
+    $display("tb_order_window: urgent case on lane %0d at cycle %0d, fourth packet %0d",
+             URGENT_LANE, cycle, young);
+    urgent_base = n_urgent_pick;
+    start = cycle;
+    filled = NEVER;
+    last = NEVER;
+    shown = 0;
+    widest = 0;
+    while (cycle - start < URGENT_CYCLES) begin
+      tick(0);
+      if (filled == NEVER && pk[young].state == ST_WINDOW) begin
+        filled = cycle - 1;
+        last   = filled;
+      end
+
+      // The request now on the port is checked in this cycle
+      if (req[URGENT_LANE].valid && pk[young].state == ST_WINDOW &&
+          req[URGENT_LANE].slot == SLOT_W'(pk[young].slot) &&
+          req[URGENT_LANE].gen == pk[young].gen) begin
+        if (cycle - last > widest) begin
+          widest = int'(cycle - last);
+        end
+        if ((shown == 0 && cycle - last > PASS_BOUND + 1) || (shown > 0 && cycle - last > URGENT_GAP))
+        begin
+          fail($sformatf("urgent case: fourth packet presented in cycle %0d, previous in %0d",
+                         cycle, last));
+        end
+        last = cycle;
+        shown++;
+      end
+    end
+    $display(
+        "tb_order_window: urgent case: fourth packet in the window from cycle %0d, presented %0d times, widest gap %0d cycles, %0d urgent picks",
+        filled, shown, widest, n_urgent_pick - urgent_base);
+    if (filled == NEVER || shown == 0) begin
+      fail("urgent case: fourth packet never presented");
+    end else if (cycle - last > URGENT_GAP) begin
+      fail($sformatf("urgent case: fourth packet last presented in cycle %0d", last));
+    end
+    if (n_urgent_pick == urgent_base) begin
+      fail("urgent case: no choice was made by the urgent rule");
+    end
+    drain_all("the urgent case");
+  endtask
+
+  // Set the availability of the starve case's two outputs for this cycle's choice
+  // The older packets' output is available only while at least two of them can bid, so that they
+  // pass each other over and turn urgent in turn. The youngest packet's output is available only
+  // in cycles in which an older packet goes ahead of it.
+  task automatic drive_starve();
+    int free_old;
+    bit old_urgent;
+    bit old_avail;
+    bit young_avail;
+    if (pk[starve_young].state != ST_WINDOW) begin
+      out_avail[NUM_PORTS-1] = 1'b0;
+      out_avail[NUM_PORTS-2] = 1'b0;
+      return;
+    end
+    free_old = 0;
+    old_urgent = 0;
+    foreach (starve_old[i]) begin
+      if (!pending(starve_old[i], cycle)) begin
+        free_old++;
+      end
+    end
+    old_avail = free_old >= 2;
+    foreach (starve_old[i]) begin
+      if (old_avail && !pending(starve_old[i], cycle) && pk[starve_old[i]].passed >= PASS_LIMIT)
+      begin
+        old_urgent = 1;
+      end
+    end
+    if (pk[starve_young].passed < PASS_LIMIT) begin
+      young_avail = old_avail;
+    end else begin
+      young_avail = old_urgent;
+    end
+    out_avail[NUM_PORTS-1] = old_avail;
+    out_avail[NUM_PORTS-2] = young_avail;
+  endtask
+
+  // Fill a lane with four packets without credit and steer the availability of their outputs
+  // The three older packets are for one output and the youngest for another. The bound on passes
+  // is claimed for a packet that can bid in any pattern of cycles, and this pattern lets the older
+  // packets grow urgent while the youngest cannot bid.
+  task automatic run_starve();
+    longint start;
+    flow_phase(0);
+    flushing = 1;
+    out_avail[NUM_PORTS-1] = 1'b0;
+    out_avail[NUM_PORTS-2] = 1'b0;
+    starve_old.delete();
+    for (int i = 0; i < SLOTS - 1; i++) begin
+      int id;
+      add_stuck_packet(STARVE_LANE, NUM_PORTS - 1, 4 * i, id);
+      starve_old.push_back(id);
+    end
+    add_stuck_packet(STARVE_LANE, NUM_PORTS - 2, 4 * (SLOTS - 1), starve_young);
+    $display("tb_order_window: starve case on lane %0d at cycle %0d, youngest packet %0d",
+             STARVE_LANE, cycle, starve_young);
+    starving = 1;
+    start = cycle;
+    while (cycle - start < STARVE_CYCLES) begin
+      tick(0);
+    end
+    starving = 0;
+    $display(
+        "tb_order_window: starve case: youngest packet passed over in %0d cycles in which it could bid since its last presentation, bound %0d",
+        pk[starve_young].passed_seen, PASS_BOUND);
+    drain_all("the starve case");
   endtask
 
   // Hold a lane whose output has no credit, and judge its packets bad one by one
@@ -1390,7 +1618,6 @@ module tb_order_window;
     errors = 0;
     live_ids = 0;
     next_serial = 0;
-    next_rank = 0;
     stuck = '{default: 0};
     rst_n = 1'b0;
     port_rst = 1'b0;
@@ -1414,6 +1641,10 @@ module tb_order_window;
     held_turn = 0;
     held_full = 0;
     judged_free = -1;
+    starving = 0;
+    starve_young = 0;
+    most_passed_seen = 0;
+    n_urgent_pick = 0;
     bad_valid = 1'b0;
     bad_seq = 1'b0;
     bad_head = '0;
@@ -1453,7 +1684,9 @@ module tb_order_window;
     run_stuck_head(1, 1);
     run_stuck_head(1, 0);
     run_stuck_head(2, 1);
+    run_urgent();
     run_held_verdicts();
+    run_starve();
     new_phase(0);
 
     // Port resets at fixed points in the run
@@ -1513,8 +1746,8 @@ module tb_order_window;
     $display("tb_order_window: %0d adaptive commits, %0d adaptive passes of an older same block",
              n_adaptive_commit, n_blocked);
     $display(
-        "tb_order_window: %0d requests failed for an output without credit, %0d cycles a packet that can bid was passed over",
-        n_stuck_fail, n_passed);
+        "tb_order_window: %0d requests failed for an output without credit, %0d cycles a packet that can bid was passed over, %0d choices made by the urgent rule, at most %0d passes in a row seen at the port",
+        n_stuck_fail, n_passed, n_urgent_pick, most_passed_seen);
     $display(
         "tb_order_window: bad verdicts sent (discarded): popped the cycle before %0d (%0d), waiting %0d (%0d), shown %0d (%0d, %0d committed), removed from a lane queue %0d, no packet %0d",
         n_vrd[VK_POPPED], n_vrd_disc[VK_POPPED], n_vrd[VK_WAITING], n_vrd_disc[VK_WAITING],
@@ -1526,7 +1759,7 @@ module tb_order_window;
     if (n_commit == 0 || n_dep_commit == 0 || n_chain_deep == 0 || n_pred_fail == 0 ||
         n_paced == 0 || n_slow_masked == 0 || n_disc[DISC_BAD_PKT] == 0 || n_disc[DISC_SEQ] == 0 ||
         n_disc[DISC_HOQ] == 0 || n_disc[DISC_LIFETIME] == 0 || n_disc[DISC_STRANDED] == 0 ||
-        n_reset_drop == 0 || n_stuck_fail == 0 || n_passed == 0 || n_vrd_disc[VK_POPPED] == 0 ||
+        n_reset_drop == 0 || n_stuck_fail == 0 || n_passed == 0 || n_urgent_pick == 0 || n_vrd_disc[VK_POPPED] == 0 ||
         n_vrd_disc[VK_WAITING] == 0 || n_vrd_disc[VK_SHOWN] == 0 || n_vrd_commit == 0 ||
         n_vrd[VK_QUEUED] == 0 || n_vrd[VK_NONE] == 0 || n_bad_ahead == 0 ||
         (ADAPTIVE_EN && (n_adaptive_commit == 0 || n_blocked == 0))) begin
