@@ -44,6 +44,27 @@ module tb_order_window;
   localparam int URGENT_CYCLES = 300;
   localparam int URGENT_GAP = PASS_BOUND + RESOLVE_LAT + 1;
 
+  // Sparse case: four packets without credit for four outputs, available by a fixed table
+  // The table is printed by sparse_pattern.py in this folder. Urgent packets taken oldest first
+  // pass the youngest over in 12 cycles in which it can bid, and the order of urgency decides at
+  // least one choice. Bit 3 of an entry is the oldest packet's output.
+  localparam int SPARSE_LANE = 6;
+  localparam int SPARSE_LEN = 47;
+  localparam logic [SLOTS-1:0] SPARSE_AVAIL[SPARSE_LEN] = '{
+      4'b0111, 4'b0000, 4'b1011, 4'b0111, 4'b0000, 4'b0000, 4'b1111, 4'b0000, 4'b0000, 4'b1111,
+      4'b0000, 4'b0000, 4'b1111, 4'b0000, 4'b0000, 4'b1111, 4'b0000, 4'b0000, 4'b1111, 4'b1011,
+      4'b0000, 4'b0000, 4'b1110, 4'b0000, 4'b0000, 4'b1110, 4'b1101, 4'b0000, 4'b0000, 4'b1110,
+      4'b0000, 4'b0000, 4'b1110, 4'b0000, 4'b0000, 4'b1110, 4'b0000, 4'b0000, 4'b1110, 4'b0000,
+      4'b0000, 4'b1110, 4'b0111, 4'b0000, 4'b1010, 4'b0110, 4'b0011
+  };
+
+  // Due case: a younger packet without credit fails while the older one cannot bid
+  // The older packet's output becomes available in a cycle in which the younger one's outcome is
+  // due, and the younger one must be presented again first.
+  localparam int DUE_LANE = 7;
+  localparam int DUE_OPEN_AFTER = 10;
+  localparam int DUE_CYCLES = 60;
+
   // Case of outputs whose availability changes with the state of the lane
   localparam int STARVE_LANE = 5;
   localparam int STARVE_CYCLES = 300;
@@ -140,6 +161,7 @@ module tb_order_window;
     longint doom_since;
     longint doom_bad;
     int passed;
+    longint urgent_at;
     int passed_seen;
     longint popped_at;
     longint verdict_at;
@@ -208,6 +230,14 @@ module tb_order_window;
   bit starving;
   int starve_old[$];
   int starve_young;
+  bit sparse_on;
+  int sparse_ids[SLOTS];
+  int sparse_step;
+  bit due_on;
+  int due_old;
+  int due_young;
+  longint due_start;
+  longint due_open;
 
   // Statistics
   longint n_gen;
@@ -230,6 +260,8 @@ module tb_order_window;
   longint n_stuck_fail;
   longint n_passed;
   longint n_urgent_pick;
+  longint n_order_pick;
+  longint n_due_pick;
   int most_passed_seen;
   longint n_vrd[VK_KINDS];
   longint n_vrd_disc[VK_KINDS];
@@ -447,6 +479,7 @@ module tb_order_window;
         doom_since: NEVER,
         doom_bad: 0,
         passed: 0,
+        urgent_at: NEVER,
         passed_seen: 0,
         popped_at: NEVER,
         verdict_at: NEVER,
@@ -968,6 +1001,12 @@ module tb_order_window;
     if (starving && !reset_now) begin
       drive_starve();
     end
+    if (sparse_on && !reset_now) begin
+      drive_sparse();
+    end
+    if (due_on && !reset_now) begin
+      drive_due();
+    end
     drive_verdict(reset_now);
     time_hist[h] = time_now;
     drain_hist[h] = drain;
@@ -1137,8 +1176,8 @@ module tb_order_window;
     end
 
     // Work out the request the window must present next cycle
-    // Walk each lane in arrival order, carrying per block the end of the pending chain, and take
-    // the oldest urgent packet that can bid, or else the oldest that can bid.
+    // Walk each lane in arrival order, carrying per block the end of the pending chain, to find
+    // the packets that can bid, then apply the three keys of the lane choice.
     expect_valid = !reset_now;
     for (int l = 0; l < NUM_LANES; l++) begin
       int chain_end[int];
@@ -1193,29 +1232,61 @@ module tb_order_window;
         bid_pred.push_back(pk[id].desc.adaptive ? -1 : prior);
       end
 
-      // Pick the oldest urgent packet, else the oldest
+      // Pick the urgent packet that became urgent first, else the due packet, else the oldest
       // The urgent flags are registered, so a count that reaches PASS_LIMIT in this cycle makes
-      // its packet urgent from the next.
-      foreach (bids[i]) begin
-        if (expect_pick[l] < 0 && pk[bids[i]].passed >= PASS_LIMIT) begin
-          expect_pick[l] = bids[i];
-          expect_pred[l] = bid_pred[i];
+      // its packet urgent from the next. Two packets urgent from one cycle go oldest first, which
+      // is their order in bids.
+      begin
+        int oldest_urgent;
+        int urgent_bids;
+        oldest_urgent = -1;
+        urgent_bids = 0;
+        foreach (bids[i]) begin
+          if (pk[bids[i]].urgent_at != NEVER && pk[bids[i]].urgent_at <= cycle) begin
+            urgent_bids++;
+            if (oldest_urgent < 0) begin
+              oldest_urgent = bids[i];
+            end
+            if (expect_pick[l] < 0 || pk[bids[i]].urgent_at < pk[expect_pick[l]].urgent_at) begin
+              expect_pick[l] = bids[i];
+              expect_pred[l] = bid_pred[i];
+            end
+          end
+        end
+        if (urgent_bids > 1 && expect_pick[l] != oldest_urgent) begin
+          n_order_pick++;
+        end
+      end
+      if (expect_pick[l] < 0) begin
+        foreach (bids[i]) begin
+          if (cycle - pk[bids[i]].last_shown == RESOLVE_LAT) begin
+            expect_pick[l] = bids[i];
+            expect_pred[l] = bid_pred[i];
+            n_due_pick += (i != 0);
+          end
         end
       end
       if (expect_pick[l] < 0 && bids.size() > 0) begin
         expect_pick[l] = bids[0];
         expect_pred[l] = bid_pred[0];
       end
-      if (bids.size() > 0 && expect_pick[l] != bids[0]) begin
+      if (bids.size() > 0 && expect_pick[l] != bids[0] && pk[expect_pick[l]].urgent_at != NEVER)
+      begin
         n_urgent_pick++;
       end
 
-      // Count the passes that make a packet urgent
+      // Count the passes, which saturate at PASS_LIMIT, and clear the chosen packet's count
       foreach (bids[i]) begin
         if (bids[i] == expect_pick[l]) begin
           pk[bids[i]].passed = 0;
+          pk[bids[i]].urgent_at = NEVER;
         end else begin
-          pk[bids[i]].passed++;
+          if (pk[bids[i]].passed < PASS_LIMIT) begin
+            pk[bids[i]].passed++;
+            if (pk[bids[i]].passed == PASS_LIMIT) begin
+              pk[bids[i]].urgent_at = cycle + 1;
+            end
+          end
           n_passed++;
         end
         bid_prev[l].push_back(bids[i]);
@@ -1533,6 +1604,124 @@ module tb_order_window;
     drain_all("the starve case");
   endtask
 
+  // Play the sparse case's table from the cycle in which all four packets are in the window
+  task automatic drive_sparse();
+    bit filled;
+    filled = 1;
+    for (int i = 0; i < SLOTS; i++) begin
+      filled &= (pk[sparse_ids[i]].state == ST_WINDOW);
+    end
+    if (sparse_step < 0 && filled) begin
+      sparse_step = 0;
+    end
+    for (int i = 0; i < SLOTS; i++) begin
+      out_avail[NUM_PORTS-1-i] = sparse_step >= 0 && sparse_step < SPARSE_LEN &&
+          SPARSE_AVAIL[sparse_step][SLOTS-1-i];
+    end
+    if (sparse_step >= 0 && sparse_step < SPARSE_LEN) begin
+      sparse_step++;
+    end
+  endtask
+
+  // Fill a lane with four packets without credit and play the table on their outputs
+  task automatic run_sparse();
+    longint start;
+    longint order_base;
+    int worst;
+    flow_phase(0);
+    flushing = 1;
+    for (int i = 0; i < SLOTS; i++) begin
+      out_avail[NUM_PORTS-1-i] = 1'b0;
+    end
+    for (int i = 0; i < SLOTS; i++) begin
+      add_stuck_packet(SPARSE_LANE, NUM_PORTS - 1 - i, 4 * (NUM_PORTS - 1 - i), sparse_ids[i]);
+    end
+    $display("tb_order_window: sparse case on lane %0d at cycle %0d, youngest packet %0d",
+             SPARSE_LANE, cycle, sparse_ids[SLOTS-1]);
+    sparse_step = -1;
+    order_base = n_order_pick;
+    worst = 0;
+    sparse_on = 1;
+    start = cycle;
+    while (sparse_step < SPARSE_LEN && cycle - start < SPARSE_LEN + 4 * SLOTS) begin
+      tick(0);
+      if (pk[sparse_ids[SLOTS-1]].passed_seen > worst) begin
+        worst = pk[sparse_ids[SLOTS-1]].passed_seen;
+      end
+    end
+    repeat (RESOLVE_LAT + 1) tick(0);
+    sparse_on = 0;
+    $display(
+        "tb_order_window: sparse case: %0d of %0d table cycles played, youngest packet passed over in at most %0d cycles in which it could bid, %0d choices by the order of urgency",
+        sparse_step < 0 ? 0 : sparse_step, SPARSE_LEN, worst, n_order_pick - order_base);
+    if (sparse_step < SPARSE_LEN) begin
+      fail("sparse case: the four packets did not reach the window");
+    end
+    if (n_order_pick == order_base) begin
+      fail("sparse case: no choice was decided by the order of urgency");
+    end
+    drain_all("the sparse case");
+  endtask
+
+  // Keep the older packet's output closed until the younger packet's outcome is due
+  task automatic drive_due();
+    if (due_open == NEVER && cycle - due_start >= DUE_OPEN_AFTER &&
+        pk[due_young].state == ST_WINDOW && cycle - pk[due_young].last_shown == RESOLVE_LAT) begin
+      due_open = cycle;
+    end
+    out_avail[NUM_PORTS-1] = (due_open != NEVER);
+    out_avail[NUM_PORTS-2] = 1'b1;
+  endtask
+
+  // Check that a failed younger packet is presented again ahead of an older packet
+  // The older packet can bid from the cycle its output opens, and the younger packet's outcome
+  // is due in that cycle, so the request of the next cycle must name the younger packet.
+  task automatic run_due();
+    longint due_base;
+    bit seen;
+    flow_phase(0);
+    flushing = 1;
+    out_avail[NUM_PORTS-1] = 1'b0;
+    add_stuck_packet(DUE_LANE, NUM_PORTS - 1, 4 * (NUM_PORTS - 1), due_old);
+    add_stuck_packet(DUE_LANE, NUM_PORTS - 2, 4 * (NUM_PORTS - 2), due_young);
+    $display("tb_order_window: due case on lane %0d at cycle %0d, older packet %0d, younger %0d",
+             DUE_LANE, cycle, due_old, due_young);
+    due_start = cycle;
+    due_open = NEVER;
+    due_base = n_due_pick;
+    seen = 0;
+    due_on = 1;
+    while (cycle - due_start < DUE_CYCLES) begin
+      tick(0);
+
+      // The request now on the port is checked in this cycle
+      if (due_open != NEVER && cycle == due_open + 1) begin
+        seen = 1;
+        if (!(req[DUE_LANE].valid && req[DUE_LANE].slot == SLOT_W'(pk[due_young].slot) &&
+              req[DUE_LANE].gen == pk[due_young].gen)) begin
+          fail($sformatf(
+               "due case: request of cycle %0d valid %0d slot %0d, expected the younger packet in slot %0d",
+               cycle,
+               req[DUE_LANE].valid,
+               req[DUE_LANE].slot,
+               pk[due_young].slot
+               ));
+        end
+      end
+    end
+    due_on = 0;
+    $display(
+        "tb_order_window: due case: older packet's output opened in cycle %0d, %0d choices by the due key",
+        due_open, n_due_pick - due_base);
+    if (!seen) begin
+      fail("due case: the older packet's output never opened");
+    end
+    if (n_due_pick == due_base) begin
+      fail("due case: no choice was made by the due key");
+    end
+    drain_all("the due case");
+  endtask
+
   // Hold a lane whose output has no credit, and judge its packets bad one by one
   // Nothing else can empty the lane, so every packet must leave through its verdict, whether it
   // was waiting, shown or popped in the cycle before when the verdict came.
@@ -1645,6 +1834,12 @@ module tb_order_window;
     starve_young = 0;
     most_passed_seen = 0;
     n_urgent_pick = 0;
+    n_order_pick = 0;
+    n_due_pick = 0;
+    sparse_on = 0;
+    sparse_step = -1;
+    due_on = 0;
+    due_open = NEVER;
     bad_valid = 1'b0;
     bad_seq = 1'b0;
     bad_head = '0;
@@ -1687,6 +1882,8 @@ module tb_order_window;
     run_urgent();
     run_held_verdicts();
     run_starve();
+    run_sparse();
+    run_due();
     new_phase(0);
 
     // Port resets at fixed points in the run
@@ -1746,8 +1943,8 @@ module tb_order_window;
     $display("tb_order_window: %0d adaptive commits, %0d adaptive passes of an older same block",
              n_adaptive_commit, n_blocked);
     $display(
-        "tb_order_window: %0d requests failed for an output without credit, %0d cycles a packet that can bid was passed over, %0d choices made by the urgent rule, at most %0d passes in a row seen at the port",
-        n_stuck_fail, n_passed, n_urgent_pick, most_passed_seen);
+        "tb_order_window: %0d requests failed for an output without credit, %0d cycles a packet that can bid was passed over, %0d choices made by urgency, %0d by the order of urgency, %0d by the due key, at most %0d passes in a row seen at the port",
+        n_stuck_fail, n_passed, n_urgent_pick, n_order_pick, n_due_pick, most_passed_seen);
     $display(
         "tb_order_window: bad verdicts sent (discarded): popped the cycle before %0d (%0d), waiting %0d (%0d), shown %0d (%0d, %0d committed), removed from a lane queue %0d, no packet %0d",
         n_vrd[VK_POPPED], n_vrd_disc[VK_POPPED], n_vrd[VK_WAITING], n_vrd_disc[VK_WAITING],
@@ -1759,7 +1956,7 @@ module tb_order_window;
     if (n_commit == 0 || n_dep_commit == 0 || n_chain_deep == 0 || n_pred_fail == 0 ||
         n_paced == 0 || n_slow_masked == 0 || n_disc[DISC_BAD_PKT] == 0 || n_disc[DISC_SEQ] == 0 ||
         n_disc[DISC_HOQ] == 0 || n_disc[DISC_LIFETIME] == 0 || n_disc[DISC_STRANDED] == 0 ||
-        n_reset_drop == 0 || n_stuck_fail == 0 || n_passed == 0 || n_urgent_pick == 0 || n_vrd_disc[VK_POPPED] == 0 ||
+        n_reset_drop == 0 || n_stuck_fail == 0 || n_passed == 0 || n_urgent_pick == 0 || n_order_pick == 0 || n_due_pick == 0 || n_vrd_disc[VK_POPPED] == 0 ||
         n_vrd_disc[VK_WAITING] == 0 || n_vrd_disc[VK_SHOWN] == 0 || n_vrd_commit == 0 ||
         n_vrd[VK_QUEUED] == 0 || n_vrd[VK_NONE] == 0 || n_bad_ahead == 0 ||
         (ADAPTIVE_EN && (n_adaptive_commit == 0 || n_blocked == 0))) begin
