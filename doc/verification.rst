@@ -1342,13 +1342,14 @@ the hosts and without the NAK losses.
 Mutants
 ~~~~~~~
 
-``dv/mutants/table.tsv`` holds a fixed draw of single-line faults in the RTL,
-half in control and half in data. They are deliberate test bugs: each is
-applied to a copy of the RTL and never to the design itself. ``make mutants``
-copies the RTL once per row, applies the row's one line to its copy and runs
-the row's test on it in the team simulator. The test is a unit test, or for
-the port and switch files an 8-port top-level test of ``tb_switch`` on the
-default build, named as ``<test>.default`` (for example
+``dv/mutants/table.tsv`` holds single-line faults in the RTL. Most of them
+are a fixed draw in both classes, control and data, and three (m44 to m46)
+were written by hand for the lane choice of the ordering window. They are
+deliberate test bugs: each is applied to a copy of the RTL and never to the
+design itself. ``make mutants`` copies the RTL once per row, applies the row's
+one line to its copy and runs the row's test on it in the team simulator.
+The test is a unit test, or for the port and switch files an 8-port top-level
+test of ``tb_switch`` on the default build, named as ``<test>.default`` (for example
 ``link_flap.default``), which costs one build and one run. A row is killed
 when the test fails on its own checks, an assertion or its cycle watchdog,
 and the run ends at its first error. A build error or a wall-clock time-out
@@ -1392,6 +1393,8 @@ rows::
 The draw drops the rows whose lines are gone, updates the moved ones and
 appends the new rows with status ``drawn``. Its comment line in the table
 records the seed and the files it drew from, so the draw can be repeated.
+A row written by hand is not replaced by a draw. Where its line is gone, you
+rewrite it on the line that took over its function.
 
 History of the table
 ^^^^^^^^^^^^^^^^^^^^
@@ -1435,6 +1438,9 @@ m33, and m38 and m39 in ``iw_alloc_round.sv`` for m19 and m27. m36 in
 whose faults were then found on new lines, so the two stay as added rows and
 the table holds 16 rows of each class.
 
+The rebuilt lane choice moved the lines of m06 and m42 in
+``iw_order_lane.sv`` (to 254 and 353), and their line numbers were updated.
+
 These rows were rewritten, each with the same operator on the line that took
 over its function:
 
@@ -1468,6 +1474,31 @@ tests of some rows changed:
 - The allocator's rows run ``sw_alloc``, which holds every phase but the
   32-port throughput phase. That phase is ``sw_alloc_rate``.
 
+Rows of the lane choice
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The lane chooses its packet over the registered priority matrix ``prio_r`` (see
+the architecture document, Dependent requests). These rows were written by
+hand against the keys of that choice, each a single line of
+``iw_order_lane.sv``, and each runs ``order_window``. The operator ``const``
+of m44 ties a condition to ``1'b0``, which the draw's ``const`` does not do,
+and the draw has no ``drop`` or ``reverse``.
+
+====  ========================================================================
+Row   Fault
+====  ========================================================================
+m44   The branch of ``prio_nxt`` for the due slot (``shown_prev_r``) is never
+      taken, so the due slot is ordered by age. The other slots still yield
+      to it, so the due slot and an older slot that can bid block each other
+      and neither is chosen.
+m45   ``!pick[j]`` is dropped from ``urgent_nxt``, so a chosen slot stays
+      urgent until its slot empties, and a packet refilled into it in the
+      cycle of the commit takes the flag over.
+m46   The urgent slots are ordered back to front. The slot that became urgent
+      last goes first, and slots that became urgent together go youngest
+      first.
+====  ========================================================================
+
 Results
 ^^^^^^^
 
@@ -1492,6 +1523,37 @@ with ``scripts/mutants_run --record m41 m42 m43`` and were all killed. m41 and
 m43 stopped first at an assertion in the RTL. For m41 a run of ``ibuf`` that
 does not stop at the first error also fails the testbench's check of returned
 cells two cycles later, and m43 was not run that way.
+
+After the window testbench's reference was rewritten for the rebuilt lane
+choice, the five rows of ``iw_order_lane.sv`` were run with ``make mutants
+MUTANT_IDS="m06 m42 m44 m45 m46" MUTANT_JOBS=2`` (team simulator, seed 1),
+which closed with::
+
+    mutants: 5 rows, 5 killed, 0 survived, 0 equivalent, 0 waived, 0 known, 0 undecided
+
+``order_window`` and ``order_window_base`` passed without a mutant first. m06
+and m42 failed a check of the testbench first. m44 stopped first at the
+assertion ``a_prio_total`` in the RTL, and m45 and m46 at ``a_prio_keys``. The
+three rows were then run again with ``SIM_FIRST_ERROR=`` on the make command
+line, so that the run does not stop at its first error, and each also failed
+the testbench's own request check, as follows:
+
+=====  =======================  ============================================
+Row    First RTL assertion      First check of the testbench
+=====  =======================  ============================================
+m44    ``a_prio_total``,        No request where packet 786 was expected on
+       cycle 1025               lane 1, cycle 1418
+m45    ``a_prio_keys``,         Request for the wrong slot on lane 2, cycle
+       cycle 1033               1036
+m46    ``a_prio_keys``,         Request for the wrong slot on lane 5, cycle
+       cycle 1750               1751
+=====  =======================  ============================================
+
+m35, whose test is also ``order_window``, was run again on its own and was
+killed at the assertion ``a_fill_rotation`` in the RTL. The other 30 rows were
+not run again after the rebuilt lane choice. The table now holds 38 rows, 21
+control and 17 data, and it has not been run whole since the three rows were
+added.
 
 =====  ==========================================================================
 Row    Why it is not killed
