@@ -20,9 +20,6 @@ module tb_order_window;
   localparam int FLOW_WARMUP = 100;
   localparam int FLOW_CYCLES = 400;
   // Lane choice
-  // PASS_LIMIT is the urgent threshold of the architecture document (Dependent requests). The
-  // testbench keeps its own copy until iw_pkg defines it.
-  localparam int PASS_LIMIT = 8;
   localparam int PASS_BOUND = PASS_LIMIT + SLOTS - 1;
 
   // Time bounds of the cases with packets without credit at the head of a lane
