@@ -2029,35 +2029,91 @@ of the window written from the architecture document. You run it with ``make
 unit-order_window``, and ``make unit-order_window_base`` runs it on the base
 build. The reference walks each lane in arrival order to find the packets
 that can bid under the order rule, the chains, pacing, slow marks, discard
-reasons and output availability, and it expects the one first in rank order,
-with a packet whose outcome is due and that did not commit moved behind every
-other packet of its lane. The allocator model commits a random request of
-``RESOLVE_LAT`` cycles before, a dependent only after its predecessor, and in
-some phases it gives one output of the phase no credit, so that its requests
-always fail.
+reasons and output availability. It then expects the lane choice of the
+architecture document (Dependent requests). Urgent packets go first, in the
+order in which they became urgent and the older first among those urgent from
+the same cycle. The failed packet whose outcome is due goes next, and the
+oldest packet last. The reference counts for each packet the cycles in which
+it could bid and another packet of its lane was chosen, up to ``PASS_LIMIT``,
+takes the packet as urgent from the cycle after its count reaches
+``PASS_LIMIT``, and clears the count when the packet is chosen. The allocator
+model commits a random request of ``RESOLVE_LAT`` cycles before, a dependent
+only after its predecessor, and in some phases it gives one output of the
+phase no credit, so that its requests always fail.
+
+Apart from the choice, the testbench counts from the requests seen at the
+port the cycles in which each packet could bid and was not presented, since
+its refill or its last presentation. The run fails when a count exceeds
+``PASS_LIMIT`` + ``SLOTS`` - 1 (11).
 
 The run starts with single flows of 1-beat and 2-beat packets, which must
-commit one packet a cycle and one every other cycle. Three directed cases
-follow, each with three packets for outputs without credit at the head of
-lane 2 and 12 packets for other outputs behind them: three 1-beat packets of
-one flow, three 1-beat packets for three outputs, and three 2-beat packets of
-one flow. The 12 must commit within 200 cycles while the three wait. In a
-fourth case 12 packets for an output without credit fill lane 4 and its queue,
-and the model of the buffer sends a bad verdict, one cycle after its own, for
-a waiting slot, a shown slot and a slot filled in the cycle before, in turn.
-All 12 must be discarded within 400 cycles. Random phases with port resets,
-bad verdicts for every kind of slot, for packets that the buffer removes from
-its lane queues and for cells that hold no packet, and a final flush end the
-run. Besides the requests, the testbench checks the discard reasons
-(DISC_SEQ for a bad packet dropped for sequence), that a slot named by a
-verdict is never shown again and commits only if it was shown before, that
-no slot with another reason is discarded while a bad slot could be, that
-every packet with a discard reason leaves within 42 cycles plus one for each
-bad slot discarded meanwhile, that the lane queues are popped in rotation,
-and that no packet that can bid is passed over in more than three cycles.
-The run fails if one of its paths, such as a failed request for an output
-without credit, a packet passed over, a committed packet shown before its
-verdict or a bad slot discarded ahead of another reason, was never taken.
+commit one packet a cycle and one every other cycle. The directed cases below
+follow, then random phases with port resets, bad verdicts for every kind of
+slot, for packets that the buffer removes from its lane queues and for cells
+that hold no packet, and a final flush.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Case
+     - Stimulus
+     - Expected result
+   * - Stuck head
+     - Three packets for outputs without credit at the head of lane 2, then
+       12 for idle outputs. The three are 1-beat packets of one flow, 1-beat
+       packets for three outputs, or 2-beat packets of one flow, one case
+       each.
+     - Packet k of the 12 commits within 3 + 15k cycles of the start of the
+       case. The 15 cycles are one for the refill, 11 passes, the
+       presentation and ``RESOLVE_LAT``.
+   * - Urgent
+     - Three 1-beat packets of one flow and a fourth packet on lane 1, all
+       without credit.
+     - The fourth packet is presented within 12 cycles of reaching the
+       window and then at most 14 cycles after each presentation, and at
+       least one urgent packet is chosen ahead of an older packet.
+   * - Held verdicts
+     - 12 packets for an output without credit fill lane 4 and its queue.
+       The buffer model sends a bad verdict, one cycle after its own, for a
+       waiting slot, a shown slot and a slot filled in the cycle before, in
+       turn.
+     - All 12 are discarded within 400 cycles.
+   * - Steered availability
+     - Four packets without credit on lane 5. The three older packets'
+       output is available only while two of them can bid, and the youngest
+       packet's output only in cycles in which an older packet goes ahead of
+       it, for 300 cycles.
+     - No packet exceeds the bound on passes.
+   * - Sparse availability
+     - Four packets without credit for four outputs on lane 6, whose
+       availability follows a fixed table of 47 cycles. With urgent packets
+       taken oldest first, the table passes the youngest packet over in 12
+       cycles in which it can bid.
+     - No packet exceeds the bound on passes, and at least one choice goes
+       to an urgent packet that is not the oldest urgent one.
+   * - Due packet
+     - An older packet whose output is closed and a younger packet without
+       credit on lane 7. The older packet's output opens in a cycle in which
+       the younger packet's outcome is due.
+     - The request of the next cycle names the younger packet.
+
+The table of the sparse case is printed by ``sparse_pattern.py`` in the
+testbench folder, which searches every availability of the four outputs for
+the shortest table that breaks the bound with urgent packets taken oldest
+first. The script fails if the order of urgency decides no choice on the
+table it finds.
+
+Besides the requests, the testbench checks the discard reasons (DISC_SEQ for
+a bad packet dropped for sequence), that a slot named by a verdict is never
+shown again and commits only if it was shown before, that no slot with
+another reason is discarded while a bad slot could be, that every packet with
+a discard reason leaves within 42 cycles plus one for each bad slot discarded
+meanwhile, and that the lane queues are popped in rotation. The run fails if
+one of its paths was never taken, for example a failed request for an output
+without credit, a packet passed over, a choice by the order of urgency or by
+the due packet, a committed packet shown before its verdict or a bad slot
+discarded ahead of another reason.
 
 Transmit link tests
 -------------------
