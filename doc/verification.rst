@@ -2041,14 +2041,16 @@ model commits a random request of ``RESOLVE_LAT`` cycles before, a dependent
 only after its predecessor, and in some phases it gives one output of the
 phase no credit, so that its requests always fail.
 
-Apart from the choice, the testbench counts from the requests seen at the
-port the cycles in which each packet could bid and was not presented, since
-its refill or its last presentation. The run fails when a count exceeds
-``PASS_LIMIT`` + ``SLOTS`` - 1 (11).
+Apart from the choice, the testbench counts for each packet the cycles in
+which the reference finds that it could bid and the request seen at the port
+in the next cycle does not name it, since its refill or its last
+presentation. The run fails when a count exceeds ``PASS_LIMIT`` + ``SLOTS`` -
+1 (11).
 
 The run starts with single flows of 1-beat and 2-beat packets, which must
 commit one packet a cycle and one every other cycle. The directed cases below
-follow, then random phases with port resets, bad verdicts for every kind of
+follow, with every request checked against the reference as elsewhere, then
+random phases with port resets, bad verdicts for every kind of
 slot, for packets that the buffer removes from its lane queues and for cells
 that hold no packet, and a final flush.
 
