@@ -1,13 +1,5 @@
 #!/usr/bin/env python3
-"""Search the output availability table of the ordering window testbench's sparse case.
-
-One lane holds four packets for four outputs, none of which can commit. The search tries
-every availability of the four outputs in every cycle, breadth first, and prints the shortest
-table in which urgent packets taken oldest first (then the due packet, then the oldest) pass
-the youngest packet over in PASS_LIMIT + SLOTS cycles in which it can bid. It fails unless
-urgent packets taken in the order in which they became urgent make at least one choice on
-that table that differs from the oldest urgent packet.
-"""
+"""Availability table of the window testbench's sparse case"""
 import collections
 import itertools
 import sys
@@ -56,6 +48,8 @@ def step(state, avail, by_time):
 
 def main():
     # Search breadth first with urgent packets taken oldest first
+    # The four packets never commit, and every output can be available or not in every cycle.
+    # The shortest table that passes the youngest packet over PASS_BOUND times is taken.
     print("sparse_pattern: searching with urgent packets taken oldest first", file=sys.stderr)
     empty = ((0,) * SLOTS, (0,) * SLOTS, ())
     parent = {empty: None}
