@@ -222,6 +222,7 @@ module tb_order_window;
   bit stepping;
   bit reset_req;
   int verdict_pct;
+  int flicker_pct;
   bit held_verdicts;
   int judged_free;
   bit starving;
@@ -258,6 +259,7 @@ module tb_order_window;
   longint n_passed;
   longint n_urgent_pick;
   longint n_order_pick;
+  longint order_directed;
   longint n_due_pick;
   int most_passed_seen;
   longint n_vrd[VK_KINDS];
@@ -572,10 +574,21 @@ module tb_order_window;
     if ($urandom_range(2) == 0) begin
       stuck[pool[$urandom_range(pool.size()-1)]] = 1'b1;
     end
+    // Redraw the availability of outputs in every cycle in some phases
+    // Half of those phases also take credit from about half of the pool, so that lanes hold
+    // several packets that fail and turn urgent.
+    flicker_pct = ($urandom_range(2) == 0) ? $urandom_range(60, 20) : 0;
+    if (flicker_pct > 0 && $urandom_range(1) == 0) begin
+      foreach (pool[i]) begin
+        if ($urandom_range(1) == 0) begin
+          stuck[pool[i]] = 1'b1;
+        end
+      end
+    end
     $display(
-        "tb_order_window: phase %0d at cycle %0d: load %0d%%, adaptive %0d%%, short %0d%%, %0d blocks, %0d outputs, commit %0d%%, slow %0d%%, verdicts %0d%%, drain %b, hoq %0d, lifetime %0d, stuck %p",
+        "tb_order_window: phase %0d at cycle %0d: load %0d%%, adaptive %0d%%, short %0d%%, %0d blocks, %0d outputs, commit %0d%%, slow %0d%%, verdicts %0d%%, flicker %0d%%, drain %b, hoq %0d, lifetime %0d, stuck %p",
         phase, cycle, gen_pct, adaptive_pct, short_pct, blocks, pool.size(), commit_pct, slow_pct,
-        verdict_pct, drain, cfg.hoq_limit, cfg.lifetime, stuck);
+        verdict_pct, flicker_pct, drain, cfg.hoq_limit, cfg.lifetime, stuck);
   endtask
 
   // Set up one flow on lane 0 that never meets a discard
@@ -587,6 +600,7 @@ module tb_order_window;
     commit_pct = 100;
     slow_pct = 0;
     verdict_pct = 0;
+    flicker_pct = 0;
     blocks = 1;
     cfg.hoq_limit = '0;
     cfg.lifetime = '0;
@@ -972,6 +986,13 @@ module tb_order_window;
         end
       end
     end
+    if (!reset_now && !flushing && flow_beats == 0 && flicker_pct > 0) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (!drain[p] && $urandom_range(99) < flicker_pct) begin
+          out_avail[p] = $urandom_range(1);
+        end
+      end
+    end
     tick_count++;
     if (tick_count > prescale) begin
       tick_count = 0;
@@ -1339,6 +1360,7 @@ module tb_order_window;
     cfg.hoq_limit = '0;
     slow_pct = 0;
     verdict_pct = 0;
+    flicker_pct = 0;
     start = cycle;
     while (live_ids > 0) begin
       tick(0);
@@ -1823,6 +1845,7 @@ module tb_order_window;
     stepping = 0;
     reset_req = 0;
     verdict_pct = 0;
+    flicker_pct = 0;
     held_verdicts = 0;
     held_turn = 0;
     held_full = 0;
@@ -1884,6 +1907,7 @@ module tb_order_window;
     new_phase(0);
 
     // Port resets at fixed points in the run
+    order_directed = n_order_pick;
     reset_at = '{CYCLES / 5, CYCLES / 2, (4 * CYCLES) / 5};
 
     phase = 0;
@@ -1940,8 +1964,9 @@ module tb_order_window;
     $display("tb_order_window: %0d adaptive commits, %0d adaptive passes of an older same block",
              n_adaptive_commit, n_blocked);
     $display(
-        "tb_order_window: %0d requests failed for an output without credit, %0d cycles a packet that can bid was passed over, %0d choices made by urgency, %0d by the order of urgency, %0d by the due key, at most %0d passes in a row seen at the port",
-        n_stuck_fail, n_passed, n_urgent_pick, n_order_pick, n_due_pick, most_passed_seen);
+        "tb_order_window: %0d requests failed for an output without credit, %0d cycles a packet that can bid was passed over, %0d choices made by urgency, %0d by the order of urgency (%0d in random phases), %0d by the due key, at most %0d passes in a row seen at the port",
+        n_stuck_fail, n_passed, n_urgent_pick, n_order_pick, n_order_pick - order_directed, n_due_pick,
+        most_passed_seen);
     $display(
         "tb_order_window: bad verdicts sent (discarded): popped the cycle before %0d (%0d), waiting %0d (%0d), shown %0d (%0d, %0d committed), removed from a lane queue %0d, no packet %0d",
         n_vrd[VK_POPPED], n_vrd_disc[VK_POPPED], n_vrd[VK_WAITING], n_vrd_disc[VK_WAITING],
