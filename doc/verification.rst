@@ -2108,11 +2108,12 @@ table it finds.
 
 In some random phases the availability of every output is redrawn in each
 cycle, and in half of those about half of the phase's outputs have no credit.
-Even so, the choices in which the order of urgency differs from age come only
-from the steered and sparse cases, 13 in a run on every seed from 1 to 6
-(``make unit-order_window`` and ``make unit-order_window_base``), because
-random availability almost never makes a younger packet urgent before an
-older one that bids with it.
+Even so, the choices in which the order of urgency differs from age come
+almost only from the steered and sparse cases, which make 13 in every run.
+Random phases made one such choice in the 24 runs of seeds 1 to 6 on both
+builds and in both simulators (``make unit-order_window`` and ``make
+unit-order_window_base``), because random availability seldom makes a
+younger packet urgent before an older one that bids with it.
 
 Besides the requests, the testbench checks the discard reasons (DISC_SEQ for
 a bad packet dropped for sequence), that a slot named by a verdict is never
