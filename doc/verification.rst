@@ -2112,7 +2112,7 @@ Apart from the choice, the testbench counts for each packet the cycles in
 which the reference finds that it could bid and the request seen at the port
 in the next cycle does not name it, since its refill or its last
 presentation. The run fails when a count exceeds ``PASS_LIMIT`` + ``SLOTS`` -
-1 (11).
+2 (10).
 
 The run starts with single flows of 1-beat and 2-beat packets, which must
 commit one packet a cycle and one every other cycle. The directed cases below
@@ -2133,14 +2133,14 @@ that hold no packet, and a final flush.
        12 for idle outputs. The three are 1-beat packets of one flow, 1-beat
        packets for three outputs, or 2-beat packets of one flow, one case
        each.
-     - Packet k of the 12 commits within 3 + 15k cycles of the start of the
-       case. The 15 cycles are one for the refill, 11 passes, the
+     - Packet k of the 12 commits within 3 + 14k cycles of the start of the
+       case. The 14 cycles are one for the refill, 10 passes, the
        presentation and ``RESOLVE_LAT``.
    * - Urgent
      - Three 1-beat packets of one flow and a fourth packet on lane 1, all
        without credit.
-     - The fourth packet is presented within 12 cycles of reaching the
-       window and then at most 14 cycles after each presentation, and at
+     - The fourth packet is presented within 11 cycles of reaching the
+       window and then at most 13 cycles after each presentation, and at
        least one urgent packet is chosen ahead of an older packet.
    * - Held verdicts
      - 12 packets for an output without credit fill lane 4 and its queue.

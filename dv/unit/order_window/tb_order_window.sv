@@ -20,14 +20,14 @@ module tb_order_window;
   localparam int FLOW_WARMUP = 100;
   localparam int FLOW_CYCLES = 400;
   // Lane choice
-  localparam int PASS_BOUND = PASS_LIMIT + SLOTS - 1;
+  localparam int PASS_BOUND = PASS_LIMIT + SLOTS - 2;
 
   // Time bounds of the cases with packets without credit at the head of a lane
   // The three head packets never leave, so the packets behind pass one at a time through the
   // fourth slot. The slot is refilled in the cycle of the previous commit, and the new packet is
   // in the window and can bid one cycle later. It is passed over in at most PASS_BOUND cycles, so
   // it is presented within 1 + PASS_BOUND cycles of that commit and commits RESOLVE_LAT + 1
-  // cycles after its presentation, 15 cycles in all. The first packet behind is popped
+  // cycles after its presentation, 14 cycles in all. The first packet behind is popped
   // STUCK_HEAD cycles into the case, after the head packets.
   localparam int STUCK_HEAD = 3;
   localparam int STUCK_BEHIND = 12;
