@@ -646,7 +646,7 @@ latency_idle         32    As latency for 4,160-byte packets with MAX_RX_IDLE id
 throughput           32    256-byte packets to uniform random other ports on eight  Every output and the
                            VLs, hosts paced at 400 Gb/s: every output at least      minimum, cycle accounting
                            90% of 400 Gb/s over 50,000 cycles after a 2,000-cycle   per output and input,
-                           warm-up, and the weakest output at least the README's   mean output
+                           warm-up, and the weakest output at least the README's    mean output
                            figure for the build.
 throughput_saturated 32    As throughput with the hosts at the full beat rate: no   As throughput
                            loss or hang, every counter reconciled.
