@@ -11,8 +11,8 @@ class tb_test_throughput extends tb_test;
   // The weakest output's figure that the README gives for each build at seed 1
   // A run below it fails with its own message, which the known failure of the
   // target does not match, so a slowdown fails even while the target is missed.
-  localparam real RELEASE_GBPS_DEFAULT = 287.3;
-  localparam real RELEASE_GBPS_BASE = 290.5;
+  localparam real RELEASE_GBPS_DEFAULT = 303.7;
+  localparam real RELEASE_GBPS_BASE = 302.0;
 
   // At 400 Gb/s a 256-byte packet fills two beat slots in 2.3 cycles and brings
   // 4 blocks, and at the reset threshold of 8 blocks each end would send a
