@@ -408,7 +408,7 @@ model-start:
 
 # Run the formal proofs in dv/formal, FORMAL_JOBS at a time, then the summary
 # A proof is named by its file, or by file.task for a file with tasks.
-FORMAL_PROOFS := cmdq fifo.depth3 fifo.depth4 rr_arb.n3 rr_arb.n4 stage.depth4
+FORMAL_PROOFS := cmdq fifo.depth3 fifo.depth4 lane.prove rr_arb.n3 rr_arb.n4 stage.depth4
 FORMAL_DIR := build/formal
 FORMAL_JOBS ?= 2
 FORMAL_TIMEOUT ?= 600
