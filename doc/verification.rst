@@ -1550,35 +1550,65 @@ exactly when that count is zero, and must not be offered at any other time.
 The tag is free, so this holds for every entry: nothing is lost, duplicated
 or reordered.
 
-================  ==========================================  ===============  =========  ==================
-Unit              Properties                                  Size             Engine     Result
-================  ==========================================  ===============  =========  ==================
-``iw_ibuf_cmdq``  ``a_token_in_order``, ``a_token_alone``     ``NUM_CELLS``    abc pdr    proved, unbounded,
-                  (order, nothing lost or duplicated),        4, ``CELL_W``               22 to 32 s
-                  ``a_slots_kept``, ``a_fetch_room``,         2
-                  ``a_held_count`` (no overflow, every head
-                  held is counted), ``a_code_clean`` (no
-                  check bit event), ``a_offer_bound`` (a
-                  held head is offered within 2 cycles)
-``iw_fifo``       ``a_token_in_order``, ``a_token_alone``,    ``DEPTH`` 3 and  abc pdr    proved, unbounded,
-                  ``a_count_held``, ``a_empty_count``,        4, ``WIDTH`` 3              2 to 4 s and 6 to 8 s
-                  ``a_full_count`` (count, empty and full
-                  match the words held)
-``iw_rr_arb``     ``a_grant_onehot``, ``a_grant_requested``,  ``N`` 3 and 4    abc pdr    proved, unbounded,
-                  ``a_grant_when_requested``,                                             under 2 s each
-                  ``a_grant_index``, ``a_wait_bound`` (a
-                  requester that keeps requesting is granted
-                  within N-1 grants that others take with
-                  ``i_update``)
-``iw_stage``      ``a_token_in_order``, ``a_token_alone``     ``DEPTH`` 4,     smtbmc     bounded, depth 12,
-                  (order past the RAM and its bypass),        ``BEAT_W`` 64    yices      8 to 13 s
-                  ``a_occ_held`` (``o_occ`` counts the beats
-                  held), ``a_code_clean``, ``a_offer_bound``
-                  (a held beat is offered within 2 cycles)
-================  ==========================================  ===============  =========  ==================
+The lane proof runs one ``iw_order_lane`` of the window at the switch's
+``SLOTS`` and ``PASS_LIMIT``. Its time base and both age limits are held at
+zero, which turns the head-of-queue and lifetime discards off, so a slot is
+discarded there only for a bad verdict or drained outputs. The checker
+assumes that a commit names the request whose outcome is due, on one of that
+request's candidates, while its slot is live with the same generation. It
+also assumes that at most one slot is discarded in a cycle and only one that
+requests it, and that a refill comes only with a free slot or a commit and
+carries the lane's own number. The lane has no port that shows which packets
+can bid, so the checker reads the lane's ``offer_ok`` and ``urgent_r`` by
+name. It counts a pass for a slot in each cycle in which the slot could bid
+and the request that followed named another slot. The count is cleared when a
+request names the slot, when the slot's generation steps at a refill and at a
+reset. Because the bid flags are the lane's own, a fault that keeps a packet
+from bidding at all is not found by this proof. The tasks ``lane.bound9`` and
+``lane.urgent1`` tighten the bounds to 9 and 1 passes, and ``make formal``
+does not run them. Both fail, after 115 s and 35 s. Two faults planted in
+copies of the lane outside the repository were also found. With urgent slots
+ordered by age, ``a_passed_bound`` and ``a_urgent_passed`` failed after 46 s,
+and with a slot flagged urgent after 7 passes, ``a_urgent_flag`` failed after
+36 s. The lane harness is not yet run in simulation, so its assumptions have
+not been checked as assertions.
+
+=================  ==========================================  ===============  =========  ==================
+Unit               Properties                                  Size             Engine     Result
+=================  ==========================================  ===============  =========  ==================
+``iw_ibuf_cmdq``   ``a_token_in_order``, ``a_token_alone``     ``NUM_CELLS``    abc pdr    proved, unbounded,
+                   (order, nothing lost or duplicated),        4, ``CELL_W``               22 to 32 s
+                   ``a_slots_kept``, ``a_fetch_room``,         2
+                   ``a_held_count`` (no overflow, every head
+                   held is counted), ``a_code_clean`` (no
+                   check bit event), ``a_offer_bound`` (a
+                   held head is offered within 2 cycles)
+``iw_fifo``        ``a_token_in_order``, ``a_token_alone``,    ``DEPTH`` 3 and  abc pdr    proved, unbounded,
+                   ``a_count_held``, ``a_empty_count``,        4, ``WIDTH`` 3              2 to 4 s and 6 to 8 s
+                   ``a_full_count`` (count, empty and full
+                   match the words held)
+``iw_order_lane``  ``a_passed_bound`` (a packet that can bid   ``SLOTS`` 4,     abc pdr    proved, unbounded,
+                   is passed over in at most 10 cycles in      ``NUM_PORTS``               60 to 69 s
+                   which it can bid), ``a_urgent_passed``      4, ``CELL_W`` 2
+                   (at most 2 of them while urgent),
+                   ``a_urgent_flag`` (urgent exactly from
+                   the cycle after its count reaches
+                   ``PASS_LIMIT``)
+``iw_rr_arb``      ``a_grant_onehot``, ``a_grant_requested``,  ``N`` 3 and 4    abc pdr    proved, unbounded,
+                   ``a_grant_when_requested``,                                             under 2 s each
+                   ``a_grant_index``, ``a_wait_bound`` (a
+                   requester that keeps requesting is granted
+                   within N-1 grants that others take with
+                   ``i_update``)
+``iw_stage``       ``a_token_in_order``, ``a_token_alone``     ``DEPTH`` 4,     smtbmc     bounded, depth 12,
+                   (order past the RAM and its bypass),        ``BEAT_W`` 64    yices      8 to 13 s
+                   ``a_occ_held`` (``o_occ`` counts the beats
+                   held), ``a_code_clean``, ``a_offer_bound``
+                   (a held beat is offered within 2 cycles)
+=================  ==========================================  ===============  =========  ==================
 
 The results and times are those of ``make formal``. Its last run, of all
-six proofs, took 29 s on two cores. A bounded proof finds every failure within its
+seven proofs, took 69 s on two cores. A bounded proof finds every failure within its
 depth in cycles from reset, and none past it.
 
 The assumptions are the units' own rules of use. A reset is asserted in the
