@@ -21,6 +21,7 @@ NEVER = -1 << 30
 BLOCKED = -2
 STARVE_LIMIT = 256
 RESERVE_LIMIT = 512
+MAX_PKT_CREDITS = 65
 
 
 def first_at_or_after(width):
@@ -47,7 +48,8 @@ class Design:
     def __init__(self, loop=2, seen=1, slots=4, stage_depth=STAGE_DEPTH, stall=0.0,
                  ahead="blind", dependents="booking", fresh=False, iterations=2,
                  lanes="oldest", classes=True, tiers=True, window="oldest", guard=False,
-                 starve_limit=STARVE_LIMIT, reserve_limit=RESERVE_LIMIT, track_dependents=False):
+                 starve_limit=STARVE_LIMIT, reserve_limit=RESERVE_LIMIT, track_dependents=False,
+                 pass_limit=8, weight=0):
         self.loop = loop
         self.seen = seen
         self.slots = slots
@@ -65,6 +67,8 @@ class Design:
         self.starve_limit = starve_limit
         self.reserve_limit = reserve_limit
         self.track_dependents = track_dependents
+        self.pass_limit = pass_limit
+        self.weight = weight
 
 
 class Credit:
@@ -81,6 +85,124 @@ class Credit:
         self.arrive = arrive
         self.delay = delay
         self.outputs = outputs
+
+
+class Buffer:
+    # Input buffer credit and the host behind each input, with the default build's cells
+    # The hosts keep every lane a few packets deep and start the next lane in turn that has
+    # credit. Limits reach them on control beats, 20 cycles after the buffer sends one.
+    def __init__(self, reserved=80, shared=100, shared_max=128, threshold=32, interval=256,
+                 delay=20, verdict=4, depth=4, burst=16):
+        self.reserved = reserved
+        self.shared = shared
+        self.shared_max = shared_max
+        self.threshold = threshold
+        self.interval = interval
+        self.delay = delay
+        self.verdict = verdict
+        self.depth = depth
+        self.burst = burst
+
+
+class Hosts:
+    def __init__(self, config, rnd, load, beats):
+        self.config = config
+        self.rnd = rnd
+        self.step = load / beats
+        self.beats = beats
+        self.credits = 2 * beats
+        self.queues = [[deque(self.destination(port) for _ in range(config.depth))
+                        for _ in range(NUM_DATA_VLS)] for port in range(NUM_PORTS)]
+        self.turn = [0] * NUM_PORTS
+        self.tokens = [rnd.random() for _ in range(NUM_PORTS)]
+        self.busy = [0] * NUM_PORTS
+        self.free = [[0] * NUM_DATA_VLS for _ in range(NUM_PORTS)]
+        self.held = [[0] * NUM_DATA_VLS for _ in range(NUM_PORTS)]
+        self.promised = [[0] * NUM_DATA_VLS for _ in range(NUM_PORTS)]
+        self.moved = [[0] * NUM_DATA_VLS for _ in range(NUM_PORTS)]
+        self.last_beat = [0] * NUM_PORTS
+        self.share_turn = [0] * NUM_PORTS
+        self.returns = {}
+        self.releases = {}
+        self.waits = 0
+
+    def destination(self, port):
+        dest = self.rnd.randrange(NUM_PORTS - 1)
+        return dest + 1 if dest >= port else dest
+
+    def release(self, cycle, port, vl, cells):
+        self.releases.setdefault(cycle, []).append((port, vl, cells))
+
+    def step_cycle(self, cycle, measuring):
+        config = self.config
+        for (port, vl, cells) in self.releases.pop(cycle, ()):
+            self.held[port][vl] -= cells
+        for (port, blocks) in self.returns.pop(cycle, ()):
+            for vl in range(NUM_DATA_VLS):
+                self.free[port][vl] += blocks[vl]
+
+        # Promise reserved cells, then shared cells to one VL a cycle in rotation
+        for port in range(NUM_PORTS):
+            held = self.held[port]
+            promised = self.promised[port]
+            moved = self.moved[port]
+            shared_used = 0
+            for vl in range(NUM_DATA_VLS):
+                used = held[vl] + promised[vl]
+                if used < config.reserved:
+                    promised[vl] += config.reserved - used
+                    moved[vl] += config.reserved - used
+                    used = config.reserved
+                shared_used += used - config.reserved
+            room = config.shared - shared_used
+            if room > 0:
+                for turn in range(NUM_DATA_VLS):
+                    vl = (self.share_turn[port] + turn) % NUM_DATA_VLS
+                    over = held[vl] + promised[vl] - config.reserved
+                    if over < config.shared_max:
+                        grant = min(room, self.credits, config.shared_max - over)
+                        promised[vl] += grant
+                        moved[vl] += grant
+                        self.share_turn[port] = (vl + 1) % NUM_DATA_VLS
+                        break
+
+            # Send a control beat once a limit has moved past the threshold or the interval ends
+            if (max(moved) > config.threshold
+                    or (any(moved) and cycle - self.last_beat[port] >= config.interval)):
+                self.returns.setdefault(cycle + config.delay, []).append((port, list(moved)))
+                self.moved[port] = [0] * NUM_DATA_VLS
+                self.last_beat[port] = cycle
+
+        # Start each host's next packet, the first lane in turn with credit for it
+        offered = []
+        for port in range(NUM_PORTS):
+            self.tokens[port] = min(self.tokens[port] + self.step, config.burst)
+            if cycle < self.busy[port] or self.tokens[port] < 1.0:
+                continue
+            free = self.free[port]
+            for turn in range(NUM_DATA_VLS):
+                vl = (self.turn[port] + turn) % NUM_DATA_VLS
+                if free[vl] >= self.credits:
+                    break
+            else:
+                if measuring:
+                    self.waits += 1
+                continue
+            free[vl] -= self.credits
+            self.turn[port] = (vl + 1) % NUM_DATA_VLS
+            self.tokens[port] -= 1.0
+            self.busy[port] = cycle + self.beats
+            lane = self.queues[port][vl]
+            dest = lane.popleft()
+            lane.append(self.destination(port))
+
+            # Admit the packet: its whole charge is held until the verdict, half of it after
+            self.promised[port][vl] -= self.credits
+            self.held[port][vl] += self.credits
+            self.release(cycle + self.beats + config.verdict, port, vl,
+                         self.credits - (self.credits + 1) // 2)
+            offered.append((port, vl, dest, self.beats, self.credits))
+        return offered
 
 
 class Partners:
@@ -241,7 +363,7 @@ def iterate(by_output, used_in, used_out, grant_ptr, accept_ptr, class_vl, tier_
     return matches
 
 
-def simulate(design, traffic, cycles, warmup, seed, credit=None):
+def simulate(design, traffic, cycles, warmup, seed, credit=None, buffer=None):
     rnd = random.Random(seed)
     loop = design.loop
     seen = design.seen
@@ -260,7 +382,16 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
     p_in, p_lane, p_dest, p_beats, p_credits = [], [], [], [], []
     p_shown, p_commit, p_rank, p_pred, p_broken = [], [], [], [], []
     ranked = 0
+    if design.window not in ("oldest", "failed_last", "urgent"):
+        raise ValueError(f"unknown window choice {design.window}")
     failed_last = design.window == "failed_last"
+    urgent = design.window == "urgent"
+    pass_limit = design.pass_limit
+    p_passed = []
+    most_passed = 0
+    pass_bound = {"failed_last": slots - 1, "urgent": pass_limit + slots - 1}.get(design.window)
+    if design.lanes == "distinct":
+        pass_bound = None
     blocked = traffic.blocked
 
     # Inputs and windows
@@ -299,8 +430,28 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
     booked = [0] * NUM_OUTPUTS
     carried = [0] * NUM_OUTPUTS
 
+    # Output VL weights: weight left in the pass, whether any is left, and the VLs waiting in
+    # each of the last four cycles
+    weight = design.weight
+    balance = [[0] * NUM_DATA_VLS for _ in range(NUM_PORTS)]
+    fresh = [[False] * NUM_DATA_VLS for _ in range(NUM_PORTS)]
+    history = [[0] * 4 for _ in range(NUM_PORTS)]
+    recent = [0] * NUM_PORTS
+
+    def may_renew(out, vl):
+        others = recent[out] & ~(1 << vl)
+        return not any(others >> other & 1 and fresh[out][other] for other in range(NUM_DATA_VLS))
+
+    def may_commit(out, vl, ahead_credits=0):
+        if fresh[out][vl] and balance[out][vl] > ahead_credits:
+            return True
+        return may_renew(out, vl)
+
     # Credit, one starvation tracker per input and one reservation per output and VL
     partners = Partners(credit) if credit else None
+    hosts = None
+    if buffer:
+        hosts = Hosts(buffer, random.Random(seed + 1000), traffic.load, traffic.beats)
     guard = design.guard and partners is not None
     trackers = {}
     track_ptr = [0] * NUM_PORTS
@@ -310,7 +461,8 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
 
     stats = dict.fromkeys(("requests", "dependent", "masked", "kept_out", "matches",
                            "committed", "drop_input", "drop_output", "drop_pred", "drop_stage",
-                           "drop_twice", "drop_credit", "short", "reservations", "expired"), 0)
+                           "drop_twice", "drop_credit", "drop_weight", "held_weight", "short",
+                           "reservations", "expired", "renewals", "waiting_vls"), 0)
 
     def offer(port, lane, dest, beats, credits):
         p_in.append(port)
@@ -323,6 +475,7 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
         p_rank.append(0)
         p_pred.append(-1)
         p_broken.append(False)
+        p_passed.append(0)
         queue[port][lane].append(len(p_in) - 1)
         refill.add((port, lane))
         cells[port] += beats
@@ -335,6 +488,8 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
         # Offer paced packets or the script's packets, and the single packets due now
         if traffic.script is not None:
             offered = traffic.script.get(cycle, [])
+        elif hosts:
+            offered = hosts.step_cycle(cycle, measuring)
         else:
             offered = []
             for port in sources:
@@ -364,12 +519,14 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
         kept_out = set()
         held_in = [0] * NUM_PORTS
         held_out = [0] * NUM_OUTPUTS
+        in_flight = {}
         for ahead in range(cycle - loop + 1, cycle):
             if ahead not in rounds:
                 continue
             ahead_commit = ahead + loop - 1
             for (inp, lane, pid, pred, out) in rounds[ahead][1]:
                 kept_out.add(pid)
+                in_flight[(out, lane)] = in_flight.get((out, lane), 0) + p_credits[pid]
                 if ahead_mode == "blind":
                     continue
                 if ahead_mode == "passing" and (in_free[inp] > ahead_commit
@@ -388,6 +545,7 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
         chosen = {}
         masked = 0
         shorts = {}
+        waiting = [0] * NUM_PORTS
         for entry in requests:
             inp, lane, pid, pred, out = entry
 
@@ -405,6 +563,17 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
             if guard and holder and holder[2] != pid:
                 masked += 1
                 continue
+
+            # Count the VL as waiting at its output and hold back what the weights refuse
+            # A dependent whose predecessor is neither committed nor matched just ahead can only
+            # fail, so it does not count as waiting.
+            if weight and lane < NUM_DATA_VLS and out < NUM_PORTS and not short:
+                if pred < 0 or p_commit[pred] >= 0 or pred in kept_out:
+                    waiting[out] |= 1 << lane
+                if not may_commit(out, lane, in_flight.get((out, lane), 0)):
+                    stats["held_weight"] += 1
+                    masked += 1
+                    continue
             if (short or in_busy[inp] or p_beats[pid] > out_room[out]
                     or (out, lane) in blocked):
                 masked += 1
@@ -458,6 +627,11 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
                     old_by_output = {out: [entry for entry in entries
                                            if in_free[entry[0]] <= cycle and out_free[out] <= cycle]
                                      for out, entries in old_by_output.items()}
+                if weight:
+                    old_by_output = {out: [entry for entry in entries
+                                           if entry[1] >= NUM_DATA_VLS or out >= NUM_PORTS
+                                           or may_commit(out, entry[1])]
+                                     for out, entries in old_by_output.items()}
                 commits += iterate(old_by_output, used_in, used_out, grant_ptr, accept_ptr,
                                    class_vl, tier_lane)
 
@@ -480,6 +654,10 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
             if stage_used[out] + booked[out] + beats > depth:
                 stats["drop_stage"] += 1
                 continue
+            weighted = weight and lane < NUM_DATA_VLS and out < NUM_PORTS
+            if weighted and not fresh[out][lane] and not may_renew(out, lane):
+                stats["drop_weight"] += 1
+                continue
             if partners and lane < NUM_DATA_VLS:
                 if partners.count[out][lane] < p_credits[pid]:
                     stats["drop_credit"] += 1
@@ -488,6 +666,8 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
             in_free[inp] = cycle + beats
             out_free[out] = cycle + beats
             p_commit[pid] = cycle
+            if hosts and lane < NUM_DATA_VLS:
+                hosts.release(cycle + START_LAT + beats, inp, lane, (p_credits[pid] + 1) // 2)
             cells[inp] -= beats
             if pid in watched:
                 watched[pid]["commit"] = cycle
@@ -507,6 +687,18 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
             booked[out] += beats
             if lane < NUM_DATA_VLS:
                 vl_ptr[out] = (lane + 1) % NUM_DATA_VLS
+
+            # Start a new pass when the VL has no weight left, then charge the packet
+            # The debt stops at one largest packet, as in the arbiter.
+            if weighted:
+                left = balance[out]
+                if not fresh[out][lane]:
+                    stats["renewals"] += 1
+                    for other in range(NUM_DATA_VLS):
+                        left[other] = min(left[other] + weight, 2 * weight)
+                        fresh[out][other] = left[other] > 0
+                fresh[out][lane] = left[lane] > p_credits[pid]
+                left[lane] = max(left[lane] - p_credits[pid], -MAX_PKT_CREDITS)
             stats["committed"] += 1
 
         # Release the trackers of committed packets and of reservations past their limit
@@ -561,10 +753,47 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
             occupancy[out] = level
             stage_used[out] = level
 
+        # Keep the VLs waiting in the last four cycles
+        if weight:
+            for out in range(NUM_PORTS):
+                kept = history[out]
+                kept.pop(0)
+                kept.append(waiting[out])
+                recent[out] = kept[0] | kept[1] | kept[2] | kept[3]
+                if measuring:
+                    stats["waiting_vls"] += bin(recent[out]).count("1")
+
         # Choose next round's VL classes and accept tiers from this round's requests
+        # With weights the class is the first requested VL in rotation among those whose weight
+        # outlasts the match in flight, then those that may start a new pass.
+        if weight:
+            flying = {}
+            for (inp, lane, pid, pred, out) in first:
+                flying[(out, lane)] = p_credits[pid]
         for out in range(NUM_OUTPUTS):
             mask = class_mask[out]
-            class_vl[out] = FIRST_VL[vl_ptr[out]][mask] if mask and design.classes else None
+            if not mask or not design.classes:
+                class_vl[out] = None
+            elif weight and out < NUM_PORTS:
+                lasting = [fresh[out][vl] and balance[out][vl] > flying.get((out, vl), 0)
+                           for vl in range(NUM_DATA_VLS)]
+                best = None
+                for turn in range(NUM_DATA_VLS):
+                    vl = (cycle + 1 + turn) % NUM_DATA_VLS
+                    if not mask >> vl & 1:
+                        continue
+                    if lasting[vl]:
+                        tier = 1
+                    elif not any(recent[out] >> other & 1 and lasting[other]
+                                 for other in range(NUM_DATA_VLS) if other != vl):
+                        tier = 2
+                    else:
+                        tier = 5
+                    if best is None or tier < best[0]:
+                        best = (tier, vl)
+                class_vl[out] = best[1]
+            else:
+                class_vl[out] = FIRST_VL[vl_ptr[out]][mask]
         lane_mask = [0] * NUM_PORTS
         for entry in requests:
             lane_mask[entry[0]] |= 1 << entry[1]
@@ -614,6 +843,8 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
                     bids.append((pid, prior))
                 if failed_last:
                     bids.sort(key=lambda bid: p_rank[bid[0]])
+                elif urgent:
+                    bids.sort(key=lambda bid: p_passed[bid[0]] < pass_limit)
                 if not bids:
                     continue
                 choice, choice_pred = bids[0]
@@ -623,6 +854,17 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
                             choice, choice_pred = pid, prior
                             break
                     asked.add(p_dest[choice])
+
+                # Count the cycles each slot that could bid was passed over
+                for pid, prior in bids:
+                    if pid != choice:
+                        p_passed[pid] += 1
+                        if p_passed[pid] > most_passed:
+                            most_passed = p_passed[pid]
+                            if pass_bound is not None and most_passed > pass_bound:
+                                raise AssertionError(f"input {inp} lane {lane} passes a slot over "
+                                                     f"{most_passed} times")
+                p_passed[choice] = 0
                 p_shown[choice] = shown_round
                 p_pred[choice] = choice_pred
                 p_broken[choice] = False
@@ -642,6 +884,8 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None):
         refill.clear()
 
     stats["dependent"] = dependent
+    stats["most_passed"] = most_passed
+    stats["credit_waits"] = hosts.waits / cycles / NUM_PORTS if hosts else 0.0
     stats["watched"] = [watched[pid] for pid in sorted(watched)]
     stats["commit_cycle"] = p_commit
     stats["dest"] = p_dest
@@ -663,6 +907,11 @@ PLAN = Design()
 # The design as built: the round uses the registered iteration-1 matches of the
 # round just ahead, and a dependent waits for its predecessor's match
 BUILT = Design(ahead="passing", dependents="matched", window="failed_last")
+OLDEST = Design(ahead="passing", dependents="matched")
+
+# The reset VL tables give each data VL a weight of 4 credits, one 256-byte packet a pass
+RESET_WEIGHT = 4
+URGENT = Design(ahead="passing", dependents="matched", window="urgent", pass_limit=8)
 
 VARIATIONS = [
     ("plan as written", PLAN, 2, ("400 Gb/s", "full")),
@@ -670,7 +919,13 @@ VARIATIONS = [
     ("built, distinct outputs", Design(ahead="passing", lanes="distinct", dependents="matched",
                                        window="failed_last"), 2, ("400 Gb/s",)),
     ("built", BUILT, 1, ("400 Gb/s",)),
-    ("built, oldest packet first", Design(ahead="passing", dependents="matched"), 2,
+    ("built, oldest packet first", OLDEST, 2, ("400 Gb/s",)),
+    ("built, oldest urgent slot first, 8 passes", URGENT, 2, ("400 Gb/s",)),
+    ("built, VL weights of 4", Design(ahead="passing", dependents="matched",
+                                      window="failed_last", weight=RESET_WEIGHT), 2,
+     ("400 Gb/s",)),
+    ("built, VL weights of 4, oldest packet first", Design(ahead="passing", dependents="matched",
+                                                           weight=RESET_WEIGHT), 2,
      ("400 Gb/s",)),
 ]
 
@@ -743,27 +998,34 @@ def blocked_head(beats, blocked_outputs, idle_outputs):
     return Script(packets, {(out, 2) for out in blocked_outputs})
 
 
+BLOCKED_CASES = [
+    ("three 1-beat packets for output 7", blocked_head(1, [7], [2, 3, 4, 5])),
+    ("three 1-beat packets for outputs 5, 6 and 7", blocked_head(1, [5, 6, 7], [0, 2, 3, 4])),
+    ("three 2-beat packets for output 7", blocked_head(2, [7], [2, 3, 4, 5])),
+]
+
+
+def blocked_run(design, traffic, seed):
+    _, _, stats = simulate(design, traffic, 1500, 0, seed)
+    idle = [cycle for pid, cycle in enumerate(stats["commit_cycle"])
+            if (stats["dest"][pid], 2) not in traffic.blocked]
+    sent = sum(1 for cycle in idle if cycle >= 0)
+    last = max(idle) if sent == len(idle) else None
+    return sent, len(idle), last, stats["most_passed"]
+
+
 def run_blocked(args):
     rows = []
-    cases = [
-        ("three 1-beat packets for output 7", blocked_head(1, [7], [2, 3, 4, 5])),
-        ("three 1-beat packets for outputs 5, 6 and 7", blocked_head(1, [5, 6, 7], [0, 2, 3, 4])),
-        ("three 2-beat packets for output 7", blocked_head(2, [7], [2, 3, 4, 5])),
-    ]
     designs = [("built", BUILT)]
     if not args.no_variations:
-        designs.append(("oldest first", Design(ahead="passing", dependents="matched")))
-    for name, traffic in cases:
+        designs += [("oldest first", OLDEST), ("urgent after 8 passes", URGENT)]
+    for name, traffic in BLOCKED_CASES:
         for variant, design in designs:
-            _, _, stats = simulate(design, traffic, 1500, 0, args.seeds[0])
-            idle = [cycle for pid, cycle in enumerate(stats["commit_cycle"])
-                    if (stats["dest"][pid], 2) not in traffic.blocked]
-            sent = sum(1 for cycle in idle if cycle >= 0)
-            last = max(idle) if sent == len(idle) else None
+            sent, count, last, most = blocked_run(design, traffic, args.seeds[0])
             timing = f"the last in cycle {last}" if last is not None else "in 1,500 cycles"
-            print(f"  {name}, {variant}: {sent} of {len(idle)} packets for idle outputs "
+            print(f"  {name}, {variant}: {sent} of {count} packets for idle outputs "
                   f"committed {timing}", flush=True)
-            rows.append((name, variant, design, sent, len(idle), last))
+            rows.append((name, variant, design, sent, count, last))
     return rows
 
 
@@ -776,7 +1038,7 @@ CONGESTED = Credit(80, drain=8, period=16, outputs={CONGESTED_OUTPUT})
 NARROW = Credit(60, drain=8, period=16, outputs={CONGESTED_OUTPUT})
 STARVE_CYCLES = 20000
 LARGE_BEATS = 33
-LARGE_CREDITS = 65
+LARGE_CREDITS = MAX_PKT_CREDITS
 
 
 def credit_bound(credit, waiting):
@@ -874,6 +1136,13 @@ def main():
     parser.add_argument("--design", nargs="+", metavar="OPTION=VALUE",
                         help="run only this design on uniform traffic, for example ahead=passing")
     parser.add_argument("--beats", type=int, default=2, help="packet beats with --design")
+    parser.add_argument("--loads", nargs="+", choices=list(LOADS), default=list(LOADS),
+                        help="offered loads with --design")
+    parser.add_argument("--buffer", action="store_true",
+                        help="give each input a finite buffer whose host waits for its credit, "
+                             "with --design")
+    parser.add_argument("--blocked", action="store_true",
+                        help="also run the blocked lane cases with --design")
     args = parser.parse_args()
     missed = []
 
@@ -888,15 +1157,25 @@ def main():
             kind = type(defaults[name])
             options[name] = value in ("1", "true", "yes") if kind is bool else kind(value)
         design = Design(**options)
-        print(f"{NUM_PORTS} ports, {args.beats}-beat packets, {' '.join(args.design)}", flush=True)
-        for load_name in LOADS:
+        print(f"{NUM_PORTS} ports, {args.beats}-beat packets, {' '.join(args.design)}"
+              f"{', finite input buffers' if args.buffer else ''}", flush=True)
+        for load_name in args.loads:
             for seed in args.seeds:
                 rates, peak, stats = simulate(design, Uniform(args.beats, LOADS[load_name]),
-                                              args.cycles, args.warmup, seed)
+                                              args.cycles, args.warmup, seed,
+                                              buffer=Buffer() if args.buffer else None)
                 counts = {name: value for name, value in stats.items() if isinstance(value, int)}
+                waits = (f"hosts waiting for credit in {100 * stats['credit_waits']:.1f}% of "
+                         f"cycles, " if args.buffer else "")
                 print(f"  {load_name}, seed {seed}: least output {min(rates):.3f}, mean "
-                      f"{sum(rates) / len(rates):.3f} beat a cycle, peak input queue {peak} "
-                      f"cells, {counts}", flush=True)
+                      f"{sum(rates) / len(rates):.3f}, most {max(rates):.3f} beat a cycle, "
+                      f"{waits}peak input queue {peak} cells, {counts}", flush=True)
+        if args.blocked:
+            for name, traffic in BLOCKED_CASES:
+                sent, count, last, most = blocked_run(design, traffic, args.seeds[0])
+                timing = f"the last in cycle {last}" if last is not None else "in 1,500 cycles"
+                print(f"  {name}: {sent} of {count} packets for idle outputs committed {timing}, "
+                      f"a slot passed over at most {most} times", flush=True)
         return 0
 
     # Run uniform traffic
@@ -938,7 +1217,7 @@ def main():
     print()
     for name, variant, design, sent, count, last in blocked:
         timing = f"last in cycle {last}" if last is not None else "not all"
-        print(f"{name:55s} {variant:13s} {sent:2d} of {count} committed, {timing}")
+        print(f"{name:55s} {variant:21s} {sent:2d} of {count} committed, {timing}")
         if design is BUILT and sent < count:
             missed.append(f"{name}: {count - sent} packets for idle outputs never commit")
     print()
