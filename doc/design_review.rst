@@ -482,6 +482,9 @@ groups, the retry receiver or the loop's timing. The six cases are run by
 Review of the window's rank order
 ---------------------------------
 
+The rank described here has since been replaced by the lane choice of the
+next section. The first case below still holds under it.
+
 A reviewer who had only the interface specification and the architecture
 document worked through the rank that a lane uses to choose among its packets
 that can bid (Iwate-SW architecture, Dependent requests). The reviewer read the
@@ -515,6 +518,97 @@ failed on the document, and every other traced case held.
      - The text gives both seed-1 figures, 0.835 with the rank and 0.825 with the oldest packet first.
      - ``make model-start``
      - fixed in the architecture
+
+Review of the lane choice
+-------------------------
+
+The rank order was replaced by the lane choice of urgent packets, the packet
+whose outcome is due, and age (Iwate-SW architecture, Dependent requests).
+Two reviewers who had only the interface specification and the architecture
+document, and no part in the change, traced it by hand. The first reviewed a
+proposal that presented the oldest packet first and ordered urgent packets by
+age, with a bound of 11 passes. The second reviewed the text as changed for
+the first review's cases. Neither ran a model or read the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 20 10
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - With urgent packets ordered by age, an older packet that was chosen can become urgent again before a younger one can bid, because outputs are available only in sparse cycles. The younger packet is then passed over without limit, although it could commit in each cycle in which it can bid.
+     - high
+     - Urgent packets go in the order in which they became urgent, with age breaking ties.
+     - ``order_window`` unit test, case of outputs available in sparse cycles; assertions ``a_passed_bound`` and ``a_urgent_passed`` in ``iw_order_lane``
+     - built; ``order_window`` passes in both simulators, and the lane proof of ``make formal`` holds the bound of 10 passes and fails with the urgent packets ordered by age in a copy of the RTL
+   * - Sizing and Credit starvation still described the rank and gave its model figures as this design's.
+     - high
+     - The start path model runs the new choice, and Sizing and Credit starvation give its figures.
+     - ``make model-start``
+     - @STATUS2@
+   * - Credit starvation said that the window presents the reserved packet at least every fourth cycle, which no longer holds beside other packets of its lane.
+     - medium
+     - The text gives the new rhythm: every third cycle while it is the only packet of its lane that can bid, and within the bound of Dependent requests beside others.
+     - none (document)
+     - fixed in the architecture
+   * - The text said neither when urgency takes effect nor whether the count saturates.
+     - medium
+     - The count saturates at ``PASS_LIMIT``, and the packet is urgent from the cycle after the count reaches it until it is chosen.
+     - ``order_window`` unit test (the reference counts passes and urgency from the ports)
+     - fixed in the architecture; built
+   * - "Can bid" was not defined, and the cycle in which a packet whose outcome is due can bid again was stated two ways.
+     - medium
+     - One definition, with the due cycle and the cycle after a refill.
+     - ``order_window`` unit test
+     - fixed in the architecture
+   * - The directed case of three packets without credit at the head of a lane had no expected rate, and it carries fewer packets for other outputs than under the rank.
+     - medium
+     - The fourth slot is chosen in the ninth cycle in which it can bid. The unit test gives each of the 12 packets behind a deadline derived from the bound. The slower rate under a head without credit is the price of presenting failed packets again at once, and is listed in the README.
+     - ``window_fourth`` (both builds), ``order_window`` stuck-head cases
+     - built; ``window_fourth`` passes on both builds, its 12 packets leaving within 168 cycles (72 under the rank), and the README lists the slower rate
+   * - ``PASS_LIMIT`` was missing from the Sizing table, the rule was stated twice, and the bound had no starting point.
+     - low
+     - Added to the table, the rule stated once, the bound counted from a refill or the last presentation.
+     - none (document)
+     - fixed in the architecture
+   * - A port reset's effect on the counts and flags was not stated.
+     - low
+     - A port reset clears every count, flag and place in the order of urgency.
+     - ``port_reset_input``
+     - fixed in the architecture; built
+   * - The interface's commit bound for a reserved packet fails when a younger packet of its own input VL for another output commits and books the input ahead of it. The old bound of 8 cycles had the same gap.
+     - medium
+     - The bound of 8 cycles now holds when P is the only packet waiting at its input.
+     - none (document)
+     - fixed in the interface specification
+   * - The bound of 11 passes is one too loose, because the packet chosen in the cycle of the last pass before urgency is no longer urgent.
+     - low
+     - The bound is ``PASS_LIMIT`` + ``SLOTS`` - 2 (10), and the assertions check 10 passes and 2 passes while urgent.
+     - assertions ``a_passed_bound`` and ``a_urgent_passed``; ``order_window``
+     - built; the lane proof holds 10 and 2 and fails at 9 and 1
+   * - Refill and reset were said to clear only the count, so a refilled slot could seem to inherit its old packet's urgency.
+     - low
+     - They clear the count, the urgency and the place in the order of urgency.
+     - ``order_window``
+     - fixed in the architecture; built
+   * - Whether a refilled packet can bid or be passed over in its refill cycle was not stated.
+     - low
+     - It can bid from the next cycle, and the refill takes precedence over a pass.
+     - ``order_window``
+     - fixed in the architecture
+   * - The fourth slot was said to be presented in the ninth cycle in which it can bid, where it is chosen then and presented in the next, and a failed packet was said to stay before its output in successive rounds, where it does so in every third round.
+     - low
+     - Both wordings corrected.
+     - none (document)
+     - fixed in the architecture
+   * - A packet that loses its due cycle can go 10 to 11 cycles without being presented, while the output's VL arbiter counts a VL as requested only over the last four cycles. Other VLs can then start new passes. Not traced to a breach of the weighting tolerance.
+     - low
+     - None yet.
+     - ``vl_arb`` (does not exercise this case)
+     - open, in the README's known issues
 
 Review of the credit starvation guard
 -------------------------------------

@@ -153,12 +153,12 @@ Figures from the team simulator unless the row says otherwise.
 | Recovery, 32 ports: stranded packets counted after a link drop | within HOQ limit + 64 cycles (1,088) | default build: all 165 stranded packets counted between 933 and 1,068 cycles after the drop, 14 of them as DISC_FLUSH at the dropped port; base build: all 197 counted in the same span | `make test` (`recovery.default`, `recovery.base`) |
 | Stranded packets of 56 candidate sets on one input, 8 ports | within HOQ limit + 64 cycles (1,088) | all 300 counted 1,052 cycles after the drop on both builds | `make test` (`strand_masks.default`, `strand_masks.base`) |
 | Allocation to a downed port | stops within 4 cycles | last commit to the port 3 cycles before `i_link_up` fell on the default build and 1 cycle before it on the base build; the allocator asserts the limit of 4 cycles on every port in every test | `make test` (`recovery.default`, `recovery.base`) |
-| Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | every output at least 360 Gb/s | missed: 287.3 Gb/s at the weakest output (287.3 to 297.8), default build, seed 1, on this release's sources before the lane queues' removal of dropped packets was merged (with the 140-cell verdict reserve, the freer's two queues and the window's marks); 290.1 on the previous release's sources, 296.8 before the allocator's last fix there, 250.1 before its last two changes and 159.8 on the previous start path | `make top-throughput.default` (one of `make targets`) |
+| Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered, partners of 1,500 blocks a VL | every output at least 360 Gb/s | missed: 303.7 Gb/s at the weakest output (303.7 to 311.1, mean 307.7) on the default build and 302.0 (302.0 to 313.3, mean 307.3) on the base build, seed 1 | `make top-throughput.default`, `make top-throughput.base` (both in `make targets`) |
 | Line rate, 128-byte packets, 32 ports, a permutation on one VL | every output within 1% of the offered 400 Gb/s | not measured on this release; one flow of single-beat packets commits every cycle and one of 2-beat packets every other cycle in the allocator's unit test (`sw_alloc_flow`) | `make targets` (`line_rate.default`) |
 | Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed on the previous start path: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build; not measured on this release; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
 | Allocator at 450 MHz, slow corner, 32 ports | met | missed by 3,105.7 ps (-2,225 ps estimated, 2,854,475 cells) in the first cycle of the allocation loop, with every input at its driver's figure, on this release's sources; runs with the same loop gave -2,634.2 to -3,105.7 ps; the credit starvation guard's own paths fail by up to 400.5 ps | `make synth-unit UNIT=iw_sw_alloc` |
 | One port at 450 MHz, slow corner, 32 ports | met | missed by 448.8 ps (-41 ps estimated, 230,526 cells) with the allocator, monitor and register inputs at their neighbours' delays, worst from the read engine's cell register into the input buffer's verdict reserve, on sources digest 7484aab4f44f (-499.0 ps on the sources before this release's timing changes) | `make synth-unit UNIT=iw_port` |
-| Ordering window at 450 MHz, slow corner, 32 ports | met | missed by 1.2 ps (-49 ps estimated, 37,933 cells) with its inputs at their neighbours' delays, on sources digest 7484aab4f44f, only on the requests and live flags that their own copy of the port reset clears | `make synth-unit UNIT=iw_order_window` |
+| Ordering window at 450 MHz, slow corner, 32 ports | met | missed by 21.1 ps (-61 ps estimated, 39,172 cells) with its inputs at their neighbours' delays, on sources digest 25677569f90f, only on paths from the port reset and the window's own copy of it straight to its outputs; every path into and out of the lane choice's registers meets | `make synth-unit UNIT=iw_order_window` |
 | Transmit link layer with retry at 450 MHz, slow corner | met | missed by 116.4 ps (-42 ps estimated, 16 failing endpoints) with its inputs at their neighbours' delays; `i_link_up` to `o_tx_valid` cannot meet its budgets under the specification's cycle rules (Iwate-SW synthesis, "Transmit link layer") | `make synth-unit UNIT=iw_tx_link` |
 | Registers at 450 MHz, slow corner, 32 ports | met | +163.7 ps, +3 ps estimated, on the previous release's sources (the register map has since gained RD_UNDERRUN) | `make synth-unit UNIT=iw_regs` |
 | Crossbar with RAM staging FIFOs at 450 MHz, slow corner, 32 ports | met | +98.3 ps, +1 ps estimated, 1,652,801 cells with 627 register-file macros | `make synth-unit UNIT=iw_xbar` |
@@ -177,22 +177,14 @@ Each line is a missing feature, a missed or unmeasured target, a failing test
 or a weakness found by reasoning or review. The tests named here are listed in
 `dv/tests/known_failing.txt` with their reasons.
 
-- Throughput misses its target: the weakest of 32 outputs carried 287.3 Gb/s
-  against 360 Gb/s with uniform 256-byte packets on 8 VLs (`make top-
-  throughput.default`, on this release's sources before the lane queues'
-  removal of dropped packets was merged), after two attempts at the
-  allocator's rate (296.8 and 250.1 on earlier sources), where the commit-
-  order start path gave 159.8. The hosts waited for the switch's credit in
-  34.7% of their cycles (34.6% on the previous release, whose outputs sent in
-  63.8% of their cycles and idled in 35.5%), so the allocator commits too few
-  matches. Its own 32-port throughput test carries 0.630 beat a cycle at the
-  least loaded output against 0.78 (`sw_alloc_rate`), where the start path
-  model gives 0.829 to 0.835. With the reset VL tables, where every VL has a
-  weight of 4, each VL sends one 2-beat packet per pass and a pass renews only
-  when all eight have sent, and only 98 of 242,166 dependent requests commit.
-  How much of the gap the weight rules force was not measured. The saturated-
-  throughput, line-rate and two-switch spreading tests were not run on this
-  release.
+- Throughput misses its target: the weakest of 32 outputs carried 303.7 Gb/s
+  on the default build and 302.0 Gb/s on the base build against 360 Gb/s
+  with uniform 256-byte packets on 8 VLs (`make top-throughput.default`,
+  `make top-throughput.base`, seed 1), and the hosts waited for the switch's
+  credit in 31.3% and 31.0% of their cycles. The allocator's own 32-port
+  throughput test carries 0.630 beat a cycle at the least loaded output
+  against 0.78 (`sw_alloc_rate`). @MODEL_WEIGHTS@ The saturated-throughput,
+  line-rate and two-switch spreading tests were not run on this release.
 - In the 32-port permutation of 128-byte packets on one VL every flow carried
   what its host offered, 384.2 Gb/s where 400 Gb/s are due, because every
   input's buffer filled and its host waited for credit (`make targets`,
@@ -223,8 +215,11 @@ or a weakness found by reasoning or review. The tests named here are listed in
   UNIT=iw_tx_link`): `i_link_up` to `o_tx_valid` and `o_link_active_nxt`
   cannot meet their budgets while the port must offer nothing and be DOWN in
   the cycle `i_link_up` is low, and the charge to the credit counters and the
-  replay room still fail. The ordering window misses by 1.2 ps only on the
-  requests and live flags, which have their own copy of the port reset. The
+  replay room still fail. The ordering window misses by 21.1 ps only on paths
+  from the port reset and the window's own copy of it straight to its
+  outputs. The lane choice put about 290 more registers on the port reset,
+  and runs of nearly equal sources of the window gave -4.2 to -78.1 ps on
+  these paths. The
   port's six reset register copies are kept apart by the attribute `keep`.
   The whole switch has not been synthesized, and nothing has been placed or
   routed.
