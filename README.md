@@ -141,7 +141,7 @@ Other targets, outside CI:
 | `make coverage` | Line and branch coverage in Verilator over the unit tests and the 8-port top-level tests, per RTL file |
 | `make synth`, `make synth-unit UNIT=<module>` | Synthesis of the switch unit by unit, or of one unit |
 | `make model`, `make model-start` | The link protocol models, and the cycle-level start path model of scheduled starts at 32 ports |
-| `make formal` | The formal proofs of the input buffer's command queue, the FIFO, the round-robin arbiter and the staging FIFO at small sizes, two at a time, each result printed as it finishes (Iwate-SW verification, "Formal proofs") |
+| `make formal` | The formal proofs of the input buffer's command queue, the FIFO, the round-robin arbiter, the staging FIFO and the ordering window's lane at small sizes, two at a time, each result printed as it finishes (Iwate-SW verification, "Formal proofs") |
 
 ## Measured results
 
@@ -190,6 +190,20 @@ or a weakness found by reasoning or review. The tests named here are listed in
   input's buffer filled and its host waited for credit (`make targets`,
   `line_rate.default`). The single-flow phase was not reached to a verdict,
   and the saturated-throughput test was not run to a verdict.
+- Each lane presents a packet whose presentation failed again at once, so a
+  lane whose head holds packets that cannot commit carries packets for other
+  outputs at about one per urgent turn: in `window_fourth` the 12 packets
+  behind three without credit leave within 168 cycles of the first (the test
+  allows 480, and the earlier rank order took 72). The order of urgency
+  decides almost no choice in random traffic, so only the directed cases of
+  the window's unit test and the lane proof exercise it. A packet that loses
+  its due cycle can go up to 10 cycles without being presented, while an
+  output's VL arbiter counts a VL as waiting only over the last four cycles,
+  so other VLs can start passes meanwhile (found by review, not traced to a
+  breach of the weights). The mutant m44 drops the due key together with the
+  order between the due packet and older ones, because one line cannot drop
+  the key alone. The throughput test checks its release figure at seed 1
+  only.
 - The allocator misses 450 MHz by 3,105.7 ps (-2,225 ps estimated, `make
   synth-unit UNIT=iw_sw_alloc`), with every input timed at its driver's
   figure plus the crossing between units and `i_link_up` at the chip port's
@@ -382,8 +396,12 @@ or a weakness found by reasoning or review. The tests named here are listed in
 - Formal proofs (`make formal`, in CI) cover only the input buffer's
   command queue at 4 cells (a run at 8 cells was stopped undecided after 4
   minutes), the FIFO, the round-robin arbiter, and the output staging FIFO
-  at depth 4 with 64-bit beats, bounded at 12 cycles. The ordering window's
-  lane and the freer's choice between its two queues are not proved.
+  at depth 4 with 64-bit beats, bounded at 12 cycles, and the ordering
+  window's lane for its bound of 10 passes (2 while urgent) at 4 ports, with
+  the head-of-queue and lifetime limits off. That proof takes which packets
+  can bid from the lane's own offer flags, so a fault that wrongly keeps a
+  packet from bidding is outside it. The freer's choice between its two
+  queues is not proved.
 - The memory macros' simulation models assume that a read output holds until
   the next read and that a read of the word being written returns the old
   word.
