@@ -192,7 +192,7 @@ or a weakness found by reasoning or review. The tests named here are listed in
   and the saturated-throughput test was not run to a verdict.
 - Each lane presents a packet whose presentation failed again at once, so a
   lane whose head holds packets that cannot commit carries packets for other
-  outputs at about one per urgent turn: in `window_fourth` the 12 packets
+  outputs more slowly than the earlier rank order: in `window_fourth` the 12 packets
   behind three without credit leave within 168 cycles of the first (the test
   allows 480, and the earlier rank order took 72). The order of urgency
   decides almost no choice in random traffic, so only the directed cases of
