@@ -355,14 +355,13 @@ or a weakness found by reasoning or review. The tests named here are listed in
 - Verilator runs every unit test in CI except the allocator's three
   testbenches, and no top-level test, because its builds of the 8-port
   `tb_switch` (about 700 CPU-s each) and the top-level tests on both builds
-  (about 60 CPU-minutes) would take CI past its time on 2 cores. In the
-  coverage run (`make coverage`, seed 1) all 71 8-port top-level tests that
-  existed then passed in Verilator on both builds, on the sources before the
-  port's timing changes. `rewind_periodic` (default build) and
-  `retire_pre_verdict` (both builds) passed in Verilator at seed 1 on the same
-  sources, and `rewind_periodic_held` on the default build before its credit
-  offer check was added. No top-level test has been run in Verilator on the
-  final sources. The 32-port and two-switch tests and the allocator's
+  (about 60 CPU-minutes) would take CI past its time on 2 cores. On this
+  release's sources seven 8-port tests (`window_fourth`, `dep_order`,
+  `dep_fail`, `single_beat`, `random_mixed`, `adaptive_pass`,
+  `credit_starve`) passed in Verilator at seed 1 on both builds (`make
+  top-<test>.<build> SIM=verilator TOP_IN_VERILATOR=1`). The other 8-port
+  tests last passed in Verilator on earlier sources, in the coverage run of
+  the previous release. The 32-port and two-switch tests and the allocator's
   testbenches have not been run in Verilator (Iwate-SW verification,
   "Verilator builds").
 - CI on this release's sources: `.ci/run` on a fresh clone with an empty
