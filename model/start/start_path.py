@@ -382,14 +382,17 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None, buffer=None):
     p_in, p_lane, p_dest, p_beats, p_credits = [], [], [], [], []
     p_shown, p_commit, p_rank, p_pred, p_broken = [], [], [], [], []
     ranked = 0
-    if design.window not in ("oldest", "failed_last", "urgent"):
+    if design.window not in ("oldest", "failed_last", "urgent", "due_urgent"):
         raise ValueError(f"unknown window choice {design.window}")
     failed_last = design.window == "failed_last"
     urgent = design.window == "urgent"
+    due_urgent = design.window == "due_urgent"
     pass_limit = design.pass_limit
     p_passed = []
+    p_urgent = []
     most_passed = 0
-    pass_bound = {"failed_last": slots - 1, "urgent": pass_limit + slots - 1}.get(design.window)
+    pass_bound = {"failed_last": slots - 1, "urgent": pass_limit + slots - 1,
+                  "due_urgent": pass_limit + slots - 2}.get(design.window)
     if design.lanes == "distinct":
         pass_bound = None
     blocked = traffic.blocked
@@ -476,6 +479,7 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None, buffer=None):
         p_pred.append(-1)
         p_broken.append(False)
         p_passed.append(0)
+        p_urgent.append(-1)
         queue[port][lane].append(len(p_in) - 1)
         refill.add((port, lane))
         cells[port] += beats
@@ -806,7 +810,9 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None, buffer=None):
         # for the first round that can commit it after its predecessor's beats. A pending packet
         # whose predecessor failed is broken and ends every chain. With failed_last a packet whose
         # presentation failed goes behind every other packet of its lane in the cycle its outcome
-        # is known, and a refill goes behind that.
+        # is known, and a refill goes behind that. With due_urgent the urgent packets go first in
+        # the order in which they became urgent, then the failed packet whose outcome is due, then
+        # the oldest.
         shown_round = cycle + 1
         known = cycle - resolve
         requests = []
@@ -845,6 +851,9 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None, buffer=None):
                     bids.sort(key=lambda bid: p_rank[bid[0]])
                 elif urgent:
                     bids.sort(key=lambda bid: p_passed[bid[0]] < pass_limit)
+                elif due_urgent:
+                    bids.sort(key=lambda bid: (0, p_urgent[bid[0]]) if p_urgent[bid[0]] >= 0
+                              else (1 if p_shown[bid[0]] == known else 2, 0))
                 if not bids:
                     continue
                 choice, choice_pred = bids[0]
@@ -859,12 +868,15 @@ def simulate(design, traffic, cycles, warmup, seed, credit=None, buffer=None):
                 for pid, prior in bids:
                     if pid != choice:
                         p_passed[pid] += 1
+                        if p_passed[pid] == pass_limit:
+                            p_urgent[pid] = cycle
                         if p_passed[pid] > most_passed:
                             most_passed = p_passed[pid]
                             if pass_bound is not None and most_passed > pass_bound:
                                 raise AssertionError(f"input {inp} lane {lane} passes a slot over "
                                                      f"{most_passed} times")
                 p_passed[choice] = 0
+                p_urgent[choice] = -1
                 p_shown[choice] = shown_round
                 p_pred[choice] = choice_pred
                 p_broken[choice] = False
@@ -905,9 +917,12 @@ LOADS = {"400 Gb/s": LINE_LOAD, "full": 1.0}
 PLAN = Design()
 
 # The design as built: the round uses the registered iteration-1 matches of the
-# round just ahead, and a dependent waits for its predecessor's match
-BUILT = Design(ahead="passing", dependents="matched", window="failed_last")
+# round just ahead, a dependent waits for its predecessor's match, and a lane presents its
+# urgent packets first, then the failed packet whose outcome is due, then the oldest
+WINDOW = "due_urgent"
+BUILT = Design(ahead="passing", dependents="matched", window=WINDOW, pass_limit=8)
 OLDEST = Design(ahead="passing", dependents="matched")
+RANK = Design(ahead="passing", dependents="matched", window="failed_last")
 
 # The reset VL tables give each data VL a weight of 4 credits, one 256-byte packet a pass
 RESET_WEIGHT = 4
@@ -917,12 +932,17 @@ VARIATIONS = [
     ("plan as written", PLAN, 2, ("400 Gb/s", "full")),
     ("plan, dependents matched", Design(dependents="matched"), 1, ("400 Gb/s",)),
     ("built, distinct outputs", Design(ahead="passing", lanes="distinct", dependents="matched",
-                                       window="failed_last"), 2, ("400 Gb/s",)),
+                                       window=WINDOW), 2, ("400 Gb/s",)),
     ("built", BUILT, 1, ("400 Gb/s",)),
     ("built, oldest packet first", OLDEST, 2, ("400 Gb/s",)),
+    ("built, failed packet last", RANK, 2, ("400 Gb/s",)),
     ("built, oldest urgent slot first, 8 passes", URGENT, 2, ("400 Gb/s",)),
     ("built, VL weights of 4", Design(ahead="passing", dependents="matched",
-                                      window="failed_last", weight=RESET_WEIGHT), 2,
+                                      window=WINDOW, weight=RESET_WEIGHT), 2,
+     ("400 Gb/s",)),
+    ("built, VL weights of 4, failed packet last", Design(ahead="passing", dependents="matched",
+                                                          window="failed_last",
+                                                          weight=RESET_WEIGHT), 2,
      ("400 Gb/s",)),
     ("built, VL weights of 4, oldest packet first", Design(ahead="passing", dependents="matched",
                                                            weight=RESET_WEIGHT), 2,
@@ -936,7 +956,7 @@ def uniform_cases(args):
         cases.append(("two-cycle loop", "built", BUILT, 2, load_name, args.seeds))
     cases.append(("three-cycle loop", "built", Design(loop=3, ahead="passing",
                                                        dependents="matched",
-                                                       window="failed_last"), 2, "400 Gb/s",
+                                                       window=WINDOW), 2, "400 Gb/s",
                   args.seeds[:2]))
     if not args.no_variations:
         for variant, design, beats, load_names in VARIATIONS:
@@ -974,7 +994,7 @@ def run_flows(args):
     cases.append(("32 flows in a permutation, 1-beat packets", "built", BUILT,
                   Flows(derangement(random.Random(7)), 1, LINE_LOAD)))
     if not args.no_variations:
-        late = Design(seen=2, ahead="passing", dependents="matched", window="failed_last")
+        late = Design(seen=2, ahead="passing", dependents="matched", window=WINDOW)
         cases.append(("one flow, 1-beat packets, commit seen a cycle later", "built", late,
                       Flows({0: 1}, 1, LINE_LOAD)))
         cases.append(("one flow, 2-beat packets, commit seen a cycle later", "built", late,
@@ -1018,7 +1038,8 @@ def run_blocked(args):
     rows = []
     designs = [("built", BUILT)]
     if not args.no_variations:
-        designs += [("oldest first", OLDEST), ("urgent after 8 passes", URGENT)]
+        designs += [("oldest first", OLDEST), ("failed last", RANK),
+                    ("urgent after 8 passes", URGENT)]
     for name, traffic in BLOCKED_CASES:
         for variant, design in designs:
             sent, count, last, most = blocked_run(design, traffic, args.seeds[0])
@@ -1031,7 +1052,7 @@ def run_blocked(args):
 
 # Credit: ample partners, and one congested partner that frees 8 blocks every 16 cycles of
 # an 80-block window
-GUARDED = Design(ahead="passing", dependents="matched", window="failed_last", guard=True)
+GUARDED = Design(ahead="passing", dependents="matched", window=WINDOW, guard=True)
 AMPLE = Credit(256)
 CONGESTED_OUTPUT = 7
 CONGESTED = Credit(80, drain=8, period=16, outputs={CONGESTED_OUTPUT})
