@@ -816,11 +816,11 @@ of credit to the commit, seed 1, over 20,000 cycles. The model's target for
 each large packet is ``STARVE_CYCLES`` plus 244 cycles for itself and for
 every large packet served before it, which is the time the partner takes to
 free its whole window (160 cycles) and return it (20 cycles), with 64 cycles
-to spare. The model has no VL tables, adaptive routing, discards or resets.
-Its window uses the rank described in Dependent requests, which raises the
+to spare. These runs have no VL weights, adaptive routing, discards or resets.
+Their window uses the lane choice described in Dependent requests, which raises the
 uniform case to the figures given in Sizing. Every packet of a lane in the
 congested cases is for output 7, so a lane there never has more than one packet
-that can bid, and the rank leaves those cases as they were.
+that can bid, and the lane choice leaves those cases as they were.
 
 .. list-table::
    :header-rows: 1
@@ -832,8 +832,8 @@ that can bid, and the rank leaves those cases as they were.
      - No guard
    * - 256-byte packets to uniform outputs on 8 VLs, 400 Gb/s offered, 256 blocks of credit per VL: least output, beats a cycle
      - at least 0.78 (requirement)
-     - 0.829 to 0.835 (mean 0.843 to 0.844), no reservation made
-     - 0.829 to 0.835 without credit
+     - 0.841 to 0.847 (mean 0.854 to 0.855), no reservation made
+     - 0.841 to 0.847 without credit
    * - One 4,160-byte packet from input 0, congested output: cycles to its commit
      - at most 500
      - 373
@@ -1263,14 +1263,16 @@ the lag of the registered occupancy, about 48 beats. ``STAGE_DEPTH`` rounds
 this up to the next power of two.
 
 The start path model (``make model-start``) plays packets through the
-allocation loop, the booking counts, the window's rank, dependent requests and
+allocation loop, the booking counts, the window's lane choice, dependent requests and
 broken chains, simple VL classes and lane tiers, and the staging admission at
 32 ports, one cycle at a time, for 50,000 cycles after 1,000 cycles of
 warm-up, as long as the throughput test measures. Credit is an option, used
 for the starvation guard (see Credit starvation), and the uniform figures below
 are without it. An output can also be given no credit on a VL, which masks
-every request for it in the round. The model leaves out candidate ranking,
-replay room, VL weights and tables, adaptive routing, management traffic,
+every request for it in the round. The output VL arbiter's weights and pass
+rules (see Output VL arbitration) are another option (``weight=N``), without
+pass tags, the high table or its limit. The model leaves out candidate ranking,
+replay room, adaptive routing, management traffic,
 discards, resets, slow packets, output availability, the input buffer's banks,
 control beats and latency. The figures below are those that
 ``make model-start`` prints for the design described here, with the round
@@ -1288,23 +1290,27 @@ unless a single seed is named.
      - Loop as first planned
    * - 256-byte packets to uniform outputs on 8 VLs: least output, beats a cycle
      - at least 0.78
-     - 0.829 to 0.835 (mean 0.843 to 0.844)
+     - 0.841 to 0.847 (mean 0.854 to 0.855)
      - 0.778 (seed 1)
+   * - The same with a weight of 4 on every VL, as the reset VL tables give
+     - at least 0.78
+     - 0.656 to 0.662 (mean 0.668 to 0.669)
+     -
    * - The same, offered at full load: least output, beats a cycle
      -
-     - 0.823 to 0.832
+     - 0.837 to 0.847
      - 0.772 (seed 1)
    * - The same with a three-cycle loop (seeds 1 and 2)
      -
-     - 0.743 to 0.747
+     - 0.735 to 0.739
      -
-   * - The same with each lane presenting its oldest packet that can bid (seed 1)
+   * - The same with each lane presenting its oldest packet that can bid, or moving a failed packet behind the others: least output without weights, and with a weight of 4
      -
-     - 0.825
+     - oldest first 0.818 to 0.825 and 0.643 to 0.650, failed packet last 0.829 to 0.835 and 0.626 to 0.630
      -
    * - 128-byte packets to uniform outputs on 8 VLs, seed 1: least output, beats a cycle
      -
-     - 0.830
+     - 0.846
      - 0.823 (with the dependent mask)
    * - One flow of 128-, 256-, 384- or 4,160-byte packets: fraction of the offered load carried
      - at least 0.99
@@ -1316,31 +1322,42 @@ unless a single seed is named.
      -
    * - One input lane with three 128-byte packets for an output without credit on its VL, then 12 for idle outputs: packets for idle outputs committed in 1,500 cycles
      -
-     - 12, the last 50 cycles after the first packet arrives
+     - 12, the last 146 cycles after the first packet arrives
      -
 
-The design meets the requirement's 0.78 on every seed in the model, and the
-0.80 that leaves margin for what the model leaves out. The mean output stays
-below the offered 0.868, so in the switch credit holds the senders at about
-0.84 beat a cycle (388 Gb/s). A round that ignored the round just ahead would
-lose more than half of its matches with 2-beat packets at commit, which is why
-the round uses the registered iteration-1 matches. The rank lets a lane
-present a packet for another output while a packet that failed waits. On seed
-1 the least output carries 0.835 with the rank and 0.825 with the oldest
-packet first. With the oldest packet first, none of the 12 packets for idle
-outputs in the last row commits, and neither do they behind three packets for
-three outputs without credit. The rank commits them all within 50 cycles in
-both cases. With three packets of two beats, pacing leaves gaps, and the
-oldest packet first also commits all 12, within 73 cycles. Steering each
-input's lanes to different outputs in the window would add about 0.01 more
-(0.847 on seed 1), but it puts a chain across the nine lanes into the window's
+The design meets the requirement's 0.78 on every seed in the model without
+weights, and the 0.80 that leaves margin for what the model leaves out. The
+mean output stays below the offered 0.868, so in the switch credit holds the
+senders at about 0.85 beat a cycle. A round that ignored the round just ahead
+would lose more than half of its matches with 2-beat packets at commit, which
+is why the round uses the registered iteration-1 matches.
+
+With a weight of 4 on every VL the least output falls to 0.656 to 0.662,
+which is close to the switch's 0.659 beat a cycle (303.7 Gb/s) at its weakest
+output in the throughput test (``make top-throughput.default``). A VL without
+weight left can start a new pass only when no other VL with weight left has
+waited at the output in the last four cycles, and a request counts as waiting
+even while its input's booking masks it, so the weights, and not the loop,
+set the throughput there. They also decide the lane
+choice. Without weights moving a failed packet behind the others carries more
+than the oldest packet first, and with them less, because the lane's rotation
+keeps more booked requests waiting at more VLs. Presenting a failed packet
+again at once carries the most in both cases, in the model and in the switch.
+
+Behind three 1-beat packets without credit, the 12 packets for idle outputs
+in the last row commit within 146 cycles, because each waits for its urgent
+turn. The failed packet last order committed them within 50 cycles, and the
+oldest packet first not at all. With three packets of two beats, pacing leaves
+gaps, and all three orders commit the 12 within 50 to 73 cycles. Steering each
+input's lanes to different outputs in the window would add little (0.851 on
+seed 1), but it puts a chain across the nine lanes into the window's
 one-cycle request path, so it is not built. Four slots per lane are exactly
 enough for single flows. If the window saw each commit one cycle later, one
 flow of 128-byte packets would carry 0.92 of its offered load. The staging
 FIFOs never overflowed in these runs. They did not overflow either with the
 transmit side not ready one cycle in eight, which ``make model-start`` does
 not run (``python3 model/start/start_path.py --design ahead=passing
-dependents=matched window=failed_last stall=0.125 --seeds 1``).
+dependents=matched window=due_urgent stall=0.125 --seeds 1``).
 
 Start path signals
 ------------------
