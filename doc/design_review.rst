@@ -548,7 +548,7 @@ the first review's cases. Neither ran a model or read the RTL.
      - high
      - The start path model runs the new choice, and Sizing and Credit starvation give its figures.
      - ``make model-start``
-     - @STATUS2@
+     - fixed; the model runs the lane choice as its design, and Sizing and Credit starvation give its figures
    * - Credit starvation said that the window presents the reserved packet at least every fourth cycle, which no longer holds beside other packets of its lane.
      - medium
      - The text gives the new rhythm: every third cycle while it is the only packet of its lane that can bid, and within the bound of Dependent requests beside others.

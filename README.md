@@ -166,7 +166,7 @@ Figures from the team simulator unless the row says otherwise.
 | Receive link layer at 450 MHz, slow corner | met | +124.1 ps, +22 ps estimated, on the previous release's sources, before its position became an input | `make synth-unit UNIT=iw_rx_link` |
 | Credit starvation, 8 ports: a 4,160-byte packet behind two flows of 64-byte packets at an output whose partner frees 8 blocks every 16 cycles | leaves within 1,000 cycles of its arrival while the small flows go on | the largest packet left 409 cycles after it came in on both builds, while 75 and 72 small packets of inputs 1 and 2 left meanwhile and 257 and 241 in the next 1,000 cycles | `make test` (`credit_starve.default`, `credit_starve.base`) |
 | Mutant table, 32 single-line faults | every row killed, proved equivalent or one of at most two waivers | 29 of 32 killed, m20 proved equivalent at 4 ports, m03 and m37 survive the allocator's unit test and are listed as known issues | `make mutants` |
-| Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.829 to 0.835 beat a cycle over 50,000 cycles (seeds 1 to 3), mean 0.843 to 0.844; 0.825 on seed 1 with each lane presenting its oldest packet that can bid; 0.743 to 0.747 with a three-cycle loop; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry all of the offered load; the 12 packets for idle outputs behind three packets without credit in one lane commit within 50 cycles; the loop as first planned gives 0.778; with credit and the starvation guard the uniform case gives the same 0.829 to 0.835 and makes no reservation, and a 4,160-byte packet behind 64-byte flows at a congested output commits 373 cycles after its first credit refusal, where it starves without the guard | `make model-start` |
+| Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.841 to 0.847 beat a cycle over 50,000 cycles (seeds 1 to 3), mean 0.854 to 0.855, without the output VL arbiter's weights; missed with a weight of 4 on every VL, as the reset VL tables give: 0.656 to 0.662, mean 0.668 to 0.669; 0.735 to 0.739 with a three-cycle loop; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry all of the offered load; the 12 packets for idle outputs behind three 1-beat packets without credit in one lane commit within 146 cycles; the loop as first planned gives 0.778; with credit and the starvation guard the uniform case gives the same 0.841 to 0.847 and makes no reservation, and a 4,160-byte packet behind 64-byte flows at a congested output commits 373 cycles after its first credit refusal, where it starves without the guard | `make model-start` |
 | Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
 | Link pipeline model | no error, no deadlock | 414,440 states, all properties hold | `make model` |
 | Line and branch coverage of the RTL, Verilator, seed 1 | 90% of lines and branches | 99.8% of lines (4,524 of 4,534) and 98.9% of branches (1,581 of 1,599) over the 17 Verilator unit tests and the 71 8-port top-level tests on both builds, on this release's RTL before its timing changes to the port (sources digest 9a231c4ee1c4); `iw_ibuf_release.sv` is below 90% (87.1% of lines, 80.0% of branches) | `make coverage` |
@@ -183,7 +183,12 @@ or a weakness found by reasoning or review. The tests named here are listed in
   `make top-throughput.base`, seed 1), and the hosts waited for the switch's
   credit in 31.3% and 31.0% of their cycles. The allocator's own 32-port
   throughput test carries 0.630 beat a cycle at the least loaded output
-  against 0.78 (`sw_alloc_rate`). @MODEL_WEIGHTS@ The saturated-throughput,
+  against 0.78 (`sw_alloc_rate`). The start path model gives 0.656 to 0.662 beat a cycle at the least loaded
+  output with a weight of 4 on every VL, as the reset VL tables give, and
+  0.841 to 0.847 without weights (`make model-start`). A VL without weight
+  left starts a new pass only when no other VL with weight left has waited at
+  the output in the last four cycles, and a request counts as waiting even
+  while its input's booking masks it, so the VL weights keep outputs idle. The saturated-throughput,
   line-rate and two-switch spreading tests were not run on this release.
 - In the 32-port permutation of 128-byte packets on one VL every flow carried
   what its host offered, 384.2 Gb/s where 400 Gb/s are due, because every
