@@ -188,7 +188,8 @@ or a weakness found by reasoning or review. The tests named here are listed in
   0.841 to 0.847 without weights (`make model-start`). A VL without weight
   left starts a new pass only when no other VL with weight left has waited at
   the output in the last four cycles, and a request counts as waiting even
-  while its input's booking masks it, so the VL weights keep outputs idle. The saturated-throughput,
+  while its input's booking masks it, so the VL weights keep outputs idle.
+  `make model-start` judges only the run without weights against 0.78. The saturated-throughput,
   line-rate and two-switch spreading tests were not run on this release.
 - In the 32-port permutation of 128-byte packets on one VL every flow carried
   what its host offered, 384.2 Gb/s where 400 Gb/s are due, because every
