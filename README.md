@@ -335,21 +335,11 @@ or a weakness found by reasoning or review. The tests named here are listed in
   that takes that LSN may already wait in the transmit pipeline when the port
   takes the NAK (found by reasoning). A NAK that arrives once the packet's
   first beat is on the wire must be followed by its replay (`nak_on_wire`).
-- Seeds 2 and 3 were run for the 20 8-port tests that the credit changes of
-  this release touch (`rewind_pair`, `held_reserve`, `rewind_storm`,
-  `credit_backed`, `retry_errors`, `rx_errors`, `seq_after_write`,
-  `strand_verdict`, `bad_hdr_seq`, `vl_blocked`, `port_reset_input`,
-  `bank_pressure`, `credit_wrap`, `window_fourth`, `dep_order`,
-  `retry_link_drop`, `replay_in_flight`, `link_flap`, `random_mixed`,
-  `ecc_buffer`), on both builds in the team simulator, on the sources before
-  the port's timing changes, and all 80 runs passed. The other tests were
-  last run at seeds 2 and 3 on the previous release. The new tests
-  `rewind_periodic`, `rewind_periodic_held` and `retire_pre_verdict` passed at
-  seeds 1 to 3 on both builds in the team simulator, before the timing
-  changes. After the timing changes, 10 8-port tests (`port_reset_input`,
-  `port_reset_output`, `port_reset_both`, `reset_traffic`, `reset_committed`,
-  `credit_backed`, `rewind_pair`, `held_reserve`, `retry_errors`,
-  `random_mixed`) were run at seed 1 on both builds before CI.
+- On this release's sources the top-level tests ran at seed 1 only (`make
+  test`), and the window's unit test (`order_window`, both builds) at seeds 1
+  to 6 in both simulators. Seeds 2 and 3 of the 8-port tests were last run on
+  earlier sources, where the 20 tests of the verdict reserve's changes and
+  the three rewind and verdict tests passed on both builds.
 - `retry_link_drop` and `adaptive_no_credit` drop links with a direct call
   from the test thread, which can run before the hosts' step of the same
   edge, so the beat that the test judges the drop by may be off by one. Both
