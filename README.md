@@ -375,8 +375,9 @@ or a weakness found by reasoning or review. The tests named here are listed in
   where 21 steps of that run waited. An estimate rests on the peak of a
   step's largest process, so a Verilator build's parallel compiles can hold
   more than it (found by reasoning).
-- Five mutant kills (m09, m30, m34, m35, m39) stop first at an RTL assertion, not at a testbench
-  check.
+- Eight mutant kills (m09, m30, m34, m35, m39, m44, m45, m46) stop first at
+  an RTL assertion, not at a testbench check. Run past their first error,
+  m44, m45 and m46 also fail the window testbench's own checks.
 - Coverage is not in CI: a run costs 196 CPU-minutes, at least 98 minutes on
   2 cores. It leaves out the allocator's three unit testbenches and the tests
   added in this release. `iw_ibuf_release.sv` is below 90%, because no test
