@@ -830,22 +830,27 @@ Ordering window
 The window is timed alone with ``make synth-unit UNIT=iw_order_window``, under
 ``syn/iw_order_window.sdc``, which gives its ports the figures of its
 neighbours (see the table of unit boundaries). On sources whose digest in
-``summary.txt`` is ``7484aab4f44f``, it misses the clock by 1.2 ps by the
-timing report and by 49 ps by the estimate, with 26 failing endpoints,
-37,933 cells and 6,217 registers. Every failing endpoint is a request valid
-flag of ``o_req`` or a bit of ``o_slot_live``, which the port reset clears in
-the first cycle of a reset through its own copy for these outputs
-(``i_offer_rst``). The reset arrives after ``register_delay`` and these
-outputs must leave by ``register_logic_delay``, so 150 ps are left for one
-gate and the buffers of the copy's net.
+``summary.txt`` is ``25677569f90f``, it misses the clock by 21.1 ps by the
+timing report and by 61 ps by the estimate, with 40 failing endpoints,
+39,172 cells and 6,506 registers. Every failing endpoint is an output that
+the port reset clears in the cycle of a reset: ``o_free_valid`` and
+``o_disc_evt`` from ``i_port_rst``, and the request valid flags of ``o_req``
+and the bits of ``o_slot_live`` from the outputs' own copy (``i_offer_rst``).
+The reset arrives after ``register_delay`` and these outputs must leave by
+``register_logic_delay``, so 150 ps are left for one gate and the buffers of
+the reset's net. The lane choice's counts, urgent flags and priority matrix
+put about 290 more registers on ``i_port_rst``. Every path into them meets,
+the worst from ``i_commit`` into the priority matrix with 181.6 ps to spare.
+On ``7484aab4f44f``, with the rank in place of the lane choice, the window
+missed by 1.2 ps, only on ``o_req`` and ``o_slot_live``.
 
 On ``c1faad932a5b``, before the outputs had their own copy, the window missed
 by 38.3 ps by the timing report and by 71 ps by the estimate, with 49 failing
 endpoints, 37,798 cells and 6,215 registers. Its failing endpoints were
 ``o_req``, ``o_slot_live``, ``o_free_valid`` and ``o_disc_evt``, which the
 window's one copy of the port reset cleared, on a net that also resets every
-register of the window. Neither the lanes' rank nor the verdict's marks
-added a failing endpoint.
+register of the window. Neither the lanes' rank of that time nor the
+verdict's marks added a failing endpoint.
 
 ========================  ===========================  ==========  ==========  =========  ==========
 Sources (digest)          Window constraints           Worst       Estimated   Failing    Cells
@@ -858,6 +863,7 @@ Sources (digest)          Window constraints           Worst       Estimated   F
 ``175a28e5292a``          ``iw_order_window.sdc``      -38.3       -71         49         37,798
 ``c1faad932a5b``          ``iw_order_window.sdc``      -38.3       -71         49         37,798
 ``7484aab4f44f``          ``iw_order_window.sdc``      -1.2        -49         26         37,933
+``25677569f90f``          ``iw_order_window.sdc``      -21.1       -61         40         39,172
 ========================  ===========================  ==========  ==========  =========  ==========
 
 With the port budget at every input, the first run missed mostly from the
