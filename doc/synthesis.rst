@@ -839,8 +839,7 @@ and the bits of ``o_slot_live`` from the outputs' own copy (``i_offer_rst``).
 The reset arrives after ``register_delay`` and these outputs must leave by
 ``register_logic_delay``, so 150 ps are left for one gate and the buffers of
 the reset's net. The lane choice's counts, urgent flags and priority matrix
-put about 290 more registers on ``i_port_rst``. Every path into them meets,
-the worst from ``i_commit`` into the priority matrix with 181.6 ps to spare.
+put about 290 more registers on ``i_port_rst``, and no path into them fails.
 On ``7484aab4f44f``, with the rank in place of the lane choice, the window
 missed by 1.2 ps, only on ``o_req`` and ``o_slot_live``.
 
