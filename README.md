@@ -157,7 +157,7 @@ Figures from the team simulator unless the row says otherwise.
 | Line rate, 128-byte packets, 32 ports, a permutation on one VL | every output within 1% of the offered 400 Gb/s | not measured on this release; one flow of single-beat packets commits every cycle and one of 2-beat packets every other cycle in the allocator's unit test (`sw_alloc_flow`) | `make targets` (`line_rate.default`) |
 | Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed on the previous start path: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build; not measured on this release; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
 | Allocator at 450 MHz, slow corner, 32 ports | met | missed by 3,105.7 ps (-2,225 ps estimated, 2,854,475 cells) in the first cycle of the allocation loop, with every input at its driver's figure, on this release's sources; runs with the same loop gave -2,634.2 to -3,105.7 ps; the credit starvation guard's own paths fail by up to 400.5 ps | `make synth-unit UNIT=iw_sw_alloc` |
-| One port at 450 MHz, slow corner, 32 ports | met | missed by 448.8 ps (-41 ps estimated, 230,526 cells) with the allocator, monitor and register inputs at their neighbours' delays, worst from the read engine's cell register into the input buffer's verdict reserve, on sources digest 7484aab4f44f (-499.0 ps on the sources before this release's timing changes) | `make synth-unit UNIT=iw_port` |
+| One port at 450 MHz, slow corner, 32 ports | met | missed by 448.8 ps (-41 ps estimated, 230,526 cells) with the allocator, monitor and register inputs at their neighbours' delays, worst from the read engine's cell register into the input buffer's verdict reserve, on sources digest 7484aab4f44f | `make synth-unit UNIT=iw_port` |
 | Ordering window at 450 MHz, slow corner, 32 ports | met | missed by 21.1 ps (-61 ps estimated, 39,172 cells) with its inputs at their neighbours' delays, on sources digest 25677569f90f, only on paths from the port reset and the window's own copy of it straight to its outputs; every path into and out of the lane choice's registers meets | `make synth-unit UNIT=iw_order_window` |
 | Transmit link layer with retry at 450 MHz, slow corner | met | missed by 116.4 ps (-42 ps estimated, 16 failing endpoints) with its inputs at their neighbours' delays; `i_link_up` to `o_tx_valid` cannot meet its budgets under the specification's cycle rules (Iwate-SW synthesis, "Transmit link layer") | `make synth-unit UNIT=iw_tx_link` |
 | Registers at 450 MHz, slow corner, 32 ports | met | +163.7 ps, +3 ps estimated, on the previous release's sources (the register map has since gained RD_UNDERRUN) | `make synth-unit UNIT=iw_regs` |
@@ -169,7 +169,7 @@ Figures from the team simulator unless the row says otherwise.
 | Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.841 to 0.847 beat a cycle over 50,000 cycles (seeds 1 to 3), mean 0.854 to 0.855, without the output VL arbiter's weights; missed with a weight of 4 on every VL, as the reset VL tables give: 0.656 to 0.662, mean 0.668 to 0.669; 0.735 to 0.739 with a three-cycle loop; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry all of the offered load; the 12 packets for idle outputs behind three 1-beat packets without credit in one lane commit within 146 cycles; the loop as first planned gives 0.778; with credit and the starvation guard the uniform case gives the same 0.841 to 0.847 and makes no reservation, and a 4,160-byte packet behind 64-byte flows at a congested output commits 373 cycles after its first credit refusal, where it starves without the guard | `make model-start` |
 | Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
 | Link pipeline model | no error, no deadlock | 414,440 states, all properties hold | `make model` |
-| Line and branch coverage of the RTL, Verilator, seed 1 | 90% of lines and branches | 99.8% of lines (4,524 of 4,534) and 98.9% of branches (1,581 of 1,599) over the 17 Verilator unit tests and the 71 8-port top-level tests on both builds, on this release's RTL before its timing changes to the port (sources digest 9a231c4ee1c4); `iw_ibuf_release.sv` is below 90% (87.1% of lines, 80.0% of branches) | `make coverage` |
+| Line and branch coverage of the RTL, Verilator, seed 1 | 90% of lines and branches | 99.8% of lines (4,524 of 4,534) and 98.9% of branches (1,581 of 1,599) over the 17 Verilator unit tests and the 71 8-port top-level tests on both builds, on earlier RTL (sources digest 9a231c4ee1c4), before the port's timing changes and the lane choice; `iw_ibuf_release.sv` is below 90% (87.1% of lines, 80.0% of branches) | `make coverage` |
 
 ## Known issues
 
@@ -183,14 +183,15 @@ or a weakness found by reasoning or review. The tests named here are listed in
   `make top-throughput.base`, seed 1), and the hosts waited for the switch's
   credit in 31.3% and 31.0% of their cycles. The allocator's own 32-port
   throughput test carries 0.630 beat a cycle at the least loaded output
-  against 0.78 (`sw_alloc_rate`). The start path model gives 0.656 to 0.662 beat a cycle at the least loaded
-  output with a weight of 4 on every VL, as the reset VL tables give, and
-  0.841 to 0.847 without weights (`make model-start`). A VL without weight
-  left starts a new pass only when no other VL with weight left has waited at
-  the output in the last four cycles, and a request counts as waiting even
-  while its input's booking masks it, so the VL weights keep outputs idle.
-  `make model-start` judges only the run without weights against 0.78. The saturated-throughput,
-  line-rate and two-switch spreading tests were not run on this release.
+  against 0.78 (`sw_alloc_rate`). The start path model gives 0.656 to 0.662
+  beat a cycle at the least loaded output with a weight of 4 on every VL, as
+  the reset VL tables give, and 0.841 to 0.847 without weights (`make
+  model-start`). A VL without weight left starts a new pass only when no
+  other VL with weight left has waited at the output in the last four cycles,
+  and a request counts as waiting even while its input's booking masks it, so
+  the VL weights keep outputs idle. `make model-start` judges only the run
+  without weights against 0.78. The saturated-throughput, line-rate and
+  two-switch spreading tests were not run on this release.
 - In the 32-port permutation of 128-byte packets on one VL every flow carried
   what its host offered, 384.2 Gb/s where 400 Gb/s are due, because every
   input's buffer filled and its host waited for credit (`make targets`,
@@ -198,8 +199,8 @@ or a weakness found by reasoning or review. The tests named here are listed in
   and the saturated-throughput test was not run to a verdict.
 - Each lane presents a packet whose presentation failed again at once, so a
   lane whose head holds packets that cannot commit carries packets for other
-  outputs more slowly than the earlier rank order: in `window_fourth` the 12 packets
-  behind three without credit leave within 168 cycles of the first (the test
+  outputs more slowly than the earlier rank order: in `window_fourth` the 12
+  packets behind three without credit leave within 168 cycles of the first (the test
   allows 480, and the earlier rank order took 72). The order of urgency
   decides almost no choice in random traffic, so only the directed cases of
   the window's unit test and the lane proof exercise it. A packet that loses
@@ -239,8 +240,8 @@ or a weakness found by reasoning or review. The tests named here are listed in
   from the port reset and the window's own copy of it straight to its
   outputs. The lane choice put about 290 more registers on the port reset,
   and runs of nearly equal sources of the window gave -4.2 to -78.1 ps on
-  these paths. The
-  port's six reset register copies are kept apart by the attribute `keep`.
+  these paths. The port's six reset register copies are kept apart by the
+  attribute `keep`.
   The whole switch has not been synthesized, and nothing has been placed or
   routed.
 - An output reads as unavailable while its booking count is above 4 cycles,
