@@ -853,8 +853,9 @@ in ``build/cost/``. ``scripts/ci_cost`` adds them up by group, and
 ``.ci/run`` prints that table before the test totals. You list every step,
 costliest first, with ``scripts/ci_cost --steps``. A time file without its
 figures fails the report, because its step would otherwise count as free.
-The formal proofs write no time file, so the table leaves them out (under a
-minute of CPU time in all).
+The formal proofs write no time file, so the table leaves them out (about
+two and a half minutes in all in the last CI run, 109 s of them the lane's
+proof).
 
 Every step of CI that can hold 1 GB or more (a Verilator lint or build, the
 synthesis lint, and a top-level or allocator run in the team simulator, the
@@ -1512,8 +1513,8 @@ previous release and closed with::
 
     mutants: 32 rows, 29 killed, 0 survived, 1 equivalent, 0 waived, 2 known, 0 undecided
 
-With the three rows drawn since, CI's ``.ci/run`` on this release closed
-with::
+With the three rows drawn since, CI's ``.ci/run`` on the previous release
+closed with::
 
     mutants: 35 rows, 32 killed, 0 survived, 1 equivalent, 0 waived, 2 known, 0 undecided
 
@@ -1556,9 +1557,11 @@ m46    ``a_prio_keys``,         Request for the wrong slot on lane 5, cycle
 
 m35, whose test is also ``order_window``, was run again on its own and was
 killed at the assertion ``a_fill_rotation`` in the RTL. The other 30 rows were
-not run again after the rebuilt lane choice. The table now holds 38 rows, 21
-control and 17 data, and it has not been run whole since the three rows were
-added.
+not run again on their own after the rebuilt lane choice. The table now
+holds 38 rows, 21 control and 17 data, and CI's ``.ci/run`` on this release
+ran them all and closed with::
+
+    mutants: 38 rows, 35 killed, 0 survived, 1 equivalent, 0 waived, 2 known, 0 undecided
 
 =====  ==========================================================================
 Row    Why it is not killed

@@ -165,7 +165,7 @@ Figures from the team simulator unless the row says otherwise.
 | Error monitor at 450 MHz, slow corner, 32 ports | met | +234.8 ps, +10 ps estimated, with DISC_FLUSH taken as one count a cycle, on sources digest 42606ffe4b58 | `make synth-unit UNIT=iw_err_mon` |
 | Receive link layer at 450 MHz, slow corner | met | +124.1 ps, +22 ps estimated, on the previous release's sources, before its position became an input | `make synth-unit UNIT=iw_rx_link` |
 | Credit starvation, 8 ports: a 4,160-byte packet behind two flows of 64-byte packets at an output whose partner frees 8 blocks every 16 cycles | leaves within 1,000 cycles of its arrival while the small flows go on | the largest packet left 409 cycles after it came in on both builds, while 75 and 72 small packets of inputs 1 and 2 left meanwhile and 257 and 241 in the next 1,000 cycles | `make test` (`credit_starve.default`, `credit_starve.base`) |
-| Mutant table, 32 single-line faults | every row killed, proved equivalent or one of at most two waivers | 29 of 32 killed, m20 proved equivalent at 4 ports, m03 and m37 survive the allocator's unit test and are listed as known issues | `make mutants` |
+| Mutant table, 38 single-line faults | every row killed, proved equivalent or one of at most two waivers | 35 of 38 killed, m20 proved equivalent at 4 ports, m03 and m37 survive the allocator's unit test and are listed as known issues | `make mutants` |
 | Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.841 to 0.847 beat a cycle over 50,000 cycles (seeds 1 to 3), mean 0.854 to 0.855, without the output VL arbiter's weights; missed with a weight of 4 on every VL, as the reset VL tables give: 0.656 to 0.662, mean 0.668 to 0.669; 0.735 to 0.739 with a three-cycle loop; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry all of the offered load; the 12 packets for idle outputs behind three 1-beat packets without credit in one lane commit within 146 cycles; the loop as first planned gives 0.778; with credit and the starvation guard the uniform case gives the same 0.841 to 0.847 and makes no reservation, and a 4,160-byte packet behind 64-byte flows at a congested output commits 373 cycles after its first credit refusal, where it starves without the guard | `make model-start` |
 | Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
 | Link pipeline model | no error, no deadlock | 414,440 states, all properties hold | `make model` |
@@ -362,18 +362,19 @@ or a weakness found by reasoning or review. The tests named here are listed in
   testbenches have not been run in Verilator (Iwate-SW verification,
   "Verilator builds").
 - CI on this release's sources: `.ci/run` on a fresh clone with an empty
-  HOME passed in 29 minutes 46 seconds on 8 cores and used 212.5
-  CPU-minutes by its time files, which leave out the formal proofs (about
-  one minute): lint and elab clean on both builds, 6 proofs passed, team
-  simulator 183 passed, 0 failed, 1 known; Verilator 21 passed, 0 failed;
-  mutants 35 rows, 32 killed, 1 equivalent, 2 known. It was not run on 2
-  cores on these sources. Confined to 2 cores with other jobs on the machine,
-  an earlier release's `.ci/run` (175.3 CPU-minutes) passed in 79 minutes 42
-  seconds, so this one can be expected near the aim of 100 minutes there.
+  HOME passed in 33 minutes 10 seconds on 8 cores and used 229.4
+  CPU-minutes by its time files, which leave out the formal proofs (the
+  lane's proof took 109 s of them): lint and elab clean on both builds, 7
+  proofs passed, team simulator 183 passed, 0 failed, 1 known; Verilator 21
+  passed, 0 failed; mutants 38 rows, 35 killed, 1 equivalent, 2 known. It was
+  not run on 2 cores on these sources. Confined to 2 cores with other jobs on
+  the machine, an earlier release's `.ci/run` (175.3 CPU-minutes) passed in
+  79 minutes 42 seconds, so by that ratio this one can be expected near 104
+  minutes there, past the aim of 100.
   Each Verilator lint of a 32-port build holds about 6.4 GB, and every step
   of CI that can hold 1 GB or more waits until its estimate fits in a memory
   budget (Iwate-SW verification, "CI cost"), 21.7 GB on the build machine,
-  where 21 steps of that run waited. An estimate rests on the peak of a
+  where 25 steps of that run waited. An estimate rests on the peak of a
   step's largest process, so a Verilator build's parallel compiles can hold
   more than it (found by reasoning).
 - Eight mutant kills (m09, m30, m34, m35, m39, m44, m45, m46) stop first at
