@@ -512,10 +512,6 @@ module iw_order_lane
       gen_r          <= '0;
       older_r        <= '0;
       same_r         <= '0;
-      passes_r       <= '0;
-      urgent_r       <= '0;
-      urgent_order_r <= '0;
-      prio_r         <= '0;
       shown_r        <= '0;
       shown_prev_r   <= '0;
       resolve_r      <= '0;
@@ -531,10 +527,6 @@ module iw_order_lane
       live_r         <= live_nxt;
       older_r        <= older_nxt;
       same_r         <= same_nxt;
-      passes_r       <= passes_nxt;
-      urgent_r       <= urgent_nxt;
-      urgent_order_r <= urgent_order_nxt;
-      prio_r         <= prio_nxt;
       shown_r        <= pick;
       shown_prev_r   <= shown_r;
       resolve_r      <= shown_prev_r;
@@ -557,6 +549,25 @@ module iw_order_lane
           seq_r[j] <= i_bad_seq;
         end
       end
+    end
+  end
+
+  // Register the lane choice's state
+  // Only the chip reset clears it. A port reset empties every slot, and in the cycle after, with
+  // no slot live, no slot can be chosen and the next counts, urgent flags, order of urgency and
+  // priority are formed without the registered ones, just as after a clear. Leaving these 290 or
+  // so registers off the port reset keeps them off the reset net of the window's outputs.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passes_r       <= '0;
+      urgent_r       <= '0;
+      urgent_order_r <= '0;
+      prio_r         <= '0;
+    end else begin
+      passes_r       <= passes_nxt;
+      urgent_r       <= urgent_nxt;
+      urgent_order_r <= urgent_order_nxt;
+      prio_r         <= prio_nxt;
     end
   end
 

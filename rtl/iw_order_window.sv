@@ -9,8 +9,11 @@ module iw_order_window
     input logic i_rst_n,
     input logic i_port_rst,
 
-    // Copy of the port reset for the requests and live flags alone
-    input logic i_offer_rst,
+    // Copies of the port reset for the outputs that it clears in its own cycle
+    // One copy a lane gates that lane's request and live flags, and one the discard outputs, so
+    // that none of these outputs waits on the reset net of the window's registers.
+    input logic [NUM_LANES-1:0] i_offer_rst,
+    input logic                 i_free_rst,
 
     // Position of this port, for the checks
     input logic [PORT_W-1:0] i_port,
@@ -250,9 +253,9 @@ module iw_order_window
   always_comb begin
     o_req = lane_req;
     for (int l = 0; l < NUM_LANES; l++) begin
-      o_req[l].valid = lane_req[l].valid && !i_offer_rst;
+      o_req[l].valid = lane_req[l].valid && !i_offer_rst[l];
+      o_slot_live[l] = i_offer_rst[l] ? '0 : lane_live[l];
     end
-    o_slot_live = i_offer_rst ? '0 : lane_live;
   end
 
   // Discard one slot a cycle, bad slots first, each group in its own rotation
@@ -311,9 +314,9 @@ module iw_order_window
     end
   end
 
-  assign o_free_valid = free_valid_r && !i_port_rst;
+  assign o_free_valid = free_valid_r && !i_free_rst;
   assign o_free_head  = free_head_r;
-  assign o_disc_evt   = i_port_rst ? '0 : disc_evt_r;
+  assign o_disc_evt   = i_free_rst ? '0 : disc_evt_r;
 
   // Assertions
   a_pop_valid :
@@ -424,7 +427,14 @@ module iw_order_window
   else $error("port %0d: window raised a reason it does not own", i_port);
 
   a_offer_rst_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_offer_rst == i_port_rst)
-  else $error("port %0d: the offers' copy of the port reset differs", i_port);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_offer_rst == {NUM_LANES{i_port_rst}}) && (i_free_rst == i_port_rst))
+  else
+    $error(
+        "port %0d: the outputs' copies of the port reset %b and %b differ from it",
+        i_port,
+        i_offer_rst,
+        i_free_rst
+    );
 
 endmodule

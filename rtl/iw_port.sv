@@ -165,16 +165,19 @@ module iw_port
   // Register the port reset beside the port, one copy per unit
   // The allocator and the error monitor take the first copy, so every unit of the
   // port and the allocator see the reset in the same cycle. The copies split the
-  // fan-out of the reset, and must not be merged. The window's offers to the
-  // allocator have a copy of their own, because the allocator reads them as
-  // registers and a gate behind the window's whole reset tree made them late.
+  // fan-out of the reset, and must not be merged. The window's outputs that the
+  // reset clears in its own cycle have copies of their own, one for each lane's
+  // requests and live flags and one for the discards, because they leave the
+  // window after one gate and a gate behind the window's whole reset tree made
+  // them late.
   localparam int RST_RX = 0;
   localparam int RST_LOOKUP = 1;
   localparam int RST_BUF = 2;
   localparam int RST_WINDOW = 3;
   localparam int RST_TX = 4;
-  localparam int RST_OFFER = 5;
-  localparam int NUM_RST_COPIES = 6;
+  localparam int RST_FREE = 5;
+  localparam int RST_OFFER = 6;
+  localparam int NUM_RST_COPIES = RST_OFFER + NUM_LANES;
 
   (* keep *) logic [NUM_RST_COPIES-1:0] port_rst_r;
 
@@ -345,7 +348,8 @@ module iw_port
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_port_rst  (port_rst_r[RST_WINDOW]),
-      .i_offer_rst (port_rst_r[RST_OFFER]),
+      .i_offer_rst (port_rst_r[RST_OFFER+:NUM_LANES]),
+      .i_free_rst  (port_rst_r[RST_FREE]),
       .i_port      (i_port),
       .i_cfg       (i_cfg),
       .i_time      (i_time),

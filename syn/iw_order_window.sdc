@@ -3,9 +3,9 @@
 source [file join [file dirname [info script]] iw_switch.sdc]
 
 # Inputs from registers in the port
-# The port's reset registers, the window's and the one that gates its offers,
-# and the input buffer's slow-packet and bad-verdict registers.
-set_input_delay -clock i_clk -max $register_delay [get_ports {i_port_rst i_offer_rst i_slow_valid i_slow_head i_bad_valid i_bad_seq i_bad_head}]
+# The port's reset registers, the window's and the copies that gate its
+# outputs, and the input buffer's slow-packet and bad-verdict registers.
+set_input_delay -clock i_clk -max $register_delay [get_ports {i_port_rst i_offer_rst i_free_rst i_slow_valid i_slow_head i_bad_valid i_bad_seq i_bad_head}]
 
 # Lane queue heads
 # The buffer shows each head from its front FIFO registers, gated by the count
