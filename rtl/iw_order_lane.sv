@@ -553,10 +553,9 @@ module iw_order_lane
   end
 
   // Register the lane choice's state
-  // Only the chip reset clears it. A port reset empties every slot, and in the cycle after, with
-  // no slot live, no slot can be chosen and the next counts, urgent flags, order of urgency and
-  // priority are formed without the registered ones, just as after a clear. Leaving these 290 or
-  // so registers off the port reset keeps them off the reset net of the window's outputs.
+  // Clear it with the chip reset only, to keep it off the port reset's net. A port reset empties
+  // every slot, and with no slot live the next counts, urgent flags, order of urgency and
+  // priority do not read these registers, so the lane goes on as if they had been cleared.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       passes_r       <= '0;

@@ -9,9 +9,9 @@ module iw_order_window
     input logic i_rst_n,
     input logic i_port_rst,
 
-    // Copies of the port reset for the outputs that it clears in its own cycle
-    // One copy a lane gates that lane's request and live flags, and one the discard outputs, so
-    // that none of these outputs waits on the reset net of the window's registers.
+    // Port reset copies for the outputs
+    // Each lane's request and live flags take one copy, and the discard outputs another, so
+    // none of them waits on the reset net of the window's registers.
     input logic [NUM_LANES-1:0] i_offer_rst,
     input logic                 i_free_rst,
 
@@ -426,12 +426,12 @@ module iw_order_window
                       NUM_DISC'(1) << DISC_STRANDED)) == '0)
   else $error("port %0d: window raised a reason it does not own", i_port);
 
-  a_offer_rst_copy :
+  a_reset_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_offer_rst == {NUM_LANES{i_port_rst}}) && (i_free_rst == i_port_rst))
   else
     $error(
-        "port %0d: the outputs' copies of the port reset %b and %b differ from it",
+        "port %0d: port reset copies %b and %b differ from the port reset",
         i_port,
         i_offer_rst,
         i_free_rst

@@ -162,14 +162,12 @@ module iw_port
   logic                                          buf_init_done;
   logic                                          tbl_init_done;
 
-  // Register the port reset beside the port, one copy per unit
+  // Register the port reset beside the port, in copies
   // The allocator and the error monitor take the first copy, so every unit of the
   // port and the allocator see the reset in the same cycle. The copies split the
-  // fan-out of the reset, and must not be merged. The window's outputs that the
-  // reset clears in its own cycle have copies of their own, one for each lane's
-  // requests and live flags and one for the discards, because they leave the
-  // window after one gate and a gate behind the window's whole reset tree made
-  // them late.
+  // fan-out of the reset, and must not be merged. Each unit takes one, and the
+  // window's requests, live flags and discard outputs take one a lane and one for
+  // the discards, because they leave the window one gate after the reset.
   localparam int RST_RX = 0;
   localparam int RST_LOOKUP = 1;
   localparam int RST_BUF = 2;
