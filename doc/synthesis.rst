@@ -294,7 +294,7 @@ Unit                 Ports                                               Delay, 
                                                                          (output)
 ``iw_port``          ``o_req``, ``o_slot_live``                          cycle - ``register_logic_delay``
                                                                          (output)
-``iw_order_window``  ``i_port_rst``, ``i_offer_rst``,                    ``register_delay`` (input)
+``iw_order_window``  ``i_port_rst``, ``i_offer_rst``, ``i_free_rst``,    ``register_delay`` (input)
                      ``i_slow_valid``, ``i_slow_head``,
                      ``i_bad_valid``, ``i_bad_seq``, ``i_bad_head``
 ``iw_order_window``  ``i_q_valid``, ``i_q_desc``                         ``register_logic_delay`` (input)
@@ -547,22 +547,51 @@ One port
 
 One port is synthesized as port 0 with the defaults of ``iw_port``, which
 are those of the 32-port switch. On sources whose digest in ``summary.txt``
-is ``7484aab4f44f``, and with the boundary figures above, ``make synth-unit
-UNIT=iw_port`` misses the clock by 448.8 ps by the timing report and by 41 ps
-by the estimate, with 1,769 failing endpoints, 230,526 cells, 38,743
-registers and 188,057.3 µm² of cell area. The run took 99 s and 1,273 MB.
-Its worst path runs from the read engine's cell register (``u_rd.l_cell_r``)
-into the verdict reserve's count of lent cells (``u_credit.lent_r``, 58 cells
-deep). In the RTL that register reaches the count only through the writer's
-choice of a bank away from the one being read, the cells that a packet
-ending in that cycle never writes and the reserve's payments. The reserve's
-other counters fail from the same register (-362.1 ps and less) and from the
-writer's verdict pipeline (-253.6 ps and less). The window's pop reaches the
-lane queues at -398.6 ps (``i_commit`` to ``u_laneq.last_r``), and the
-receive link's data reaches the cell macros at -245.6 ps. The estimate's
-latest path is ``i_link_up`` to ``o_tx_valid`` (see Transmit link layer).
-The changes behind these figures are listed after the table of earlier runs
-below.
+is ``c8bd16aebacf``, and with the boundary figures above, ``make synth-unit
+UNIT=iw_port`` misses the clock by 344.8 ps by the timing report and by 48 ps
+by the estimate, with 4,707 failing endpoints, 233,376 cells, 39,049
+registers and 188,391.2 µm² of cell area. The run took 42 s and 1,280 MB.
+Its worst path runs from the receive link's data register
+(``u_rx_link.u_frame.r_data``) through the SECDED encoder to the write data
+of the input buffer's cell macros, 8 cells deep. Its last full adder drives
+eight macro pins before any buffer is placed and takes 1,375 ps. Of the
+failing endpoints, 3,779 start at ``i_commit`` and pass through the window's
+pop into the lane queues (``u_laneq.count_r`` -319.0 ps, ``last_r``
+-310.0 ps, ``front_r`` -278.2 ps at 2,862 endpoints) and the stranded-packet
+state (``u_strand.count_r`` -173.1 ps). The verdict reserve's counters fail
+from the pool count (``u_credit.pool_used_r`` to ``limit_part_r``,
+-315.3 ps) and from the free counts (``u_free.count_vis_r`` to ``lent_r``,
+-293.9 ps). In the window, 8 endpoints fail from ``i_cfg`` into the expiry
+flags (``expired_r``, -48.5 ps). The estimate's latest path is ``i_link_up`` to ``o_tx_valid``
+(see Transmit link layer). The changes behind the earlier figures are listed
+after the table of earlier runs below.
+
+The port reset is registered in 15 copies (``port_rst_r``), which carry the
+attribute ``keep``, and the netlist holds every copy as a register of its
+own. Their leaf loads, counted in the netlist behind the inverters and
+buffers of each copy, are these:
+
+========================  ==========  ==============================================
+Copy                      Leaf loads  Loads
+========================  ==========  ==============================================
+``RST_RX`` (bit 0)        6           Reset of the receive link, and ``o_port_rst``
+                                      for the allocator and the error monitor
+``RST_LOOKUP`` (1)        10          Reset of the lookup, and its discard events
+``RST_BUF`` (2)           1,048       The gates of ``o_xb_data``, ``o_xb_sb`` and
+                                      ``o_xb_valid`` (1,035), and the reset of the
+                                      input buffer
+``RST_WINDOW`` (3)        300         Reset of the window's registers, and its pop
+``RST_TX`` (4)            6           Reset of the transmit link, and ``o_tx_valid``
+``RST_FREE`` (5)          10          The window's discard events, and its free to
+                                      the input buffer's release queues
+``RST_OFFER`` (6 to 14)   5 each      One lane's request valid flag in ``o_req`` and
+                                      its four bits of ``o_slot_live``
+========================  ==========  ==============================================
+
+The paths from the copies to ``o_req`` and ``o_slot_live`` meet the clock
+with 404.7 ps to spare by the timing report. None of them is among the
+estimate's latest paths from a register to an output, the latest of which
+leaves 29.8 ps (``o_slot_gen``).
 
 The table of units
 and the paths below come from the run on ``c1faad932a5b``, which lacks the
@@ -687,6 +716,8 @@ Sources (digest)          Port constraints             Worst       Estimated   F
 ``4546bc88938b``          boundary figures above       -359.8      -103        4,380      231,830
 ``fe4c6c59e7da``          boundary figures above       -319.6      -117        2,755      230,704
 ``7484aab4f44f``          boundary figures above       -448.8      -41         1,769      230,526
+``25677569f90f``          boundary figures above       -282.6      -48         1,261      232,937
+``c8bd16aebacf``          boundary figures above       -344.8      -48         4,707      233,376
 ========================  ===========================  ==========  ==========  =========  ==========
 
 The rows ``46fa53672792`` and ``b6d21eb4ad8a`` are the sources with the
@@ -723,8 +754,8 @@ the walk's frees into the free counts from -211.1 ps to -5.2 ps. A group can
 thus move by about 300 ps between nearly equal sources, and the figures of the
 table of paths above are only a guide.
 
-The last four rows take the worst paths of ``9a231c4ee1c4`` one change at a
-time:
+The rows from ``82dfa979fd46`` on take the worst paths of ``9a231c4ee1c4``
+one change at a time, and the last two change the window:
 
 - On ``9a231c4ee1c4`` the worst path started at the global reset
   ``i_rst_n``, which is timed at half the cycle as a chip input, and not at
@@ -755,6 +786,16 @@ time:
   The worst path of
   the timing report moved from -319.6 ps to -448.8 ps in the verdict
   reserve's logic, which this change does not touch.
+- ``25677569f90f`` chooses each lane's packet by urgency, the due slot and
+  age in place of the rank.
+- ``c8bd16aebacf`` gives each lane's requests and live flags, and the
+  window's discard events and free, copies of the port reset register of
+  their own, and clears the lane choice's state by the chip reset alone. The
+  estimate's path from the copy to the live flags (-8.5 ps on
+  ``25677569f90f``) is no longer among its latest. The paths from
+  ``i_commit`` through the window's pop into the lane queues' counts, which
+  this change does not touch, went from -99.5 ps to -319.0 ps, and the
+  failing endpoints that start at ``i_commit`` from 354 to 3,779.
 
 The earlier file left the commit, the start, the output state, the time base,
 the drain flags and the port reset at half the cycle.
@@ -830,16 +871,43 @@ Ordering window
 The window is timed alone with ``make synth-unit UNIT=iw_order_window``, under
 ``syn/iw_order_window.sdc``, which gives its ports the figures of its
 neighbours (see the table of unit boundaries). On sources whose digest in
-``summary.txt`` is ``25677569f90f``, it misses the clock by 21.1 ps by the
-timing report and by 61 ps by the estimate, with 40 failing endpoints,
-39,172 cells and 6,506 registers. Every failing endpoint is an output that
-the port reset clears in the cycle of a reset: ``o_free_valid`` and
-``o_disc_evt`` from ``i_port_rst``, and the request valid flags of ``o_req``
-and the bits of ``o_slot_live`` from the outputs' own copy (``i_offer_rst``).
-The reset arrives after ``register_delay`` and these outputs must leave by
-``register_logic_delay``, so 150 ps are left for one gate and the buffers of
-the reset's net. The lane choice's counts, urgent flags and priority matrix
-put about 290 more registers on ``i_port_rst``, and no path into them fails.
+``summary.txt`` is ``c8bd16aebacf``, it meets the clock with 15.0 ps to spare
+by the timing report and misses it by 12 ps by the estimate, with no failing
+endpoint, 39,231 cells and 6,505 registers. The worst path of the timing
+report runs from ``i_commit`` through the refill choice to ``o_q_pop_lane``,
+an output under the budget, 11 cells deep. The estimate's latest paths run
+from ``i_free_rst`` to ``o_free_valid`` and ``o_disc_evt``.
+
+The outputs that the port reset clears in the cycle of a reset are gated by
+copies of the port reset register that reach no register of the window. Each
+lane's request valid flag in ``o_req`` and its four bits of ``o_slot_live``
+take that lane's bit of ``i_offer_rst``, and ``o_free_valid`` and
+``o_disc_evt`` take ``i_free_rst``. The reset arrives after
+``register_delay`` and these outputs must leave by ``register_logic_delay``,
+so 150 ps are left for one gate and the buffers of the reset's net. The
+netlist builds the three nets as follows:
+
+========================  ==========  =============================  ==========
+Input                     Leaf loads  Buffers                        Worst
+                                                                     slack (ps)
+========================  ==========  =============================  ==========
+Each ``i_offer_rst`` bit  5           none, or one inverter before   +70.2
+                                      one to four of the gates
+``i_free_rst``            14          one ``INVx6``                  +70.6
+``i_port_rst``            338         one ``INVx2`` before a         +63.8
+                                      ``BUFx24``, and a ``BUFx8``
+========================  ==========  =============================  ==========
+
+The slacks are those of the timing report. The leaf loads of ``i_free_rst``
+are the AND gates of ``o_free_valid`` and of 13 bits of ``o_disc_evt``, whose
+other three bits are constant. Those of ``i_port_rst`` lead to the window's
+registers and to the pop (``o_q_pop``, ``o_q_pop_lane``), the only outputs
+that it reaches. By the estimate, the path from ``i_free_rst`` through the
+port buffer, the inverter and an AND gate takes 117 ps where 105 ps are left.
+No path from ``i_offer_rst`` is among the estimate's latest paths between
+ports. The lane choice's counts, urgent flags, order of urgency and priority
+matrix (396 registers in the netlist) are cleared by the chip reset alone.
+
 On ``7484aab4f44f``, with the rank in place of the lane choice, the window
 missed by 1.2 ps, only on ``o_req`` and ``o_slot_live``.
 
@@ -863,6 +931,7 @@ Sources (digest)          Window constraints           Worst       Estimated   F
 ``c1faad932a5b``          ``iw_order_window.sdc``      -38.3       -71         49         37,798
 ``7484aab4f44f``          ``iw_order_window.sdc``      -1.2        -49         26         37,933
 ``25677569f90f``          ``iw_order_window.sdc``      -21.1       -61         40         39,172
+``c8bd16aebacf``          ``iw_order_window.sdc``      +15.0       -12         0          39,231
 ========================  ===========================  ==========  ==========  =========  ==========
 
 With the port budget at every input, the first run missed mostly from the
@@ -955,17 +1024,19 @@ What was not run
   registers, the monitor, the crossbar, the port and both link layers were run
   one at a time, and the allocator has figures only from earlier sources (see
   the table). The port and the window were run on sources digest
-  ``7484aab4f44f``, which differ from those of the other rows in the window,
+  ``c8bd16aebacf``, which differ from those of the other rows in the window,
   the input buffer and the transmit link.
 - The transmit link layer with retry misses the clock on the three paths
   above. Inside the port it was timed on sources digest
-  ``7484aab4f44f`` (see One port).
-- The window's reset-gated outputs and the paths from ``i_commit`` to the
-  window's request registers in the port run still miss the clock (see
-  Ordering window and One port).
-- The verdict reserve's count of lent cells and the removal's path into the
-  lane queue's refill miss the clock in the port run (see One port). No
-  timing step has been added to either.
+  ``c8bd16aebacf`` (see One port).
+- The window's discard events and free (``o_disc_evt``, ``o_free_valid``)
+  still miss the clock by the estimate. In the port run the paths from
+  ``i_commit`` through the window's pop into the lane queues and from
+  ``i_cfg`` into the window's expiry flags miss it (see Ordering window and
+  One port).
+- The verdict reserve's count of lent cells and the lane queue's refill pick
+  (``u_laneq.count_r`` to ``fill_head_r``) miss the clock in the port run
+  (see One port). No timing step has been added to either.
 - The input buffer has not been synthesized alone since the removal from a
   lane's tail and the freer's two queues.
 - The ports of the port, the input buffer, the allocator and the monitor
