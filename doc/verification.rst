@@ -1349,8 +1349,9 @@ Mutants
 ~~~~~~~
 
 ``dv/mutants/table.tsv`` holds single-line faults in the RTL. Most of them
-are a fixed draw in both classes, control and data, and three (m44 to m46)
-were written by hand for the lane choice of the ordering window. They are
+are a fixed draw in both classes, control and data, and ten (m44 to m53)
+were written by hand for the lane choice of the ordering window and for the
+window's copies of the port reset. They are
 deliberate test bugs: each is applied to a copy of the RTL and never to the
 design itself. ``make mutants`` copies the RTL once per row, applies the row's
 one line to its copy and runs the row's test on it in the team simulator.
@@ -1446,6 +1447,10 @@ the table holds 16 rows of each class.
 
 The rebuilt lane choice moved the lines of m06 and m42 in
 ``iw_order_lane.sv`` (to 254 and 353), and their line numbers were updated.
+The window's copies of the port reset moved the line of m35 in
+``iw_order_window.sv`` from 200 to 203. Its text occurs three times in the
+file, so the number was set by hand. Without it the run reports the row as
+``line ambiguous`` and leaves it undecided.
 
 These rows were rewritten, each with the same operator on the line that took
 over its function:
@@ -1505,6 +1510,37 @@ m46   The urgent slots are ordered back to front. The slot that became urgent
       first.
 ====  ========================================================================
 
+Rows of the port reset copies
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The lane choice's pass counts, urgent flags, order of urgency and priority
+are cleared by the chip reset alone. After a port reset or a discard, an
+empty slot clears its count and its urgent flag, and the order of urgency
+and the priority are formed again from the live slots. The window's
+requests and live flags are gated by one copy of the port reset for each
+lane (``i_offer_rst``), and its frees and discard events by one more
+(``i_free_rst``). These rows were written by hand against those lines, and
+each runs ``order_window``. The operator ``index`` ties a lane's bit select
+of ``i_offer_rst`` to bit 0.
+
+====  ========================================================================
+Row   Fault
+====  ========================================================================
+m47   ``!live_r[j]`` is dropped from the clear of ``passes_nxt``, so a slot
+      emptied by a port reset or a discard keeps its pass count for the
+      packet that refills it.
+m48   ``live_r[j]`` is dropped from ``urgent_nxt``, so an emptied slot stays
+      urgent and its refill takes the flag over.
+m49   ``o_free_valid`` is not gated by ``i_free_rst``, so a discard decided
+      in the cycle before a port reset leaves the window in the reset's first
+      cycle.
+m50   As m49 for ``o_disc_evt``.
+m51   Every lane's request is gated by bit 0 of ``i_offer_rst`` in place of
+      its own bit.
+m52   The requests are not gated by ``i_offer_rst``.
+m53   The live flags are not gated by ``i_offer_rst``.
+====  ========================================================================
+
 Results
 ^^^^^^^
 
@@ -1557,11 +1593,31 @@ m46    ``a_prio_keys``,         Request for the wrong slot on lane 5, cycle
 
 m35, whose test is also ``order_window``, was run again on its own and was
 killed at the assertion ``a_fill_rotation`` in the RTL. The other 30 rows were
-not run again on their own after the rebuilt lane choice. The table now
-holds 38 rows, 21 control and 17 data, and CI's ``.ci/run`` on this release
-ran them all and closed with::
+not run again on their own after the rebuilt lane choice. The table then
+held 38 rows, 21 control and 17 data, and CI's ``.ci/run`` on the sources
+before the window's copies of the port reset ran them all and closed with::
 
     mutants: 38 rows, 35 killed, 0 survived, 1 equivalent, 0 waived, 2 known, 0 undecided
+
+The table now holds 45 rows, 28 control and 17 data. After the lane choice's
+state left the port reset, the moved row m35 and the seven new rows were run
+with ``make mutants MUTANT_IDS="m35 m47 m48 m49 m50 m51 m52 m53"
+MUTANT_JOBS=4`` (team simulator, seed 1), which closed with::
+
+    mutants: 8 rows, 5 killed, 3 survived, 0 equivalent, 0 waived, 0 known, 0 undecided
+
+``order_window`` passed without a mutant first. m35 stopped first at the
+assertion ``a_fill_rotation`` in the RTL, and m47 and m48 at ``a_prio_keys``.
+m47 stopped at about cycle 8,000, before the test's first port reset (cycle
+14,161), so a discard reached it. m48 stopped at about cycle 16,050, and the
+run does not show whether a discard or the reset reached it. Run again with
+``SIM_FIRST_ERROR=``, m35 also failed the testbench's check of the refill
+rotation, and m47 and m48 its request check. m52 and m53 failed the
+testbench's check that the window is quiet during a port reset. The five rows
+of ``iw_order_lane.sv`` written before (m06, m42, m44, m45 and m46) were run
+again on the same sources and were all killed. The other 32 rows were not run
+on these sources. m49, m50 and m51 are not listed in
+``dv/tests/known_failing.txt``, so ``make mutants`` fails on them.
 
 =====  ==========================================================================
 Row    Why it is not killed
@@ -1583,6 +1639,20 @@ m37    Survives ``sw_alloc``, a known issue. The fault reads the credits of
        weight. ``vl_arb.default`` also passes with the fault, although its
        traffic signature differs, because its checks bound each VL's share
        and not the order of service. ``sw_alloc`` has no check of that order.
+m49    Survives ``order_window`` at seed 1. The fault acts only when a discard
+       is decided in the cycle before a port reset starts, and none of the
+       test's three resets falls there at seed 1. Seeds 2, 5 and 7 of 1 to 13
+       kill it at the testbench's check that the window is quiet during a
+       port reset. ``strand_port_reset.default``, ``port_reset_input.default``,
+       ``port_reset_both.default`` and ``link_flap.default`` also pass with
+       the fault, each with the traffic signature of its run without it.
+m50    As m49, at the same seeds and check.
+m51    Survives ``order_window``. The port loads every copy of the port reset
+       from the same input in the same cycle, and the window asserts that
+       the copies agree (``a_offer_rst_copy``), so no legal stimulus tells
+       bit 0 from a lane's own bit. By this argument the row is equivalent
+       at the port, but it has not been proved, because the proof would have
+       to read the whole port.
 =====  ==========================================================================
 
 Formal proofs
