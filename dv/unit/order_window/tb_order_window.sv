@@ -69,6 +69,22 @@ module tb_order_window;
   localparam int HELD_LANE = 4;
   localparam int HELD_BOUND = 400;
 
+  // Port reset rounds
+  // Outputs from RESET_STUCK_FROM up give no credit, so the packets for them pass each other over
+  // and turn urgent. A round waits at most RESET_WAIT cycles for its trigger and then resets
+  // anyway.
+  localparam int RESET_ROUNDS = 90;
+  localparam int RESET_STUCK_FROM = NUM_PORTS / 2;
+  localparam int RESET_WAIT = 300;
+  localparam int RESET_TAIL = 60;
+  localparam int RK_TURN = 0;
+  localparam int RK_NEAR = 1;
+  localparam int RK_DUE = 2;
+  localparam int RK_DISCARD = 3;
+  localparam int RK_PASSED = 4;
+  localparam int RK_URGENT = 5;
+  localparam int RK_KINDS = 6;
+
   // Packet states
   localparam int ST_FREE = 0;
   localparam int ST_QUEUED = 1;
@@ -165,6 +181,9 @@ module tb_order_window;
     longint verdict_at;
     bit verdict_seq;
     int verdict_kind;
+    longint reset_fill;
+    int carried;
+    bit carry_passed;
   } pkt_t;
 
   pkt_t pk[IDS];
@@ -237,6 +256,13 @@ module tb_order_window;
   int due_young;
   longint due_start;
   longint due_open;
+  bit reset_rounds_on;
+  int reset_avail_pct;
+  int reset_flip_pct;
+  longint fill_tag;
+  longint last_reset_at;
+  bit step_prev_reset;
+  int slot_carry[NUM_LANES][SLOTS];
 
   // Statistics
   longint n_gen;
@@ -268,6 +294,26 @@ module tb_order_window;
   longint n_vrd_commit;
   longint n_bad_disc;
   longint n_bad_ahead;
+  longint n_rr_resets;
+  longint n_rr_short;
+  longint n_rr_kind[RK_KINDS];
+  longint n_rr_missed;
+  longint n_rr_lanes_passed;
+  longint n_rr_lanes_urgent;
+  longint n_rr_urgent_resets;
+  longint n_rr_turn;
+  longint n_rr_due;
+  longint n_rr_disc_wait;
+  longint n_rr_first_refill;
+  longint n_rr_carry_passes;
+  longint n_rr_carry_urgent;
+  longint n_rr_carry_passed_over;
+  longint n_rr_fill_urgent;
+  longint n_rr_fill_urgent_pick;
+  longint n_rr_fill_commit;
+  longint n_rr_fill_disc;
+  longint n_rr_fill_req;
+  int rr_most_passed;
 
   // Report a mismatch
   task automatic fail(input string what);
@@ -280,6 +326,25 @@ module tb_order_window;
 
   function automatic int hidx(input longint c);
     return int'((c + HIST * 1000) % HIST);
+  endfunction
+
+  // Name the last port reset of the reset rounds in a message
+  function automatic string reset_note();
+    if (!reset_rounds_on || last_reset_at == NEVER) begin
+      return "";
+    end
+    return $sformatf(" (%0d cycles after the port reset of cycle %0d)", cycle - last_reset_at,
+                     last_reset_at);
+  endfunction
+
+  // Describe what a packet's slot held when the last port reset came
+  function automatic string carry_note(input int id);
+    if (pk[id].reset_fill == NEVER) begin
+      return "";
+    end
+    return $sformatf(" (refilled after the port reset of cycle %0d into a slot that held %s)",
+                     pk[id].reset_fill, pk[id].carried == 2 ? "an urgent packet" :
+                     pk[id].carried == 1 ? "a passed-over packet" : "no count");
   endfunction
 
   // Age of a stamp in ticks, modulo the time base
@@ -484,7 +549,10 @@ module tb_order_window;
         popped_at: NEVER,
         verdict_at: NEVER,
         verdict_seq: 0,
-        verdict_kind: VK_NONE
+        verdict_kind: VK_NONE,
+        reset_fill: fill_tag,
+        carried: 0,
+        carry_passed: 0
     };
     next_serial++;
     queue[lane].push_back(id);
@@ -784,6 +852,7 @@ module tb_order_window;
           end
         end
         check_bad_first(id, want);
+        n_rr_fill_disc += (pk[id].reset_fill != NEVER);
         slot_pkt[pk[id].lane][pk[id].slot] = -1;
         for (int i = 0; i < win[pk[id].lane].size(); i++) begin
           if (win[pk[id].lane][i] == id) begin
@@ -825,6 +894,12 @@ module tb_order_window;
                  ));
           end
           slot_gen_seen[l][found] = slot_gen[l][found];
+          if (pk[id].reset_fill != NEVER) begin
+            pk[id].carried = slot_carry[l][found];
+            n_rr_carry_passes += (slot_carry[l][found] == 1);
+            n_rr_carry_urgent += (slot_carry[l][found] == 2);
+          end
+          slot_carry[l][found] = 0;
           slot_pkt[l][found] = id;
           pk[id].slot = found;
           pk[id].gen = slot_gen[l][found];
@@ -871,7 +946,8 @@ module tb_order_window;
         if (!req[l].valid) begin
           fail($sformatf("lane %0d: no request, expected packet %0d", l, id));
         end else begin
-          check_req_fields($sformatf("lane %0d request", l), req[l], id);
+          check_req_fields($sformatf("lane %0d request%s", l, reset_note()), req[l], id);
+          n_rr_fill_req += (pk[id].reset_fill != NEVER);
           for (int k = 0; k < NUM_CAND; k++) begin
             bit want;
             want = pk[id].desc.cand[k].valid && avail_hist[hidx(cycle-1)][pk[id].desc.cand[k].port];
@@ -935,13 +1011,23 @@ module tb_order_window;
           if (pk[id].passed_seen > most_passed_seen) begin
             most_passed_seen = pk[id].passed_seen;
           end
+          if (pk[id].reset_fill != NEVER && pk[id].passed_seen > rr_most_passed) begin
+            rr_most_passed = pk[id].passed_seen;
+          end
+          if (pk[id].carried != 0 && !pk[id].carry_passed) begin
+            pk[id].carry_passed = 1;
+            n_rr_carry_passed_over++;
+          end
           if (pk[id].passed_seen == PASS_BOUND + 1) begin
             fail($sformatf(
-                 "lane %0d: packet %0d could bid and was passed over in %0d cycles, bound %0d",
+                 "lane %0d: packet %0d could bid and was passed over in %0d cycles, bound %0d%s",
                  l,
                  id,
                  pk[id].passed_seen,
-                 PASS_BOUND
+                 PASS_BOUND,
+                 carry_note(
+                     id
+                 )
                  ));
           end
         end
@@ -1025,6 +1111,9 @@ module tb_order_window;
     end
     if (due_on && !reset_now) begin
       drive_due();
+    end
+    if (reset_rounds_on && !reset_now) begin
+      drive_reset_avail();
     end
     drive_verdict(reset_now);
     time_hist[h] = time_now;
@@ -1111,6 +1200,7 @@ module tb_order_window;
                ));
         end
         n_vrd_commit += (pk[id].verdict_at != NEVER);
+        n_rr_fill_commit += (pk[id].reset_fill != NEVER);
         pk[id].state = ST_COMMITTED;
         commit_of[pk[id].serial] = cycle;
         slot_pkt[l][commit.slot] = -1;
@@ -1159,6 +1249,9 @@ module tb_order_window;
             room[l]--;
           end
         end
+      end
+      if (q_pop && step_prev_reset && reset_rounds_on) begin
+        n_rr_first_refill++;
       end
       if (q_pop) begin
         int l;
@@ -1292,6 +1385,7 @@ module tb_order_window;
       if (bids.size() > 0 && expect_pick[l] != bids[0] && pk[expect_pick[l]].urgent_at != NEVER)
       begin
         n_urgent_pick++;
+        n_rr_fill_urgent_pick += (pk[expect_pick[l]].reset_fill != NEVER);
       end
 
       // Count the passes, which saturate at PASS_LIMIT, and clear the chosen packet's count
@@ -1304,6 +1398,7 @@ module tb_order_window;
             pk[bids[i]].passed++;
             if (pk[bids[i]].passed == PASS_LIMIT) begin
               pk[bids[i]].urgent_at = cycle + 1;
+              n_rr_fill_urgent += (pk[bids[i]].reset_fill != NEVER);
             end
           end
           n_passed++;
@@ -1331,6 +1426,7 @@ module tb_order_window;
     if (reset_now) begin
       drop_all();
     end
+    step_prev_reset = reset_now;
   endtask
 
   // Step the testbench at every falling edge once the run has started
@@ -1812,6 +1908,317 @@ module tb_order_window;
     drain_all("the held lane");
   endtask
 
+  // Check that the generations restart once a port reset ends
+  // The reset is dropped ahead of the clock edge, so that the outputs of the first cycle after it
+  // can be read.
+  task automatic check_restart();
+    port_rst = 1'b0;
+    #1;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_gen[l][s] != '0) begin
+          fail("generation not restarted by the port reset");
+        end
+      end
+    end
+  endtask
+
+  // Redraw the availability of some outputs for this cycle's choice
+  // An output keeps its state for a few cycles, so that an urgent packet whose output closes
+  // stays urgent while packets of other lanes turn urgent too.
+  task automatic drive_reset_avail();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if ($urandom_range(99) < reset_flip_pct) begin
+        out_avail[p] = ($urandom_range(99) < reset_avail_pct);
+      end
+      if (drain[p]) begin
+        out_avail[p] = 1'b0;
+      end
+    end
+    out_avail[NUM_PORTS] = 1'b1;
+  endtask
+
+  // Queue one packet for a reset round, for an output without credit or a random one
+  task automatic add_reset_packet(input int lane, input bit no_credit, input int port,
+                                  input int block);
+    int id;
+    if (no_credit && lane != MGMT_LANE) begin
+      add_stuck_packet(lane, port, block, id);
+    end else begin
+      id = new_id();
+      add_packet(lane, new_desc(lane, id), id);
+    end
+  endtask
+
+  // Fill two to four lanes with four packets each, at least three of them without credit
+  task automatic fill_reset_lanes(ref int lanes[$]);
+    int count;
+    lanes.delete();
+    count = $urandom_range(4, 2);
+    while (lanes.size() < count) begin
+      int l;
+      bit taken;
+      l = $urandom_range(NUM_LANES - 1);
+      taken = 0;
+      foreach (lanes[i]) begin
+        taken |= (lanes[i] == l);
+      end
+      if (!taken) begin
+        lanes.push_back(l);
+      end
+    end
+    // Queue one flow of three packets and a fourth, as in the urgent case, or four spread packets
+    foreach (lanes[i]) begin
+      bit one_flow;
+      int port;
+      int block;
+      one_flow = ($urandom_range(1) == 1);
+      port = $urandom_range(NUM_PORTS - 1, RESET_STUCK_FROM);
+      block = 4 * $urandom_range(blocks - 1);
+      for (int k = 0; k < SLOTS; k++) begin
+        if (!one_flow || k == SLOTS - 1) begin
+          port = $urandom_range(NUM_PORTS - 1, RESET_STUCK_FROM);
+          block = 4 * $urandom_range(blocks - 1);
+        end
+        add_reset_packet(lanes[i], k < SLOTS - 1 || one_flow, port, block);
+      end
+    end
+  endtask
+
+  function automatic string kind_name(input int kind);
+    case (kind)
+      RK_TURN: return "slot turning urgent";
+      RK_NEAR: return "count at PASS_LIMIT - 1";
+      RK_DUE: return "outcome due";
+      RK_DISCARD: return "discards waiting";
+      RK_PASSED: return "counts";
+      default: return "two urgent slots";
+    endcase
+  endfunction
+
+  // Find the condition a round resets on, from the model after the previous cycle
+  function automatic bit reset_trigger(input int kind);
+    int doomed;
+    int lanes_passed;
+    int urgent;
+    bit due;
+    doomed = 0;
+    lanes_passed = 0;
+    urgent = 0;
+    due = 0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      bit passed;
+      passed = 0;
+      foreach (win[l][i]) begin
+        int id;
+        id = win[l][i];
+        if (pk[id].state != ST_WINDOW) begin
+          continue;
+        end
+        if (kind == RK_TURN && pk[id].urgent_at == cycle) begin
+          return 1;
+        end
+        if (kind == RK_NEAR && pk[id].urgent_at == NEVER && pk[id].passed == PASS_LIMIT - 1 &&
+            !pending(id, cycle)) begin
+          return 1;
+        end
+        if (reason_at(id, cycle - 1) != DISC_NONE && cycle - 1 - pk[id].last_shown > RESOLVE_LAT)
+        begin
+          doomed++;
+        end
+        due |= (cycle - pk[id].last_shown == RESOLVE_LAT);
+        passed |= (pk[id].passed > 0);
+        urgent += (pk[id].urgent_at != NEVER && pk[id].urgent_at <= cycle);
+      end
+      lanes_passed += passed;
+    end
+    case (kind)
+      RK_DUE: return due && lanes_passed > 0;
+      RK_DISCARD: return doomed >= 2;
+      RK_PASSED: return lanes_passed >= 2 && $urandom_range(9) == 0;
+      RK_URGENT: return urgent >= 2;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Note the model's state as a port reset comes, and what each slot holds for its next refill
+  task automatic note_reset(input int round, input int kind, input int length, input bit fired);
+    int lanes_passed;
+    int lanes_urgent;
+    int slots_passed;
+    int slots_urgent;
+    int due;
+    int doomed;
+    bit turn;
+    lanes_passed = 0;
+    lanes_urgent = 0;
+    slots_passed = 0;
+    slots_urgent = 0;
+    due = 0;
+    doomed = 0;
+    turn = 0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      bit passed;
+      bit urgent;
+      passed = 0;
+      urgent = 0;
+      for (int s = 0; s < SLOTS; s++) begin
+        int id;
+        id = slot_pkt[l][s];
+        slot_carry[l][s] = 0;
+        if (id < 0 || pk[id].state != ST_WINDOW) begin
+          continue;
+        end
+        if (pk[id].urgent_at != NEVER && pk[id].urgent_at <= cycle) begin
+          slot_carry[l][s] = 2;
+          urgent = 1;
+          slots_urgent++;
+        end else if (pk[id].passed > 0) begin
+          slot_carry[l][s] = 1;
+          passed = 1;
+          slots_passed++;
+        end
+        turn |= (pk[id].urgent_at == cycle);
+        due += (cycle - pk[id].last_shown == RESOLVE_LAT);
+        if (reason_at(id, cycle - 1) != DISC_NONE && cycle - 1 - pk[id].last_shown > RESOLVE_LAT)
+        begin
+          doomed++;
+        end
+      end
+      lanes_passed += passed || urgent;
+      lanes_urgent += urgent;
+    end
+    n_rr_resets++;
+    n_rr_short += (length == 1);
+    n_rr_kind[kind] += fired;
+    n_rr_missed += !fired;
+    n_rr_lanes_passed += lanes_passed;
+    n_rr_lanes_urgent += lanes_urgent;
+    n_rr_urgent_resets += (lanes_urgent > 0);
+    n_rr_turn += turn;
+    n_rr_due += (due > 0);
+    n_rr_disc_wait += (doomed >= 2);
+    $display(
+        "tb_order_window: reset round %0d at cycle %0d, %0d cycles, on %s%s: %0d lanes with passes (%0d slots), %0d with urgency (%0d slots), %0d outcomes due, %0d discards waiting",
+        round, cycle, length, kind_name(kind), fired ? "" : " (not met)", lanes_passed,
+        slots_passed, lanes_urgent, slots_urgent, due, doomed);
+  endtask
+
+  // Apply port resets to lanes that hold passed-over and urgent packets, and refill at once
+  // Each round fills some lanes with packets without credit under sparse availability, waits for
+  // its trigger (a slot turning urgent, a count about to reach PASS_LIMIT, an outcome due, a burst
+  // of discards, plain counts, or two urgent slots), resets the port for one to three cycles and
+  // queues the next lanes' packets, so that the window pops in the first cycle after the reset.
+  // Every request after it is checked against the model, which starts each refilled packet with
+  // no passes and not urgent.
+  task automatic run_reset_rounds();
+    int lanes[$];
+    flow_phase(0);
+    flushing = 1;
+    pool.delete();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      pool.push_back(p);
+    end
+    for (int p = RESET_STUCK_FROM; p < NUM_PORTS; p++) begin
+      stuck[p] = 1'b1;
+    end
+    blocks = 4;
+    short_pct = 100;
+    adaptive_pct = 30;
+    bad_pct = 3;
+    verdict_pct = 1;
+    commit_pct = 60;
+    reset_avail_pct = 60;
+    reset_flip_pct = 100;
+    last_reset_at = NEVER;
+    fill_tag = NEVER;
+    rr_most_passed = 0;
+    reset_rounds_on = 1;
+    $display("tb_order_window: %0d port reset rounds at cycle %0d", RESET_ROUNDS, cycle);
+    fill_reset_lanes(lanes);
+
+    for (int round = 0; round < RESET_ROUNDS; round++) begin
+      int kind;
+      int length;
+      int warm;
+      longint start;
+      bit fired;
+      kind = round % RK_KINDS;
+      length = ($urandom_range(1) == 0) ? 1 : $urandom_range(3, 2);
+      warm = $urandom_range(40, 12);
+      reset_avail_pct = $urandom_range(85, 25);
+      reset_flip_pct = $urandom_range(50, 10);
+      start = cycle;
+      fired = 0;
+
+      // Build passes and urgency, then wait for the trigger
+      while (1) begin
+        foreach (lanes[i]) begin
+          if (queue[lanes[i]].size() == 0) begin
+            add_reset_packet(lanes[i], $urandom_range(1) == 1,
+                             $urandom_range(NUM_PORTS - 1, RESET_STUCK_FROM),
+                             4 * $urandom_range(blocks - 1));
+          end
+        end
+        if (kind == RK_DISCARD && cycle - start == warm) begin
+          for (int p = RESET_STUCK_FROM; p < NUM_PORTS; p++) begin
+            drain[p] = 1'b1;
+          end
+        end
+        if (cycle - start >= warm) begin
+          fired = reset_trigger(kind);
+        end
+        if (fired || cycle - start >= RESET_WAIT) begin
+          break;
+        end
+        tick(0);
+      end
+
+      // Reset, then queue packets at once
+      note_reset(round, kind, length, fired);
+      last_reset_at = cycle;
+      repeat (length) tick(1);
+      drain = '0;
+      check_restart();
+      fill_tag = last_reset_at;
+      fill_reset_lanes(lanes);
+    end
+
+    // Check the traffic after the last reset
+    repeat (RESET_TAIL) tick(0);
+    fill_tag = NEVER;
+    $display(
+        "tb_order_window: reset rounds: %0d resets (%0d of one cycle, %0d triggers not met), triggers met: %0d turning urgent, %0d reaching the limit, %0d due, %0d discards, %0d counts, %0d two urgent",
+        n_rr_resets, n_rr_short, n_rr_missed, n_rr_kind[RK_TURN], n_rr_kind[RK_NEAR],
+        n_rr_kind[RK_DUE], n_rr_kind[RK_DISCARD], n_rr_kind[RK_PASSED], n_rr_kind[RK_URGENT]);
+    $display(
+        "tb_order_window: reset rounds: resets hit %0d lanes with passes and %0d with urgency (%0d resets), %0d in the cycle a slot turned urgent, %0d with an outcome due, %0d with discards waiting",
+        n_rr_lanes_passed, n_rr_lanes_urgent, n_rr_urgent_resets, n_rr_turn, n_rr_due,
+        n_rr_disc_wait);
+    $display(
+        "tb_order_window: reset rounds: %0d refills in the first cycle after a reset, %0d into slots that held passes and %0d into slots that held urgency, %0d of them passed over",
+        n_rr_first_refill, n_rr_carry_passes, n_rr_carry_urgent, n_rr_carry_passed_over);
+    $display(
+        "tb_order_window: reset rounds: packets queued after a reset: %0d requests, %0d turned urgent, %0d chosen by urgency, %0d commits, %0d discards, at most %0d passes seen at the port, bound %0d",
+        n_rr_fill_req, n_rr_fill_urgent, n_rr_fill_urgent_pick, n_rr_fill_commit, n_rr_fill_disc,
+        rr_most_passed, PASS_BOUND);
+
+    // Require every kind of reset and of traffic after it
+    for (int k = 0; k < RK_KINDS; k++) begin
+      if (n_rr_kind[k] == 0) begin
+        fail($sformatf("reset rounds: no reset on %s", kind_name(k)));
+      end
+    end
+    if (n_rr_short == 0 || n_rr_urgent_resets == 0 || n_rr_turn == 0 || n_rr_due == 0 ||
+        n_rr_disc_wait == 0 || n_rr_first_refill == 0 || n_rr_carry_passes == 0 ||
+        n_rr_carry_urgent == 0 || n_rr_carry_passed_over == 0 || n_rr_fill_urgent == 0 ||
+        n_rr_fill_urgent_pick == 0 || n_rr_fill_commit == 0 || n_rr_fill_disc == 0) begin
+      fail("reset rounds: a kind of reset or of traffic after it was never seen");
+    end
+    reset_rounds_on = 0;
+    drain_all("the reset rounds");
+  endtask
+
   // Run the flows, the phases, the resets and the final flush
   initial begin
     int phase;
@@ -1861,12 +2268,42 @@ module tb_order_window;
     sparse_step = -1;
     due_on = 0;
     due_open = NEVER;
+    reset_rounds_on = 0;
+    reset_avail_pct = 0;
+    reset_flip_pct = 0;
+    fill_tag = NEVER;
+    last_reset_at = NEVER;
+    step_prev_reset = 0;
+    rr_most_passed = 0;
+    n_rr_resets = 0;
+    n_rr_short = 0;
+    n_rr_kind = '{default: 0};
+    n_rr_missed = 0;
+    n_rr_lanes_passed = 0;
+    n_rr_lanes_urgent = 0;
+    n_rr_urgent_resets = 0;
+    n_rr_turn = 0;
+    n_rr_due = 0;
+    n_rr_disc_wait = 0;
+    n_rr_first_refill = 0;
+    n_rr_carry_passes = 0;
+    n_rr_carry_urgent = 0;
+    n_rr_carry_passed_over = 0;
+    n_rr_fill_urgent = 0;
+    n_rr_fill_urgent_pick = 0;
+    n_rr_fill_commit = 0;
+    n_rr_fill_disc = 0;
+    n_rr_fill_req = 0;
     bad_valid = 1'b0;
     bad_seq = 1'b0;
     bad_head = '0;
     for (int i = 0; i < IDS; i++) begin
       pk[i].state = ST_FREE;
+      pk[i].reset_fill = NEVER;
+      pk[i].carried = 0;
+      pk[i].carry_passed = 0;
     end
+    slot_carry = '{default: 0};
     for (int l = 0; l < NUM_LANES; l++) begin
       pending_fill[l] = -1;
     end
@@ -1905,6 +2342,7 @@ module tb_order_window;
     run_starve();
     run_sparse();
     run_due();
+    run_reset_rounds();
     new_phase(0);
 
     // Port resets at fixed points in the run
@@ -1931,15 +2369,7 @@ module tb_order_window;
       end
       // Check the generations right after each port reset
       if (!reset_now && port_rst) begin
-        port_rst = 1'b0;
-        #1;
-        for (int l = 0; l < NUM_LANES; l++) begin
-          for (int s = 0; s < SLOTS; s++) begin
-            if (slot_gen[l][s] != '0) begin
-              fail("generation not restarted by the port reset");
-            end
-          end
-        end
+        check_restart();
       end
       tick(reset_now);
     end
