@@ -1447,10 +1447,6 @@ the table holds 16 rows of each class.
 
 The rebuilt lane choice moved the lines of m06 and m42 in
 ``iw_order_lane.sv`` (to 254 and 353), and their line numbers were updated.
-The window's copies of the port reset moved the line of m35 in
-``iw_order_window.sv`` from 200 to 203. Its text occurs three times in the
-file, so the number was set by hand. Without it the run reports the row as
-``line ambiguous`` and leaves it undecided.
 
 These rows were rewritten, each with the same operator on the line that took
 over its function:
@@ -1599,25 +1595,18 @@ before the window's copies of the port reset ran them all and closed with::
 
     mutants: 38 rows, 35 killed, 0 survived, 1 equivalent, 0 waived, 2 known, 0 undecided
 
-The table now holds 45 rows, 28 control and 17 data. After the lane choice's
-state left the port reset, the moved row m35 and the seven new rows were run
-with ``make mutants MUTANT_IDS="m35 m47 m48 m49 m50 m51 m52 m53"
-MUTANT_JOBS=4`` (team simulator, seed 1), which closed with::
+The table now holds 45 rows, 28 control and 17 data. The rows written for
+the lane choice's state and the window's copies of the port reset, and m35 on
+the window's refill rotation, were run with ``make mutants MUTANT_IDS="m35
+m47 m48 m49 m50 m51 m52 m53" MUTANT_JOBS=4`` (team simulator, seed 1), with
+the testbench's port reset rounds in place, which closed with::
 
-    mutants: 8 rows, 5 killed, 3 survived, 0 equivalent, 0 waived, 0 known, 0 undecided
+    mutants: 8 rows, 7 killed, 0 survived, 0 equivalent, 1 waived, 0 known, 0 undecided
 
-``order_window`` passed without a mutant first. m35 stopped first at the
-assertion ``a_fill_rotation`` in the RTL, and m47 and m48 at ``a_prio_keys``.
-m47 stopped at about cycle 8,000, before the test's first port reset (cycle
-14,161), so a discard reached it. m48 stopped at about cycle 16,050, and the
-run does not show whether a discard or the reset reached it. Run again with
-``SIM_FIRST_ERROR=``, m35 also failed the testbench's check of the refill
-rotation, and m47 and m48 its request check. m52 and m53 failed the
-testbench's check that the window is quiet during a port reset. The five rows
-of ``iw_order_lane.sv`` written before (m06, m42, m44, m45 and m46) were run
-again on the same sources and were all killed. The other 32 rows were not run
-on these sources. m49, m50 and m51 are not listed in
-``dv/tests/known_failing.txt``, so ``make mutants`` fails on them.
+m49 and m50 failed the testbench's check that the window is quiet during a
+port reset, in the reset rounds (cycle 2,296). Before those rounds were
+added, the test's three fixed resets killed them only at seeds 2, 5 and 7 of
+1 to 13.
 
 =====  ==========================================================================
 Row    Why it is not killed
@@ -1639,20 +1628,10 @@ m37    Survives ``sw_alloc``, a known issue. The fault reads the credits of
        weight. ``vl_arb.default`` also passes with the fault, although its
        traffic signature differs, because its checks bound each VL's share
        and not the order of service. ``sw_alloc`` has no check of that order.
-m49    Survives ``order_window`` at seed 1. The fault acts only when a discard
-       is decided in the cycle before a port reset starts, and none of the
-       test's three resets falls there at seed 1. Seeds 2, 5 and 7 of 1 to 13
-       kill it at the testbench's check that the window is quiet during a
-       port reset. ``strand_port_reset.default``, ``port_reset_input.default``,
-       ``port_reset_both.default`` and ``link_flap.default`` also pass with
-       the fault, each with the traffic signature of its run without it.
-m50    As m49, at the same seeds and check.
-m51    Survives ``order_window``. The port loads every copy of the port reset
-       from the same input in the same cycle, and the window asserts that
-       the copies agree (``a_offer_rst_copy``), so no legal stimulus tells
-       bit 0 from a lane's own bit. By this argument the row is equivalent
-       at the port, but it has not been proved, because the proof would have
-       to read the whole port.
+m51    Waived. The port loads every copy of the port reset from the same
+       input in the same cycle, and the window asserts that the copies agree
+       (``a_reset_copies``), so no legal stimulus tells bit 0 from a lane's
+       own bit. m52 and m53, which drop the gates, are killed.
 =====  ==========================================================================
 
 Formal proofs
@@ -1701,7 +1680,8 @@ request names the slot, when the slot's generation steps at a refill and at a
 reset. Because the bid flags are the lane's own, a fault that keeps a packet
 from bidding at all is not found by this proof. The tasks ``lane.bound9`` and
 ``lane.urgent1`` tighten the bounds to 9 and 1 passes, and ``make formal``
-does not run them. Both fail, after 115 s and 35 s. Two faults planted in
+does not run them. Both fail, ``lane.bound9`` at step 63 after 35 s and
+``lane.urgent1`` at step 43 after 26 s. Two faults planted in
 copies of the lane outside the repository were also found. With urgent slots
 ordered by age, ``a_passed_bound`` and ``a_urgent_passed`` failed after 46 s,
 and with a slot flagged urgent after 7 passes, ``a_urgent_flag`` failed after
@@ -2269,6 +2249,15 @@ that hold no packet, and a final flush.
        credit on lane 7. The older packet's output opens in a cycle in which
        the younger packet's outcome is due.
      - The request of the next cycle names the younger packet.
+   * - Port resets
+     - 90 rounds, each filling two to four lanes with packets without credit
+       under sparse availability. The port is reset for one to three cycles
+       when a slot becomes urgent, a count is one short of ``PASS_LIMIT``,
+       an outcome is due, discards wait, or two slots are urgent, in turn,
+       and the lanes are refilled in the first cycle after the reset.
+     - Every request matches the reference, which starts each refilled
+       packet with no passes and not urgent, and no packet exceeds the
+       bound on passes. The run fails if a trigger was never met.
 
 The table of the sparse case is printed by ``sparse_pattern.py`` in the
 testbench folder, which searches every availability of the four outputs for
