@@ -547,7 +547,7 @@ One port
 
 One port is synthesized as port 0 with the defaults of ``iw_port``, which
 are those of the 32-port switch. On sources whose digest in ``summary.txt``
-is ``c8bd16aebacf``, and with the boundary figures above, ``make synth-unit
+is ``1866a3f9cf8b``, and with the boundary figures above, ``make synth-unit
 UNIT=iw_port`` misses the clock by 344.8 ps by the timing report and by 48 ps
 by the estimate, with 4,707 failing endpoints, 233,376 cells, 39,049
 registers and 188,391.2 µm² of cell area. The run took 42 s and 1,280 MB.
@@ -717,7 +717,7 @@ Sources (digest)          Port constraints             Worst       Estimated   F
 ``fe4c6c59e7da``          boundary figures above       -319.6      -117        2,755      230,704
 ``7484aab4f44f``          boundary figures above       -448.8      -41         1,769      230,526
 ``25677569f90f``          boundary figures above       -282.6      -48         1,261      232,937
-``c8bd16aebacf``          boundary figures above       -344.8      -48         4,707      233,376
+``1866a3f9cf8b``          boundary figures above       -344.8      -48         4,707      233,376
 ========================  ===========================  ==========  ==========  =========  ==========
 
 The rows ``46fa53672792`` and ``b6d21eb4ad8a`` are the sources with the
@@ -788,7 +788,7 @@ one change at a time, and the last two change the window:
   reserve's logic, which this change does not touch.
 - ``25677569f90f`` chooses each lane's packet by urgency, the due slot and
   age in place of the rank.
-- ``c8bd16aebacf`` gives each lane's requests and live flags, and the
+- ``1866a3f9cf8b`` gives each lane's requests and live flags, and the
   window's discard events and free, copies of the port reset register of
   their own, and clears the lane choice's state by the chip reset alone. The
   estimate's path from the copy to the live flags (-8.5 ps on
@@ -871,7 +871,7 @@ Ordering window
 The window is timed alone with ``make synth-unit UNIT=iw_order_window``, under
 ``syn/iw_order_window.sdc``, which gives its ports the figures of its
 neighbours (see the table of unit boundaries). On sources whose digest in
-``summary.txt`` is ``c8bd16aebacf``, it meets the clock with 15.0 ps to spare
+``summary.txt`` is ``1866a3f9cf8b``, it meets the clock with 15.0 ps to spare
 by the timing report and misses it by 12 ps by the estimate, with no failing
 endpoint, 39,231 cells and 6,505 registers. The worst path of the timing
 report runs from ``i_commit`` through the refill choice to ``o_q_pop_lane``,
@@ -931,7 +931,7 @@ Sources (digest)          Window constraints           Worst       Estimated   F
 ``c1faad932a5b``          ``iw_order_window.sdc``      -38.3       -71         49         37,798
 ``7484aab4f44f``          ``iw_order_window.sdc``      -1.2        -49         26         37,933
 ``25677569f90f``          ``iw_order_window.sdc``      -21.1       -61         40         39,172
-``c8bd16aebacf``          ``iw_order_window.sdc``      +15.0       -12         0          39,231
+``1866a3f9cf8b``          ``iw_order_window.sdc``      +15.0       -12         0          39,231
 ========================  ===========================  ==========  ==========  =========  ==========
 
 With the port budget at every input, the first run missed mostly from the
@@ -1024,11 +1024,11 @@ What was not run
   registers, the monitor, the crossbar, the port and both link layers were run
   one at a time, and the allocator has figures only from earlier sources (see
   the table). The port and the window were run on sources digest
-  ``c8bd16aebacf``, which differ from those of the other rows in the window,
+  ``1866a3f9cf8b``, which differ from those of the other rows in the window,
   the input buffer and the transmit link.
 - The transmit link layer with retry misses the clock on the three paths
   above. Inside the port it was timed on sources digest
-  ``c8bd16aebacf`` (see One port).
+  ``1866a3f9cf8b`` (see One port).
 - The window's discard events and free (``o_disc_evt``, ``o_free_valid``)
   still miss the clock by the estimate. In the port run the paths from
   ``i_commit`` through the window's pop into the lane queues and from

@@ -157,8 +157,8 @@ Figures from the team simulator unless the row says otherwise.
 | Line rate, 128-byte packets, 32 ports, a permutation on one VL | every output within 1% of the offered 400 Gb/s | not measured on this release; one flow of single-beat packets commits every cycle and one of 2-beat packets every other cycle in the allocator's unit test (`sw_alloc_flow`) | `make targets` (`line_rate.default`) |
 | Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed on the previous start path: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build; not measured on this release; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
 | Allocator at 450 MHz, slow corner, 32 ports | met | missed by 3,105.7 ps (-2,225 ps estimated, 2,854,475 cells) in the first cycle of the allocation loop, with every input at its driver's figure, on this release's sources; runs with the same loop gave -2,634.2 to -3,105.7 ps; the credit starvation guard's own paths fail by up to 400.5 ps | `make synth-unit UNIT=iw_sw_alloc` |
-| One port at 450 MHz, slow corner, 32 ports | met | missed by 448.8 ps (-41 ps estimated, 230,526 cells) with the allocator, monitor and register inputs at their neighbours' delays, worst from the read engine's cell register into the input buffer's verdict reserve, on sources digest 7484aab4f44f | `make synth-unit UNIT=iw_port` |
-| Ordering window at 450 MHz, slow corner, 32 ports | met | missed by 21.1 ps (-61 ps estimated, 39,172 cells) with its inputs at their neighbours' delays, on sources digest 25677569f90f, only on paths from the port reset and the window's own copy of it straight to its outputs; every path into and out of the lane choice's registers meets | `make synth-unit UNIT=iw_order_window` |
+| One port at 450 MHz, slow corner, 32 ports | met | missed by 344.8 ps (-48 ps estimated, 233,376 cells) with the allocator, monitor and register inputs at their neighbours' delays, worst from the receive link's data register into the input buffer's cell macros, on sources digest 1866a3f9cf8b | `make synth-unit UNIT=iw_port` |
+| Ordering window at 450 MHz, slow corner, 32 ports | met | met by the timing report, +15.0 ps, worst from the commit to the refilled lane's number (`o_q_pop_lane`); missed by 12 ps by the estimate (39,231 cells), from the discard outputs' copy of the port reset through one gate; with its inputs at their neighbours' delays, on sources digest 1866a3f9cf8b | `make synth-unit UNIT=iw_order_window` |
 | Transmit link layer with retry at 450 MHz, slow corner | met | missed by 116.4 ps (-42 ps estimated, 16 failing endpoints) with its inputs at their neighbours' delays; `i_link_up` to `o_tx_valid` cannot meet its budgets under the specification's cycle rules (Iwate-SW synthesis, "Transmit link layer") | `make synth-unit UNIT=iw_tx_link` |
 | Registers at 450 MHz, slow corner, 32 ports | met | +163.7 ps, +3 ps estimated, on the previous release's sources (the register map has since gained RD_UNDERRUN) | `make synth-unit UNIT=iw_regs` |
 | Crossbar with RAM staging FIFOs at 450 MHz, slow corner, 32 ports | met | +98.3 ps, +1 ps estimated, 1,652,801 cells with 627 register-file macros | `make synth-unit UNIT=iw_xbar` |
@@ -224,11 +224,13 @@ or a weakness found by reasoning or review. The tests named here are listed in
   the round's registers, fails by 149.9 ps. The loop
   was not lengthened, because the start path model gives 0.743 to 0.747 with
   a three-cycle loop, under the 0.78 required.
-- One port misses 450 MHz by 448.8 ps (-41 ps estimated, `make synth-unit
-  UNIT=iw_port`), worst from the read engine into the input buffer's verdict
-  reserve, whose counters also fail from the writer's verdict pipeline
-  (-253.6 ps). The lane queues fail behind the window's pop (-398.6 ps), and
-  the receive link's data into the cell macros (-245.6 ps). The global reset
+- One port misses 450 MHz by 344.8 ps (-48 ps estimated, `make synth-unit
+  UNIT=iw_port`), worst from the receive link's data into the input buffer's
+  cell macros. The lane queues fail behind the window's pop (-319.0 ps, 3,779
+  endpoints from the commit), and the verdict reserve's counters from its
+  pool and free counts (-315.3 ps). On the sources before the window's reset
+  copies the port gave -282.6 ps, with the paths behind the pop at -99.5 ps,
+  although the copies do not change the pop's logic. The global reset
   no longer reaches the credit counters, but its paths into registers that it
   clears beside an enable fail in some runs (up to 104.3 ps). A group of
   paths can move by about 300 ps between runs of nearly equal sources. The
@@ -236,12 +238,15 @@ or a weakness found by reasoning or review. The tests named here are listed in
   UNIT=iw_tx_link`): `i_link_up` to `o_tx_valid` and `o_link_active_nxt`
   cannot meet their budgets while the port must offer nothing and be DOWN in
   the cycle `i_link_up` is low, and the charge to the credit counters and the
-  replay room still fail. The ordering window misses by 21.1 ps only on paths
-  from the port reset and the window's own copy of it straight to its
-  outputs. The lane choice put about 290 more registers on the port reset,
-  and runs of nearly equal sources of the window gave -4.2 to -78.1 ps on
-  these paths. The port's six reset register copies are kept apart by the
-  attribute `keep`.
+  replay room still fail. The ordering window meets the clock by the timing
+  report and misses by 12 ps by the estimate, whose failing paths run from
+  the copy of the port reset that clears the discard outputs (`i_free_rst`)
+  through one gate to `o_free_valid` and `o_disc_evt`. The estimate gives
+  such a path about 105 ps after its buffer at the port. The window's worst
+  path by the timing report (+15.0 ps) runs from the commit through the
+  refill rotation, and such paths moved by tens of picoseconds between runs
+  of nearly equal sources. The port's 15 reset register copies are kept
+  apart by the attribute `keep`.
   The whole switch has not been synthesized, and nothing has been placed or
   routed.
 - An output reads as unavailable while its booking count is above 4 cycles,
