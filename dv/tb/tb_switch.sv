@@ -504,6 +504,10 @@ module tb_switch #(
         automatic tb_test_window_fourth t = new(name, env);
         test = t;
       end
+      "window_reset": begin
+        automatic tb_test_window_reset t = new(name, env);
+        test = t;
+      end
       "credit_starve": begin
         automatic tb_test_credit_starve t = new(name, env);
         test = t;

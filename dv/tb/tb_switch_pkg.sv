@@ -192,6 +192,7 @@ package tb_switch_pkg;
   `include "tb_test_flush_count.svh"
   `include "tb_test_credit_backed.svh"
   `include "tb_test_window_fourth.svh"
+  `include "tb_test_window_reset.svh"
   `include "tb_test_credit_starve.svh"
   `include "tb_test_rewind_storm.svh"
   `include "tb_rewind_test.svh"

@@ -70,6 +70,7 @@ TOP_TESTS := \
 	flush_count \
 	credit_backed \
 	window_fourth \
+	window_reset \
 	credit_starve \
 	rewind_storm \
 	rewind_pair \
