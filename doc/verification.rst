@@ -456,18 +456,19 @@ window_fourth        8     Output 7 gives no credit on VL 2. Input 1 sends back 
                            returns. The twelve pass the fourth window slot one at a
                            time, and each is then uncontended, so 480 cycles is 12
                            times the 40-cycle latency target.
-window_reset         8     As ``window_fourth``, and then 24 more packets for       Packets of the stream
-                           outputs 2 to 5 pass the same three. Input 1's PORT_RESET waiting at each reset,
-                           lands 0 to 400 cycles after that stream has come in, 18  departures of each batch
-                           times, each held for 64 cycles. Every packet that did
-                           not leave is counted once as DISC_RESET at the input and
-                           nothing else is counted, and no packet for output 7
-                           leaves without credit. After each reset the twelve of a
-                           new batch must again pass three new packets for output 7
-                           within 480 cycles. At least half of the resets must
-                           discard two or more packets of the stream. After the
-                           last reset the three leave in order once credit
-                           returns.
+window_reset         8     As ``window_fourth``, and then 24 more packets for       Packets of the stream lost
+                           outputs 2 to 5 pass the same three. Input 1's PORT_RESET at each reset, departures
+                           lands at 18 points spread over 400 cycles, from while    of each batch
+                           most of that stream still waits to after all of it has
+                           left, and is held for 64 cycles each time. Every packet
+                           that did not leave is counted once as DISC_RESET at the
+                           input and nothing else is counted, and no packet for
+                           output 7 leaves without credit. After each reset the
+                           twelve of a new batch must again pass three new packets
+                           for output 7 within 480 cycles. At least half of the
+                           resets must discard two or more packets of the stream.
+                           After the last reset the three leave in order once
+                           credit returns.
 credit_starve        8     Output 7's partner offers 80 blocks of credit on VL 0    Cycles the large packet
                            and frees 8 blocks every 16 cycles. Inputs 1 and 2 send  waited, small packets
                            64-byte packets to output 7 on VL 0 without pause, and   meanwhile
