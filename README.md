@@ -165,7 +165,7 @@ Figures from the team simulator unless the row says otherwise.
 | Error monitor at 450 MHz, slow corner, 32 ports | met | +234.8 ps, +10 ps estimated, with DISC_FLUSH taken as one count a cycle, on sources digest 42606ffe4b58 | `make synth-unit UNIT=iw_err_mon` |
 | Receive link layer at 450 MHz, slow corner | met | +124.1 ps, +22 ps estimated, on the previous release's sources, before its position became an input | `make synth-unit UNIT=iw_rx_link` |
 | Credit starvation, 8 ports: a 4,160-byte packet behind two flows of 64-byte packets at an output whose partner frees 8 blocks every 16 cycles | leaves within 1,000 cycles of its arrival while the small flows go on | the largest packet left 409 cycles after it came in on both builds, while 75 and 72 small packets of inputs 1 and 2 left meanwhile and 257 and 241 in the next 1,000 cycles | `make test` (`credit_starve.default`, `credit_starve.base`) |
-| Mutant table, 38 single-line faults | every row killed, proved equivalent or one of at most two waivers | 35 of 38 killed, m20 proved equivalent at 4 ports, m03 and m37 survive the allocator's unit test and are listed as known issues | `make mutants` |
+| Mutant table, 45 single-line faults | every row killed, proved equivalent or one of at most two waivers | 41 of 45 killed, m20 proved equivalent at 4 ports, m51 waived (it ties a lane's request to another copy of the port reset, and the copies are equal by construction), m03 and m37 survive the allocator's unit test and are listed as known issues | `make mutants` |
 | Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.841 to 0.847 beat a cycle over 50,000 cycles (seeds 1 to 3), mean 0.854 to 0.855, without the output VL arbiter's weights; missed with a weight of 4 on every VL, as the reset VL tables give: 0.656 to 0.662, mean 0.668 to 0.669; 0.735 to 0.739 with a three-cycle loop; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry all of the offered load; the 12 packets for idle outputs behind three 1-beat packets without credit in one lane commit within 146 cycles; the loop as first planned gives 0.778; with credit and the starvation guard the uniform case gives the same 0.841 to 0.847 and makes no reservation, and a 4,160-byte packet behind 64-byte flows at a congested output commits 373 cycles after its first credit refusal, where it starves without the guard | `make model-start` |
 | Link messages model | no error, no deadlock | 3,821,140 states, all properties hold | `make model` |
 | Link pipeline model | no error, no deadlock | 414,440 states, all properties hold | `make model` |
@@ -358,33 +358,50 @@ or a weakness found by reasoning or review. The tests named here are listed in
   testbenches, and no top-level test, because its builds of the 8-port
   `tb_switch` (about 700 CPU-s each) and the top-level tests on both builds
   (about 60 CPU-minutes) would take CI past its time on 2 cores. On this
-  release's sources seven 8-port tests (`window_fourth`, `dep_order`,
-  `dep_fail`, `single_beat`, `random_mixed`, `adaptive_pass`,
-  `credit_starve`) passed in Verilator at seed 1 on both builds (`make
-  top-<test>.<build> SIM=verilator TOP_IN_VERILATOR=1`). The other 8-port
-  tests last passed in Verilator on earlier sources, in the coverage run of
-  the previous release. The 32-port and two-switch tests and the allocator's
+  release's RTL, before its last changes to comments, seven 8-port tests
+  (`window_fourth`, `dep_order`, `dep_fail`, `single_beat`, `random_mixed`,
+  `adaptive_pass`, `credit_starve`) passed in Verilator at seed 1, and the
+  thirteen that apply a port reset or the global reset in traffic
+  (`window_reset`, `port_reset_input`, `port_reset_output`,
+  `port_reset_both`, `strand_port_reset`, `early_end_reset`,
+  `reset_committed`, `ecc_pointer`, `irq_causes`, `strand_four`,
+  `strand_masks`, `bank_pressure`, `reset_traffic`) at seeds 1 and 2, on both
+  builds (`make top-<test>.<build> SIM=verilator TOP_IN_VERILATOR=1`). The
+  other 8-port tests last passed in Verilator on earlier sources, in the
+  coverage run of the previous release. The 32-port and two-switch tests and the allocator's
   testbenches have not been run in Verilator (Iwate-SW verification,
   "Verilator builds").
 - CI on this release's sources: `.ci/run` on a fresh clone with an empty
-  HOME passed in 33 minutes 10 seconds on 8 cores and used 229.4
+  HOME passed in 25 minutes 22 seconds on 8 cores and used 149.7
   CPU-minutes by its time files, which leave out the formal proofs (the
-  lane's proof took 109 s of them): lint and elab clean on both builds, 7
-  proofs passed, team simulator 183 passed, 0 failed, 1 known; Verilator 21
-  passed, 0 failed; mutants 38 rows, 35 killed, 1 equivalent, 2 known. It was
-  not run on 2 cores on these sources. Confined to 2 cores with other jobs on
-  the machine, an earlier release's `.ci/run` (175.3 CPU-minutes) passed in
-  79 minutes 42 seconds, so by that ratio this one can be expected near 104
-  minutes there, past the aim of 100.
+  lane's proof took 61 s of them): lint clean and elab passing on both
+  builds, 7 proofs passed, team simulator 185 passed, 0 failed, 1 known;
+  Verilator 21 passed, 0 failed; mutants 45 rows, 41 killed, 1 equivalent,
+  1 waived, 2 known. The synthesis lint in elab warns six times on each
+  build that `readable` in `iw_ibuf_walk.sv` reads the open packet's inputs
+  and registers inside the function rather than through its arguments.
+  Three continuous assignments call it, so an event-driven simulator need
+  not re-evaluate them when only those signals change, while the netlist
+  follows them at once. This was found by reading the warning and has not
+  been traced in simulation. CI was run on 2 cores only on the sources before
+  this release: confined to 2 cores with other jobs on the machine, an
+  earlier release's `.ci/run` (175.3 CPU-minutes) passed in 79 minutes 42
+  seconds.
   Each Verilator lint of a 32-port build holds about 6.4 GB, and every step
   of CI that can hold 1 GB or more waits until its estimate fits in a memory
   budget (Iwate-SW verification, "CI cost"), 21.7 GB on the build machine,
   where 25 steps of that run waited. An estimate rests on the peak of a
   step's largest process, so a Verilator build's parallel compiles can hold
   more than it (found by reasoning).
-- Eight mutant kills (m09, m30, m34, m35, m39, m44, m45, m46) stop first at
-  an RTL assertion, not at a testbench check. Run past their first error,
-  m44, m45 and m46 also fail the window testbench's own checks.
+- Ten mutant kills (m09, m30, m34, m35, m39, m44, m45, m46, m47, m48) stop
+  first at an RTL assertion, not at a testbench check. Run past their first
+  error, m35 and m44 to m48 also fail the window testbench's own checks.
+- In a copy of the window's unit testbench with one-cycle port resets added,
+  whose extra processes changed the random streams, the held-verdicts case
+  left 1 of 12 packets judged bad on their lane after 400 cycles at seeds 5
+  and 18, alike on this release's RTL and the one before. No assertion of
+  the window fired. Whether the testbench's turns of verdict kinds or the
+  window hold the packet was not traced.
 - Coverage is not in CI: a run costs 196 CPU-minutes, at least 98 minutes on
   2 cores. It leaves out the allocator's three unit testbenches and the tests
   added in this release. `iw_ibuf_release.sv` is below 90%, because no test
