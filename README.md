@@ -342,8 +342,9 @@ or a weakness found by reasoning or review. The tests named here are listed in
   takes the NAK (found by reasoning). A NAK that arrives once the packet's
   first beat is on the wire must be followed by its replay (`nak_on_wire`).
 - On this release's sources the top-level tests ran at seed 1 only (`make
-  test`), and the window's unit test (`order_window`, both builds) at seeds 1
-  to 6 in both simulators. Seeds 2 and 3 of the 8-port tests were last run on
+  test`), the thirteen reset tests also at seed 2, and the window's unit test
+  (`order_window`, both builds) at seeds 1 to 12 in both simulators. Seeds 2
+  and 3 of the other 8-port tests were last run on
   earlier sources, where the 20 tests of the verdict reserve's changes and
   the three rewind and verdict tests passed on both builds.
 - `retry_link_drop` and `adaptive_no_credit` drop links with a direct call
@@ -383,10 +384,9 @@ or a weakness found by reasoning or review. The tests named here are listed in
   Three continuous assignments call it, so an event-driven simulator need
   not re-evaluate them when only those signals change, while the netlist
   follows them at once. This was found by reading the warning and has not
-  been traced in simulation. CI was run on 2 cores only on the sources before
-  this release: confined to 2 cores with other jobs on the machine, an
-  earlier release's `.ci/run` (175.3 CPU-minutes) passed in 79 minutes 42
-  seconds.
+  been traced in simulation. Confined to 2 cores (`taskset -c 0,1`) on a
+  fresh clone, the same `.ci/run` passed in 79 minutes 16 seconds with the
+  same results, 156.7 CPU-minutes by its time files.
   Each Verilator lint of a 32-port build holds about 6.4 GB, and every step
   of CI that can hold 1 GB or more waits until its estimate fits in a memory
   budget (Iwate-SW verification, "CI cost"), 21.7 GB on the build machine,
