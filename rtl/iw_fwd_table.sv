@@ -43,14 +43,16 @@ module iw_fwd_table
   // Write port
   fwd_entry_t                                                 enc_entry;
   logic       [FWD_CODE_W-1:0]                                wr_code;
-  logic       [ FWD_ROW_W-1:0]                                wr_row;
+  (* dont_touch *)
+  logic       [ FWD_BANKS-1:0][               FWD_ROW_W-1:0]  wr_row;
   logic       [ FWD_BANKS-1:0]                                wr_bank_en;
 
   // Read port
   logic                                                       cpu_issue;
   logic                                                       lkp_issue;
   logic       [ FWD_BANKS-1:0]                                rd_bank_en;
-  logic       [ FWD_ROW_W-1:0]                                rd_row;
+  (* dont_touch *)
+  logic       [ FWD_BANKS-1:0][               FWD_ROW_W-1:0]  rd_row;
   logic       [ FWD_BANKS-1:0][               FWD_CODE_W-1:0] rd_code;
   fwd_entry_t [ FWD_BANKS-1:0]                                dec_entry;
   logic       [ FWD_BANKS-1:0]                                dec_single;
@@ -110,10 +112,11 @@ module iw_fwd_table
   );
 
   // Steer the write to its bank, or to every bank during the sweep
-  assign wr_row = init_done_r ? i_wr_index[FWD_INDEX_W-1:TABLE_BANK_W] : sweep_row_r;
-
+  // Each bank takes its own copy of the row, because one driver of all 32
+  // address pins took over 1,100 ps before layout buffers it.
   always_comb begin
     for (int k = 0; k < FWD_BANKS; k++) begin
+      wr_row[k]     = init_done_r ? i_wr_index[FWD_INDEX_W-1:TABLE_BANK_W] : sweep_row_r;
       wr_bank_en[k] = !init_done_r || (i_wr_en && (i_wr_index[TABLE_BANK_W-1:0] == TABLE_BANK_W'(k)));
     end
   end
@@ -122,10 +125,11 @@ module iw_fwd_table
   assign lkp_issue = i_rd_en && init_done_r;
   assign cpu_issue = i_cpu_rd_req && !cpu_busy_r && !i_rd_en && init_done_r;
   assign cpu_bank  = i_cpu_rd_index[TABLE_BANK_W-1:0];
-  assign rd_row    = i_rd_en ? i_rd_row : i_cpu_rd_index[FWD_INDEX_W-1:TABLE_BANK_W];
 
+  // Copy the read row for each bank, as for the write
   always_comb begin
     for (int k = 0; k < FWD_BANKS; k++) begin
+      rd_row[k]     = i_rd_en ? i_rd_row : i_cpu_rd_index[FWD_INDEX_W-1:TABLE_BANK_W];
       rd_bank_en[k] = lkp_issue || (cpu_issue && (cpu_bank == TABLE_BANK_W'(k)));
     end
   end
@@ -141,10 +145,10 @@ module iw_fwd_table
     ) u_ram (
         .i_clk    (i_clk),
         .i_wr_en  (wr_bank_en[k]),
-        .i_wr_addr(wr_row),
+        .i_wr_addr(wr_row[k]),
         .i_wr_data(wr_code),
         .i_rd_en  (rd_bank_en[k]),
-        .i_rd_addr(rd_row),
+        .i_rd_addr(rd_row[k]),
         .o_rd_data(rd_code[k])
     );
 

@@ -82,11 +82,24 @@ module iw_tx_credit
   // Compute the credit from the registered charges in one sum
   // The partner's INIT that restarts the port zeroes the credit at once,
   // because the registered restart clears the old charges a cycle later.
-  always_comb begin
-    for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      limit_sel[v]   = i_limit_valid ? i_limit[v] : limit_r[v];
-      credit_calc[v] = limit_sel[v] - charged_r[v] - charge_in[v] + refund_in[v];
-    end
+  //
+  // The charge arrives late from the allocator, so only its own seven bits
+  // meet a subtraction. The upper bits are formed ahead, as they are and less
+  // one, and the borrow of the lower bits picks between them. The kept sums
+  // stop synthesis from folding this back into one carry chain from the charge.
+  for (genvar v = 0; v < NUM_DATA_VLS; v++) begin : g_calc
+    (* keep *) logic [CREDIT_W-1:0] ahead;
+    (* keep *) logic [CREDIT_W-1:0] ahead_less;
+    logic [PKT_CREDITS_W:0] low;
+
+    assign limit_sel[v] = i_limit_valid ? i_limit[v] : limit_r[v];
+    assign ahead        = limit_sel[v] - charged_r[v] + refund_in[v];
+    assign ahead_less   = limit_sel[v] - charged_r[v] + refund_in[v] - CREDIT_W'(2 ** PKT_CREDITS_W);
+    assign low          = {1'b0, ahead[PKT_CREDITS_W-1:0]} - {1'b0, charge_in[v][PKT_CREDITS_W-1:0]};
+    assign credit_calc[v] = {
+      low[PKT_CREDITS_W] ? ahead_less[CREDIT_W-1:PKT_CREDITS_W] : ahead[CREDIT_W-1:PKT_CREDITS_W],
+      low[PKT_CREDITS_W-1:0]
+    };
   end
 
   always_ff @(posedge i_clk) begin

@@ -207,8 +207,8 @@ module iw_tx_replay
   logic             wrapped;
   logic             in_window;
   logic             seq_ok;
-  logic [LSN_W-1:0] ack_count;
-  logic [LSN_W-1:0] keep_count;
+  (* keep *) logic [LSN_W-1:0] ack_count;
+  (* keep *) logic [LSN_W-1:0] keep_count_2;
   logic [LSN_W-1:0] win_count_nxt;
   logic             ctl_bad_r;
 
@@ -237,8 +237,8 @@ module iw_tx_replay
   // only picks between registers or between sums of different registers.
   logic [LSN_W-1:0] end_next_r;
   logic [LSN_W-1:0] end_next_2_r;
-  logic [LSN_W-1:0] ack_count_next;
-  logic [LSN_W-1:0] ack_count_next_2;
+  (* keep *) logic [LSN_W-1:0] ack_count_next;
+  (* keep *) logic [LSN_W-1:0] ack_count_next_2;
   logic [LSN_W-1:0] win_inc_r;
   logic [LSN_W-1:0] win_inc_nxt;
   logic [LSN_W-1:0] out_inc_r;
@@ -249,11 +249,16 @@ module iw_tx_replay
   logic [LSN_W-1:0] out_count_nxt;
   logic [LSN_W-1:0] out_inc_nxt;
 
+  // Keep the four sums apart
+  // Without the keep, synthesis shares one subtractor among the ACK's sums
+  // behind a choice of its operand, which puts the issue back at the head of
+  // its carry chain.
+  assign ack_count        = end_lsn_r - i_seq_lsn;
+  assign ack_count_next   = end_next_r - i_seq_lsn;
+  assign ack_count_next_2 = end_next_2_r - i_seq_lsn;
+  assign keep_count_2     = win_count_r + LSN_W'(2);
+
   always_comb begin
-    ack_count        = end_lsn_r - i_seq_lsn;
-    ack_count_next   = end_next_r - i_seq_lsn;
-    ack_count_next_2 = end_next_2_r - i_seq_lsn;
-    keep_count       = win_count_r;
     case ({
       seq_ok, issue_new
     })
@@ -267,10 +272,10 @@ module iw_tx_replay
       end
       2'b01: begin
         win_count_nxt = win_inc_r;
-        win_inc_nxt   = keep_count + LSN_W'(2);
+        win_inc_nxt   = keep_count_2;
       end
       default: begin
-        win_count_nxt = keep_count;
+        win_count_nxt = win_count_r;
         win_inc_nxt   = win_inc_r;
       end
     endcase
@@ -564,60 +569,121 @@ module iw_tx_replay
 
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  logic [CUM_W-1:0]                  held_now;
-  logic [      1:0][1:0][ROOM_W-1:0] room_opt;
-  logic [      1:0][1:0][ROOM_W-1:0] beats_opt;
-  sum_t                              mgmt_part;
-  sum_t                              hide_in;
-  sum_t                              shown;
+  logic [      2:0][1:0][ROOM_W-1:0] room_opt;
+  logic [      2:0][1:0][ROOM_W-1:0] beats_opt;
+
+  // Take the held charge as its two ends
+  // The held count is the cumulative charge less the tail's, modulo the
+  // counters' wrap. Each sum takes both ends as terms, once as they are and
+  // once for a wrapped tail, and the compare of the ends picks one at the
+  // end, so the ACK's tail and the start table's entry meet one carry chain.
+  logic [CUM_W-1:0] tail_now;
+  logic             held_wrap;
+
+  assign tail_now  = ack_b_r ? (ack_all_r ? all_cum_r : slot_rd_data.cum) : cum_tail_r;
+  assign held_wrap = cum_r < tail_now;
 
   // Keep the pending add and the return as separate terms of the room's sum
   // A flush releases everything, and it picks a sum without the held charge
   // at the end, because a port reset arrives late.
-  logic [CUM_W-1:0]                  cum_tail_ack;
   logic [CUM_W-1:0]                  add_term;
   logic [CUM_W-1:0]                  ret_term;
 
-  assign cum_tail_ack = ack_b_r ? (ack_all_r ? all_cum_r : slot_rd_data.cum) : cum_tail_r;
-  assign held_now     = cum_r - cum_tail_ack;
-  assign add_term     = cum_add_r;
-  assign ret_term     = CUM_W'(i_ret_beats);
+  assign add_term = cum_add_r;
+  assign ret_term = CUM_W'(i_ret_beats);
 
   // Form the room and the free entries without the charge, then take the
   // charge off both beside the compare that picks the smaller. The charge
-  // arrives late from the allocator, so it meets one subtraction, a compare
-  // of a difference formed ahead, and the multiplexers.
-  sum_t room_base;
-  sum_t entries_base;
-  sum_t base_diff;
-  sum_t charge_less_one;
-  sum_t room_cand;
-  sum_t entries_cand;
+  // arrives late from the allocator, so it meets a subtraction and a compare
+  // of its own six bits, and the multiplexers.
+  //
+  // The sums and compares with the charge are split at its width. The upper
+  // part of each is formed ahead, once as it is and once less one, and the
+  // borrow of the lower part picks between them. Both are whole sums of the
+  // same terms, so neither waits for the other. The kept nets stop synthesis
+  // from folding this back into one carry chain from the charge.
+  localparam int HELD_PLAIN = 0;
+  localparam int HELD_WRAPPED = 1;
+  localparam int FLUSHED = 2;
 
-  assign charge_less_one = sum_t'(charge_in) - sum_t'(i_charge.valid);
+  logic [BEATS_W-1:0] charge_low;
+  logic [        1:0] room_case;
 
-  always_comb begin
-    for (int f = 0; f < 2; f++) begin
-      for (int g = 0; g < 2; g++) begin
-        mgmt_part = (mgmt_pend_r || (g == 1)) ? sum_t'(mgmt_in) : '0;
-        hide_in   = (g == 0 && i_mgmt_wait) ? sum_t'(MGMT_MAX_BEATS) : '0;
+  assign charge_low = i_charge.valid ? i_charge.beats : '0;
+  assign room_case  = flush ? 2'(FLUSHED) : (held_wrap ? 2'(HELD_WRAPPED) : 2'(HELD_PLAIN));
 
-        // Take the held and pending charges off the full buffer
-        room_base = sum_t'(FULL_ROOM) - sum_t'(pend_r) + sum_t'(refund_in) - mgmt_part;
-        if (f == 0) begin
-          room_base = room_base - sum_t'(held_now) - sum_t'(add_term) + sum_t'(ret_term);
-        end
-        entries_base = sum_t'(MAX_PKTS) - sum_t'(out_count_r) - sum_t'(pend_pkts_r) +
-            sum_t'(i_refund.valid) - sum_t'(mgmt_pend_r || (g == 1));
-        base_diff = room_base - entries_base;
+  for (genvar c = 0; c < 3; c++) begin : g_case
+    for (genvar g = 0; g < 2; g++) begin : g_grant
+      sum_t                          mgmt_part;
+      sum_t                          hide_in;
+      sum_t                          room_base;
+      sum_t                          entries_base;
+      sum_t                          base_diff;
+      (* keep *) sum_t               room_ahead;
+      (* keep *) sum_t               room_ahead_less;
+      (* keep *) sum_t               entries_ahead;
+      (* keep *) sum_t               entries_less;
+      (* keep *) logic [BEATS_W:0]   diff_low_inc;
+      (* keep *) logic [ ROOM_W-1:0] room_left;
+      logic                          diff_small;
+      logic                          diff_minus_one;
+      logic          [BEATS_W:0]     room_low;
+      sum_t                          room_cand;
+      sum_t                          entries_cand;
+      logic                          room_smaller;
+      sum_t                          shown;
 
-        // Take the smaller, less a waiting management packet, clamped at zero
-        room_cand = room_base - hide_in - sum_t'(charge_in);
-        entries_cand = entries_base - hide_in - sum_t'(i_charge.valid);
-        shown = (base_diff < charge_less_one) ? room_cand : entries_cand;
-        beats_opt[f][g] = (shown < 0) ? '0 : ROOM_W'(shown);
-        room_opt[f][g] = ROOM_W'(room_base - sum_t'(charge_in));
+      assign mgmt_part = (mgmt_pend_r || (g == 1)) ? sum_t'(mgmt_in) : '0;
+      assign hide_in   = (g == 0 && i_mgmt_wait) ? sum_t'(MGMT_MAX_BEATS) : '0;
+
+      // Take the held and pending charges off the full buffer
+      if (c == FLUSHED) begin : g_flushed
+        assign room_base = sum_t'(FULL_ROOM) - sum_t'(pend_r) + sum_t'(refund_in) - mgmt_part;
+      end else begin : g_held
+        assign room_base = sum_t'(FULL_ROOM) - sum_t'(pend_r) + sum_t'(refund_in) - mgmt_part -
+            sum_t'(cum_r) + sum_t'(tail_now) - sum_t'((c == HELD_WRAPPED) ? 2 ** CUM_W : 0) -
+            sum_t'(add_term) + sum_t'(ret_term);
       end
+      assign entries_base = sum_t'(MAX_PKTS) - sum_t'(out_count_r) - sum_t'(pend_pkts_r) +
+          sum_t'(i_refund.valid) - sum_t'(mgmt_pend_r || (g == 1));
+      assign base_diff = room_base - entries_base;
+
+      // Form the parts that do not wait for the charge
+      assign room_ahead      = room_base - hide_in;
+      assign room_ahead_less = room_base - hide_in - sum_t'(2 ** BEATS_W);
+      assign entries_ahead   = entries_base - hide_in;
+      assign entries_less    = entries_base - hide_in - sum_t'(1);
+      assign diff_low_inc    = {1'b0, base_diff[BEATS_W-1:0]} + (BEATS_W + 1)'(1);
+      assign diff_small      = base_diff[SUM_W-1:BEATS_W] == '0;
+      assign diff_minus_one  = base_diff == -sum_t'(1);
+
+      // Take the charge off both
+      assign room_low = {1'b0, room_ahead[BEATS_W-1:0]} - {1'b0, charge_low};
+      assign room_cand = {
+        room_low[BEATS_W] ? room_ahead_less[SUM_W-1:BEATS_W] : room_ahead[SUM_W-1:BEATS_W],
+        room_low[BEATS_W-1:0]
+      };
+      assign entries_cand = i_charge.valid ? entries_less : entries_ahead;
+
+      // Test base_diff < charge - 1 without the charge's decrement
+      // A base_diff in 0 to 63 is below it when one more is below the charge.
+      always_comb begin
+        if (!i_charge.valid) begin
+          room_smaller = base_diff[SUM_W-1];
+        end else if (base_diff[SUM_W-1]) begin
+          room_smaller = !(diff_minus_one && (i_charge.beats == '0));
+        end else begin
+          room_smaller = diff_small && (diff_low_inc < {1'b0, i_charge.beats});
+        end
+      end
+
+      // Take the smaller, less a waiting management packet, clamped at zero
+      assign shown = room_smaller ? room_cand : entries_cand;
+      assign beats_opt[c][g] = shown[SUM_W-1] ? '0 : ROOM_W'(shown);
+
+      // Keep each room for the grant apart, so the grant only picks one
+      assign room_left      = ROOM_W'(room_base - sum_t'(charge_in));
+      assign room_opt[c][g] = room_left;
     end
   end
 
@@ -630,9 +696,9 @@ module iw_tx_replay
       hide_r     <= 1'b0;
       room_r     <= '0;
     end else begin
-      room_now_r <= room_opt[flush][o_mgmt_grant];
+      room_now_r <= room_opt[room_case][o_mgmt_grant];
       hide_r     <= hide_nxt;
-      room_r     <= beats_opt[flush][o_mgmt_grant];
+      room_r     <= beats_opt[room_case][o_mgmt_grant];
     end
   end
 
