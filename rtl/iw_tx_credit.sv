@@ -100,6 +100,10 @@ module iw_tx_credit
       low[PKT_CREDITS_W] ? ahead_less[CREDIT_W-1:PKT_CREDITS_W] : ahead[CREDIT_W-1:PKT_CREDITS_W],
       low[PKT_CREDITS_W-1:0]
     };
+
+    // The lower bits of the credit less one step are those of the credit
+    logic unused_low;
+    assign unused_low = ^ahead_less[PKT_CREDITS_W-1:0];
   end
 
   always_ff @(posedge i_clk) begin

@@ -624,7 +624,7 @@ module iw_tx_replay
       (* keep *) sum_t               entries_ahead;
       (* keep *) sum_t               entries_less;
       (* keep *) logic [BEATS_W:0]   diff_low_inc;
-      (* keep *) logic [ ROOM_W-1:0] room_left;
+      (* keep *) logic [ ROOM_W-1:0] room_after;
       logic                          diff_small;
       logic                          diff_minus_one;
       logic          [BEATS_W:0]     room_low;
@@ -682,8 +682,12 @@ module iw_tx_replay
       assign beats_opt[c][g] = shown[SUM_W-1] ? '0 : ROOM_W'(shown);
 
       // Keep each room for the grant apart, so the grant only picks one
-      assign room_left      = ROOM_W'(room_base - sum_t'(charge_in));
-      assign room_opt[c][g] = room_left;
+      assign room_after     = ROOM_W'(room_base - sum_t'(charge_in));
+      assign room_opt[c][g] = room_after;
+
+      // The lower bits of the room less one step are those of the room
+      logic unused_low;
+      assign unused_low = ^room_ahead_less[BEATS_W-1:0];
     end
   end
 
