@@ -124,7 +124,6 @@ module iw_tx_out
 
   logic               crc_q_empty;
   logic               crc_q_full;
-  logic [COUNT_W-1:0] crc_q_count;
   logic [  CRC_W-1:0] crc_q_head;
   logic               crc_avail;
   logic               crc_use;
@@ -135,20 +134,57 @@ module iw_tx_out
   assign crc_word  = crc_q_empty ? crc_value : crc_q_head;
   assign crc_use   = out_load && head.last;
 
-  iw_fifo #(
-      .DEPTH(DEPTH),
-      .WIDTH(CRC_W)
-  ) u_crcs (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (crc_valid && !(crc_use && crc_q_empty)),
-      .i_wdata(crc_value),
-      .i_pop  (crc_use && !crc_q_empty),
-      .o_rdata(crc_q_head),
-      .o_empty(crc_q_empty),
-      .o_full (crc_q_full),
-      .o_count(crc_q_count)
-  );
+  // Queue the CRCs of last beats still waiting
+  // An arriving CRC is written at the write pointer whether it is kept or
+  // bypasses the queue, so the PCS's ready reaches only the pointers and the
+  // count and not the enables of the 6 x 32 flops. That entry is free, or it
+  // leaves in the same cycle, because the queue never overflows (a_crc_room).
+  localparam int CRC_PTR_W = $clog2(DEPTH);
+  localparam logic [CRC_PTR_W-1:0] CRC_LAST = CRC_PTR_W'(DEPTH - 1);
+
+  logic [    CRC_W-1:0] crc_mem_r   [DEPTH];
+  logic [CRC_PTR_W-1:0] crc_wr_r;
+  logic [CRC_PTR_W-1:0] crc_rd_r;
+  logic [  COUNT_W-1:0] crc_count_r;
+  logic                 crc_push;
+  logic                 crc_pop;
+
+  assign crc_pop  = crc_use && !crc_q_empty;
+  assign crc_push = crc_valid && !(crc_use && crc_q_empty) && (!crc_q_full || crc_pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      crc_wr_r    <= '0;
+      crc_rd_r    <= '0;
+      crc_count_r <= '0;
+    end else begin
+      if (crc_push) begin
+        crc_wr_r <= (crc_wr_r == CRC_LAST) ? '0 : crc_wr_r + CRC_PTR_W'(1);
+      end
+      if (crc_pop) begin
+        crc_rd_r <= (crc_rd_r == CRC_LAST) ? '0 : crc_rd_r + CRC_PTR_W'(1);
+      end
+      crc_count_r <= crc_count_r + COUNT_W'(crc_push) - COUNT_W'(crc_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (crc_valid) begin
+      crc_mem_r[crc_wr_r] <= crc_value;
+    end
+  end
+
+  always_comb begin
+    crc_q_head = crc_mem_r[0];
+    for (int e = 1; e < DEPTH; e++) begin
+      if (crc_rd_r == CRC_PTR_W'(e)) begin
+        crc_q_head = crc_mem_r[e];
+      end
+    end
+  end
+
+  assign crc_q_empty = crc_count_r == '0;
+  assign crc_q_full  = crc_count_r == COUNT_W'(DEPTH);
 
   // Place the CRC, stomped if the packet is bad
   tx_beat_t out_nxt;
@@ -314,7 +350,7 @@ module iw_tx_out
 
   // Fields not read here
   logic unused_fields;
-  assign unused_fields = ^{out_r.stomp, out_r.stored, fifo_full, crc_q_full, crc_q_count};
+  assign unused_fields = ^{out_r.stomp, out_r.stored, fifo_full};
 
   // Assertions
 `ifndef SYNTHESIS
