@@ -353,8 +353,11 @@ with ``SYN_THREADS=2``, on sources whose digest in ``summary.txt`` is
 of the constraints above. The rows of the port and the window were run the
 same way on the sources that remove dropped packets from their lanes and
 give the freer two queues (digest ``c1faad932a5b``), with the boundary
-figures of the table above. The other rows were timed under the port budget
-at every port.
+figures of the table above. The rows of the two link layers were run the
+same way on sources digest ``df8f6b13c37e``, which add the transmit link's
+and the forwarding table's changes to ``1866a3f9cf8b``. The receive link's
+logic is the same in both, and ``1866a3f9cf8b`` gives it the same figures.
+The other rows were timed under the port budget at every port.
 
 ==================================================================  ==========  ==========  ============  ===========
 Make target                                                         Worst       Estimated   Cells         Sources
@@ -362,14 +365,14 @@ Make target                                                         Worst       
 ==================================================================  ==========  ==========  ============  ===========
 ``make synth-unit UNIT=iw_regs``                                    +163.7      +3          185,985       this release
 ``make synth-unit UNIT=iw_err_mon``                                 +234.8      +10         142,582       digest 42606ffe4b58
-``make synth-unit UNIT=iw_rx_link``                                 +124.1      +22         21,887        this release
+``make synth-unit UNIT=iw_rx_link``                                 +12.8       +2          22,003        digest df8f6b13c37e
 ``make synth-unit UNIT=iw_xbar``                                    +98.3       +1          1,652,801     this release
-``make synth-unit UNIT=iw_tx_link``                                 -116.4      -42         64,295        digest 42606ffe4b58
+``make synth-unit UNIT=iw_tx_link``                                 -110.6      -37         65,503        digest df8f6b13c37e
 ``make synth-unit UNIT=iw_port``                                    -477.6      -154        228,209       digest c1faad932a5b
 ``make synth-unit UNIT=iw_order_window``                            -38.3       -71         37,798        digest c1faad932a5b
 ``make synth-unit UNIT=iw_ibuf``                                    -2,244.9    -402        79,391        before the last lane queue and credit changes
 ``make synth-unit UNIT=iw_sw_alloc``                                -3,105.7    -2,225      2,854,475     digest 36b038602d72
-``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``          -108.5      -48         41,588        see below
+``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``          -108.5      -37         41,627        digest df8f6b13c37e
 ==================================================================  ==========  ==========  ============  ===========
 
 The worst paths of the runs of this release are these. Each run's
@@ -381,11 +384,12 @@ Unit            Start                                    End                    
 ``iw_regs``     ``i_mtx_done[4]``                        ``u_mtx.valid_r[15]``, 12 cells                ``u_global.ctl_interval_r`` to
                                                                                                         ``o_cfg``
 ``iw_err_mon``  ``i_rst_n``                              ``g_port[25].u_port.rdata_r[31]``, 11 cells    not read
-``iw_rx_link``  ``u_verdict.pipe_r``                     ``u_verdict.blocks_r[95]``, 27 cells           not read
+``iw_rx_link``  ``i_link_up``                            ``u_frame.s_r[1]``, 11 cells                   ``u_verdict.u_crc.s1_partial_r[66]``
+                                                                                                        to ``s2_state_r[25]``, +2 ps
 ``iw_xbar``     ``g_col[0].u_stage.ram_count_r[4]``      ``g_col[0].u_stage.ram_count_r[6]``, 14 cells  ``g_col[18].u_stage.head_rd_r[1]``
                                                                                                         to ``o_col_sb[384]``, +1 ps
-``iw_tx_link``  ``i_charge[17]``                         ``g_replay.u_replay.room_r[0]``, 24 cells      ``i_link_up`` to ``o_tx_valid``,
-                                                                                                        -42 ps
+``iw_tx_link``  ``i_link_up``                            ``o_tx_valid``, 1 cell                         ``i_link_up`` to ``o_link_active_nxt``,
+                                                                                                        -37 ps
 ==============  =======================================  =============================================  =====================================
 
 The runs were made on a shared machine with a load of about 40 on 8 cores.
@@ -403,103 +407,116 @@ Transmit link layer
 ~~~~~~~~~~~~~~~~~~~
 
 With its inputs at their neighbours' delays, the transmit link layer with
-retry misses the clock by 116.4 ps by the timing report and by 42 ps by the
-estimate, with 16 failing endpoints and 64,295 cells. The run was made with
-``SYN_THREADS=2`` on sources whose digest in ``summary.txt`` is
-``42606ffe4b58``, which drop the transmit pipeline's beats at a restart and
-hand DISC_FLUSH to the error monitor as one count. The failing groups are
-these:
+retry misses the clock by 110.6 ps by the timing report and by 37 ps by the
+estimate, with 65,503 cells (``make synth-unit UNIT=iw_tx_link``,
+``SYN_THREADS=2``, sources digest ``df8f6b13c37e``). Its two failing endpoints
+are ``o_tx_valid`` and ``o_link_active_nxt``, both from ``i_link_up`` at
+-110.6 ps, and the estimate's latest paths are the same two (-37 ps). Without
+retry (``UNIT_PARAMS=RETRY_EN=0``, 41,627 cells) the same two paths are the
+only ones that fail, at -108.5 ps, -37 ps by the estimate. Neither can meet
+the clock under the port budget (see below).
 
-===============================  ==============================================  =========  ==========
-Start                            End                                             Endpoints  Slack (ps)
-===============================  ==============================================  =========  ==========
-``i_charge``                     ``g_replay.u_replay.room_r``                    9          -116.4
-``i_link_up``                    ``o_tx_valid``                                  1          -109.9
-``i_link_up``                    ``o_link_active_nxt``                           1          -109.9
-``i_st_sb``                      ``g_replay.u_replay.win_inc_r``                 2          -53.7
-``i_st_sb``                      ``g_replay.u_replay.win_count_r``               2          -53.7
-``i_charge``                     ``u_credit.credit_r``                           1          -5.7
-===============================  ==============================================  =========  ==========
-
-The same run on the sources before these changes (digest ``a6f69275e1d8``)
-gave -132.1 ps with 25 failing endpoints, -130.7 ps on the charge to the room
-register, -118.7 ps from ``i_link_up`` to ``o_tx_valid``, -106.4 ps to
-``o_link_active_nxt`` and -55.9 ps on the charge to the credit counters. The
-PCS register's drop at a restart enters ``o_tx_valid`` from registers, so
-``i_link_up`` still meets a single AND gate before the output. The logic of
-``o_link_active_nxt`` did not change, and a run with the answer to a late
-CONFIRM copy alone already gave it -109.9 ps, which shows how far these paths
-move between runs of nearly equal sources.
-
-Inside the port (``make synth-unit UNIT=iw_port``, sources digest
-``c1faad932a5b``) the transmit link keeps 28 failing endpoints. Its worst
-paths run from ``g_replay.u_replay.cum_add_r`` to the replay buffer's
-cumulative counts (``cum_tail_r`` -382.9 ps, ``all_cum_r`` -340.0 ps,
-``cum_r`` -327.6 ps) and to the write data of the start table (-228.0 ps),
-and from ``i_st_valid`` to the window count (-171.4 ps). ``i_link_up`` to ``o_tx_valid`` misses by 104.2 ps. These paths
-do not pass through the input buffer's changes, and the run on sources
-digest ``175a28e5292a``, before those changes, gave -384.0 ps on the same
-path. On sources digest ``b6d21eb4ad8a`` the port run kept 6 failing
-endpoints in the transmit link, ``i_link_up`` to ``o_tx_valid`` (-106.1 ps),
-the start table's read row to ``g_replay.u_replay.room_r`` (-24.1 ps, 3
-endpoints), ``i_charge`` to ``u_credit.credit_r`` (-4.1 ps) and ``i_st_sb`` to
-``g_replay.u_replay.head_r`` (-3.7 ps). On the sources before the two
-changes below, the same run gave -320.0 ps from ``i_mtx_bytes`` to the room
-register (10 endpoints), -215.5 ps from ``i_st_valid`` to the window count
-and -149.0 ps to the outstanding count. The unit run and the port run place
-the same logic differently, so their worst paths differ.
+The allocator's charge (``i_charge``) arrives after ``register_delay`` and
+``crossing_delay``, 700 ps into the cycle, and meets only short logic. The
+room register and the credit counters take the charge off its own low bits
+(6 bits of beats, 7 of credits). The upper bits are formed ahead from the
+other terms, as they are and less one, and the borrow of the low bits picks
+one of them. The room's compare of the room with the free entries is done the
+same way. The held charge enters the room's sums as its two ends, the
+cumulative count and the tail that the ACK picks, once as they are and once
+with the tail wrapped, and the compare of the two ends picks one after the
+sums. The management grant, the flush and that compare pick the room at the
+end. The window count's sums with the ACK's LSN are formed apart, so the
+staging sideband's issue only picks one of them. These sums are held as kept
+nets (``keep``), because synthesis otherwise folds a choice between sums into
+one adder whose carry chain starts at the late choice, or shares one
+subtractor behind a choice of its operand.
 
 The management packet's length reaches the room's sums from a register,
 because the byte count comes late from the register block. The length holds
 while a request waits, and the grant and the pending charge come at least a
 cycle after the request rises, so they see the copy. The hide in the
 request's cycles takes the largest management packet (2 beats). The window
-count and the outstanding count each keep a copy of themselves plus one.
-Synthesis folds a choice between a sum and the sum's own operand into one
-adder whose carry is the choice, which put the sender's issue at the head of
-a carry chain. With the copies, the issue picks between registers or between
-differences of different registers.
+count and the outstanding count each keep a copy of themselves plus one, so
+the sender's issue picks between registers or between differences of
+different registers.
 
-A variant that took the window count from the window's ends, since only a
-flush reads it, was synthesized and not kept (sources digest
-``adb48c35c230``). The unit run gave -126.1 ps with 32 failing endpoints,
-worst from ``i_link_up`` to ``u_out.flush_r``, and the port run gave 769
-failing endpoints in the transmit link, worst from ``g_replay.u_replay.ack_b_r``
-to the room register (-198.2 ps). Most of these paths do not pass through the
-changed logic, so a transmit link group can move by about 200 ps between
-port runs of nearly equal sources.
+The transmit CRC queue writes an arriving CRC at its write pointer whether
+the CRC is kept or bypasses the queue, so the PCS's ready (``i_tx_ready``),
+which keeps the budget, reaches only the queue's pointers and count and not
+the enables of its 6 x 32 flops. The entry written is free or leaves in the
+same cycle, because the queue never overflows.
 
-The replay room no longer depends on the staging head. The room register
-leaves out the packet that starts in its cycle, whose start does not change
-the room, and the charge that a start moves from pending to held reaches the
-cumulative count a cycle later. The return of a short packet's unsent beats
-also comes a cycle after its last beat. Both enter the room's sum as separate
-registered terms. A flush, which a port reset can start late in the cycle,
-chooses between two sums at the end. The allocator's charge meets one
-subtraction and a compare against a difference formed ahead, and the
-management grant compares the charge with the room less the management
-packet. The management charge is held in a flag of its own, so the charge no
-longer reaches the pending packet count through the grant. The window count
-is built four ways, with the ACK's LSN subtracted from the window end and
-from a copy of the window end plus one, and the ACK check and the issue pick
-the result. Refunds are taken a cycle late.
+Link up to the transmit valid
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The restart pulse that clears the credit counters and flushes the replay
-buffer is now registered, and a packet dropped at the sender joins the flush
-count a cycle late, so ``i_link_up`` no longer reaches the counters or the
-flush count. The PCS register takes a beat whenever the PCS is ready, also in
-the cycle the link falls, which keeps ``i_link_up`` off the beat and CRC
-queues. The path from ``i_link_up`` to ``o_tx_valid`` cannot meet its budgets
-without a register, because the input arrives after 1,111 ps plus
-``gating_delay`` and the output must leave 1,111 ps before the edge, and the
-specification requires that a port offers nothing while ``i_link_up`` is low.
-``o_link_active_nxt`` follows the same rule for the receive link. Meeting
-these two paths needs the specification to allow one more cycle after the
-fall. Without retry (``UNIT_PARAMS=RETRY_EN=0``, sources digest
-``42606ffe4b58``) these two paths are the only ones that fail, at -108.5 ps.
-The synthesis results vary by up to about 100 ps on the charge paths between
-runs of sources that differ only in unrelated logic, so the charge paths were
-not tuned further.
+The path from ``i_link_up`` to ``o_tx_valid`` cannot meet the clock. While
+``i_link_up`` is low the transmit side must offer nothing (see Link up in the
+interface specification), and a beat is offered in every cycle in which
+``o_tx_valid`` is high, so ``o_tx_valid`` must fall in the cycle in which
+``i_link_up`` falls. The path therefore holds no register, and it runs from
+a chip input to a chip output of ``iw_switch``. Under the port budget the
+input arrives 1,111 ps after the edge and the output must leave 1,111 ps
+before the next edge:
+
+=========================================  ============  =============  ==========  ===================
+Where the path is timed                    Input         Output         Time left   Slack by the timing
+                                           arrives (ps)  needed (ps)    (ps)        report (ps)
+=========================================  ============  =============  ==========  ===================
+Switch pins, ``iw_switch``                 1,111         1,111          0           not synthesized
+``make synth-unit UNIT=iw_port``           1,171         1,111          -60         -106.2
+``make synth-unit UNIT=iw_tx_link``        1,171         1,111          -60         -110.6
+=========================================  ============  =============  ==========  ===================
+
+At the switch's pins the whole cycle of 2,222 ps is spent by the two halves of
+the budget, so the path has 0 ps for its logic. That logic holds at least
+the top level's gating of ``i_link_up`` with the port's init flag and the
+fatal flag (``gating_delay``, 60 ps) and the port's AND gate with the PCS
+register's valid flag, which took 37.6 ps to 39.1 ps in these runs. The path
+thus misses by at least 100 ps, whatever the logic. Inside a unit the input
+delay already includes the gating (1,111 ps plus 60 ps), so the path starts
+60 ps late, and the one AND gate and the port's wire make up the rest. The
+estimate gives -46 ps in the port run and -37 ps in the unit run. The miss
+follows from the specification's rule that nothing is offered in a cycle in
+which ``i_link_up`` is low, together with the port budget. It can only be met
+if the specification lets the transmit side stop one cycle after the fall,
+so that the fall can be registered, or if the PCS gives ``i_link_up`` earlier
+than the budget allows a chip input. Neither has been changed.
+
+``o_link_active_nxt`` goes to the receive link inside the port, and it fails
+in the unit run only because a path from an input to an output without a
+register has no time left under the budget. In the port run that logic ends
+at the receive link's registers, and every path from ``i_link_up`` other than
+the one to ``o_tx_valid`` meets the clock, the closest with 223.6 ps to
+spare.
+
+Inside the port
+^^^^^^^^^^^^^^^
+
+In ``make synth-unit UNIT=iw_port`` on the same sources, two groups of the
+transmit link fail: ``i_link_up`` to ``o_tx_valid`` (-106.2 ps, -46 ps by the
+estimate) and the refund register (``u_tx_link.refund_r``) to the room
+register (``g_replay.u_replay.room_r``, -74.1 ps, 11 endpoints). The room's
+path runs 36 cells deep through two carry chains in series, because
+synthesis builds the sum of a case with the held charge on the kept sum of
+the flushed case, which holds a subset of its terms. On sources that differ
+from these only in the CRC queue (digest ``a0abb39c3b10``), the same path
+missed by 20.6 ps on 5 endpoints, and the unit run missed the room register
+by 15.5 ps from the start table's read row, which shows how far these paths
+move between runs of nearly equal sources. This miss is a known
+issue. The window count meets the clock, and no path from the staging
+sideband (``i_st_sb``) has less than 84.8 ps to spare. No path from the
+charge has less than 285.1 ps.
+
+The transmit link and the forwarding table give the same outputs in every
+cycle as on sources ``1866a3f9cf8b``. This was checked outside the
+repository, and the checks are not part of ``make test``. A monitor bound to ``iw_tx_link``,
+``iw_tx_replay`` and ``iw_fwd_table`` recorded their outputs in every cycle
+of the unit tests ``lookup``, ``tx_link``, ``link_pair`` and ``link_retry``
+at seeds 1 to 5, in the team simulator, and the records of the sources before
+and after the changes were identical. A SAT proof in Yosys showed the room's
+next values (``room_r`` and ``room_now_r``) and the credit counters' sums
+equal to those of the earlier expressions for every value of their inputs.
 
 Allocator
 ~~~~~~~~~
@@ -565,6 +582,27 @@ from the pool count (``u_credit.pool_used_r`` to ``limit_part_r``,
 flags (``expired_r``, -48.5 ps). The estimate's latest path is ``i_link_up`` to ``o_tx_valid``
 (see Transmit link layer). The changes behind the earlier figures are listed
 after the table of earlier runs below.
+
+On sources digest ``df8f6b13c37e``, which add the transmit link's and the
+forwarding table's changes to ``1866a3f9cf8b``, the same target misses by
+349.0 ps by the timing report and by 46 ps by the estimate, with
+1,568 failing endpoints and 236,452 cells. Its worst path runs from the
+lane queue's counts (``u_ibuf.u_laneq.count_r``) to the refill pick
+(``fill_head_r``), and the estimate's latest is still ``i_link_up`` to
+``o_tx_valid``. Of the failing endpoints 12 lie in the transmit link (see
+Transmit link layer) and none in the forwarding table. The paths from the
+staging sideband (``i_st_sb``) to the window count (``win_count_r`` and
+``win_inc_r``) meet the clock, where they missed by 206.7 ps on 10
+endpoints on ``1866a3f9cf8b``. The table's index
+inputs (``i_ft_rd_index`` and ``i_ft_wr_index``) come from the register file
+and keep the budget, because they have not been traced. Each bank of the table
+now takes its own copy of the read and write rows, so the paths from the index
+inputs meet the clock with 731.1 ps and 453.6 ps to spare, where one cell
+drove all 32 address pins of a row before any buffer was placed and missed by
+87.8 ps on 448 endpoints. The other groups of the port lie in logic that these
+sources do not change, and they moved between the two runs as runs of nearly
+equal sources do, so the figures given for them above are those of
+``1866a3f9cf8b``.
 
 The port reset is registered in 15 copies (``port_rst_r``), which carry the
 attribute ``keep``, and the netlist holds every copy as a register of its
@@ -718,6 +756,7 @@ Sources (digest)          Port constraints             Worst       Estimated   F
 ``7484aab4f44f``          boundary figures above       -448.8      -41         1,769      230,526
 ``25677569f90f``          boundary figures above       -282.6      -48         1,261      232,937
 ``1866a3f9cf8b``          boundary figures above       -344.8      -48         4,707      233,376
+``df8f6b13c37e``          boundary figures above       -349.0      -46         1,568      236,452
 ========================  ===========================  ==========  ==========  =========  ==========
 
 The rows ``46fa53672792`` and ``b6d21eb4ad8a`` are the sources with the
@@ -1026,9 +1065,11 @@ What was not run
   the table). The port and the window were run on sources digest
   ``1866a3f9cf8b``, which differ from those of the other rows in the window,
   the input buffer and the transmit link.
-- The transmit link layer with retry misses the clock on the three paths
-  above. Inside the port it was timed on sources digest
-  ``1866a3f9cf8b`` (see One port).
+- The transmit link layer misses the clock from ``i_link_up`` to
+  ``o_tx_valid``, which cannot meet under the specification's rule and the
+  port budget, and in the port run on the room register by 74.1 ps (see
+  Transmit link layer). The paths from ``i_link_up`` have not been timed at
+  the switch's pins, because the top level has not been synthesized.
 - The window's discard events and free (``o_disc_evt``, ``o_free_valid``)
   still miss the clock by the estimate. In the port run the paths from
   ``i_commit`` through the window's pop into the lane queues and from
