@@ -159,11 +159,11 @@ Figures from the team simulator unless the row says otherwise.
 | Allocator at 450 MHz, slow corner, 32 ports | met | missed by 3,105.7 ps (-2,225 ps estimated, 2,854,475 cells) in the first cycle of the allocation loop, with every input at its driver's figure, on this release's sources; runs with the same loop gave -2,634.2 to -3,105.7 ps; the credit starvation guard's own paths fail by up to 400.5 ps | `make synth-unit UNIT=iw_sw_alloc` |
 | One port at 450 MHz, slow corner, 32 ports | met | missed by 344.8 ps (-48 ps estimated, 233,376 cells) with the allocator, monitor and register inputs at their neighbours' delays, worst from the receive link's data register into the input buffer's cell macros, on sources digest 1866a3f9cf8b | `make synth-unit UNIT=iw_port` |
 | Ordering window at 450 MHz, slow corner, 32 ports | met | met by the timing report, +15.0 ps, worst from the commit to the refilled lane's number (`o_q_pop_lane`); missed by 12 ps by the estimate (39,231 cells), from the discard outputs' copy of the port reset through one gate; with its inputs at their neighbours' delays, on sources digest 1866a3f9cf8b | `make synth-unit UNIT=iw_order_window` |
-| Transmit link layer with retry at 450 MHz, slow corner | met | missed by 116.4 ps (-42 ps estimated, 16 failing endpoints) with its inputs at their neighbours' delays; `i_link_up` to `o_tx_valid` cannot meet its budgets under the specification's cycle rules (Iwate-SW synthesis, "Transmit link layer") | `make synth-unit UNIT=iw_tx_link` |
+| Transmit link layer with retry at 450 MHz, slow corner | met | missed by 110.6 ps (-37 ps estimated, 2 failing endpoints) with its inputs at their neighbours' delays, only from `i_link_up` to `o_tx_valid` and `o_link_active_nxt`; `i_link_up` to `o_tx_valid` cannot meet under the port budget, which leaves it 0 ps at the switch's pins before the 60 ps gating, because the port must offer nothing in a cycle with `i_link_up` low (Iwate-SW synthesis, "Transmit link layer"); sources digest df8f6b13c37e | `make synth-unit UNIT=iw_tx_link` |
 | Registers at 450 MHz, slow corner, 32 ports | met | +163.7 ps, +3 ps estimated, on the previous release's sources (the register map has since gained RD_UNDERRUN) | `make synth-unit UNIT=iw_regs` |
 | Crossbar with RAM staging FIFOs at 450 MHz, slow corner, 32 ports | met | +98.3 ps, +1 ps estimated, 1,652,801 cells with 627 register-file macros | `make synth-unit UNIT=iw_xbar` |
 | Error monitor at 450 MHz, slow corner, 32 ports | met | +234.8 ps, +10 ps estimated, with DISC_FLUSH taken as one count a cycle, on sources digest 42606ffe4b58 | `make synth-unit UNIT=iw_err_mon` |
-| Receive link layer at 450 MHz, slow corner | met | +124.1 ps, +22 ps estimated, on the previous release's sources, before its position became an input | `make synth-unit UNIT=iw_rx_link` |
+| Receive link layer at 450 MHz, slow corner | met | +12.8 ps, +2 ps estimated, worst from `i_link_up` into the frame state, on sources digest df8f6b13c37e (the same on 1866a3f9cf8b) | `make synth-unit UNIT=iw_rx_link` |
 | Credit starvation, 8 ports: a 4,160-byte packet behind two flows of 64-byte packets at an output whose partner frees 8 blocks every 16 cycles | leaves within 1,000 cycles of its arrival while the small flows go on | the largest packet left 409 cycles after it came in on both builds, while 75 and 72 small packets of inputs 1 and 2 left meanwhile and 257 and 241 in the next 1,000 cycles | `make test` (`credit_starve.default`, `credit_starve.base`) |
 | Mutant table, 45 single-line faults | every row killed, proved equivalent or one of at most two waivers | 41 of 45 killed, m20 proved equivalent at 4 ports, m51 waived (it ties a lane's request to another copy of the port reset, and the copies are equal by construction), m03 and m37 survive the allocator's unit test and are listed as known issues | `make mutants` |
 | Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.841 to 0.847 beat a cycle over 50,000 cycles (seeds 1 to 3), mean 0.854 to 0.855, without the output VL arbiter's weights; missed with a weight of 4 on every VL, as the reset VL tables give: 0.656 to 0.662, mean 0.668 to 0.669; 0.735 to 0.739 with a three-cycle loop; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry all of the offered load; the 12 packets for idle outputs behind three 1-beat packets without credit in one lane commit within 146 cycles; the loop as first planned gives 0.778; with credit and the starvation guard the uniform case gives the same 0.841 to 0.847 and makes no reservation, and a 4,160-byte packet behind 64-byte flows at a congested output commits 373 cycles after its first credit refusal, where it starves without the guard | `make model-start` |
@@ -234,11 +234,13 @@ or a weakness found by reasoning or review. The tests named here are listed in
   no longer reaches the credit counters, but its paths into registers that it
   clears beside an enable fail in some runs (up to 104.3 ps). A group of
   paths can move by about 300 ps between runs of nearly equal sources. The
-  transmit link misses by 116.4 ps on its own (`make synth-unit
-  UNIT=iw_tx_link`): `i_link_up` to `o_tx_valid` and `o_link_active_nxt`
-  cannot meet their budgets while the port must offer nothing and be DOWN in
-  the cycle `i_link_up` is low, and the charge to the credit counters and the
-  replay room still fail. The ordering window meets the clock by the timing
+  transmit link misses by 110.6 ps on its own (`make synth-unit
+  UNIT=iw_tx_link`, sources digest df8f6b13c37e) only where `i_link_up` to
+  `o_tx_valid` and `o_link_active_nxt` cannot meet their budgets while the
+  port must offer nothing and be DOWN in the cycle `i_link_up` is low. In the
+  port run on those sources its replay room register misses by 74.1 ps on 11
+  endpoints through two carry chains in series (20.6 ps on sources that
+  differ only in the transmit CRC queue). The ordering window meets the clock by the timing
   report and misses by 12 ps by the estimate, whose failing paths run from
   the copy of the port reset that clears the discard outputs (`i_free_rst`)
   through one gate to `o_free_valid` and `o_disc_evt`. The estimate gives
