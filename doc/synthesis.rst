@@ -513,8 +513,9 @@ cycle as on sources ``1866a3f9cf8b``. This was checked outside the
 repository, and the checks are not part of ``make test``. A monitor bound to ``iw_tx_link``,
 ``iw_tx_replay`` and ``iw_fwd_table`` recorded their outputs in every cycle
 of the unit tests ``lookup``, ``tx_link``, ``link_pair`` and ``link_retry``
-at seeds 1 to 5, in the team simulator, and the records of the sources before
-and after the changes were identical. A SAT proof in Yosys showed the room's
+at seeds 1 to 5, and of the top-level tests ``retry_errors``,
+``table_rewrite`` and ``link_flap`` on the default build at seed 1, in the
+team simulator. The records of both sources were identical. A SAT proof in Yosys showed the room's
 next values (``room_r`` and ``room_now_r``) and the credit counters' sums
 equal to those of the earlier expressions for every value of their inputs.
 
