@@ -47,8 +47,7 @@ module iw_ibuf
     // Lane queues to the window
     output logic  [NUM_LANES-1:0] o_q_valid,
     output desc_t [NUM_LANES-1:0] o_q_desc,
-    input  logic                  i_q_pop,
-    input  logic  [   LANE_W-1:0] i_q_pop_lane,
+    input  logic  [NUM_LANES-1:0] i_q_pop,
 
     // Bad verdict, a cycle late, for the window's slots
     output logic              o_bad_valid,
@@ -505,9 +504,9 @@ module iw_ibuf
   end
 
   // Group packets by their candidate outputs, to retire them when all drain
-  logic                  q_pop;
+  logic [ NUM_LANES-1:0] q_pop;
   logic [     TAG_W-1:0] push_tag;
-  logic [     TAG_W-1:0] pop_tag;
+  logic [NUM_GROUPS-1:0] pop_group;
   logic [NUM_GROUPS-1:0] epoch;
   logic                  dead_valid;
   logic [     TAG_W-1:0] dead_tag;
@@ -521,7 +520,7 @@ module iw_ibuf
   logic                  remove_retired;
   logic                  remove_now;
 
-  assign q_pop = i_q_pop && run;
+  assign q_pop = i_q_pop & {NUM_LANES{run}};
 
   iw_ibuf_strand #(
       .NUM_PORTS    (NUM_PORTS),
@@ -532,8 +531,7 @@ module iw_ibuf
       .i_push        (queue_push_r),
       .i_push_cand   (queue_desc.cand),
       .o_push_tag    (push_tag),
-      .i_pop         (q_pop),
-      .i_pop_tag     (pop_tag),
+      .i_pop_group   (pop_group),
       .i_dead        (dead_take),
       .i_dead_tag    (dead_tag),
       .i_remove      (remove_now),
@@ -566,8 +564,7 @@ module iw_ibuf
       .o_q_valid       (o_q_valid),
       .o_q_desc        (o_q_desc),
       .i_q_pop         (q_pop),
-      .i_q_pop_lane    (i_q_pop_lane),
-      .o_pop_tag       (pop_tag),
+      .o_pop_group     (pop_group),
       .o_dead_valid    (dead_valid),
       .o_dead_head     (dead_head),
       .o_dead_tag      (dead_tag),

@@ -31,9 +31,8 @@ module iw_ibuf_laneq
     // Lane queue heads to the window
     output logic  [NUM_LANES-1:0] o_q_valid,
     output desc_t [NUM_LANES-1:0] o_q_desc,
-    input  logic                  i_q_pop,
-    input  logic  [   LANE_W-1:0] i_q_pop_lane,
-    output logic  [    TAG_W-1:0] o_pop_tag,
+    input  logic  [NUM_LANES-1:0] i_q_pop,
+    output logic [NUM_GROUPS-1:0] o_pop_group,
 
     // Retired heads, removed here and never shown to the window
     output logic              o_dead_valid,
@@ -55,6 +54,7 @@ module iw_ibuf_laneq
 
   localparam int COUNT_W = CELL_W + 1;
   localparam int FRONT_W = $clog2(FRONT_DEPTH + 1);
+  localparam int FRONT_SLOTS = 2 ** FRONT_W;
   localparam int LANE_IDX_W = $clog2(NUM_LANES);
 
   typedef struct packed {
@@ -87,13 +87,24 @@ module iw_ibuf_laneq
   logic    [             NUM_LANES-1:0][     CELL_W-1:0] last_r;
   logic    [             NUM_LANES-1:0][     CELL_W-1:0] last_nxt;
 
-  // Front FIFOs in flops
-  desc_t   [             NUM_LANES-1:0][FRONT_DEPTH-1:0] front_r;
-  desc_t   [             NUM_LANES-1:0][FRONT_DEPTH-1:0] front_nxt;
-  tag_t    [             NUM_LANES-1:0][FRONT_DEPTH-1:0] front_tag_r;
-  tag_t    [             NUM_LANES-1:0][FRONT_DEPTH-1:0] front_tag_nxt;
+  // Front FIFOs in flops, read at a pointer
+  desc_t   [             NUM_LANES-1:0][FRONT_SLOTS-1:0] front_r;
+  desc_t   [             NUM_LANES-1:0][FRONT_SLOTS-1:0] front_nxt;
+  tag_t    [             NUM_LANES-1:0][FRONT_SLOTS-1:0] front_tag_r;
+  tag_t    [             NUM_LANES-1:0][FRONT_SLOTS-1:0] front_tag_nxt;
   logic    [             NUM_LANES-1:0][    FRONT_W-1:0] front_count_r;
   logic    [             NUM_LANES-1:0][    FRONT_W-1:0] front_count_nxt;
+  logic    [             NUM_LANES-1:0][    FRONT_W-1:0] front_rd_r;
+  logic    [             NUM_LANES-1:0][    FRONT_W-1:0] front_rd_nxt;
+  desc_t   [             NUM_LANES-1:0]                  head_desc;
+
+  // Copies of each head's tag, cell and bad flag, for the paths into the pop
+  tag_t    [             NUM_LANES-1:0]                  head_tag_r;
+  tag_t    [             NUM_LANES-1:0]                  head_tag_nxt;
+  logic    [             NUM_LANES-1:0][     CELL_W-1:0] head_cell_r;
+  logic    [             NUM_LANES-1:0][     CELL_W-1:0] head_cell_nxt;
+  logic    [             NUM_LANES-1:0]                  head_bad_r;
+  logic    [             NUM_LANES-1:0]                  head_bad_nxt;
 
   // Refill in flight, landing in the next cycle
   logic                                                  fill_valid_r;
@@ -186,6 +197,13 @@ module iw_ibuf_laneq
     end
   end
 
+  // Read each FIFO's head at its pointer
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      head_desc[l] = front_r[l][front_rd_r[l]];
+    end
+  end
+
   // Find the descriptor that a bad verdict names
   // Every later packet is pushed at least two cycles after the verdict of an
   // earlier one, so a judged packet still queued is the latest push, and it is
@@ -252,8 +270,7 @@ module iw_ibuf_laneq
       .o_grant_idx(fill_idx)
   );
 
-  // Read the granted lane's fields through a compare per lane, so that no index
-  // reaches past the last lane
+  // Read the granted lane's fields by the one-hot grant
   logic [ CELL_W-1:0] fill_first;
   logic [COUNT_W-1:0] fill_count;
 
@@ -261,10 +278,8 @@ module iw_ibuf_laneq
     fill_first = '0;
     fill_count = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (fill_idx == LANE_IDX_W'(l)) begin
-        fill_first = first_now[l];
-        fill_count = count_r[l];
-      end
+      fill_first = fill_first | (first_now[l] & {CELL_W{fill_grant[l]}});
+      fill_count = fill_count | (count_r[l] & {COUNT_W{fill_grant[l]}});
     end
   end
 
@@ -300,10 +315,8 @@ module iw_ibuf_laneq
   always_comb begin
     dead_idx = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      tag_t head_tag;
-      head_tag = front_tag_r[l][0];
-      head_dead[l] = (front_count_r[l] != '0) && head_tag.valid
-          && (head_tag.epoch != epoch_all[head_tag.group]) && !front_r[l][0].bad && !i_halt;
+      head_dead[l] = (front_count_r[l] != '0) && head_tag_r[l].valid
+          && (head_tag_r[l].epoch != epoch_all[head_tag_r[l].group]) && !head_bad_r[l] && !i_halt;
     end
     for (int l = NUM_LANES - 1; l >= 0; l--) begin
       if (head_dead[l]) begin
@@ -315,8 +328,7 @@ module iw_ibuf_laneq
   always_comb begin
     dead_pop = (head_dead != '0) && i_dead_take;
     for (int l = 0; l < NUM_LANES; l++) begin
-      lane_pop[l] = (i_q_pop && (i_q_pop_lane == LANE_W'(l)))
-          || (dead_pop && (dead_idx == LANE_IDX_W'(l)));
+      lane_pop[l] = i_q_pop[l] || (dead_pop && (dead_idx == LANE_IDX_W'(l)));
     end
   end
 
@@ -325,20 +337,25 @@ module iw_ibuf_laneq
     o_dead_tag  = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (dead_idx == LANE_IDX_W'(l)) begin
-        o_dead_head = front_r[l][0].head;
-        o_dead_tag  = front_tag_r[l][0];
+        o_dead_head = head_cell_r[l];
+        o_dead_tag  = head_tag_r[l];
       end
     end
   end
 
   assign o_dead_valid = head_dead != '0;
 
+  // Name the group of the head that the window takes
+  // Each head's group is decoded from registers, and the one-hot pop picks it last.
+  logic [NUM_LANES-1:0][NUM_GROUPS-1:0] head_group;
+
   always_comb begin
-    o_pop_tag = '0;
+    o_pop_group = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (i_q_pop_lane == LANE_W'(l)) begin
-        o_pop_tag = front_tag_r[l][0];
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        head_group[l][g] = head_tag_r[l].valid && (head_tag_r[l].group == GROUP_W'(g));
       end
+      o_pop_group = o_pop_group | (head_group[l] & {NUM_GROUPS{i_q_pop[l]}});
     end
   end
 
@@ -348,7 +365,7 @@ module iw_ibuf_laneq
   always_comb begin
     last_popped = 1'b0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      if ((last_lane_r == LANE_IDX_W'(l)) && lane_pop[l] && (front_r[l][0].head == last_head_r)) begin
+      if ((last_lane_r == LANE_IDX_W'(l)) && lane_pop[l] && (head_cell_r[l] == last_head_r)) begin
         last_popped = 1'b1;
       end
     end
@@ -376,9 +393,15 @@ module iw_ibuf_laneq
   assign o_remove_retired = last_tag_r.valid && (last_tag_r.epoch != epoch_all[last_tag_r.group]);
 
   // Queue a pushed packet: straight into its front FIFO while the RAM list is empty
+  // Whether the FIFO has room depends on its pop, which comes late, so each lane works out
+  // both cases and its own pop picks one.
   logic    [LANE_IDX_W-1:0] push_lane;
-  logic                     push_pop;
-  logic                     push_front;
+  logic    [ NUM_LANES-1:0] push_write;
+  logic    [ NUM_LANES-1:0] front_if_stay;
+  logic    [ NUM_LANES-1:0] front_if_pop;
+  logic    [ NUM_LANES-1:0] list_if_stay;
+  logic    [ NUM_LANES-1:0] list_if_pop;
+  logic    [ NUM_LANES-1:0] push_list_at;
   logic                     push_list;
   logic                     push_list_empty;
   logic                     push_list_short;
@@ -386,30 +409,35 @@ module iw_ibuf_laneq
   stored_t                  desc_stored_r;
 
   logic    [   COUNT_W-1:0] push_count;
-  logic    [   FRONT_W-1:0] push_front_count;
   logic    [    CELL_W-1:0] push_last;
 
   assign push_lane = i_push_desc.lane[LANE_IDX_W-1:0];
 
   always_comb begin
-    push_pop         = 1'b0;
-    push_count       = '0;
-    push_front_count = '0;
-    push_last        = '0;
+    push_count = '0;
+    push_last  = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (push_lane == LANE_IDX_W'(l)) begin
-        push_pop         = lane_pop[l];
-        push_count       = count_r[l];
-        push_front_count = front_count_r[l];
-        push_last        = last_r[l];
+        push_count = count_r[l];
+        push_last  = last_r[l];
       end
     end
   end
 
-  assign push_front = i_push && (push_count == '0)
-      && !(fill_valid_r && (fill_lane_r == push_lane))
-      && ((push_front_count - FRONT_W'(push_pop)) < FRONT_W'(FRONT_DEPTH));
-  assign push_list = i_push && !push_front;
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      push_write[l] = i_push && (push_lane == LANE_IDX_W'(l)) && (count_r[l] == '0)
+          && !(fill_valid_r && (fill_lane_r == LANE_IDX_W'(l)));
+      front_if_stay[l] = push_write[l] && (front_count_r[l] < FRONT_W'(FRONT_DEPTH));
+      front_if_pop[l] = push_write[l]
+          && ((front_count_r[l] - FRONT_W'(1)) < FRONT_W'(FRONT_DEPTH));
+      list_if_stay[l] = i_push && (push_lane == LANE_IDX_W'(l)) && !front_if_stay[l];
+      list_if_pop[l] = i_push && (push_lane == LANE_IDX_W'(l)) && !front_if_pop[l];
+      push_list_at[l] = lane_pop[l] ? list_if_pop[l] : list_if_stay[l];
+    end
+  end
+
+  assign push_list = push_list_at != '0;
   assign push_list_empty = (push_count - COUNT_W'(fill && (fill_idx == push_lane))) == '0;
   assign push_list_short = (push_count - COUNT_W'(fill && (fill_idx == push_lane))) <= COUNT_W'(1);
 
@@ -427,7 +455,9 @@ module iw_ibuf_laneq
   // The link is encoded ahead of its register, so that the list macros' write
   // pins see only a register. A list that held at most one packet before the
   // push has its first descriptor or link in that write, so its refill waits a
-  // cycle, because a read of the word being written returns the old word.
+  // cycle, because a read of the word being written returns the old word. The
+  // address and data registers load at every push and are read only under
+  // their write flags, which keeps the late pop off their enables.
   logic [LINK_CODE_W-1:0] push_link_code;
 
   iw_secded_enc #(
@@ -459,7 +489,7 @@ module iw_ibuf_laneq
   end
 
   always_ff @(posedge i_clk) begin
-    if (push_list) begin
+    if (i_push) begin
       desc_addr_r   <= i_push_desc.head;
       desc_stored_r <= push_stored;
       link_addr_r   <= push_last;
@@ -501,7 +531,7 @@ module iw_ibuf_laneq
   );
 
   always_ff @(posedge i_clk) begin
-    if (push_list) begin
+    if (i_push) begin
       untagged_check_r <= push_untagged_code[STORED_CODE_W-1:STORED_W];
     end
   end
@@ -517,22 +547,27 @@ module iw_ibuf_laneq
   assign link_wr_code = link_code_r;
 
   // Update the lists
+  // The push is added last, under the lane's own pop.
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      count_nxt[l] = count_r[l];
-      first_nxt[l] = first_now[l];
-      last_nxt[l]  = last_r[l];
+      logic [COUNT_W-1:0] count_kept;
+      logic [ CELL_W-1:0] last_kept;
+      count_kept = count_r[l];
+      last_kept  = last_r[l];
       if (fill && (fill_idx == LANE_IDX_W'(l))) begin
-        count_nxt[l] = count_nxt[l] - COUNT_W'(1);
+        count_kept = count_kept - COUNT_W'(1);
       end
       if (remove_list && (last_lane_r == LANE_IDX_W'(l))) begin
-        count_nxt[l] = count_nxt[l] - COUNT_W'(1);
+        count_kept = count_kept - COUNT_W'(1);
         if (count_r[l] > COUNT_W'(1)) begin
-          last_nxt[l] = last_before_r;
+          last_kept = last_before_r;
         end
       end
-      if (push_list && (push_lane == LANE_IDX_W'(l))) begin
-        count_nxt[l] = count_nxt[l] + COUNT_W'(1);
+      count_nxt[l] = count_kept;
+      first_nxt[l] = first_now[l];
+      last_nxt[l]  = last_kept;
+      if (push_list_at[l]) begin
+        count_nxt[l] = count_kept + COUNT_W'(1);
         last_nxt[l]  = i_push_desc.head;
         if (push_list_empty) begin
           first_nxt[l] = i_push_desc.head;
@@ -554,49 +589,69 @@ module iw_ibuf_laneq
     last_r  <= last_nxt;
   end
 
-  // Update the front FIFOs: mark bad, pop, drop a removed tail, then write the
-  // refill or the pushed packet
+  // Update the front FIFOs: mark bad, drop a removed tail, write the refill or
+  // the pushed packet, then pop
+  // A FIFO has one entry more than it may hold, and a write goes to the entry
+  // after the last one held whether or not the head leaves, so a pop moves only
+  // the read pointer and the count. A pushed packet is written there even when
+  // the FIFO is full and keeps no head, but then it is not counted.
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      desc_t [FRONT_DEPTH-1:0] marked;
-      logic                    pop;
-      logic  [    FRONT_W-1:0] fill_at;
-      for (int e = 0; e < FRONT_DEPTH; e++) begin
-        marked[e] = front_r[l][e];
+      logic [FRONT_W-1:0] kept;
+      logic [FRONT_W-1:0] tail;
+      logic               land;
+      for (int e = 0; e < FRONT_SLOTS; e++) begin
+        front_nxt[l][e] = front_r[l][e];
         if (i_vrd_bad && (front_r[l][e].head == i_vrd_head)) begin
-          marked[e].bad = 1'b1;
-          marked[e].seq = i_vrd_seq;
+          front_nxt[l][e].bad = 1'b1;
+          front_nxt[l][e].seq = i_vrd_seq;
         end
       end
-      pop = lane_pop[l];
-      front_nxt[l] = marked;
       front_tag_nxt[l] = front_tag_r[l];
-      if (pop) begin
-        for (int e = 0; e < FRONT_DEPTH - 1; e++) begin
-          front_nxt[l][e] = marked[e+1];
-          front_tag_nxt[l][e] = front_tag_r[l][e+1];
-        end
+      kept = front_count_r[l] - FRONT_W'(remove_front && (last_lane_r == LANE_IDX_W'(l)));
+      tail = front_rd_r[l] + kept;
+      land = fill_valid_r && (fill_lane_r == LANE_IDX_W'(l)) && !remove_flight;
+      if (land) begin
+        front_nxt[l][tail] = fill_desc;
+        front_tag_nxt[l][tail] = fill_stored.tag;
+      end else if (push_write[l]) begin
+        front_nxt[l][tail] = i_push_desc;
+        front_tag_nxt[l][tail] = tag_t'(i_push_tag);
       end
-      fill_at = front_count_r[l] - FRONT_W'(pop)
-          - FRONT_W'(remove_front && (last_lane_r == LANE_IDX_W'(l)));
-      front_count_nxt[l] = fill_at;
-      if (fill_valid_r && (fill_lane_r == LANE_IDX_W'(l)) && !remove_flight) begin
-        front_nxt[l][fill_at] = fill_desc;
-        front_tag_nxt[l][fill_at] = fill_stored.tag;
-        front_count_nxt[l] = fill_at + FRONT_W'(1);
-      end else if (push_front && (push_lane == LANE_IDX_W'(l))) begin
-        front_nxt[l][fill_at] = i_push_desc;
-        front_tag_nxt[l][fill_at] = tag_t'(i_push_tag);
-        front_count_nxt[l] = fill_at + FRONT_W'(1);
+      if (lane_pop[l]) begin
+        front_count_nxt[l] = kept - FRONT_W'(1) + FRONT_W'(land || front_if_pop[l]);
+        front_rd_nxt[l] = front_rd_r[l] + FRONT_W'(1);
+      end else begin
+        front_count_nxt[l] = kept + FRONT_W'(land || front_if_stay[l]);
+        front_rd_nxt[l] = front_rd_r[l];
       end
     end
+  end
+
+  // Copy the entry that will be the head, after the pointer's move
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      logic [FRONT_W-1:0] next_head;
+      next_head = lane_pop[l] ? front_rd_r[l] + FRONT_W'(1) : front_rd_r[l];
+      head_tag_nxt[l]  = front_tag_nxt[l][next_head];
+      head_cell_nxt[l] = front_nxt[l][next_head].head;
+      head_bad_nxt[l]  = front_nxt[l][next_head].bad;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_tag_r  <= head_tag_nxt;
+    head_cell_r <= head_cell_nxt;
+    head_bad_r  <= head_bad_nxt;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       front_count_r <= '0;
+      front_rd_r    <= '0;
     end else begin
       front_count_r <= front_count_nxt;
+      front_rd_r    <= front_rd_nxt;
     end
   end
 
@@ -611,10 +666,10 @@ module iw_ibuf_laneq
   // marked bad is never valid, because the lane queue removes it.
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      o_q_valid[l] = (front_count_r[l] != '0) && !head_dead[l] && !front_r[l][0].bad && !i_halt;
+      o_q_valid[l] = (front_count_r[l] != '0) && !head_dead[l] && !head_bad_r[l] && !i_halt;
       o_q_desc[l]  = '0;
       if (front_count_r[l] != '0) begin
-        o_q_desc[l]      = front_r[l][0];
+        o_q_desc[l]      = head_desc[l];
         o_q_desc[l].lane = LANE_W'(l);
       end
     end
@@ -651,12 +706,34 @@ module iw_ibuf_laneq
 `ifndef SYNTHESIS
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_q_pop |-> (i_q_pop_lane < LANE_W'(NUM_LANES)) && o_q_valid[i_q_pop_lane[LANE_IDX_W-1:0]])
-  else $error("pop of lane %0d with no descriptor", i_q_pop_lane);
+    $onehot0(i_q_pop) && ((i_q_pop & ~o_q_valid) == '0))
+  else $error("pop %b of a lane with no descriptor", i_q_pop);
+
+  logic [NUM_LANES-1:0] head_retired;
+
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      head_retired[l] = head_tag_r[l].valid
+          && (head_tag_r[l].epoch != epoch_all[head_tag_r[l].group]);
+    end
+  end
+
+  a_pop_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_q_pop & head_retired) == '0)
+  else $error("pop %b of a head whose group has retired", i_q_pop);
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_head_checks
+    a_head_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (front_count_r[l] != '0) |-> (head_tag_r[l] == front_tag_r[l][front_rd_r[l]])
+        && (head_cell_r[l] == front_r[l][front_rd_r[l]].head)
+        && (head_bad_r[l] == front_r[l][front_rd_r[l]].bad))
+    else $error("lane %0d: head copies differ from the entry at the read pointer", l);
+  end
 
   a_dead_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dead_pop |-> !(i_q_pop && (i_q_pop_lane == LANE_W'(dead_idx))))
+    dead_pop |-> !i_q_pop[dead_idx])
   else $error("lane %0d: retired head also taken by the window", dead_idx);
 
   a_push_lane :
@@ -701,7 +778,7 @@ module iw_ibuf_laneq
     end else begin
       for (int l = 0; l < NUM_LANES; l++) begin
         if (lane_pop[l]) begin
-          queued_r[front_r[l][0].head] <= 1'b0;
+          queued_r[head_cell_r[l]] <= 1'b0;
         end
       end
       if (remove) begin
@@ -742,11 +819,15 @@ module iw_ibuf_laneq
         "lane %0d: head %0d removed while head %0d is read", last_lane_r, last_head_r, fill_head_r
     );
 
+  logic [FRONT_W-1:0] remove_front_at;
+
+  assign remove_front_at = front_rd_r[last_lane_r] + remove_front_count - FRONT_W'(1);
+
   a_remove_front_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     remove_front |-> (remove_front_count != '0)
-      && (front_r[last_lane_r][remove_front_count-FRONT_W'(1)].head == last_head_r)
-      && front_r[last_lane_r][remove_front_count-FRONT_W'(1)].bad)
+      && (front_r[last_lane_r][remove_front_at].head == last_head_r)
+      && front_r[last_lane_r][remove_front_at].bad)
   else
     $error(
         "lane %0d: head %0d removed, which is not the front FIFO's last entry",

@@ -17,10 +17,9 @@ module iw_ibuf_strand
     input  cand_t [NUM_CAND-1:0] i_push_cand,
     output logic  [   TAG_W-1:0] o_push_tag,
 
-    // Head taken by the window, and head of a retired group freed
-    input logic             i_pop,
-    input logic [TAG_W-1:0] i_pop_tag,
-    input logic             i_dead,
+    // Group of the head taken by the window, and head of a retired group freed
+    input logic [NUM_GROUPS-1:0] i_pop_group,
+    input logic                  i_dead,
     input logic [TAG_W-1:0] i_dead_tag,
 
     // Descriptor removed after its bad verdict
@@ -56,14 +55,12 @@ module iw_ibuf_strand
   logic [SHARED_GROUPS-1:0]                used_r;
   logic [SHARED_GROUPS-1:0]                used_nxt;
   logic [SHARED_GROUPS-1:0][NUM_PORTS-1:0] mask_r;
-  tag_t                                    pop_tag;
   tag_t                                    dead_tag;
   tag_t                                    push_tag;
   tag_t                                    remove_tag;
   logic                                    remove_live;
   logic                                    remove_dead;
 
-  assign pop_tag = tag_t'(i_pop_tag);
   assign dead_tag = tag_t'(i_dead_tag);
   assign remove_tag = tag_t'(i_remove_tag);
 
@@ -134,6 +131,10 @@ module iw_ibuf_strand
   logic                  retire;
   logic [   GROUP_W-1:0] retire_group;
   logic [   COUNT_W-1:0] retire_count;
+  logic [   COUNT_W-1:0] retire_kept;
+  logic [NUM_GROUPS-1:0] retire_pick;
+  logic                  retire_popped;
+  logic                  retire_left;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -152,9 +153,13 @@ module iw_ibuf_strand
       end
     end
     retire = eligible != '0;
-    retire_count = count_r[retire_group]
-        - COUNT_W'(i_pop && pop_tag.valid && (pop_tag.group == retire_group))
+    retire_kept = count_r[retire_group]
         - COUNT_W'(remove_live && (remove_tag.group == retire_group));
+    retire_pick = '0;
+    retire_pick[retire_group] = 1'b1;
+    retire_popped = (i_pop_group & retire_pick) != '0;
+    retire_count = retire_popped ? retire_kept - COUNT_W'(1) : retire_kept;
+    retire_left = retire_popped ? (retire_kept != COUNT_W'(1)) : (retire_kept != '0);
   end
 
   // Tag the pushed packet; one pushed into a retiring group takes the new epoch
@@ -232,25 +237,39 @@ module iw_ibuf_strand
   assign o_push_tag = push_tag;
 
   // Count queued and retired packets of each group
-  // The push is added last, because it arrives last.
+  // The pop comes last, from the window's commit, so each group forms its next
+  // counts with and without a pop, and the group's pop bit picks one.
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      logic               pop_here;
       logic               dead_here;
       logic               removed_here;
       logic               removed_dead_here;
-      logic [COUNT_W-1:0] count_kept;
-      pop_here = i_pop && pop_tag.valid && (pop_tag.group == GROUP_W'(g));
+      logic [COUNT_W-1:0] count_base;
+      logic [COUNT_W-1:0] kept_if_stay;
+      logic [COUNT_W-1:0] kept_if_pop;
+      logic [COUNT_W-1:0] next_if_stay;
+      logic [COUNT_W-1:0] next_if_pop;
+      logic               held_if_stay;
+      logic               held_if_pop;
+      logic [COUNT_W-1:0] dead_kept;
+      logic               dead_left;
       dead_here = i_dead && dead_tag.valid && (dead_tag.group == GROUP_W'(g));
       removed_here = remove_live && (remove_tag.group == GROUP_W'(g));
       removed_dead_here = remove_dead && (remove_tag.group == GROUP_W'(g));
-      count_kept = retire_at[g] ? '0 : count_r[g] - COUNT_W'(pop_here) - COUNT_W'(removed_here);
-      count_nxt[g] = push_at[g] ? count_kept + COUNT_W'(1) : count_kept;
-      dead_nxt[g] = retire_at[g] ? retire_count
-          : dead_r[g] - COUNT_W'(dead_here) - COUNT_W'(removed_dead_here);
+      count_base = count_r[g] - COUNT_W'(removed_here);
+      kept_if_stay = retire_at[g] ? '0 : count_base;
+      kept_if_pop = retire_at[g] ? '0 : count_base - COUNT_W'(1);
+      next_if_stay = push_at[g] ? kept_if_stay + COUNT_W'(1) : kept_if_stay;
+      next_if_pop = push_at[g] ? kept_if_pop + COUNT_W'(1) : kept_if_pop;
+      count_nxt[g] = i_pop_group[g] ? next_if_pop : next_if_stay;
+      dead_kept = dead_r[g] - COUNT_W'(dead_here) - COUNT_W'(removed_dead_here);
+      dead_nxt[g] = retire_at[g] ? retire_count : dead_kept;
       if (g >= NUM_PORTS) begin
+        held_if_stay = push_at[g] || (kept_if_stay != '0);
+        held_if_pop = push_at[g] || (kept_if_pop != '0);
+        dead_left = retire_at[g] ? retire_left : (dead_kept != '0);
         used_nxt[g-NUM_PORTS] = alloc_at[g-NUM_PORTS] || (used_r[g-NUM_PORTS]
-            && (push_at[g] || (count_kept != '0) || (dead_nxt[g] != '0)));
+            && ((i_pop_group[g] ? held_if_pop : held_if_stay) || dead_left));
       end
     end
   end
@@ -284,10 +303,18 @@ module iw_ibuf_strand
 
   // Assertions
 `ifndef SYNTHESIS
+  logic [NUM_GROUPS-1:0] count_held;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      count_held[g] = count_r[g] != '0;
+    end
+  end
+
   a_pop_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_pop && pop_tag.valid |-> (pop_tag.epoch == epoch_r[pop_tag.group]) && (count_r[pop_tag.group] != '0))
-  else $error("pop of group %0d with no live packet", pop_tag.group);
+    $onehot0(i_pop_group) && ((i_pop_group & ~count_held) == '0))
+  else $error("pop of group %b with no live packet", i_pop_group);
 
   a_dead_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -314,8 +341,7 @@ module iw_ibuf_strand
 
   a_group_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_pop && pop_tag.valid |-> 32'(pop_tag.group) < NUM_GROUPS)
-    and (push_tag.valid |-> 32'(push_tag.group) < NUM_GROUPS))
+    push_tag.valid |-> 32'(push_tag.group) < NUM_GROUPS)
   else $error("group tag out of range");
 `endif
 

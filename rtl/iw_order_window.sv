@@ -34,8 +34,7 @@ module iw_order_window
     // Lane queues of the input buffer
     input  logic  [NUM_LANES-1:0] i_q_valid,
     input  desc_t [NUM_LANES-1:0] i_q_desc,
-    output logic                  o_q_pop,
-    output logic  [   LANE_W-1:0] o_q_pop_lane,
+    output logic  [NUM_LANES-1:0] o_q_pop,
 
     // Allocator requests and slot state
     output req_t [NUM_LANES-1:0]                       o_req,
@@ -80,8 +79,8 @@ module iw_order_window
   logic  [    NUM_LANES-1:0]                        with_grant    [NUM_LANES];
   logic  [    NUM_LANES-1:0]                        fill_reach;
   logic  [    NUM_LANES-1:0]                        fill_grant;
-  logic  [   LANE_IDX_W-1:0]                        fill_idx;
-  logic                                             fill_any;
+  logic  [    NUM_LANES-1:0]                        grant_of_lane [2**LANE_W];
+  logic  [    NUM_LANES-1:0]                        reach_of_lane [2**LANE_W];
   logic  [    NUM_LANES-1:0]                        fill_upper_r;
 
   // Time base and commit
@@ -182,20 +181,21 @@ module iw_order_window
     end
   end
 
+  // Select the answer by the commit's lane number, then by its valid flag
+  // The lane number indexes the answers directly and a lane past the last one takes the answer
+  // without a commit, so no decode of the commit stands ahead of the pop. The port reset is left
+  // out here because it gates the pop below and resets the rotation.
   always_comb begin
-    fill_reach = commit_ok ? '0 : base_reach;
-    fill_grant = commit_ok ? '0 : base_grant;
-    for (int c = 0; c < NUM_LANES; c++) begin
-      fill_reach = fill_reach | (with_reach[c] & {NUM_LANES{commit_lane[c]}});
-      fill_grant = fill_grant | (with_grant[c] & {NUM_LANES{commit_lane[c]}});
+    for (int c = 0; c < 2 ** LANE_W; c++) begin
+      grant_of_lane[c] = base_grant;
+      reach_of_lane[c] = base_reach;
+      if (c < NUM_LANES) begin
+        grant_of_lane[c] = with_grant[c];
+        reach_of_lane[c] = with_reach[c];
+      end
     end
-  end
-
-  always_comb begin
-    fill_idx = '0;
-    for (int l = 0; l < NUM_LANES; l++) begin
-      fill_idx = fill_idx | (LANE_IDX_W'(l) & {LANE_IDX_W{fill_grant[l]}});
-    end
+    fill_grant = i_commit.valid ? grant_of_lane[i_commit.lane] : base_grant;
+    fill_reach = i_commit.valid ? reach_of_lane[i_commit.lane] : base_reach;
   end
 
   // Move the rotation one past the granted lane
@@ -207,9 +207,8 @@ module iw_order_window
     end
   end
 
-  assign fill_any     = (fill_req != '0) && !i_port_rst;
-  assign o_q_pop      = fill_any;
-  assign o_q_pop_lane = LANE_W'(fill_idx);
+  // Pop one lane queue, named by its own bit
+  assign o_q_pop = fill_grant & {NUM_LANES{!i_port_rst}};
 
   // Lanes
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
@@ -233,7 +232,7 @@ module iw_order_window
         .i_bad_seq    (i_bad_seq),
         .i_bad_head   (i_bad_head),
         .o_has_free   (has_free[l]),
-        .i_fill       (fill_grant[l] && !i_port_rst),
+        .i_fill       (o_q_pop[l]),
         .i_fill_desc  (i_q_desc[l]),
         .i_commit     (commit_lane[l]),
         .i_commit_slot(i_commit.slot),
@@ -320,15 +319,15 @@ module iw_order_window
 
   // Assertions
   a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!rst_n)
-      o_q_pop |-> (o_q_pop_lane < LANE_W'(NUM_LANES)) && i_q_valid[o_q_pop_lane])
-  else $error("port %0d: pop of an empty lane queue", i_port);
+  assert property (@(posedge i_clk) disable iff (!rst_n) $onehot0(
+      o_q_pop
+  ) && ((o_q_pop & ~i_q_valid) == '0))
+  else $error("port %0d: pop %b of an empty lane queue", i_port, o_q_pop);
 
   a_pop_room :
   assert property (@(posedge i_clk) disable iff (!rst_n)
-      o_q_pop |-> has_free[o_q_pop_lane[LANE_IDX_W-1:0]] ||
-      commit_lane[o_q_pop_lane[LANE_IDX_W-1:0]])
-  else $error("port %0d: pop for a lane without a free slot", i_port);
+      (o_q_pop & ~(has_free | commit_lane)) == '0)
+  else $error("port %0d: pop %b for a lane without a free slot", i_port, o_q_pop);
 
   a_fill_grant :
   assert property (@(posedge i_clk) disable iff (!rst_n) $onehot0(
@@ -399,7 +398,7 @@ module iw_order_window
     );
 
   a_pop_not_idle :
-  assert property (@(posedge i_clk) disable iff (!rst_n) (fill_req != '0) |-> o_q_pop)
+  assert property (@(posedge i_clk) disable iff (!rst_n) (fill_req != '0) |-> (o_q_pop != '0))
   else $error("port %0d: lane waiting with room and no pop", i_port);
 
   a_commit_lane :

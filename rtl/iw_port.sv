@@ -142,8 +142,7 @@ module iw_port
   // Buffer to window
   logic        [    NUM_LANES-1:0]               q_valid;
   desc_t       [    NUM_LANES-1:0]               q_desc;
-  logic                                          q_pop;
-  logic        [       LANE_W-1:0]               q_pop_lane;
+  logic        [    NUM_LANES-1:0]               q_pop;
   logic                                          free_valid;
   logic        [       CELL_W-1:0]               free_head;
   logic        [ NUM_DATA_VLS-1:0][CREDIT_W-1:0] limit;
@@ -316,7 +315,6 @@ module iw_port
       .o_q_valid     (q_valid),
       .o_q_desc      (q_desc),
       .i_q_pop       (q_pop),
-      .i_q_pop_lane  (q_pop_lane),
       .o_bad_valid   (bad_valid),
       .o_bad_seq     (bad_seq),
       .o_bad_head    (bad_head),
@@ -354,7 +352,6 @@ module iw_port
       .i_q_valid   (q_valid),
       .i_q_desc    (q_desc),
       .o_q_pop     (q_pop),
-      .o_q_pop_lane(q_pop_lane),
       .i_slow_valid(slow_valid),
       .i_slow_head (slow_head),
       .i_bad_valid (bad_valid),

@@ -67,6 +67,7 @@ module tb_ibuf #(
   desc_t     [    NUM_LANES-1:0]               q_desc;
   logic                                        q_pop;
   logic      [       LANE_W-1:0]               q_pop_lane;
+  logic      [    NUM_LANES-1:0]               q_pop_at;
   logic                                        free_valid;
   logic      [       CELL_W-1:0]               free_head;
   start_t                                      start;
@@ -92,6 +93,9 @@ module tb_ibuf #(
   // Turn off the buffer's check of the start's lead over the first write,
   // because the allocator model starts packets early on purpose to reach the
   // read engine's underrun path. The lead of the lane queue is checked here.
+  // Name the popped lane by its own bit
+  assign q_pop_at = q_pop ? NUM_LANES'(1) << q_pop_lane : '0;
+
   iw_ibuf #(
       .NUM_PORTS      (NUM_PORTS),
       .RETRY_EN       (RETRY_EN),
@@ -122,8 +126,7 @@ module tb_ibuf #(
       .o_limit       (limit),
       .o_q_valid     (q_valid),
       .o_q_desc      (q_desc),
-      .i_q_pop       (q_pop),
-      .i_q_pop_lane  (q_pop_lane),
+      .i_q_pop       (q_pop_at),
       .i_free_valid  (free_valid),
       .i_free_head   (free_head),
       .i_start       (start),

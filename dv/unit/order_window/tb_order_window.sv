@@ -114,6 +114,7 @@ module tb_order_window;
   logic [CELL_W-1:0] slow_head;
   logic [NUM_LANES-1:0] q_valid;
   desc_t [NUM_LANES-1:0] q_desc;
+  logic [NUM_LANES-1:0] q_pop_at;
   logic q_pop;
   logic [LANE_W-1:0] q_pop_lane;
   req_t [NUM_LANES-1:0] req;
@@ -128,6 +129,20 @@ module tb_order_window;
   logic bad_valid;
   logic bad_seq;
   logic [CELL_W-1:0] bad_head;
+
+  // Encode the one-hot pop
+  // Continuous assignments, because another process here would reseed the stimulus.
+  function automatic logic [LANE_W-1:0] lane_of(input logic [NUM_LANES-1:0] pop);
+    lane_of = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (pop[l]) begin
+        lane_of = LANE_W'(l);
+      end
+    end
+  endfunction
+
+  assign q_pop = q_pop_at != '0;
+  assign q_pop_lane = lane_of(q_pop_at);
 
   iw_order_window #(
       .NUM_PORTS  (NUM_PORTS),
@@ -145,8 +160,7 @@ module tb_order_window;
       .i_slow_head (slow_head),
       .i_q_valid   (q_valid),
       .i_q_desc    (q_desc),
-      .o_q_pop     (q_pop),
-      .o_q_pop_lane(q_pop_lane),
+      .o_q_pop     (q_pop_at),
       .o_req       (req),
       .o_slot_gen  (slot_gen),
       .o_slot_live (slot_live),
@@ -1256,7 +1270,9 @@ module tb_order_window;
       if (q_pop) begin
         int l;
         l = int'(q_pop_lane);
-        if (l >= NUM_LANES || queue[l].size() == 0) begin
+        if (!$onehot(q_pop_at)) begin
+          fail($sformatf("pop of lanes %b at once", q_pop_at));
+        end else if (l >= NUM_LANES || queue[l].size() == 0) begin
           fail($sformatf("pop of empty lane %0d", l));
         end else if (room[l] <= 0) begin
           fail($sformatf("pop for lane %0d with no free slot", l));
