@@ -298,6 +298,12 @@ module iw_order_window
     end
   end
 
+  // Keep only the event flags of the window's own reasons
+  // The others are then constants, which keeps their gates off the net of i_free_rst.
+  localparam logic [NUM_DISC-1:0] WINDOW_REASONS = NUM_DISC'(1) << DISC_BAD_PKT
+      | NUM_DISC'(1) << DISC_SEQ | NUM_DISC'(1) << DISC_HOQ | NUM_DISC'(1) << DISC_LIFETIME
+      | NUM_DISC'(1) << DISC_STRANDED;
+
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       free_valid_r <= 1'b0;
@@ -308,7 +314,7 @@ module iw_order_window
       disc_evt_r   <= '0;
       if (disc_any) begin
         free_head_r <= disc_head;
-        disc_evt_r[disc_why] <= 1'b1;
+        disc_evt_r  <= (NUM_DISC'(1) << disc_why) & WINDOW_REASONS;
       end
     end
   end
@@ -420,10 +426,8 @@ module iw_order_window
 
   a_window_reasons :
   assert property (@(posedge i_clk) disable iff (!rst_n)
-      (o_disc_evt & ~(NUM_DISC'(1) << DISC_BAD_PKT | NUM_DISC'(1) << DISC_SEQ |
-                      NUM_DISC'(1) << DISC_HOQ | NUM_DISC'(1) << DISC_LIFETIME |
-                      NUM_DISC'(1) << DISC_STRANDED)) == '0)
-  else $error("port %0d: window raised a reason it does not own", i_port);
+      disc_any |-> WINDOW_REASONS[disc_why])
+  else $error("port %0d: window discards for reason %0d, which it does not own", i_port, disc_why);
 
   a_reset_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
