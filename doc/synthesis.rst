@@ -326,7 +326,7 @@ Every other port keeps the budget. The head beat of a staging FIFO
 (``i_st_valid``, ``i_st_data``, ``i_st_sb``) comes through the crossbar's read
 multiplexer, so it keeps the budget, and the transmit link's
 ``o_link_active_nxt`` and the input buffer's ``o_wr_refused`` are logic. The
-window's pop (``o_q_pop``, ``o_q_pop_lane``) keeps the budget as well, because
+window's pop (``o_q_pop``, one bit a lane) keeps the budget as well, because
 the input buffer's own run reads it there. The other ports of the port, the
 input buffer, the allocator and the monitor have not been traced, so their budget is pessimistic where the neighbour is a
 register. Note that the top level's link-up gating is counted in the figures
@@ -558,13 +558,76 @@ eight macro pins before any buffer is placed and takes 1,375 ps. Of the
 failing endpoints, 3,779 start at ``i_commit`` and pass through the window's
 pop into the lane queues (``u_laneq.count_r`` -319.0 ps, ``last_r``
 -310.0 ps, ``front_r`` -278.2 ps at 2,862 endpoints) and the stranded-packet
-state (``u_strand.count_r`` -173.1 ps). The verdict reserve's counters fail
+state (``u_strand.count_r`` -173.1 ps). Those paths no longer fail (see Pop into
+the lane queues below). The verdict reserve's counters fail
 from the pool count (``u_credit.pool_used_r`` to ``limit_part_r``,
 -315.3 ps) and from the free counts (``u_free.count_vis_r`` to ``lent_r``,
 -293.9 ps). In the window, 8 endpoints fail from ``i_cfg`` into the expiry
 flags (``expired_r``, -48.5 ps). The estimate's latest path is ``i_link_up`` to ``o_tx_valid``
 (see Transmit link layer). The changes behind the earlier figures are listed
 after the table of earlier runs below.
+
+Pop into the lane queues
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The window's refill grant and the input buffer's lane queues were rebuilt so
+that the commit, which arrives after ``register_delay`` and
+``crossing_delay``, meets little logic and small fan-outs. Every output of
+both units keeps its cycle:
+
+- The window selects its refill grant by the commit's lane number and then
+  by its valid flag, without decoding the commit first, and passes the pop
+  to the buffer as one bit a lane (``o_q_pop``).
+- Each front FIFO of the lane queues is read at a pointer and holds one
+  entry more than its depth. A write goes to the entry after the last one
+  held whether or not the head leaves, so a pop moves only the pointer and
+  the count, where it used to shift every entry.
+- Each lane forms its list and FIFO next state with and without its own pop,
+  and the pop picks one. The list write registers load at every push and are
+  read only under their write flags.
+- The tag, cell and bad flag of each head are kept in registers of their
+  own, so the retire check does not wait for the pointer's read.
+- The stranded-packet groups take the popped head's group as a one-hot
+  vector from the lane queues and form their counts, used flags and the
+  retiring group's count with and without a pop.
+- The window keeps only its own five discard reasons in its event register,
+  so ``i_free_rst`` gates six outputs where it gated fourteen.
+
+The same target gave these figures on the sources along the way:
+
+==================  ==========  ==========  =========  ==============================================
+Sources (digest)    Worst       Estimated   Failing    Worst failing path through this logic
+                    slack (ps)  slack (ps)  endpoints
+==================  ==========  ==========  =========  ==============================================
+``1866a3f9cf8b``    -344.8      -48         4,707      ``i_commit`` to ``u_laneq.count_r``, -319.0 ps
+``1baa40940b86``    -322.3      -45         1,130      ``u_laneq.desc_stored_r`` to
+                                                       ``u_strand.used_r``, -194.0 ps
+``db99e39dc7de``    -241.1      -40         911        ``i_commit`` to ``u_strand.used_r``, -101.6 ps
+``c89b06ccc78f``    -275.0      -48         909        ``i_commit`` to
+                                                       ``g_lane[*].u_lane.req_r``, -19.3 ps
+``519f50e1160e``    -303.5      -46         1,118      ``u_laneq.head_tag_r`` to ``u_strand.dead_r``,
+                                                       -177.7 ps
+==================  ==========  ==========  =========  ==============================================
+
+The first row is main's sources before the change. ``1baa40940b86`` holds the
+one-hot pop, the FIFO pointers and the per-lane next state, and its paths
+from the front FIFO pointers through the heads' retire check still failed.
+``db99e39dc7de`` adds the head registers and the retiring group's count with
+and without a pop, ``c89b06ccc78f`` the strand's used flags with and without
+a pop, and ``519f50e1160e`` the window's discard
+reasons, which is this release. On the last two sources no path from
+``i_commit`` into the lane queues or the strand fails. On ``519f50e1160e``
+the paths from the head registers through the retire check, the window's
+refill and the pop fail instead, into the strand's retired counts
+(``dead_r``, 219 endpoints), the release queues (``u_release``, -127.4 ps),
+the strand's used flags (-88.8 ps) and the list counts (-68.0 ps). On
+``c89b06ccc78f``, which differs only in the window's event register, none of
+them failed, which shows again how far a group moves between nearly equal
+sources. The retire check reads each head's group epoch through a 40-way
+select by the group number. Keeping each head's group as a one-hot vector
+would shorten it, and it has not been tried. The worst paths of the port on
+these sources start in the receive link and the verdict reserve (``u_rx_link``,
+``u_credit``), outside this logic.
 
 The port reset is registered in 15 copies (``port_rst_r``), which carry the
 attribute ``keep``, and the netlist holds every copy as a register of its
@@ -871,12 +934,16 @@ Ordering window
 The window is timed alone with ``make synth-unit UNIT=iw_order_window``, under
 ``syn/iw_order_window.sdc``, which gives its ports the figures of its
 neighbours (see the table of unit boundaries). On sources whose digest in
-``summary.txt`` is ``1866a3f9cf8b``, it meets the clock with 15.0 ps to spare
-by the timing report and misses it by 12 ps by the estimate, with no failing
-endpoint, 39,231 cells and 6,505 registers. The worst path of the timing
-report runs from ``i_commit`` through the refill choice to ``o_q_pop_lane``,
-an output under the budget, 11 cells deep. The estimate's latest paths run
-from ``i_free_rst`` to ``o_free_valid`` and ``o_disc_evt``.
+``summary.txt`` is ``519f50e1160e``, it meets the clock with 39.1 ps to spare
+by the timing report and misses it by 7 ps by the estimate, with no failing
+endpoint, 39,156 cells and 6,484 registers. The worst path of the timing
+report runs from ``i_rst_n`` to the discard rotation (``bad_upper_r``), 8
+cells deep. The estimate's latest path runs from ``i_offer_rst[2]`` through
+one ``NOR2x1`` to ``o_slot_live[11]``. On ``db99e39dc7de``, before the window
+kept only its own discard reasons, the run gave +68.7 ps and -18 ps, the
+latter from ``i_free_rst`` to ``o_disc_evt``. On ``1866a3f9cf8b``, before the
+one-hot pop, it gave +15.0 ps and -12 ps, with the worst path from
+``i_commit`` through the refill choice to the encoded pop lane.
 
 The outputs that the port reset clears in the cycle of a reset are gated by
 copies of the port reset register that reach no register of the window. Each
@@ -884,8 +951,10 @@ lane's request valid flag in ``o_req`` and its four bits of ``o_slot_live``
 take that lane's bit of ``i_offer_rst``, and ``o_free_valid`` and
 ``o_disc_evt`` take ``i_free_rst``. The reset arrives after
 ``register_delay`` and these outputs must leave by ``register_logic_delay``,
-so 150 ps are left for one gate and the buffers of the reset's net. The
-netlist builds the three nets as follows:
+so 150 ps are left for one gate and the buffers of the reset's net. On
+``1866a3f9cf8b`` the netlist built the three nets as follows. These counts
+were not taken again on this release's sources, where ``i_free_rst`` gates
+``o_free_valid`` and the five bits of ``o_disc_evt`` that the window owns.
 
 ========================  ==========  =============================  ==========
 Input                     Leaf loads  Buffers                        Worst
@@ -901,7 +970,7 @@ Each ``i_offer_rst`` bit  5           none, or one inverter before   +70.2
 The slacks are those of the timing report. The leaf loads of ``i_free_rst``
 are the AND gates of ``o_free_valid`` and of 13 bits of ``o_disc_evt``, whose
 other three bits are constant. Those of ``i_port_rst`` lead to the window's
-registers and to the pop (``o_q_pop``, ``o_q_pop_lane``), the only outputs
+registers and to the pop (``o_q_pop``), the only outputs
 that it reaches. By the estimate, the path from ``i_free_rst`` through the
 port buffer, the inverter and an AND gate takes 117 ps where 105 ps are left.
 No path from ``i_offer_rst`` is among the estimate's latest paths between
@@ -932,6 +1001,8 @@ Sources (digest)          Window constraints           Worst       Estimated   F
 ``7484aab4f44f``          ``iw_order_window.sdc``      -1.2        -49         26         37,933
 ``25677569f90f``          ``iw_order_window.sdc``      -21.1       -61         40         39,172
 ``1866a3f9cf8b``          ``iw_order_window.sdc``      +15.0       -12         0          39,231
+``db99e39dc7de``          ``iw_order_window.sdc``      +68.7       -18         0          39,104
+``519f50e1160e``          ``iw_order_window.sdc``      +39.1       -7          0          39,156
 ========================  ===========================  ==========  ==========  =========  ==========
 
 With the port budget at every input, the first run missed mostly from the
@@ -1029,14 +1100,17 @@ What was not run
 - The transmit link layer with retry misses the clock on the three paths
   above. Inside the port it was timed on sources digest
   ``1866a3f9cf8b`` (see One port).
-- The window's discard events and free (``o_disc_evt``, ``o_free_valid``)
-  still miss the clock by the estimate. In the port run the paths from
-  ``i_commit`` through the window's pop into the lane queues and from
-  ``i_cfg`` into the window's expiry flags miss it (see Ordering window and
-  One port).
-- The verdict reserve's count of lent cells and the lane queue's refill pick
-  (``u_laneq.count_r`` to ``fill_head_r``) miss the clock in the port run
-  (see One port). No timing step has been added to either.
+- The window misses the clock by 7 ps by the estimate, on one port reset
+  copy's gate to ``o_slot_live`` (see Ordering window). In the port run on
+  ``519f50e1160e`` the paths from the lane queues' head registers through
+  the window's refill and pop into the strand, release and list counts miss
+  it (see Pop into the lane queues). The window's expiry flags from
+  ``i_cfg``, which missed on ``1866a3f9cf8b``, fail in none of the runs of
+  that table.
+- The verdict reserve's count of lent cells misses the clock in the port run
+  (see One port). The lane queue's refill read (``fill_head_r``) missed by
+  21 to 23 ps on ``db99e39dc7de`` and ``c89b06ccc78f`` and does not fail on
+  ``519f50e1160e``.
 - The input buffer has not been synthesized alone since the removal from a
   lane's tail and the freer's two queues.
 - The ports of the port, the input buffer, the allocator and the monitor
