@@ -1621,6 +1621,26 @@ port reset, in the reset rounds (cycle 2,296). Before those rounds were
 added, the test's three fixed resets killed them only at seeds 2, 5 and 7 of
 1 to 13.
 
+When the window's pop became one bit a lane and the lane queues' front FIFOs
+took read pointers, m43 moved to the line that now writes a refill's tag at
+the FIFO's tail, with the same fault, and m15, m24, m35 and m49 to m53
+followed their lines. ``make mutants MUTANT_IDS="m15 m24 m35 m43 m49 m50 m51
+m52 m53" MUTANT_JOBS=1`` (team simulator, seed 1) closed with::
+
+    mutants: 9 rows, 8 killed, 0 survived, 0 equivalent, 1 waived, 0 known, 0 undecided
+
+The same rebuild was checked against the sources before it outside the
+repository. A monitor added to copies of the testbenches recorded every
+output of the window over ``order_window`` at seeds 1 to 20 and
+``order_window_base`` at seeds 1 to 5, and every output of the input buffer,
+with the outputs of its lane queues and stranded-packet groups, over
+``ibuf`` at seeds 1 to 4, one cycle before each rising edge. The window's and
+the input buffer's records were identical. The lane queues' retired head and
+tag (``o_dead_head``, ``o_dead_tag``) differ in cycles where ``o_dead_valid``
+is low, and the groups' ``o_retire_count`` in cycles where
+``o_retire_valid`` is low, because the rebuilt FIFOs keep other stale
+entries. No SymbiYosys miter was built.
+
 =====  ==========================================================================
 Row    Why it is not killed
 =====  ==========================================================================
