@@ -48,9 +48,26 @@ module iw_regs_port
   logic       [   NUM_LANES-1:0]                tx_step;
 
   // Read path
+  localparam int READ_SL2VL_LO = 0;
+  localparam int READ_SL2VL_HI = 1;
+  localparam int READ_VL_ENABLE = 2;
+  localparam int READ_HIGH_LIMIT = 3;
+  localparam int READ_ARB_HIGH = 4;
+  localparam int READ_ARB_LOW = 5;
+  localparam int READ_RESERVED = 6;
+  localparam int READ_SHARED_MAX = 7;
+  localparam int READ_MGMT_CELLS = 8;
+  localparam int READ_RX_PKTS = 9;
+  localparam int READ_TX_PKTS = 10;
+  localparam int READ_CREDIT = 11;
+  localparam int READ_GROUPS = 12;
+
+  logic       [ READ_GROUPS-1:0]                read_sel_nxt;
+  logic       [ READ_GROUPS-1:0]                read_sel_r;
+  logic       [             3:0]                read_index_nxt;
+  logic       [             3:0]                read_index_r;
   logic       [            31:0]                rdata_nxt;
   logic       [            31:0]                rdata_r;
-  logic       [             3:0]                index;
 
   // Write the configuration
   always_ff @(posedge i_clk) begin
@@ -155,41 +172,96 @@ module iw_regs_port
     end
   end
 
+  // Decode the word a cycle ahead of its read
+  // The word holds from the decode step through the read, so the read takes a registered
+  // select and the address does not fan out to every port in the cycle of the read.
+  always_comb begin
+    read_sel_nxt   = '0;
+    read_index_nxt = '0;
+    if (i_word == word_of(OFFSET_SL2VL_LO)) begin
+      read_sel_nxt[READ_SL2VL_LO] = 1'b1;
+    end else if (i_word == word_of(OFFSET_SL2VL_HI)) begin
+      read_sel_nxt[READ_SL2VL_HI] = 1'b1;
+    end else if (i_word == word_of(OFFSET_VL_ENABLE)) begin
+      read_sel_nxt[READ_VL_ENABLE] = 1'b1;
+    end else if (i_word == word_of(OFFSET_HIGH_LIMIT)) begin
+      read_sel_nxt[READ_HIGH_LIMIT] = 1'b1;
+    end else if (in_array(i_word, OFFSET_ARB_HIGH, ARB_ENTRIES)) begin
+      read_sel_nxt[READ_ARB_HIGH] = 1'b1;
+      read_index_nxt = 4'(i_word - word_of(OFFSET_ARB_HIGH));
+    end else if (in_array(i_word, OFFSET_ARB_LOW, ARB_ENTRIES)) begin
+      read_sel_nxt[READ_ARB_LOW] = 1'b1;
+      read_index_nxt = 4'(i_word - word_of(OFFSET_ARB_LOW));
+    end else if (in_array(i_word, OFFSET_RESERVED, NUM_DATA_VLS)) begin
+      read_sel_nxt[READ_RESERVED] = 1'b1;
+      read_index_nxt = 4'(i_word - word_of(OFFSET_RESERVED));
+    end else if (in_array(i_word, OFFSET_SHARED_MAX, NUM_DATA_VLS)) begin
+      read_sel_nxt[READ_SHARED_MAX] = 1'b1;
+      read_index_nxt = 4'(i_word - word_of(OFFSET_SHARED_MAX));
+    end else if (i_word == word_of(OFFSET_MGMT_CELLS)) begin
+      read_sel_nxt[READ_MGMT_CELLS] = 1'b1;
+    end else if (in_array(i_word, OFFSET_RX_PKTS, NUM_LANES)) begin
+      read_index_nxt = 4'(i_word - word_of(OFFSET_RX_PKTS));
+      read_sel_nxt[READ_RX_PKTS] = 32'(read_index_nxt) < NUM_LANES;
+    end else if (in_array(i_word, OFFSET_TX_PKTS, NUM_LANES)) begin
+      read_index_nxt = 4'(i_word - word_of(OFFSET_TX_PKTS));
+      read_sel_nxt[READ_TX_PKTS] = 32'(read_index_nxt) < NUM_LANES;
+    end else if (in_array(i_word, OFFSET_CREDIT, NUM_DATA_VLS)) begin
+      read_sel_nxt[READ_CREDIT] = 1'b1;
+      read_index_nxt = 4'(i_word - word_of(OFFSET_CREDIT));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_sel_r   <= '0;
+      read_index_r <= '0;
+    end else begin
+      read_sel_r   <= read_sel_nxt;
+      read_index_r <= read_index_nxt;
+    end
+  end
+
   // Select the addressed word
   always_comb begin
     rdata_nxt = '0;
-    index     = '0;
-    if (i_word == word_of(OFFSET_SL2VL_LO)) begin
-      rdata_nxt = sl2vl_r[7:0];
-    end else if (i_word == word_of(OFFSET_SL2VL_HI)) begin
-      rdata_nxt = sl2vl_r[15:8];
-    end else if (i_word == word_of(OFFSET_VL_ENABLE)) begin
-      rdata_nxt = 32'(vl_enable_r);
-    end else if (i_word == word_of(OFFSET_HIGH_LIMIT)) begin
-      rdata_nxt = 32'(high_limit_r);
-    end else if (in_array(i_word, OFFSET_ARB_HIGH, ARB_ENTRIES)) begin
-      index     = 4'(i_word - word_of(OFFSET_ARB_HIGH));
-      rdata_nxt = {16'b0, arb_high_r[index].weight, 4'b0, arb_high_r[index].vl};
-    end else if (in_array(i_word, OFFSET_ARB_LOW, ARB_ENTRIES)) begin
-      index     = 4'(i_word - word_of(OFFSET_ARB_LOW));
-      rdata_nxt = {16'b0, arb_low_r[index].weight, 4'b0, arb_low_r[index].vl};
-    end else if (in_array(i_word, OFFSET_RESERVED, NUM_DATA_VLS)) begin
-      index     = 4'(i_word - word_of(OFFSET_RESERVED));
-      rdata_nxt = 32'(reserved_r[index[2:0]]);
-    end else if (in_array(i_word, OFFSET_SHARED_MAX, NUM_DATA_VLS)) begin
-      index     = 4'(i_word - word_of(OFFSET_SHARED_MAX));
-      rdata_nxt = 32'(shared_max_r[index[2:0]]);
-    end else if (i_word == word_of(OFFSET_MGMT_CELLS)) begin
-      rdata_nxt = 32'(mgmt_cells_r);
-    end else if (in_array(i_word, OFFSET_RX_PKTS, NUM_LANES)) begin
-      index     = 4'(i_word - word_of(OFFSET_RX_PKTS));
-      rdata_nxt = (32'(index) < NUM_LANES) ? rx_count_r[index] : '0;
-    end else if (in_array(i_word, OFFSET_TX_PKTS, NUM_LANES)) begin
-      index     = 4'(i_word - word_of(OFFSET_TX_PKTS));
-      rdata_nxt = (32'(index) < NUM_LANES) ? tx_count_r[index] : '0;
-    end else if (in_array(i_word, OFFSET_CREDIT, NUM_DATA_VLS)) begin
-      index     = 4'(i_word - word_of(OFFSET_CREDIT));
-      rdata_nxt = 32'(credit_r[index[2:0]]);
+    if (read_sel_r[READ_SL2VL_LO]) begin
+      rdata_nxt = rdata_nxt | sl2vl_r[7:0];
+    end
+    if (read_sel_r[READ_SL2VL_HI]) begin
+      rdata_nxt = rdata_nxt | sl2vl_r[15:8];
+    end
+    if (read_sel_r[READ_VL_ENABLE]) begin
+      rdata_nxt = rdata_nxt | 32'(vl_enable_r);
+    end
+    if (read_sel_r[READ_HIGH_LIMIT]) begin
+      rdata_nxt = rdata_nxt | 32'(high_limit_r);
+    end
+    if (read_sel_r[READ_ARB_HIGH]) begin
+      rdata_nxt = rdata_nxt |
+          {16'b0, arb_high_r[read_index_r].weight, 4'b0, arb_high_r[read_index_r].vl};
+    end
+    if (read_sel_r[READ_ARB_LOW]) begin
+      rdata_nxt = rdata_nxt |
+          {16'b0, arb_low_r[read_index_r].weight, 4'b0, arb_low_r[read_index_r].vl};
+    end
+    if (read_sel_r[READ_RESERVED]) begin
+      rdata_nxt = rdata_nxt | 32'(reserved_r[read_index_r[2:0]]);
+    end
+    if (read_sel_r[READ_SHARED_MAX]) begin
+      rdata_nxt = rdata_nxt | 32'(shared_max_r[read_index_r[2:0]]);
+    end
+    if (read_sel_r[READ_MGMT_CELLS]) begin
+      rdata_nxt = rdata_nxt | 32'(mgmt_cells_r);
+    end
+    if (read_sel_r[READ_RX_PKTS]) begin
+      rdata_nxt = rdata_nxt | rx_count_r[read_index_r];
+    end
+    if (read_sel_r[READ_TX_PKTS]) begin
+      rdata_nxt = rdata_nxt | tx_count_r[read_index_r];
+    end
+    if (read_sel_r[READ_CREDIT]) begin
+      rdata_nxt = rdata_nxt | 32'(credit_r[read_index_r[2:0]]);
     end
   end
 
@@ -238,6 +310,11 @@ module iw_regs_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_tx_pkt |-> i_tx_pkt_lane < LANE_W'(NUM_LANES))
   else $error("transmit packet event on lane %0d", i_tx_pkt_lane);
+
+  a_read_word_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_en |-> $past(i_rst_n) && $stable(i_word))
+  else $error("read without its word in the cycle before");
 
   a_write_read_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_wr_en && i_rd_en))
