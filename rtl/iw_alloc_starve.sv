@@ -78,7 +78,9 @@ module iw_alloc_starve
   logic [NUM_PORTS-1:0][   NUM_LANES-1:0]                  own_lane_r;
   logic [NUM_PORTS-1:0][    NUM_OUTS-1:0]                  own_out_nxt;
   logic [NUM_PORTS-1:0][    NUM_OUTS-1:0]                  own_out_r;
+  logic [NUM_PORTS-1:0][      SLOT_W-1:0]                  own_slot_nxt;
   (* keep *) logic [NUM_PORTS-1:0][SLOT_W-1:0]             own_slot_r;
+  logic [NUM_PORTS-1:0][       GEN_W-1:0]                  own_gen_nxt;
   (* keep *) logic [NUM_PORTS-1:0][GEN_W-1:0]              own_gen_r;
 
   // Copies of the lane and slot for the compare with the commit
@@ -360,6 +362,8 @@ module iw_alloc_starve
     trk_out_hot_nxt = trk_out_hot_r;
     trk_vl_hot_nxt  = trk_vl_hot_r;
     trk_lane_slot_nxt = trk_lane_slot_r;
+    own_slot_nxt  = own_slot_r;
+    own_gen_nxt   = own_gen_r;
     for (int i = 0; i < NUM_PORTS; i++) begin
       if (clear[i]) begin
         trk_valid_nxt[i] = 1'b0;
@@ -381,6 +385,8 @@ module iw_alloc_starve
         trk_vl_nxt[i]    = start_vl[i];
         trk_slot_nxt[i]  = start_slot[i];
         trk_gen_nxt[i]   = start_gen[i];
+        own_slot_nxt[i]  = start_slot[i];
+        own_gen_nxt[i]   = start_gen[i];
         track_ptr_nxt[i] = start_lane[i] + DATA_LANE_W'(1);
         for (int o = 0; o < NUM_PORTS; o++) begin
           trk_out_hot_nxt[i][o] = start_out[i] == PORT_W'(o);
@@ -418,46 +424,38 @@ module iw_alloc_starve
     if (!i_rst_n) begin
       trk_valid_r <= '0;
       trk_hold_r  <= '0;
-      trk_lane_r  <= '0;
-      trk_slot_r  <= '0;
-      trk_gen_r   <= '0;
-      trk_out_r   <= '0;
-      trk_vl_r    <= '0;
-      trk_count_r <= '0;
       track_ptr_r <= '0;
       own_lane_r  <= '0;
       own_out_r   <= '0;
       own_slot_r  <= '0;
       own_gen_r   <= '0;
-      trk_at_r    <= '0;
-      match_lane_r <= '0;
-      match_slot_r <= '0;
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        trk_out_hot_r[i] <= NUM_PORTS'(1);
-        trk_vl_hot_r[i]  <= NUM_DATA_VLS'(1);
-        trk_lane_slot_r[i] <= (NUM_DATA_VLS * SLOTS)'(1);
-      end
     end else begin
       trk_valid_r <= trk_valid_nxt;
       trk_hold_r  <= trk_hold_nxt;
-      trk_lane_r  <= trk_lane_nxt;
-      trk_slot_r  <= trk_slot_nxt;
-      trk_gen_r   <= trk_gen_nxt;
-      trk_out_r   <= trk_out_nxt;
-      trk_vl_r    <= trk_vl_nxt;
-      trk_count_r <= trk_count_nxt;
       track_ptr_r <= track_ptr_nxt;
       own_lane_r  <= own_lane_nxt;
       own_out_r   <= own_out_nxt;
-      own_slot_r  <= trk_slot_nxt;
-      own_gen_r   <= trk_gen_nxt;
-      trk_out_hot_r <= trk_out_hot_nxt;
-      trk_at_r      <= claim_at;
-      match_lane_r  <= trk_lane_nxt;
-      match_slot_r  <= trk_slot_nxt;
-      trk_vl_hot_r  <= trk_vl_hot_nxt;
-      trk_lane_slot_r <= trk_lane_slot_nxt;
+      own_slot_r  <= own_slot_nxt;
+      own_gen_r   <= own_gen_nxt;
     end
+  end
+
+  // Register the tracked fields
+  // They are read only while their tracker is valid, and its start loads them, so they take
+  // no reset and stay off the reset's tree.
+  always_ff @(posedge i_clk) begin
+    trk_lane_r      <= trk_lane_nxt;
+    trk_slot_r      <= trk_slot_nxt;
+    trk_gen_r       <= trk_gen_nxt;
+    trk_out_r       <= trk_out_nxt;
+    trk_vl_r        <= trk_vl_nxt;
+    trk_count_r     <= trk_count_nxt;
+    trk_out_hot_r   <= trk_out_hot_nxt;
+    trk_vl_hot_r    <= trk_vl_hot_nxt;
+    trk_lane_slot_r <= trk_lane_slot_nxt;
+    trk_at_r        <= claim_at;
+    match_lane_r    <= trk_lane_nxt;
+    match_slot_r    <= trk_slot_nxt;
   end
 
   // Register the reservations
