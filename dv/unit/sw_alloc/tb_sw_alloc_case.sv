@@ -944,6 +944,28 @@ module tb_sw_alloc_case
     end
   endfunction
 
+  // Record the outputs of every cycle on request
+  // With +record=PATH each case writes PATH.caseN, so that two versions of the allocator can be
+  // compared cycle by cycle on the same seed.
+  int record_fd = 0;
+
+  initial begin
+    string path;
+    if ($value$plusargs("record=%s", path)) begin
+      record_fd = $fopen($sformatf("%s.case%0d", path, CASE_ID), "w");
+      if (record_fd == 0) begin
+        $fatal(1, "case %0d: can not open %s.case%0d", CASE_ID, path, CASE_ID);
+      end
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (record_fd != 0) begin
+      $fwrite(record_fd, "%0d %b %h %h %h %h %h\n", cyc, rst_n, commit, start, charge, refund,
+              out_avail);
+    end
+  end
+
   // Print the requests and commits of one input, for a case report
   function automatic void trace(input int i);
     for (int l = 0; l < NUM_LANES; l++) begin
