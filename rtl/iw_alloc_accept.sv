@@ -7,78 +7,67 @@ module iw_alloc_accept
     localparam int NUM_OUTS  = NUM_PORTS + 1,
     localparam int OUT_W     = $clog2(NUM_OUTS)
 ) (
-    input logic [ NUM_OUTS-1:0]             i_grant,
-    input logic [ NUM_OUTS-1:0][LANE_W-1:0] i_lane,
-    input logic [ NUM_OUTS-1:0][RANK_W-1:0] i_rank,
-    input logic [NUM_LANES-1:0]             i_tier_lane,
-    input logic [    OUT_W-1:0]             i_ptr,
+    input logic [NUM_OUTS-1:0]                i_grant,
+    input logic [NUM_OUTS-1:0][NUM_TIERS-1:0] i_tier,
+    input logic [   OUT_W-1:0]                i_ptr,
 
     output logic [NUM_OUTS-1:0] o_accept
 );
 
-  localparam int NUM_TIERS = 4;
+  localparam int STAGES = $clog2(NUM_OUTS);
+  localparam int NUM_SETS = 2 * NUM_TIERS;
 
-  logic [NUM_TIERS-1:0][NUM_OUTS-1:0] tier;
-  logic [NUM_TIERS-2:0]               tier_any;
-  logic [ NUM_OUTS-1:0]               elig;
+  logic [ NUM_OUTS-1:0]               upper;
+  logic [NUM_SETS-1:0][NUM_OUTS-1:0] sets;
+  logic [NUM_SETS-1:0][NUM_OUTS-1:0] first;
 
-  // Sort the grants into tiers: favoured lane, management lane, best credit, the rest
-  // The favoured lane goes ahead of the management lane, because a management lane that
-  // bids every cycle would otherwise keep the input's data lanes out for good.
+  // Sort the grants into tiers, each split at the pointer
   always_comb begin
     for (int o = 0; o < NUM_OUTS; o++) begin
-      logic mgmt;
-      logic favoured;
-      mgmt = i_lane[o] == LANE_W'(MGMT_LANE);
-      favoured = 1'b0;
-      for (int l = 0; l < NUM_LANES; l++) begin
-        favoured = favoured || (i_tier_lane[l] && (i_lane[o] == LANE_W'(l)));
+      upper[o] = OUT_W'(o) >= i_ptr;
+    end
+    for (int t = 0; t < NUM_TIERS; t++) begin
+      for (int o = 0; o < NUM_OUTS; o++) begin
+        sets[2*t][o]   = i_grant[o] && i_tier[o][t] && upper[o];
+        sets[2*t+1][o] = i_grant[o] && i_tier[o][t];
       end
-      tier[0][o] = i_grant[o] && favoured;
-      tier[1][o] = i_grant[o] && !favoured && mgmt;
-      tier[2][o] = i_grant[o] && !favoured && !mgmt && (i_rank[o] == '0);
-      tier[3][o] = i_grant[o] && !favoured && !mgmt && (i_rank[o] != '0);
-    end
-    for (int t = 0; t < NUM_TIERS - 1; t++) begin
-      tier_any[t] = tier[t] != '0;
     end
   end
 
-  // Take the first tier with a grant, then rotate over the outputs
+  // Take the lowest grant of each set in parallel
   always_comb begin
-    if (tier_any[0]) begin
-      elig = tier[0];
-    end else if (tier_any[1]) begin
-      elig = tier[1];
-    end else if (tier_any[2]) begin
-      elig = tier[2];
-    end else begin
-      elig = tier[3];
+    for (int k = 0; k < NUM_SETS; k++) begin
+      logic [NUM_OUTS-1:0] seen;
+      seen = sets[k];
+      for (int s = 0; s < STAGES; s++) begin
+        seen = seen | (seen << (1 << s));
+      end
+      first[k] = sets[k] & ~(seen << 1);
     end
   end
 
-  iw_alloc_pick #(
-      .N(NUM_OUTS)
-  ) u_pick (
-      .i_req  (elig),
-      .i_ptr  (i_ptr),
-      .o_grant(o_accept)
-  );
+  // Accept from the first set that holds a grant
+  always_comb begin
+    o_accept = first[NUM_SETS-1];
+    for (int k = NUM_SETS - 2; k >= 0; k--) begin
+      if (sets[k] != '0) begin
+        o_accept = first[k];
+      end
+    end
+  end
 
   // Output checks
   always_comb begin
     a_accept_granted :
     assert final ($isunknown(
-        {i_grant, i_lane, i_rank, i_tier_lane, i_ptr}
+        {i_grant, i_tier, i_ptr}
     ) || ($onehot0(
         o_accept
     ) && ((o_accept & ~i_grant) == '0)))
     else $error("accept %b is not a single grant of %b", o_accept, i_grant);
 
     a_accept_when_granted :
-    assert final ($isunknown(
-        {i_grant, i_lane, i_rank, i_tier_lane, i_ptr}
-    ) || (i_grant == '0) || (o_accept != '0))
+    assert final ($isunknown({i_grant, i_tier, i_ptr}) || (i_grant == '0) || (o_accept != '0))
     else $error("grants %b but no accept", i_grant);
   end
 

@@ -15,8 +15,8 @@ module iw_alloc_pick #(
   end
 
   logic [N-1:0] upper;
-  logic [N-1:0] pick;
-  logic [N-1:0] seen;
+  logic [N-1:0] seen_upper;
+  logic [N-1:0] seen_all;
 
   // Prefer requests at or above the pointer
   always_comb begin
@@ -25,17 +25,19 @@ module iw_alloc_pick #(
     end
   end
 
-  assign pick = (upper != '0) ? upper : i_req;
-
-  // Take the lowest set bit through a log-depth prefix OR
+  // Find the lowest set bit above the pointer and overall at once, through log-depth prefix ORs
+  // Both are ready when the test for a request above the pointer is, so the choice between them
+  // adds one level and not a second prefix.
   always_comb begin
-    seen = pick;
+    seen_upper = upper;
+    seen_all   = i_req;
     for (int s = 0; s < STAGES; s++) begin
-      seen = seen | (seen << (1 << s));
+      seen_upper = seen_upper | (seen_upper << (1 << s));
+      seen_all   = seen_all | (seen_all << (1 << s));
     end
   end
 
-  assign o_grant = pick & ~(seen << 1);
+  assign o_grant = (upper != '0) ? (upper & ~(seen_upper << 1)) : (i_req & ~(seen_all << 1));
 
   // Output checks
   always_comb begin

@@ -14,6 +14,9 @@ package iw_alloc_pkg;
   localparam int ROOM_LVL_W = 7;
   localparam int RANK_W = 2;
 
+  // Accept tiers: the favoured lane, the management lane, the candidates best by credit, the rest
+  localparam int NUM_TIERS = 4;
+
   // Booking counts, cycles until a port is free
   localparam int BOOK_W = BEATS_W;
 
@@ -85,7 +88,6 @@ package iw_alloc_pkg;
     return (room > (REPLAY_W + 1)'(127)) ? '1 : room[ROOM_LVL_W-1:0];
   endfunction
 
-  // Wire VL of a class
   // Pick one class's bit without indexing past the set
   function automatic logic class_bit(input logic [NUM_CLASSES-1:0] set,
                                      input logic [CLASS_W-1:0] cls);
@@ -97,6 +99,13 @@ package iw_alloc_pkg;
     return hit;
   endfunction
 
+  // One-hot accept tier of a grant
+  function automatic logic [NUM_TIERS-1:0] accept_tier(input logic favoured, input logic mgmt,
+                                                       input logic best);
+    return {!favoured && !mgmt && !best, !favoured && !mgmt && best, !favoured && mgmt, favoured};
+  endfunction
+
+  // Wire VL of a class
   function automatic logic [VL_W-1:0] class_vl(input logic [CLASS_W-1:0] cls);
     return (cls == MGMT_CLASS) ? MGMT_VL : VL_W'(cls);
   endfunction

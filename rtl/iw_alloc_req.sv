@@ -27,8 +27,12 @@ module iw_alloc_req
     // Slots of this input committed in an earlier cycle
     input logic [NUM_LANES-1:0][SLOTS-1:0] i_committed,
 
-    // Rotating lane pointer
-    input logic [LANE_W-1:0] i_lane_ptr,
+    // Rotating lane pointer, and the lane that the accept favours
+    input logic [   LANE_W-1:0] i_lane_ptr,
+    input logic [NUM_LANES-1:0] i_tier_lane,
+
+    // Class each output's grant follows
+    input logic [NUM_OUTS-1:0][NUM_CLASSES-1:0] i_class,
 
     // Reserved classes of each output, and this input's packet that holds a reservation
     input logic [ NUM_OUTS-1:0][NUM_CLASSES-1:0] i_res_busy,
@@ -37,8 +41,12 @@ module iw_alloc_req
     input logic [   SLOT_W-1:0]                  i_own_slot,
     input logic [    GEN_W-1:0]                  i_own_gen,
 
-    // One request per output, after the lane choice
-    output out_req_t [NUM_OUTS-1:0] o_req,
+    // One request per output, after the lane choice, with its lane one-hot, whether it is on the
+    // output's class, and its accept tier
+    output out_req_t [NUM_OUTS-1:0]                o_req,
+    output logic     [NUM_OUTS-1:0][NUM_LANES-1:0] o_pick,
+    output logic     [NUM_OUTS-1:0]                o_in_class,
+    output logic     [NUM_OUTS-1:0][NUM_TIERS-1:0] o_tier,
 
     // Classes waiting at each output whatever the booking
     output logic [NUM_OUTS-1:0][NUM_CLASSES-1:0] o_waiting,
@@ -70,6 +78,8 @@ module iw_alloc_req
   logic [NUM_LANES-1:0]                              own_pkt;
   logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               ok;
   logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               pick;
+  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               lane_in_class;
+  logic [ NUM_OUTS-1:0][NUM_LANES-1:0]               lane_best;
 
   logic                                              unused_bits;
 
@@ -197,11 +207,27 @@ module iw_alloc_req
     end
   end
 
+  // Find per lane, ahead of the lane choice, whether its request is on the output's class and
+  // whether its candidate ranks first
+  always_comb begin
+    for (int o = 0; o < NUM_OUTS; o++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        logic [RANK_W-1:0] rank;
+        rank = '0;
+        for (int k = 0; k < NC; k++) begin
+          rank = rank | ({RANK_W{want_hot[o][l][k]}} & cand_rank[l][k]);
+        end
+        lane_best[o][l] = rank == '0;
+        lane_in_class[o][l] = class_bit(i_class[o], want_cls[o][l]);
+      end
+    end
+  end
+
   // Drive one request per output
   always_comb begin
     for (int o = 0; o < NUM_OUTS; o++) begin
       o_req[o] = '0;
-      o_req[o].valid = pick[o] != '0;
+      o_req[o].valid = ok[o] != '0;
       for (int l = 0; l < NUM_LANES; l++) begin
         o_req[o].lane = o_req[o].lane | ({LANE_W{pick[o][l]}} & LANE_W'(l));
         o_req[o].cls  = o_req[o].cls | ({CLASS_W{pick[o][l]}} & want_cls[o][l]);
@@ -211,6 +237,15 @@ module iw_alloc_req
               cand_rank[l][k]);
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int o = 0; o < NUM_OUTS; o++) begin
+      o_pick[o] = pick[o];
+      o_in_class[o] = (pick[o] & lane_in_class[o]) != '0;
+      o_tier[o] = accept_tier((pick[o] & i_tier_lane) != '0, pick[o][MGMT_LANE],
+                              (pick[o] & lane_best[o]) != '0);
     end
   end
 

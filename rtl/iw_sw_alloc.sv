@@ -129,6 +129,7 @@ module iw_sw_alloc
       .i_own_slot  (own_slot),
       .i_own_gen   (own_gen),
       .o_ahead     (ahead),
+      .o_infl      (infl),
       .o_match     (match),
       .o_match_hot (match_hot),
       .o_round     (round),
@@ -160,20 +161,6 @@ module iw_sw_alloc
       .o_own_slot  (own_slot),
       .o_own_gen   (own_gen)
   );
-
-  // Credits of the round just ahead's matches per output and VL
-  always_comb begin
-    for (int o = 0; o < NUM_PORTS; o++) begin
-      for (int v = 0; v < NUM_DATA_VLS; v++) begin
-        infl[o][v] = '0;
-        for (int i = 0; i < NUM_PORTS; i++) begin
-          infl[o][v] = infl[o][v] | ({(PKT_CREDITS_W + 2) {ahead[i].valid &&
-              (ahead[i].out == PORT_W'(o)) && (ahead[i].cls == CLASS_W'(v))}} &
-              (PKT_CREDITS_W + 2)'(ahead[i].pkt.credits));
-        end
-      end
-    end
-  end
 
   // VL arbiters of the external outputs
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_vl_arb

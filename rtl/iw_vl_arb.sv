@@ -82,8 +82,8 @@ module iw_vl_arb
   logic       [NUM_DATA_VLS-1:0][       BAL_W-1:0]              ref_low;
   logic       [NUM_DATA_VLS-1:0]                                fresh_high_r;
   logic       [NUM_DATA_VLS-1:0]                                fresh_low_r;
-  logic       [NUM_DATA_VLS-1:0]                                fresh_high;
-  logic       [NUM_DATA_VLS-1:0]                                fresh_low;
+  logic       [NUM_DATA_VLS-1:0]                                live_high;
+  logic       [NUM_DATA_VLS-1:0]                                live_low;
   logic       [      PASS_W-1:0]                                pass_high_r;
   logic       [      PASS_W-1:0]                                pass_low_r;
   logic       [      PASS_W-1:0]                                pass_high_nxt;
@@ -99,6 +99,8 @@ module iw_vl_arb
   logic       [NUM_DATA_VLS-1:0]                                upd_hot;
   logic                                                         renew_high;
   logic                                                         renew_low;
+  logic       [NUM_DATA_VLS-1:0]                                hot_high;
+  logic       [NUM_DATA_VLS-1:0]                                hot_low;
 
   // Commit checks
   logic       [NUM_DATA_VLS-1:0]                                recent;
@@ -106,7 +108,7 @@ module iw_vl_arb
   logic                                                         low_wait;
   logic       [NUM_DATA_VLS-1:0]                                others_high;
   logic       [NUM_DATA_VLS-1:0]                                others_low;
-  logic                                                         low_turn_nxt;
+  logic                                                         low_turn_live;
   logic                                                         high_ok;
   logic                                                         low_ok;
   logic       [          HI_W:0]                                hi_need;
@@ -124,10 +126,12 @@ module iw_vl_arb
   logic       [NUM_DATA_VLS-1:0]                                proj_low;
 
   // Classes the commit would take
-  logic       [NUM_DATA_VLS-1:0]                                spent_high;
-  logic       [NUM_DATA_VLS-1:0]                                spent_low;
+  logic       [NUM_DATA_VLS-1:0]                                gone_high;
+  logic       [NUM_DATA_VLS-1:0]                                gone_low;
   logic       [NUM_DATA_VLS-1:0]                                near_high;
   logic       [NUM_DATA_VLS-1:0]                                near_low;
+  logic       [NUM_DATA_VLS-1:0]                                keep_high;
+  logic       [NUM_DATA_VLS-1:0]                                keep_low;
 
   // Ranking
   logic                                                         low_turn;
@@ -183,11 +187,34 @@ module iw_vl_arb
     return ($signed({bal[BAL_W-1], bal}) > cap) ? BAL_W'(cap) : bal;
   endfunction
 
-  // Balance above zero, and above a commit's credits
-  function automatic logic positive(input logic [BAL_W-1:0] bal);
-    return !bal[BAL_W-1] && (bal != '0);
+  // Signed figures two bits wider than a balance, to compare sums without overflow
+  function automatic logic [BAL_W+1:0] wide(input logic [BAL_W-1:0] value);
+    return {{2{value[BAL_W-1]}}, value};
   endfunction
 
+  function automatic logic [BAL_W+1:0] amount(input logic [PKT_CREDITS_W-1:0] credits);
+    return (BAL_W + 2)'(credits);
+  endfunction
+
+  function automatic logic [BAL_W+1:0] sum(input logic [BAL_W-1:0] bal,
+                                           input logic [ALLOW_W-1:0] allow);
+    return wide(bal) + (BAL_W + 2)'(allow);
+  endfunction
+
+  function automatic logic [BAL_W+1:0] cap(input logic [ALLOW_W-1:0] allow);
+    return (BAL_W + 2)'({allow, 1'b0});
+  endfunction
+
+  function automatic logic above(input logic [BAL_W+1:0] value, input logic [BAL_W+1:0] floor);
+    return $signed(value) > $signed(floor);
+  endfunction
+
+  function automatic logic near_pass(input logic [PASS_W-1:0] tag_pass,
+                                     input logic [PASS_W-1:0] pass);
+    return (tag_pass - pass) inside {PASS_W'(1), '0, '1};
+  endfunction
+
+  // Balance above a commit's credits
   function automatic logic exceeds(input logic [BAL_W-1:0] bal,
                                    input logic [PKT_CREDITS_W-1:0] credits);
     return !bal[BAL_W-1] && (bal > BAL_W'(credits));
@@ -258,7 +285,9 @@ module iw_vl_arb
     upd_high = i_upd_valid && (i_upd_cls != MGMT_CLASS) && (i_upd_tag.tbl == TBL_HIGH);
     upd_low  = i_upd_valid && (i_upd_cls != MGMT_CLASS) && (i_upd_tag.tbl == TBL_LOW);
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      upd_hot[v] = i_upd_cls == CLASS_W'(v);
+      upd_hot[v]  = i_upd_cls == CLASS_W'(v);
+      hot_high[v] = upd_high && upd_hot[v];
+      hot_low[v]  = upd_low && upd_hot[v];
     end
     renew_high = upd_high && ((i_upd_tag.pass - pass_high_r) inside {PASS_W'(1), '0, '1}) &&
         ((upd_hot & fresh_high_r) == '0);
@@ -294,22 +323,32 @@ module iw_vl_arb
   end
 
   // Find the VLs with weight left once the commit is charged
-  // Compares against the commit's credits stand in for the subtraction, to keep the commit
-  // checks of the next decision short.
+  // Every outcome is compared from registers first, and the commit's decode only selects among
+  // them. A refilled balance is the smaller of the sum and the cap, so it exceeds a figure
+  // exactly when both do, which keeps the refill's own compare out of the way.
   always_comb begin
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      if (i_clear) begin
-        fresh_high[v] = 1'b0;
-        fresh_low[v]  = 1'b0;
+      logic ref_pos_high;
+      logic ref_pos_low;
+      logic ref_big_high;
+      logic ref_big_low;
+      ref_pos_high = above(sum(bal_high_r[v], allow_high_r[v]), '0) &&
+          above(cap(allow_high_r[v]), '0);
+      ref_pos_low = above(sum(bal_low_r[v], allow_low_r[v]), '0) &&
+          above(cap(allow_low_r[v]), '0);
+      ref_big_high = above(sum(bal_high_r[v], allow_high_r[v]), amount(i_upd_credits)) &&
+          above(cap(allow_high_r[v]), amount(i_upd_credits));
+      ref_big_low = above(sum(bal_low_r[v], allow_low_r[v]), amount(i_upd_credits)) &&
+          above(cap(allow_low_r[v]), amount(i_upd_credits));
+      if (hot_high[v]) begin
+        live_high[v] = renew_high ? ref_big_high : exceeds(bal_high_r[v], i_upd_credits);
+        live_low[v]  = renew_low ? ref_pos_low : fresh_low_r[v];
+      end else if (hot_low[v]) begin
+        live_high[v] = renew_high ? ref_pos_high : fresh_high_r[v];
+        live_low[v]  = renew_low ? ref_big_low : exceeds(bal_low_r[v], i_upd_credits);
       end else begin
-        fresh_high[v] = renew_high ? positive(ref_high[v]) : fresh_high_r[v];
-        fresh_low[v]  = renew_low ? positive(ref_low[v]) : fresh_low_r[v];
-        if (upd_high && upd_hot[v]) begin
-          fresh_high[v] = exceeds(renew_high ? ref_high[v] : bal_high_r[v], i_upd_credits);
-        end
-        if (upd_low && upd_hot[v]) begin
-          fresh_low[v] = exceeds(renew_low ? ref_low[v] : bal_low_r[v], i_upd_credits);
-        end
+        live_high[v] = renew_high ? ref_pos_high : fresh_high_r[v];
+        live_low[v]  = renew_low ? ref_pos_low : fresh_low_r[v];
       end
     end
   end
@@ -330,8 +369,8 @@ module iw_vl_arb
         bal_high_r[v] <= capped(bal_high_nxt[v], allow_high_r[v]);
         bal_low_r[v]  <= capped(bal_low_nxt[v], allow_low_r[v]);
       end
-      fresh_high_r <= fresh_high & listed_high;
-      fresh_low_r  <= fresh_low & listed_low;
+      fresh_high_r <= i_clear ? '0 : live_high & listed_high;
+      fresh_low_r  <= i_clear ? '0 : live_low & listed_low;
       pass_high_r  <= pass_high_nxt;
       pass_low_r   <= pass_low_nxt;
       hi_count_r   <= hi_count_nxt;
@@ -353,8 +392,8 @@ module iw_vl_arb
       logic [NUM_DATA_VLS-1:0] rest;
       rest = recent;
       rest[v] = 1'b0;
-      others_high[v] = (rest & listed_high & fresh_high) != '0;
-      others_low[v] = (rest & listed_low & fresh_low) != '0;
+      others_high[v] = (rest & listed_high & live_high) != '0;
+      others_low[v] = (rest & listed_low & live_low) != '0;
     end
   end
 
@@ -363,24 +402,24 @@ module iw_vl_arb
   always_comb begin
     hi_need = (HI_W + 1)'({high_limit_r, 6'b0}) - (HI_W + 1)'(hi_count_r);
     if (high_limit_r == NO_LIMIT) begin
-      low_turn_nxt = 1'b0;
-    end else if (upd_low || i_clear) begin
-      low_turn_nxt = 1'b0;
+      low_turn_live = 1'b0;
+    end else if (upd_low) begin
+      low_turn_live = 1'b0;
     end else if (upd_high) begin
-      low_turn_nxt = hi_need[HI_W] || ((HI_W + 1)'(i_upd_credits) >= hi_need);
+      low_turn_live = hi_need[HI_W] || ((HI_W + 1)'(i_upd_credits) >= hi_need);
     end else begin
-      low_turn_nxt = (hi_count_r != '0) && (hi_need[HI_W] || (hi_need == '0));
+      low_turn_live = (hi_count_r != '0) && (hi_need[HI_W] || (hi_need == '0));
     end
   end
 
   // Let a low-table packet go while no high-table VL waits, or on its turn, and hold the high
   // table while a low-table VL waits for its turn
-  assign low_ok  = low_turn_nxt || !high_wait;
-  assign high_ok = !(low_turn_nxt && low_wait);
+  assign low_ok  = low_turn_live || !high_wait;
+  assign high_ok = !(low_turn_live && low_wait);
 
   always_comb begin
-    go_high       = fresh_high & listed_high & {NUM_DATA_VLS{high_ok}};
-    go_low        = fresh_low & listed_low;
+    go_high       = live_high & listed_high & {NUM_DATA_VLS{high_ok}};
+    go_low        = live_low & listed_low;
     renew_ok_high = listed_high & ~others_high & {NUM_DATA_VLS{high_ok}};
     renew_ok_low  = listed_low & ~others_low;
   end
@@ -391,8 +430,8 @@ module iw_vl_arb
       renew_ok_high_r <= '0;
       renew_ok_low_r  <= '0;
     end else begin
-      renew_ok_high_r <= renew_ok_high;
-      renew_ok_low_r  <= renew_ok_low;
+      renew_ok_high_r <= o_renew_high;
+      renew_ok_low_r  <= o_renew_low;
     end
   end
 
@@ -532,30 +571,57 @@ module iw_vl_arb
   // Hand the commit checks the state with this cycle's update in
   assign o_pass_high  = pass_high_nxt;
   assign o_pass_low   = pass_low_nxt;
-  assign o_fresh_high = go_high;
-  assign o_fresh_low  = go_low;
-  assign o_renew_high = renew_ok_high;
-  assign o_renew_low  = renew_ok_low;
-  assign o_low_ok     = low_ok;
+  // A cleared output has no weight left, and so no VL outlasts a pass
+  // The clear arrives late from the link, so it only selects the outputs at the end.
+  assign o_fresh_high = i_clear ? '0 : go_high;
+  assign o_fresh_low  = i_clear ? '0 : go_low;
+  assign o_renew_high = i_clear ? listed_high : renew_ok_high;
+  assign o_renew_low  = i_clear ? listed_low : renew_ok_low;
+  assign o_low_ok     = i_clear ? !high_wait : low_ok;
 
   // Find the classes whose grant the commit would take, now and after the round just ahead
   // A VL whose weight the round just ahead's match uses up is left to a new pass. The checks
   // repeat the commit's own, so that a grant never goes to a match the commit must drop while
   // another class could have used the output.
+  // The pass numbers and the balances after the commit are likewise compared both ways from
+  // registers, then chosen by the commit. The commit's credits come off each side ahead of the
+  // compare with the credits of the round just ahead, which arrive last.
   always_comb begin
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      near_high[v] = (o_tag[v].pass - pass_high_nxt) inside {PASS_W'(1), '0, '1};
-      near_low[v] = (o_tag[v].pass - pass_low_nxt) inside {PASS_W'(1), '0, '1};
-      spent_high[v] = (i_infl[v] != '0) &&
-          !exceeds(capped(bal_high_nxt[v], allow_high_r[v]), PKT_CREDITS_W'(i_infl[v]));
-      spent_low[v] = (i_infl[v] != '0) &&
-          !exceeds(capped(bal_low_nxt[v], allow_low_r[v]), PKT_CREDITS_W'(i_infl[v]));
-      if (o_tag[v].tbl == TBL_HIGH) begin
+      logic [BAL_W+1:0] infl;
+      logic [BAL_W+1:0] credits;
+      infl = amount(PKT_CREDITS_W'(i_infl[v]));
+      credits = amount(i_upd_credits);
+      near_high[v] = renew_high ? near_pass(o_tag[v].pass, pass_high_r + PASS_W'(1)) :
+          near_pass(o_tag[v].pass, pass_high_r);
+      near_low[v] = renew_low ? near_pass(o_tag[v].pass, pass_low_r + PASS_W'(1)) :
+          near_pass(o_tag[v].pass, pass_low_r);
+      keep_high[v] = above(cap(allow_high_r[v]), infl) && (hot_high[v] ?
+          (renew_high ? (above(sum(bal_high_r[v], allow_high_r[v]) - credits, infl) &&
+                         above(cap(allow_high_r[v]) - credits, infl)) :
+                        above(wide(bal_high_r[v]) - credits, infl)) :
+          (renew_high ? above(sum(bal_high_r[v], allow_high_r[v]), infl) :
+                        above(wide(bal_high_r[v]), infl)));
+      keep_low[v] = above(cap(allow_low_r[v]), infl) && (hot_low[v] ?
+          (renew_low ? (above(sum(bal_low_r[v], allow_low_r[v]) - credits, infl) &&
+                        above(cap(allow_low_r[v]) - credits, infl)) :
+                       above(wide(bal_low_r[v]) - credits, infl)) :
+          (renew_low ? above(sum(bal_low_r[v], allow_low_r[v]), infl) :
+                       above(wide(bal_low_r[v]), infl)));
+      gone_high[v] = (i_infl[v] != '0) && !keep_high[v];
+      gone_low[v] = (i_infl[v] != '0) && !keep_low[v];
+      if ((o_tag[v].tbl == TBL_HIGH) && i_clear) begin
+        o_go_now[v]   = listed_high[v] && near_high[v];
+        o_go_ahead[v] = listed_high[v] && near_high[v];
+      end else if (o_tag[v].tbl == TBL_HIGH) begin
         o_go_now[v]   = go_high[v] || (renew_ok_high[v] && near_high[v]);
-        o_go_ahead[v] = (go_high[v] && !spent_high[v]) || (renew_ok_high[v] && near_high[v]);
+        o_go_ahead[v] = (go_high[v] && !gone_high[v]) || (renew_ok_high[v] && near_high[v]);
+      end else if ((o_tag[v].tbl == TBL_LOW) && i_clear) begin
+        o_go_now[v]   = !high_wait && listed_low[v] && near_low[v];
+        o_go_ahead[v] = !high_wait && listed_low[v] && near_low[v];
       end else if (o_tag[v].tbl == TBL_LOW) begin
         o_go_now[v] = low_ok && (go_low[v] || (renew_ok_low[v] && near_low[v]));
-        o_go_ahead[v] = low_ok && ((go_low[v] && !spent_low[v]) || (renew_ok_low[v] && near_low[v]));
+        o_go_ahead[v] = low_ok && ((go_low[v] && !gone_low[v]) || (renew_ok_low[v] && near_low[v]));
       end else begin
         o_go_now[v]   = 1'b1;
         o_go_ahead[v] = 1'b1;
