@@ -505,42 +505,104 @@ Allocator
 ~~~~~~~~~
 
 The allocator was synthesized at 32 ports with its repeated modules kept, on
-this release's sources with the credit starvation guard (digest
-``36b038602d72`` in ``summary.txt``) and with every input at its driver's
-figure in the table of set ports above. The run took 568 s of wall time,
-387 s of CPU time and 3.1 GB at its peak. It misses the 2,222 ps clock by
-3,105.7 ps by the timing report and by 2,225 ps by the estimate, with 30,365
-failing endpoints. The worst groups are these:
+sources whose digest in ``summary.txt`` is ``e6f61400a96d``, with every input
+at its driver's figure in the table of set ports above. ``make synth-unit
+UNIT=iw_sw_alloc`` misses the 2,222 ps clock by 1,690.5 ps by the timing
+report and by 1,348 ps by the estimate, with 35,367 failing endpoints,
+3,026,554 cells, 112,738 registers and 356,719.8 µm² of cell area. The run
+took 496 s of CPU time and 3.1 GB at its peak (1,133 s of wall time beside
+other jobs). The worst groups are these:
 
-=========================================  ===============================  ==========
-Start                                      End                              Slack (ps)
-=========================================  ===============================  ==========
-``u_commit.o_upd_cls``                     ``u_round.tier_lane_r``          -3,105.7
-``u_commit.o_upd_cls``                     ``u_round.o_ahead``              -3,040.3
-``u_commit.o_upd_cls``                     ``u_round.accept_ptr_r``         -2,999.3
-``u_commit.o_upd_cls``                     ``u_round.lane_ptr_r``           -2,901.0
-``i_slot_live``                            ``u_starve.trk_count_r``         -400.5
-``i_link_up``                              ``u_starve.trk_count_r``         -378.6
-``i_req``                                  ``u_round.round_r``              -149.9
-=========================================  ===============================  ==========
+=========================================  ==================================  ==========
+Start                                      End                                 Slack (ps)
+=========================================  ==================================  ==========
+``i_link_up``                              ``u_round.lane_ptr_r``              -1,690.5
+``i_link_up``                              ``u_round.o_ahead``                 -1,688.5
+``i_link_up``                              ``u_round.accept_ptr_r``            -1,678.6
+``i_link_up``                              ``u_commit.charge_r``               -1,648.9
+``i_link_up``                              ``u_round.o_infl``                  -1,631.8
+``u_commit.o_upd_credits``                 ``g_vl_arb.u_vl_arb.o_class``       -903.8
+``u_commit.o_upd_credits``                 ``u_round.round_r``                 -468.3
+``i_req``                                  ``u_round.round_r``                 -422.2
+``g_vl_arb.u_vl_arb.allow_low_r``          ``g_vl_arb.u_vl_arb.bal_low_r``     -379.8
+``g_vl_arb.u_vl_arb.allow_high_r``         ``g_vl_arb.u_vl_arb.bal_high_r``    -361.9
+``i_slot_live``                            ``u_starve.res_in_r``               -243.1
+=========================================  ==================================  ==========
 
-The first cycle of the loop is too long. The commit's update of an output's
-VL arbiter reaches the arbiter's weight state and, through the VL weight
-check, the request stage in the same cycle, and the grant, the accept, the
-check of the round just ahead and the next round's favoured lane follow. The
-figure varies from run to run by more than the changes outside the loop
-explain: runs with the same loop gave -2,634.2 ps (the guard before its
-inputs were registered), -2,644.2 ps and -3,105.7 ps, and a run on the
-sources before the guard gave -2,656.6 ps (-1,999 ps estimated, 2,781,176
-cells). The first run of the scheduled-start allocator, before the accept's
-tiers, the refunds, the pass tags and the VL weight check, gave -1,575.7 ps
-under constraints that timed every input at ``register_delay``. The guard's
-trackers and reservations fail by up to 400.5 ps on paths from the discard
-and link inputs and from its registered slot through the claim and its
-32-input pick. The loop has not been lengthened. Registering the arbiter's
-update before the weight check, taking the one-hot matches into the ahead
-check, moving the favoured-lane pick out of the cycle and registering the
-guard's claim are the next steps.
+Both cycles of the allocation loop are still too long. The worst path enters
+at ``i_link_up``, which arrives 1,171 ps into the cycle, and clears the
+output's VL arbiter. The clear selects the arbiter's weight check at its
+end, which is ready at 1,922 ps, and the request stage, the grant, the
+accept and the lane pointer follow (2,447, 2,857, 3,427 and 3,883 ps). The
+same chain, from the grant of iteration 2 through the accept into the
+commit, fails by up to 1,648.9 ps. The clear of a falling link must reach
+the weight check in its own cycle to keep the allocator's behaviour, so
+only a change of the architecture takes it out of the loop.
+
+The run before it, on the same restructuring with the in-flight credits
+still decoded from the registered matches and the clear still inside the
+arbiter's balances (digest ``c05c1426f149``), missed by 1,958.8 ps (1,340 ps
+estimated, 36,408 failing endpoints, 2,973,183 cells). Its worst path ran
+from the registered matches through the in-flight credits (1,029 ps) and
+the weight check's compare (2,141 ps) into the request stage. The sources
+before the restructuring (digest ``36b038602d72``) missed by 3,105.7 ps
+(2,225 ps estimated, 30,365 failing endpoints, 2,854,475 cells), worst from
+the commit's update of the arbiter (``u_commit.o_upd_cls``) into the
+favoured-lane pick. The restructuring keeps the allocator's outputs in every
+cycle, as described in Allocator restructuring below.
+
+The VL arbiters' balance registers fail from the table sums by up to
+379.8 ps, which they did not before the restructuring. Their logic is
+unchanged, but it now shares the refill's sum with the weight check's
+compares. The paths into ``round_r`` from ``i_req`` fail by 422.2 ps, where
+they failed by 149.9 ps before. The credit starvation guard's paths fail by
+up to 243.1 ps. Taking the clear out of the weight check, reading the
+request stage's lane choice as one-hot through the grant, and splitting the
+refill's sum from the compares are the next steps.
+
+Allocator restructuring
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The changes below shorten the loop without changing any output in any
+cycle:
+
+================================  ==============================================================
+Block                             Change
+================================  ==============================================================
+VL arbiter (``iw_vl_arb``)        Every outcome of the commit's update (refilled or not, charged
+                                  or not) is compared from registers, and the decoded update only
+                                  selects among them. A refilled balance is the smaller of the sum
+                                  and the cap, so it exceeds a figure exactly when both do. The
+                                  clear selects the outputs at the end.
+Round (``iw_alloc_round``)        The credits of each output's iteration-1 match per VL are
+                                  gathered from the one-hot accepts ahead of the register
+                                  (``o_infl``). The favoured-lane pick runs after the registers,
+                                  on the lanes shown and the pointer of the cycle before. The
+                                  pointers and the packet of iteration 1 come from the one-hot
+                                  accepts.
+Request stage (``iw_alloc_req``)  Each request's class match and accept tier are found per lane
+                                  ahead of the lane choice and handed to the grant and the accept.
+Grant, accept, pick               The first request of every set (above the pointer or not, per
+                                  tier or class) is found in parallel, then the first non-empty
+                                  set is taken.
+================================  ==============================================================
+
+You check the equivalence with ``scripts/alloc_equiv REF``, which compares the
+grant, the accept and the pick combinationally at 8 and 32 ports, the request
+stage at 8 ports and the VL arbiter sequentially against commit REF, with
+SymbiYosys and Yosys's equivalence passes. It passes against the sources
+before the restructuring. The round and the whole allocator were not proven
+equivalent, because the sequential check of the round at 4 ports did not
+finish in 20 minutes, and a bounded check of the whole allocator at 2 ports
+had not finished its sixth cycle after 7 minutes and was stopped. They were
+compared by simulation instead. With ``+record=PATH`` the allocator's unit
+testbenches write every output in every cycle, and ``make unit-sw_alloc``,
+``make unit-sw_alloc_flow`` and ``make unit-sw_alloc_rate`` at seed 1 gave the
+same records on these sources as on the sources before the restructuring. The
+8-port top-level tests ``single_beat``, ``random_mixed``, ``dep_order``,
+``dep_fail``, ``window_fourth``, ``vl_arb``, ``credit_starve``,
+``adaptive_pass`` and ``recovery`` pass on both builds in the team simulator.
+No other test and no layout was run again on these sources.
 
 One port
 ~~~~~~~~

@@ -1970,24 +1970,28 @@ test's log. The testbench then prints input I's requests and commits and
 output O's credit, replay room, staging occupancy and state in every cycle up
 to C.
 
-On the allocator as merged last, with seed 1 in the team simulator, the three
-testbenches give the results below. Verilator leaves them out (see below).
+To compare two versions of the allocator, add ``+record=PATH``. Each case
+then writes every output of its allocator in every cycle to ``PATH.caseN``,
+and two versions that behave alike give the same files on the same seed.
+``scripts/alloc_equiv REF`` checks the grant, the accept, the picks, the
+request stage and the VL arbiter against commit REF formally (Iwate-SW
+synthesis, "Allocator restructuring").
+
+On the allocator's current sources, with seed 1 in the team simulator, the
+three testbenches give the results below. Verilator leaves them out (see
+below). Each run gave the same outputs in every cycle, recorded with
+``+record``, as the sources before the loop's restructuring.
 
 ==================================  ========================================================
 Make target                         Result
 ==================================  ========================================================
-``make unit-sw_alloc``              Passes. 22,327, 17,235 and 17,738 commits in the three
-                                    cases, 639 starts cancelled and refunded in 584 cycles
-                                    (6 minutes, 6.8 CPU-minutes with the build)
-``make unit-sw_alloc_flow``         Fails (a known failure). One flow of single-beat packets
-                                    commits 820 times in 2,000 cycles, and one flow of 2-beat
-                                    packets 436 times where 1,000 are required
-``make unit-sw_alloc_rate``         Fails (a known failure), measured before the allocator's
-                                    last change, in which the favoured lane went ahead of the
-                                    management lane. The least output carries 0.517
-                                    beat a cycle and the mean 0.540, against 0.78. Built
-                                    and run by hand in Verilator with the Makefile's
-                                    commands, it gives 0.510 and 0.539
+``make unit-sw_alloc``              Passes. 25,469, 18,517 and 18,355 commits in the three
+                                    cases, 635 starts cancelled and 576 refunds
+``make unit-sw_alloc_flow``         Passes. One flow of single-beat packets commits 2,000
+                                    times in 2,000 cycles, and one flow of 2-beat packets
+                                    1,000 times
+``make unit-sw_alloc_rate``         Fails (a known failure). The least output carries 0.630
+                                    beat a cycle and the mean 0.644, against 0.78
 ==================================  ========================================================
 
 The reset edges phase resets ports at random under full load, so that round

@@ -156,7 +156,7 @@ Figures from the team simulator unless the row says otherwise.
 | Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered, partners of 1,500 blocks a VL | every output at least 360 Gb/s | missed: 303.7 Gb/s at the weakest output (303.7 to 311.1, mean 307.7) on the default build and 302.0 (302.0 to 313.3, mean 307.3) on the base build, seed 1 | `make top-throughput.default`, `make top-throughput.base` (both in `make targets`) |
 | Line rate, 128-byte packets, 32 ports, a permutation on one VL | every output within 1% of the offered 400 Gb/s | not measured on this release; one flow of single-beat packets commits every cycle and one of 2-beat packets every other cycle in the allocator's unit test (`sw_alloc_flow`) | `make targets` (`line_rate.default`) |
 | Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed on the previous start path: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build; not measured on this release; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
-| Allocator at 450 MHz, slow corner, 32 ports | met | missed by 3,105.7 ps (-2,225 ps estimated, 2,854,475 cells) in the first cycle of the allocation loop, with every input at its driver's figure, on this release's sources; runs with the same loop gave -2,634.2 to -3,105.7 ps; the credit starvation guard's own paths fail by up to 400.5 ps | `make synth-unit UNIT=iw_sw_alloc` |
+| Allocator at 450 MHz, slow corner, 32 ports | met | missed by 1,690.5 ps (-1,348 ps estimated, 3,026,554 cells) on sources digest e6f61400a96d, with every input at its driver's figure, worst from `i_link_up` through the VL arbiter's clear into the first cycle of the allocation loop; the sources before the loop's restructuring gave -3,105.7 ps; the VL arbiters' balances fail by up to 379.8 ps and the credit starvation guard's own paths by up to 243.1 ps | `make synth-unit UNIT=iw_sw_alloc` |
 | One port at 450 MHz, slow corner, 32 ports | met | missed by 344.8 ps (-48 ps estimated, 233,376 cells) with the allocator, monitor and register inputs at their neighbours' delays, worst from the receive link's data register into the input buffer's cell macros, on sources digest 1866a3f9cf8b | `make synth-unit UNIT=iw_port` |
 | Ordering window at 450 MHz, slow corner, 32 ports | met | met by the timing report, +15.0 ps, worst from the commit to the refilled lane's number (`o_q_pop_lane`); missed by 12 ps by the estimate (39,231 cells), from the discard outputs' copy of the port reset through one gate; with its inputs at their neighbours' delays, on sources digest 1866a3f9cf8b | `make synth-unit UNIT=iw_order_window` |
 | Transmit link layer with retry at 450 MHz, slow corner | met | missed by 116.4 ps (-42 ps estimated, 16 failing endpoints) with its inputs at their neighbours' delays; `i_link_up` to `o_tx_valid` cannot meet its budgets under the specification's cycle rules (Iwate-SW synthesis, "Transmit link layer") | `make synth-unit UNIT=iw_tx_link` |
@@ -211,19 +211,23 @@ or a weakness found by reasoning or review. The tests named here are listed in
   order between the due packet and older ones, because one line cannot drop
   the key alone. The throughput test checks its release figure at seed 1
   only.
-- The allocator misses 450 MHz by 3,105.7 ps (-2,225 ps estimated, `make
-  synth-unit UNIT=iw_sw_alloc`), with every input timed at its driver's
-  figure plus the crossing between units and `i_link_up` at the chip port's
-  budget plus its gating. Runs with the same loop gave -2,634.2 to
-  -3,105.7 ps. The first cycle of the allocation loop, from the commit's
-  update of the VL arbiter through the VL weight check, the request stage,
-  the grant, the accept and the favoured-lane pick, is 2.6 to 3.1 ns too
-  long. The credit starvation guard's trackers and reservations fail by up to
-  400.5 ps on their own paths from the discard and link inputs and through
-  its claim's 32-input pick. The worst input path into the loop, `i_req` to
-  the round's registers, fails by 149.9 ps. The loop
-  was not lengthened, because the start path model gives 0.743 to 0.747 with
-  a three-cycle loop, under the 0.78 required.
+- The allocator misses 450 MHz by 1,690.5 ps (-1,348 ps estimated, `make
+  synth-unit UNIT=iw_sw_alloc`, sources digest e6f61400a96d), with every
+  input timed at its driver's figure plus the crossing between units and
+  `i_link_up` at the chip port's budget plus its gating. The loop was
+  restructured without changing the allocator's outputs in any cycle, which
+  took it from -3,105.7 ps. Its first cycle now starts at `i_link_up`,
+  which clears the output's VL arbiter and must reach the weight check in
+  the same cycle, and runs through the request stage, the grant and the
+  accept into the round's registers. The VL arbiters' balance registers fail
+  from the table sums by up to 379.8 ps, which they did not before the
+  restructuring, `i_req` into the round's registers by 422.2 ps, and the
+  credit starvation guard's own paths by up to 243.1 ps. The loop was not
+  lengthened, because the start path model gives 0.735 to 0.739 with a
+  three-cycle loop, under the 0.78 required. The restructured round and the
+  whole allocator were compared with the earlier sources by simulation and
+  not proven equivalent (Iwate-SW synthesis, "Allocator
+  restructuring").
 - One port misses 450 MHz by 344.8 ps (-48 ps estimated, `make synth-unit
   UNIT=iw_port`), worst from the receive link's data into the input buffer's
   cell macros. The lane queues fail behind the window's pop (-319.0 ps, 3,779
