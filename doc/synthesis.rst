@@ -599,10 +599,11 @@ compared by simulation instead. With ``+record=PATH`` the allocator's unit
 testbenches write every output in every cycle, and ``make unit-sw_alloc``,
 ``make unit-sw_alloc_flow`` and ``make unit-sw_alloc_rate`` at seed 1 gave the
 same records on these sources as on the sources before the restructuring. The
-8-port top-level tests ``single_beat``, ``random_mixed``, ``dep_order``,
+top-level tests ``single_beat``, ``random_mixed``, ``dep_order``,
 ``dep_fail``, ``window_fourth``, ``vl_arb``, ``credit_starve``,
-``adaptive_pass`` and ``recovery`` pass on both builds in the team simulator.
-No other test and no layout was run again on these sources.
+``adaptive_pass`` and ``recovery`` pass on both builds in the team simulator,
+``recovery`` at 32 ports and the rest at 8. No other test and no layout was
+run again on these sources.
 
 One port
 ~~~~~~~~
