@@ -22,7 +22,7 @@ module iw_ibuf
     input logic                     i_wr_start,
     input logic                     i_wr_last,
     input logic [      BYTES_W-1:0] i_wr_bytes,
-    input logic [       BEAT_W-1:0] i_wr_data,
+    input logic [  CELL_CODE_W-1:0] i_wr_code,
     input logic [       LANE_W-1:0] i_wr_lane,
     input logic [PKT_CREDITS_W-1:0] i_wr_credits,
     input logic [    RX_IDLE_W-1:0] i_wr_idle,
@@ -174,6 +174,7 @@ module iw_ibuf
   logic [NUM_BANKS-1:0][      CELL_W-1:0] cand;
   logic [NUM_BANKS-1:0]                   cand_valid;
   logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] count_vis;
+  logic [      COUNT_W-1:0]               free_vis;
   logic [NUM_FREES-1:0]                   free;
   logic [NUM_FREES-1:0][      CELL_W-1:0] free_cell;
   logic [NUM_FREES-1:0][      LANE_W-1:0] free_lane;
@@ -188,6 +189,7 @@ module iw_ibuf
       .o_cand      (cand),
       .o_cand_valid(cand_valid),
       .o_count_vis (count_vis),
+      .o_free_vis  (free_vis),
       .i_free      (free),
       .i_free_cell (free_cell)
   );
@@ -264,7 +266,6 @@ module iw_ibuf
   logic                                       rd_en;
   logic  [       CELL_W-1:0]                  rd_cell;
   logic  [    NUM_BANKS-1:0][CELL_CODE_W-1:0] bank_rdata;
-  logic  [      COUNT_W-1:0]                  free_vis;
   logic                                       link_we;
   logic  [       CELL_W-1:0]                  link_addr;
   logic  [       CELL_W-1:0]                  link_next;
@@ -318,7 +319,7 @@ module iw_ibuf
       .i_wr_start      (i_wr_start),
       .i_wr_last       (i_wr_last),
       .i_wr_bytes      (i_wr_bytes),
-      .i_wr_data       (i_wr_data),
+      .i_wr_code       (i_wr_code),
       .i_wr_lane       (i_wr_lane),
       .i_wr_credits    (i_wr_credits),
       .i_wr_idle       (i_wr_idle),
@@ -329,8 +330,8 @@ module iw_ibuf
       .i_cand_valid    (cand_valid),
       .i_cand          (cand),
       .i_count_vis     (count_vis),
+      .i_free_vis      (free_vis),
       .o_alloc         (alloc),
-      .o_free_vis      (free_vis),
       .o_adm_valid     (adm_valid),
       .o_accept        (accept),
       .o_accept_head   (accept_head),
@@ -880,7 +881,7 @@ module iw_ibuf
   logic unused_inputs;
   assign unused_inputs = ^{i_port_cfg.sl2vl, i_port_cfg.vl_enable, i_port_cfg.arb_high,
                            i_port_cfg.arb_low, i_port_cfg.high_limit, i_lkp.corrected,
-                           freer_idle, open_need, free_vis, promised, query_cut[0]};
+                           freer_idle, open_need, promised, query_cut[0]};
 
   // Assertions
 `ifndef SYNTHESIS

@@ -250,8 +250,15 @@ module iw_ibuf_credit
   // Drop the packets still waiting at a rewind, all of them or none
   // The judged packet takes the reserve first. The others go whole or wait
   // for their own verdicts.
+  // Both cases of the judged packet's take are tested at once, and its drop
+  // picks the answer last. A take of all the room left leaves room only for
+  // packets without cells.
   logic [     COUNT_W-1:0]              member_need;
+  logic                                 fits_kept;
+  logic                                 fits_taken;
   logic                                 members_drop;
+  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] lane_credits;
+  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] lane_cells;
   logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] member_credits;
   logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] member_cells;
 
@@ -262,17 +269,22 @@ module iw_ibuf_credit
         member_need = member_need + COUNT_W'(i_member_cells[m]);
       end
     end
+    fits_kept = member_need <= room;
+    fits_taken = (own_hold < room) ? ((USE_W'(member_need) + USE_W'(own_hold)) <= USE_W'(room))
+        : (member_need == '0);
     members_drop = RETRY_EN && i_rewind && !i_link_restart && (i_member_valid != '0)
-        && (member_need <= room_left);
+        && (own_drop ? fits_taken : fits_kept);
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      member_credits[v] = '0;
-      member_cells[v]   = '0;
+      lane_credits[v] = '0;
+      lane_cells[v]   = '0;
       for (int m = 0; m < VRD_LAT; m++) begin
-        if (members_drop && i_member_valid[m] && (i_member_lane[m] == LANE_W'(v))) begin
-          member_credits[v] = member_credits[v] + COUNT_W'(i_member_credits[m]);
-          member_cells[v]   = member_cells[v] + COUNT_W'(i_member_cells[m]);
+        if (i_member_valid[m] && (i_member_lane[m] == LANE_W'(v))) begin
+          lane_credits[v] = lane_credits[v] + COUNT_W'(i_member_credits[m]);
+          lane_cells[v]   = lane_cells[v] + COUNT_W'(i_member_cells[m]);
         end
       end
+      member_credits[v] = members_drop ? lane_credits[v] : '0;
+      member_cells[v]   = members_drop ? lane_cells[v] : '0;
     end
   end
 
@@ -441,10 +453,12 @@ module iw_ibuf_credit
   logic [SUM_W-1:0] reserved_lo_r;
   logic [SUM_W-1:0] reserved_hi_r;
   logic [SUM_W-1:0] reserved_all;
-  logic [USE_W-1:0] pool_size_r;
+  logic [USE_W-1:0] pool_size;
 
   always_comb begin
     reserved_all = reserved_lo_r + reserved_hi_r + SUM_W'(KEPT_CELLS);
+    pool_size = (reserved_all < SUM_W'(POOL_CELLS)) ? USE_W'(SUM_W'(POOL_CELLS) - reserved_all)
+        : '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -452,8 +466,6 @@ module iw_ibuf_credit
         + SUM_W'(i_reserved[2]) + SUM_W'(i_reserved[3]);
     reserved_hi_r <= SUM_W'(i_reserved[4]) + SUM_W'(i_reserved[5]) + SUM_W'(i_reserved[6])
         + SUM_W'(i_reserved[7]);
-    pool_size_r <= (reserved_all < SUM_W'(POOL_CELLS)) ? USE_W'(SUM_W'(POOL_CELLS) - reserved_all)
-        : '0;
   end
 
   // Grant pipeline
@@ -465,23 +477,41 @@ module iw_ibuf_credit
   logic   [NUM_DATA_VLS-1:0][  USE_W-1:0] use_sample_r;
   logic   [NUM_DATA_VLS-1:0][COUNT_W-1:0] room_reserved_r;
   logic   [NUM_DATA_VLS-1:0][  USE_W-1:0] shared_used_r;
-  logic   [NUM_DATA_VLS-1:0][COUNT_W-1:0] room_shared_r;
-  logic   [       SUM_W-1:0]              pool_used_r;
-  logic   [       SUM_W-1:0]              pool_used_nxt;
+  logic   [NUM_DATA_VLS-1:0][COUNT_W-1:0] room_shared;
+  logic   [NUM_DATA_VLS-1:0][COUNT_W-1:0] offer;
+  logic   [NUM_DATA_VLS-1:0][COUNT_W-1:0] offer_r;
+  logic   [NUM_DATA_VLS-1:0]              offer_any;
+  logic   [NUM_DATA_VLS-1:0]              offer_any_r;
+  logic   [       SUM_W-1:0]              pool_used;
   logic   [       USE_W-1:0]              pool_free;
   logic   [NUM_DATA_VLS-1:0]              shared_req;
   logic   [NUM_DATA_VLS-1:0]              shared_pick;
   logic   [    VL_IDX_W-1:0]              shared_idx;
-  logic   [     COUNT_W-1:0]              shared_grant;
   logic                                   granting;
   logic   [NUM_DATA_VLS-1:0][  USE_W-1:0] use_now_vl;
 
   always_comb begin
-    pool_used_nxt = '0;
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      pool_used_nxt = pool_used_nxt + SUM_W'(shared_used_r[v]);
       use_now_vl[v] = USE_W'(held_r[v]) + USE_W'(promised_r[v]) + USE_W'(spare_r[v])
           + USE_W'(early_r[v]) - USE_W'(debt_r[v]);
+    end
+  end
+
+  // Offer each VL its shared room, as far as the pool has room
+  // The offers are settled in the phase before the grant, so the grant only
+  // picks among registers.
+  always_comb begin
+    pool_used = '0;
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      pool_used = pool_used + SUM_W'(shared_used_r[v]);
+    end
+    pool_free = (SUM_W'(pool_size) > pool_used) ? USE_W'(SUM_W'(pool_size) - pool_used) : '0;
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      room_shared[v] = ((room_reserved_r[v] == '0)
+                        && (USE_W'(i_shared_max[v]) > shared_used_r[v]))
+          ? COUNT_W'(USE_W'(i_shared_max[v]) - shared_used_r[v]) : '0;
+      offer[v] = (USE_W'(room_shared[v]) > pool_free) ? COUNT_W'(pool_free) : room_shared[v];
+      offer_any[v] = (room_shared[v] != '0) && (pool_free != '0);
     end
   end
 
@@ -505,24 +535,20 @@ module iw_ibuf_credit
             ? use_sample_r[v] - USE_W'(i_reserved[v]) : '0;
       end
       if (phase_r == PHASE_SUM) begin
-        room_shared_r[v] <= ((room_reserved_r[v] == '0)
-                             && (USE_W'(i_shared_max[v]) > shared_used_r[v]))
-            ? COUNT_W'(USE_W'(i_shared_max[v]) - shared_used_r[v]) : '0;
+        offer_r[v]     <= offer[v];
+        offer_any_r[v] <= offer_any[v];
       end
-    end
-    if (phase_r == PHASE_SUM) begin
-      pool_used_r <= pool_used_nxt;
     end
   end
 
   // Grant reserved room to every VL and shared room to one VL in turn
+  // A VL with reserved room is offered no shared room, so its grant is one or
+  // the other and never their sum.
   assign granting = (phase_r == PHASE_GRANT) && i_grant_en;
-  assign pool_free = (SUM_W'(pool_size_r) > pool_used_r) ? USE_W'(SUM_W'(pool_size_r) - pool_used_r)
-      : '0;
 
   always_comb begin
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      shared_req[v] = granting && (room_shared_r[v] != '0) && (pool_free != '0);
+      shared_req[v] = granting && offer_any_r[v];
     end
   end
 
@@ -538,20 +564,17 @@ module iw_ibuf_credit
   );
 
   always_comb begin
-    shared_grant = room_shared_r[shared_idx];
-    if (USE_W'(shared_grant) > pool_free) begin
-      shared_grant = COUNT_W'(pool_free);
-    end
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
       grant[v] = '0;
       if (granting) begin
-        grant[v] = room_reserved_r[v];
-        if (shared_pick[v]) begin
-          grant[v] = grant[v] + shared_grant;
-        end
+        grant[v] = shared_pick[v] ? offer_r[v] : room_reserved_r[v];
       end
     end
   end
+
+  // The one-hot pick selects the offer, so the index goes unused
+  logic unused_idx;
+  assign unused_idx = ^shared_idx;
 
   // Advertise blocks received plus credit promised and not seen used
   // A drop at the verdict is added in its own cycle, because blocks received
@@ -698,11 +721,29 @@ module iw_ibuf_credit
     else $error("VL %0d: %0d credits taken back, more than promised", v, promise_back[v]);
   end
 
+  // Keep the pool's use and size of the phase before the grant
+  logic [SUM_W-1:0] pool_used_r;
+  logic [USE_W-1:0] pool_size_r;
+
+  always_ff @(posedge i_clk) begin
+    if (phase_r == PHASE_SUM) begin
+      pool_used_r <= pool_used;
+    end
+    pool_size_r <= pool_size;
+  end
+
   a_pool_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     phase_r == PHASE_GRANT |-> SUM_W'(pool_used_r) <= SUM_W'(pool_size_r)
                               || !i_grant_en || (shared_pick == '0))
   else $error("shared pool overdrawn");
+
+  for (genvar v = 0; v < NUM_DATA_VLS; v++) begin : g_offer_checks
+    a_offer_apart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r == PHASE_GRANT && offer_any_r[v] |-> room_reserved_r[v] == '0 && offer_r[v] != '0)
+    else $error("VL %0d: shared room offered beside %0d reserved cells", v, room_reserved_r[v]);
+  end
 
   a_held_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r[MGMT_LANE] <= COUNT_W'(NUM_CELLS))

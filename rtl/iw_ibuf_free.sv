@@ -4,7 +4,8 @@ module iw_ibuf_free
 #(
     parameter  int NUM_FREES  = 4,
     localparam int BANK_IDX_W = CELL_W - BANK_W,
-    localparam int COUNT_W    = BANK_IDX_W + 1
+    localparam int COUNT_W    = BANK_IDX_W + 1,
+    localparam int TOTAL_W    = CELL_W + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -14,6 +15,7 @@ module iw_ibuf_free
     output logic [NUM_BANKS-1:0][ CELL_W-1:0] o_cand,
     output logic [NUM_BANKS-1:0]              o_cand_valid,
     output logic [NUM_BANKS-1:0][COUNT_W-1:0] o_count_vis,
+    output logic [        TOTAL_W-1:0]        o_free_vis,
 
     // Cells returned
     input logic [NUM_FREES-1:0]             i_free,
@@ -89,6 +91,21 @@ module iw_ibuf_free
     end
   end
 
+  // Sum the counts that the search sees over the banks
+  // The sum is taken from the counts before this cycle's allocation, which
+  // takes one cell at most, so the late allocation only picks one of two sums.
+  logic [TOTAL_W-1:0] free_all;
+  logic [TOTAL_W-1:0] free_vis_r;
+  logic [TOTAL_W-1:0] free_vis_nxt;
+
+  always_comb begin
+    free_all = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      free_all = free_all + TOTAL_W'(count_r[b]);
+    end
+    free_vis_nxt = (i_alloc != '0) ? free_all - TOTAL_W'(1) : free_all;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       map_r        <= '1;
@@ -96,12 +113,14 @@ module iw_ibuf_free
       cand_valid_r <= '1;
       count_r      <= {NUM_BANKS{COUNT_W'(BANK_CELLS)}};
       count_vis_r  <= {NUM_BANKS{COUNT_W'(BANK_CELLS)}};
+      free_vis_r   <= TOTAL_W'(NUM_BANKS * BANK_CELLS);
     end else begin
       map_r        <= map_nxt;
       cand_r       <= cand_nxt;
       cand_valid_r <= cand_valid_nxt;
       count_r      <= count_nxt;
       count_vis_r  <= count_vis_nxt;
+      free_vis_r   <= free_vis_nxt;
     end
   end
 
@@ -113,6 +132,7 @@ module iw_ibuf_free
 
   assign o_cand_valid = cand_valid_r;
   assign o_count_vis  = count_vis_r;
+  assign o_free_vis   = free_vis_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -139,6 +159,23 @@ module iw_ibuf_free
     )))
     else $error("bank %0d: free count %0d does not match the map", b, count_r[b]);
   end
+
+  a_one_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_alloc))
+  else $error("%0d cells allocated in one cycle", $countones(i_alloc));
+
+  logic [TOTAL_W-1:0] vis_sum;
+
+  always_comb begin
+    vis_sum = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      vis_sum = vis_sum + TOTAL_W'(count_vis_r[b]);
+    end
+  end
+
+  a_free_vis_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_vis_r == vis_sum)
+  else $error("%0d free cells seen, not the sum %0d of the banks' counts", free_vis_r, vis_sum);
 
   for (genvar f = 0; f < NUM_FREES; f++) begin : g_free_checks
     a_free_of_used_cell :

@@ -25,7 +25,7 @@ module iw_ibuf_wr
     input logic                     i_wr_start,
     input logic                     i_wr_last,
     input logic [      BYTES_W-1:0] i_wr_bytes,
-    input logic [       BEAT_W-1:0] i_wr_data,
+    input logic [  CELL_CODE_W-1:0] i_wr_code,
     input logic [       LANE_W-1:0] i_wr_lane,
     input logic [PKT_CREDITS_W-1:0] i_wr_credits,
     input logic [    RX_IDLE_W-1:0] i_wr_idle,
@@ -42,8 +42,8 @@ module iw_ibuf_wr
     input  logic [NUM_BANKS-1:0]                 i_cand_valid,
     input  logic [NUM_BANKS-1:0][    CELL_W-1:0] i_cand,
     input  logic [NUM_BANKS-1:0][BANK_CNT_W-1:0] i_count_vis,
+    input  logic [  COUNT_W-1:0]                 i_free_vis,
     output logic [NUM_BANKS-1:0]                 o_alloc,
-    output logic [  COUNT_W-1:0]                 o_free_vis,
 
     // Admission, and cells set aside for a packet and never written
     output logic               o_adm_valid,
@@ -146,8 +146,6 @@ module iw_ibuf_wr
 
   localparam int BANK_IDX_W = CELL_W - BANK_W;
   localparam int IDLE_W = $clog2(MAX_RX_IDLE + 2);
-  localparam int NUM_WORDS = BEAT_W / ECC_WORD_W;
-  localparam int WORD_CODE_W = ECC_WORD_W + ECC_PAR_W;
 
   // Start beat, waiting for the lookup result
   typedef struct packed {
@@ -239,21 +237,13 @@ module iw_ibuf_wr
   logic                      accept;
   logic  [      BEATS_W-1:0] cells_needed;
   disc_e                     drop_reason;
-  logic  [      COUNT_W-1:0] free_vis;
-
-  always_comb begin
-    free_vis = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      free_vis = free_vis + COUNT_W'(i_count_vis[b]);
-    end
-  end
 
   assign beat         = i_wr_valid && !i_port_rst;
   assign start_beat   = beat && i_wr_start;
   assign cells_needed = BEATS_W'((COUNT_W'(i_wr_credits) + COUNT_W'(1)) >> 1);
   assign lane_data    = i_wr_lane < LANE_W'(NUM_DATA_VLS);
   assign lane_mgmt    = i_wr_lane == LANE_W'(MGMT_LANE);
-  assign cells_ok     = free_vis >= COUNT_W'(cells_needed);
+  assign cells_ok     = i_free_vis >= COUNT_W'(cells_needed);
 
   always_comb begin
     credit_ok = 1'b0;
@@ -275,21 +265,35 @@ module iw_ibuf_wr
   // Rank the banks for every bank that may be read, and for no read
   // The ranking uses last cycle's counts, so it can name a bank that has just
   // run out. The write then takes the lowest other bank with a free cell.
-  logic [NUM_BANKS:0][BANK_W-1:0] best_r;
+  // Each pair of banks is compared once. A bank wins when it beats every
+  // other bank left in, and of two equal counts the lower bank beats.
+  logic [NUM_BANKS:0][BANK_W-1:0]    best_r;
+  logic [NUM_BANKS-1:0][NUM_BANKS-1:0] beats;
+
+  always_comb begin
+    beats = '1;
+    for (int a = 0; a < NUM_BANKS; a++) begin
+      for (int b = a + 1; b < NUM_BANKS; b++) begin
+        beats[a][b] = i_count_vis[a] >= i_count_vis[b];
+        beats[b][a] = !beats[a][b];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int r = 0; r <= NUM_BANKS; r++) begin
-      logic [    BANK_W-1:0] pick;
-      logic [BANK_CNT_W-1:0] most;
-      logic                  found;
-      pick  = '0;
-      most  = '0;
-      found = 1'b0;
+      logic [BANK_W-1:0] pick;
+      pick = '0;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if ((b != r) && (!found || (i_count_vis[b] > most))) begin
-          pick  = BANK_W'(b);
-          most  = i_count_vis[b];
-          found = 1'b1;
+        logic wins;
+        wins = b != r;
+        for (int c = 0; c < NUM_BANKS; c++) begin
+          if ((c != b) && (c != r)) begin
+            wins = wins && beats[b][c];
+          end
+        end
+        if (wins) begin
+          pick = pick | BANK_W'(b);
         end
       end
       best_r[r] <= pick;
@@ -325,24 +329,16 @@ module iw_ibuf_wr
         end
       end
     end
-    store = store_want && open_banks[wr_bank];
+
+    // Store whenever a bank is open, because the pick then falls on an open
+    // one. The test leaves out the pick, which settles late.
+    store = store_want && (open_banks != '0);
     wr_cell = i_cand[wr_bank];
     o_alloc = '0;
     o_alloc[wr_bank] = store;
   end
 
-  // Encode and write the beat
-  logic [CELL_CODE_W-1:0] wr_code;
-
-  for (genvar w = 0; w < NUM_WORDS; w++) begin : g_enc
-    iw_secded_enc #(
-        .DATA_W(ECC_WORD_W)
-    ) u_enc (
-        .i_data(i_wr_data[w*ECC_WORD_W+:ECC_WORD_W]),
-        .o_code(wr_code[w*WORD_CODE_W+:WORD_CODE_W])
-    );
-  end
-
+  // Write the beat, encoded by the receive link
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic bank_wr;
     logic bank_rd;
@@ -358,26 +354,40 @@ module iw_ibuf_wr
         .i_en   (bank_wr || bank_rd),
         .i_we   (bank_wr),
         .i_addr (bank_wr ? wr_cell[BANK_IDX_W-1:0] : i_rd_cell[BANK_IDX_W-1:0]),
-        .i_wdata(wr_code),
+        .i_wdata(i_wr_code),
         .o_rdata(o_rdata[b])
     );
   end
 
   // Follow the packet being written
   logic               last_beat;
+  logic [BEATS_W-1:0] count_before;
   logic [BEATS_W-1:0] count_after;
+  logic [BEATS_W-1:0] cells_max;
   logic [ LANE_W-1:0] pkt_lane;
 
   logic               beat_past_len;
 
   assign last_beat = beat && i_wr_last && (i_wr_start || wr_open_r);
   assign beat_past_len = beat && !i_wr_start && wr_store_r && (wr_count_r >= wr_max_r);
-  assign count_after = (i_wr_start ? '0 : wr_count_r) + BEATS_W'(store);
+  assign count_before = i_wr_start ? '0 : wr_count_r;
+  assign cells_max = i_wr_start ? cells_needed : wr_max_r;
   assign pkt_lane = i_wr_start ? i_wr_lane : wr_lane_r;
-  assign o_ret_valid = last_beat && pkt_stored
-      && (count_after < (i_wr_start ? cells_needed : wr_max_r));
-  assign o_ret_cells = (i_wr_start ? cells_needed : wr_max_r) - count_after;
   assign o_ret_lane = pkt_lane;
+
+  // Work out the count and the cells set aside for either store, and let the
+  // store pick last
+  always_comb begin
+    if (store) begin
+      count_after = count_before + BEATS_W'(1);
+      o_ret_cells = cells_max - count_before - BEATS_W'(1);
+      o_ret_valid = last_beat && pkt_stored && ((count_before + BEATS_W'(1)) < cells_max);
+    end else begin
+      count_after = count_before;
+      o_ret_cells = cells_max - count_before;
+      o_ret_valid = last_beat && pkt_stored && (count_before < cells_max);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (clear) begin
@@ -640,7 +650,6 @@ module iw_ibuf_wr
   assign o_slow_head = slow_head_r;
 
   // Outputs
-  assign o_free_vis = free_vis;
   assign o_adm_valid = start_beat;
   assign o_accept = accept;
   assign o_accept_head = wr_cell;

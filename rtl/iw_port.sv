@@ -106,6 +106,7 @@ module iw_port
   logic                                          wr_last;
   logic        [      BYTES_W-1:0]               wr_bytes;
   logic        [       BEAT_W-1:0]               wr_data;
+  logic        [  CELL_CODE_W-1:0]               wr_code;
   logic        [       LANE_W-1:0]               wr_lane;
   logic        [PKT_CREDITS_W-1:0]               wr_credits;
   logic        [    RX_IDLE_W-1:0]               wr_idle;
@@ -213,6 +214,7 @@ module iw_port
       .o_wr_last        (wr_last),
       .o_wr_bytes       (wr_bytes),
       .o_wr_data        (wr_data),
+      .o_wr_code        (wr_code),
       .o_wr_lane        (wr_lane),
       .o_wr_credits     (wr_credits),
       .o_wr_idle        (wr_idle),
@@ -300,7 +302,7 @@ module iw_port
       .i_wr_start    (wr_start),
       .i_wr_last     (wr_last),
       .i_wr_bytes    (wr_bytes),
-      .i_wr_data     (wr_data),
+      .i_wr_code     (wr_code),
       .i_wr_lane     (wr_lane),
       .i_wr_credits  (wr_credits),
       .i_wr_idle     (wr_idle),
@@ -466,6 +468,10 @@ module iw_port
 
   assign o_link_state = link_state;
   assign o_init_done  = buf_init_done & tbl_init_done;
+
+  // The buffer takes the beat with its check bits, and the data goes no further
+  logic unused_wr_data;
+  assign unused_wr_data = ^wr_data;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -39,6 +39,7 @@ module iw_rx_frame
     output logic  [      BYTES_W-1:0] o_bytes,
     output logic  [      BYTES_W-1:0] o_crc_bytes,
     output logic  [       BEAT_W-1:0] o_data,
+    output logic  [  CELL_CODE_W-1:0] o_code,
     output logic  [       LANE_W-1:0] o_lane,
     output logic  [PKT_CREDITS_W-1:0] o_credits,
     output logic  [    RX_IDLE_W-1:0] o_idle,
@@ -330,6 +331,8 @@ module iw_rx_frame
   logic  [      BYTES_W-1:0] r_bytes;
   logic  [      BYTES_W-1:0] r_crc_bytes;
   logic  [       BEAT_W-1:0] r_data;
+  logic  [  CELL_CODE_W-1:0] r_code;
+  logic  [  CELL_CODE_W-1:0] hold_code;
   logic  [       LANE_W-1:0] r_lane;
   logic  [PKT_CREDITS_W-1:0] r_credits;
   logic                      r_bad_hdr;
@@ -382,6 +385,18 @@ module iw_rx_frame
     end
   end
 
+  // Encode the held beat for the buffer's cell RAM
+  // The check bits are registered beside the data, so the buffer's write data
+  // comes straight from a register and not through the encoder.
+  for (genvar w = 0; w < BEAT_W / ECC_WORD_W; w++) begin : g_enc
+    iw_secded_enc #(
+        .DATA_W(ECC_WORD_W)
+    ) u_enc (
+        .i_data(hold_data_r[w*ECC_WORD_W+:ECC_WORD_W]),
+        .o_code(hold_code[w*(ECC_WORD_W+ECC_PAR_W)+:(ECC_WORD_W+ECC_PAR_W)])
+    );
+  end
+
   always_ff @(posedge i_clk) begin
     if (rel_beat) begin
       r_start     <= hold_start_r;
@@ -389,6 +404,7 @@ module iw_rx_frame
       r_bytes     <= rel_wr_bytes;
       r_crc_bytes <= rel_crc_bytes;
       r_data      <= hold_data_r;
+      r_code      <= hold_code;
       r_lane      <= rel_lane;
     end
     if (rel_first) begin
@@ -404,6 +420,7 @@ module iw_rx_frame
   assign o_bytes     = r_bytes;
   assign o_crc_bytes = r_crc_bytes;
   assign o_data      = r_data;
+  assign o_code      = r_code;
   assign o_lane      = r_lane;
   assign o_credits   = r_credits;
   assign o_idle      = r_idle;
@@ -441,6 +458,21 @@ module iw_rx_frame
   assert property (@(posedge i_clk) disable iff (clear)
     ctx_mode_r == MODE_FWD |-> hold_valid_r || !i_link_up)
   else $error("port %0d: open packet without a held beat", i_port);
+
+  logic [CELL_CODE_W-1:0] data_code;
+
+  for (genvar w = 0; w < BEAT_W / ECC_WORD_W; w++) begin : g_chk_enc
+    iw_secded_enc #(
+        .DATA_W(ECC_WORD_W)
+    ) u_chk_enc (
+        .i_data(r_data[w*ECC_WORD_W+:ECC_WORD_W]),
+        .o_code(data_code[w*(ECC_WORD_W+ECC_PAR_W)+:(ECC_WORD_W+ECC_PAR_W)])
+    );
+  end
+
+  a_code_matches :
+  assert property (@(posedge i_clk) disable iff (clear) r_wr_valid |-> r_code == data_code)
+  else $error("port %0d: check bits of the write differ from its data", i_port);
 `endif
 
 endmodule

@@ -53,6 +53,7 @@ module tb_ibuf #(
   logic                                        wr_last;
   logic      [      BYTES_W-1:0]               wr_bytes;
   logic      [       BEAT_W-1:0]               wr_data;
+  logic      [  CELL_CODE_W-1:0]               wr_code;
   logic      [       LANE_W-1:0]               wr_lane;
   logic      [PKT_CREDITS_W-1:0]               wr_credits;
   logic      [    RX_IDLE_W-1:0]               wr_idle;
@@ -92,6 +93,16 @@ module tb_ibuf #(
   // Turn off the buffer's check of the start's lead over the first write,
   // because the allocator model starts packets early on purpose to reach the
   // read engine's underrun path. The lead of the lane queue is checked here.
+  // Encode the beat, as the receive link does
+  for (genvar w = 0; w < BEAT_W / ECC_WORD_W; w++) begin : g_enc
+    iw_secded_enc #(
+        .DATA_W(ECC_WORD_W)
+    ) u_enc (
+        .i_data(wr_data[w*ECC_WORD_W+:ECC_WORD_W]),
+        .o_code(wr_code[w*(ECC_WORD_W+ECC_PAR_W)+:(ECC_WORD_W+ECC_PAR_W)])
+    );
+  end
+
   iw_ibuf #(
       .NUM_PORTS      (NUM_PORTS),
       .RETRY_EN       (RETRY_EN),
@@ -108,7 +119,7 @@ module tb_ibuf #(
       .i_wr_start    (wr_start),
       .i_wr_last     (wr_last),
       .i_wr_bytes    (wr_bytes),
-      .i_wr_data     (wr_data),
+      .i_wr_code     (wr_code),
       .i_wr_lane     (wr_lane),
       .i_wr_credits  (wr_credits),
       .i_wr_idle     (wr_idle),

@@ -1,6 +1,7 @@
 rtl/iw_pkg.sv
 rtl/iw_rx_pkg.sv
 rtl/iw_crc32.sv
+rtl/iw_secded_enc.sv
 rtl/iw_rx_frame.sv
 rtl/iw_rx_link.sv
 rtl/iw_rx_verdict.sv
