@@ -70,6 +70,7 @@ module iw_ibuf_credit
 
   localparam int USE_W = COUNT_W + 2;
   localparam int SUM_W = COUNT_W + 4;
+  localparam int GAP_W = COUNT_W + 2;
   localparam int PHASE_W = 2;
   localparam int VL_IDX_W = $clog2(NUM_DATA_VLS);
   localparam int DELAY = BLOCKS_LAG - 1;
@@ -201,9 +202,23 @@ module iw_ibuf_credit
   // Split the late returns from the early ones
   // This block stays apart from the counts above, because the drop flag of a
   // return depends on the early count through the rewind's decision.
+  // Count the late frees themselves, which equals the returned cells less the
+  // early ones without the subtraction.
+  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] late_frees;
+
   always_comb begin
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      late[v]      = returned[v] - early_in[v];
+      late_frees[v] = '0;
+      for (int f = 0; f < NUM_FREES; f++) begin
+        late_frees[v] = late_frees[v] + COUNT_W'(free_r[f] && !(RETRY_EN && free_early_r[f])
+                                                 && (free_lane_r[f] == LANE_W'(v)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      late[v]      = late_frees[v];
       ret_aside[v] = '0;
       if (ret_data && (i_ret_lane == LANE_W'(v))) begin
         if (ret_dropped) begin
@@ -304,9 +319,11 @@ module iw_ibuf_credit
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] debt_add;
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] pay_short;
   logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] debt_due;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] pay_debt;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] grant_pay;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] short_left;
+  logic [NUM_DATA_VLS-1:0][  GAP_W-1:0] debt_gap;
+  logic [NUM_DATA_VLS-1:0][  GAP_W-1:0] grant_gap;
+  logic [NUM_DATA_VLS-1:0][  GAP_W-1:0] short_gap;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] grant_kept;
+  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] short_rest;
 
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -328,7 +345,7 @@ module iw_ibuf_credit
       spare_free[v]   = member_credits[v] - member_cells[v];
       debt_add[v]     = member_cells[v];
       early_nxt[v]    = early_r[v] + early_in[v];
-      short_nxt[v]    = short_r[v];
+      short_nxt[v]    = '0;
       if (RETRY_EN && i_adm_valid && i_adm_store && (i_adm_lane == LANE_W'(v))) begin
         spare_add[v] = spare_add[v] + COUNT_W'(i_adm_credits >> 1);
       end
@@ -354,17 +371,30 @@ module iw_ibuf_credit
       // Returned cells promise short credit first, then pay the debt
       // The debt includes this cycle's, because the cells a packet still arriving
       // never writes come back in the cycle of the rewind that drops it.
+      // Each payment is the smaller of two amounts, so what stays is one sum
+      // clamped at zero and at its first term. The grant pays what short credit
+      // the returned cells leave, and the returned cells left over pay the debt.
       pay_short[v] = (late[v] < short_r[v]) ? late[v] : short_r[v];
       debt_due[v] = debt_r[v] + debt_add[v];
-      pay_debt[v] = ((late[v] - pay_short[v]) < debt_due[v]) ? late[v] - pay_short[v] : debt_due[v];
-      short_left[v] = short_r[v] - pay_short[v];
-      grant_pay[v] = (grant[v] < short_left[v]) ? grant[v] : short_left[v];
-      short_nxt[v] = short_nxt[v] - pay_short[v] - grant_pay[v];
-      debt_nxt[v] = debt_due[v] - pay_debt[v];
+      debt_gap[v] = GAP_W'(debt_due[v]) + GAP_W'(short_r[v]) - GAP_W'(late[v]);
+      grant_gap[v] = GAP_W'(grant[v]) + GAP_W'(late[v]) - GAP_W'(short_r[v]);
+      short_gap[v] = GAP_W'(short_r[v]) - GAP_W'(late[v]) - GAP_W'(grant[v]);
+      if (late[v] <= short_r[v]) begin
+        debt_nxt[v] = debt_due[v];
+      end else begin
+        debt_nxt[v] = debt_gap[v][GAP_W-1] ? '0 : COUNT_W'(debt_gap[v]);
+      end
+      if (late[v] >= short_r[v]) begin
+        grant_kept[v] = grant[v];
+      end else begin
+        grant_kept[v] = grant_gap[v][GAP_W-1] ? '0 : COUNT_W'(grant_gap[v]);
+      end
+      short_rest[v] = short_gap[v][GAP_W-1] ? '0 : COUNT_W'(short_gap[v]);
+      short_nxt[v] = short_nxt[v] + short_rest[v];
 
       spare_nxt[v] = spare_r[v] + spare_add[v] - spare_free[v];
       promised_nxt[v] = promised_r[v] + grant[v] + promise_add[v] + pay_short[v] - promise_back[v];
-      limit_part_nxt[v] = limit_part_r[v] + grant[v] - grant_pay[v] + COUNT_W'(rej_add[v]);
+      limit_part_nxt[v] = limit_part_r[v] + grant_kept[v] + COUNT_W'(rej_add[v]);
       if (use_now.valid && (use_now.vl == VL_IDX_W'(v))) begin
         promised_nxt[v] = promised_nxt[v] - COUNT_W'(use_now.credits);
       end
@@ -400,24 +430,25 @@ module iw_ibuf_credit
       own_left[d] = '0;
       for (int v = 0; v < NUM_DATA_VLS; v++) begin
         logic [COUNT_W-1:0] late_cells;
-        logic [COUNT_W-1:0] pay_cells;
         logic [COUNT_W-1:0] due;
         logic [COUNT_W-1:0] paid;
-        late_cells = returned[v] - early_in[v];
+        logic [  GAP_W-1:0] left_gap;
+        late_cells = late_frees[v];
         if (ret_data && (i_ret_lane == LANE_W'(v)) && (i_ret_dropped || ((d == 1) && ret_open))) begin
           late_cells = late_cells + COUNT_W'(i_ret_cells);
         end
-        pay_cells = late_cells - ((late_cells < short_r[v]) ? late_cells : short_r[v]);
-        due = debt_r[v];
-        for (int m = 0; m < VRD_LAT; m++) begin
-          if ((d == 1) && i_member_valid[m] && (i_member_lane[m] == LANE_W'(v))) begin
-            due = due + COUNT_W'(i_member_cells[m]);
-          end
+        due = debt_r[v] + ((d == 1) ? lane_cells[v] : '0);
+        left_gap = GAP_W'(late_cells) - GAP_W'(short_r[v]) - GAP_W'(due);
+        if (late_cells <= short_r[v]) begin
+          paid = '0;
+        end else if (!left_gap[GAP_W-1]) begin
+          paid = due;
+        end else begin
+          paid = late_cells - short_r[v];
         end
-        paid = (pay_cells < due) ? pay_cells : due;
         paid_sum[d] = paid_sum[d] + paid;
         if (tail_vl == VL_IDX_W'(v)) begin
-          own_left[d] = pay_cells - paid;
+          own_left[d] = left_gap[GAP_W-1] ? '0 : COUNT_W'(left_gap);
         end
       end
     end
