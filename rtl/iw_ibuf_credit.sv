@@ -175,10 +175,7 @@ module iw_ibuf_credit
   // A dropped packet's never-written cells come back as returned cells.
   logic [   NUM_LANES-1:0][COUNT_W-1:0] returned;
   logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] early_in;
-  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] late;
-  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] ret_aside;
   logic                                 ret_data;
-  logic                                 ret_dropped;
   logic                                 ret_open;
 
   assign ret_data = RETRY_EN && i_ret_valid && (i_ret_lane < LANE_W'(NUM_DATA_VLS));
@@ -199,11 +196,8 @@ module iw_ibuf_credit
     end
   end
 
-  // Split the late returns from the early ones
-  // This block stays apart from the counts above, because the drop flag of a
-  // return depends on the early count through the rewind's decision.
   // Count the late frees themselves, which equals the returned cells less the
-  // early ones without the subtraction.
+  // early ones without the subtraction
   logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] late_frees;
 
   always_comb begin
@@ -216,15 +210,25 @@ module iw_ibuf_credit
     end
   end
 
+  // Split the late returns from the early ones, for either decision of the rewind
+  // This block stays apart from the counts above, because the drop flag of a
+  // return depends on the early count through the rewind's decision. Every
+  // count that the decision reaches is worked out for both decisions, and the
+  // decision picks last.
+  logic [1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] late;
+  logic [1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] ret_aside;
+
   always_comb begin
-    for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      late[v]      = late_frees[v];
-      ret_aside[v] = '0;
-      if (ret_data && (i_ret_lane == LANE_W'(v))) begin
-        if (ret_dropped) begin
-          late[v] = late[v] + COUNT_W'(i_ret_cells);
-        end else begin
-          ret_aside[v] = COUNT_W'(i_ret_cells);
+    for (int d = 0; d < 2; d++) begin
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        late[d][v]      = late_frees[v];
+        ret_aside[d][v] = '0;
+        if (ret_data && (i_ret_lane == LANE_W'(v))) begin
+          if (i_ret_dropped || ((d == 1) && ret_open)) begin
+            late[d][v] = late[d][v] + COUNT_W'(i_ret_cells);
+          end else begin
+            ret_aside[d][v] = COUNT_W'(i_ret_cells);
+          end
         end
       end
     end
@@ -250,15 +254,23 @@ module iw_ibuf_credit
   assign fresh     = judged && !i_tail_dropped;
   assign own_drop  = fresh && i_tail_drop;
   assign own_early = early_r[tail_vl] + early_in[tail_vl];
-  assign own_hold  = COUNT_W'(i_tail_cells) - own_early;
   assign room      = COUNT_W'(KEPT_CELLS) - lent_r;
 
+  // Work out the hold and take for every VL, and let the judged VL pick them
+  // The pick then follows the compares with the room instead of leading them.
+  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] vl_hold;
+  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] vl_take;
+  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] vl_miss;
+
   always_comb begin
-    own_take = '0;
-    if (own_drop) begin
-      own_take = (own_hold < room) ? own_hold : room;
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      vl_hold[v] = COUNT_W'(i_tail_cells) - early_r[v] - early_in[v];
+      vl_take[v] = (vl_hold[v] < room) ? vl_hold[v] : room;
+      vl_miss[v] = vl_hold[v] - vl_take[v];
     end
-    own_miss  = own_drop ? own_hold - own_take : '0;
+    own_hold  = vl_hold[tail_vl];
+    own_take  = own_drop ? vl_take[tail_vl] : '0;
+    own_miss  = own_drop ? vl_miss[tail_vl] : '0;
     room_left = room - own_take;
   end
 
@@ -271,11 +283,11 @@ module iw_ibuf_credit
   logic [     COUNT_W-1:0]              member_need;
   logic                                 fits_kept;
   logic                                 fits_taken;
+  logic [NUM_DATA_VLS-1:0]              vl_fits;
   logic                                 members_drop;
   logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] lane_credits;
   logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] lane_cells;
   logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] member_credits;
-  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] member_cells;
 
   always_comb begin
     member_need = '0;
@@ -285,8 +297,11 @@ module iw_ibuf_credit
       end
     end
     fits_kept = member_need <= room;
-    fits_taken = (own_hold < room) ? ((USE_W'(member_need) + USE_W'(own_hold)) <= USE_W'(room))
-        : (member_need == '0);
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      vl_fits[v] = (vl_hold[v] < room)
+          ? ((USE_W'(member_need) + USE_W'(vl_hold[v])) <= USE_W'(room)) : (member_need == '0);
+    end
+    fits_taken = vl_fits[tail_vl];
     members_drop = RETRY_EN && i_rewind && !i_link_restart && (i_member_valid != '0)
         && (own_drop ? fits_taken : fits_kept);
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
@@ -299,7 +314,6 @@ module iw_ibuf_credit
         end
       end
       member_credits[v] = members_drop ? lane_credits[v] : '0;
-      member_cells[v]   = members_drop ? lane_cells[v] : '0;
     end
   end
 
@@ -307,23 +321,24 @@ module iw_ibuf_credit
 
   // Drop the returned cells of the packet still arriving with the rewind
   // Its cells come back only with its last beat, never with a start beat.
-  assign ret_open    = i_member_valid[VRD_LAT-1];
-  assign ret_dropped = i_ret_dropped || (members_drop && ret_open);
+  assign ret_open = i_member_valid[VRD_LAT-1];
 
   // Update held cells, promised credit and the charge kept until the verdict
-  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] rej_add;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] promise_add;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] promise_back;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] spare_add;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] spare_free;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] debt_add;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] pay_short;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] debt_due;
-  logic [NUM_DATA_VLS-1:0][  GAP_W-1:0] debt_gap;
-  logic [NUM_DATA_VLS-1:0][  GAP_W-1:0] grant_gap;
-  logic [NUM_DATA_VLS-1:0][  GAP_W-1:0] short_gap;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] grant_kept;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] short_rest;
+  logic [NUM_DATA_VLS-1:0][    CREDIT_W-1:0]              rej_add;
+  logic [NUM_DATA_VLS-1:0][     COUNT_W-1:0]              promise_back;
+  logic [NUM_DATA_VLS-1:0][     COUNT_W-1:0]              promise_add;
+  logic [NUM_DATA_VLS-1:0][     COUNT_W-1:0]              spare_add;
+  logic [NUM_DATA_VLS-1:0][     COUNT_W-1:0]              spare_free;
+  logic [NUM_DATA_VLS-1:0][     COUNT_W-1:0]              pay_short;
+  logic [             1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] promise_add_d;
+  logic [             1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] spare_add_d;
+  logic [             1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] spare_free_d;
+  logic [             1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] pay_short_d;
+  logic [             1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] promised_d;
+  logic [             1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] limit_part_d;
+  logic [             1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] spare_d;
+  logic [             1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] debt_d;
+  logic [             1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] short_d;
 
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -335,104 +350,135 @@ module iw_ibuf_credit
         held_nxt[l] = held_nxt[l] + COUNT_W'(i_adm_cells);
       end
     end
-    for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      logic own_vl;
-      own_vl          = i_tail_lane == LANE_W'(v);
-      rej_add[v]      = '0;
-      promise_add[v]  = member_credits[v];
-      promise_back[v] = '0;
-      spare_add[v]    = ret_aside[v];
-      spare_free[v]   = member_credits[v] - member_cells[v];
-      debt_add[v]     = member_cells[v];
-      early_nxt[v]    = early_r[v] + early_in[v];
-      short_nxt[v]    = '0;
-      if (RETRY_EN && i_adm_valid && i_adm_store && (i_adm_lane == LANE_W'(v))) begin
-        spare_add[v] = spare_add[v] + COUNT_W'(i_adm_credits >> 1);
-      end
 
-      // The judged packet's own verdict
-      if (judged && own_vl) begin
+    // The judged packet's own verdict
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      rej_add[v]      = '0;
+      promise_back[v] = '0;
+      early_nxt[v]    = early_r[v] + early_in[v];
+      if (judged && (i_tail_lane == LANE_W'(v))) begin
         if (i_tail_drop) begin
           rej_add[v] = CREDIT_W'(i_tail_credits);
         end else if (i_tail_dropped) begin
           promise_back[v] = COUNT_W'(i_tail_credits);
         end
       end
-      if (fresh && own_vl) begin
-        spare_free[v] = spare_free[v] + COUNT_W'(i_tail_credits) - COUNT_W'(i_tail_cells);
-        early_nxt[v]  = '0;
+      if (fresh && (i_tail_lane == LANE_W'(v))) begin
+        early_nxt[v] = '0;
       end
-      if (own_drop && own_vl) begin
-        promise_add[v] = promise_add[v] + COUNT_W'(i_tail_credits) - own_miss;
-        debt_add[v]    = debt_add[v] + own_take;
-        short_nxt[v]   = short_nxt[v] + own_miss;
-      end
+    end
 
-      // Returned cells promise short credit first, then pay the debt
-      // The debt includes this cycle's, because the cells a packet still arriving
-      // never writes come back in the cycle of the rewind that drops it.
-      // Each payment is the smaller of two amounts, so what stays is one sum
-      // clamped at zero and at its first term. The grant pays what short credit
-      // the returned cells leave, and the returned cells left over pay the debt.
-      pay_short[v] = (late[v] < short_r[v]) ? late[v] : short_r[v];
-      debt_due[v] = debt_r[v] + debt_add[v];
-      debt_gap[v] = GAP_W'(debt_due[v]) + GAP_W'(short_r[v]) - GAP_W'(late[v]);
-      grant_gap[v] = GAP_W'(grant[v]) + GAP_W'(late[v]) - GAP_W'(short_r[v]);
-      short_gap[v] = GAP_W'(short_r[v]) - GAP_W'(late[v]) - GAP_W'(grant[v]);
-      if (late[v] <= short_r[v]) begin
-        debt_nxt[v] = debt_due[v];
-      end else begin
-        debt_nxt[v] = debt_gap[v][GAP_W-1] ? '0 : COUNT_W'(debt_gap[v]);
-      end
-      if (late[v] >= short_r[v]) begin
-        grant_kept[v] = grant[v];
-      end else begin
-        grant_kept[v] = grant_gap[v][GAP_W-1] ? '0 : COUNT_W'(grant_gap[v]);
-      end
-      short_rest[v] = short_gap[v][GAP_W-1] ? '0 : COUNT_W'(short_gap[v]);
-      short_nxt[v] = short_nxt[v] + short_rest[v];
+    for (int d = 0; d < 2; d++) begin
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        logic               own_vl;
+        logic [COUNT_W-1:0] credits;
+        logic [COUNT_W-1:0] cells;
+        logic [COUNT_W-1:0] debt_due;
+        logic [  GAP_W-1:0] debt_gap;
+        logic [  GAP_W-1:0] grant_gap;
+        logic [  GAP_W-1:0] short_gap;
+        logic [COUNT_W-1:0] grant_kept;
+        logic [COUNT_W-1:0] short_rest;
+        own_vl              = i_tail_lane == LANE_W'(v);
+        credits             = (d == 1) ? lane_credits[v] : '0;
+        cells               = (d == 1) ? lane_cells[v] : '0;
+        promise_add_d[d][v] = credits;
+        spare_add_d[d][v]   = ret_aside[d][v];
+        spare_free_d[d][v]  = credits - cells;
+        debt_due            = debt_r[v] + cells;
+        short_d[d][v]       = '0;
+        if (RETRY_EN && i_adm_valid && i_adm_store && (i_adm_lane == LANE_W'(v))) begin
+          spare_add_d[d][v] = spare_add_d[d][v] + COUNT_W'(i_adm_credits >> 1);
+        end
+        if (fresh && own_vl) begin
+          spare_free_d[d][v] = spare_free_d[d][v] + COUNT_W'(i_tail_credits)
+              - COUNT_W'(i_tail_cells);
+        end
+        if (own_drop && own_vl) begin
+          promise_add_d[d][v] = promise_add_d[d][v] + COUNT_W'(i_tail_credits) - vl_miss[v];
+          debt_due            = debt_due + vl_take[v];
+          short_d[d][v]       = vl_miss[v];
+        end
 
-      spare_nxt[v] = spare_r[v] + spare_add[v] - spare_free[v];
-      promised_nxt[v] = promised_r[v] + grant[v] + promise_add[v] + pay_short[v] - promise_back[v];
-      limit_part_nxt[v] = limit_part_r[v] + grant_kept[v] + COUNT_W'(rej_add[v]);
-      if (use_now.valid && (use_now.vl == VL_IDX_W'(v))) begin
-        promised_nxt[v] = promised_nxt[v] - COUNT_W'(use_now.credits);
-      end
-      if (use_r[DELAY-1].valid && (use_r[DELAY-1].vl == VL_IDX_W'(v))) begin
-        limit_part_nxt[v] = limit_part_nxt[v] - COUNT_W'(use_r[DELAY-1].credits);
-      end
+        // Returned cells promise short credit first, then pay the debt
+        // The debt includes this cycle's, because the cells a packet still
+        // arriving never writes come back in the cycle of the rewind that drops
+        // it. Each payment is the smaller of two amounts, so what stays is one
+        // sum clamped at zero and at its first term. The grant pays what short
+        // credit the returned cells leave.
+        pay_short_d[d][v] = (late[d][v] < short_r[v]) ? late[d][v] : short_r[v];
+        debt_gap = GAP_W'(debt_due) + GAP_W'(short_r[v]) - GAP_W'(late[d][v]);
+        grant_gap = GAP_W'(grant[v]) + GAP_W'(late[d][v]) - GAP_W'(short_r[v]);
+        short_gap = GAP_W'(short_r[v]) - GAP_W'(late[d][v]) - GAP_W'(grant[v]);
+        if (late[d][v] <= short_r[v]) begin
+          debt_d[d][v] = debt_due;
+        end else begin
+          debt_d[d][v] = debt_gap[GAP_W-1] ? '0 : COUNT_W'(debt_gap);
+        end
+        if (late[d][v] >= short_r[v]) begin
+          grant_kept = grant[v];
+        end else begin
+          grant_kept = grant_gap[GAP_W-1] ? '0 : COUNT_W'(grant_gap);
+        end
+        short_rest = short_gap[GAP_W-1] ? '0 : COUNT_W'(short_gap);
+        short_d[d][v] = short_d[d][v] + short_rest;
 
-      // Forget short credit at a link restart
-      // The limit starts again from blocks received of zero, and short credit
-      // in it would let a first transmission past the promise, where it is
-      // refused.
-      if (RETRY_EN && i_link_restart) begin
-        limit_part_nxt[v] = limit_part_nxt[v] - short_nxt[v];
-        short_nxt[v]      = '0;
+        spare_d[d][v] = spare_r[v] + spare_add_d[d][v] - spare_free_d[d][v];
+        promised_d[d][v] = promised_r[v] + grant[v] + promise_add_d[d][v] + pay_short_d[d][v]
+            - promise_back[v];
+        limit_part_d[d][v] = limit_part_r[v] + grant_kept + COUNT_W'(rej_add[v]);
+        if (use_now.valid && (use_now.vl == VL_IDX_W'(v))) begin
+          promised_d[d][v] = promised_d[d][v] - COUNT_W'(use_now.credits);
+        end
+        if (use_r[DELAY-1].valid && (use_r[DELAY-1].vl == VL_IDX_W'(v))) begin
+          limit_part_d[d][v] = limit_part_d[d][v] - COUNT_W'(use_r[DELAY-1].credits);
+        end
+
+        // Forget short credit at a link restart
+        // The limit starts again from blocks received of zero, and short credit
+        // in it would let a first transmission past the promise, where it is
+        // refused.
+        if (RETRY_EN && i_link_restart) begin
+          limit_part_d[d][v] = limit_part_d[d][v] - short_d[d][v];
+          short_d[d][v]      = '0;
+        end
       end
+    end
+
+    // Take the counts of the rewind's decision
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      promise_add[v]    = promise_add_d[members_drop][v];
+      spare_add[v]      = spare_add_d[members_drop][v];
+      spare_free[v]     = spare_free_d[members_drop][v];
+      pay_short[v]      = pay_short_d[members_drop][v];
+      promised_nxt[v]   = promised_d[members_drop][v];
+      limit_part_nxt[v] = limit_part_d[members_drop][v];
+      spare_nxt[v]      = spare_d[members_drop][v];
+      debt_nxt[v]       = debt_d[members_drop][v];
+      short_nxt[v]      = short_d[members_drop][v];
     end
   end
 
   // Count the cells that the verdict reserve lends and gets back
   // The cells paid back are summed over the VLs for either decision of the
-  // rewind and without the judged packet's take, which are both added last
-  // because they settle late in the cycle. Cells a that pay a debt d and then a
-  // further debt x give min(a, d) and then min(a - min(a, d), x), so the take
-  // is paid only from what its own VL has left over.
-  logic [        1:0][COUNT_W-1:0] paid_sum;
-  logic [        1:0][COUNT_W-1:0] own_left;
-  logic [COUNT_W-1:0]              lent_add;
-  logic [COUNT_W-1:0]              lent_pay;
+  // rewind and without the judged packet's take, and the decision picks last.
+  // Cells a that pay a debt d and then a further debt x give min(a, d) and
+  // then min(a - min(a, d), x), so the take is paid only from what its own VL
+  // has left over. What the reserve still lends for the take is the part of it
+  // beyond that rest, worked out for every VL before the judged VL picks it.
+  logic [1:0][     COUNT_W-1:0]              paid_sum;
+  logic [1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] vl_unpaid;
+  logic [1:0][     COUNT_W-1:0]              lent_d;
 
   always_comb begin
     for (int d = 0; d < 2; d++) begin
       paid_sum[d] = '0;
-      own_left[d] = '0;
       for (int v = 0; v < NUM_DATA_VLS; v++) begin
         logic [COUNT_W-1:0] late_cells;
         logic [COUNT_W-1:0] due;
         logic [COUNT_W-1:0] paid;
         logic [  GAP_W-1:0] left_gap;
+        logic [COUNT_W-1:0] left;
         late_cells = late_frees[v];
         if (ret_data && (i_ret_lane == LANE_W'(v)) && (i_ret_dropped || ((d == 1) && ret_open))) begin
           late_cells = late_cells + COUNT_W'(i_ret_cells);
@@ -447,15 +493,13 @@ module iw_ibuf_credit
           paid = late_cells - short_r[v];
         end
         paid_sum[d] = paid_sum[d] + paid;
-        if (tail_vl == VL_IDX_W'(v)) begin
-          own_left[d] = left_gap[GAP_W-1] ? '0 : COUNT_W'(left_gap);
-        end
+        left = left_gap[GAP_W-1] ? '0 : COUNT_W'(left_gap);
+        vl_unpaid[d][v] = (vl_take[v] > left) ? vl_take[v] - left : '0;
       end
+      lent_d[d] = lent_r + ((d == 1) ? member_need : '0) - paid_sum[d]
+          + (own_drop ? vl_unpaid[d][tail_vl] : '0);
     end
-    lent_add = own_take + (members_drop ? member_need : '0);
-    lent_pay = paid_sum[members_drop] + ((own_left[members_drop] < own_take)
-                                         ? own_left[members_drop] : own_take);
-    lent_nxt = lent_r + lent_add - lent_pay;
+    lent_nxt = lent_d[members_drop];
   end
 
   always_ff @(posedge i_clk) begin
