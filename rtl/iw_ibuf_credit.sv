@@ -258,15 +258,20 @@ module iw_ibuf_credit
 
   // Work out the hold and take for every VL, and let the judged VL pick them
   // The pick then follows the compares with the room instead of leading them.
+  // The hold's excess over the room gives both the compare and the miss.
   logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] vl_hold;
+  logic [NUM_DATA_VLS-1:0][  GAP_W-1:0] vl_over;
+  logic [NUM_DATA_VLS-1:0]              vl_under;
   logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] vl_take;
   logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] vl_miss;
 
   always_comb begin
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      vl_hold[v] = COUNT_W'(i_tail_cells) - early_r[v] - early_in[v];
-      vl_take[v] = (vl_hold[v] < room) ? vl_hold[v] : room;
-      vl_miss[v] = vl_hold[v] - vl_take[v];
+      vl_hold[v]  = COUNT_W'(i_tail_cells) - early_r[v] - early_in[v];
+      vl_over[v]  = GAP_W'(vl_hold[v]) - GAP_W'(room);
+      vl_under[v] = vl_over[v][GAP_W-1];
+      vl_take[v]  = vl_under[v] ? vl_hold[v] : room;
+      vl_miss[v]  = vl_under[v] ? '0 : COUNT_W'(vl_over[v]);
     end
     own_hold  = vl_hold[tail_vl];
     own_take  = own_drop ? vl_take[tail_vl] : '0;
@@ -298,7 +303,7 @@ module iw_ibuf_credit
     end
     fits_kept = member_need <= room;
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      vl_fits[v] = (vl_hold[v] < room)
+      vl_fits[v] = vl_under[v]
           ? ((USE_W'(member_need) + USE_W'(vl_hold[v])) <= USE_W'(room)) : (member_need == '0);
     end
     fits_taken = vl_fits[tail_vl];
