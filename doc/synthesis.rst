@@ -566,6 +566,54 @@ flags (``expired_r``, -48.5 ps). The estimate's latest path is ``i_link_up`` to 
 (see Transmit link layer). The changes behind the earlier figures are listed
 after the table of earlier runs below.
 
+The receive data and the input buffer's credit and free counts were changed
+after that run, and every change keeps the buffer's and the receive link's
+outputs cycle for cycle. The receive link encodes the held beat and registers
+its check bits beside the data, so the cell macros take their write data from
+a register. The free cell total is registered in the free maps, and the bank
+ranking compares each pair of banks once. The verdict reserve settles its
+offers in the phase before the grant. The counts that a rewind's decision
+reaches are worked out for both decisions, and the judged packet's hold, take
+and fit for every data VL, so the decision and the judged VL pick last. On
+sources digest ``7118cc698bbf``, which hold these changes and none of the
+lane queue's or the transmit link's made beside them, ``make synth-unit
+UNIT=iw_port`` misses by 218.1 ps (46 ps estimated) with 1,474 failing
+endpoints, worst from ``i_commit`` into the stranded-packet state. The write
+data, the pool count and the free counts no longer fail, and 124 endpoints
+fail in the verdict reserve's counters:
+
+============================  =========================  =========  ==========
+Start                         End                        Endpoints  Slack (ps)
+============================  =========================  =========  ==========
+``u_ibuf.u_wr.tail_r``        ``u_credit.lent_r``        9          -127.0
+``u_credit.free_lane_r``      ``u_credit.promised_r``    23         -121.3
+``u_credit.free_lane_r``      ``u_credit.debt_r``        66         -103.6
+``u_credit.lent_r``           ``u_credit.promised_r``    3          -89.0
+``u_credit.phase_r``          ``u_credit.limit_part_r``  10         -75.3
+``u_rx_link.u_frame.r_lane``  ``u_credit.short_r``       2          -14.4
+``u_credit.lent_r``           ``u_credit.debt_r``        11         -13.2
+============================  =========================  =========  ==========
+
+These paths run through ripple adders of the returned cells, the debt and the
+short credit, and they moved by up to 190 ps between runs of nearly equal
+sources. Three further changes that keep every cycle were synthesized on top
+of these sources and not kept, because their runs gave worse figures in these
+groups:
+
+==================================================  ================  ==========
+Change                                              Sources digest    Worst in
+                                                                      these
+                                                                      groups (ps)
+==================================================  ================  ==========
+The credit check of every VL made ahead of the      ``6e522297de87``  -250.4
+lane's pick, and the cells set aside taken from
+the store that a stored packet would make
+The shared grant picked in the phase before the     ``9024516617a9``  -286.3
+grant
+The shared grant picked ahead, and the promise      ``940179816a88``  -331.0
+summed with either payment of short credit
+==================================================  ================  ==========
+
 The port reset is registered in 15 copies (``port_rst_r``), which carry the
 attribute ``keep``, and the netlist holds every copy as a register of its
 own. Their leaf loads, counted in the netlist behind the inverters and
@@ -1034,11 +1082,12 @@ What was not run
   ``i_commit`` through the window's pop into the lane queues and from
   ``i_cfg`` into the window's expiry flags miss it (see Ordering window and
   One port).
-- The verdict reserve's count of lent cells and the lane queue's refill pick
+- The verdict reserve's counters and the lane queue's refill pick
   (``u_laneq.count_r`` to ``fill_head_r``) miss the clock in the port run
   (see One port). No timing step has been added to either.
 - The input buffer has not been synthesized alone since the removal from a
-  lane's tail and the freer's two queues.
+  lane's tail and the freer's two queues, nor since the changes to its
+  writer, free maps and credit counts.
 - The ports of the port, the input buffer, the allocator and the monitor
   that are not in the table of unit boundaries have not been traced, and the
   crossing and gating figures are allowances until layout gives figures.
