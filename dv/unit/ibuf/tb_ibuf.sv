@@ -90,9 +90,6 @@ module tb_ibuf #(
   bit                                          drive_seeded;
   bit                                          check_seeded;
 
-  // Turn off the buffer's check of the start's lead over the first write,
-  // because the allocator model starts packets early on purpose to reach the
-  // read engine's underrun path. The lead of the lane queue is checked here.
   // Encode the beat, as the receive link does
   for (genvar w = 0; w < BEAT_W / ECC_WORD_W; w++) begin : g_enc
     iw_secded_enc #(
@@ -103,6 +100,9 @@ module tb_ibuf #(
     );
   end
 
+  // Turn off the buffer's check of the start's lead over the first write,
+  // because the allocator model starts packets early on purpose to reach the
+  // read engine's underrun path. The lead of the lane queue is checked here.
   iw_ibuf #(
       .NUM_PORTS      (NUM_PORTS),
       .RETRY_EN       (RETRY_EN),
