@@ -70,6 +70,7 @@ module iw_ibuf_credit
 
   localparam int USE_W = COUNT_W + 2;
   localparam int SUM_W = COUNT_W + 4;
+  localparam int GAP_W = COUNT_W + 2;
   localparam int PHASE_W = 2;
   localparam int VL_IDX_W = $clog2(NUM_DATA_VLS);
   localparam int DELAY = BLOCKS_LAG - 1;
@@ -174,10 +175,7 @@ module iw_ibuf_credit
   // A dropped packet's never-written cells come back as returned cells.
   logic [   NUM_LANES-1:0][COUNT_W-1:0] returned;
   logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] early_in;
-  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] late;
-  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] ret_aside;
   logic                                 ret_data;
-  logic                                 ret_dropped;
   logic                                 ret_open;
 
   assign ret_data = RETRY_EN && i_ret_valid && (i_ret_lane < LANE_W'(NUM_DATA_VLS));
@@ -198,18 +196,39 @@ module iw_ibuf_credit
     end
   end
 
-  // Split the late returns from the early ones
-  // This block stays apart from the counts above, because the drop flag of a
-  // return depends on the early count through the rewind's decision.
+  // Count the late frees themselves, which equals the returned cells less the
+  // early ones without the subtraction
+  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] late_frees;
+
   always_comb begin
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      late[v]      = returned[v] - early_in[v];
-      ret_aside[v] = '0;
-      if (ret_data && (i_ret_lane == LANE_W'(v))) begin
-        if (ret_dropped) begin
-          late[v] = late[v] + COUNT_W'(i_ret_cells);
-        end else begin
-          ret_aside[v] = COUNT_W'(i_ret_cells);
+      late_frees[v] = '0;
+      for (int f = 0; f < NUM_FREES; f++) begin
+        late_frees[v] = late_frees[v] + COUNT_W'(free_r[f] && !(RETRY_EN && free_early_r[f])
+                                                 && (free_lane_r[f] == LANE_W'(v)));
+      end
+    end
+  end
+
+  // Split the late returns from the early ones, for either decision of the rewind
+  // This block stays apart from the counts above, because the drop flag of a
+  // return depends on the early count through the rewind's decision. Every
+  // count that the decision reaches is worked out for both decisions, and the
+  // decision picks last.
+  logic [1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] late;
+  logic [1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] ret_aside;
+
+  always_comb begin
+    for (int d = 0; d < 2; d++) begin
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        late[d][v]      = late_frees[v];
+        ret_aside[d][v] = '0;
+        if (ret_data && (i_ret_lane == LANE_W'(v))) begin
+          if (i_ret_dropped || ((d == 1) && ret_open)) begin
+            late[d][v] = late[d][v] + COUNT_W'(i_ret_cells);
+          end else begin
+            ret_aside[d][v] = COUNT_W'(i_ret_cells);
+          end
         end
       end
     end
@@ -235,25 +254,45 @@ module iw_ibuf_credit
   assign fresh     = judged && !i_tail_dropped;
   assign own_drop  = fresh && i_tail_drop;
   assign own_early = early_r[tail_vl] + early_in[tail_vl];
-  assign own_hold  = COUNT_W'(i_tail_cells) - own_early;
   assign room      = COUNT_W'(KEPT_CELLS) - lent_r;
 
+  // Work out the hold and take for every VL, and let the judged VL pick them
+  // The pick then follows the compares with the room instead of leading them.
+  // The hold's excess over the room gives both the compare and the miss.
+  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] vl_hold;
+  logic [NUM_DATA_VLS-1:0][  GAP_W-1:0] vl_over;
+  logic [NUM_DATA_VLS-1:0]              vl_under;
+  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] vl_take;
+  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] vl_miss;
+
   always_comb begin
-    own_take = '0;
-    if (own_drop) begin
-      own_take = (own_hold < room) ? own_hold : room;
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      vl_hold[v]  = COUNT_W'(i_tail_cells) - early_r[v] - early_in[v];
+      vl_over[v]  = GAP_W'(vl_hold[v]) - GAP_W'(room);
+      vl_under[v] = vl_over[v][GAP_W-1];
+      vl_take[v]  = vl_under[v] ? vl_hold[v] : room;
+      vl_miss[v]  = vl_under[v] ? '0 : COUNT_W'(vl_over[v]);
     end
-    own_miss  = own_drop ? own_hold - own_take : '0;
+    own_hold  = vl_hold[tail_vl];
+    own_take  = own_drop ? vl_take[tail_vl] : '0;
+    own_miss  = own_drop ? vl_miss[tail_vl] : '0;
     room_left = room - own_take;
   end
 
   // Drop the packets still waiting at a rewind, all of them or none
   // The judged packet takes the reserve first. The others go whole or wait
   // for their own verdicts.
+  // Both cases of the judged packet's take are tested at once, and its drop
+  // picks the answer last. A take of all the room left leaves room only for
+  // packets without cells.
   logic [     COUNT_W-1:0]              member_need;
+  logic                                 fits_kept;
+  logic                                 fits_taken;
+  logic [NUM_DATA_VLS-1:0]              vl_fits;
   logic                                 members_drop;
+  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] lane_credits;
+  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] lane_cells;
   logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] member_credits;
-  logic [NUM_DATA_VLS-1:0][COUNT_W-1:0] member_cells;
 
   always_comb begin
     member_need = '0;
@@ -262,17 +301,24 @@ module iw_ibuf_credit
         member_need = member_need + COUNT_W'(i_member_cells[m]);
       end
     end
-    members_drop = RETRY_EN && i_rewind && !i_link_restart && (i_member_valid != '0)
-        && (member_need <= room_left);
+    fits_kept = member_need <= room;
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      member_credits[v] = '0;
-      member_cells[v]   = '0;
+      vl_fits[v] = vl_under[v]
+          ? ((USE_W'(member_need) + USE_W'(vl_hold[v])) <= USE_W'(room)) : (member_need == '0);
+    end
+    fits_taken = vl_fits[tail_vl];
+    members_drop = RETRY_EN && i_rewind && !i_link_restart && (i_member_valid != '0)
+        && (own_drop ? fits_taken : fits_kept);
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      lane_credits[v] = '0;
+      lane_cells[v]   = '0;
       for (int m = 0; m < VRD_LAT; m++) begin
-        if (members_drop && i_member_valid[m] && (i_member_lane[m] == LANE_W'(v))) begin
-          member_credits[v] = member_credits[v] + COUNT_W'(i_member_credits[m]);
-          member_cells[v]   = member_cells[v] + COUNT_W'(i_member_cells[m]);
+        if (i_member_valid[m] && (i_member_lane[m] == LANE_W'(v))) begin
+          lane_credits[v] = lane_credits[v] + COUNT_W'(i_member_credits[m]);
+          lane_cells[v]   = lane_cells[v] + COUNT_W'(i_member_cells[m]);
         end
       end
+      member_credits[v] = members_drop ? lane_credits[v] : '0;
     end
   end
 
@@ -280,21 +326,24 @@ module iw_ibuf_credit
 
   // Drop the returned cells of the packet still arriving with the rewind
   // Its cells come back only with its last beat, never with a start beat.
-  assign ret_open    = i_member_valid[VRD_LAT-1];
-  assign ret_dropped = i_ret_dropped || (members_drop && ret_open);
+  assign ret_open = i_member_valid[VRD_LAT-1];
 
   // Update held cells, promised credit and the charge kept until the verdict
-  logic [NUM_DATA_VLS-1:0][CREDIT_W-1:0] rej_add;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] promise_add;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] promise_back;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] spare_add;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] spare_free;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] debt_add;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] pay_short;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] debt_due;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] pay_debt;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] grant_pay;
-  logic [NUM_DATA_VLS-1:0][ COUNT_W-1:0] short_left;
+  logic [NUM_DATA_VLS-1:0][    CREDIT_W-1:0]              rej_add;
+  logic [NUM_DATA_VLS-1:0][     COUNT_W-1:0]              promise_back;
+  logic [NUM_DATA_VLS-1:0][     COUNT_W-1:0]              promise_add;
+  logic [NUM_DATA_VLS-1:0][     COUNT_W-1:0]              spare_add;
+  logic [NUM_DATA_VLS-1:0][     COUNT_W-1:0]              spare_free;
+  logic [NUM_DATA_VLS-1:0][     COUNT_W-1:0]              pay_short;
+  logic [             1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] promise_add_d;
+  logic [             1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] spare_add_d;
+  logic [             1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] spare_free_d;
+  logic [             1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] pay_short_d;
+  logic [             1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] promised_d;
+  logic [             1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] limit_part_d;
+  logic [             1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] spare_d;
+  logic [             1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] debt_d;
+  logic [             1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] short_d;
 
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -306,113 +355,156 @@ module iw_ibuf_credit
         held_nxt[l] = held_nxt[l] + COUNT_W'(i_adm_cells);
       end
     end
-    for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      logic own_vl;
-      own_vl          = i_tail_lane == LANE_W'(v);
-      rej_add[v]      = '0;
-      promise_add[v]  = member_credits[v];
-      promise_back[v] = '0;
-      spare_add[v]    = ret_aside[v];
-      spare_free[v]   = member_credits[v] - member_cells[v];
-      debt_add[v]     = member_cells[v];
-      early_nxt[v]    = early_r[v] + early_in[v];
-      short_nxt[v]    = short_r[v];
-      if (RETRY_EN && i_adm_valid && i_adm_store && (i_adm_lane == LANE_W'(v))) begin
-        spare_add[v] = spare_add[v] + COUNT_W'(i_adm_credits >> 1);
-      end
 
-      // The judged packet's own verdict
-      if (judged && own_vl) begin
+    // The judged packet's own verdict
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      rej_add[v]      = '0;
+      promise_back[v] = '0;
+      early_nxt[v]    = early_r[v] + early_in[v];
+      if (judged && (i_tail_lane == LANE_W'(v))) begin
         if (i_tail_drop) begin
           rej_add[v] = CREDIT_W'(i_tail_credits);
         end else if (i_tail_dropped) begin
           promise_back[v] = COUNT_W'(i_tail_credits);
         end
       end
-      if (fresh && own_vl) begin
-        spare_free[v] = spare_free[v] + COUNT_W'(i_tail_credits) - COUNT_W'(i_tail_cells);
-        early_nxt[v]  = '0;
+      if (fresh && (i_tail_lane == LANE_W'(v))) begin
+        early_nxt[v] = '0;
       end
-      if (own_drop && own_vl) begin
-        promise_add[v] = promise_add[v] + COUNT_W'(i_tail_credits) - own_miss;
-        debt_add[v]    = debt_add[v] + own_take;
-        short_nxt[v]   = short_nxt[v] + own_miss;
-      end
+    end
 
-      // Returned cells promise short credit first, then pay the debt
-      // The debt includes this cycle's, because the cells a packet still arriving
-      // never writes come back in the cycle of the rewind that drops it.
-      pay_short[v] = (late[v] < short_r[v]) ? late[v] : short_r[v];
-      debt_due[v] = debt_r[v] + debt_add[v];
-      pay_debt[v] = ((late[v] - pay_short[v]) < debt_due[v]) ? late[v] - pay_short[v] : debt_due[v];
-      short_left[v] = short_r[v] - pay_short[v];
-      grant_pay[v] = (grant[v] < short_left[v]) ? grant[v] : short_left[v];
-      short_nxt[v] = short_nxt[v] - pay_short[v] - grant_pay[v];
-      debt_nxt[v] = debt_due[v] - pay_debt[v];
+    for (int d = 0; d < 2; d++) begin
+      for (int v = 0; v < NUM_DATA_VLS; v++) begin
+        logic               own_vl;
+        logic [COUNT_W-1:0] credits;
+        logic [COUNT_W-1:0] cells;
+        logic [COUNT_W-1:0] debt_due;
+        logic [  GAP_W-1:0] debt_gap;
+        logic [  GAP_W-1:0] grant_gap;
+        logic [  GAP_W-1:0] short_gap;
+        logic [COUNT_W-1:0] grant_kept;
+        logic [COUNT_W-1:0] short_rest;
+        own_vl              = i_tail_lane == LANE_W'(v);
+        credits             = (d == 1) ? lane_credits[v] : '0;
+        cells               = (d == 1) ? lane_cells[v] : '0;
+        promise_add_d[d][v] = credits;
+        spare_add_d[d][v]   = ret_aside[d][v];
+        spare_free_d[d][v]  = credits - cells;
+        debt_due            = debt_r[v] + cells;
+        short_d[d][v]       = '0;
+        if (RETRY_EN && i_adm_valid && i_adm_store && (i_adm_lane == LANE_W'(v))) begin
+          spare_add_d[d][v] = spare_add_d[d][v] + COUNT_W'(i_adm_credits >> 1);
+        end
+        if (fresh && own_vl) begin
+          spare_free_d[d][v] = spare_free_d[d][v] + COUNT_W'(i_tail_credits)
+              - COUNT_W'(i_tail_cells);
+        end
+        if (own_drop && own_vl) begin
+          promise_add_d[d][v] = promise_add_d[d][v] + COUNT_W'(i_tail_credits) - vl_miss[v];
+          debt_due            = debt_due + vl_take[v];
+          short_d[d][v]       = vl_miss[v];
+        end
 
-      spare_nxt[v] = spare_r[v] + spare_add[v] - spare_free[v];
-      promised_nxt[v] = promised_r[v] + grant[v] + promise_add[v] + pay_short[v] - promise_back[v];
-      limit_part_nxt[v] = limit_part_r[v] + grant[v] - grant_pay[v] + COUNT_W'(rej_add[v]);
-      if (use_now.valid && (use_now.vl == VL_IDX_W'(v))) begin
-        promised_nxt[v] = promised_nxt[v] - COUNT_W'(use_now.credits);
-      end
-      if (use_r[DELAY-1].valid && (use_r[DELAY-1].vl == VL_IDX_W'(v))) begin
-        limit_part_nxt[v] = limit_part_nxt[v] - COUNT_W'(use_r[DELAY-1].credits);
-      end
+        // Returned cells promise short credit first, then pay the debt
+        // The debt includes this cycle's, because the cells a packet still
+        // arriving never writes come back in the cycle of the rewind that drops
+        // it. Each payment is the smaller of two amounts, so what stays is one
+        // sum clamped at zero and at its first term. The grant pays what short
+        // credit the returned cells leave.
+        pay_short_d[d][v] = (late[d][v] < short_r[v]) ? late[d][v] : short_r[v];
+        debt_gap = GAP_W'(debt_due) + GAP_W'(short_r[v]) - GAP_W'(late[d][v]);
+        grant_gap = GAP_W'(grant[v]) + GAP_W'(late[d][v]) - GAP_W'(short_r[v]);
+        short_gap = GAP_W'(short_r[v]) - GAP_W'(late[d][v]) - GAP_W'(grant[v]);
+        if (late[d][v] <= short_r[v]) begin
+          debt_d[d][v] = debt_due;
+        end else begin
+          debt_d[d][v] = debt_gap[GAP_W-1] ? '0 : COUNT_W'(debt_gap);
+        end
+        if (late[d][v] >= short_r[v]) begin
+          grant_kept = grant[v];
+        end else begin
+          grant_kept = grant_gap[GAP_W-1] ? '0 : COUNT_W'(grant_gap);
+        end
+        short_rest = short_gap[GAP_W-1] ? '0 : COUNT_W'(short_gap);
+        short_d[d][v] = short_d[d][v] + short_rest;
 
-      // Forget short credit at a link restart
-      // The limit starts again from blocks received of zero, and short credit
-      // in it would let a first transmission past the promise, where it is
-      // refused.
-      if (RETRY_EN && i_link_restart) begin
-        limit_part_nxt[v] = limit_part_nxt[v] - short_nxt[v];
-        short_nxt[v]      = '0;
+        spare_d[d][v] = spare_r[v] + spare_add_d[d][v] - spare_free_d[d][v];
+        promised_d[d][v] = promised_r[v] + grant[v] + promise_add_d[d][v] + pay_short_d[d][v]
+            - promise_back[v];
+        limit_part_d[d][v] = limit_part_r[v] + grant_kept + COUNT_W'(rej_add[v]);
+        if (use_now.valid && (use_now.vl == VL_IDX_W'(v))) begin
+          promised_d[d][v] = promised_d[d][v] - COUNT_W'(use_now.credits);
+        end
+        if (use_r[DELAY-1].valid && (use_r[DELAY-1].vl == VL_IDX_W'(v))) begin
+          limit_part_d[d][v] = limit_part_d[d][v] - COUNT_W'(use_r[DELAY-1].credits);
+        end
+
+        // Forget short credit at a link restart
+        // The limit starts again from blocks received of zero, and short credit
+        // in it would let a first transmission past the promise, where it is
+        // refused.
+        if (RETRY_EN && i_link_restart) begin
+          limit_part_d[d][v] = limit_part_d[d][v] - short_d[d][v];
+          short_d[d][v]      = '0;
+        end
       end
+    end
+
+    // Take the counts of the rewind's decision
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      promise_add[v]    = promise_add_d[members_drop][v];
+      spare_add[v]      = spare_add_d[members_drop][v];
+      spare_free[v]     = spare_free_d[members_drop][v];
+      pay_short[v]      = pay_short_d[members_drop][v];
+      promised_nxt[v]   = promised_d[members_drop][v];
+      limit_part_nxt[v] = limit_part_d[members_drop][v];
+      spare_nxt[v]      = spare_d[members_drop][v];
+      debt_nxt[v]       = debt_d[members_drop][v];
+      short_nxt[v]      = short_d[members_drop][v];
     end
   end
 
   // Count the cells that the verdict reserve lends and gets back
   // The cells paid back are summed over the VLs for either decision of the
-  // rewind and without the judged packet's take, which are both added last
-  // because they settle late in the cycle. Cells a that pay a debt d and then a
-  // further debt x give min(a, d) and then min(a - min(a, d), x), so the take
-  // is paid only from what its own VL has left over.
-  logic [        1:0][COUNT_W-1:0] paid_sum;
-  logic [        1:0][COUNT_W-1:0] own_left;
-  logic [COUNT_W-1:0]              lent_add;
-  logic [COUNT_W-1:0]              lent_pay;
+  // rewind and without the judged packet's take, and the decision picks last.
+  // Cells a that pay a debt d and then a further debt x give min(a, d) and
+  // then min(a - min(a, d), x), so the take is paid only from what its own VL
+  // has left over. What the reserve still lends for the take is the part of it
+  // beyond that rest, worked out for every VL before the judged VL picks it.
+  logic [1:0][     COUNT_W-1:0]              paid_sum;
+  logic [1:0][NUM_DATA_VLS-1:0][COUNT_W-1:0] vl_unpaid;
+  logic [1:0][     COUNT_W-1:0]              lent_d;
 
   always_comb begin
     for (int d = 0; d < 2; d++) begin
       paid_sum[d] = '0;
-      own_left[d] = '0;
       for (int v = 0; v < NUM_DATA_VLS; v++) begin
         logic [COUNT_W-1:0] late_cells;
-        logic [COUNT_W-1:0] pay_cells;
         logic [COUNT_W-1:0] due;
         logic [COUNT_W-1:0] paid;
-        late_cells = returned[v] - early_in[v];
+        logic [  GAP_W-1:0] left_gap;
+        logic [COUNT_W-1:0] left;
+        late_cells = late_frees[v];
         if (ret_data && (i_ret_lane == LANE_W'(v)) && (i_ret_dropped || ((d == 1) && ret_open))) begin
           late_cells = late_cells + COUNT_W'(i_ret_cells);
         end
-        pay_cells = late_cells - ((late_cells < short_r[v]) ? late_cells : short_r[v]);
-        due = debt_r[v];
-        for (int m = 0; m < VRD_LAT; m++) begin
-          if ((d == 1) && i_member_valid[m] && (i_member_lane[m] == LANE_W'(v))) begin
-            due = due + COUNT_W'(i_member_cells[m]);
-          end
+        due = debt_r[v] + ((d == 1) ? lane_cells[v] : '0);
+        left_gap = GAP_W'(late_cells) - GAP_W'(short_r[v]) - GAP_W'(due);
+        if (late_cells <= short_r[v]) begin
+          paid = '0;
+        end else if (!left_gap[GAP_W-1]) begin
+          paid = due;
+        end else begin
+          paid = late_cells - short_r[v];
         end
-        paid = (pay_cells < due) ? pay_cells : due;
         paid_sum[d] = paid_sum[d] + paid;
-        if (tail_vl == VL_IDX_W'(v)) begin
-          own_left[d] = pay_cells - paid;
-        end
+        left = left_gap[GAP_W-1] ? '0 : COUNT_W'(left_gap);
+        vl_unpaid[d][v] = (vl_take[v] > left) ? vl_take[v] - left : '0;
       end
+      lent_d[d] = lent_r + ((d == 1) ? member_need : '0) - paid_sum[d]
+          + (own_drop ? vl_unpaid[d][tail_vl] : '0);
     end
-    lent_add = own_take + (members_drop ? member_need : '0);
-    lent_pay = paid_sum[members_drop] + ((own_left[members_drop] < own_take)
-                                         ? own_left[members_drop] : own_take);
-    lent_nxt = lent_r + lent_add - lent_pay;
+    lent_nxt = lent_d[members_drop];
   end
 
   always_ff @(posedge i_clk) begin
@@ -441,10 +533,12 @@ module iw_ibuf_credit
   logic [SUM_W-1:0] reserved_lo_r;
   logic [SUM_W-1:0] reserved_hi_r;
   logic [SUM_W-1:0] reserved_all;
-  logic [USE_W-1:0] pool_size_r;
+  logic [USE_W-1:0] pool_size;
 
   always_comb begin
     reserved_all = reserved_lo_r + reserved_hi_r + SUM_W'(KEPT_CELLS);
+    pool_size = (reserved_all < SUM_W'(POOL_CELLS)) ? USE_W'(SUM_W'(POOL_CELLS) - reserved_all)
+        : '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -452,8 +546,6 @@ module iw_ibuf_credit
         + SUM_W'(i_reserved[2]) + SUM_W'(i_reserved[3]);
     reserved_hi_r <= SUM_W'(i_reserved[4]) + SUM_W'(i_reserved[5]) + SUM_W'(i_reserved[6])
         + SUM_W'(i_reserved[7]);
-    pool_size_r <= (reserved_all < SUM_W'(POOL_CELLS)) ? USE_W'(SUM_W'(POOL_CELLS) - reserved_all)
-        : '0;
   end
 
   // Grant pipeline
@@ -465,23 +557,41 @@ module iw_ibuf_credit
   logic   [NUM_DATA_VLS-1:0][  USE_W-1:0] use_sample_r;
   logic   [NUM_DATA_VLS-1:0][COUNT_W-1:0] room_reserved_r;
   logic   [NUM_DATA_VLS-1:0][  USE_W-1:0] shared_used_r;
-  logic   [NUM_DATA_VLS-1:0][COUNT_W-1:0] room_shared_r;
-  logic   [       SUM_W-1:0]              pool_used_r;
-  logic   [       SUM_W-1:0]              pool_used_nxt;
+  logic   [NUM_DATA_VLS-1:0][COUNT_W-1:0] room_shared;
+  logic   [NUM_DATA_VLS-1:0][COUNT_W-1:0] offer;
+  logic   [NUM_DATA_VLS-1:0][COUNT_W-1:0] offer_r;
+  logic   [NUM_DATA_VLS-1:0]              offer_any;
+  logic   [NUM_DATA_VLS-1:0]              offer_any_r;
+  logic   [       SUM_W-1:0]              pool_used;
   logic   [       USE_W-1:0]              pool_free;
   logic   [NUM_DATA_VLS-1:0]              shared_req;
   logic   [NUM_DATA_VLS-1:0]              shared_pick;
   logic   [    VL_IDX_W-1:0]              shared_idx;
-  logic   [     COUNT_W-1:0]              shared_grant;
   logic                                   granting;
   logic   [NUM_DATA_VLS-1:0][  USE_W-1:0] use_now_vl;
 
   always_comb begin
-    pool_used_nxt = '0;
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      pool_used_nxt = pool_used_nxt + SUM_W'(shared_used_r[v]);
       use_now_vl[v] = USE_W'(held_r[v]) + USE_W'(promised_r[v]) + USE_W'(spare_r[v])
           + USE_W'(early_r[v]) - USE_W'(debt_r[v]);
+    end
+  end
+
+  // Offer each VL its shared room, as far as the pool has room
+  // The offers are settled in the phase before the grant, so the grant only
+  // picks among registers.
+  always_comb begin
+    pool_used = '0;
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      pool_used = pool_used + SUM_W'(shared_used_r[v]);
+    end
+    pool_free = (SUM_W'(pool_size) > pool_used) ? USE_W'(SUM_W'(pool_size) - pool_used) : '0;
+    for (int v = 0; v < NUM_DATA_VLS; v++) begin
+      room_shared[v] = ((room_reserved_r[v] == '0)
+                        && (USE_W'(i_shared_max[v]) > shared_used_r[v]))
+          ? COUNT_W'(USE_W'(i_shared_max[v]) - shared_used_r[v]) : '0;
+      offer[v] = (USE_W'(room_shared[v]) > pool_free) ? COUNT_W'(pool_free) : room_shared[v];
+      offer_any[v] = (room_shared[v] != '0) && (pool_free != '0);
     end
   end
 
@@ -505,24 +615,20 @@ module iw_ibuf_credit
             ? use_sample_r[v] - USE_W'(i_reserved[v]) : '0;
       end
       if (phase_r == PHASE_SUM) begin
-        room_shared_r[v] <= ((room_reserved_r[v] == '0)
-                             && (USE_W'(i_shared_max[v]) > shared_used_r[v]))
-            ? COUNT_W'(USE_W'(i_shared_max[v]) - shared_used_r[v]) : '0;
+        offer_r[v]     <= offer[v];
+        offer_any_r[v] <= offer_any[v];
       end
-    end
-    if (phase_r == PHASE_SUM) begin
-      pool_used_r <= pool_used_nxt;
     end
   end
 
   // Grant reserved room to every VL and shared room to one VL in turn
+  // A VL with reserved room is offered no shared room, so its grant is one or
+  // the other and never their sum.
   assign granting = (phase_r == PHASE_GRANT) && i_grant_en;
-  assign pool_free = (SUM_W'(pool_size_r) > pool_used_r) ? USE_W'(SUM_W'(pool_size_r) - pool_used_r)
-      : '0;
 
   always_comb begin
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
-      shared_req[v] = granting && (room_shared_r[v] != '0) && (pool_free != '0);
+      shared_req[v] = granting && offer_any_r[v];
     end
   end
 
@@ -538,20 +644,17 @@ module iw_ibuf_credit
   );
 
   always_comb begin
-    shared_grant = room_shared_r[shared_idx];
-    if (USE_W'(shared_grant) > pool_free) begin
-      shared_grant = COUNT_W'(pool_free);
-    end
     for (int v = 0; v < NUM_DATA_VLS; v++) begin
       grant[v] = '0;
       if (granting) begin
-        grant[v] = room_reserved_r[v];
-        if (shared_pick[v]) begin
-          grant[v] = grant[v] + shared_grant;
-        end
+        grant[v] = shared_pick[v] ? offer_r[v] : room_reserved_r[v];
       end
     end
   end
+
+  // The one-hot pick selects the offer, so the index goes unused
+  logic unused_idx;
+  assign unused_idx = ^shared_idx;
 
   // Advertise blocks received plus credit promised and not seen used
   // A drop at the verdict is added in its own cycle, because blocks received
@@ -698,11 +801,29 @@ module iw_ibuf_credit
     else $error("VL %0d: %0d credits taken back, more than promised", v, promise_back[v]);
   end
 
+  // Keep the pool's use and size of the phase before the grant
+  logic [SUM_W-1:0] pool_used_r;
+  logic [USE_W-1:0] pool_size_r;
+
+  always_ff @(posedge i_clk) begin
+    if (phase_r == PHASE_SUM) begin
+      pool_used_r <= pool_used;
+    end
+    pool_size_r <= pool_size;
+  end
+
   a_pool_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     phase_r == PHASE_GRANT |-> SUM_W'(pool_used_r) <= SUM_W'(pool_size_r)
                               || !i_grant_en || (shared_pick == '0))
   else $error("shared pool overdrawn");
+
+  for (genvar v = 0; v < NUM_DATA_VLS; v++) begin : g_offer_checks
+    a_offer_apart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r == PHASE_GRANT && offer_any_r[v] |-> room_reserved_r[v] == '0 && offer_r[v] != '0)
+    else $error("VL %0d: shared room offered beside %0d reserved cells", v, room_reserved_r[v]);
+  end
 
   a_held_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r[MGMT_LANE] <= COUNT_W'(NUM_CELLS))
