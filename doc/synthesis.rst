@@ -697,7 +697,7 @@ both units keeps its cycle:
 
 The same target gave these figures on the sources along the way:
 
-==================  ==========  ==========  =========  =======================================
+==================  ==========  ==========  =========  ==============================================
 Sources (digest)    Worst       Estimated   Failing    Worst failing path through this logic
                     slack (ps)  slack (ps)  endpoints
 ==================  ==========  ==========  =========  ==============================================
@@ -730,7 +730,7 @@ select by the group number. Keeping each head's group as a one-hot vector
 would shorten it, and it has not been tried. The worst paths of the port on
 these sources start in the receive link and the verdict reserve (``u_rx_link``,
 ``u_credit``), outside this logic.
-=======
+
 The receive data and the input buffer's credit and free counts were changed
 after that run, and every change keeps the buffer's and the receive link's
 outputs cycle for cycle. The receive link encodes the held beat and registers
