@@ -56,3 +56,13 @@ SYNTH_UNIT = python3 tools/synth_unit.py --tool $(GATESYN) --top $1 --files $2 -
 	$(if $(SYN_RC),--rc $(SYN_RC)) $(foreach pattern,$(SYN_DONT_USE),--dont-use '$(pattern)') \
 	$(if $(SYN_RESET),--reset $(SYN_RESET)) $(if $(SYN_MEMORY_BITS),--memory-bits $(SYN_MEMORY_BITS)) $(addprefix --keep ,$(SYN_KEEP)) \
 	--threads $(SYN_THREADS)
+
+# Block layout
+# Takes: block name, top, parameters (NAME=VALUE), output folder. The settings
+# are the Makefile's PNR_SDC, PNR_CONFIG, PNR_CORES and PNR_TIMEOUT. The
+# synthesized netlist must be in the output folder's syn/.
+LAYPNR := laypnr
+TEAM_TOOLS += $(LAYPNR)
+PNR_LAYOUT = python3 tools/layout_block.py --router $(LAYPNR) --flow-home $(FLOW_HOME) --name $1 --top $2 \
+	--out $4 $(addprefix --param ,$3) --sdc $(PNR_SDC) --config $(PNR_CONFIG) --cores $(PNR_CORES) \
+	--timeout $(PNR_TIMEOUT)
