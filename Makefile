@@ -190,7 +190,7 @@ run_memory = $(if $(filter verilator,$(SIM)),0,$(if $(filter $(LONG_UNITS),$1),$
 RUN_TEST = scripts/run_test $(TEST_DIR) $(TIMEOUT)
 SUMMARY = SIM_ERROR_LINE='$(SIM_ERROR_LINE)' scripts/test_summary $(TEST_DIR) $(KNOWN_FAILING) $(SIM)
 
-.PHONY: all ci lint test test-sim targets elab synth synth-unit mutants coverage coverage-report model model-start formal check-tools clean FORCE
+.PHONY: all ci lint test test-sim targets elab synth synth-unit pnr pnr-block mutants coverage coverage-report model model-start formal check-tools clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab mutants formal
@@ -349,6 +349,57 @@ $(TOP32_RESULTS) $(TARGET32_RESULTS): $(TEST_DIR)/%.result: $(SIM_DIR)/switch32-
 synth-unit:
 	$(if $(UNIT),,$(error name the unit, for example make synth-unit UNIT=iw_sw_alloc))
 	@$(call SYNTH_UNIT,$(UNIT),$(SYN_FILES),$(UNIT_PARAMS),$(SYN_DIR))
+
+# Lay out every block, then the checks of the routed netlists
+# Each block is synthesized again into its own folder and laid out from there.
+# A block missing its timing in synthesis is still laid out, because the
+# layout's own checks decide. The blocks run one after another, and the
+# target fails at the end if any block or check failed.
+PNR_DIR := build/pnr
+PNR_CONFIG := syn/layout/config.mk
+PNR_CORES ?= 4
+PNR_TIMEOUT ?= 3600
+PNR_CHECKS ?=
+
+# Blocks, their modules and their parameters (NAME=VALUE, empty at full size)
+# The crossbar and the allocator are laid out at 8 ports, because at 32 they
+# hold 1.65 and 2.85 million cells.
+PNR_BLOCKS := iw_regs iw_err_mon iw_port iw_xbar_8port iw_sw_alloc_8port
+PNR_TOP_iw_regs := iw_regs
+PNR_TOP_iw_err_mon := iw_err_mon
+PNR_TOP_iw_port := iw_port
+PNR_TOP_iw_xbar_8port := iw_xbar
+PNR_TOP_iw_sw_alloc_8port := iw_sw_alloc
+PNR_PARAMS_iw_regs :=
+PNR_PARAMS_iw_err_mon :=
+PNR_PARAMS_iw_port :=
+PNR_PARAMS_iw_xbar_8port := NUM_PORTS=8
+PNR_PARAMS_iw_sw_alloc_8port := NUM_PORTS=8
+
+# Memory estimates in GB for admission
+PNR_MEMORY_iw_regs := 4
+PNR_MEMORY_iw_err_mon := 4
+PNR_MEMORY_iw_port := 8
+PNR_MEMORY_iw_xbar_8port := 8
+PNR_MEMORY_iw_sw_alloc_8port := 8
+PNR_SDC = $(firstword $(wildcard syn/$(PNR_TOP_$(BLOCK)).sdc) syn/iw_switch.sdc)
+
+pnr:
+	@status=0; \
+	for block in $(PNR_BLOCKS); do \
+	  $(MAKE) --no-print-directory pnr-block BLOCK=$$block || { status=1; echo "pnr: $$block FAILED"; }; \
+	done; \
+	$(if $(strip $(PNR_CHECKS)),$(MAKE) --no-print-directory -k $(PNR_CHECKS) || { status=1; echo "pnr: checks FAILED"; };) \
+	echo; \
+	scripts/pnr_table $(PNR_BLOCKS:%=$(PNR_DIR)/%/summary.txt); \
+	exit $$status
+
+# Synthesize and lay out one block, for example make pnr-block BLOCK=iw_regs
+pnr-block:
+	$(if $(PNR_TOP_$(BLOCK)),,$(error name a block of PNR_BLOCKS, for example make pnr-block BLOCK=iw_regs))
+	@$(MAKE) --no-print-directory synth-unit UNIT=$(PNR_TOP_$(BLOCK)) UNIT_PARAMS='$(PNR_PARAMS_$(BLOCK))' \
+	  SYN_DIR=$(PNR_DIR)/$(BLOCK)/syn || echo "pnr: $(BLOCK) missed synthesis, laid out all the same"
+	@$(ADMIT) $(or $(PNR_MEMORY_$(BLOCK)),8) pnr-$(BLOCK) $(call PNR_LAYOUT,$(BLOCK),$(PNR_TOP_$(BLOCK)),$(PNR_PARAMS_$(BLOCK)),$(PNR_DIR)/$(BLOCK))
 
 # Run the mutant table, each row on its own copy of rtl/ against its unit test or
 # its 8-port top-level test on the default build
