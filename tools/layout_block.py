@@ -196,7 +196,7 @@ def main():
     synth_text = synth_summary.read_text()
     synth = {}
     for key in ("sources sha256", "timing", "worst slack", "estimated slack"):
-        match = re.search(rf"^{key}\s+(\S+)", synth_text, re.M)
+        match = re.search(rf"^{key}\s+(met|NOT MET|\S+)", synth_text, re.M)
         synth[key] = match.group(1) if match else "not found"
     lines.append(f"sources sha256    {synth['sources sha256']}")
     lines.append(f"synthesis         timing {synth['timing']}, worst slack {synth['worst slack']} ps, "
@@ -235,9 +235,10 @@ def main():
     if status is None:
         failures.append(f"the flow was stopped after the time-out of {args.timeout} s")
     elif status != 0:
-        tail = (out / "flow.log").read_text(errors="replace").splitlines()[-10:]
-        print("\n".join(tail))
-        failures.append(f"the flow exited with {status}")
+        log_lines = (out / "flow.log").read_text(errors="replace").splitlines()
+        errors = [line for line in log_lines if re.match(r"\[ERROR |Error: ", line)]
+        print("\n".join(log_lines[-10:]))
+        failures.append(f"the flow exited with {status}" + (f" ({errors[0]})" if errors else ""))
 
     # Read the run's cost
     try:
