@@ -26,6 +26,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.20
 
+# Pins
+# Let pins take every track of the edge, because the port and the crossbar have
+# over 28,000 port bits, more than every second track holds at this utilization.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Timing repair
 export HOLD_SLACK_MARGIN ?= 10
 export SETUP_SLACK_MARGIN = 0
