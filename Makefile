@@ -362,23 +362,34 @@ PNR_TIMEOUT ?= 3600
 PNR_CHECKS ?=
 
 # Blocks, their modules and their parameters (NAME=VALUE, empty at full size)
-# The crossbar and the allocator are laid out at 8 ports, because at 32 they
-# hold 1.65 and 2.85 million cells.
-PNR_BLOCKS := iw_regs iw_err_mon iw_port iw_xbar_8port iw_sw_alloc_8port
+# One port is laid out unit by unit, because whole it left 6,141 routing
+# violations after 36 minutes. The crossbar and the allocator are laid out at
+# 8 ports, because at 32 they hold 1.65 and 2.85 million cells.
+PNR_PORT_UNITS := iw_rx_link iw_tx_link iw_lookup iw_fwd_table iw_ibuf iw_order_window
+PNR_BLOCKS := iw_regs iw_err_mon $(PNR_PORT_UNITS) iw_xbar_8port iw_sw_alloc_8port
 PNR_TOP_iw_regs := iw_regs
 PNR_TOP_iw_err_mon := iw_err_mon
+PNR_TOP_iw_rx_link := iw_rx_link
+PNR_TOP_iw_tx_link := iw_tx_link
+PNR_TOP_iw_lookup := iw_lookup
+PNR_TOP_iw_fwd_table := iw_fwd_table
+PNR_TOP_iw_ibuf := iw_ibuf
+PNR_TOP_iw_order_window := iw_order_window
 PNR_TOP_iw_port := iw_port
 PNR_TOP_iw_xbar_8port := iw_xbar
 PNR_TOP_iw_sw_alloc_8port := iw_sw_alloc
-PNR_PARAMS_iw_regs :=
-PNR_PARAMS_iw_err_mon :=
-PNR_PARAMS_iw_port :=
 PNR_PARAMS_iw_xbar_8port := NUM_PORTS=8
 PNR_PARAMS_iw_sw_alloc_8port := NUM_PORTS=8
 
 # Memory estimates in GB for admission
 PNR_MEMORY_iw_regs := 4
 PNR_MEMORY_iw_err_mon := 4
+PNR_MEMORY_iw_rx_link := 2
+PNR_MEMORY_iw_tx_link := 2
+PNR_MEMORY_iw_lookup := 2
+PNR_MEMORY_iw_fwd_table := 2
+PNR_MEMORY_iw_ibuf := 4
+PNR_MEMORY_iw_order_window := 2
 PNR_MEMORY_iw_port := 8
 PNR_MEMORY_iw_xbar_8port := 8
 PNR_MEMORY_iw_sw_alloc_8port := 8
