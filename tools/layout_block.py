@@ -249,6 +249,11 @@ def main():
         lines.append(f"run time          {wall:.0f} s wall")
         failures.append(str(error))
     if failures:
+        # Give the router's count too, when the flow got past routing
+        try:
+            lines.append(f"drc violations    {route_violations(logs, reports)}")
+        except (CheckError, ValueError, OSError):
+            pass
         return finish()
 
     # Read the figures of the routed block
