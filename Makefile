@@ -381,18 +381,18 @@ PNR_TOP_iw_sw_alloc_8port := iw_sw_alloc
 PNR_PARAMS_iw_xbar_8port := NUM_PORTS=8
 PNR_PARAMS_iw_sw_alloc_8port := NUM_PORTS=8
 
-# Memory estimates in GB for admission
-PNR_MEMORY_iw_regs := 4
-PNR_MEMORY_iw_err_mon := 4
+# Memory estimates in GB for admission, from the peaks of the layouts, rounded up
+PNR_MEMORY_iw_regs := 5
+PNR_MEMORY_iw_err_mon := 3
 PNR_MEMORY_iw_rx_link := 2
-PNR_MEMORY_iw_tx_link := 2
+PNR_MEMORY_iw_tx_link := 3
 PNR_MEMORY_iw_lookup := 2
 PNR_MEMORY_iw_fwd_table := 2
 PNR_MEMORY_iw_ibuf := 4
 PNR_MEMORY_iw_order_window := 2
-PNR_MEMORY_iw_port := 8
-PNR_MEMORY_iw_xbar_8port := 8
-PNR_MEMORY_iw_sw_alloc_8port := 8
+PNR_MEMORY_iw_port := 7
+PNR_MEMORY_iw_xbar_8port := 6
+PNR_MEMORY_iw_sw_alloc_8port := 6
 PNR_SDC = $(firstword $(wildcard syn/$(PNR_TOP_$(BLOCK)).sdc) syn/iw_switch.sdc)
 
 pnr:

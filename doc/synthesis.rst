@@ -4,8 +4,10 @@ Iwate-SW synthesis
 The switch runs on one clock, ``i_clk`` at 450 MHz (2,222 ps), and its units
 are synthesized one at a time against that clock with the slow-corner cells of
 the ASAP7 PDK. A run gives the area, the cell count and the worst setup slack
-of one unit, and lists every path that misses the clock. Nothing has been
-placed or routed yet, so every figure here is an estimate made before layout.
+of one unit, and lists every path that misses the clock. The figures of
+synthesis are estimates made before layout. The blocks are then placed and
+routed one at a time, and the section Layout gives the figures of the routed
+blocks.
 
 Running synthesis
 -----------------
@@ -1017,6 +1019,222 @@ clamp on ``o_cfg``. The paths from the registered APB address (``addr_r``) into 
 management receive queue's slot registers and macros are gone, because the
 queue applies ``MRX_POP`` in the cycle after its write.
 
+Layout
+------
+
+Every block of the switch is placed and routed on its own, from the netlist
+of its synthesis, by the team's router under the stock
+OpenROAD-flow-scripts of ``$FLOW_HOME`` on the platform ``asap7``. A layout
+meets the requirements when every net is routed, the router leaves no
+violation, and no setup or hold slack is negative at the slow corner (``WC``,
+SS, 0.63 V, 100 C) or the fast corner (``BC``, FF, 0.77 V, 25 C) at 2,222 ps,
+with a minimum and a maximum delay on every port bit. The constraints are
+those of synthesis, so a layout eases nothing that synthesis was held to.
+
+Running the layouts
+~~~~~~~~~~~~~~~~~~~
+
+``make pnr`` lays out every block of ``PNR_BLOCKS`` one after another, then
+runs the checks of the routed netlists (``PNR_CHECKS``), prints a table of
+all blocks and fails if any block or check failed. You lay out one block
+with ``make pnr-block``::
+
+    make pnr-block BLOCK=iw_regs
+
+Each block is first synthesized again into ``build/pnr/<block>/syn/``, with
+the settings and the SDC file of ``make synth-unit`` for its module. A block
+that misses its timing in synthesis is still laid out, because the layout's
+own checks decide. The layout then runs on 4 threads (``PNR_CORES``), waits
+for memory like the tests, and is stopped after 3,600 s (``PNR_TIMEOUT``).
+The block's folder holds these files:
+
+====================  ========================================================
+File                  Contents
+====================  ========================================================
+``summary.txt``       The figures of the table below, the result, and each
+                      reason for a failure
+``final.v``           Routed netlist, for the equivalence and gate-level
+                      checks
+``flow.log``          Log of the whole flow
+``time.txt``          Wall time, CPU time and peak memory of the flow
+``flow/``             The flow's results, logs and reports
+``syn/``              The synthesis run, as in ``make synth-unit``
+====================  ========================================================
+
+A block fails when the flow stops with an error or at the time-out, when a
+report is missing or a figure cannot be read from it, when a net has no
+wire, when the router leaves a violation, when a port bit lacks a minimum or
+a maximum delay, and when a setup or hold slack is negative at either
+corner. The slacks are read after routing, from the parasitics that the flow
+extracts from the routed wires.
+
+Blocks
+~~~~~~
+
+The requirements let a block of over 40,000 cells be laid out at a reduced
+size or unit by unit, as long as every unit is laid out. The register file
+and the monitor are laid out whole at 32 ports, the port unit by unit, and
+the crossbar and the allocator at 8 ports:
+
+=======================  ===================  ========  =====================================
+Block                    Module               Ports     Why this size
+=======================  ===================  ========  =====================================
+``iw_regs``              ``iw_regs``          32        Whole
+``iw_err_mon``           ``iw_err_mon``       32        Whole
+``iw_rx_link``           ``iw_rx_link``       (one)     Unit of the port
+``iw_tx_link``           ``iw_tx_link``       (one)     Unit of the port
+``iw_lookup``            ``iw_lookup``        32        Unit of the port
+``iw_fwd_table``         ``iw_fwd_table``     (one)     Unit of the port
+``iw_ibuf``              ``iw_ibuf``          32        Unit of the port
+``iw_order_window``      ``iw_order_window``  32        Unit of the port
+``iw_xbar_8port``        ``iw_xbar``          8         1.65 million cells at 32 ports
+``iw_sw_alloc_8port``    ``iw_sw_alloc``      8         2.85 million cells at 32 ports
+=======================  ===================  ========  =====================================
+
+The port is laid out unit by unit, because whole, with 233,376 cells and 116
+memory macros, it ran for 36 minutes at 5.8 GB and the router left 6,141
+violations, most of them at the macros' pins. Its units hold the same macros
+and show the same fault in minutes. A path between two units of the port is
+then timed in two halves under the boundary figures above, as in synthesis,
+and not as one path. The worst path of the port's synthesis, from the
+receive link's data register into the input buffer's cell macros
+(-344.8 ps), is such a path. You can still lay out the whole port with
+``make pnr-block BLOCK=iw_port``.
+
+The crossbar and the allocator keep every kind of path at 8 ports, but their
+selects and arbiters over all ports are narrower than at 32, so a pass at 8
+ports does not show that 32 would pass. The allocator misses the clock by
+1,836.8 ps in synthesis even at 8 ports.
+
+Floorplan and flow settings
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One configuration, ``syn/layout/config.mk``, serves every block, and it
+changes a setting for a named block only where the default cannot work. The
+OpenROAD commands of the checks are in ``syn/layout/checks.tcl``, which the
+flow runs after its final report.
+
+==============================  ==============  ==============================================
+Setting                         Value           Reason
+==============================  ==============  ==============================================
+``CORNERS``                     ``WC BC``       Setup and hold at both corners
+``CORE_UTILIZATION``            45%             Room for the buffers of timing repair and the
+                                                clock tree, and for routing
+``PLACE_DENSITY_LB_ADDON``      0.20            Cells are spread above the least density, so
+                                                repair finds room beside its paths
+``MACRO_PLACE_HALO``            2 um            No standard cell within 2 um of a macro
+``PLACE_PINS_ARGS``             a pin a track   The crossbar and the port have over 28,000
+                                                port bits, more than every second track of
+                                                their die holds
+``HOLD_SLACK_MARGIN``           10 ps           Repair works on the wires of global routing,
+                                                and the routed wires differ from them
+``SETUP_SLACK_MARGIN``          0 ps            Repair aims for no negative setup slack
+``CORE_UTILIZATION``,           18%             The die is sized by the 27,639 port bits,
+``iw_regs``                                     which need a perimeter of 1,327 um
+``DIE_AREA``, ``iw_lookup``     310 x 310 um    The die is sized by the 20,644 port bits,
+                                                which need a perimeter of 991 um, where the
+                                                cells alone make a die of 36 um
+``TNS_END_PERCENT``,            5%              Repair takes the worst path and the worst 5%
+``iw_xbar_8port``,                              of the failing endpoints, because the repair
+``iw_sw_alloc_8port``                           of all 9,203 in the crossbar was still running
+                                                after 40 minutes
+==============================  ==============  ==============================================
+
+The settings ease no constraint. A die that is sized by its pins makes the
+wires and the clock tree of its block longer, so it can only cost slack.
+
+Checks of the routed netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The equivalence and gate-level checks of each routed netlist plug into
+``make pnr`` through these Makefile variables:
+
+=========================  ===================================================
+Variable                   Meaning
+=========================  ===================================================
+``PNR_BLOCKS``             Names of the blocks, in the order they run
+``PNR_TOP_<block>``        Module of the block
+``PNR_PARAMS_<block>``     Parameters of the block (``NAME=VALUE``), empty at
+                           full size
+``PNR_CHECKS``             Make targets that run after every layout, empty by
+                           default
+=========================  ===================================================
+
+Each block's routed netlist is ``build/pnr/<block>/final.v``, with the
+module named in ``PNR_TOP_<block>`` at the top. ``make pnr`` runs the targets
+of ``PNR_CHECKS`` with ``make -k`` once every block has been laid out, and
+fails if one of them fails.
+
+Results
+~~~~~~~
+
+Each row is the layout of ``make pnr-block BLOCK=<block>`` on sources
+digest ``1866a3f9cf8b``, with the settings above, on a shared 8-core machine.
+Slacks are in ps, the worst path of each corner after routing, and the
+memory is the peak of the largest process of the flow.
+
+=====================  =======  =======  ==========  ======  ======  ======  ======  =====  =====  =====
+Block                  Result   Cells    Router      Setup   Setup   Hold    Hold    Wall   CPU    Peak
+                                         violations  WC      BC      WC      BC      (s)    (s)    MB
+=====================  =======  =======  ==========  ======  ======  ======  ======  =====  =====  =====
+``iw_regs``            failed   357,813  0           -206.0  +67.2   +47.2   -8.5    1,112  1,559  4,210
+``iw_err_mon``         passed   172,012  0           +177.2  +641.3  +67.9   +29.2   335    483    2,027
+``iw_rx_link``         passed   34,730   0           +125.1  +273.9  +54.2   +19.7   126    153    603
+``iw_tx_link``         failed   116,655  251         -146.2  -101.4  +51.8   +9.6    610    638    2,080
+``iw_lookup``          failed   17,609   0           -89.8   -45.0   +72.2   +28.7   146    161    941
+``iw_fwd_table``       failed   -        4,069       -       -       -       -       147    161    549
+``iw_ibuf``            failed   -        2,971       -       -       -       -       2,081  2,563  3,532
+``iw_order_window``    passed   51,793   0           +24.7   +87.5   +67.7   +19.6   285    294    835
+``iw_xbar_8port``      failed   542,282  0           -158.7  +374.3  -330.4  -222.8  3,537  4,491  6,719
+``iw_sw_alloc_8port``  not run  -        -           -       -       -       -       -      -      -
+=====================  =======  =======  ==========  ======  ======  ======  ======  =====  =====  =====
+
+The port's memory macros are the one fault of routing. Every pin of the
+platform's macros is on M4 along the macro's left edge, 0.144 um apart, and
+the flow's macro placer set the macros 1.5 to 4 um apart. The router's
+violations lie at those pins, and it reports them as pins hemmed in by
+obstructions or supply wires. In the forwarding table a halo of 10 um left
+the placer's spacing as it was (3,421 violations against 4,069), and rows of
+macros placed with a channel of 10 um on their pin side left 4,258, so
+neither is in the configuration.
+
+Every block that reached the end of the flow has every net routed. The
+failures are these:
+
+- ``iw_regs`` misses setup at the slow corner by 206.0 ps, from the
+  management transmit queue's data registers to ``o_mtx_data``. The clock
+  tree reaches those registers 444 ps after the clock port, where
+  ``register_delay`` allows for 253 ps, so the ports would see the output
+  late. The die that its pins need (415 um) makes the tree deeper than the
+  estimate of synthesis. Hold misses at the fast corner by 8.5 ps, from
+  ``u_mrx.beat_data_r`` into a macro of the management receive queue, which
+  the repair left because its buffers cost setup that it could not win back.
+- ``iw_tx_link`` keeps 251 routing violations at the pins of its replay
+  macros, and misses setup by 146.2 ps at the slow corner and 101.4 ps at
+  the fast one, from ``i_link_up`` to ``o_link_active_nxt``, the path that
+  cannot meet its budgets (see Transmit link layer).
+- ``iw_lookup`` misses setup by 89.8 ps at the slow corner and 45.0 ps at
+  the fast one, from ``i_port_rst`` to ``o_lkp_valid``. The path has no
+  register, and the lookup has no unit file of constraints, so both ends
+  take half of the cycle and leave it no time.
+- ``iw_fwd_table`` stopped at the extraction of parasitics, which refuses a
+  layout with shorts (273 faults), after the router left 4,069 violations at
+  the macros' pins, so no slack was read.
+- ``iw_ibuf`` stopped at the extraction of parasitics (339 faults) after the
+  router left 2,971 violations at the macros' pins, so no slack was read. It
+  misses the clock by 1,088.9 ps in synthesis, from ``i_wr_data`` into the
+  cell macros.
+- ``iw_xbar_8port`` routes every net with no violation, but misses setup
+  at the slow corner by 158.7 ps, from the staging heads' read pointer
+  (``head_rd_r``) to ``o_col_data``, where the clock tree's latency is not in
+  the estimate of synthesis. Hold misses by 330.4 ps at the slow corner and
+  222.8 ps at the fast one, from ``i_row_sel`` to ``group_lane_r``, because
+  the repair took back the buffers that cost setup. The run took 3,537 s of
+  the time-out of 3,600 s.
+- ``iw_sw_alloc_8port`` was not laid out to the end on this release, for
+  want of time on the shared machine. It misses the clock by 1,836.8 ps in synthesis at
+  8 ports, so ``make pnr`` fails on it.
+
 What was not run
 ----------------
 
@@ -1044,5 +1262,6 @@ What was not run
   crossing and gating figures are allowances until layout gives figures.
 - The top level (``iw_switch``) has not been synthesized, so the link-up
   gating between the units is not timed.
-- Nothing has been placed or routed, and no equivalence check has been run.
+- No equivalence check has been run. The allocator has not been laid out,
+  and the layouts that fail are listed under Layout.
 - Hold timing is not checked before layout.

@@ -140,8 +140,19 @@ Other targets, outside CI:
 | `make test TOP_IN_VERILATOR=1` | Also the 8-port top-level tests in Verilator |
 | `make coverage` | Line and branch coverage in Verilator over the unit tests and the 8-port top-level tests, per RTL file |
 | `make synth`, `make synth-unit UNIT=<module>` | Synthesis of the switch unit by unit, or of one unit |
+| `make pnr`, `make pnr-block BLOCK=<block>` | Synthesis and layout of every block, or of one, then the checks of the routed netlists (Iwate-SW synthesis, "Layout") |
 | `make model`, `make model-start` | The link protocol models, and the cycle-level start path model of scheduled starts at 32 ports |
 | `make formal` | The formal proofs of the input buffer's command queue, the FIFO, the round-robin arbiter, the staging FIFO and the ordering window's lane at small sizes, two at a time, each result printed as it finishes (Iwate-SW verification, "Formal proofs") |
+
+`make pnr` takes every block through synthesis and then place and route at the
+slow and fast corners of ASAP7, and fails unless every net is routed, the
+router leaves no violation, and setup and hold are met at both corners. The
+register file and the error monitor are laid out whole at 32 ports. The port
+is laid out unit by unit (its two link layers, lookup, forwarding table,
+input buffer and ordering window), because whole it left 6,141 routing
+violations. The crossbar and the allocator are laid out at 8 ports, because
+at 32 they hold 1.65 and 2.85 million cells. The tools that run each step are
+listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -164,6 +175,7 @@ Figures from the team simulator unless the row says otherwise.
 | Crossbar with RAM staging FIFOs at 450 MHz, slow corner, 32 ports | met | +98.3 ps, +1 ps estimated, 1,652,801 cells with 627 register-file macros | `make synth-unit UNIT=iw_xbar` |
 | Error monitor at 450 MHz, slow corner, 32 ports | met | +234.8 ps, +10 ps estimated, with DISC_FLUSH taken as one count a cycle, on sources digest 42606ffe4b58 | `make synth-unit UNIT=iw_err_mon` |
 | Receive link layer at 450 MHz, slow corner | met | +124.1 ps, +22 ps estimated, on the previous release's sources, before its position became an input | `make synth-unit UNIT=iw_rx_link` |
+| Layout of every block at 450 MHz, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | 3 of 10 blocks pass (error monitor, receive link, ordering window); the register file, transmit link, lookup and 8-port crossbar miss setup or hold by up to 330.4 ps, the forwarding table, input buffer and transmit link keep 4,069, 2,971 and 251 violations at the memory macros' pins, and the 8-port allocator was not laid out to the end (Iwate-SW synthesis, "Layout") | `make pnr` |
 | Credit starvation, 8 ports: a 4,160-byte packet behind two flows of 64-byte packets at an output whose partner frees 8 blocks every 16 cycles | leaves within 1,000 cycles of its arrival while the small flows go on | the largest packet left 409 cycles after it came in on both builds, while 75 and 72 small packets of inputs 1 and 2 left meanwhile and 257 and 241 in the next 1,000 cycles | `make test` (`credit_starve.default`, `credit_starve.base`) |
 | Mutant table, 45 single-line faults | every row killed, proved equivalent or one of at most two waivers | 41 of 45 killed, m20 proved equivalent at 4 ports, m51 waived (it ties a lane's request to another copy of the port reset, and the copies are equal by construction), m03 and m37 survive the allocator's unit test and are listed as known issues | `make mutants` |
 | Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.841 to 0.847 beat a cycle over 50,000 cycles (seeds 1 to 3), mean 0.854 to 0.855, without the output VL arbiter's weights; missed with a weight of 4 on every VL, as the reset VL tables give: 0.656 to 0.662, mean 0.668 to 0.669; 0.735 to 0.739 with a three-cycle loop; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry all of the offered load; the 12 packets for idle outputs behind three 1-beat packets without credit in one lane commit within 146 cycles; the loop as first planned gives 0.778; with credit and the starvation guard the uniform case gives the same 0.841 to 0.847 and makes no reservation, and a 4,160-byte packet behind 64-byte flows at a congested output commits 373 cycles after its first credit refusal, where it starves without the guard | `make model-start` |
@@ -247,8 +259,20 @@ or a weakness found by reasoning or review. The tests named here are listed in
   refill rotation, and such paths moved by tens of picoseconds between runs
   of nearly equal sources. The port's 15 reset register copies are kept
   apart by the attribute `keep`.
-  The whole switch has not been synthesized, and nothing has been placed or
-  routed.
+  The whole switch has not been synthesized.
+- `make pnr` fails. The router leaves violations at the pins of the memory
+  macros in the forwarding table (4,069), the input buffer (2,971) and the
+  transmit link (251), because the macro placer sets the macros 1.5 to 4 um
+  apart while all their pins are on M4 along one edge. A halo of 10 um and
+  rows of macros with 10 um channels did not clear them. The register file
+  misses setup by 206.0 ps into `o_mtx_data` (its clock tree's latency of
+  444 ps against the 253 ps that `register_delay` allows) and hold by 8.5 ps
+  into a macro, the 8-port crossbar misses setup by 158.7 ps and hold by
+  330.4 ps from `i_row_sel`, the lookup misses setup by 89.8 ps on
+  `i_port_rst` to `o_lkp_valid`, and the transmit link by 146.2 ps on
+  `i_link_up` to `o_link_active_nxt`. The whole port left 6,141 violations,
+  so the port is laid out unit by unit and paths between its units are timed
+  in halves. The 8-port allocator was not laid out to the end.
 - An output reads as unavailable while its booking count is above 4 cycles,
   so that a packet waiting for an output booked by another input bids in time
   for the output's next free cycle. It costs `vl_arb` 2 to 9 points of output
