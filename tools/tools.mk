@@ -3,6 +3,7 @@
 # Tool commands
 POPPY := poppy
 GATESYN := gatesyn
+EQCHECK := eqcheck
 
 # Tools that the CI targets call
 TEAM_TOOLS := $(POPPY) $(GATESYN)
@@ -56,3 +57,15 @@ SYNTH_UNIT = python3 tools/synth_unit.py --tool $(GATESYN) --top $1 --files $2 -
 	$(if $(SYN_RC),--rc $(SYN_RC)) $(foreach pattern,$(SYN_DONT_USE),--dont-use '$(pattern)') \
 	$(if $(SYN_RESET),--reset $(SYN_RESET)) $(if $(SYN_MEMORY_BITS),--memory-bits $(SYN_MEMORY_BITS)) $(addprefix --keep ,$(SYN_KEEP)) \
 	--threads $(SYN_THREADS)
+
+# Equivalence of a netlist and its RTL
+# Takes: top, file list, parameters (NAME=VALUE), netlist, work folder, label.
+# The settings are the Makefile's EQ_LIBS, EQ_MACRO_LIBS, EQ_IGNORE_CELLS,
+# EQ_HINTS, EQ_BUDGET and EQ_THREADS. The checker refuses paths through links
+# and inputs in its own folder, so the script runs it in the real work folder
+# with copies of its inputs one folder below.
+EQUIV = python3 tools/equiv.py --tool $(EQCHECK) --ref-tool $(GATESYN) --top $1 --files $2 \
+	$(addprefix --param ,$3) --netlist $4 --work $5 --label $6 \
+	$(addprefix --lib ,$(EQ_LIBS)) $(addprefix --macro-lib ,$(EQ_MACRO_LIBS)) \
+	$(foreach pattern,$(EQ_IGNORE_CELLS),--ignore-cell '$(pattern)') \
+	$(if $(EQ_HINTS),--stages $(EQ_HINTS)) --budget $(EQ_BUDGET) --threads $(EQ_THREADS)
