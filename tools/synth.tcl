@@ -8,6 +8,7 @@ set sdc_file ""
 set rc_file ""
 set reset_port ""
 set memory_bits ""
+set stages_dir ""
 set threads 1
 set group_paths 12
 set max_endpoints 1000000
@@ -27,6 +28,7 @@ while {[llength $words] > 0} {
         -rc          { set rc_file $value }
         -reset       { set reset_port $value }
         -memory_bits { set memory_bits $value }
+        -stages      { set stages_dir $value }
         -threads     { set threads $value }
         -param       { lappend params $value }
         -lib         { lappend libs $value }
@@ -102,7 +104,11 @@ read_sdc $sdc_file
 
 # Synthesize
 puts "synth: synthesizing $top with $threads threads"
-synthesize
+if {$stages_dir ne ""} {
+    synthesize -stages $stages_dir
+} else {
+    synthesize
+}
 write_netlist $out_dir/$top.v
 
 # Write the reports

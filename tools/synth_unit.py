@@ -161,6 +161,7 @@ def main():
     parser.add_argument("--memory-bits")
     parser.add_argument("--keep", action="append", default=[])
     parser.add_argument("--threads", default="1")
+    parser.add_argument("--stages")
     parser.add_argument("--tool", default="gatesyn")
     args = parser.parse_args()
 
@@ -189,6 +190,8 @@ def main():
         command += ["-memory_bits", args.memory_bits]
     for module in args.keep:
         command += ["-keep", module]
+    if args.stages:
+        command += ["-stages", args.stages]
 
     # Run the synthesis
     params = " ".join(args.param) or "defaults"

@@ -51,12 +51,14 @@ ELAB_CMD = $(GATESYN) lint --top $1 --rules chip --no-latches $(addprefix --blac
 # Unit synthesis
 # Takes: top, file list, parameters (NAME=VALUE), output folder. The settings
 # are the Makefile's SYN_SDC, SYN_LIBS, SYN_LEFS, SYN_RC, SYN_DONT_USE,
-# SYN_RESET, SYN_MEMORY_BITS, SYN_KEEP and SYN_THREADS.
+# SYN_RESET, SYN_MEMORY_BITS, SYN_KEEP and SYN_THREADS. SYN_STAGES=1 also
+# writes the inner stages into stages/ of the output folder, which guide the
+# equivalence checker.
 SYNTH_UNIT = python3 tools/synth_unit.py --tool $(GATESYN) --top $1 --files $2 --out $4 $(addprefix --param ,$3) \
 	--sdc $(SYN_SDC) $(addprefix --lib ,$(SYN_LIBS)) $(addprefix --lef ,$(SYN_LEFS)) \
 	$(if $(SYN_RC),--rc $(SYN_RC)) $(foreach pattern,$(SYN_DONT_USE),--dont-use '$(pattern)') \
 	$(if $(SYN_RESET),--reset $(SYN_RESET)) $(if $(SYN_MEMORY_BITS),--memory-bits $(SYN_MEMORY_BITS)) $(addprefix --keep ,$(SYN_KEEP)) \
-	--threads $(SYN_THREADS)
+	--threads $(SYN_THREADS) $(if $(filter 1,$(SYN_STAGES)),--stages $4/stages)
 
 # Equivalence of a netlist and its RTL
 # Takes: top, file list, parameters (NAME=VALUE), netlist, work folder, label.
@@ -69,3 +71,11 @@ EQUIV = python3 tools/equiv.py --tool $(EQCHECK) --ref-tool $(GATESYN) --top $1 
 	$(addprefix --lib ,$(EQ_LIBS)) $(addprefix --macro-lib ,$(EQ_MACRO_LIBS)) \
 	$(foreach pattern,$(EQ_IGNORE_CELLS),--ignore-cell '$(pattern)') \
 	$(if $(EQ_HINTS),--stages $(EQ_HINTS)) --budget $(EQ_BUDGET) --threads $(EQ_THREADS)
+
+# Gate-level simulation from unknown values, in the team simulator
+# Takes: top, file lists, cell model files, parameters (NAME=VALUE), run options.
+# The cell models' specify blocks are left out (-nospecify), so the netlist
+# runs at zero delay. Every register starts at x, as the simulator's four
+# states give by default.
+GATE_SIM_RUN = $(POPPY) sim --threads 1 --build-threads 1 -nospecify --top $1 $(addprefix -f ,$2) \
+	$(addprefix -v ,$3) $(addprefix -G,$4) -sv_lib $(ZLIB_SO) $5
