@@ -442,6 +442,128 @@ $(FORMAL_DIR)/iw_pkg_beat64.sv: rtl/iw_pkg.sv
 $(SIM_DIR)/unit-formal_cmdq/build.status: $(FORMAL_DIR)/iw_pkg_cells4.sv
 $(SIM_DIR)/unit-formal_stage/build.status: $(FORMAL_DIR)/iw_pkg_beat64.sv
 
+# Blocks of make pnr
+# A provisional set for the netlist checks, which the layout's own list of
+# blocks, modules and parameters replaces.
+PNR_DIR ?= build/pnr
+PNR_BLOCKS ?= iw_order_window iw_rx_link iw_regs
+PNR_TOP_iw_order_window ?= iw_order_window
+PNR_TOP_iw_rx_link ?= iw_rx_link
+PNR_TOP_iw_regs ?= iw_regs
+PNR_PARAMS_iw_order_window ?=
+PNR_PARAMS_iw_rx_link ?=
+PNR_PARAMS_iw_regs ?=
+
+# Equivalence of each block's netlists and its RTL
+# Both the synthesized and the routed netlist are checked, and a missing one
+# fails. The routed netlist holds the layout's taps, fillers and decaps, which
+# have no pins and are left out; its buffers stay in the check.
+EQ_DIR := build/eq
+EQ_NETLISTS ?= syn final
+EQ_MACRO_LIBS := $(SYN_MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
+EQ_LIBS := $(filter-out $(EQ_MACRO_LIBS),$(SYN_LIBS))
+EQ_IGNORE_CELLS := TAPCELL_ASAP7_75t_* FILLER*_ASAP7_75t_* DECAP*_ASAP7_75t_*
+EQ_BUDGET ?= 3600
+EQ_THREADS ?= 2
+EQ_HINTS = $(wildcard $(PNR_DIR)/$(BLOCK)/syn/stages)
+eq_netlist_syn = $(PNR_DIR)/$1/syn/$(PNR_TOP_$1).v
+eq_netlist_final = $(PNR_DIR)/$1/final.v
+
+# Memory estimates of the checks in GB
+MEM_EQ := 2
+MEM_EQ_iw_port := 4
+
+.PHONY: pnr-eq pnr-eq-all pnr-eq-netlist
+
+# Check one block's netlists, for example make pnr-eq BLOCK=iw_regs
+pnr-eq:
+	$(if $(filter $(BLOCK),$(PNR_BLOCKS)),,$(error name a block of PNR_BLOCKS, for example make pnr-eq BLOCK=$(firstword $(PNR_BLOCKS))))
+	@status=0; \
+	for netlist in $(EQ_NETLISTS); do \
+	  $(MAKE) --no-print-directory pnr-eq-netlist BLOCK=$(BLOCK) EQ_NETLIST=$$netlist || status=1; \
+	done; \
+	exit $$status
+
+pnr-eq-netlist:
+	$(if $(filter syn final,$(EQ_NETLIST)),,$(error EQ_NETLIST must be syn or final))
+	@mkdir -p $(COST_DIR)
+	@rm -f $(EQ_DIR)/$(BLOCK)/$(EQ_NETLIST)/summary.txt
+	@$(ADMIT) $(or $(MEM_EQ_$(PNR_TOP_$(BLOCK))),$(MEM_EQ)) eq-$(BLOCK)-$(EQ_NETLIST) \
+	  $(call TIMED,$(COST_DIR)/eq-$(BLOCK)-$(EQ_NETLIST).time) \
+	  $(call EQUIV,$(PNR_TOP_$(BLOCK)),$(SYN_FILES),$(PNR_PARAMS_$(BLOCK)),$(call eq_netlist_$(EQ_NETLIST),$(BLOCK)),$(EQ_DIR)/$(BLOCK)/$(EQ_NETLIST),$(BLOCK).$(EQ_NETLIST))
+
+# Check every block, then the results
+pnr-eq-all:
+	@status=0; \
+	for block in $(PNR_BLOCKS); do \
+	  $(MAKE) --no-print-directory pnr-eq BLOCK=$$block || status=1; \
+	done; \
+	echo; \
+	printf '%-22s %-6s %s\n' block netlist result; \
+	for block in $(PNR_BLOCKS); do \
+	  for netlist in $(EQ_NETLISTS); do \
+	    summary=$(EQ_DIR)/$$block/$$netlist/summary.txt; \
+	    result=$$(sed -n 's/^result *//p' $$summary 2> /dev/null); \
+	    check=$$(sed -n 's/^check *//p' $$summary 2> /dev/null); \
+	    printf '%-22s %-6s %s\n' $$block $$netlist "$${result:-no result}$${check:+, $$check}"; \
+	  done; \
+	done; \
+	exit $$status
+
+# Reset of each block's netlists, started from unknown values
+# Every register and memory starts at x. The block is held in reset for
+# GATE_RESET_CYCLES with every input idle, and its control outputs must then be
+# known in each of the next GATE_CHECK_CYCLES cycles. The synthesized netlist
+# of every block is run, and the routed one where the layout has written it.
+GATE_DIR := build/gate
+GATE_CELL_MODELS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GATE_RESET_CYCLES ?= 1
+GATE_CHECK_CYCLES ?= 5000
+GATE_TIMEOUT ?= 3600
+MEM_GATE_RESET := 1
+gate_netlist_syn = $(eq_netlist_syn)
+gate_netlist_final = $(eq_netlist_final)
+
+.PHONY: gate-reset gate-reset-one
+
+gate-reset:
+	@status=0; \
+	for block in $(PNR_BLOCKS); do \
+	  for netlist in syn final; do \
+	    $(MAKE) --no-print-directory gate-reset-one BLOCK=$$block GATE_NETLIST=$$netlist || status=1; \
+	  done; \
+	done; \
+	echo; \
+	printf '%-22s %-6s %s\n' block netlist result; \
+	for block in $(PNR_BLOCKS); do \
+	  for netlist in syn final; do \
+	    printf '%-22s %-6s %s\n' $$block $$netlist "$$(cat $(GATE_DIR)/reset/$$block.$$netlist.result 2> /dev/null || echo 'FAIL no result')"; \
+	  done; \
+	done; \
+	exit $$status
+
+# Run one block's netlist, for example make gate-reset-one BLOCK=iw_regs GATE_NETLIST=syn
+# A routed netlist that the layout has not written yet is reported and not run.
+gate-reset-one:
+	$(if $(filter $(BLOCK),$(PNR_BLOCKS)),,$(error name a block of PNR_BLOCKS))
+	$(if $(filter syn final,$(GATE_NETLIST)),,$(error GATE_NETLIST must be syn or final))
+	@work=$(GATE_DIR)/reset/$(BLOCK).$(GATE_NETLIST); \
+	netlist=$(call gate_netlist_$(GATE_NETLIST),$(BLOCK)); \
+	bench=dv/gate/tb_reset_$(PNR_TOP_$(BLOCK)).sv; \
+	mkdir -p $$work; rm -f $(GATE_DIR)/reset/$(BLOCK).$(GATE_NETLIST).result; \
+	if [ $(GATE_NETLIST) = final ] && [ ! -f $$netlist ]; then \
+	  echo "not run, no routed netlist" > $(GATE_DIR)/reset/$(BLOCK).$(GATE_NETLIST).result; \
+	  echo "gate-reset: $(BLOCK) has no routed netlist $$netlist yet"; exit 0; \
+	fi; \
+	{ [ -f $$bench ] || echo "no reset testbench $$bench"; [ -s $$netlist ] || echo "no netlist $$netlist"; } > $$work/build.log; \
+	if [ -s $$work/build.log ]; then echo 1; else echo 0; fi > $$work/build.status; \
+	{ cat dv/gate/reset.f $(MODEL_FILES); echo $$bench; echo $$netlist; } > $$work/files.f; \
+	$(ADMIT) $(MEM_GATE_RESET) gate-reset-$(BLOCK) scripts/run_test $(GATE_DIR)/reset $(GATE_TIMEOUT) $(BLOCK).$(GATE_NETLIST) \
+	  gate_reset_$(PNR_TOP_$(BLOCK)) $$work \
+	  $(call GATE_SIM_RUN,tb_reset_$(PNR_TOP_$(BLOCK)),$$work/files.f,$(GATE_CELL_MODELS),$(PNR_PARAMS_$(BLOCK)) \
+	  RESET_CYCLES=$(GATE_RESET_CYCLES) CHECK_CYCLES=$(GATE_CHECK_CYCLES)); \
+	  grep -qx PASS $(GATE_DIR)/reset/$(BLOCK).$(GATE_NETLIST).result
+
 check-tools:
 	@for tool in verilator slang yosys yosys-abc $(TEAM_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
