@@ -112,6 +112,11 @@ module tb_switch #(
     end
   end
 
+  // Probes inside the switch
+  // A run on the units' netlists defines TB_NETLIST, because the netlists keep
+  // neither the RAM wrappers nor the allocator's typed ports. Tests that damage
+  // RAM contents or read the commit probe need them.
+`ifndef TB_NETLIST
   // ECC faults: flip bits through the RAM wrappers' simulation task and log the writes of one
   // port's RAMs
   // The task reaches the simulation models behind the wrappers, so the RTL keeps no switch
@@ -198,6 +203,7 @@ module tb_switch #(
       end
     end
   end
+`endif
 
   // Count where every output spends its cycles
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stats
@@ -211,6 +217,7 @@ module tb_switch #(
     end
   end
 
+`ifndef TB_NETLIST
   // Note commits to each output and the falls of its link
   // The probe names the allocator's charge output, which the architecture
   // gives as o_charge, because no port of the switch shows a commit.
@@ -222,6 +229,7 @@ module tb_switch #(
       end
     end
   end
+`endif
 
   // Run the test named by +test
   initial begin
