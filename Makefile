@@ -564,6 +564,40 @@ gate-reset-one:
 	  RESET_CYCLES=$(GATE_RESET_CYCLES) CHECK_CYCLES=$(GATE_CHECK_CYCLES)); \
 	  grep -qx PASS $(GATE_DIR)/reset/$(BLOCK).$(GATE_NETLIST).result
 
+# One top-level test on the units' synthesized netlists
+# The switch's own RTL joins the units, each synthesized at the test's
+# parameters (GATE_TEST_PARAMS) and given a parameter header in its copy, so
+# that the top's parameter overrides land. The testbench drops its probes
+# inside the switch (TB_NETLIST).
+GATE_TEST ?= single_packet
+GATE_TEST_PARAMS := NUM_PORTS=8
+GATE_TEST_UNITS := iw_port iw_sw_alloc iw_xbar iw_regs iw_err_mon
+GATE_TEST_DIR := $(GATE_DIR)/test
+GATE_TEST_TIMEOUT ?= 7200
+GATE_TEST_RTL := rtl/iw_pkg.sv rtl/iw_tx_pkg.sv rtl/iw_alloc_pkg.sv rtl/iw_regs_pkg.sv rtl/iw_rx_pkg.sv rtl/iw_switch.sv
+MEM_GATE_TEST := 5
+SYN_SOURCES := $(shell cat $(SYN_FILES))
+gate_test_header := \#(parameter NUM_PORTS = 0, parameter ADAPTIVE_EN = 0, parameter RETRY_EN = 0)
+
+.PHONY: gate-test
+
+gate-test: $(GATE_TEST_UNITS:%=$(GATE_TEST_DIR)/syn/%.v)
+	@work=$(GATE_TEST_DIR)/switch; mkdir -p $$work; rm -f $(GATE_TEST_DIR)/$(GATE_TEST).result; \
+	echo 0 > $$work/build.status; \
+	{ printf '%s\n' $(GATE_TEST_RTL) $^; cat $(MODEL_FILES) $(TOP_TB_FILES); echo +define+TB_NETLIST; } > $$work/files.f; \
+	$(ADMIT) $(MEM_GATE_TEST) gate-test scripts/run_test $(GATE_TEST_DIR) $(GATE_TEST_TIMEOUT) $(GATE_TEST) $(GATE_TEST) $$work \
+	  $(call GATE_SIM_RUN,tb_switch,$$work/files.f,$(GATE_CELL_MODELS),$(GATE_TEST_PARAMS),+test=$(GATE_TEST) +seed=$(SEED)); \
+	grep -qx PASS $(GATE_TEST_DIR)/$(GATE_TEST).result
+
+# Synthesize a unit at the test's parameters and copy its netlist with the header
+# A unit that misses its timing still gives its netlist, which the test runs.
+$(GATE_TEST_DIR)/syn/%.v: $(SYN_SOURCES)
+	@$(MAKE) --no-print-directory synth-unit UNIT=$* UNIT_PARAMS='$(GATE_TEST_PARAMS)' SYN_DIR=$(GATE_TEST_DIR)/syn/$* || \
+	  echo "gate-test: $* missed its timing, its netlist is run all the same"
+	@test -s $(GATE_TEST_DIR)/syn/$*/$*.v || { echo "gate-test: no netlist of $*"; exit 1; }
+	sed 's/^module $*(/module $* $(gate_test_header) (/' $(GATE_TEST_DIR)/syn/$*/$*.v > $@
+	@grep -q '^module $* #' $@ || { echo "gate-test: module $* not found in its netlist"; rm -f $@; exit 1; }
+
 check-tools:
 	@for tool in verilator slang yosys yosys-abc $(TEAM_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
