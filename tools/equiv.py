@@ -118,6 +118,7 @@ def main():
     parser.add_argument("--clock", action="append", default=[])
     parser.add_argument("--stages")
     parser.add_argument("--budget", type=int, default=3600)
+    parser.add_argument("--memory-budget", type=float)
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--label", default="")
     parser.add_argument("--tool", default="eqcheck")
@@ -207,6 +208,8 @@ def main():
             f"budget_wall_s: {args.budget}",
             f"threads: {args.threads}",
         ]
+        if args.memory_budget:
+            job.append(f"budget_rss_gb: {args.memory_budget:g}")
         if args.ignore_cell:
             job.append(f"ignored_cells: {yaml_list(args.ignore_cell)}")
         if stages:

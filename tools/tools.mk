@@ -63,14 +63,15 @@ SYNTH_UNIT = python3 tools/synth_unit.py --tool $(GATESYN) --top $1 --files $2 -
 # Equivalence of a netlist and its RTL
 # Takes: top, file list, parameters (NAME=VALUE), netlist, work folder, label.
 # The settings are the Makefile's EQ_LIBS, EQ_MACRO_LIBS, EQ_IGNORE_CELLS,
-# EQ_HINTS, EQ_BUDGET and EQ_THREADS. The checker refuses paths through links
-# and inputs in its own folder, so the script runs it in the real work folder
-# with copies of its inputs one folder below.
+# EQ_HINTS, EQ_BUDGET, EQ_MEMORY_GB and EQ_THREADS. The checker refuses paths
+# through links and inputs in its own folder, so the script runs it in the
+# real work folder with copies of its inputs one folder below.
 EQUIV = python3 tools/equiv.py --tool $(EQCHECK) --ref-tool $(GATESYN) --top $1 --files $2 \
 	$(addprefix --param ,$3) --netlist $4 --work $5 --label $6 \
 	$(addprefix --lib ,$(EQ_LIBS)) $(addprefix --macro-lib ,$(EQ_MACRO_LIBS)) \
 	$(foreach pattern,$(EQ_IGNORE_CELLS),--ignore-cell '$(pattern)') \
-	$(if $(EQ_HINTS),--stages $(EQ_HINTS)) --budget $(EQ_BUDGET) --threads $(EQ_THREADS)
+	$(if $(EQ_HINTS),--stages $(EQ_HINTS)) --budget $(EQ_BUDGET) --threads $(EQ_THREADS) \
+	$(if $(EQ_MEMORY_GB),--memory-budget $(EQ_MEMORY_GB))
 
 # Gate-level simulation from unknown values, in the team simulator
 # Takes: top, file lists, cell model files, parameters (NAME=VALUE), run options.
