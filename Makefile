@@ -464,14 +464,16 @@ EQ_MACRO_LIBS := $(SYN_MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
 EQ_LIBS := $(filter-out $(EQ_MACRO_LIBS),$(SYN_LIBS))
 EQ_IGNORE_CELLS := TAPCELL_ASAP7_75t_* FILLER*_ASAP7_75t_* DECAP*_ASAP7_75t_*
 EQ_BUDGET ?= 3600
+EQ_MEMORY_GB ?=
 EQ_THREADS ?= 2
 EQ_HINTS = $(wildcard $(PNR_DIR)/$(BLOCK)/syn/stages)
 eq_netlist_syn = $(PNR_DIR)/$1/syn/$(PNR_TOP_$1).v
 eq_netlist_final = $(PNR_DIR)/$1/final.v
 
 # Memory estimates of the checks in GB
+# The check of iw_port with the stages as hints grew past 6.5 GB.
 MEM_EQ := 2
-MEM_EQ_iw_port := 4
+MEM_EQ_iw_port := 7
 
 .PHONY: pnr-eq pnr-eq-all pnr-eq-netlist
 
