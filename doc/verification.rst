@@ -2336,3 +2336,188 @@ Full window drop       Every control beat of the partner is lost while one-beat 
                        packet seen on the wire, and exceed it by no more than the 8 beats
                        that the transmit pipeline holds (``link_retry``).
 =====================  ====================================================================
+
+Netlist checks
+--------------
+
+Before a release, the netlists of the laid-out blocks are checked against the
+RTL in three ways. The equivalence checker proves each block's synthesized and
+routed netlists equal to its RTL. Each block's synthesized netlist, and its
+routed netlist where the layout has written one, is run from unknown values
+through reset in the team simulator. The 8-port switch, with every unit
+replaced by its synthesized netlist, passes one top-level test. The blocks are
+those of ``PNR_BLOCKS``, each with its module (``PNR_TOP_<block>``) and
+parameters (``PNR_PARAMS_<block>``). The checks read the netlists that
+``make pnr`` leaves in ``build/pnr/<block>/syn/<module>.v`` and
+``build/pnr/<block>/final.v``.
+
+=================================  ==========================================================
+Make target                        Check
+=================================  ==========================================================
+``make pnr-eq BLOCK=<block>``      Equivalence of the block's synthesized and routed netlists
+                                   with its RTL
+``make pnr-eq-all``                The same for every block, then a table of the results
+``make gate-reset``                Reset from unknown values, every block's netlists
+``make gate-test``                 ``single_packet`` on the 8-port switch built from the
+                                   units' synthesized netlists
+=================================  ==========================================================
+
+Every target fails when a netlist, a tool, a testbench or a report line is
+missing, when a run times out and when the equivalence checker gives no
+answer. Only the reset check of a routed netlist that the layout has not
+written yet is left out, and its table says so.
+
+Equivalence
+~~~~~~~~~~~
+
+The checker compares every output of the block in every cycle. Registers may
+be merged, copied or dropped by synthesis, so they are not paired one to one.
+Every state in which the netlist can power up must act as some power-up state
+of the RTL. Where the RTL gives x, such as a read past the end of an array,
+the netlist may hold any value. The memory macros are compared at their pins.
+The routed netlist keeps the buffers of the layout, which are checked like any
+other cell. The taps, fillers and decaps of the layout have no pins and are
+left out, and a wired instance of one of them fails the check.
+
+The check is given ``EQ_BUDGET`` seconds (3,600). You can give it the inner
+stages of synthesis as hints, which it reads in
+``build/pnr/<block>/syn/stages`` when synthesis ran with ``SYN_STAGES=1``.
+Its work folder is ``build/eq/<block>/<syn or final>``, where
+``summary.txt`` gives the result, the compare points, the time and the peak
+memory. The reference is written again by each run.
+
+Reset
+~~~~~
+
+Each block's netlist runs at zero delay with the PDK's cell models. Every
+register and memory starts at x. The block is held in reset for one cycle,
+the specification's minimum, with every input at 0: no beat, links down,
+the bus idle, the PCS not ready and every configuration at 0. Its outputs are
+then sampled on each falling edge, from the first one after reset ends, for
+5,000 cycles, which covers the sweep of the forwarding tables. An output
+checked in every cycle must never hold x or z. A data output is checked only
+in the cycles in which its valid is high, because it is ignored otherwise.
+You can change the two figures with ``GATE_RESET_CYCLES`` and
+``GATE_CHECK_CYCLES``. Each block's testbench is
+``dv/gate/tb_reset_<module>.sv``, and its log lists the samples and unknown
+values of every output group.
+
+=====================  =============================================  ===================================================
+Module                 Checked in every cycle                         Checked while the valid named is high
+=====================  =============================================  ===================================================
+``iw_port``            ``o_port_rst``, ``o_tx_valid``,                ``o_tx_bytes``, ``o_tx_data`` (``o_tx_valid``);
+                       ``o_tx_start``, ``o_tx_end``,                  ``o_ft_rd_entry`` (``o_ft_rd_ack``);
+                       ``o_link_state``, ``o_ft_rd_ack``,             ``o_xb_data``, ``o_xb_sb``, ``o_xb_sel``
+                       ``o_ft_rd_single``, ``o_ft_rd_double``,        (``o_xb_valid``); the rest of ``o_req[l]``
+                       ``o_init_done``, ``o_req[l].valid``,           (``o_req[l].valid``); ``o_rx_pkt_lane``
+                       ``o_slot_gen``, ``o_slot_live``,               (``o_rx_pkt``); ``o_tx_pkt_lane`` (``o_tx_pkt``);
+                       ``o_credit``, ``o_replay_room``,               ``o_strand_count`` (``o_strand_valid``)
+                       ``o_out_ready``, ``o_xb_valid``,
+                       ``o_st_pop``, ``o_mtx_done``, ``o_disc_evt``,
+                       ``o_flush_count``, ``o_rx_err``, ``o_ecc``,
+                       ``o_rx_pkt``, ``o_tx_pkt``,
+                       ``o_strand_valid``, ``o_underrun``
+``iw_sw_alloc``        ``o_out_avail``, ``o_commit[p].valid``,        the rest of each record (its own valid)
+                       ``o_charge[p].valid``, ``o_refund[p].valid``,
+                       ``o_start[p].valid``
+``iw_xbar``            ``o_col_valid``, ``o_stage_occ``,              ``o_col_data[c]``, ``o_col_sb[c]``
+                       ``o_ecc_single``, ``o_ecc_double``             (``o_col_valid[c]``)
+``iw_regs``            ``o_pready``, ``o_pslverr``, ``o_cfg``,        ``o_ft_wr_index``, ``o_ft_wr_entry``
+                       ``o_port_cfg``, ``o_port_rst``,                (``o_ft_wr_en``); ``o_ft_rd_index`` (any
+                       ``o_ft_wr_en``, ``o_ft_rd_req``,               ``o_ft_rd_req``); ``o_mrx_drop_port``
+                       ``o_mrx_pop``, ``o_mrx_drop``,                 (``o_mrx_drop``); ``o_mtx_data``,
+                       ``o_mrx_nonempty``, ``o_mtx_valid``,           ``o_mtx_bytes`` (any ``o_mtx_valid``);
+                       ``o_mtx_done_evt``, ``o_mon_req``              ``o_mon_write``, ``o_mon_addr``,
+                                                                      ``o_mon_wdata`` (``o_mon_req``)
+``iw_err_mon``         ``o_time``, ``o_drain``, ``o_fatal``,          ``o_reg_rdata`` (``o_reg_ack``)
+                       ``o_reg_ack``, ``o_reg_err``, ``o_irq``
+``iw_order_window``    ``o_q_pop``, ``o_slot_gen``,                   ``o_q_pop_lane`` (``o_q_pop``); ``o_free_head``
+                       ``o_slot_live``, ``o_free_valid``,             (``o_free_valid``); the rest of ``o_req[l]``
+                       ``o_disc_evt``, ``o_req[l].valid``             (``o_req[l].valid``)
+``iw_rx_link``         ``o_wr_valid``, ``o_hdr_valid``,               ``o_wr_start``, ``o_wr_last``, ``o_wr_bytes``,
+                       ``o_vrd_valid``, ``o_blocks_rcvd``,            ``o_wr_data``, ``o_wr_lane``, ``o_wr_credits``,
+                       ``o_ctl_valid``, ``o_ack_lsn``,                ``o_wr_idle`` (``o_wr_valid``); ``o_hdr``
+                       ``o_nak_req``, ``o_rx_err``, ``o_disc_evt``,   (``o_hdr_valid``); ``o_vrd``, ``o_vrd_rewind``
+                       ``o_rx_pkt``                                   (``o_vrd_valid``); ``o_ctl`` (``o_ctl_valid``);
+                                                                      ``o_nak_lsn`` (``o_nak_req``);
+                                                                      ``o_rx_pkt_lane`` (``o_rx_pkt``)
+=====================  =============================================  ===================================================
+
+Three outputs are left out of the check or narrowed, for these reasons:
+
+- ``o_prdata`` of ``iw_regs`` counts only in an access phase, which the idle
+  bus never has, so it is not checked.
+- ``o_wr_start`` and ``o_wr_last`` of ``iw_rx_link`` carry the beat rule of
+  the PCS interface, under which start and end are ignored while valid is
+  low. They hold x after reset in the RTL as well.
+- A row's select (``o_xb_sel``) and a column's sideband are ignored while
+  their valid is low, by the crossbar's rule in the Iwate-SW architecture.
+
+``o_tx_start`` and ``o_tx_end`` of ``iw_port`` are kept in the every-cycle
+check, because the specification gives no such rule for the transmit pins.
+
+Top-level test on netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-test`` synthesizes ``iw_port``, ``iw_sw_alloc``, ``iw_xbar``,
+``iw_regs`` and ``iw_err_mon`` at 8 ports on the default build
+(``GATE_TEST_PARAMS``) into ``build/gate/test/syn``, and runs the 8-port
+``single_packet`` test on ``iw_switch`` with those netlists in place of the
+units' RTL. Every port is the same netlist, because the ports differ only by
+their ``i_port`` input. The copy of each netlist gets a header of the three
+parameters, so that the switch's overrides land, and the netlists take no
+other notice of them. The testbench is built with ``TB_NETLIST``, which leaves
+out its RAM backdoor and its commit probe, because the netlists keep neither
+the RAM wrappers nor the allocator's typed ports. Tests that damage RAM
+contents or read the commit probe can therefore not run on netlists. You can
+choose another test with ``GATE_TEST``.
+
+Results
+~~~~~~~
+
+These figures were taken on the shared 8-core machine beside other jobs, on
+sources digest 1866a3f9cf8b, with netlists of ``make synth-unit``.
+
+================================  ===========================================  ==========================================
+Check                             Result                                       Make target
+================================  ===========================================  ==========================================
+Equivalence, ``iw_order_window``  proved, 48 to 79 s, 0.5 to 0.7 GB            ``make pnr-eq BLOCK=iw_order_window``
+(synthesized, 39,231 cells)
+Equivalence, ``iw_rx_link``       proved, 61 to 65 s, 0.6 GB                   ``make pnr-eq BLOCK=iw_rx_link``
+(synthesized, 22,003 cells)
+Equivalence, ``iw_regs``          proved, 136 to 145 s, 1.5 to 1.7 GB          ``make pnr-eq BLOCK=iw_regs``
+(synthesized, 185,363 cells)
+Equivalence, ``iw_port``          no answer within 2,400 s without hints,      ``make pnr-eq BLOCK=iw_port``
+(synthesized, 233,376 cells)      3.0 GB, 1,196 compare points at the input
+                                  buffer's RAM macros undecided
+Reset, 8 ports                    ``iw_regs``, ``iw_err_mon``, ``iw_xbar``     ``make gate-reset``
+                                  and ``iw_sw_alloc`` pass in 2 to 44 s and
+                                  up to 0.6 GB; ``iw_port`` fails
+Reset, 32 ports                   ``iw_order_window``, ``iw_rx_link`` and      ``make gate-reset``
+                                  ``iw_regs`` pass, 10 s in all
+Top-level test on netlists        ``single_packet`` passed in 213 s and        ``make gate-test``
+                                  3.7 GB (2,454,954 cells), with the traffic
+                                  signature of the RTL run (45 s, 0.8 GB)
+================================  ===========================================  ==========================================
+
+Known issues of the netlist checks:
+
+- ``iw_port`` leaves reset with ``o_tx_start`` and ``o_tx_end`` unknown in
+  every cycle while ``o_tx_valid`` is low, in its netlist and in its RTL, so
+  ``make gate-reset`` fails on it.
+- The equivalence of ``iw_port`` was not decided within 2,400 s without
+  hints.
+- The reference writer notes that a function in ``iw_ibuf_walk.sv`` (line 99
+  and 100) reads ``i_open_valid``, ``i_open_head``, ``i_open_count`` and their
+  registers inside its body and not through its arguments. The netlist follows
+  such a read at once, and a simulator may not, so the RTL's simulation and the
+  netlist can differ there. The equivalence check compares against the
+  netlist's reading.
+- In a run of the RTL of ``iw_rx_link`` from unknown values, the assertion
+  ``a_crc_for_items`` of ``iw_rx_verdict`` fails at the first clock edge,
+  while reset is low.
+- ``tb_switch`` declares its half period as a ``time`` of 1111ps. A
+  ``time`` holds whole time units, so in a module whose unit is 1 ns it
+  becomes 1 ns, as a first draft of the reset testbench showed. The reset
+  testbenches use ``realtime``. The clock period of ``tb_switch`` itself was
+  not measured.

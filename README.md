@@ -140,6 +140,7 @@ Other targets, outside CI:
 | `make test TOP_IN_VERILATOR=1` | Also the 8-port top-level tests in Verilator |
 | `make coverage` | Line and branch coverage in Verilator over the unit tests and the 8-port top-level tests, per RTL file |
 | `make synth`, `make synth-unit UNIT=<module>` | Synthesis of the switch unit by unit, or of one unit |
+| `make pnr-eq BLOCK=<block>`, `make pnr-eq-all`, `make gate-reset`, `make gate-test` | The netlist checks of a release: equivalence of each laid-out block's synthesized and routed netlists with its RTL, each block's netlists run from unknown values through reset, and `single_packet` on the 8-port switch built from its units' synthesized netlists (Iwate-SW verification, "Netlist checks") |
 | `make model`, `make model-start` | The link protocol models, and the cycle-level start path model of scheduled starts at 32 ports |
 | `make formal` | The formal proofs of the input buffer's command queue, the FIFO, the round-robin arbiter, the staging FIFO and the ordering window's lane at small sizes, two at a time, each result printed as it finishes (Iwate-SW verification, "Formal proofs") |
 
