@@ -2431,6 +2431,22 @@ Module                 Checked in every cycle                         Checked wh
                                                                       ``o_mon_wdata`` (``o_mon_req``)
 ``iw_err_mon``         ``o_time``, ``o_drain``, ``o_fatal``,          ``o_reg_rdata`` (``o_reg_ack``)
                        ``o_reg_ack``, ``o_reg_err``, ``o_irq``
+``iw_tx_link``         ``o_st_pop``, ``o_tx_valid``,                  ``o_tx_bytes``, ``o_tx_data`` (``o_tx_valid``);
+                       ``o_tx_start``, ``o_tx_end``, ``o_credit``,    ``o_tx_pkt_lane`` (``o_tx_pkt``)
+                       ``o_replay_room``, ``o_ready``,
+                       ``o_link_state``, ``o_link_confirm``,
+                       ``o_link_active_nxt``, ``o_link_restart``,
+                       ``o_mtx_done``, ``o_flush_count``, ``o_ecc``,
+                       ``o_ctl_bad``, ``o_tx_pkt``
+``iw_lookup``          ``o_tbl_rd_en``, ``o_lkp_valid``,              ``o_tbl_rd_row`` (``o_tbl_rd_en``); ``o_lkp``
+                       ``o_disc_evt``                                 (``o_lkp_valid``)
+``iw_fwd_table``       ``o_cpu_rd_ack``, ``o_init_done``,             ``o_cpu_rd_entry``, ``o_cpu_rd_single``,
+                       ``o_ecc_single``, ``o_ecc_double``             ``o_cpu_rd_double`` (``o_cpu_rd_ack``)
+``iw_ibuf``            ``o_wr_refused``, ``o_limit``, ``o_q_valid``,  ``o_q_desc[l]`` (``o_q_valid[l]``); ``o_bad_seq``,
+                       ``o_bad_valid``, ``o_xb_valid``,               ``o_bad_head`` (``o_bad_valid``); ``o_xb_data``,
+                       ``o_slow_valid``, ``o_underrun``,              ``o_xb_sb``, ``o_xb_sel`` (``o_xb_valid``);
+                       ``o_strand_valid``, ``o_disc_evt``,            ``o_slow_head`` (``o_slow_valid``);
+                       ``o_ecc``, ``o_init_done``                     ``o_strand_count`` (``o_strand_valid``)
 ``iw_order_window``    ``o_q_pop``, ``o_slot_gen``,                   ``o_q_pop_lane`` (``o_q_pop``); ``o_free_head``
                        ``o_slot_live``, ``o_free_valid``,             (``o_free_valid``); the rest of ``o_req[l]``
                        ``o_disc_evt``, ``o_req[l].valid``             (``o_req[l].valid``)
@@ -2443,18 +2459,22 @@ Module                 Checked in every cycle                         Checked wh
                                                                       ``o_rx_pkt_lane`` (``o_rx_pkt``)
 =====================  =============================================  ===================================================
 
-Three outputs are left out of the check or narrowed, for these reasons:
+These outputs are left out of the check or narrowed, for these reasons:
 
 - ``o_prdata`` of ``iw_regs`` counts only in an access phase, which the idle
   bus never has, so it is not checked.
+- ``o_rd_entry``, ``o_rd_single`` and ``o_rd_double`` of ``iw_fwd_table``
+  answer the lookup's read of the cycle before and have no valid of their
+  own. The idle lookup reads nothing, so they are not checked.
 - ``o_wr_start`` and ``o_wr_last`` of ``iw_rx_link`` carry the beat rule of
   the PCS interface, under which start and end are ignored while valid is
   low. They hold x after reset in the RTL as well.
 - A row's select (``o_xb_sel``) and a column's sideband are ignored while
   their valid is low, by the crossbar's rule in the Iwate-SW architecture.
 
-``o_tx_start`` and ``o_tx_end`` of ``iw_port`` are kept in the every-cycle
-check, because the specification gives no such rule for the transmit pins.
+``o_tx_start`` and ``o_tx_end`` of ``iw_port`` and ``iw_tx_link`` are kept
+in the every-cycle check, because the specification gives no such rule for
+the transmit pins.
 
 Top-level test on netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
