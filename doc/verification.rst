@@ -2496,37 +2496,52 @@ Results
 ~~~~~~~
 
 These figures were taken on the shared 8-core machine beside other jobs, on
-sources digest 1866a3f9cf8b, with netlists of ``make synth-unit``.
+sources digest 1866a3f9cf8b. The layout's netlists are those of ``make pnr``
+on the blocks named. The other runs took netlists of ``make synth-unit``.
 
-================================  ===========================================  ==========================================
-Check                             Result                                       Make target
-================================  ===========================================  ==========================================
-Equivalence, ``iw_order_window``  proved, 48 to 79 s, 0.5 to 0.7 GB            ``make pnr-eq BLOCK=iw_order_window``
-(synthesized, 39,231 cells)
-Equivalence, ``iw_rx_link``       proved, 61 to 65 s, 0.6 GB                   ``make pnr-eq BLOCK=iw_rx_link``
-(synthesized, 22,003 cells)
-Equivalence, ``iw_regs``          proved, 136 to 145 s, 1.5 to 1.7 GB          ``make pnr-eq BLOCK=iw_regs``
-(synthesized, 185,363 cells)
-Equivalence, ``iw_port``          no answer within 2,400 s without hints,      ``make pnr-eq BLOCK=iw_port``
-(synthesized, 233,376 cells)      3.0 GB, 1,196 compare points at the input
-                                  buffer's RAM macros undecided
-Reset, 8 ports                    ``iw_regs``, ``iw_err_mon``, ``iw_xbar``     ``make gate-reset``
-                                  and ``iw_sw_alloc`` pass in 2 to 44 s and
-                                  up to 0.6 GB; ``iw_port`` fails
-Reset, 32 ports                   ``iw_order_window``, ``iw_rx_link`` and      ``make gate-reset``
-                                  ``iw_regs`` pass, 10 s in all
-Top-level test on netlists        ``single_packet`` passed in 213 s and        ``make gate-test``
-                                  3.7 GB (2,454,954 cells), with the traffic
-                                  signature of the RTL run (45 s, 0.8 GB)
-================================  ===========================================  ==========================================
+=============================================  =============================================  ==========================================
+Check                                          Result                                         Make target
+=============================================  =============================================  ==========================================
+Equivalence, ``iw_order_window``, layout's     proved, 190 s and 0.6 GB; routed (50,177       ``make pnr-eq BLOCK=iw_order_window``
+synthesized (39,231 cells) and routed          instances) proved, 156 s and 0.6 GB
+Equivalence, ``iw_rx_link``, layout's          proved, 76 s and 0.6 GB; routed (33,618        ``make pnr-eq BLOCK=iw_rx_link``
+synthesized (22,003 cells) and routed          instances) proved, 91 s and 0.7 GB
+Equivalence, ``iw_regs``, layout's             proved, 142 s and 1.5 GB; routed               ``make pnr-eq BLOCK=iw_regs``
+synthesized (185,363 cells) and routed         (341,316 instances) proved, 145 s and 1.6 GB
+Equivalence, ``iw_port`` whole, synthesized    no answer within 2,400 s without hints         ``make pnr-eq BLOCK=iw_port``
+(233,376 cells)                                (3.0 GB, 1,196 compare points at the input
+                                               buffer's RAM macros undecided); with the
+                                               stages as hints it passed 6.5 GB in three
+                                               minutes and was stopped
+Reset, layout's netlists                       synthesized: ``iw_regs``, ``iw_err_mon``,      ``make gate-reset``
+                                               ``iw_rx_link``, ``iw_lookup``,
+                                               ``iw_fwd_table``, ``iw_ibuf``,
+                                               ``iw_order_window``, ``iw_xbar`` and
+                                               ``iw_sw_alloc`` at 8 ports pass, in 0.5 to
+                                               24 s and up to 0.5 GB; ``iw_tx_link`` fails.
+                                               Routed: ``iw_regs``, ``iw_err_mon``,
+                                               ``iw_rx_link``, ``iw_lookup`` and
+                                               ``iw_order_window`` pass, in 0.4 to 16 s
+Reset, ``iw_port`` whole at 8 and 32 ports     fails, 40 s and 0.7 GB                         ``make gate-reset``
+Top-level test on netlists                     ``single_packet`` passed in 213 s and 3.7 GB   ``make gate-test``
+                                               (2,454,954 cells), with the traffic
+                                               signature of the RTL run (45 s, 0.8 GB)
+=============================================  =============================================  ==========================================
+
+The equivalence of the other blocks of ``make pnr`` (``iw_err_mon``,
+``iw_tx_link``, ``iw_lookup``, ``iw_fwd_table``, ``iw_ibuf``, and
+``iw_xbar`` and ``iw_sw_alloc`` at 8 ports) was not run to the end for this
+release. The reset checks of routed netlists that the layout had not written
+(``iw_tx_link``, ``iw_fwd_table``, ``iw_ibuf``, ``iw_xbar`` and
+``iw_sw_alloc``) were not run.
 
 Known issues of the netlist checks:
 
-- ``iw_port`` leaves reset with ``o_tx_start`` and ``o_tx_end`` unknown in
-  every cycle while ``o_tx_valid`` is low, in its netlist and in its RTL, so
-  ``make gate-reset`` fails on it.
-- The equivalence of ``iw_port`` was not decided within 2,400 s without
-  hints.
+- ``iw_tx_link``, and so ``iw_port``, leaves reset with ``o_tx_start`` and
+  ``o_tx_end`` unknown in every cycle while ``o_tx_valid`` is low, in its
+  netlist and in its RTL, so ``make gate-reset`` fails on it.
+- The equivalence of the whole ``iw_port`` was not decided within 2,400 s
+  without hints, and with hints it needs more memory than was free.
 - The reference writer notes that a function in ``iw_ibuf_walk.sv`` (line 99
   and 100) reads ``i_open_valid``, ``i_open_head``, ``i_open_count`` and their
   registers inside its body and not through its arguments. The netlist follows
