@@ -2525,7 +2525,9 @@ Reset, layout's netlists                       synthesized: ``iw_regs``, ``iw_er
 Reset, ``iw_port`` whole at 8 and 32 ports     fails, 40 s and 0.7 GB                         ``make gate-reset``
 Top-level test on netlists                     ``single_packet`` passed in 213 s and 3.7 GB   ``make gate-test``
                                                (2,454,954 cells), with the traffic
-                                               signature of the RTL run (45 s, 0.8 GB)
+                                               signature of the RTL run (45 s, 0.8 GB);
+                                               the five syntheses at 8 ports took 9 to
+                                               173 s each and up to 1.0 GB
 =============================================  =============================================  ==========================================
 
 The equivalence of the other blocks of ``make pnr`` (``iw_err_mon``,
