@@ -2507,7 +2507,16 @@ synthesized (39,231 cells) and routed          instances) proved, 156 s and 0.6 
 Equivalence, ``iw_rx_link``, layout's          proved, 76 s and 0.6 GB; routed (33,618        ``make pnr-eq BLOCK=iw_rx_link``
 synthesized (22,003 cells) and routed          instances) proved, 91 s and 0.7 GB
 Equivalence, ``iw_regs``, layout's             proved, 142 s and 1.5 GB; routed               ``make pnr-eq BLOCK=iw_regs``
-synthesized (185,363 cells) and routed         (341,316 instances) proved, 145 s and 1.6 GB
+synthesized (185,363 cells) and routed         (341,316 instances) proved, 145 s, 1.6 GB
+Equivalence, ``iw_err_mon``, layout's          proved, 48 s and 0.9 GB; routed                ``make pnr-eq BLOCK=iw_err_mon``
+synthesized (142,582 cells) and routed         (167,474 instances) proved, 53 s, 1.0 GB
+Equivalence, ``iw_tx_link``, layout's          proved, 220 s and 0.7 GB; routed               ``make pnr-eq BLOCK=iw_tx_link``
+synthesized (64,295 cells) and routed          (108,520 instances) proved, 239 s, 0.8 GB
+Equivalence, ``iw_lookup``, layout's           proved, 5 s and 0.2 GB; routed (8,541          ``make pnr-eq BLOCK=iw_lookup``
+synthesized (3,430 cells) and routed           instances) proved, 5 s and 0.2 GB
+Equivalence, ``iw_fwd_table``, layout's        proved, 3 s and 0.2 GB; fails on the           ``make pnr-eq BLOCK=iw_fwd_table``
+synthesized (1,534 cells) and routed           routed netlist, which the layout had not
+                                               written
 Equivalence, ``iw_port`` whole, synthesized    no answer within 2,400 s without hints         ``make pnr-eq BLOCK=iw_port``
 (233,376 cells)                                (3.0 GB, 1,196 compare points at the input
                                                buffer's RAM macros undecided); with the
@@ -2521,7 +2530,8 @@ Reset, layout's netlists                       synthesized: ``iw_regs``, ``iw_er
                                                24 s and up to 0.5 GB; ``iw_tx_link`` fails.
                                                Routed: ``iw_regs``, ``iw_err_mon``,
                                                ``iw_rx_link``, ``iw_lookup`` and
-                                               ``iw_order_window`` pass, in 0.4 to 16 s
+                                               ``iw_order_window`` pass, in 0.4 to 16 s;
+                                               ``iw_tx_link`` fails
 Reset, ``iw_port`` whole at 8 and 32 ports     fails, 40 s and 0.7 GB                         ``make gate-reset``
 Top-level test on netlists                     ``single_packet`` passed in 213 s and 3.7 GB   ``make gate-test``
                                                (2,454,954 cells), with the traffic
@@ -2530,11 +2540,11 @@ Top-level test on netlists                     ``single_packet`` passed in 213 s
                                                173 s each and up to 1.0 GB
 =============================================  =============================================  ==========================================
 
-The equivalence of the other blocks of ``make pnr`` (``iw_err_mon``,
-``iw_tx_link``, ``iw_lookup``, ``iw_fwd_table``, ``iw_ibuf``, and
-``iw_xbar`` and ``iw_sw_alloc`` at 8 ports) was not run to the end for this
-release. The reset checks of routed netlists that the layout had not written
-(``iw_tx_link``, ``iw_fwd_table``, ``iw_ibuf``, ``iw_xbar`` and
+The equivalence of ``iw_ibuf`` (103,937 cells) had not finished after 25
+minutes on the loaded machine when these figures were written, and that of
+``iw_xbar`` and ``iw_sw_alloc`` at 8 ports was not run, so for these three
+blocks no result is given. The reset checks of routed netlists that the
+layout had not written (``iw_fwd_table``, ``iw_ibuf``, ``iw_xbar`` and
 ``iw_sw_alloc``) were not run.
 
 Known issues of the netlist checks:
