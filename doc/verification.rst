@@ -2540,8 +2540,8 @@ Top-level test on netlists                     ``single_packet`` passed in 213 s
                                                173 s each and up to 1.0 GB
 =============================================  =============================================  ==========================================
 
-The equivalence of ``iw_ibuf`` (103,937 cells) had not finished after 25
-minutes on the loaded machine when these figures were written, and that of
+The equivalence check of ``iw_ibuf`` (103,937 cells) was stopped without a
+result after 40 minutes on the loaded machine, and that of
 ``iw_xbar`` and ``iw_sw_alloc`` at 8 ports was not run, so for these three
 blocks no result is given. The reset checks of routed netlists that the
 layout had not written (``iw_fwd_table``, ``iw_ibuf``, ``iw_xbar`` and
