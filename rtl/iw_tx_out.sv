@@ -261,8 +261,14 @@ module iw_tx_out
     end
   end
 
+  // Clear the beat's framing flags at reset
+  // The PCS sees o_tx_start and o_tx_end in every cycle, so they must be
+  // known from reset on, while the data and byte count can wait for a load.
   always_ff @(posedge i_clk) begin
-    if (out_load) begin
+    if (!i_rst_n) begin
+      out_r.start <= 1'b0;
+      out_r.last  <= 1'b0;
+    end else if (out_load) begin
       out_r <= out_nxt;
     end
   end
