@@ -105,6 +105,8 @@ module iw_ibuf_laneq
   logic    [             NUM_LANES-1:0][     CELL_W-1:0] head_cell_nxt;
   logic    [             NUM_LANES-1:0]                  head_bad_r;
   logic    [             NUM_LANES-1:0]                  head_bad_nxt;
+  logic    [             NUM_LANES-1:0][ NUM_GROUPS-1:0] head_group_r;
+  logic    [             NUM_LANES-1:0][ NUM_GROUPS-1:0] head_group_nxt;
 
   // Refill in flight, landing in the next cycle
   logic                                                  fill_valid_r;
@@ -304,31 +306,37 @@ module iw_ibuf_laneq
   end
 
   // Find retired heads and remove one a cycle
+  // The retire check reads the epochs through each head's one-hot group, and
+  // the first retired lane is kept one-hot. With no head retired, lane 0 is
+  // still selected, so the dead outputs show lane 0's head as before.
   logic [ NUM_LANES-1:0] head_dead;
+  logic [ NUM_LANES-1:0] dead_first;
   logic [ NUM_LANES-1:0] lane_pop;
-  logic [LANE_IDX_W-1:0] dead_idx;
   logic                  dead_pop;
   logic [2**GROUP_W-1:0] epoch_all;
 
   assign epoch_all = (2 ** GROUP_W)'(i_epoch);
 
   always_comb begin
-    dead_idx = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
       head_dead[l] = (front_count_r[l] != '0) && head_tag_r[l].valid
-          && (head_tag_r[l].epoch != epoch_all[head_tag_r[l].group]) && !head_bad_r[l] && !i_halt;
+          && (head_tag_r[l].epoch != ((head_group_r[l] & i_epoch) != '0)) && !head_bad_r[l]
+          && !i_halt;
     end
+    dead_first = '0;
     for (int l = NUM_LANES - 1; l >= 0; l--) begin
       if (head_dead[l]) begin
-        dead_idx = LANE_IDX_W'(l);
+        dead_first    = '0;
+        dead_first[l] = 1'b1;
       end
     end
+    dead_first[0] = dead_first[0] || (head_dead == '0);
   end
 
   always_comb begin
     dead_pop = (head_dead != '0) && i_dead_take;
     for (int l = 0; l < NUM_LANES; l++) begin
-      lane_pop[l] = i_q_pop[l] || (dead_pop && (dead_idx == LANE_IDX_W'(l)));
+      lane_pop[l] = i_q_pop[l] || (dead_pop && dead_first[l]);
     end
   end
 
@@ -336,26 +344,18 @@ module iw_ibuf_laneq
     o_dead_head = '0;
     o_dead_tag  = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (dead_idx == LANE_IDX_W'(l)) begin
-        o_dead_head = head_cell_r[l];
-        o_dead_tag  = head_tag_r[l];
-      end
+      o_dead_head = o_dead_head | (head_cell_r[l] & {CELL_W{dead_first[l]}});
+      o_dead_tag  = o_dead_tag | (head_tag_r[l] & {TAG_W{dead_first[l]}});
     end
   end
 
   assign o_dead_valid = head_dead != '0;
 
   // Name the group of the head that the window takes
-  // Each head's group is decoded from registers, and the one-hot pop picks it last.
-  logic [NUM_LANES-1:0][NUM_GROUPS-1:0] head_group;
-
   always_comb begin
     o_pop_group = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        head_group[l][g] = head_tag_r[l].valid && (head_tag_r[l].group == GROUP_W'(g));
-      end
-      o_pop_group = o_pop_group | (head_group[l] & {NUM_GROUPS{i_q_pop[l]}});
+      o_pop_group = o_pop_group | (head_group_r[l] & {NUM_GROUPS{i_q_pop[l]}});
     end
   end
 
@@ -629,20 +629,34 @@ module iw_ibuf_laneq
   end
 
   // Copy the entry that will be the head, after the pointer's move
+  // The group is decoded for both entries ahead of the pop's pick.
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
       logic [FRONT_W-1:0] next_head;
+      logic               valid_if_stay;
+      logic               valid_if_pop;
+      logic [GROUP_W-1:0] group_if_stay;
+      logic [GROUP_W-1:0] group_if_pop;
       next_head = lane_pop[l] ? front_rd_r[l] + FRONT_W'(1) : front_rd_r[l];
       head_tag_nxt[l]  = front_tag_nxt[l][next_head];
       head_cell_nxt[l] = front_nxt[l][next_head].head;
       head_bad_nxt[l]  = front_nxt[l][next_head].bad;
+      valid_if_stay = front_tag_nxt[l][front_rd_r[l]].valid;
+      group_if_stay = front_tag_nxt[l][front_rd_r[l]].group;
+      valid_if_pop  = front_tag_nxt[l][front_rd_r[l]+FRONT_W'(1)].valid;
+      group_if_pop  = front_tag_nxt[l][front_rd_r[l]+FRONT_W'(1)].group;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        head_group_nxt[l][g] = lane_pop[l] ? valid_if_pop && (group_if_pop == GROUP_W'(g))
+            : valid_if_stay && (group_if_stay == GROUP_W'(g));
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    head_tag_r  <= head_tag_nxt;
-    head_cell_r <= head_cell_nxt;
-    head_bad_r  <= head_bad_nxt;
+    head_tag_r   <= head_tag_nxt;
+    head_cell_r  <= head_cell_nxt;
+    head_bad_r   <= head_bad_nxt;
+    head_group_r <= head_group_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -729,12 +743,18 @@ module iw_ibuf_laneq
         && (head_cell_r[l] == front_r[l][front_rd_r[l]].head)
         && (head_bad_r[l] == front_r[l][front_rd_r[l]].bad))
     else $error("lane %0d: head copies differ from the entry at the read pointer", l);
+
+    a_head_group :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (front_count_r[l] != '0) |-> head_group_r[l]
+        == (NUM_GROUPS'(head_tag_r[l].valid) << head_tag_r[l].group))
+    else $error("lane %0d: head group %b differs from its tag", l, head_group_r[l]);
   end
 
   a_dead_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dead_pop |-> !i_q_pop[dead_idx])
-  else $error("lane %0d: retired head also taken by the window", dead_idx);
+    dead_pop |-> (i_q_pop & dead_first) == '0)
+  else $error("retired head of lanes %b also taken by the window", dead_first);
 
   a_push_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
