@@ -587,6 +587,11 @@ both units keeps its cycle:
   read only under their write flags.
 - The tag, cell and bad flag of each head are kept in registers of their
   own, so the retire check does not wait for the pointer's read.
+- Each head's group is also kept as a one-hot vector, decoded from both
+  entries that can become the head before the pop picks one. The retire
+  check reads the group epochs through it with an AND-OR, where it used a
+  40-way select by group number, and the first retired lane is picked as a
+  one-hot vector.
 - The stranded-packet groups take the popped head's group as a one-hot
   vector from the lane queues and form their counts, used flags and the
   retiring group's count with and without a pop.
@@ -607,6 +612,7 @@ Sources (digest)    Worst       Estimated   Failing    Worst failing path throug
                                                        ``g_lane[*].u_lane.req_r``, -19.3 ps
 ``519f50e1160e``    -303.5      -46         1,118      ``u_laneq.head_tag_r`` to ``u_strand.dead_r``,
                                                        -177.7 ps
+``01527d8e9493``    -325.9      -45         1,251      ``i_commit`` to ``u_strand.dead_r``, -115.1 ps
 ==================  ==========  ==========  =========  ==============================================
 
 The first row is main's sources before the change. ``1baa40940b86`` holds the
@@ -614,20 +620,27 @@ one-hot pop, the FIFO pointers and the per-lane next state, and its paths
 from the front FIFO pointers through the heads' retire check still failed.
 ``db99e39dc7de`` adds the head registers and the retiring group's count with
 and without a pop, ``c89b06ccc78f`` the strand's used flags with and without
-a pop, and ``519f50e1160e`` the window's discard
-reasons, which is this release. On the last two sources no path from
-``i_commit`` into the lane queues or the strand fails. On ``519f50e1160e``
-the paths from the head registers through the retire check, the window's
-refill and the pop fail instead, into the strand's retired counts
-(``dead_r``, 219 endpoints), the release queues (``u_release``, -127.4 ps),
-the strand's used flags (-88.8 ps) and the list counts (-68.0 ps). On
-``c89b06ccc78f``, which differs only in the window's event register, none of
-them failed, which shows again how far a group moves between nearly equal
-sources. The retire check reads each head's group epoch through a 40-way
-select by the group number. Keeping each head's group as a one-hot vector
-would shorten it, and it has not been tried. The worst paths of the port on
-these sources start in the receive link and the verdict reserve (``u_rx_link``,
-``u_credit``), outside this logic.
+a pop, ``519f50e1160e`` the window's discard reasons, and
+``01527d8e9493`` the one-hot head groups, which is this release. On
+``519f50e1160e`` the paths from the head registers through the retire
+check, the window's refill and the pop failed into the strand's retired
+counts (``dead_r``, -177.7 ps at 219 endpoints), the release queues
+(``u_release``, -127.4 ps), the strand's used flags (-88.8 ps) and the list
+counts (-68.0 ps). On ``c89b06ccc78f``, which differs only in the window's
+event register, none of them failed, which shows again how far a group moves
+between nearly equal sources. On ``01527d8e9493`` no path from the head
+registers or the group epochs fails. The retired counts still miss, by
+115.1 ps at 333 endpoints, on paths from ``i_commit`` through the window's
+pop and the retiring group's count. Inside this logic only the refill read
+(``fill_head_r``, -12.8 ps) and the descriptor RAM's write data
+(-8.6 ps) fail besides. A version that also passed the retired head's group
+to the strand as a one-hot vector gave -314.6 ps, -49 ps estimated and
+1,385 failing endpoints (``eb499f6abe84``), with ``i_commit`` to ``dead_r``
+at -148.2 ps and the strand's counts from the push at -113.4 ps, so it was
+not kept. The worst paths of the port on
+``01527d8e9493`` start in the input buffer's write and read sides
+(``u_wr``, ``u_rd``) and end in the verdict reserve (``u_credit``), outside
+this logic.
 
 The port reset is registered in 15 copies (``port_rst_r``), which carry the
 attribute ``keep``, and the netlist holds every copy as a register of its
@@ -1102,15 +1115,15 @@ What was not run
   ``1866a3f9cf8b`` (see One port).
 - The window misses the clock by 7 ps by the estimate, on one port reset
   copy's gate to ``o_slot_live`` (see Ordering window). In the port run on
-  ``519f50e1160e`` the paths from the lane queues' head registers through
-  the window's refill and pop into the strand, release and list counts miss
-  it (see Pop into the lane queues). The window's expiry flags from
-  ``i_cfg``, which missed on ``1866a3f9cf8b``, fail in none of the runs of
-  that table.
+  ``01527d8e9493`` the paths from ``i_commit`` through the window's pop into
+  the strand's retired counts miss it by 115.1 ps (see Pop into the lane
+  queues). The window's expiry flags from
+  ``i_cfg``, which missed on ``1866a3f9cf8b``, miss by 7.7 ps at 3 endpoints
+  on ``01527d8e9493`` and fail in none of the other runs of that table.
 - The verdict reserve's count of lent cells misses the clock in the port run
   (see One port). The lane queue's refill read (``fill_head_r``) missed by
-  21 to 23 ps on ``db99e39dc7de`` and ``c89b06ccc78f`` and does not fail on
-  ``519f50e1160e``.
+  21 to 23 ps on ``db99e39dc7de`` and ``c89b06ccc78f``, did not fail on
+  ``519f50e1160e`` and misses by 12.8 ps on ``01527d8e9493``.
 - The input buffer has not been synthesized alone since the removal from a
   lane's tail and the freer's two queues.
 - The ports of the port, the input buffer, the allocator and the monitor

@@ -1639,7 +1639,11 @@ the input buffer's records were identical. The lane queues' retired head and
 tag (``o_dead_head``, ``o_dead_tag``) differ in cycles where ``o_dead_valid``
 is low, and the groups' ``o_retire_count`` in cycles where
 ``o_retire_valid`` is low, because the rebuilt FIFOs keep other stale
-entries. No SymbiYosys miter was built.
+entries. The input buffer's records were repeated at the same seeds after
+the lane queues took each head's group as a one-hot vector (sources digest
+``01527d8e9493``), with the same outcome against main's sources, and they
+were byte for byte those of the rebuild before that change. No SymbiYosys
+miter was built.
 
 =====  ==========================================================================
 Row    Why it is not killed

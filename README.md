@@ -157,7 +157,7 @@ Figures from the team simulator unless the row says otherwise.
 | Line rate, 128-byte packets, 32 ports, a permutation on one VL | every output within 1% of the offered 400 Gb/s | not measured on this release; one flow of single-beat packets commits every cycle and one of 2-beat packets every other cycle in the allocator's unit test (`sw_alloc_flow`) | `make targets` (`line_rate.default`) |
 | Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed on the previous start path: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build; not measured on this release; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
 | Allocator at 450 MHz, slow corner, 32 ports | met | missed by 3,105.7 ps (-2,225 ps estimated, 2,854,475 cells) in the first cycle of the allocation loop, with every input at its driver's figure, on this release's sources; runs with the same loop gave -2,634.2 to -3,105.7 ps; the credit starvation guard's own paths fail by up to 400.5 ps | `make synth-unit UNIT=iw_sw_alloc` |
-| One port at 450 MHz, slow corner, 32 ports | met | missed by 303.5 ps (-46 ps estimated, 1,118 failing endpoints, 242,288 cells) with the allocator, monitor and register inputs at their neighbours' delays, worst from the receive link's credit register into the verdict reserve's count of lent cells, on sources digest 519f50e1160e | `make synth-unit UNIT=iw_port` |
+| One port at 450 MHz, slow corner, 32 ports | met | missed by 325.9 ps (-45 ps estimated, 1,251 failing endpoints, 243,553 cells) with the allocator, monitor and register inputs at their neighbours' delays, worst from the input buffer's write tail into the verdict reserve's debt count, on sources digest 01527d8e9493 | `make synth-unit UNIT=iw_port` |
 | Ordering window at 450 MHz, slow corner, 32 ports | met | met by the timing report, +39.1 ps, worst from the global reset into the discard rotation; missed by 7 ps by the estimate (39,156 cells), from a lane's copy of the port reset through one gate to `o_slot_live`; with its inputs at their neighbours' delays, on sources digest 519f50e1160e | `make synth-unit UNIT=iw_order_window` |
 | Transmit link layer with retry at 450 MHz, slow corner | met | missed by 116.4 ps (-42 ps estimated, 16 failing endpoints) with its inputs at their neighbours' delays; `i_link_up` to `o_tx_valid` cannot meet its budgets under the specification's cycle rules (Iwate-SW synthesis, "Transmit link layer") | `make synth-unit UNIT=iw_tx_link` |
 | Registers at 450 MHz, slow corner, 32 ports | met | +163.7 ps, +3 ps estimated, on the previous release's sources (the register map has since gained RD_UNDERRUN) | `make synth-unit UNIT=iw_regs` |
@@ -224,14 +224,12 @@ or a weakness found by reasoning or review. The tests named here are listed in
   the round's registers, fails by 149.9 ps. The loop
   was not lengthened, because the start path model gives 0.743 to 0.747 with
   a three-cycle loop, under the 0.78 required.
-- One port misses 450 MHz by 303.5 ps (-46 ps estimated, `make synth-unit
-  UNIT=iw_port`, sources digest 519f50e1160e), worst from the receive link
-  into the verdict reserve's count of lent cells. No path from the commit
-  into the lane queues fails any more. The paths from the lane queues' head
-  registers through the retire check, the window's refill and the pop fail
-  into the stranded-packet counts (-177.7 ps, 219 endpoints) and the release
-  queues (-127.4 ps), although on sources that differed only in the window's
-  discard event register none of them failed. The global reset
+- One port misses 450 MHz by 325.9 ps (-45 ps estimated, `make synth-unit
+  UNIT=iw_port`, sources digest 01527d8e9493), worst from the input buffer's
+  write tail into the verdict reserve's debt count. No path from the commit
+  into the lane queues and no path from the lane queues' head registers
+  fails any more. The paths from the commit through the window's pop into
+  the stranded-packet retired counts miss by 115.1 ps at 333 endpoints. The global reset
   no longer reaches the credit counters, but its paths into registers that it
   clears beside an enable fail in some runs (up to 104.3 ps). A group of
   paths can move by about 300 ps between runs of nearly equal sources. The
