@@ -345,6 +345,43 @@ The files hold no timing exception. One that is added must carry its reason.
 Results
 -------
 
+``make synth`` on this release's sources (digest ``18cc93e92481`` in
+``summary.txt``) gave the first five rows below, and ``make synth-unit`` on
+the same sources the other four, with ``SYN_THREADS=2``. The whole
+``make synth`` took 11 minutes of wall time on 8 cores, and the allocator
+3.1 GB at its peak. The target fails, on the allocator and the port.
+
+==============================================================  ==========  ==========  =========  ==========
+Make target                                                     Worst       Estimated   Failing    Cells
+                                                                slack (ps)  slack (ps)  endpoints
+==============================================================  ==========  ==========  =========  ==========
+``make synth-unit UNIT=iw_regs``                                +284.4      +1          0          184,364
+``make synth-unit UNIT=iw_err_mon``                             +234.8      +10         0          142,582
+``make synth-unit UNIT=iw_xbar``                                +98.3       +1          0          1,652,801
+``make synth-unit UNIT=iw_port``                                -238.2      -46         857        243,777
+``make synth-unit UNIT=iw_sw_alloc``                            -1,735.8    -1,322      34,967     2,996,558
+``make synth-unit UNIT=iw_order_window``                        +39.1       -7          0          39,156
+``make synth-unit UNIT=iw_rx_link``                             -118.3      +6          97         25,134
+``make synth-unit UNIT=iw_tx_link``                             -115.2      -52         10         65,166
+``make synth-unit UNIT=iw_tx_link UNIT_PARAMS=RETRY_EN=0``      -108.7      -39         2          42,264
+==============================================================  ==========  ==========  =========  ==========
+
+The allocator's worst paths run from the commit's update of the VL arbiters
+through the first cycle of the allocation loop into the round's lane
+pointers, and no path of the credit starvation guard fails. The port's worst
+paths run from the input buffer's write tail through the verdict reserve's
+adders into its debt count. The register file decodes a port register's
+read word in the decode step, so its read path meets with 284.4 ps to spare.
+The receive link alone misses by 118.3 ps from ``i_rst_n`` into the
+verdict's block counts, through a reset gating that synthesis merged with
+the counts' enables. That logic is unchanged, and the same unit gave
++12.8 ps on the previous release's sources, so the miss comes from a
+different netlist structure rather than from a longer path. The transmit link misses on
+``i_link_up`` to ``o_tx_valid`` and ``o_link_active_nxt`` (see Transmit
+link layer) and from the replay buffer's slot rows into its room register
+(-58.3 ps). The sections below describe the earlier runs of each unit and
+the changes of this release.
+
 Each unit was synthesized under the make target in the first column. The
 worst slack is that of the timing report, with an ideal clock and nets not yet
 buffered, and the estimated slack adds the wires, clock tree and buffers of
@@ -1391,8 +1428,8 @@ Variable                   Meaning
 ``PNR_TOP_<block>``        Module of the block
 ``PNR_PARAMS_<block>``     Parameters of the block (``NAME=VALUE``), empty at
                            full size
-``PNR_CHECKS``             Make targets that run after every layout, empty by
-                           default
+``PNR_CHECKS``             Make targets that run after every layout:
+                           ``pnr-eq-all``, ``gate-reset`` and ``gate-test``
 =========================  ===================================================
 
 Each block's routed netlist is ``build/pnr/<block>/final.v``, with the
@@ -1404,7 +1441,8 @@ Results
 ~~~~~~~
 
 Each row is the layout of ``make pnr-block BLOCK=<block>`` on sources
-digest ``1866a3f9cf8b``, with the settings above, on a shared 8-core machine.
+digest ``1866a3f9cf8b``, the previous release's, with the settings above, on
+a shared 8-core machine. None was run again on this release's sources.
 Slacks are in ps, the worst path of each corner after routing, and the
 memory is the peak of the largest process of the flow.
 
@@ -1473,48 +1511,23 @@ failures are these:
 What was not run
 ----------------
 
-- ``make synth`` has not been run whole on the sources of this release. The
-  registers, the monitor, the crossbar, the port and both link layers were run
-  one at a time, and the allocator has figures only from earlier sources (see
-  the table). The port and the window were run on sources digest
-  ``1866a3f9cf8b``, which differ from those of the other rows in the window,
-  the input buffer and the transmit link.
-- The transmit link layer misses the clock from ``i_link_up`` to
-  ``o_tx_valid``, which cannot meet under the specification's rule and the
-  port budget, and in the port run on the room register by 74.1 ps (see
-  Transmit link layer). The paths from ``i_link_up`` have not been timed at
-  the switch's pins, because the top level has not been synthesized.
-- The window's discard events and free (``o_disc_evt``, ``o_free_valid``)
-  still miss the clock by the estimate. In the port run the paths from
-  ``i_commit`` through the window's pop into the lane queues and from
-  ``i_cfg`` into the window's expiry flags miss it (see Ordering window and
-  One port).
-- The verdict reserve's counters and the lane queue's refill pick
-  (``u_laneq.count_r`` to ``fill_head_r``) miss the clock in the port run
-  (see One port). No timing step has been added to either.
-
-- The transmit link layer with retry misses the clock on the three paths
-  above. Inside the port it was timed on sources digest
-  ``1866a3f9cf8b`` (see One port).
-- The window misses the clock by 7 ps by the estimate, on one port reset
-  copy's gate to ``o_slot_live`` (see Ordering window). In the port run on
-  ``01527d8e9493`` the paths from ``i_commit`` through the window's pop into
-  the strand's retired counts miss it by 115.1 ps (see Pop into the lane
-  queues). The window's expiry flags from
-  ``i_cfg``, which missed on ``1866a3f9cf8b``, miss by 7.7 ps at 3 endpoints
-  on ``01527d8e9493`` and fail in none of the other runs of that table.
-- The verdict reserve's count of lent cells misses the clock in the port run
-  (see One port). The lane queue's refill read (``fill_head_r``) missed by
-  21 to 23 ps on ``db99e39dc7de`` and ``c89b06ccc78f``, did not fail on
-  ``519f50e1160e`` and misses by 12.8 ps on ``01527d8e9493``.
-- The input buffer has not been synthesized alone since the removal from a
-  lane's tail and the freer's two queues, nor since the changes to its
-  writer, free maps and credit counts.
+- The layouts of the Layout section were made on the previous release's
+  sources (digest ``1866a3f9cf8b``) and were not run again on this
+  release's, which change the allocator, the input buffer, the window, both
+  link layers, the forwarding table and the registers. ``make pnr`` has
+  never been run whole. Its blocks were laid out one at a time with
+  ``make pnr-block``, and the 8-port allocator was stopped before the end.
+- The netlist checks (Iwate-SW verification, "Netlist checks") ran on the
+  netlists of those layouts and on syntheses made before this release's
+  last RTL changes. Only the transmit link's synthesized netlist was run
+  from unknown values again after its start and end flags were cleared at
+  reset.
+- The input buffer has not been synthesized alone since the changes to its
+  lane queues, writer, free maps and credit counts.
 - The ports of the port, the input buffer, the allocator and the monitor
   that are not in the table of unit boundaries have not been traced, and the
   crossing and gating figures are allowances until layout gives figures.
+  The lookup has no unit file of constraints.
 - The top level (``iw_switch``) has not been synthesized, so the link-up
-  gating between the units is not timed.
-- No equivalence check has been run. The allocator has not been laid out,
-  and the layouts that fail are listed under Layout.
+  gating between the units is timed only through the figures above.
 - Hold timing is not checked before layout.

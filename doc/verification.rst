@@ -2577,9 +2577,13 @@ layout had not written (``iw_fwd_table``, ``iw_ibuf``, ``iw_xbar`` and
 
 Known issues of the netlist checks:
 
-- ``iw_tx_link``, and so ``iw_port``, leaves reset with ``o_tx_start`` and
-  ``o_tx_end`` unknown in every cycle while ``o_tx_valid`` is low, in its
-  netlist and in its RTL, so ``make gate-reset`` fails on it.
+- ``iw_tx_link``, and so ``iw_port``, left reset with ``o_tx_start`` and
+  ``o_tx_end`` unknown in every cycle while ``o_tx_valid`` was low, in its
+  netlist and in its RTL. Both flags are now cleared at reset, and the
+  synthesized netlist of ``iw_tx_link`` on this release's sources passes
+  ``make gate-reset-one BLOCK=iw_tx_link GATE_NETLIST=syn``. Its routed
+  netlist and the whole port were not run again, and the table above gives
+  the runs before the fix.
 - The equivalence of the whole ``iw_port`` was not decided within 2,400 s
   without hints, and with hints it needs more memory than was free.
 - The reference writer notes that a function in ``iw_ibuf_walk.sv`` (line 99

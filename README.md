@@ -168,15 +168,16 @@ Figures from the team simulator unless the row says otherwise.
 | Throughput, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered, partners of 1,500 blocks a VL | every output at least 360 Gb/s | missed: 303.7 Gb/s at the weakest output (303.7 to 311.1, mean 307.7) on the default build and 302.0 (302.0 to 313.3, mean 307.3) on the base build, seed 1 | `make top-throughput.default`, `make top-throughput.base` (both in `make targets`) |
 | Line rate, 128-byte packets, 32 ports, a permutation on one VL | every output within 1% of the offered 400 Gb/s | not measured on this release; one flow of single-beat packets commits every cycle and one of 2-beat packets every other cycle in the allocator's unit test (`sw_alloc_flow`) | `make targets` (`line_rate.default`) |
 | Adaptive spreading, two switches joined by four links | 3.6 links' worth, each link within 10% of the mean | missed on the previous start path: 585.8 Gb/s over the four links (1.46 links' worth), each within 0.5% of the mean, default build; not measured on this release; periodic traffic not run | `make targets` (`fabric_spread.default`, `fabric_periodic`) |
-| Allocator at 450 MHz, slow corner, 32 ports | met | missed by 1,690.5 ps (-1,348 ps estimated, 3,026,554 cells) on sources digest e6f61400a96d, with every input at its driver's figure, worst from `i_link_up` through the VL arbiter's clear into the first cycle of the allocation loop; the sources before the loop's restructuring gave -3,105.7 ps; the VL arbiters' balances fail by up to 379.8 ps and the credit starvation guard's own paths by up to 243.1 ps | `make synth-unit UNIT=iw_sw_alloc` |
-| Transmit link layer with retry at 450 MHz, slow corner | met | missed by 110.6 ps (-37 ps estimated, 2 failing endpoints) with its inputs at their neighbours' delays, only from `i_link_up` to `o_tx_valid` and `o_link_active_nxt`; `i_link_up` to `o_tx_valid` cannot meet under the port budget, which leaves it 0 ps at the switch's pins before the 60 ps gating, because the port must offer nothing in a cycle with `i_link_up` low (Iwate-SW synthesis, "Transmit link layer"); sources digest df8f6b13c37e | `make synth-unit UNIT=iw_tx_link` |
-| One port at 450 MHz, slow corner, 32 ports | met | missed by 303.5 ps (-46 ps estimated, 1,118 failing endpoints, 242,288 cells) with the allocator, monitor and register inputs at their neighbours' delays, worst from the receive link's credit register into the verdict reserve's count of lent cells, on sources digest 519f50e1160e | `make synth-unit UNIT=iw_port` |
-| Ordering window at 450 MHz, slow corner, 32 ports | met | met by the timing report, +39.1 ps, worst from the global reset into the discard rotation; missed by 7 ps by the estimate (39,156 cells), from a lane's copy of the port reset through one gate to `o_slot_live`; with its inputs at their neighbours' delays, on sources digest 519f50e1160e | `make synth-unit UNIT=iw_order_window` |
-| Registers at 450 MHz, slow corner, 32 ports | met | +163.7 ps, +3 ps estimated, on the previous release's sources (the register map has since gained RD_UNDERRUN) | `make synth-unit UNIT=iw_regs` |
-| Crossbar with RAM staging FIFOs at 450 MHz, slow corner, 32 ports | met | +98.3 ps, +1 ps estimated, 1,652,801 cells with 627 register-file macros | `make synth-unit UNIT=iw_xbar` |
-| Error monitor at 450 MHz, slow corner, 32 ports | met | +234.8 ps, +10 ps estimated, with DISC_FLUSH taken as one count a cycle, on sources digest 42606ffe4b58 | `make synth-unit UNIT=iw_err_mon` |
-| Receive link layer at 450 MHz, slow corner | met | +12.8 ps, +2 ps estimated, worst from `i_link_up` into the frame state, on sources digest df8f6b13c37e (the same on 1866a3f9cf8b) | `make synth-unit UNIT=iw_rx_link` |
-| Layout of every block at 450 MHz, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | 3 of 10 blocks pass (error monitor, receive link, ordering window); the register file, transmit link, lookup and 8-port crossbar miss setup or hold by up to 330.4 ps, the forwarding table, input buffer and transmit link keep 4,069, 2,971 and 251 violations at the memory macros' pins, and the 8-port allocator was not laid out to the end (Iwate-SW synthesis, "Layout") | `make pnr` |
+| Allocator at 450 MHz, slow corner, 32 ports | met | missed by 1,735.8 ps (-1,322 ps estimated, 34,967 failing endpoints, 2,996,558 cells) with every input at its driver's figure, worst from the commit's update of the VL arbiters through the first cycle of the allocation loop into the round's lane pointers; -3,105.7 ps on the previous release's sources; the credit starvation guard no longer fails (-400.5 ps before); sources digest 18cc93e92481 | `make synth` (`make synth-unit UNIT=iw_sw_alloc`) |
+| Transmit link layer with retry at 450 MHz, slow corner | met | missed by 115.2 ps (-52 ps estimated, 10 failing endpoints) with its inputs at their neighbours' delays, from `i_link_up` to `o_tx_valid` and `o_link_active_nxt`, which cannot meet (see Known issues), and by 58.3 ps from the replay buffer's slot rows into its room register; sources digest 18cc93e92481 | `make synth-unit UNIT=iw_tx_link` |
+| One port at 450 MHz, slow corner, 32 ports | met | missed by 238.2 ps (-46 ps estimated, 857 failing endpoints, 243,777 cells) with the allocator, monitor and register inputs at their neighbours' delays, worst from the input buffer's write tail into the verdict reserve's debt count; -344.8 ps and 4,707 failing endpoints on the previous release's sources; `i_link_up` to `o_tx_valid` misses by 106.1 ps and cannot meet (see Known issues); sources digest 18cc93e92481 | `make synth` (`make synth-unit UNIT=iw_port`) |
+| Ordering window at 450 MHz, slow corner, 32 ports | met | met by the timing report, +39.1 ps; missed by 7 ps by the estimate (39,156 cells), from a lane's copy of the port reset through one gate to `o_slot_live`; with its inputs at their neighbours' delays, sources digest 18cc93e92481 | `make synth-unit UNIT=iw_order_window` |
+| Registers at 450 MHz, slow corner, 32 ports | met | +284.4 ps, +1 ps estimated, 184,364 cells, sources digest 18cc93e92481 | `make synth` (`make synth-unit UNIT=iw_regs`) |
+| Crossbar with RAM staging FIFOs at 450 MHz, slow corner, 32 ports | met | +98.3 ps, +1 ps estimated, 1,652,801 cells with 627 register-file macros, sources digest 18cc93e92481 | `make synth` (`make synth-unit UNIT=iw_xbar`) |
+| Error monitor at 450 MHz, slow corner, 32 ports | met | +234.8 ps, +10 ps estimated, 142,582 cells, sources digest 18cc93e92481 | `make synth` (`make synth-unit UNIT=iw_err_mon`) |
+| Receive link layer at 450 MHz, slow corner | met | missed by 118.3 ps (+6 ps estimated, 97 failing endpoints), from `i_rst_n` into the verdict's block counts through a reset gating that synthesis merged with their enables, in logic this release did not change (+12.8 ps on the previous release's sources); sources digest 18cc93e92481 | `make synth-unit UNIT=iw_rx_link` |
+| Layout of every block at 450 MHz, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | on the previous release's sources (digest 1866a3f9cf8b), not run again on this release's: 3 of 10 blocks pass (error monitor, receive link, ordering window); the register file, transmit link, lookup and 8-port crossbar miss setup or hold by up to 330.4 ps, the forwarding table, input buffer and transmit link keep 4,069, 2,971 and 251 violations at the memory macros' pins, and the 8-port allocator was not laid out to the end (Iwate-SW synthesis, "Layout") | `make pnr-block BLOCK=<block>` (`make pnr` not run whole) |
+| Netlist checks of the layout's blocks | each routed netlist equal to its RTL; from unknown values every control output known after reset; one top-level test on the synthesized netlist | equivalence proved for the synthesized and routed netlists of the register file, monitor, both link layers, lookup and ordering window, and the synthesized forwarding table; the input buffer undecided after 40 minutes; the 8-port crossbar and allocator and the routed forwarding table, input buffer and allocator not checked; every synthesized netlist and the five routed ones leave reset with their control outputs known (the transmit link after the fix of its start and end flags, on its synthesized netlist only); `single_packet` passes on the 8-port switch built from its units' synthesized netlists with the traffic signature of the RTL run; on sources before this release's last RTL changes except where the row says otherwise (Iwate-SW verification, "Netlist checks") | `make pnr-eq-all`, `make gate-reset`, `make gate-test` |
 | Credit starvation, 8 ports: a 4,160-byte packet behind two flows of 64-byte packets at an output whose partner frees 8 blocks every 16 cycles | leaves within 1,000 cycles of its arrival while the small flows go on | the largest packet left 409 cycles after it came in on both builds, while 75 and 72 small packets of inputs 1 and 2 left meanwhile and 257 and 241 in the next 1,000 cycles | `make test` (`credit_starve.default`, `credit_starve.base`) |
 | Mutant table, 45 single-line faults | every row killed, proved equivalent or one of at most two waivers | 41 of 45 killed, m20 proved equivalent at 4 ports, m51 waived (it ties a lane's request to another copy of the port reset, and the copies are equal by construction), m03 and m37 survive the allocator's unit test and are listed as known issues | `make mutants` |
 | Start path model of scheduled starts, 32 ports, 256-byte packets, uniform, 8 VLs, 400 Gb/s offered | least-loaded output at least 0.78 beat a cycle | 0.841 to 0.847 beat a cycle over 50,000 cycles (seeds 1 to 3), mean 0.854 to 0.855, without the output VL arbiter's weights; missed with a weight of 4 on every VL, as the reset VL tables give: 0.656 to 0.662, mean 0.668 to 0.669; 0.735 to 0.739 with a three-cycle loop; single flows of 128 to 4,160 bytes and a permutation of 128-byte flows carry all of the offered load; the 12 packets for idle outputs behind three 1-beat packets without credit in one lane commit within 146 cycles; the loop as first planned gives 0.778; with credit and the starvation guard the uniform case gives the same 0.841 to 0.847 and makes no reservation, and a 4,160-byte packet behind 64-byte flows at a congested output commits 373 cycles after its first credit refusal, where it starves without the guard | `make model-start` |
@@ -224,63 +225,77 @@ or a weakness found by reasoning or review. The tests named here are listed in
   order between the due packet and older ones, because one line cannot drop
   the key alone. The throughput test checks its release figure at seed 1
   only.
-- The allocator misses 450 MHz by 1,690.5 ps (-1,348 ps estimated, `make
-  synth-unit UNIT=iw_sw_alloc`, sources digest e6f61400a96d), with every
-  input timed at its driver's figure plus the crossing between units and
-  `i_link_up` at the chip port's budget plus its gating. The loop was
-  restructured without changing the allocator's outputs in any cycle, which
-  took it from -3,105.7 ps. Its first cycle now starts at `i_link_up`,
-  which clears the output's VL arbiter and must reach the weight check in
-  the same cycle, and runs through the request stage, the grant and the
+- `make synth` fails on the allocator and the port. The allocator misses
+  450 MHz by 1,735.8 ps (-1,322 ps estimated, sources digest 18cc93e92481),
+  with every input timed at its driver's figure plus the crossing between
+  units and `i_link_up` at the chip port's budget plus its gating. The
+  allocation loop was restructured without changing the allocator's outputs
+  in any cycle, which took it from -3,105.7 ps, and the credit starvation
+  guard's paths, which failed by up to 400.5 ps, now meet. The first cycle of
+  the loop still runs from the commit's update of the VL arbiters, or from
+  `i_link_up`, which clears an output's arbiter and must reach the weight
+  check in the same cycle, through the request stage, the grant and the
   accept into the round's registers. The VL arbiters' balance registers fail
-  from the table sums by up to 379.8 ps, which they did not before the
-  restructuring, `i_req` into the round's registers by 422.2 ps, and the
-  credit starvation guard's own paths by up to 243.1 ps. The loop was not
-  lengthened, because the start path model gives 0.735 to 0.739 with a
-  three-cycle loop, under the 0.78 required. The restructured round and the
-  whole allocator were compared with the earlier sources by simulation and
-  not proven equivalent (Iwate-SW synthesis, "Allocator
+  by up to 343.1 ps, which they did not before the restructuring, and
+  `i_req` into the round's registers by 610.5 ps (149.9 ps before). Runs of
+  the same loop gave -1,690.5 to -1,735.8 ps. The loop was not lengthened,
+  because the start path model gives 0.735 to 0.739 with a three-cycle loop,
+  under the 0.78 required, and no other change of the loop's cycles was
+  modelled. The restructured round and the whole allocator were compared
+  with the earlier sources by per-cycle records of the allocator's unit tests
+  and not proven equivalent (Iwate-SW synthesis, "Allocator
   restructuring").
-- One port misses 450 MHz by 303.5 ps (-46 ps estimated, `make synth-unit
-  UNIT=iw_port`, sources digest 519f50e1160e), worst from the receive link
-  into the verdict reserve's count of lent cells. No path from the commit
-  into the lane queues fails any more. The paths from the lane queues' head
-  registers through the retire check, the window's refill and the pop fail
-  into the stranded-packet counts (-177.7 ps, 219 endpoints) and the release
-  queues (-127.4 ps), although on sources that differed only in the window's
-  discard event register none of them failed. The global reset
-  no longer reaches the credit counters, but its paths into registers that it
-  clears beside an enable fail in some runs (up to 104.3 ps). A group of
-  paths can move by about 300 ps between runs of nearly equal sources. The
-  transmit link misses by 110.6 ps on its own (`make synth-unit
-  UNIT=iw_tx_link`, sources digest df8f6b13c37e) only where `i_link_up` to
-  `o_tx_valid` and `o_link_active_nxt` cannot meet their budgets while the
-  port must offer nothing and be DOWN in the cycle `i_link_up` is low. In the
-  port run on those sources its replay room register misses by 74.1 ps on 11
-  endpoints through two carry chains in series (20.6 ps on sources that
-  differ only in the transmit CRC queue). The ordering window meets the clock by the timing
-  report and misses by 12 ps by the estimate, whose failing paths run from
-  the copy of the port reset that clears the discard outputs (`i_free_rst`)
-  through one gate to `o_free_valid` and `o_disc_evt`. The estimate gives
-  such a path about 105 ps after its buffer at the port. The window's worst
-  path by the timing report (+15.0 ps) runs from the commit through the
-  refill rotation, and such paths moved by tens of picoseconds between runs
-  of nearly equal sources. The port's 15 reset register copies are kept
-  apart by the attribute `keep`.
-  The whole switch has not been synthesized.
-- `make pnr` fails. The router leaves violations at the pins of the memory
-  macros in the forwarding table (4,069), the input buffer (2,971) and the
-  transmit link (251), because the macro placer sets the macros 1.5 to 4 um
-  apart while all their pins are on M4 along one edge. A halo of 10 um and
-  rows of macros with 10 um channels did not clear them. The register file
-  misses setup by 206.0 ps into `o_mtx_data` (its clock tree's latency of
-  444 ps against the 253 ps that `register_delay` allows) and hold by 8.5 ps
-  into a macro, the 8-port crossbar misses setup by 158.7 ps and hold by
-  330.4 ps from `i_row_sel`, the lookup misses setup by 89.8 ps on
-  `i_port_rst` to `o_lkp_valid`, and the transmit link by 146.2 ps on
-  `i_link_up` to `o_link_active_nxt`. The whole port left 6,141 violations,
-  so the port is laid out unit by unit and paths between its units are timed
-  in halves. The 8-port allocator was not laid out to the end.
+- One port misses 450 MHz by 238.2 ps (-46 ps estimated, 857 failing
+  endpoints, sources digest 18cc93e92481), from 344.8 ps and 4,707 failing
+  endpoints on the previous release's sources. The remaining paths run from
+  the input buffer's write tail and free counts through the verdict
+  reserve's adders into its debt, promise and lent counts (up to 238.2 ps),
+  from the lane queues' descriptors into the stranded-packet counts
+  (235.9 ps), from the commit through the window's pop into the retired
+  counts (138.1 ps), and from the replay buffer's slot macros and refunds
+  into its room register (95.1 ps). Groups of paths moved by up to 190 ps between runs of nearly
+  equal sources. `i_link_up` to `o_tx_valid` misses by 106.1 ps and cannot
+  meet: the interface specification has the transmit side offer nothing in
+  a cycle in which `i_link_up` is low, so the path runs from a chip input to
+  a chip output through the top level's gating, and the port budget gives
+  half of the cycle to each side, which leaves no time for the gating
+  (60 ps) and the AND gate. Meeting it needs a change of the port behaviour
+  or of the budget, and neither was made. The transmit link alone misses by
+  the same path (`make synth-unit UNIT=iw_tx_link`). The receive link alone
+  misses by 118.3 ps from `i_rst_n` into the verdict's block counts
+  (`make synth-unit UNIT=iw_rx_link`), where the same logic met by 12.8 ps
+  on the previous release's sources. Inside the port that path does not
+  fail. The ordering window
+  meets the clock by the timing report and misses by a few picoseconds by
+  the estimate on one gate from a lane's copy of the port reset. The whole
+  switch has not been synthesized flat.
+- `make pnr` fails, and it has not been run whole. Each block was laid out
+  with `make pnr-block` on the previous release's sources (digest
+  1866a3f9cf8b), so none of the layouts holds this release's changes to the
+  allocator, the input buffer, the window, the receive and transmit links,
+  the forwarding table or the registers. The router leaves violations at
+  the pins of the memory macros in the forwarding table (4,069), the input
+  buffer (2,971) and the transmit link (251), because the macro placer sets
+  the macros 1.5 to 4 um apart while all their pins are on M4 along one
+  edge. A halo of 10 um and rows of macros with 10 um channels did not clear
+  them. The register file misses setup by 206.0 ps into `o_mtx_data` (its
+  clock tree's latency of 444 ps against the 253 ps that `register_delay`
+  allows) and hold by 8.5 ps into a macro, the 8-port crossbar misses setup
+  by 158.7 ps and hold by 330.4 ps from `i_row_sel`, the lookup misses setup
+  by 89.8 ps on `i_port_rst` to `o_lkp_valid`, whose boundary has no unit
+  constraints yet, and the transmit link by 146.2 ps on `i_link_up` to
+  `o_link_active_nxt`. The whole port left 6,141 violations, so the port is
+  laid out unit by unit and paths between its units are timed in halves. The
+  8-port allocator was not laid out to the end, and it misses the clock by
+  1,836.8 ps in synthesis at that size.
+- Of the netlist checks that `make pnr` runs after its layouts, the input
+  buffer's equivalence was undecided after 40 minutes, the whole port's
+  after 2,400 s, and the 8-port crossbar and allocator were not checked.
+  `make gate-test` runs one test (`single_packet`), and the testbench leaves
+  out its RAM backdoor and commit probe on netlists, so the ECC and recovery
+  tests cannot run there. The transmit link's start and end flags were
+  unknown after reset, in the RTL and the netlist alike, until this release
+  cleared them at reset.
 - An output reads as unavailable while its booking count is above 4 cycles,
   so that a packet waiting for an output booked by another input bids in time
   for the output's next free cycle. It costs `vl_arb` 2 to 9 points of output
