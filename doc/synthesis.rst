@@ -612,8 +612,12 @@ The VL arbiters' balance registers fail from the table sums by up to
 379.8 ps, which they did not before the restructuring. Their logic is
 unchanged, but it now shares the refill's sum with the weight check's
 compares. The paths into ``round_r`` from ``i_req`` fail by 422.2 ps, where
-they failed by 149.9 ps before. The credit starvation guard's paths fail by
-up to 243.1 ps. Taking the clear out of the weight check, reading the
+they failed by 149.9 ps before. The credit starvation guard's paths failed
+by up to 243.1 ps on these sources, before the guard was rebuilt. Each
+tracker now works out from registered state which claims are ahead of its
+own, so the commit only masks that set, and the discard, reset and link
+inputs only clear the tracker. On this release's sources no path of the
+guard fails (see the first table of Results). Taking the clear out of the weight check, reading the
 request stage's lane choice as one-hot through the grant, and splitting the
 refill's sum from the compares are the next steps.
 
@@ -1283,11 +1287,14 @@ into the credit limits are not changed.
 Registers
 ~~~~~~~~~
 
-The registers meet the clock, with 163.7 ps to spare by the timing report and
-3 ps by the estimate. The worst path runs from ``i_mtx_done`` to the valid
-flags of the management transmit queue (``u_mtx.valid_r``), 12 cells deep,
-and the latest by the estimate from the control interval register to its
-clamp on ``o_cfg``. The paths from the registered APB address (``addr_r``) into the
+The registers meet the clock, with 284.4 ps to spare by the timing report and
+1 ps by the estimate, on this release's sources. Each port's register block
+works out its read select in the decode step from the registered address,
+which holds between decode and read, so a read answers with the same data in
+the same cycle as before. The previous release's sources missed by 2.9 ps
+from the address register into the ports' read data (``rdata_r``). The
+latest path by the estimate runs from the transmit queue's data register
+through one inverter to ``o_mtx_data``. The paths from the registered APB address (``addr_r``) into the
 management receive queue's slot registers and macros are gone, because the
 queue applies ``MRX_POP`` in the cycle after its write.
 
