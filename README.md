@@ -297,8 +297,10 @@ or a weakness found by reasoning or review. The tests named here are listed in
   unknown after reset, in the RTL and the netlist alike, until this release
   cleared them at reset. The credit starvation guard's tracked fields and
   counts now load when a tracker starts and hold no reset, because they are
-  read only while the tracker is valid. The allocator's reset check from
-  unknown values ran before that change and was not run again.
+  read only while the tracker is valid. The allocator's synthesized netlist
+  at 8 ports on this release's sources leaves reset with every control
+  output known (`make gate-reset-one BLOCK=iw_sw_alloc_8port
+  GATE_NETLIST=syn`).
 - An output reads as unavailable while its booking count is above 4 cycles,
   so that a packet waiting for an output booked by another input bids in time
   for the output's next free cycle. It costs `vl_arb` 2 to 9 points of output
