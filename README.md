@@ -425,20 +425,28 @@ or a weakness found by reasoning or review. The tests named here are listed in
   testbenches have not been run in Verilator (Iwate-SW verification,
   "Verilator builds").
 - CI on this release's sources: `.ci/run` on a fresh clone with an empty
-  HOME passed in 25 minutes 22 seconds on 8 cores and used 149.7
-  CPU-minutes by its time files, which leave out the formal proofs (the
-  lane's proof took 61 s of them): lint clean and elab passing on both
-  builds, 7 proofs passed, team simulator 185 passed, 0 failed, 1 known;
-  Verilator 21 passed, 0 failed; mutants 45 rows, 41 killed, 1 equivalent,
-  1 waived, 2 known. The synthesis lint in elab warns six times on each
+  HOME passed in 65 minutes 25 seconds on 8 cores and used 478.8
+  CPU-minutes by its time files, which leave out the formal proofs: lint
+  clean and elab passing on both builds, 7 proofs passed, team simulator 185
+  passed, 0 failed, 1 known; Verilator 21 passed, 0 failed; mutants 45 rows,
+  41 killed, 1 equivalent, 1 waived, 2 known. Other jobs shared the machine
+  during its first 20 minutes. The previous release took 25 minutes 22
+  seconds and 149.7 CPU-minutes on the same machine. The allocator's
+  restructuring makes its testbenches slower: `sw_alloc` took 1,970 CPU-s,
+  and run side by side with the sources before the restructuring, its
+  32-port case had simulated about half as many cycles after 8 minutes
+  (6,562 against 13,922). The run was not repeated on 2 cores, where its CPU time points to
+  well over the 100 minutes aimed at. The synthesis lint in elab warns six times on each
   build that `readable` in `iw_ibuf_walk.sv` reads the open packet's inputs
   and registers inside the function rather than through its arguments.
   Three continuous assignments call it, so an event-driven simulator need
   not re-evaluate them when only those signals change, while the netlist
   follows them at once. This was found by reading the warning and has not
-  been traced in simulation. Confined to 2 cores (`taskset -c 0,1`) on a
-  fresh clone, the same `.ci/run` passed in 79 minutes 16 seconds with the
-  same results, 156.7 CPU-minutes by its time files.
+  been traced in simulation. It also warns that the port registers' packet
+  counts (`iw_regs_port.sv`) and the replay room's options
+  (`iw_tx_replay.sv`) can be read past their ends. The counts are read only
+  under a select that checks the index, and the room's case is one of three
+  constants, so neither read can pass the end.
   Each Verilator lint of a 32-port build holds about 6.4 GB, and every step
   of CI that can hold 1 GB or more waits until its estimate fits in a memory
   budget (Iwate-SW verification, "CI cost"), 21.7 GB on the build machine,
